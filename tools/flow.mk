@@ -1,0 +1,3 @@
+# Tool commands for the project's make targets
+
+SIM_COCOTB := tools/run_cocotb.sh
