@@ -1,0 +1,90 @@
+// Scrubwren FTM host configuration
+
+package swr_cfg_pkg;
+
+  import swr_pkg::*;
+
+  localparam int unsigned CAL_ENTRIES = MAX_CHAINS * 4;
+  localparam int unsigned CAL_W = 16;
+  localparam int unsigned TONE_CODE_AW = 13;
+
+  // Time base
+  typedef struct packed {
+    logic [15:0] incr_int;
+    logic [TS_FRAC_W-1:0] incr_frac;
+    logic signed [TS_FRAC_W-1:0] rate_trim;
+    logic phase_trim_stb;
+    logic signed [31:0] phase_trim_ps;
+    logic load_stb;
+    ts_t load_value;
+  } tb_cfg_t;
+
+  // Per-chain, per-bandwidth latency calibration, index {chain, bw}
+  typedef struct packed {
+    logic signed [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal;
+    logic signed [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal;
+  } cal_cfg_t;
+
+  // One tone map
+  typedef struct packed {
+    logic valid;
+    logic [LOG2N_W-1:0] log2n;
+    logic [TONE_CODE_AW-1:0] base;
+    logic [IDX_W:0] tone_count;
+    logic [IDX_W-1:0] taper_len;
+  } tone_map_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [15:0] gap_limit;
+    tone_map_cfg_t [NUM_TONE_MAPS-1:0] map;
+  } ingest_cfg_t;
+
+  // CIR power and noise floor
+  typedef struct packed {
+    logic [IDX_W-1:0] tail_start;
+    logic [3:0] tail_log2len;
+  } cir_cfg_t;
+
+  // First-path detector
+  typedef struct packed {
+    logic [15:0] noise_k;
+    logic [15:0] peak_f;
+    logic [IDX_W-1:0] window;
+    logic [IDX_W-1:0] precursor;
+    logic [SNR_W-1:0] min_snr;
+  } det_cfg_t;
+
+  // Refinement
+  typedef struct packed {
+    logic enable;
+    logic [7:0] fit_tol;
+    logic [15:0] path_thresh;
+  } refine_cfg_t;
+
+  // Scheduler and matcher
+  typedef struct packed {
+    logic enable;
+    logic [19:0] tick_cycles;
+    logic [23:0] xchg_timeout;
+    logic [23:0] report_timeout;
+  } xchg_cfg_t;
+
+  // RTT and averaging
+  typedef struct packed {
+    logic [7:0] trim_frac;
+    logic [31:0] carrier_recip;
+  } avg_cfg_t;
+
+  typedef struct packed {
+    tb_cfg_t tb;
+    cal_cfg_t cal;
+    ingest_cfg_t ingest;
+    cir_cfg_t cir;
+    det_cfg_t det;
+    refine_cfg_t refine;
+    xchg_cfg_t xchg;
+    avg_cfg_t avg;
+  } core_cfg_t;
+
+endpackage
