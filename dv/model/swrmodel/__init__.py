@@ -1,0 +1,1 @@
+"""Scrubwren FTM transaction-level reference model"""

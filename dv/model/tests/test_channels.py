@@ -1,0 +1,72 @@
+import numpy as np
+
+from swrmodel import channels
+
+
+def test_accuracy_set_is_repeatable():
+    first = channels.accuracy_channel(1000)
+    second = channels.accuracy_channel(1000)
+    assert np.array_equal(first.i, second.i)
+    assert np.array_equal(first.q, second.q)
+
+
+def test_accuracy_set_follows_recipe():
+    for seed in channels.TARGET_SEEDS:
+        channel = channels.accuracy_channel(seed)
+        assert channel.i.shape == (4, 996)
+        assert channel.bins[0] == -500 and channel.bins[-1] == 500
+        assert not set(range(-2, 3)) & set(channel.bins.tolist())
+        delays = [path.delay for path in channel.paths[0]]
+        assert 2.0 <= delays[0] < 10.0
+        assert 2 <= len(delays) <= 6
+        excess_ns = (np.array(delays[1:]) - delays[0]) * 12.5
+        assert np.all((excess_ns >= 10.0) & (excess_ns <= 200.0))
+        power = 20 * np.log10([abs(p.gain) for p in channel.paths[0]])
+        assert np.all((power[1:] >= -12.0) & (power[1:] <= 6.0))
+        for chain in range(1, 4):
+            assert [p.delay for p in channel.paths[chain]] == delays
+        assert abs(channel.cfo_ppm) <= 20.0
+        assert not channel.sat.any()
+        assert channel.first_path_delay == delays[0]
+
+
+def test_snr_is_25_db():
+    ratios = []
+    for seed in range(20):
+        channel = channels.accuracy_channel(seed)
+        noise = channel.noisy - channel.clean
+        ratios.append(np.mean(np.abs(channel.clean) ** 2) /
+                      np.mean(np.abs(noise) ** 2))
+    assert abs(10 * np.log10(np.mean(ratios)) - 25.0) < 0.3
+
+
+def test_single_path_peaks_at_its_delay():
+    channel = channels.single_path(5.0, n_fft=256, bw_mhz=20)
+    cir = np.fft.ifft(channel.spectrum(0))
+    assert int(np.argmax(np.abs(cir))) == 5
+
+
+def test_wrapped_path_lands_at_the_end():
+    channel = channels.single_path(-3.0, n_fft=64, bw_mhz=20)
+    cir = np.fft.ifft(channel.spectrum(0))
+    assert int(np.argmax(np.abs(cir))) == 61
+
+
+def test_saturation_is_flagged():
+    channel = channels.single_path(4.0, peak_dbfs=6.0)
+    assert channel.sat.any()
+    assert channel.i.max() <= channels.TONE_MAX
+    assert channel.i.min() >= channels.TONE_MIN
+
+
+def test_paths_may_differ_between_chains():
+    rng = np.random.default_rng(7)
+    channel = channels.random_channel(rng, 2048, 160, 4, same_paths=False)
+    assert channel.i.shape[0] == 4
+    delays = {round(chain[0].delay, 6) for chain in channel.paths}
+    assert len(delays) > 1
+
+
+def test_noise_only_has_no_path():
+    channel = channels.noise_only(chains=2)
+    assert channel.first_path_delay is None
