@@ -1,0 +1,314 @@
+CIR power and first-path detection
+----------------------------------
+
+Two units turn each chain's channel impulse response (CIR) into a first-path
+estimate. The CIR power unit (``swr_cir_power``) squares every IFFT output
+sample into the power RAM and keeps a summary of the chain. The first-path
+detector (``swr_fp_detect``) reads that summary and a few words of the power
+RAM, finds the chain's first path, and combines the chains of a measurement
+into one result for the refinement. All arithmetic below is on non-negative
+integers unless a quantity is called signed, and ``floor`` is the usual
+rounding toward minus infinity.
+
+In this section ``N = 2^log2n`` is the transform size of the chain (64 to
+2048), ``B = N / 64`` is the block size (1 to 32 samples), and ``P[i]`` is the
+power of the sample with natural time index ``i``.
+
+Ports
+~~~~~
+
+.. list-table:: ``swr_cir_power``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``abort``
+     - logic
+     - drop the measurement in progress (one-cycle pulse)
+   * - ``cfg``
+     - ``cir_cfg_t``
+     - tail window of the noise estimate
+   * - ``in``
+     - ``swr_cplx_if.dst``, ``W = 18``
+     - IFFT output of detection blocks, one sample per beat
+   * - ``rd``
+     - ``swr_cir_rd_if.store``
+     - chain summary, power RAM and block-maximum reads
+
+.. list-table:: ``swr_fp_detect``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``abort``
+     - logic
+     - drop the measurement in progress (one-cycle pulse)
+   * - ``cfg``
+     - ``det_cfg_t``
+     - threshold factors, search window, pre-cursor span, minimum SNR
+   * - ``cal``
+     - ``cal_cfg_t``
+     - RX latency calibration per chain and bandwidth
+   * - ``rd``
+     - ``swr_cir_rd_if.reader``
+     - chain summary, power RAM and block-maximum reads
+   * - ``out``
+     - ``swr_vr_if.src``, ``T = fp_result_t``
+     - combined first path of the measurement, to the refinement
+
+Input samples
+~~~~~~~~~~~~~
+
+A chain arrives as exactly ``N`` beats on ``in``, one for every natural index
+``in.idx`` from 0 to N-1 in any order, with ``in.last`` on the final beat. The
+side information ``in.info`` (``blk_info_t``) is the same on every beat of a
+chain, except ``sat`` and ``ovf``, which the unit ORs over all beats. Only
+detection blocks (``info.zoom = 0``) may reach this unit. ``in.re`` and
+``in.im`` are signed 18-bit values.
+
+Sample power
+~~~~~~~~~~~~
+
+Each sample is squared and scaled by 2^-11 with rounding half up, then
+saturated to 24 bits::
+
+   P = min(2^24 - 1, floor((re^2 + im^2 + 2^10) / 2^11))
+
+The sum is at most 2^35, so only the sample ``re = im = -2^17`` saturates.
+The power is written to the power RAM (2048 words of 24 bits) at address
+``in.idx``. Words at addresses N and above keep stale data and are never
+read by the detector.
+
+Chain summary
+~~~~~~~~~~~~~
+
+While the chain streams, the unit keeps the following values. They are
+reported in ``cir_summary_t`` once the last sample is in the power RAM.
+
+Peak
+   ``peak_pwr`` is the largest ``P[i]`` of the chain and ``peak_idx`` the
+   lowest index ``i`` at which it occurs.
+
+Block maxima
+   Entry ``j`` (0 to 63) of the block-maximum table holds the largest power
+   among samples ``j*B`` to ``j*B + B - 1``. At N = 64 each entry is one
+   sample.
+
+Noise floor
+   The tail window starts at ``s = tail_start mod N`` (the low ``log2n``
+   bits of ``tail_start``) and is ``2^L`` samples long, with
+   ``L = min(tail_log2len, log2n)``. Its samples are ``(s + m) mod N`` for
+   ``m = 0 .. 2^L - 1``, so a window that runs past N-1 continues at index 0,
+   and a length of N or more covers the whole CIR exactly once. With
+   ``S`` the sum of their powers (up to 35 bits), the noise floor has four
+   fraction bits (unsigned 20.4)::
+
+      noise_pwr = min(2^24 - 1, floor(S * 2^4 / 2^L))
+
+   The sum is exact and only the final shift truncates.
+
+.. list-table:: ``cir_summary_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``tag``, ``bw``, ``chain``, ``last_chain``, ``log2n``, ``bexp``
+     - ``in.info`` of the chain's last beat
+   * - ``sat``, ``ovf``
+     - OR of ``in.info.sat`` and ``in.info.ovf`` over the chain's beats
+   * - ``peak_pwr``, ``peak_idx``
+     - peak power and its lowest index
+   * - ``noise_pwr``
+     - noise floor, unsigned 20.4
+
+Store handshake
+~~~~~~~~~~~~~~~
+
+``rd.sum_valid`` rises after the chain's last power word is written, and
+``rd.sum`` then holds steady. The detector may read the power RAM and the
+block-maximum table while ``rd.sum_valid`` is high. Both reads return data
+in the cycle after the request and hold it until the next read. Reads at
+other times return undefined data. The detector ends the chain with a
+one-cycle ``rd.release_chain``, which clears ``rd.sum_valid`` in the next
+cycle.
+
+``in.ready`` is low from the cycle after the chain's last beat is accepted
+until the cycle after ``rd.release_chain``, so the next chain's first sample
+never overwrites a word that the detector may still read. No beat is lost
+while the IFFT is held. Because the power RAM has one port, writes and reads
+never meet: writes happen only while ``rd.sum_valid`` is low, and reads are
+honoured only while it is high. ``in.ready`` does not depend on ``in.valid``.
+
+Detection per chain
+~~~~~~~~~~~~~~~~~~~
+
+The detector takes a chain when ``rd.sum_valid`` is high and it has no
+result waiting on ``out``. It samples ``cfg`` and ``cal`` at that moment, so
+change them only between measurements. The factors have these formats.
+
+.. list-table:: ``det_cfg_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``noise_k``
+     - unsigned 8.8
+     - noise factor k (for example 10 dB is 2560)
+   * - ``peak_f``
+     - unsigned 0.16
+     - peak factor f, the linear form of "peak minus d" (for example -20 dB
+       is 655)
+   * - ``window``
+     - 11 bits
+     - search window W in samples, ending at the peak
+   * - ``precursor``
+     - 11 bits
+     - span at the end of the CIR read as negative delay
+   * - ``min_snr``
+     - unsigned 5.3, log2 units
+     - smallest first-path SNR of a credible chain
+
+Threshold
+   With ``noise_pwr``, ``peak_pwr`` from the summary::
+
+      T_noise = floor(noise_pwr * noise_k / 2^12)
+      T_peak  = floor(peak_pwr * peak_f / 2^16)
+      T       = max(T_noise, T_peak)
+
+   A sample crosses when ``P[i] >= T``. T is not saturated, so T above
+   2^24 - 1 is never crossed.
+
+Search window
+   The window length is ``W' = min(max(window, 1), N)`` and its first index
+   is ``s = (peak_idx - W' + 1) mod N``. Position ``q`` (0 to W'-1) is index
+   ``(s + q) mod N``, and position W'-1 is the peak. The window wraps past
+   index 0 into the end of the CIR when the peak is early.
+
+Crossing
+   ``qc`` is the smallest position whose sample crosses. If none crosses
+   (only possible when ``T > peak_pwr``), the chain has no first path and is
+   not credible.
+
+Local peak
+   ``ql`` is the smallest position ``q`` from ``qc`` onward that satisfies
+   any of ``q = W' - 1``, ``q = qc + 15`` or ``P(q + 1) < P(q)``, where
+   ``P(q)`` is the power at position q. The local peak is therefore the first
+   sample after which the power falls, looked for over at most 16 positions
+   and never past the peak.
+
+Delays
+   The crossing index is ``ic = (s + qc) mod N``. It is a negative delay
+   (``wrapped``) when ``ic + precursor >= N``. The signed crossing delay is
+   ``dc = ic - N`` when wrapped and ``ic`` otherwise, and the local-peak delay
+   is ``dl = dc + (ql - qc)``. Both fit ``IDX_W + 2`` signed bits.
+
+Log form
+   ``L8(x)`` is log2 in units of 1/8 with a truncated three-bit mantissa.
+   For ``x = 0`` it is 0. Otherwise, with ``e = floor(log2(x))``::
+
+      L8(x) = 8 * e + floor(x * 8 / 2^e) - 8
+
+   For 24-bit x the result lies in 0 to 191. One unit is about 0.376 dB.
+
+Metrics
+   The first-path power ``fp_pwr`` is ``P(ql)``. ::
+
+      snr         = min(255, max(0, L8(fp_pwr) - L8(noise_pwr) + 32))
+      los_ratio   = L8(peak_pwr) - L8(fp_pwr)
+      los_spacing = W' - 1 - ql
+
+   The constant 32 accounts for the four fraction bits of ``noise_pwr``, so
+   ``snr`` is the first-path-to-noise ratio in 1/8 log2 units, with a floor
+   of zero treated as 1/16. ``los_ratio`` is 0 when the first path is as
+   strong as the peak, and ``los_spacing`` is the distance in samples from
+   the local peak to the peak.
+
+Credible chain
+   A chain is credible when it has a first path, ``snr >= min_snr``, and
+   neither ``sat`` nor ``ovf`` is set.
+
+Calibrated time
+   For a credible chain the detector forms, in signed picoseconds::
+
+      t = dc * Ts - rx_cal[4 * chain + bw],   Ts = 50000 >> bw
+
+   ``rx_cal`` entries are signed 16-bit values in picoseconds.
+
+Combining chains
+~~~~~~~~~~~~~~~~
+
+Chains are taken in the order they arrive. The first credible chain becomes
+the best, and a later credible chain replaces it only if its ``t`` is
+strictly smaller, so on a tie the chain that arrived first (the lower chain
+number) wins. After the chain that carries ``last_chain``, the result is
+offered on ``out`` and held until accepted.
+
+.. list-table:: ``fp_result_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Credible result
+     - No credible chain
+   * - ``tag``, ``bw``, ``log2n``
+     - from the last chain's summary
+     - same
+   * - ``credible``
+     - 1
+     - 0
+   * - ``chain``, ``bexp``
+     - the best chain and its block exponent
+     - 0
+   * - ``cross_idx``, ``peak_idx``
+     - ``dc`` and ``dl`` of the best chain
+     - 0
+   * - ``fp_pwr``, ``snr``, ``los_ratio``, ``los_spacing``
+     - metrics of the best chain
+     - 0
+   * - ``flags.no_credible``
+     - 0
+     - 1
+   * - ``flags.wrapped``
+     - best chain's crossing is a negative delay
+     - 0
+   * - ``flags.sat``, ``flags.ovf``
+     - OR over all chains of the measurement
+     - same
+   * - ``flags.fit_reject``, ``flags.fit_fallback``, ``flags.spare``
+     - 0
+     - 0
+
+With no credible chain the refinement does not run, and the measurement
+result is invalid and carries no time.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+``abort`` is a one-cycle pulse shared with the ingest and the IFFT. In
+``swr_cir_power`` it discards the samples in its pipeline and the chain in
+progress, clears ``rd.sum_valid`` and returns to waiting for a first
+sample. In ``swr_fp_detect`` it stops any search, forgets the chains
+combined so far and withdraws a result waiting on ``out``. A beat offered in
+the cycle of ``abort`` is accepted and discarded. Reset does the same as
+abort and also holds ``in.ready`` low until the first cycle after reset.
+The contents of the power RAM are not reset and are never read before they
+are written.
+
+Throughput
+~~~~~~~~~~
+
+The power unit accepts one beat per cycle and writes a sample's power four
+cycles after the beat is accepted. The detector spends, per chain, about 40
+cycles on the threshold and delay products, one cycle per block in the
+window up to the crossing block, and one cycle per power word read. It reads
+words only from the window start or the crossing block onward, at most
+2B + 18 of them, and makes no pass over the whole RAM. At 2048 points with a
+window of 256 samples the IFFT is held for about 90 cycles per chain.
