@@ -1,0 +1,5 @@
+-F ../../../rtl/pkg/pkg.f
+../../../rtl/if/swr_arith_if.sv
+-F ../../../rtl/common/common.f
+../../../rtl/checkers/swr_arith_chk.sv
+tb_common_arith.sv

@@ -1,0 +1,5 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+../../../rtl/checkers/swr_fifo_chk.sv
+tb_common_fifo.sv

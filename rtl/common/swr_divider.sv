@@ -1,0 +1,100 @@
+// Sequential divider
+
+module swr_divider #(
+    parameter int unsigned AW = 48,
+    parameter int unsigned BW = 32,
+    parameter int unsigned RW = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    swr_arith_if.server port
+);
+
+  localparam int unsigned COUNT_W = $clog2(AW + 1);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_DIVIDE,
+    ST_SIGN,
+    ST_DONE
+  } state_e;
+
+  state_e state;
+  logic [COUNT_W-1:0] count;
+  logic [AW-1:0] quotient;
+  logic [BW:0] remainder;
+  logic [BW-1:0] divisor;
+  logic negate_quotient;
+  logic negate_remainder;
+  logic by_zero;
+  logic [BW:0] trial;
+
+  function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
+    return (is_signed && value[AW-1]) ? -value : value;
+  endfunction
+
+  function automatic logic [BW-1:0] magnitude_b(logic [BW-1:0] value, logic is_signed);
+    return (is_signed && value[BW-1]) ? -value : value;
+  endfunction
+
+  assign port.req_ready = (state == ST_IDLE);
+  assign trial = {remainder[BW-1:0], quotient[AW-1]} - {1'b0, divisor};
+
+  // Restoring division, one quotient bit per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      port.rsp_valid <= 1'b0;
+    end else begin
+      port.rsp_valid <= 1'b0;
+      case (state)
+        ST_IDLE: begin
+          if (port.req_valid) begin
+            quotient <= magnitude_a(port.a, port.req_signed);
+            divisor <= magnitude_b(port.b, port.req_signed);
+            remainder <= '0;
+            count <= COUNT_W'(AW);
+            negate_quotient <= port.req_signed && (port.a[AW-1] ^ port.b[BW-1]);
+            negate_remainder <= port.req_signed && port.a[AW-1];
+            by_zero <= (port.b == '0);
+            state <= ST_DIVIDE;
+          end
+        end
+        ST_DIVIDE: begin
+          if (!trial[BW]) begin
+            remainder <= trial;
+            quotient  <= {quotient[AW-2:0], 1'b1};
+          end else begin
+            remainder <= {remainder[BW-1:0], quotient[AW-1]};
+            quotient  <= {quotient[AW-2:0], 1'b0};
+          end
+          count <= count - 1'b1;
+          if (count == COUNT_W'(1)) begin
+            state <= ST_SIGN;
+          end
+        end
+        ST_SIGN: begin
+          if (by_zero) begin
+            quotient <= '1;
+          end else if (negate_quotient) begin
+            quotient <= -quotient;
+          end
+          if (negate_remainder) begin
+            remainder <= -remainder;
+          end
+          state <= ST_DONE;
+        end
+        default: begin
+          port.rsp_valid <= 1'b1;
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Result stays on the port until the next request completes
+  assign port.r0 = RW'(quotient);
+  assign port.r1 = RW'(remainder[BW-1:0]);
+  assign port.rsp_err = by_zero;
+
+endmodule

@@ -1,0 +1,2 @@
+swr_pkg.sv
+swr_cfg_pkg.sv
