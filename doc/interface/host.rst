@@ -1,0 +1,703 @@
+Host interface
+--------------
+
+The host sees the engine through one AXI4-Lite slave with 32-bit data and a
+16-bit byte address, an interrupt line ``irq`` and, in AP-full, an AXI4
+master that writes result records into a ring in host memory. Configuration
+and status live in flops inside the host interface (``swr_host``). The
+session contexts, the tone-map codes and the pulse tables live in the RAMs
+of the scheduler, the ingest and the refinement, and you reach them through
+address windows. Results are 256-bit records. AP-lite keeps them in a FIFO
+that you read over AXI4-Lite, and AP-full writes them into the ring.
+
+Every register is 32 bits wide and word aligned. Address bits [1:0] are
+ignored. Fields not listed read as zero, and writes to them are ignored.
+
+Host ports
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in
+     - 16
+     - byte address
+   * - ``s_axil_awprot``, ``s_axil_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wdata``, ``s_axil_rdata``
+     - in, out
+     - 32
+     - write and read data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - byte strobes
+   * - ``s_axil_bresp``, ``s_axil_rresp``
+     - out
+     - 2
+     - 0 OKAY, 2 SLVERR
+   * - ``s_axil_*valid``, ``s_axil_*ready``
+     - 
+     - 1
+     - AXI4-Lite handshakes of the five channels
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while an enabled cause is set
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - ring slot address (AP-full)
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 8, 3, 2
+     - always 1, 4 and 1 (two 16-byte beats, incrementing)
+   * - ``m_axi_awcache``, ``m_axi_awprot``
+     - out
+     - 4, 3
+     - from ``RING_CTRL``
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 128, 16, 1
+     - record beats, all strobes set, last on the second beat
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - write response
+   * - ``m_axi_awvalid``/``awready``, ``wvalid``/``wready``, ``bvalid``/``bready``
+     - 
+     - 1
+     - AXI4 handshakes, ``m_axi_bready`` is high outside reset
+
+The AXI4 master has no ID signals and no read channels.
+
+AXI4-Lite transfers
+~~~~~~~~~~~~~~~~~~~
+
+Each of the AW, W and AR channels has a holding register, and its ready is
+high while that register is empty. One write and one read can be in progress
+at the same time. A write executes once its address and data are both held
+and no write response is waiting. A read executes once its address is held
+and no read data is waiting. A register access completes in the cycle it
+executes, and BVALID or RVALID rises in the next cycle. A read accepted in
+cycle n therefore returns RVALID in cycle n+2 at the earliest. A window
+access completes when the owning unit acknowledges it.
+
+A read and a write can execute in the same cycle. On one register the read
+returns the value from before the write. Window accesses are served one at a
+time, and when a read and a write both wait to start one in the same cycle,
+the write is started first. When hardware sets an interrupt cause in the
+same cycle as a write clears it, the cause stays set.
+
+A write is refused with SLVERR and has no effect in the following cases:
+
+* the address is not mapped in this build, or the register is read-only,
+* the register needs all four strobes (marked "full" in the tables below)
+  and ``s_axil_wstrb`` is not 4'b1111,
+* the write is forbidden in the present state, as given in the register
+  description,
+* the owning unit answers a window write with an error (for example a write
+  to the configuration of a live session).
+
+Registers without the "full" mark take byte strobes, and bytes whose strobe
+is low keep their value. A read of an unmapped address, of a write-only
+window, or a window read answered with an error returns SLVERR with zero
+data.
+
+Register map
+~~~~~~~~~~~~
+
+Types are RO (read-only), RW, W1C (write one to clear) and WO (write-only,
+reads back the last value written). Reset values are hexadecimal.
+
+.. list-table:: Identification, control and status
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 53575246
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 00010000
+     - register map version 1.0
+   * - 0x0008
+     - ``BUILD``
+     - RO
+     - build
+     - [2:0] chains, [7:4] largest log2 N, [16:8] sessions, [20] initiator role,
+       [21] averaging present, [22] ring writer present
+   * - 0x000C
+     - ``CTRL``
+     - RW
+     - 3
+     - [0] ingest enable, [1] refinement enable, [2] exchange enable
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] initialization sweep running, [1] window access in progress
+   * - 0x0014
+     - ``SPACE``
+     - RO
+     - 
+     - [11:0] result space that can still be reserved
+   * - 0x0018
+     - ``RESERVED``
+     - RO
+     - 0
+     - [11:0] records reserved and not yet delivered
+   * - 0x0020
+     - ``TIME_LO``
+     - RO
+     - 
+     - current time [31:0], and the read latches ``TIME_HI``
+   * - 0x0024
+     - ``TIME_HI``
+     - RO
+     - 0
+     - [15:0] time [47:32] and [31:28] trim epoch, as latched by the last
+       ``TIME_LO`` read
+   * - 0x0030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes, see below
+   * - 0x0034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x0040
+     - ``COAL_COUNT``
+     - RW
+     - 8
+     - [7:0] records per interrupt, 0 counts as 1
+   * - 0x0044
+     - ``COAL_TIME``
+     - RW
+     - A604
+     - [23:0] cycles from the first uncounted record to the interrupt, 0 off
+   * - 0x0048
+     - ``DROP_THRESH``
+     - RW
+     - 1
+     - drop counter value that raises the drop cause, 0 off
+
+``TIME_LO`` and ``TIME_HI`` give a coherent 48-bit time. Read ``TIME_LO``
+first. It returns the low word of the time base's current time and, in the
+same cycle, copies the high 16 bits and the trim epoch into ``TIME_HI``.
+The value is the time the time base shows in the cycle the read executes.
+
+The enables in ``CTRL`` drive ``ingest_cfg.enable``, ``refine_cfg.enable``
+and ``xchg_cfg.enable``. Exchanges are disabled after reset, so no session
+runs until you set bit 2.
+
+.. list-table:: Time base
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0100
+     - ``TB_INCR_FRAC``
+     - RW
+     - F0F0F0F1
+     - staged fraction of the increment per cycle, in 2^-32 ps
+   * - 0x0104
+     - ``TB_INCR_INT``
+     - RW, full
+     - 930
+     - [15:0] whole picoseconds per cycle, the write commits both halves
+   * - 0x0108
+     - ``TB_RATE_TRIM``
+     - RW
+     - 0
+     - signed change of the fraction, in 2^-32 ps per cycle
+   * - 0x010C
+     - ``TB_PHASE_TRIM``
+     - WO, full
+     - 0
+     - signed phase step in ps, applied once per write
+   * - 0x0110
+     - ``TB_LOAD_LO``
+     - RW
+     - 0
+     - staged load value [31:0]
+   * - 0x0114
+     - ``TB_LOAD_HI``
+     - RW, full
+     - 0
+     - [15:0] load value [47:32], the write loads the counter
+
+The reset increment is 2352.941176 ps, one period of 425 MHz. A write to
+``TB_INCR_FRAC`` alone changes nothing. A write to ``TB_INCR_INT`` makes the
+time base take the new whole part and the staged fraction from the next
+cycle, so the increment never changes half at a time. A write to
+``TB_PHASE_TRIM`` drives ``phase_trim_ps`` and pulses ``phase_trim_stb`` for
+one cycle, the cycle after the write executes. A write to ``TB_LOAD_HI``
+drives ``load_value`` with the high half written and ``TB_LOAD_LO``, and
+pulses ``load_stb`` the same way. The time base section gives what the
+trim and the load do to the counter and the epoch.
+
+.. list-table:: Calibration
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0200 + 4 x (4 x chain + bw)
+     - ``TX_CAL``
+     - RW
+     - 0
+     - [15:0] signed TX latency in ps of chain 0 to 3 at bandwidth 0 to 3
+   * - 0x0240 + 4 x (4 x chain + bw)
+     - ``RX_CAL``
+     - RW
+     - 0
+     - [15:0] signed RX latency in ps
+
+The entries drive ``cal_cfg.tx_cal`` and ``cal_cfg.rx_cal`` at index
+4 x chain + bw. AP-lite maps all four chains, and chains 2 and 3 are unused
+there.
+
+.. list-table:: Ingest and tone maps
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0300
+     - ``INGEST_CTRL``
+     - RW
+     - 1000
+     - [15:0] gap limit in cycles
+   * - 0x0380 + 8 x map
+     - ``MAP_CTRL``
+     - RW
+     - 0
+     - [0] valid, [7:4] log2 N, [28:16] base in the code table
+   * - 0x0384 + 8 x map
+     - ``MAP_SIZE``
+     - RW
+     - 0
+     - [11:0] tone count, [26:16] taper length in bins
+
+``MAP_CTRL`` and ``MAP_SIZE`` of map 0 to 7 drive ``ingest_cfg.map[map]``.
+Change a map only while no measurement uses it, because the ingest reads the
+descriptor throughout a measurement.
+
+.. list-table:: CIR, detector and refinement
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0400
+     - ``CIR_TAIL``
+     - RW
+     - 40000
+     - [10:0] ``tail_start``, [19:16] ``tail_log2len``
+   * - 0x0404
+     - ``DET_NOISE_K``
+     - RW
+     - 0
+     - [15:0] ``noise_k``
+   * - 0x0408
+     - ``DET_PEAK_F``
+     - RW
+     - 0
+     - [15:0] ``peak_f``
+   * - 0x040C
+     - ``DET_WINDOW``
+     - RW
+     - 0
+     - [10:0] ``window``, [26:16] ``precursor``
+   * - 0x0410
+     - ``DET_MIN_SNR``
+     - RW
+     - 0
+     - [7:0] ``min_snr``
+   * - 0x0420
+     - ``REFINE_CTRL``
+     - RW
+     - 8
+     - [7:0] ``fit_tol`` in 1/8 sample, [31:16] ``path_thresh``
+
+The fields drive ``cir_cfg``, ``det_cfg`` and ``refine_cfg`` unchanged. Their
+formats are given in the CIR and refinement sections. The reset values of
+the detector fields are placeholders until the refinement's model study
+fixes them, so you must program them before you enable the ingest.
+
+.. list-table:: Exchanges and averaging
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0480
+     - ``XCHG_TICK``
+     - RW
+     - A604
+     - [19:0] timing-wheel tick in cycles (100 us)
+   * - 0x0484
+     - ``XCHG_TIMEOUT``
+     - RW
+     - 40D990
+     - [23:0] exchange timeout in cycles (10 ms)
+   * - 0x0488
+     - ``XCHG_REPORT_TIMEOUT``
+     - RW
+     - FFFFFF
+     - [23:0] report timeout in cycles
+   * - 0x0490
+     - ``AVG_TRIM``
+     - RW
+     - 20
+     - [7:0] fraction trimmed from each end, in 1/256
+   * - 0x0494
+     - ``AVG_CARRIER_RECIP``
+     - RW
+     - 0
+     - reciprocal carrier frequency, format in the RTT section
+
+The fields drive ``xchg_cfg`` and ``avg_cfg``. A zero carrier reciprocal
+turns the clock-ratio correction off, so program it for the channel in use.
+
+Counters
+~~~~~~~~
+
+The counter block at 0x0500 holds 32 read-only 32-bit counters at
+0x0500 + 4 x index. Counters 0 to 23 are kept by the units and wired to the
+``counters`` input of ``swr_host``, and counters 24 to 31 are the host
+interface's own. Each counter wraps at 2^32 and is cleared only by reset.
+An index not listed reads zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0 to 6
+     - ``DROP_BUSY``, ``DROP_NOEVT``, ``DROP_MAP``, ``DROP_SIZE``,
+       ``DROP_OVFL``, ``DROP_COUNT``, ``DROP_INCMP``
+     - measurements dropped, one counter per cause ``MEAS_DROP_*``
+   * - 7, 8
+     - ``MEAS_DONE``, ``MEAS_INVALID``
+     - measurements finished with a valid and an invalid first path
+   * - 9
+     - ``FTAB_EVICT``
+     - frame-table entries reallocated while unclaimed
+   * - 10 to 13
+     - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_UNEXP``
+     - MAC events discarded as duplicate, stale, out of order, or peer frames
+       with no live burst
+   * - 14
+     - ``MATCH_TIMEOUT``
+     - exchange slots ended by timeout
+   * - 15 to 17
+     - ``SCHED_REQ``, ``SCHED_RETRY``, ``SCHED_DEFER``
+     - send requests issued, retries issued, sessions put back on the wheel
+   * - 18
+     - ``AVG_BURSTS``
+     - burst summaries produced
+   * - 24, 25
+     - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
+     - exchange records and burst summaries accepted
+   * - 26
+     - ``HOST_DELIVERED``
+     - records delivered (complete in the FIFO, or confirmed in the ring)
+   * - 27
+     - ``HOST_RING_ERR``
+     - ring write responses with an error
+   * - 28
+     - ``HOST_STRAY``
+     - ring write responses with no write outstanding
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table:: Interrupt causes in ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``RECORDS``
+     - records are available, coalesced as below
+   * - 1
+     - ``RING_ERROR``
+     - a ring write response is SLVERR or DECERR
+   * - 2
+     - ``DROP``
+     - a drop counter (index 0 to 6) reaches ``DROP_THRESH`` from below
+   * - 3
+     - ``STRAY``
+     - a ring write response arrives with no write outstanding
+   * - 4
+     - ``SWEEP_DONE``
+     - the initialization sweep ends
+   * - 5
+     - ``RING_IDLE``
+     - the last ring burst in flight completes while the ring enable is clear
+
+``irq`` is high while any cause is set and enabled. It follows
+``IRQ_STATUS`` and ``IRQ_ENABLE`` without delay, so clearing the cause or the
+enable lowers it in the next cycle.
+
+Records are coalesced by count and by time. The host interface counts the
+records delivered since ``RECORDS`` was last set. A record is delivered when
+its eighth word is in the FIFO (AP-lite) or when its ring write is confirmed
+with OKAY (AP-full). ``RECORDS`` is set when the count reaches
+``COAL_COUNT``, or when ``COAL_TIME`` cycles have passed since the first
+record of the count was delivered. Setting the cause restarts the count and
+the timer, whether or not the cause was still set. After you clear
+``RECORDS``, read until no record is left, because records already counted
+do not set it again.
+
+The drop cause compares each drop counter with ``DROP_THRESH`` every cycle
+and is set in the cycle after a counter first reads at or above the
+threshold. A counter that wraps and passes the threshold again sets it
+again.
+
+Table windows
+~~~~~~~~~~~~~
+
+A window access becomes one request on the owning unit's ``swr_win_if``
+port. The request carries the operation, the word address inside the
+window (the byte offset from the window base divided by four) and the write
+data. It stays asserted until the unit acknowledges it, and the unit serves
+its own traffic first. The AXI4-Lite response waits for the acknowledgment.
+Window writes need all four strobes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Window
+     - Unit
+     - Content
+   * - 0x2000 to 0x27FF
+     - tone-map codes
+     - ingest
+     - 512 words, 16 two-bit codes each, layout in the ingest section
+   * - 0x3000 to 0x37FF
+     - pulse tables
+     - refinement
+     - 8 maps x 64 words, map m at 0x3000 + 256 x m, layout in the
+       refinement section
+   * - 0x4000 to 0x5FFF
+     - session contexts
+     - scheduler
+     - 8 words per session, session s at 0x4000 + 32 x s, layout in the
+       scheduler section
+   * - 0x6000 to 0x63FF
+     - session actions
+     - scheduler
+     - write-only, one word per session at 0x6000 + 4 x s, codes in the
+       scheduler section
+
+Reads and writes of the first three windows use ``WIN_READ`` and
+``WIN_WRITE``. A write to the action window uses ``WIN_ACTION`` with the
+session number as the address and the written word as the data, and a read
+there is refused. An access to a session at or beyond the build's session
+count is refused by the host interface without a request. An error answer
+from the unit gives SLVERR.
+
+Results
+~~~~~~~
+
+The matcher sends exchange records (``xchg_rec_t``) and, in AP-full, the
+averaging unit sends burst summaries (``summary_rec_t``), each 256 bits on a
+valid/ready port. The host interface accepts at most one record per cycle,
+and alternates between the two ports when both are valid. The order of
+acceptance is the order in which you receive records. In the cycle an
+exchange record is accepted, ``xrec_done_valid`` pulses with the record's
+session and token on ``xrec_done_session`` and ``xrec_done_token``. The
+averaging unit counts an exchange as ended only on this pulse, so a burst
+summary always comes after every exchange record of its burst.
+
+Result space
+^^^^^^^^^^^^
+
+The scheduler reserves result space (``swr_credit_if``) before it starts an
+exchange (one record) or an initiator burst (one record per exchange plus
+the summary). The host interface keeps
+
+* ``reserved``: increased by ``reserve_count`` on ``reserve_valid``,
+  decreased by ``unreserve_count`` on ``unreserve_valid`` and by one for
+  every record accepted, never below zero,
+* ``held``: records accepted and not yet read by you (AP-lite), or not yet
+  confirmed in the ring (AP-full),
+* ``capacity``: 32 in AP-lite. In AP-full it is the ring size minus one
+  while the ring is enabled and has no error, and zero otherwise.
+
+``space`` is capacity minus ``held`` minus ``reserved`` minus, in AP-full,
+the ring occupancy (``RING_WR_INDEX`` minus ``RING_RD_INDEX`` modulo the ring
+size). It never goes below zero and saturates at 4095. It is computed from
+the state of the current cycle, so a reservation is seen in ``space`` in
+the next cycle. A full FIFO or ring therefore pauses new exchanges, and no
+record is ever dropped. A record that has been reserved waits at its port
+while the host has no room for it.
+
+AP-lite result FIFO
+^^^^^^^^^^^^^^^^^^^
+
+The FIFO holds 32 records of eight words. Word k of a record is bits
+[32k+31:32k], so word 0 begins with the record type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - 0x0600
+     - ``RES_STATUS``
+     - RO
+     - [15:0] whole records ready to read, [18:16] next word of the head
+       record
+   * - 0x0640 to 0x065C
+     - ``RES_DATA``
+     - RO
+     - the next word of the head record
+
+Each read anywhere in ``RES_DATA`` returns the next word of the head record,
+in the order 0 to 7, so you can read one address eight times or the eight
+addresses in turn. The eighth read pops the record. A read while no whole
+record is ready returns zero (record type ``REC_NONE``) and pops nothing.
+The ring registers are not mapped in AP-lite.
+
+AP-full result ring
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0600
+     - ``RES_STATUS``
+     - RO
+     - 0
+     - [15:0] records accepted and not yet confirmed in the ring
+   * - 0x0610
+     - ``RING_CTRL``
+     - RW
+     - 30
+     - [0] enable, [7:4] AWCACHE, [10:8] AWPROT
+   * - 0x0614
+     - ``RING_STATUS``
+     - RO, W1C
+     - 1
+     - [0] idle, [1] error (W1C), [2] running, [9:8] last error response
+   * - 0x0618
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base address [31:0]
+   * - 0x061C
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ring base address [63:32]
+   * - 0x0620
+     - ``RING_SIZE``
+     - RW
+     - 8
+     - [4:0] log2 of the number of 32-byte slots, 2 to 16
+   * - 0x0624
+     - ``RING_WR_INDEX``
+     - RW
+     - 0
+     - [15:0] next slot to be confirmed
+   * - 0x0628
+     - ``RING_RD_INDEX``
+     - RW
+     - 0
+     - [15:0] next slot you will read
+
+The ring has 2^``RING_SIZE`` slots of 32 bytes and must be aligned to its
+own size, because base bits below log2(size) + 5 are ignored. Slot i is at
+base + 32 x i. A record is written as one burst of two 16-byte beats, beat
+0 carrying record bits [127:0] at the lower address. The ring holds at most
+size minus one records, and it is empty when the two indices are equal.
+
+Set the enable to start the writer. It takes records in acceptance order
+and keeps up to four bursts in flight. ``RING_WR_INDEX`` moves by one slot
+for each OKAY response, and the record stays in the host interface until
+then, so when ``RING_WR_INDEX`` passes a slot its data is in memory. After
+you have read records, write ``RING_RD_INDEX`` to free their slots. Keep it
+between its old value and ``RING_WR_INDEX``.
+
+A SLVERR or DECERR response sets ``RING_STATUS`` error, records the response
+in bits [9:8] and sets the ``RING_ERROR`` cause. The writer then starts no
+new burst. ``RING_WR_INDEX`` stays at the failed slot, and the failed record
+and every record after it stay in the host interface. The responses of
+bursts still in flight are taken and do not move ``RING_WR_INDEX``. Once
+``RING_STATUS`` shows idle, write one to the error bit and the writer
+starts again from the failed record.
+
+To stop the ring in an orderly way, clear the enable. The bursts in flight
+complete, ``RING_STATUS`` then shows idle and the ``RING_IDLE`` cause is set.
+Records that were not yet written stay in the host interface until you set
+the enable again. ``RING_STATUS`` running is high while the enable is set
+and there is no error.
+
+These writes are refused with SLVERR: ``RING_BASE_LO``, ``RING_BASE_HI``,
+``RING_SIZE`` and ``RING_WR_INDEX`` while the enable is set or the ring is
+not idle, ``RING_SIZE`` outside 2 to 16, and clearing the error while the
+ring is not idle. ``RES_DATA`` is not mapped in AP-full.
+
+A write response that arrives with no burst in flight is ignored, counted
+in ``HOST_STRAY`` and sets the ``STRAY`` cause.
+
+Reset and the initialization sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_n`` is low, every ready and valid output of the host interface
+is low, ``irq`` is low and ``space`` is zero. Reset returns every register to
+its reset value, empties the FIFO or the ring buffer and the holding
+registers, and clears ``reserved``. Records held at reset are lost, as is
+every transfer in progress. The ring enable is clear after reset, so the ring
+stays stopped until you set it again. Because AXI needs both ends of a link
+reset together, the interconnect and memory behind the ring port must be
+reset with the block. A write response that still arrives afterwards is a
+stray response.
+
+Registers answer from the first cycle after reset, and all three AXI4-Lite
+ready signals are high in that cycle. After reset the scheduler and the
+matcher sweep their tables (input ``sweep_busy``). During the sweep,
+register accesses complete normally, but a window access waits without a
+request to the unit until the sweep ends. ``STATUS`` bit 0 shows the sweep,
+and the ``SWEEP_DONE`` cause is set when it ends.
