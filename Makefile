@@ -4,12 +4,62 @@ include tools/flow.mk
 
 BUILD ?= build
 SEED ?= 1
-TESTS := $(sort $(notdir $(wildcard dv/tests/*)))
+PYTHON ?= python3
+FLIST := $(PYTHON) scripts/flist.py
 
-.PHONY: all test lint elab model
+TESTS := $(sort $(notdir $(wildcard dv/tests/*)))
+RAM_MODELS := $(sort $(wildcard rtl/ram/*.sv))
+
+# Lint and elaboration units: top:file list
+BUILD_TOPS := $(foreach top,swr_ftm_full swr_ftm_lite,$(if $(wildcard rtl/$(top).f),$(top):rtl/$(top).f))
+COMMON_UNITS := swr_fifo:rtl/common/common.f swr_fifo_ram:rtl/common/common.f \
+	swr_ram_sp:rtl/common/common.f swr_ram_1r1w:rtl/common/common.f
+LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
+
+unit_top = $(word 1,$(subst :, ,$(1)))
+unit_list = $(word 2,$(subst :, ,$(1)))
+
+.PHONY: all lint elab test test-model model check-tools
+
 all: lint elab test
 
-test: $(addprefix test-,$(TESTS))
+lint:
+	@set -e; for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; list=$${unit#*:}; \
+	  files=$$($(FLIST) $$list); \
+	  echo "lint $$top: Verilator -Wall"; \
+	  verilator --lint-only -Wall rtl/lint.vlt $$files $(RAM_MODELS) --top-module $$top; \
+	  echo "lint $$top: slang"; \
+	  slang -q $$files $(RAM_MODELS) --top $$top; \
+	done; echo "lint passed"
+
+elab:
+	@set -e; for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; list=$${unit#*:}; \
+	  echo "elab $$top"; \
+	  $(call elab_check,$$top,$$($(FLIST) $$list),$(RAM_MODELS)); \
+	done; echo "elab passed"
+
+test: test-model $(addprefix test-,$(TESTS))
+
+test-check-tools:
+	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+model:
+	@if [ -d dv/model/tests ]; then \
+	  echo "reference model self-tests"; \
+	  $(PYTHON) -m pytest -q dv/model/tests; \
+	fi
 
 test-%:
 	@$(SIM_COCOTB) $(BUILD)/test/$* tb_$* test_$* dv/tests/$*/files.f $(SEED)
+
+check-tools:
+	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+model:
+	@model/murphi/run.sh

@@ -121,8 +121,8 @@ module swr_fifo_ram #(
   // Shift the write buffer and append the new entry
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < WBUF_DEPTH; slot++) begin
-      if (slot + taken < WBUF_DEPTH) begin
-        write_buf[slot] <= write_buf[slot+taken];
+      if (slot + int'(taken) < WBUF_DEPTH) begin
+        write_buf[slot] <= write_buf[slot+int'(taken)];
       end
     end
     if (push) begin

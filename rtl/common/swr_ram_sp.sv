@@ -21,15 +21,15 @@ module swr_ram_sp #(
   localparam shape_t SHAPE_DEPTH = '{512, 256, 256, 256, 128};
   localparam shape_t SHAPE_WIDTH = '{8, 64, 128, 32, 64};
 
-  function automatic int unsigned tiles(int unsigned shape);
+  function automatic int unsigned tiles(logic [2:0] shape);
     return ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
         ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
   endfunction
 
   // Pick the shape with the fewest bits instantiated, then the fewest macros
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
+  function automatic logic [2:0] best_shape();
+    logic [2:0] best = '0;
+    for (logic [2:0] shape = 3'd1; shape < 3'(NUM_SHAPES); shape++) begin
       int unsigned bits = tiles(shape) * SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape];
       int unsigned best_bits = tiles(best) * SHAPE_DEPTH[best] * SHAPE_WIDTH[best];
       if (bits < best_bits || (bits == best_bits && tiles(shape) < tiles(best))) begin
@@ -40,7 +40,7 @@ module swr_ram_sp #(
   endfunction
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_LIMIT_BITS;
-  localparam int unsigned SHAPE = best_shape();
+  localparam logic [2:0] SHAPE = best_shape();
   localparam int unsigned TILE_DEPTH = SHAPE_DEPTH[SHAPE];
   localparam int unsigned TILE_WIDTH = SHAPE_WIDTH[SHAPE];
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
@@ -66,7 +66,6 @@ module swr_ram_sp #(
   end else begin : g_macro
 
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [TILE_AW-1:0] tile_addr;
     logic [PAD_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
@@ -80,13 +79,6 @@ module swr_ram_sp #(
     end
     assign tile_addr  = TILE_AW'(addr);
     assign wide_wdata = PAD_WIDTH'(wdata);
-
-    // Remember which row the last read came from
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic tile_ce;
@@ -149,6 +141,14 @@ module swr_ram_sp #(
 
     // Select the row that was read
     if (ROWS > 1) begin : g_rmux
+      logic [ROW_W-1:0] read_row;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
       assign wide_rdata = row_rdata[read_row];
     end else begin : g_rone
       assign wide_rdata = row_rdata[0];
