@@ -1,0 +1,116 @@
+"""Host side: AXI4-Lite master, result FIFO or ring, interrupt"""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiWriteBus
+
+from . import regs
+from .signals import has, read
+
+RECORD_BYTES = 32
+
+
+class Host:
+    """Register access and record collection for either top"""
+
+    def __init__(self, dut, clock, ring_base=0x10000, ring_log2=6):
+        self.dut = dut
+        self.clock = clock
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.full = has(dut, "m_axi_awvalid")
+        self.ring_base = ring_base
+        self.ring_log2 = ring_log2
+        self.read_index = 0
+        self.ram = None
+        if self.full:
+            self.ram = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                                   reset_active_level=False, size=1 << 24)
+        self.records = []
+
+    async def read(self, address):
+        response = await self.axil.read(address, 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def read32(self, address):
+        value, resp = await self.read(address)
+        assert resp == 0, f"read of {address:#06x} answered {resp}"
+        return value
+
+    async def write(self, address, value, strobe=0xF):
+        data = int(value & 0xFFFFFFFF).to_bytes(4, "little")
+        if strobe == 0xF:
+            response = await self.axil.write(address, data)
+        else:
+            # write only the strobed bytes
+            first = (strobe & -strobe).bit_length() - 1
+            last = strobe.bit_length()
+            response = await self.axil.write(address + first, data[first:last])
+        return int(response.resp)
+
+    async def write32(self, address, value):
+        resp = await self.write(address, value)
+        assert resp == 0, f"write of {address:#06x} answered {resp}"
+
+    async def counter(self, name):
+        return await self.read32(regs.COUNTERS + 4 * regs.COUNTER[name])
+
+    async def time(self):
+        low = await self.read32(regs.TIME_LO)
+        high = await self.read32(regs.TIME_HI)
+        return ((high & 0xFFFF) << 32) | low, (high >> 28) & 0xF
+
+    async def wait_sweep(self, limit=10000):
+        for _ in range(limit):
+            if not await self.read32(regs.STATUS) & 1:
+                return
+        raise AssertionError("initialization sweep did not end")
+
+    async def start_ring(self):
+        if not self.full:
+            return
+        await self.write32(regs.RING_BASE_LO, self.ring_base & 0xFFFFFFFF)
+        await self.write32(regs.RING_BASE_HI, self.ring_base >> 32)
+        await self.write32(regs.RING_SIZE, self.ring_log2)
+        await self.write32(regs.RING_CTRL, 0x31)
+        self.read_index = await self.read32(regs.RING_RD_INDEX)
+
+    async def collect(self):
+        """Read every record that has been delivered, in order"""
+        found = []
+        if self.full:
+            write_index = await self.read32(regs.RING_WR_INDEX)
+            slots = 1 << self.ring_log2
+            while self.read_index != write_index:
+                address = self.ring_base + RECORD_BYTES * self.read_index
+                data = self.ram.read(address, RECORD_BYTES)
+                found.append(int.from_bytes(data, "little"))
+                self.read_index = (self.read_index + 1) % slots
+            await self.write32(regs.RING_RD_INDEX, self.read_index)
+        else:
+            ready = (await self.read32(regs.RES_STATUS)) & 0xFFFF
+            for _ in range(ready):
+                words = [await self.read32(regs.RES_DATA + 4 * k) for k in range(8)]
+                found.append(sum(word << (32 * k) for k, word in enumerate(words)))
+        self.records.extend(found)
+        return found
+
+
+class IrqMonitor:
+    """Counts rising edges of irq"""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rises = 0
+
+    def start(self):
+        cocotb.start_soon(self._loop())
+
+    async def _loop(self):
+        previous = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            value = read(self.dut.irq)
+            if value and not previous:
+                self.rises += 1
+            previous = value
