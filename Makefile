@@ -19,7 +19,7 @@ LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
 unit_top = $(word 1,$(subst :, ,$(1)))
 unit_list = $(word 2,$(subst :, ,$(1)))
 
-.PHONY: all lint elab test test-model model check-tools
+.PHONY: all lint elab test test-model model check-tools mutants
 
 all: lint elab test
 
@@ -47,6 +47,9 @@ test-check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
+mutants:
+	@$(PYTHON) scripts/mutants.py run
+
 model:
 	@if [ -d dv/model/tests ]; then \
 	  echo "reference model self-tests"; \
@@ -60,6 +63,9 @@ check-tools:
 	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run
 
 model:
 	@model/murphi/run.sh

@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case,
+and the plan was fixed before the RTL was written. A second reading of the
+plan added the cases at the end of the table. The last column names the test
+or run that covers the finding. Where that test is not yet in the suite, the
+known-issues list in the verification guide says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An initiator session waits for "no exchange in flight", but its slot
+       stays in flight until the peer's report, which normally comes inside
+       the next exchange. No exchange after the first is sent, and no RTT is
+       produced.
+     - high
+     - The matcher gives the scheduler the local outcome as soon as the local
+       stamps are joined. The exchange then waits for its report in a
+       report-awaiting slot found by follow-up token, and a report timeout
+       ends it with a "no report" record.
+     - ``matcher_*`` initiator burst with every report one exchange late,
+       the last report after the burst, one report missing
+   * - A short measurement finishes before the MAC's RX event, a ToD exists
+       long before TX-done, and a drop notice comes at the first beat. A map
+       written only by MAC events has nowhere to keep them, and after a tag
+       wrap a stale entry can credit another session.
+     - high
+     - A 16-entry frame table in the time base, allocated by the PHY timing
+       event and checked against the full tag. The join completes on
+       whichever side arrives second.
+     - ``timebase_*`` joins in either order, reuse after 16 frames and after
+       a tag wrap; ``matcher_*`` MAC events before and after the ToA
+   * - Nine initiator sessions due in one tick take all eight averaging
+       slots. The ninth blocks the dispatch queue, the eight holders queue
+       behind it, and no burst can end.
+     - high
+     - A session enters the dispatch queue only when its own conditions
+       hold, otherwise it returns to the wheel for the next tick. The queue
+       head waits only for global credits.
+     - ``sched_*`` nine and sixteen initiator sessions started together;
+       formal dispatch bound
+   * - The host aborts, deletes and re-creates a session that already sits
+       in the dispatch queue. The old entry still issues a request and the
+       new session issues another.
+     - medium
+     - A queued bit and a generation count per session. Abort and delete
+       bump the generation, and a stale entry is dropped at the queue head.
+     - ``sched_*`` abort, delete and re-create while queued and in flight;
+       formal proof of no double issue
+   * - A ring write response held across the block's reset is taken as the
+       response to the first record after reset, so the host can read a
+       record before its data landed.
+     - medium
+     - The ring port's interconnect is reset with the block. Clearing the
+       ring enable drains the bursts in flight. After reset the ring stays
+       disabled until re-armed, and a stray response is ignored and counted.
+     - ``host_*`` reset in mid-burst with the memory model reset too, and a
+       stray response after reset
+   * - A burst configured for 16 exchanges with 4 trimmed per end but only
+       7 values stored leaves a negative count for the divider.
+     - medium
+     - Trim floor(n x fraction) from each end of the n values stored. Fewer
+       than two values left gives an invalid summary.
+     - ``rtt_*`` bursts of 0, 1, 2, 7, 10 and 32 values at several fractions
+   * - Two frame formats share an FFT size but not a tone set, so every
+       frame of one format is abandoned on a tone-count mismatch.
+     - medium
+     - Eight tone maps, each with its own size, base and window. The RX
+       timing event names the map.
+     - ``ingest_*`` interleaved frames of two maps with the same size
+   * - At 80 MHz the resolution is about 12.9 ns while echoes start 10 ns
+       after the direct path. An ideal peak estimator gives 4.6 ns RMS and
+       17.5 ns at the 95th percentile on the accuracy channel set.
+     - high
+     - The refinement zooms the best chain to 1/8 sample by replaying its
+       tones through the IFFT eight times, then fits a local multipath model
+       with a pulse table per tone map, fixed by a model study on
+       development seeds.
+     - ``make accuracy`` on the 60 target channels
+   * - The SRAM estimate left out the frame table and counted odd widths at
+       bits instead of macro shapes, giving about 395 kbit.
+     - high
+     - Frame table in flops, power RAM and record buffers in 512x8 tiles,
+       32-bit long delay lines, 12-bit record components, per-session tables
+       in 256x32 macros. About 344 kbit.
+     - ``make synth`` macro bits per build
+   * - Normalizing the IFFT to a 16-bit output by the input-peak bound costs
+       one bit on full-scale random input and gives 57 dB SQNR.
+     - high
+     - An 18-bit normalized output and an 18-bit squarer. About 69 dB is
+       expected.
+     - ``ifft_*`` SQNR against NumPy at every size
+   * - A complex multiply and an add in one loop take about 2.6 ns against
+       the 2.35 ns period, so a recursion can only produce one term every
+       two cycles.
+     - medium
+     - Every loop that closes through a multiplier is interleaved over at
+       least two independent points. The zoom uses the IFFT.
+     - ``make synth`` timing at 425 MHz
+   * - Four-multiplier twiddles, separate small products and per-session
+       tables in flops came to 72,000 to 83,000 cells.
+     - medium
+     - Three-multiplier twiddles, one shared sequential multiplier for the
+       rare wide products, the refinement on the ingest's multipliers, and
+       per-session tables in SRAM.
+     - ``make synth`` cells per build and per unit
+   * - Two parts range each other, one as initiator and one as responder.
+       The responder never stamps the arrival of the initiator's frame or
+       the departure of its own reply, so the initiator gets no t2 and t3
+       and every exchange ends without a report.
+     - high
+     - The initiator role follows the responder's frames: a peer ranging
+       frame opens the exchange, its arrival is t2, our acknowledgment's
+       departure is t3, and t1 and t4 come from the peer's follow-up.
+     - ``matcher_*`` and ``top_*`` initiator against responder stamps
+   * - The strongest chain is chosen for the zoom, but its direct path can
+       be faded while another chain shows it. The fit then reports an echo
+       as a valid first path.
+     - high
+     - A fitted path is accepted only within a programmable distance of the
+       detector's combined first path mapped into the best chain's frame.
+       Otherwise the result is invalid.
+     - ``refine_*`` fit rejected by the tolerance; channels whose path
+       powers differ between chains
+   * - A channel estimate that stops after two of four chains leaves the
+       measurement path busy for good, and every later measurement is
+       dropped.
+     - high
+     - A measurement is abandoned whole when a beat with another tag
+       arrives or no beat comes for a programmable gap. The ingest clears
+       its backlog and tells the IFFT and the back end to drop it.
+     - ``ingest_*`` incomplete measurement by tag change and by gap
+   * - With the peer's crystal 20 ppm fast, multiplying the peer's
+       turnaround by (1 + delta) doubles the error instead of removing it.
+     - medium
+     - CFO is defined as received minus local carrier. The correction is
+       applied to the interval measured on our own clock, giving
+       RTT = (t4 - t1) - (t3 - t2)(1 + delta) in the initiator role.
+     - ``rtt_*`` RTT against true distance with both offset signs
+   * - A phase trim between t1 and t4 shifts one local stamp and gives a
+       wrong RTT that is still marked valid.
+     - medium
+     - Every stamp carries the time base's trim epoch. An exchange whose
+       local stamps come from different epochs ends with a time-step status
+       and no RTT.
+     - ``timebase_*`` epoch on trim; ``matcher_*`` exchange across a trim
+   * - An exchange waiting for its report keeps its frame-table claim.
+       When the tag comes round again, the late report releases the new
+       frame's entry and its arrival time is lost.
+     - medium
+     - The matcher copies stamp, epoch, CFO and quality into its slot when
+       the join completes, and the frame-table entry is released then.
+     - ``matcher_*`` late report after a tag wrap

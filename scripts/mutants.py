@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, or run the table.
+
+The table (dv/mutants/mutants.tsv) lists deliberate test bugs. Each row is
+applied to a copy of the repository, never to the product, and run against
+the test named in the row.
+"""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+    (r"\(!(?=[a-z_(])", "("),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|count|ptr|pending|done|start)\b")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|assert|assume|cover|a_)")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, encoding="utf-8") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", encoding="utf-8", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
+        handle.write("# repository and run against the named test. Drawn by scripts/mutants.py.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def candidates(unit_dir):
+    control, data = [], []
+    for name in sorted(os.listdir(unit_dir)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(unit_dir, name)
+        with open(path, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, start=1):
+                if SKIP.match(text) or not any(re.search(op, text) for op, _ in OPERATORS):
+                    continue
+                entry = f"{os.path.relpath(path, ROOT)}:{number}"
+                (control if CONTROL_WORDS.search(text) else data).append(entry)
+    return control, data
+
+
+def shuffled(entries, seed):
+    """Shuffle with shuf, seeded so a draw can be repeated."""
+    source = subprocess.run(
+        ["openssl", "enc", "-aes-128-ctr", "-pass", f"pass:{seed}", "-nosalt"],
+        input=b"\0" * 4096, capture_output=True, check=True).stdout
+    source_path = os.path.join(ROOT, "build", "mutants", f"random-{seed}")
+    os.makedirs(os.path.dirname(source_path), exist_ok=True)
+    with open(source_path, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", f"--random-source={source_path}"],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data = candidates(os.path.join(ROOT, "rtl", args.unit))
+    wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for kind, pool in (("control", control), ("data", data)):
+        for entry in shuffled(pool, f"{args.unit}-{kind}-{args.seed}"):
+            if wanted[kind] == 0:
+                break
+            path, number = entry.rsplit(":", 1)
+            if (path, number) in taken:
+                continue
+            with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+                old = handle.read().splitlines()[int(number) - 1]
+            new = mutate(old)
+            if new is None:
+                continue
+            rows.append({"id": str(next_id), "unit": args.unit, "kind": kind, "file": path,
+                         "line": number, "old": old.strip(), "new": new.strip(), "test": args.test})
+            print(f"drew {next_id}: {path}:{number} ({kind})")
+            next_id += 1
+            wanted[kind] -= 1
+    write_table(rows)
+
+
+def run_one(row, build):
+    copy = os.path.join(build, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    path = os.path.join(copy, row["file"])
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
+                                capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return "wall-clock timeout"
+    log = result.stdout + result.stderr
+    results = os.path.join(copy, "build", "test", row["test"], "results.xml")
+    if not os.path.exists(results):
+        return "no build"
+    if result.returncode != 0 and re.search(r"\b[1-9]\d* failed", log):
+        return "killed"
+    return "survived"
+
+
+def run(args):
+    rows = read_table()
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    if not rows:
+        print("no mutants in the table for this selection")
+        return 1
+    build = os.path.join(ROOT, "build", "mutants")
+    waived = {}
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    if os.path.exists(waiver_file):
+        with open(waiver_file, encoding="utf-8") as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    waived[ident] = reason
+    outcome = {}
+    for row in rows:
+        result = run_one(row, build)
+        outcome[row["id"]] = result
+        note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}", flush=True)
+    killed = sum(1 for result in outcome.values() if result == "killed")
+    bad = [ident for ident, result in outcome.items()
+           if result != "killed" and not (result == "survived" and ident in waived)]
+    print(f"{killed} passed, {len(bad)} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("test")
+    draw_parser.add_argument("--count", type=int, default=3)
+    draw_parser.add_argument("--seed", default="1")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("unit", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
