@@ -1,0 +1,354 @@
+Channel-estimate ingest
+-----------------------
+
+The ingest (``swr_ingest``) takes the PHY's tones, decides whether a
+measurement may enter the measurement path, and turns each chain into exactly
+``N`` frequency-domain samples for the IFFT. It maps the tones through a
+firmware-loaded tone map, applies the window and removes the PHY's timing
+offset in one complex multiply per tone, keeps the current chain and the best
+chain so far in two record buffers, and replays the best chain for the
+refinement's zoom. Only one measurement is in the path at a time.
+
+In this section ``N = 2^log2n`` is the transform size of the tone map, ``T``
+its tone count and ``L`` its taper length. ``floor`` rounds toward minus
+infinity, ``>>`` on a signed value is an arithmetic shift (a floor), and
+``clip(v, a)`` limits ``v`` to the range ``-a`` to ``a``.
+
+Ports
+~~~~~
+
+.. list-table:: ``swr_ingest``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``cfg``
+     - in
+     - ``ingest_cfg_t``
+     - enable, gap limit and the eight tone-map descriptors
+   * - ``tone_valid``, ``tone_data``, ``tone_user``, ``tone_last``
+     - in
+     - 1, 32, ``tone_user_t``, 1
+     - the PHY tone stream (I in [15:0], Q in [31:16])
+   * - ``ftab``
+     - 
+     - ``swr_ftab_meas_if.client``
+     - admission lookup and status marks
+   * - ``win``
+     - 
+     - ``swr_win_if.unit``, ``AW = 16``, ``DW = 32``
+     - host window on the tone-map codes
+   * - ``out``
+     - 
+     - ``swr_cplx_if.src``, ``W = 16``
+     - samples to the IFFT
+   * - ``replay``
+     - 
+     - ``swr_replay_if.ingest``
+     - best chain and zoom passes for the refinement
+   * - ``cmul``
+     - 
+     - ``swr_cmul_if.owner``, 18, 18, 37
+     - the complex multiplier, lent to the refinement's fit
+   * - ``path_release``
+     - in
+     - logic
+     - the measurement's result was accepted, the path becomes idle
+   * - ``abort``
+     - out
+     - logic
+     - one-cycle pulse, the measurement in the path is abandoned
+   * - ``busy``
+     - out
+     - logic
+     - a measurement is in the path
+   * - ``drop_count``
+     - out
+     - 7 x 32
+     - drops per cause, index 0 to 6 for ``BUSY``, ``NOEVT``, ``MAP``,
+       ``SIZE``, ``OVFL``, ``COUNT``, ``INCMP`` (counters 0 to 6)
+   * - ``cnt_mark_lost``
+     - out
+     - 32
+     - status marks lost to a full mark queue
+   * - ``backlog_level``, ``backlog_high``
+     - out
+     - 10, 10
+     - beats in the backlog now, and the most since reset
+   * - ``chain_valid``
+     - out
+     - logic
+     - one-cycle pulse at the end of every chain with the fields below
+   * - ``chain_index``, ``chain_energy``, ``chain_peak``, ``chain_sat``
+     - out
+     - 2, 36, 16, 1
+     - chain, energy, input peak and saturation of the chain just ended
+
+The parameters are ``NUM_CHAINS`` (4), ``LOG2N_MAX`` (11) and ``BW_MAX``
+(3), the limits of the build. AP-lite uses 2, 10 and 2. The counters wrap at
+2^32 and are cleared by reset.
+
+Tone maps
+~~~~~~~~~
+
+There are eight tone maps. Map ``m`` is described by ``cfg.map[m]``
+(``tone_map_cfg_t``): a valid bit, ``log2n``, the code address ``base`` of
+its first bin, the tone count ``T`` and the taper length ``L``. The low four
+bits of ``base`` are ignored, so a map starts on a word. Code ``j`` of the
+map (``j`` from 0 to N-1) belongs to subcarrier ``j - N/2`` and is stored at
+code address ``base + j``.
+
+.. list-table:: Tone-map codes
+   :header-rows: 1
+
+   * - Code
+     - Beat
+     - Output sample
+   * - 0
+     - none
+     - zero
+   * - 1
+     - takes the next beat
+     - the beat times its coefficient
+   * - 2
+     - takes the next beat
+     - zero (a null tone the PHY delivers)
+   * - 3
+     - none
+     - zero, reserved and treated like code 0
+
+The tone count must equal the number of codes 1 and 2 in the map. When it
+does not, the walk still emits exactly ``N`` samples per chain and takes
+exactly ``T`` beats: a code 1 or 2 after ``T`` beats were taken gives a zero
+sample without a beat, and beats still left after the last bin are taken and
+discarded. The codes live in one RAM of 8,192 codes, which you reach through
+``win`` as 512 words. Word ``a`` holds code addresses ``16a`` to ``16a+15``,
+with code ``16a + i`` in bits ``[2i+1:2i]``.
+
+.. list-table:: Window accesses
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - ``WIN_READ``, address below 512
+     - ``rdata`` is the word, ``err`` low
+   * - ``WIN_WRITE``, address below 512
+     - the word is written, ``err`` low
+   * - ``WIN_ACTION``, or an address of 512 or more
+     - nothing is accessed, ``err`` high
+
+A request is served in a cycle in which the walk does not read the RAM and
+no acknowledgment is being given. ``ack`` is a one-cycle pulse in the next
+cycle, with ``rdata`` and ``err``, and the request is complete in that
+cycle. The walk reads the RAM at most once in 16 cycles after the first two
+reads of a chain, so a window access always completes. The host must not
+write a map's codes or descriptor while a measurement uses that map.
+
+Admission
+~~~~~~~~~
+
+A measurement is the chains of one received frame, chain 0 first, each
+ending with ``tone_last``. A beat starts a new measurement when no
+measurement is open or when its tag differs from the open one. The ingest
+looks the tag up in the frame table on that first beat and decides, in
+this order of priority:
+
+.. list-table:: Admission
+   :header-rows: 1
+
+   * - Condition on the first beat
+     - Status
+   * - ``cfg.enable`` low
+     - the measurement is ignored, with no mark and no count
+   * - ``lookup_hit`` low
+     - ``MEAS_DROP_NOEVT`` (counted, no mark because there is no entry)
+   * - a measurement is in the path
+     - ``MEAS_DROP_BUSY``
+   * - map not valid, ``log2n`` outside 6 to 11, ``T`` of 0 or above ``N``,
+       ``2L > T``, or ``base + N`` above 8,192
+     - ``MEAS_DROP_MAP``
+   * - ``log2n > LOG2N_MAX``, chain count above ``NUM_CHAINS``, or
+       ``bw > BW_MAX``
+     - ``MEAS_DROP_SIZE``
+   * - the beat is not of chain 0
+     - ``MEAS_DROP_COUNT``
+   * - otherwise
+     - admitted, ``MEAS_PENDING``
+
+The map, bandwidth, chain count and timing offset come from the lookup.
+Every beat of a dropped measurement is consumed and discarded, its entry is
+marked with the status, and the counter of the cause increments. A dropped
+measurement stays open until a beat with another tag, the ``tone_last`` of
+its last chain (when the chain count is known), or ``gap_limit`` cycles
+without a beat.
+
+The path is busy from the admitted first beat until ``path_release`` or an
+abandonment. An admitted measurement is abandoned whole in these cases:
+
+.. list-table:: Abandonment
+   :header-rows: 1
+
+   * - Case
+     - Status
+   * - a beat with another tag before the last chain ended
+     - ``MEAS_DROP_INCMP``
+   * - ``gap_limit`` cycles in a row without a beat before the last chain
+       ended (``gap_limit`` 0 disables this)
+     - ``MEAS_DROP_INCMP``
+   * - a beat of an unexpected chain, more than ``T`` beats in a chain, or
+       ``tone_last`` after fewer than ``T``
+     - ``MEAS_DROP_COUNT``
+   * - a beat that finds the backlog full
+     - ``MEAS_DROP_OVFL``
+
+On abandonment the entry is marked, the cause is counted, the backlog and
+the walk are cleared, and ``abort`` pulses once. No beat is sent on ``out``
+in the abort cycle. The IFFT, the back end and the refinement drop whatever
+they hold of the measurement on that pulse, and the path is idle from the
+next cycle. The beat that reveals another tag is the first beat of the next
+measurement, and because the path was still busy there, that measurement is
+dropped with ``MEAS_DROP_BUSY``. ``path_release`` also empties the path,
+without a pulse or a mark. Beats of a released measurement that still arrive
+are then taken as a new measurement and miss the lookup.
+
+Marks leave through a queue of four entries, one per cycle on ``ftab``. Two
+marks are produced in one cycle only on an abandonment by tag change. A
+long run of one-beat measurements with changing tags can fill the queue, and
+a mark that finds it full is lost and counted in ``cnt_mark_lost``.
+
+Backlog
+~~~~~~~
+
+Admitted beats enter a backlog FIFO of at least 512 beats (the RAM-backed
+FIFO, 519 beats with its buffers), so the path behind it may stall. The
+walk takes beats from it as the codes require.
+
+Walk and coefficients
+~~~~~~~~~~~~~~~~~~~~~
+
+For every chain the walk visits bins ``j = 0`` to ``N - 1`` and emits one
+sample per bin. Beats taken by codes 1 and 2 are numbered ``r = 0`` to
+``T - 1`` in order. A tone ``x`` (16-bit I and Q) taken by code 1 at bin
+``j`` with number ``r`` becomes ``y = round16(x, c)`` with the coefficient
+``c = coef(w(r), psi_j)`` as follows.
+
+**Sine table.** ``Q[i] = round(65536 x sin(pi x i / 512))`` for ``i`` from
+0 to 256, rounded to the nearest integer (17-bit unsigned,
+``Q[256] = 65536``).
+
+**Sine and cosine of a 24-bit phase** ``p`` (a full turn is 2^24): let
+``q = p[23:22]``, ``k = p[21:14]``, ``f = p[13:0]``,
+``s0 = Q[k]``, ``c0 = Q[256 - k]``, ``h = f >> 5``,
+``g = 3h + (h >> 3) + (h >> 6)``,
+``sa = min(65536, s0 + (((c0 >> 8) x g) >> 10))`` and
+``ca = max(0, c0 - (((s0 >> 8) x g) >> 10))``. Then ``(cos p, sin p)`` is
+``(ca, sa)``, ``(-sa, ca)``, ``(-ca, -sa)`` or ``(sa, -ca)`` for ``q`` of 0,
+1, 2 or 3. The error against the true values is below 5 in 65536.
+
+**Window.** With ``L = 0`` the weight is ``w = 65536`` for every tone.
+Otherwise the ingest forms ``step = floor(2^22 / L)`` once per measurement
+(by shifts and subtracts) and uses
+
+* ``w = 65536`` for ``L <= r < T - L``,
+* ``w = (65536 - cq(((2r + 1) x step) mod 2^24)) >> 1`` for ``r < L``,
+* the same with ``r`` replaced by ``T - 1 - r`` for ``r >= T - L``,
+
+where ``cq(p)`` is the coarse cosine: ``Q[256 - k]``, ``-Q[k]``,
+``-Q[256 - k]`` or ``Q[k]`` for ``q`` of 0 to 3 (no fine part). This is a
+raised-cosine taper, ``w / 65536 = sin^2(pi (r + 0.5) / (2L))`` at each
+band edge.
+
+**Phase slope.** The timing offset ``toff`` (signed, 1/1024 sample) from the
+RX event is the delay that the PHY's own timing left in the estimate. The
+ingest removes it with ``psi_j = ((j - N/2) x toff x 2^(14 - log2n)) mod
+2^24``, which moves the impulse response ``toff / 1024`` samples earlier.
+
+**Coefficient.** ``cr = (w x cos psi + 2^15) >> 16`` and
+``ci = (w x sin psi + 2^15) >> 16``, both in the range -65536 to 65536.
+
+**Product.** ``pr = xr x cr - xi x ci`` and ``pi = xr x ci + xi x cr``
+exactly, then ``yr = clip((pr + 2^15) >> 16, 32767)`` and the same for
+``yi``. The output sample is ``(yr, yi)``. A clip sets the chain's
+saturation flag.
+
+**Record.** The sample is also written to the current record buffer at
+address ``j`` as ``rr = clip((yr + 8) >> 4, 2047)`` and ``ri`` likewise.
+Zero samples are recorded as zero.
+
+Chain results and the best chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every chain the ingest forms:
+
+* the energy, the sum of ``rr^2 + ri^2`` over the ``N`` recorded samples,
+* the input peak, the largest ``|I|`` or ``|Q|`` of the beats taken by code 1,
+* the saturation flag, set when any beat of the chain had ``tone_user.sat``
+  or any output sample was clipped,
+* the output peak, the largest ``|yr|`` or ``|yi|`` of its ``N`` samples.
+
+At the end of the chain, ``chain_valid`` pulses with the first three, and
+the chain becomes the best chain if there is none yet, if it is unsaturated
+and the best is saturated, or if both have the same saturation flag and its
+energy is strictly larger. A tie keeps the earlier chain. A new best chain
+only swaps the roles of the two record buffers. ``replay.best_valid`` is
+high from the end of chain 0 until the path is idle, with the best chain's
+index, ``log2n`` and tone map.
+
+Samples to the IFFT
+~~~~~~~~~~~~~~~~~~~
+
+Each chain is one block of ``N`` beats on ``out`` with ``idx = j`` in order
+from 0 and ``last`` on ``j = N - 1``. ``info`` carries the tag, bandwidth,
+tone map, ``log2n`` and chain, ``zoom = 0``, ``zoom_pass = 0``,
+``last_chain`` on the last chain, ``ovf = 0`` and ``bexp = 0``. ``sat`` and
+``peak`` (the output peak) are valid on the last beat of the block.
+
+Replay for the zoom
+~~~~~~~~~~~~~~~~~~~
+
+After the last chain's block has been sent, ``replay.req_ready`` is high
+while no pass runs. A request for pass ``m`` (0 to 7) sends the best chain
+again as one block of ``N`` beats. Bin ``j`` is ``x = (rr x 16, ri x 16)``
+from the best record buffer, with ``w = 65536`` and
+``psi_j = ((N/2 - j) x m x 2^(21 - log2n)) mod 2^24``, which delays the
+response by ``m / 8`` sample. Pass 0 returns the recorded samples times 16
+unchanged. ``info`` is as above with the best chain's index, ``zoom = 1``,
+``zoom_pass = m``, ``last_chain = 1``, ``sat`` the best chain's flag (or a
+clip in this pass) and ``peak`` the pass's output peak. ``req_center`` is
+not used, because the refinement keeps the window it wants from the IFFT
+output. ``pass_done`` pulses in the cycle after the pass's last beat is
+taken. Passes may come in any order.
+
+Lending the multiplier
+~~~~~~~~~~~~~~~~~~~~~~
+
+After pass 7 is done the path is in its fit phase, ``replay.req_ready``
+stays low, and ``cmul.grant`` is high until the path is idle. While
+``grant`` is high, operands presented with ``in_valid`` in cycle n give
+``out_valid`` with ``p_re = a_re x b_re - a_im x b_im`` and
+``p_im = a_re x b_im + a_im x b_re`` (exact, 37 bits) in cycle n+3.
+``in_valid`` is ignored while ``grant`` is low.
+
+Throughput
+~~~~~~~~~~
+
+The walk emits one sample per cycle while the backlog has the beats it
+needs and the IFFT takes them. Between chains it waits until the previous
+chain has left the datapath and the best chain is chosen, about 20 cycles.
+At line rate the backlog grows by the zero-filled bins of each chain and by
+these gaps.
+
+Reset
+~~~~~
+
+Reset empties the backlog, the mark queue and the datapath, clears the
+counters, the best chain and the high-water mark, and leaves the path idle
+with ``grant`` low. Beats presented during reset are ignored, and a beat in
+the first cycle after reset is the first beat of a measurement. The tone-map
+codes and the record buffers are RAMs and keep their contents.

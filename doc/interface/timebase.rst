@@ -1,0 +1,291 @@
+Time base and frame table
+-------------------------
+
+The time base (``swr_timebase``) keeps the block's picosecond clock, stamps
+every PHY timing event, and holds the frame table. The frame table collects
+what the PHY, the measurement path and the MAC say about one frame, so the
+matcher can join them in whichever order they arrive. The time base also
+turns a measurement result into the frame's time of arrival (ToA).
+
+Ports
+~~~~~
+
+.. list-table:: ``swr_timebase``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``cfg``
+     - in
+     - ``tb_cfg_t``
+     - increment, rate trim, phase trim and counter load
+   * - ``cal``
+     - in
+     - ``cal_cfg_t``
+     - TX and RX latency per chain and bandwidth
+   * - ``phy_evt_valid``, ``phy_evt``
+     - in
+     - logic, ``phy_evt_t``
+     - PHY timing event
+   * - ``phy_cfo_valid``, ``phy_cfo``
+     - in
+     - logic, ``phy_cfo_t``
+     - CFO estimate of a received frame
+   * - ``meas``
+     - 
+     - ``swr_ftab_meas_if.ftab``
+     - admission lookup and status marks from the ingest
+   * - ``join``
+     - 
+     - ``swr_ftab_join_if.ftab``
+     - claims and answers for the matcher
+   * - ``result``
+     - 
+     - ``swr_vr_if.dst``, ``T = meas_result_t``
+     - measurement result from the refinement
+   * - ``path_release``
+     - out
+     - logic
+     - one-cycle pulse in the cycle after a result is accepted
+   * - ``time_now``
+     - out
+     - ``ts_t``
+     - current time in ps
+   * - ``epoch_now``
+     - out
+     - ``epoch_t``
+     - current trim epoch
+   * - ``cnt_meas_done``, ``cnt_meas_invalid``
+     - out
+     - 32
+     - results accepted with ``valid`` set and clear (counters 7 and 8)
+   * - ``cnt_evict``
+     - out
+     - 32
+     - entries reallocated while live and unclaimed (counter 9)
+   * - ``cnt_claim_lost``
+     - out
+     - 32
+     - entries reallocated while claimed
+   * - ``cnt_orphan``
+     - out
+     - 32
+     - CFO values and results that found no matching entry
+
+Every counter wraps at 2^32 and is cleared by reset.
+
+Counter
+~~~~~~~
+
+The time is a 48-bit count of picoseconds with a 32-bit fraction. To keep
+every add within one clock period, the fraction and the whole part are added
+in separate registers, and the carry out of the fraction reaches the whole
+part one cycle later. The table lists the registers. Each is updated at every
+rising edge from the values before the edge, and every sum is taken modulo
+the register width.
+
+.. list-table:: Counter registers
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Next value
+   * - ``S`` (step)
+     - 48
+     - ``{incr_int, incr_frac} + sext(rate_trim)``
+   * - ``T1`` (trim stage)
+     - 1 + 32
+     - ``phase_trim_stb``, ``phase_trim_ps``
+   * - ``L1`` (load stage)
+     - 1 + 48
+     - ``load_stb``, ``load_value``
+   * - ``A`` (whole addend)
+     - 48
+     - ``S[47:32] + (T1 strobe ? sext(T1 value) : 0)``
+   * - ``T2``, ``L2``
+     - 1, 1 + 48
+     - ``T1`` strobe, ``L1``
+   * - ``F`` (fraction), ``C`` (carry)
+     - 32, 1
+     - ``{C, F} = F + S[31:0]``, or 0 and 0 when the ``L2`` strobe is set
+   * - ``I`` (time)
+     - 48
+     - ``L2`` value when the ``L2`` strobe is set, else ``I + A + C``
+   * - ``E`` (epoch)
+     - ``EPOCH_W``
+     - ``E + 1`` when the ``T2`` or ``L2`` strobe is set, else ``E``
+
+``time_now`` is ``I`` and ``epoch_now`` is ``E``. The visible time therefore
+trails the exact sum of the increments by less than 2 ps. A phase
+trim presented in cycle n moves ``I`` by the trim at the edge that ends
+cycle n+2, and the epoch steps at that edge. A load presented in cycle n
+sets ``I`` to the load value, clears the fraction and steps the epoch at the
+edge that ends cycle n+2 as well. When a trim and a load are presented in the same cycle, the load
+wins and the epoch steps once. Reset clears every register above, so the
+time starts from zero with a zero step.
+
+Timing events
+~~~~~~~~~~~~~
+
+A timing event presented in cycle n is stamped with ``I`` and ``E`` of cycle
+n. Its base time is ``t_base = I + phase`` (modulo 2^48), where ``phase`` is
+the event's sub-cycle phase in ps. For a TX event the time of departure is
+``ToD = t_base + tx_cal[4 x chain + bw]`` with ``chain`` the event's chain
+field. Calibration values are signed and sign extended. The frame table
+entry of the event is written at the edge that ends cycle n+2 and is
+visible from cycle n+3. The ingest's lookup and the matcher's claims for a
+frame must therefore come at least three cycles after its timing event.
+
+The frame table
+~~~~~~~~~~~~~~~
+
+The table has ``FTAB_ENTRIES`` (16) entries in flops. A frame with tag ``t``
+uses entry ``t[3:0]``, and the entry matches a request only when its full
+8-bit tag equals the request's tag. A timing event allocates its entry and
+overwrites everything the previous frame of that index left, including a
+claim. If the previous frame was still live, ``cnt_evict`` counts it when it
+was unclaimed and ``cnt_claim_lost`` when it was claimed. The claiming
+matcher slot gets no answer and ends by its own timeout.
+
+.. list-table:: Entry contents
+   :header-rows: 1
+
+   * - Field
+     - Set by
+     - Content
+   * - live, tag, kind
+     - timing event
+     - entry in use, frame tag, RX or TX
+   * - bw, tone map, chain field, coarse, toff
+     - timing event
+     - the event's fields
+   * - time
+     - timing event, result
+     - ``t_base`` for RX, replaced by the ToA; the ToD for TX
+   * - epoch
+     - timing event
+     - ``E`` when the event was stamped
+   * - CFO
+     - CFO input
+     - last CFO value for the tag, 0 until one arrives
+   * - status
+     - timing event, marks, result
+     - ``meas_status_e``, ``MEAS_NONE`` for RX and ``MEAS_TX`` for TX at allocation
+   * - SNR, LOS ratio, flags, chain
+     - result
+     - copied from the result (for TX the chain is the event's chain field)
+   * - claimed, slot
+     - matcher
+     - claim and the matcher slot that holds it
+
+**CFO.** A CFO value presented in cycle n is written at the edge that ends
+cycle n+3 into a live RX entry with the same tag. It may arrive in the same
+cycle as its RX event or later. A CFO value that finds no such entry is
+dropped and counted in ``cnt_orphan``.
+
+**Admission lookup.** The ingest drives ``lookup_tag``, and the outputs
+answer in the same cycle from the flops. ``lookup_hit`` is set only for a
+live RX entry with that tag whose status is ``MEAS_NONE``. A TX entry, an
+entry of another tag, a released entry and an entry whose measurement was
+already admitted or dropped all miss, so an RX event is admitted at most
+once. On a hit the lookup returns the event's bandwidth, tone map, chain
+count minus one and timing offset. On a miss these outputs are zero.
+
+**Status marks.** A mark is applied at the end of the cycle it is presented,
+to a live RX entry with the mark's tag. ``MEAS_PENDING`` is applied only
+from ``MEAS_NONE``. A drop status (``MEAS_DROP_*``) is applied from
+``MEAS_NONE`` or ``MEAS_PENDING``. Every other mark, and every mark for an
+entry that does not match, is ignored.
+
+Arrival time
+~~~~~~~~~~~~
+
+``result.ready`` is high in every cycle outside reset. A result accepted in
+cycle n reads the entry ``result.tag[3:0]`` in cycle n, pulses
+``path_release`` in cycle n+1, and writes the entry at the edge that ends
+cycle n+5. The write happens only if the entry is then a live RX entry with
+the result's tag and status ``MEAS_PENDING``. Otherwise the result is
+dropped and counted in ``cnt_orphan``. A result with ``valid`` clear sets
+the status to ``MEAS_INVALID`` and copies the quality fields. A valid result
+sets ``MEAS_DONE``, the quality fields and the time to
+
+``ToA = t_base + D - rx_cal[4 x chain + bw]`` (modulo 2^48)
+
+where ``chain`` is the result's chain, ``bw`` the event's bandwidth, and
+``D`` the signed delay in ps:
+
+* ``x = coarse x 1024 + fp_pos`` (27-bit signed, in 1/1024 sample),
+* ``y = x x 3125``,
+* ``D = floor((y + 2^(5+bw)) / 2^(6+bw))``.
+
+Because ``Ts = 50000 / 2^bw`` ps and ``50000 = 3125 x 16``, ``D`` is
+``x x Ts / 1024`` rounded to the nearest picosecond, with halves rounded up.
+The product by 3125 is formed from shifted copies of ``x`` (2048 + 1024 + 32
++ 16 + 4 + 1).
+
+Joins
+~~~~~
+
+The matcher claims a frame on behalf of one of its slots. A request is
+taken in a cycle in which ``req_valid`` and ``req_ready`` are both high.
+``req_ready`` is low only while a miss answer (below) waits for the answer
+register.
+
+.. list-table:: Join requests
+   :header-rows: 1
+
+   * - Request
+     - Entry state
+     - Outcome
+   * - ``JOIN_CLAIM_TX``
+     - live TX entry with the tag, unclaimed
+     - claimed, answered at once with ``MEAS_TX`` and the ToD
+   * - ``JOIN_CLAIM_RX``
+     - live RX entry with the tag, unclaimed, status final
+     - claimed, answered at once
+   * - ``JOIN_CLAIM_RX``
+     - live RX entry with the tag, unclaimed, ``MEAS_NONE`` or ``MEAS_PENDING``
+     - claimed, answered when the result or a drop mark arrives
+   * - either claim
+     - anything else (not live, other tag, other kind, already claimed)
+     - miss answer, entry unchanged
+   * - ``JOIN_CANCEL``
+     - live entry with the tag, claimed by ``req_slot``
+     - claim dropped, the entry stays live and may be claimed again
+   * - ``JOIN_CANCEL``
+     - anything else
+     - no effect
+
+A final status is ``MEAS_DONE``, ``MEAS_INVALID`` or any ``MEAS_DROP_*``.
+An answer (``join_rsp_t``) carries the claiming slot, the tag, the status,
+the epoch, the CFO, the quality fields and the chain. Its stamp is the ToD
+for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero otherwise. A miss
+answer carries the request's slot and tag, status ``MEAS_NONE`` and zeros
+elsewhere.
+
+Answers leave through one answer register, which is held until
+``rsp_ready``. When it is free, it loads a waiting miss answer first, and
+otherwise the claimed entry with a final status and the lowest index. The
+entry is released at the edge at which its answer is loaded, so later
+lookups and claims of that tag miss. An answer is presented two cycles after
+its claim at the earliest. A cancel that arrives after the answer was loaded
+does not withdraw it.
+
+When several things change one entry at the same edge, an allocation by a
+timing event overrides all others. Of the rest, a release by the answer
+register overrides a cancel, and a result write overrides a mark. The other
+combinations cannot change the same entry at one edge.
+
+Reset
+~~~~~
+
+Reset frees every entry, empties the answer and miss registers, clears the
+result pipeline and the counters, and sets the time, fraction, step and
+epoch to zero. A result or join request is not accepted during reset, and
+timing events, CFO values and marks presented during reset are ignored.
