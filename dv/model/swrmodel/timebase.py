@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from .fixed import mask, shift_round, signed, wrap
+from .fixed import mask, signed
 from .pkg import P
 
 TS_W = P["TS_W"]
@@ -29,37 +29,92 @@ def increment_for_clock(clock_hz):
 
 
 class Counter:
-    """Cycle model of the 48-bit counter with its 32-bit fraction"""
+    """Register model of the counter, one call of edge() per rising edge
 
-    def __init__(self, incr_int=0, incr_frac=0, rate_trim=0):
-        self.acc = 0
+    Inputs are the configuration values seen in the cycle that the edge
+    ends. Register names follow the time base section.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.step_reg = 0
+        self.trim1 = (0, 0)
+        self.load1 = (0, 0)
+        self.addend = 0
+        self.trim2 = 0
+        self.load2 = (0, 0)
+        self.fraction = 0
+        self.carry = 0
+        self.time = 0
         self.epoch = 0
-        self.incr_int = incr_int
-        self.incr_frac = incr_frac
-        self.rate_trim = rate_trim
 
-    @property
-    def value(self):
-        return self.acc >> FRAC_W
+    def edge(self, incr_int, incr_frac, rate_trim=0, trim=(0, 0), load=(0, 0)):
+        step, trim1, load1 = self.step_reg, self.trim1, self.load1
+        addend, trim2, load2 = self.addend, self.trim2, self.load2
+        fraction, carry, time = self.fraction, self.carry, self.time
 
-    @property
-    def step(self):
-        return (self.incr_int << FRAC_W) + self.incr_frac + self.rate_trim
+        self.step_reg = (((int(incr_int) & 0xFFFF) << FRAC_W) + (int(incr_frac) & mask(FRAC_W))
+                         + signed(rate_trim, FRAC_W)) & mask(TS_W)
+        self.trim1 = (int(trim[0]), signed(trim[1], 32))
+        self.load1 = (int(load[0]), int(load[1]) & mask(TS_W))
+        self.addend = ((step >> FRAC_W) + (trim1[1] if trim1[0] else 0)) & mask(TS_W)
+        self.trim2 = trim1[0]
+        self.load2 = load1
+        if load2[0]:
+            self.fraction, self.carry = 0, 0
+            self.time = load2[1]
+        else:
+            total = fraction + (step & mask(FRAC_W))
+            self.fraction, self.carry = total & mask(FRAC_W), total >> FRAC_W
+            self.time = (time + addend + carry) & mask(TS_W)
+        if trim2 or load2[0]:
+            self.epoch = (self.epoch + 1) & mask(EPOCH_W)
 
-    def tick(self, cycles=1):
-        self.acc = (self.acc + cycles * self.step) & mask(TS_W + FRAC_W)
 
-    def load(self, value):
-        self.acc = (int(value) % TS_MOD) << FRAC_W
-        self.epoch = (self.epoch + 1) & mask(EPOCH_W)
+class Timeline:
+    """Time and epoch of every cycle from a reset, for the testbench
 
-    def trim_phase(self, picoseconds):
-        self.acc = (self.acc + (int(picoseconds) << FRAC_W)) & mask(TS_W + FRAC_W)
-        self.epoch = (self.epoch + 1) & mask(EPOCH_W)
+    first_cycle is the first cycle whose registers were updated by an edge
+    that sampled rst_n high. Configuration values, trims and loads are given
+    with the cycle in which they are presented to the time base.
+    """
 
-    def at(self, cycles):
-        """Counter value after a number of cycles, without advancing"""
-        return ((self.acc + cycles * self.step) & mask(TS_W + FRAC_W)) >> FRAC_W
+    def __init__(self, first_cycle, incr_int=0x930, incr_frac=0xF0F0F0F1, rate_trim=0):
+        self.counter = Counter()
+        self.cycle = first_cycle - 1  # registers still hold their reset values
+        self.config = [incr_int, incr_frac, rate_trim]
+        self.changes = {}
+        self.history = {self.cycle: (0, 0)}
+
+    def set_increment(self, cycle, incr_int, incr_frac, rate_trim=None):
+        self.changes.setdefault(cycle, {})["incr"] = (incr_int, incr_frac, rate_trim)
+
+    def trim(self, cycle, picoseconds):
+        self.changes.setdefault(cycle, {})["trim"] = picoseconds
+
+    def load(self, cycle, value):
+        self.changes.setdefault(cycle, {})["load"] = value
+
+    def at(self, cycle):
+        """(time, epoch) shown during the given cycle"""
+        if cycle in self.history:
+            return self.history[cycle]
+        assert cycle > self.cycle, "cycle before the model's present"
+        while self.cycle < cycle:
+            change = self.changes.pop(self.cycle, {})
+            if "incr" in change:
+                incr_int, incr_frac, rate_trim = change["incr"]
+                self.config[0], self.config[1] = incr_int, incr_frac
+                if rate_trim is not None:
+                    self.config[2] = rate_trim
+            trim = (1, change["trim"]) if "trim" in change else (0, 0)
+            load = (1, change["load"]) if "load" in change else (0, 0)
+            self.counter.edge(*self.config, trim=trim, load=load)
+            self.cycle += 1
+            self.history[self.cycle] = (self.counter.time, self.counter.epoch)
+        return self.history[cycle]
 
 
 def tod(t_event, phase_ps, tx_cal_ps):
@@ -67,20 +122,19 @@ def tod(t_event, phase_ps, tx_cal_ps):
     return ts_add(t_event, phase_ps, tx_cal_ps)
 
 
-def fp_offset_ps(fp_pos, ts_ps):
-    """First-path position (signed, FP_FRAC_W fraction bits) times Ts, rounded"""
-    return shift_round(int(fp_pos) * int(ts_ps), FP_FRAC_W)
+def delay_ps(coarse, fp_pos, bw):
+    """D = round(x x Ts / 1024), halves up, with x = coarse x 1024 + fp_pos"""
+    x = signed((int(coarse) << FP_FRAC_W) + int(fp_pos), 27)
+    return (x * 3125 + (1 << (5 + bw))) >> (6 + bw)
 
 
 def toa(t_event, phase_ps, coarse, fp_pos, bw, rx_cal_ps):
-    """Arrival time: t_event + phase + (coarse + t) x Ts - rx_cal, modulo 2^48
+    """Arrival time: t_base + D - rx_cal, modulo 2^48
 
     fp_pos is the first-path position in samples with FP_FRAC_W fraction
-    bits. The coarse part is exact; the fraction is rounded half up to 1 ps.
+    bits and t_base is the stamped time plus the event phase.
     """
-    ts_ps = SAMPLE_PERIOD_PS[bw]
-    position = (int(coarse) << FP_FRAC_W) + int(fp_pos)
-    return ts_add(t_event, phase_ps, fp_offset_ps(position, ts_ps), -int(rx_cal_ps))
+    return ts_add(t_event, phase_ps, delay_ps(coarse, fp_pos, bw), -int(rx_cal_ps))
 
 
 def position_from_delay(delay_samples):

@@ -1,25 +1,52 @@
 from swrmodel import timebase as tb
 
 
-def test_counter_fraction_carries():
-    counter = tb.Counter(*tb.increment_for_clock(425e6))
-    assert counter.incr_int == 2352
-    counter.tick(425)
-    assert abs(counter.value - 1_000_000) <= 1
+def test_counter_rate_from_reset():
+    line = tb.Timeline(10)
+    assert line.at(10) == (0, 0)
+    # the step reaches the addend one edge later and the time one more
+    assert line.at(11)[0] == 0
+    assert line.at(12)[0] == 0x930
+    time, _ = line.at(10 + 42_500 + 1)
+    assert abs(time - 100_000_000) <= 2
 
 
-def test_counter_wraps_at_48_bits():
-    counter = tb.Counter(1000, 0)
-    counter.load((1 << 48) - 500)
-    counter.tick()
-    assert counter.value == 500
+def test_carry_arrives_one_cycle_late():
+    counter = tb.Counter()
+    for _ in range(3):
+        counter.edge(1, 1 << 31)
+    assert counter.time == 1 and counter.fraction == 0 and counter.carry == 1
+    counter.edge(1, 1 << 31)
+    assert counter.time == 3 and counter.carry == 0
+    counter.edge(1, 1 << 31)
+    assert counter.time == 4
 
 
-def test_load_and_trim_step_epoch():
-    counter = tb.Counter(1, 0)
-    counter.load(5)
-    counter.trim_phase(-3)
-    assert counter.epoch == 2 and counter.value == 2
+def test_load_lands_three_edges_later_and_steps_epoch():
+    line = tb.Timeline(0, incr_int=1000, incr_frac=0)
+    line.load(50, (1 << 48) - 1500)
+    before, epoch = line.at(52)
+    assert epoch == 0 and before == 51 * 1000
+    assert line.at(53) == ((1 << 48) - 1500, 1)
+    assert line.at(54)[0] == (1 << 48) - 500
+    assert line.at(55)[0] == 500
+
+
+def test_trim_moves_time_once():
+    line = tb.Timeline(0, incr_int=1000, incr_frac=0)
+    line.trim(20, -300)
+    base = line.at(22)[0]
+    assert base == 21 * 1000
+    assert line.at(23) == (base + 1000 - 300, 1)
+    assert line.at(24)[0] == base + 2000 - 300
+
+
+def test_trim_and_load_together_step_once():
+    line = tb.Timeline(0, incr_int=1000, incr_frac=0)
+    line.trim(20, 77)
+    line.load(20, 5)
+    assert line.at(23) == (5, 1)
+    assert line.at(24)[0] == 1005
 
 
 def test_toa_wraps_and_subtracts_calibration():

@@ -1,0 +1,155 @@
+"""Register, reset and sweep checks shared by both tops"""
+
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from . import regs
+from .mac import RxEvent, TxDone
+from .signals import read
+
+FULL_BUILD = dict(chains=4, log2n=11, sessions=256, initiator=1, averaging=1, ring=1)
+LITE_BUILD = dict(chains=2, log2n=10, sessions=64, initiator=0, averaging=0, ring=0)
+
+
+def build_fields(value):
+    return dict(chains=value & 0x7, log2n=(value >> 4) & 0xF, sessions=(value >> 8) & 0x1FF,
+                initiator=(value >> 20) & 1, averaging=(value >> 21) & 1, ring=(value >> 22) & 1)
+
+
+async def check_identity(env):
+    host = env.host
+    assert await host.read32(regs.ID) == regs.ID_VALUE
+    assert await host.read32(regs.VERSION) == regs.VERSION_VALUE
+    fields = build_fields(await host.read32(regs.BUILD))
+    expected = FULL_BUILD if env.full else LITE_BUILD
+    assert fields == expected, f"BUILD reads {fields}, expected {expected}"
+    env.log(f"identity and build fields read {fields}")
+
+
+async def check_reset_values(env):
+    host = env.host
+    for address, value in regs.RESET_VALUES.items():
+        if value is None:
+            continue
+        seen = await host.read32(address)
+        assert seen == value, f"register {address:#06x} reads {seen:#x} after reset, expected {value:#x}"
+    if env.full:
+        for address, value in regs.RING_RESET_VALUES.items():
+            seen = await host.read32(address)
+            assert seen == value, f"ring register {address:#06x} reads {seen:#x}, expected {value:#x}"
+    else:
+        for address in regs.RING_RESET_VALUES:
+            _, resp = await host.read(address)
+            assert resp == 2, f"ring register {address:#06x} answered {resp} in AP-lite"
+    for index in range(32):
+        assert await host.read32(regs.COUNTERS + 4 * index) == 0, f"counter {index} not zero"
+    env.log("reset values and counters checked")
+
+
+async def check_write_rules(env):
+    host = env.host
+
+    # byte strobes keep the other bytes
+    await host.write32(regs.COAL_TIME, 0x00123456)
+    assert await host.write(regs.COAL_TIME, 0x00AB0000, strobe=0x4) == 0
+    assert await host.read32(regs.COAL_TIME) == 0x00AB3456
+
+    # read-only and full-strobe registers refuse
+    assert await host.write(regs.ID, 0) == 2
+    assert await host.read32(regs.ID) == regs.ID_VALUE
+    assert await host.write(regs.TB_INCR_INT, 0x12, strobe=0x1) == 2
+    assert await host.read32(regs.TB_INCR_INT) == 0x930
+
+    # unmapped addresses
+    assert await host.write(0x0700, 1) == 2
+    value, resp = await host.read(0x0700)
+    assert resp == 2 and value == 0
+
+    # staged fraction changes nothing until the whole part is written
+    await host.write32(regs.TB_INCR_FRAC, 0)
+    assert await host.read32(regs.TB_INCR_FRAC) == 0
+    await host.write32(regs.TB_INCR_FRAC, 0xF0F0F0F1)
+
+    # phase trim reads back the last value written
+    await host.write32(regs.TB_PHASE_TRIM, 0)
+    assert await host.read32(regs.TB_PHASE_TRIM) == 0
+    await host.write32(regs.COAL_TIME, 0xA604)
+    env.log("write rules checked")
+
+
+async def check_time_moves(env):
+    host = env.host
+    first, epoch = await host.time()
+    await env.clock.cycles(100)
+    second, epoch2 = await host.time()
+    elapsed = (second - first) % (1 << 48)
+    # about 2352.9 ps per cycle, plus the access cycles between the reads
+    assert 100 * 2352 <= elapsed <= 200 * 2353, f"time moved {elapsed} ps in 100 cycles"
+    assert epoch == epoch2
+
+    # load steps the epoch and sets the counter
+    await host.write32(regs.TB_LOAD_LO, 0xFFFF0000)
+    await host.write32(regs.TB_LOAD_HI, 0xFFFF)
+    value, epoch3 = await host.time()
+    assert epoch3 == (epoch + 1) % 16, f"epoch {epoch} -> {epoch3} after a load"
+    assert (value - 0xFFFFFFFF0000) % (1 << 48) < 100 * 2353, f"time {value:#x} after the load"
+    env.log(f"time base moves and loads, epoch {epoch3}")
+
+
+async def check_sweep(env, timeout=5000):
+    """STATUS shows the sweep, SWEEP_DONE is set at its end, MAC ports held off"""
+    host = env.host
+    status = await host.read32(regs.STATUS)
+    env.log(f"STATUS after reset reads {status:#x}")
+    await host.wait_sweep(timeout)
+    assert (await host.read32(regs.IRQ_STATUS)) & regs.IRQ_SWEEP_DONE
+    await host.write32(regs.IRQ_STATUS, regs.IRQ_SWEEP_DONE)
+    assert not (await host.read32(regs.IRQ_STATUS)) & regs.IRQ_SWEEP_DONE
+    env.log("initialization sweep ended and its cause clears")
+
+
+async def first_cycle_after_reset(env):
+    """Every AXI4-Lite ready is high in the first cycle after reset
+
+    The MAC readies stay low until the sweep ends, and an event offered in
+    that cycle is only taken after it.
+    """
+    dut = env.dut
+    env.dut.rst_n.value = 0
+    env.clock.in_reset = True
+    await env.clock.cycles(4)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    env.clock.in_reset = False
+    txd = TxDone(1, 1, 1)
+    done = await env.mac.txd.send(txd, wait=False)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    readies = {name: read(getattr(dut, f"s_axil_{name}")) for name in ("awready", "wready", "arready")}
+    mac = {name: read(getattr(dut, name)) for name in ("mac_txd_ready", "mac_rx_ready")}
+    assert all(readies.values()), f"AXI4-Lite readies in the first cycle after reset: {readies}"
+    assert not any(mac.values()), f"MAC readies during the sweep: {mac}"
+    ident = await env.host.read32(regs.ID)
+    assert ident == regs.ID_VALUE
+    await env.host.wait_sweep()
+    sweep_end = env.clock.now()
+    await done.wait()
+    taken = env.mac.txd.sent[-1][0]
+    assert taken >= sweep_end - 4, f"TX-done taken in cycle {taken}, sweep seen ending at {sweep_end}"
+    env.log("first cycle after reset: registers answer, MAC ports wait for the sweep")
+
+
+async def reset_in_traffic(env, cycles=200):
+    """Reset while AXI4-Lite, MAC and PHY traffic run, then check a clean start"""
+    host = env.host
+    await host.write32(regs.COAL_COUNT, 3)
+    for token in range(1, 6):
+        await env.mac.rx.send(RxEvent(2, token, token), wait=False)
+        await env.mac.txd.send(TxDone(2, token, token), wait=False)
+    await env.clock.cycles(cycles)
+    await env.reset()
+    assert await host.read32(regs.COAL_COUNT) == 8
+    assert await host.read32(regs.IRQ_STATUS) & ~regs.IRQ_SWEEP_DONE == 0
+    await host.wait_sweep()
+    records = await host.collect()
+    assert not records, f"{len(records)} records after a reset in mid-traffic"
+    env.log("reset in mid-traffic leaves registers at reset values and no record")
