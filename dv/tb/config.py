@@ -1,0 +1,87 @@
+"""Block configuration shared by the testbench and the model"""
+
+from dataclasses import dataclass, field
+
+from swrmodel import channels
+from swrmodel.ingest import ToneMap
+
+from . import regs
+
+CODE_WORDS = 512
+
+
+@dataclass
+class DetectorConfig:
+    noise_k: int = 2560  # 10 dB, unsigned 8.8
+    peak_f: int = 655  # -20 dB, unsigned 0.16
+    window: int = 64
+    precursor: int = 16
+    min_snr: int = 40  # 5 log2 units, 15 dB
+    tail_start: int = 512
+    tail_log2len: int = 8
+
+    def as_dict(self):
+        return dict(noise_k=self.noise_k, peak_f=self.peak_f, window=self.window,
+                    precursor=self.precursor, min_snr=self.min_snr)
+
+
+@dataclass
+class BlockConfig:
+    maps: dict = field(default_factory=dict)  # index -> ToneMap
+    tx_cal: list = field(default_factory=lambda: [0] * 16)
+    rx_cal: list = field(default_factory=lambda: [0] * 16)
+    detector: DetectorConfig = field(default_factory=DetectorConfig)
+    gap_limit: int = 0x1000
+    refine: bool = True
+    fit_tol: int = 8
+    path_thresh: int = 0
+    tick: int = 0xA604
+    xchg_timeout: int = 0x40D990
+    report_timeout: int = 0xFFFFFF
+    trim_frac: int = 0x20
+    carrier_recip: int = 0
+
+    def add_map(self, index, tone_map):
+        # each map gets its own aligned region of the code table
+        if not self.maps:
+            tone_map.base = 0
+        else:
+            last = max(m.base + m.n for m in self.maps.values())
+            tone_map.base = (last + 15) & ~15
+        self.maps[index] = tone_map
+        return tone_map
+
+
+def standard_map(log2n, bins=None, taper=0):
+    """Map delivering the default tone set of a transform size"""
+    bins = channels.default_tones(1 << log2n) if bins is None else bins
+    return ToneMap.from_bins(log2n, take=bins, taper=taper)
+
+
+async def program(host, config, enable=True):
+    """Write the configuration through the host window and registers"""
+    for index, tone_map in config.maps.items():
+        words = tone_map.words()
+        first = tone_map.base // 16
+        for offset, word in enumerate(words):
+            await host.write32(regs.WIN_TONE_MAP + 4 * (first + offset), word)
+        await host.write32(regs.MAP_CTRL + 8 * index, regs.map_ctrl(1, tone_map.log2n, tone_map.base))
+        await host.write32(regs.MAP_SIZE + 8 * index, regs.map_size(tone_map.tone_count, tone_map.taper))
+    for index in range(16):
+        await host.write32(regs.TX_CAL + 4 * index, config.tx_cal[index] & 0xFFFF)
+        await host.write32(regs.RX_CAL + 4 * index, config.rx_cal[index] & 0xFFFF)
+    det = config.detector
+    await host.write32(regs.INGEST_CTRL, config.gap_limit)
+    await host.write32(regs.CIR_TAIL, (det.tail_start & 0x7FF) | ((det.tail_log2len & 0xF) << 16))
+    await host.write32(regs.DET_NOISE_K, det.noise_k)
+    await host.write32(regs.DET_PEAK_F, det.peak_f)
+    await host.write32(regs.DET_WINDOW, (det.window & 0x7FF) | ((det.precursor & 0x7FF) << 16))
+    await host.write32(regs.DET_MIN_SNR, det.min_snr)
+    await host.write32(regs.REFINE_CTRL, (config.fit_tol & 0xFF) | ((config.path_thresh & 0xFFFF) << 16))
+    await host.write32(regs.XCHG_TICK, config.tick)
+    await host.write32(regs.XCHG_TIMEOUT, config.xchg_timeout)
+    await host.write32(regs.XCHG_REPORT_TIMEOUT, config.report_timeout)
+    await host.write32(regs.AVG_TRIM, config.trim_frac)
+    await host.write32(regs.AVG_CARRIER_RECIP, config.carrier_recip)
+    if enable:
+        await host.write32(regs.CTRL, regs.CTRL_INGEST | (regs.CTRL_REFINE if config.refine else 0))
