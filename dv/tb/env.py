@@ -5,6 +5,8 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from swrmodel.timebase import Timeline
+
 from . import regs
 from .host import Host, IrqMonitor
 from .mac import MacPorts
@@ -76,10 +78,19 @@ class Env:
         self.host = Host(dut, self.clock)
         self.irq = IrqMonitor(dut)
         self.watch = PortWatch(dut, self.clock)
+        self.timeline = None
+        self.clock.on_reset = self._restart_time
         if self.full and ring_ready < 1.0:
             self.host.ram.aw_channel.set_pause_generator(self._pause(ring_ready, seed + 7))
             self.host.ram.w_channel.set_pause_generator(self._pause(ring_ready, seed + 8))
             self.host.ram.b_channel.set_pause_generator(self._pause(ring_ready, seed + 9))
+
+    def _restart_time(self, first_cycle):
+        self.timeline = Timeline(first_cycle)
+
+    def stamp(self, cycle):
+        """(time, epoch) the time base shows in a cycle"""
+        return self.timeline.at(cycle)
 
     @staticmethod
     def _pause(probability, seed):

@@ -22,14 +22,15 @@ class TimingEvent:
     coarse: int = 0
     toff: int = 0
     phase: int = 0
-    cycle: int = None  # clock edge that sampled it
+    cycle: int = None  # cycle in which it was presented
 
 
 class PhyDriver:
     """Drives the three PHY ports, each from its own queue
 
-    Every item records the cycle of the clock edge that sampled it, so a
-    model can tell the counter value the block captured.
+    A timing event records the cycle in which it was presented (the cycle
+    that the sampling edge ends), so a model can tell the time it was
+    stamped with.
     """
 
     def __init__(self, dut, clock, beat_probability=1.0, seed=1):
@@ -132,7 +133,7 @@ class PhyDriver:
             dut.phy_evt_toff.value = item.toff & 0xFFFF
             dut.phy_evt_phase.value = item.phase
             await RisingEdge(dut.clk)
-            item.cycle = self.clock.now()
+            item.cycle = self.clock.now() - 1
             dut.phy_evt_valid.value = 0
             done.set()
 

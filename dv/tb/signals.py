@@ -44,6 +44,8 @@ class ClockReset:
         self.dut = dut
         self.in_reset = True
         self.reset_count = 0
+        self.reset_cycle = None
+        self.on_reset = None
         self.period_ps = int(round(period_ns * 1000))
         self.clock = Clock(dut.clk, period_ns, unit="ns")
 
@@ -61,7 +63,10 @@ class ClockReset:
         await ClockCycles(self.dut.clk, cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
+        # cycle in which rst_n is first high; the next edge leaves reset
         self.reset_cycle = self.now()
+        if self.on_reset:
+            self.on_reset(self.reset_cycle + 1)
         self.reset_count += 1
 
     async def cycles(self, count):
