@@ -1,0 +1,5 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/timebase/timebase.f
+../../../rtl/checkers/swr_timebase_chk.sv
+tb_timebase_unit.sv

@@ -1,0 +1,494 @@
+"""Directed and random tests of the time base and the frame table."""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+M32 = (1 << 32) - 1
+M48 = (1 << 48) - 1
+
+MEAS_NONE, MEAS_PENDING, MEAS_DONE, MEAS_INVALID = 0, 1, 2, 3
+MEAS_DROP_BUSY, MEAS_DROP_NOEVT, MEAS_DROP_MAP = 4, 5, 6
+MEAS_DROP_OVFL, MEAS_DROP_COUNT, MEAS_DROP_INCMP = 8, 9, 10
+MEAS_TX = 11
+CLAIM_RX, CLAIM_TX, CANCEL = 0, 1, 2
+EVT_RX, EVT_TX = 0, 1
+
+RESET_INCR_INT = 0x930
+RESET_INCR_FRAC = 0xF0F0F0F1
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class CounterModel:
+    """Register-level model of the counter, updated once per rising edge."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.step = 0
+        self.trim1 = (0, 0)
+        self.load1 = (0, 0)
+        self.addend = 0
+        self.trim2 = 0
+        self.load2 = (0, 0)
+        self.frac = 0
+        self.carry = 0
+        self.time = 0
+        self.epoch = 0
+
+    def edge(self, cfg):
+        step = (((cfg["incr_int"] << 32) | cfg["incr_frac"]) + sext(cfg["rate_trim"], 32)) & M48
+        addend = ((self.step >> 32) + (sext(self.trim1[1], 32) if self.trim1[0] else 0)) & M48
+        if self.load2[0]:
+            frac, carry, time = 0, 0, self.load2[1]
+        else:
+            total = self.frac + (self.step & M32)
+            frac, carry = total & M32, total >> 32
+            time = (self.time + self.addend + self.carry) & M48
+        if self.load2[0] or self.trim2:
+            self.epoch = (self.epoch + 1) & 15
+        self.trim2 = self.trim1[0]
+        self.load2 = self.load1
+        self.trim1 = (cfg["phase_trim_stb"], cfg["phase_trim_ps"])
+        self.load1 = (cfg["load_stb"], cfg["load_value"])
+        self.step, self.addend = step, addend
+        self.frac, self.carry, self.time = frac, carry, time
+
+
+def toa_model(base, coarse, fp_pos, bw, rx_cal):
+    position = coarse * 1024 + fp_pos
+    product = position * 3125
+    delay = (product + (1 << (5 + bw))) >> (6 + bw)
+    return (base + delay - rx_cal) & M48
+
+
+PULSES = ("evt_valid", "cfo_valid", "mark_valid", "req_valid", "res_valid",
+          "phase_trim_stb", "load_stb")
+
+
+class Env:
+    """Drives the wrapper one cycle at a time and checks the counter every cycle."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = CounterModel()
+        self.cfg = {"incr_int": RESET_INCR_INT, "incr_frac": RESET_INCR_FRAC, "rate_trim": 0,
+                    "phase_trim_stb": 0, "phase_trim_ps": 0, "load_stb": 0, "load_value": 0}
+        self.tx_cal = [0] * 16
+        self.rx_cal = [0] * 16
+        self.answers = []
+        self.releases = 0
+        self.taken = 0
+        self.cycle = 0
+        self.in_reset = True
+        self.req_driven = 0
+
+    def apply_cfg(self):
+        for name, value in self.cfg.items():
+            getattr(self.dut, name).value = value
+        self.dut.tx_cal.value = sum((v & 0xFFFF) << (16 * i) for i, v in enumerate(self.tx_cal))
+        self.dut.rx_cal.value = sum((v & 0xFFFF) << (16 * i) for i, v in enumerate(self.rx_cal))
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start(start_high=False))
+        self.dut.rst_n.value = 0
+        for name in PULSES:
+            getattr(self.dut, name).value = 0
+        for name in ("lookup_tag", "mark_tag", "mark_status", "req_op", "req_tag", "req_slot",
+                     "res_tag", "res_ok", "res_chain", "res_fp_pos", "res_snr", "res_los",
+                     "res_flags", "cfo_tag", "cfo_hz", "evt_kind", "evt_tag", "evt_bw", "evt_map",
+                     "evt_chain", "evt_coarse", "evt_toff", "evt_phase"):
+            getattr(self.dut, name).value = 0
+        self.dut.rsp_ready.value = 1
+        self.apply_cfg()
+        await FallingEdge(self.dut.clk)
+        await self.reset(3)
+
+    async def reset(self, cycles):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await self.step()
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+
+    async def step(self, cycles=1):
+        for _ in range(cycles):
+            dut = self.dut
+            if not self.in_reset:
+                assert int(dut.time_now.value) == self.model.time, (
+                    f"cycle {self.cycle}: time {int(dut.time_now.value):#x}, "
+                    f"model {self.model.time:#x}")
+                assert int(dut.epoch_now.value) == self.model.epoch, (
+                    f"cycle {self.cycle}: epoch {int(dut.epoch_now.value)}, model {self.model.epoch}")
+                if int(dut.rsp_valid.value) and int(dut.rsp_ready.value):
+                    self.answers.append(self.read_answer())
+                if self.req_driven and int(dut.req_ready.value):
+                    self.taken += 1
+                self.releases += int(dut.path_release.value)
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.in_reset:
+                self.model.reset()
+            else:
+                self.model.edge(self.cfg)
+            await FallingEdge(dut.clk)
+            for name in PULSES:
+                getattr(dut, name).value = 0
+            self.req_driven = 0
+            self.cfg["phase_trim_stb"] = 0
+            self.cfg["load_stb"] = 0
+
+    def read_answer(self):
+        dut = self.dut
+        return {"slot": int(dut.rsp_slot.value), "tag": int(dut.rsp_tag.value),
+                "status": int(dut.rsp_status.value), "stamp": int(dut.rsp_stamp.value),
+                "epoch": int(dut.rsp_epoch.value), "cfo": sext(int(dut.rsp_cfo.value), 24),
+                "snr": int(dut.rsp_snr.value), "los": int(dut.rsp_los.value),
+                "flags": int(dut.rsp_flags.value), "chain": int(dut.rsp_chain.value)}
+
+    async def event(self, kind, tag, bw=0, tone_map=0, chain=0, coarse=0, toff=0, phase=0):
+        """Present one timing event and return the stamp the model expects."""
+        dut = self.dut
+        dut.evt_valid.value = 1
+        dut.evt_kind.value = kind
+        dut.evt_tag.value = tag
+        dut.evt_bw.value = bw
+        dut.evt_map.value = tone_map
+        dut.evt_chain.value = chain
+        dut.evt_coarse.value = coarse & 0xFFFF
+        dut.evt_toff.value = toff & 0xFFFF
+        dut.evt_phase.value = phase
+        stamp = (self.model.time + phase) & M48
+        epoch = self.model.epoch
+        if kind == EVT_TX:
+            stamp = (stamp + self.tx_cal[4 * chain + bw]) & M48
+        await self.step()
+        return stamp, epoch
+
+    async def cfo(self, tag, value):
+        self.dut.cfo_valid.value = 1
+        self.dut.cfo_tag.value = tag
+        self.dut.cfo_hz.value = value & 0xFFFFFF
+        await self.step()
+
+    async def mark(self, tag, status):
+        self.dut.mark_valid.value = 1
+        self.dut.mark_tag.value = tag
+        self.dut.mark_status.value = status
+        await self.step()
+
+    async def request(self, op, tag, slot):
+        dut = self.dut
+        taken = self.taken
+        while True:
+            dut.req_valid.value = 1
+            self.req_driven = 1
+            dut.req_op.value = op
+            dut.req_tag.value = tag
+            dut.req_slot.value = slot
+            await self.step()
+            if self.taken > taken:
+                return
+
+    async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
+        dut = self.dut
+        dut.res_valid.value = 1
+        dut.res_tag.value = tag
+        dut.res_ok.value = ok
+        dut.res_chain.value = chain
+        dut.res_fp_pos.value = fp_pos & ((1 << 23) - 1)
+        dut.res_snr.value = snr
+        dut.res_los.value = los
+        dut.res_flags.value = flags
+        await self.step()
+
+    def lookup(self, tag):
+        self.dut.lookup_tag.value = tag
+
+    async def take_answer(self, limit=20):
+        for _ in range(limit):
+            if self.answers:
+                return self.answers.pop(0)
+            await self.step()
+        raise AssertionError("no join answer")
+
+
+@cocotb.test()
+async def counter_trims_and_loads(dut):
+    """Rate and phase trims, loads and the 48-bit wrap against the register model."""
+    env = Env(dut, 11)
+    await env.start()
+    rng = env.rng
+    trims = loads = 0
+    for cycle in range(4000):
+        roll = rng.random()
+        if roll < 0.01:
+            env.cfg["incr_int"] = rng.choice([RESET_INCR_INT, 1000, 0xFFFF, 0])
+            env.cfg["incr_frac"] = rng.getrandbits(32)
+        elif roll < 0.03:
+            env.cfg["rate_trim"] = rng.getrandbits(32)
+        elif roll < 0.06:
+            env.cfg["phase_trim_stb"] = 1
+            env.cfg["phase_trim_ps"] = rng.getrandbits(32)
+            trims += 1
+        elif roll < 0.08:
+            env.cfg["load_stb"] = 1
+            env.cfg["load_value"] = rng.choice([M48 - rng.randrange(50000), rng.getrandbits(48)])
+            loads += 1
+            if rng.random() < 0.3:
+                env.cfg["phase_trim_stb"] = 1
+                env.cfg["phase_trim_ps"] = rng.getrandbits(32)
+        env.apply_cfg()
+        await env.step()
+        if cycle % 1000 == 999:
+            dut._log.info("cycle %d: time %#x epoch %d", cycle + 1, env.model.time, env.model.epoch)
+    dut._log.info("%d trims and %d loads matched the model", trims, loads)
+
+
+@cocotb.test()
+async def tod_claims(dut):
+    """TX events with calibration, claims answered at once, misses and cancels."""
+    env = Env(dut, 12)
+    env.tx_cal = [env.rng.randrange(-30000, 30000) for _ in range(16)]
+    await env.start()
+    env.cfg["load_stb"] = 1
+    env.cfg["load_value"] = M48 - 20000
+    env.apply_cfg()
+    await env.step(5)
+    expected = {}
+    for tag in range(40, 48):
+        chain, bw = env.rng.randrange(4), env.rng.randrange(4)
+        stamp, epoch = await env.event(EVT_TX, tag, bw=bw, chain=chain,
+                                       phase=env.rng.randrange(2352))
+        expected[tag] = (stamp, epoch, chain)
+    await env.step(3)
+    for slot, tag in enumerate(range(40, 48)):
+        await env.request(CLAIM_TX, tag, slot)
+        answer = await env.take_answer()
+        stamp, epoch, chain = expected[tag]
+        assert answer["status"] == MEAS_TX, answer
+        assert (answer["slot"], answer["tag"]) == (slot, tag), answer
+        assert answer["stamp"] == stamp, f"ToD {answer['stamp']:#x}, expected {stamp:#x}"
+        assert answer["epoch"] == epoch and answer["chain"] == chain, answer
+        dut._log.info("tag %d: ToD %#x", tag, stamp)
+    # A released entry, an RX claim of a TX frame and a foreign tag all miss
+    await env.event(EVT_TX, 50)
+    await env.step(3)
+    for op, tag in ((CLAIM_TX, 40), (CLAIM_RX, 50), (CLAIM_TX, 66)):
+        await env.request(op, tag, 9)
+        answer = await env.take_answer()
+        assert answer["status"] == MEAS_NONE and answer["stamp"] == 0, answer
+        assert (answer["tag"], answer["slot"]) == (tag, 9), answer
+    # A cancel drops the claim, and the entry can be claimed again
+    await env.event(EVT_RX, 51)
+    await env.step(3)
+    await env.request(CLAIM_RX, 51, 3)
+    await env.request(CANCEL, 51, 4)
+    await env.request(CLAIM_RX, 51, 5)
+    answer = await env.take_answer(5)
+    assert answer["status"] == MEAS_NONE and answer["slot"] == 5, "claim of a claimed entry must miss"
+    await env.request(CANCEL, 51, 3)
+    await env.request(CLAIM_RX, 51, 6)
+    await env.step(5)
+    assert not env.answers, "a pending RX claim must wait"
+    await env.mark(51, MEAS_DROP_MAP)
+    answer = await env.take_answer()
+    assert (answer["status"], answer["slot"]) == (MEAS_DROP_MAP, 6), answer
+    dut._log.info("misses, cancel and reclaim behaved as specified")
+
+
+@cocotb.test()
+async def toa_join_orders(dut):
+    """ToA across the 48-bit wrap, with claims before and after the result."""
+    env = Env(dut, 13)
+    rng = env.rng
+    env.rx_cal = [rng.randrange(-30000, 30000) for _ in range(16)]
+    await env.start()
+    env.cfg["load_stb"] = 1
+    env.cfg["load_value"] = M48 - 40000
+    env.apply_cfg()
+    await env.step(5)
+    frames = {}
+    toa_wraps = 0
+    for tag in range(100, 116):
+        bw = rng.randrange(4)
+        coarse = rng.randrange(-2000, 2000)
+        base, epoch = await env.event(EVT_RX, tag, bw=bw, coarse=coarse, chain=3,
+                                      phase=rng.randrange(2352), toff=rng.randrange(-500, 500))
+        frames[tag] = {"bw": bw, "coarse": coarse, "base": base, "epoch": epoch}
+        await env.cfo(tag, rng.randrange(-(1 << 23), 1 << 23))
+    await env.step(4)
+    # Record the CFO values by a second write, the last one wins
+    for tag in frames:
+        value = rng.randrange(-(1 << 23), 1 << 23)
+        frames[tag]["cfo"] = value
+        await env.cfo(tag, value)
+    for tag in frames:
+        env.lookup(tag)
+        await env.step()
+        assert int(dut.lookup_hit.value) == 1, f"lookup of {tag} missed"
+        assert int(dut.lookup_bw.value) == frames[tag]["bw"]
+        assert int(dut.lookup_chains_m1.value) == 3
+        await env.mark(tag, MEAS_PENDING)
+    done = invalid = 0
+    for index, tag in enumerate(frames):
+        frame = frames[tag]
+        early = index % 2 == 0
+        if early:
+            await env.request(CLAIM_RX, tag, index % 16)
+            await env.step(3)
+            assert not env.answers, "claim answered before the result"
+        ok = index % 5 != 4
+        chain = rng.randrange(4)
+        fp_pos = rng.randrange(-(1 << 22), 1 << 22)
+        releases = env.releases
+        await env.result(tag, ok, chain=chain, fp_pos=fp_pos, snr=index, los=2 * index, flags=0x40)
+        await env.step(7)
+        assert env.releases == releases + 1, "path_release must pulse once"
+        if not early:
+            await env.request(CLAIM_RX, tag, index % 16)
+        answer = await env.take_answer()
+        if ok:
+            expected = toa_model(frame["base"], frame["coarse"], fp_pos, frame["bw"],
+                                 env.rx_cal[4 * chain + frame["bw"]])
+            assert answer["status"] == MEAS_DONE, answer
+            assert answer["stamp"] == expected, f"ToA {answer['stamp']:#x}, expected {expected:#x}"
+            toa_wraps += (expected < frame["base"]) != (fp_pos + frame["coarse"] * 1024 < 0)
+            done += 1
+        else:
+            assert answer["status"] == MEAS_INVALID and answer["stamp"] == 0, answer
+            invalid += 1
+        assert answer["cfo"] == frame["cfo"], answer
+        assert answer["epoch"] == frame["epoch"] and answer["chain"] == chain, answer
+        assert (answer["snr"], answer["los"], answer["flags"]) == (index, 2 * index, 0x40)
+    assert int(dut.cnt_meas_done.value) == done
+    assert int(dut.cnt_meas_invalid.value) == invalid
+    wraps = sum(1 for f in frames.values() if f["base"] < (1 << 40))
+    dut._log.info("%d valid and %d invalid results matched, %d bases and %d ToAs past the wrap",
+                  done, invalid, wraps, toa_wraps)
+
+
+@cocotb.test()
+async def lookup_and_marks(dut):
+    """Lookup misses for TX, other tags and admitted frames, and the mark rules."""
+    env = Env(dut, 14)
+    await env.start()
+    await env.event(EVT_RX, 0x23, bw=2, tone_map=5, chain=1, toff=-77)
+    await env.event(EVT_TX, 0x24)
+    await env.step(3)
+    env.lookup(0x23)
+    await env.step()
+    assert int(dut.lookup_hit.value) == 1
+    assert (int(dut.lookup_bw.value), int(dut.lookup_map.value)) == (2, 5)
+    assert sext(int(dut.lookup_toff.value), 16) == -77
+    for tag in (0x24, 0x13, 0x33):
+        env.lookup(tag)
+        await env.step()
+        assert int(dut.lookup_hit.value) == 0, f"lookup of {tag:#x} must miss"
+    # Admission happens once
+    await env.mark(0x23, MEAS_PENDING)
+    env.lookup(0x23)
+    await env.step()
+    assert int(dut.lookup_hit.value) == 0, "an admitted frame must miss"
+    # A second PENDING is ignored, a drop from PENDING applies, later marks do not
+    await env.mark(0x23, MEAS_PENDING)
+    await env.mark(0x23, MEAS_DROP_OVFL)
+    await env.mark(0x23, MEAS_DROP_BUSY)
+    await env.mark(0x23, MEAS_PENDING)
+    await env.mark(0x24, MEAS_DROP_COUNT)
+    await env.result(0x23, 1, fp_pos=5)
+    await env.step(8)
+    await env.request(CLAIM_RX, 0x23, 2)
+    answer = await env.take_answer()
+    assert answer["status"] == MEAS_DROP_OVFL and answer["stamp"] == 0, answer
+    await env.request(CLAIM_TX, 0x24, 3)
+    answer = await env.take_answer()
+    assert answer["status"] == MEAS_TX, answer
+    assert int(dut.cnt_orphan.value) == 1, "the late result must count as an orphan"
+    # CFO for a missing frame is counted
+    await env.cfo(0x77, 5)
+    await env.step(5)
+    assert int(dut.cnt_orphan.value) == 2
+    dut._log.info("lookup and mark rules held")
+
+
+@cocotb.test()
+async def reuse_after_wrap(dut):
+    """300 frames through the 16 entries, some never claimed, and stale tags after the wrap."""
+    env = Env(dut, 15)
+    rng = env.rng
+    await env.start()
+    evicted = lost = 0
+    live = {}
+    for frame in range(300):
+        tag = (frame + 200) & 0xFF
+        index = tag & 15
+        if index in live:
+            if live[index] == "claimed":
+                lost += 1
+            elif live[index] == "live":
+                evicted += 1
+        await env.event(EVT_RX, tag, coarse=frame)
+        live[index] = "live"
+        await env.step(3)
+        await env.mark(tag, MEAS_PENDING)
+        roll = rng.random()
+        if roll < 0.5:
+            await env.result(tag, 1, fp_pos=0)
+            await env.step(6)
+            await env.request(CLAIM_RX, tag, frame % 16)
+            answer = await env.take_answer()
+            assert answer["status"] == MEAS_DONE and answer["tag"] == tag, answer
+            live[index] = "released"
+        elif roll < 0.6:
+            await env.request(CLAIM_RX, tag, frame % 16)
+            live[index] = "claimed"
+        # A stale tag of the same index never matches
+        stale = (tag - 16) & 0xFF
+        await env.request(CLAIM_RX, stale, 15)
+        answer = await env.take_answer()
+        assert answer["status"] == MEAS_NONE and answer["tag"] == stale, answer
+    await env.step(3)
+    assert int(dut.cnt_evict.value) == evicted, f"evict {int(dut.cnt_evict.value)} != {evicted}"
+    assert int(dut.cnt_claim_lost.value) == lost
+    dut._log.info("300 frames: %d evicted unclaimed, %d claims lost", evicted, lost)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with entries, a waiting claim and a result in flight, then use at once."""
+    env = Env(dut, 16)
+    await env.start()
+    for tag in range(8):
+        await env.event(EVT_RX, tag)
+    await env.step(3)
+    await env.mark(3, MEAS_PENDING)
+    await env.request(CLAIM_RX, 3, 1)
+    await env.result(3, 1, fp_pos=100)
+    await env.reset(2)
+    assert int(dut.rsp_valid.value) == 0
+    # First cycle after reset: a timing event is taken
+    base, epoch = await env.event(EVT_RX, 9, coarse=10)
+    assert int(dut.cnt_meas_done.value) == 0 and int(dut.cnt_orphan.value) == 0
+    for tag in range(8):
+        env.lookup(tag)
+        await env.step()
+        assert int(dut.lookup_hit.value) == 0, f"entry {tag} survived reset"
+    env.lookup(9)
+    await env.step()
+    assert int(dut.lookup_hit.value) == 1
+    await env.mark(9, MEAS_PENDING)
+    await env.result(9, 1, fp_pos=0)
+    await env.step(6)
+    await env.request(CLAIM_RX, 9, 0)
+    answer = await env.take_answer()
+    assert answer["stamp"] == toa_model(base, 10, 0, 0, 0) and answer["epoch"] == epoch, answer
+    dut._log.info("reset cleared the table and the first event after it was stamped")
