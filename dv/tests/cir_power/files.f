@@ -1,0 +1,7 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/cir/cir.f
+../../../rtl/checkers/swr_cir_power_chk.sv
+tb_cir_power.sv

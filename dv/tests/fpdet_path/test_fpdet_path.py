@@ -1,0 +1,369 @@
+"""First-path detection through the power store and the detector."""
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from tests.cir_power.cir_ref import combine, detect_chain, summarize
+from tests.cir_power.cir_stim import BeatDriver, synth_cir, zero_inputs
+
+DEFAULT_CFG = {
+    "noise_k": 2560,  # 10 dB
+    "peak_f": 655,  # -20 dB
+    "window": 256,
+    "precursor": 32,
+    "min_snr": 64,  # 24 dB
+    "tail_start": 0,
+    "tail_log2len": 0,
+}
+
+FIELDS = ("tag", "bw", "credible", "chain", "log2n", "cross_idx", "peak_idx", "fp_pwr", "snr",
+          "los_ratio", "los_spacing", "bexp")
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.nprng = np.random.default_rng(seed)
+        self.driver = BeatDriver(dut, self.rng)
+        self.results = []
+        self.ready_prob = 1.0
+        self.releases = 0
+        self.chain_reads = []
+        self.chain_bmax_reads = []
+        self.chain_hold = []
+        self.monitor_on = True
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        zero_inputs(dut)
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.configure(DEFAULT_CFG, [0] * 16)
+        self.dut.out_ready.value = 0
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+
+    def configure(self, cfg, rx_cal):
+        dut = self.dut
+        for name in ("noise_k", "peak_f", "window", "precursor", "min_snr", "tail_start", "tail_log2len"):
+            getattr(dut, name).value = cfg[name]
+        packed = 0
+        for entry, value in enumerate(rx_cal):
+            packed |= (value & 0xFFFF) << (16 * entry)
+        dut.rx_cal.value = packed
+
+    async def monitor(self):
+        """Collect results with random backpressure and count reads per chain."""
+        dut = self.dut
+        reads = bmax_reads = hold = 0
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.rst_n.value) == 0:
+                reads = bmax_reads = hold = 0
+                continue
+            reads += int(dut.pwr_rd_en.value)
+            bmax_reads += int(dut.bmax_rd_en.value)
+            if int(dut.in_valid.value) and not int(dut.in_ready.value):
+                hold += 1
+            if int(dut.release_chain.value):
+                self.releases += 1
+                self.chain_reads.append(reads)
+                self.chain_bmax_reads.append(bmax_reads)
+                self.chain_hold.append(hold)
+                reads = bmax_reads = hold = 0
+            ready = self.rng.random() < self.ready_prob
+            if int(dut.out_valid.value) and ready:
+                flags = int(dut.out_flags.value)
+                self.results.append({
+                    "tag": int(dut.out_tag.value),
+                    "bw": int(dut.out_bw.value),
+                    "credible": int(dut.out_credible.value),
+                    "chain": int(dut.out_chain.value),
+                    "log2n": int(dut.out_log2n.value),
+                    "cross_idx": signed(int(dut.out_cross_idx.value), 13),
+                    "peak_idx": signed(int(dut.out_peak_idx.value), 13),
+                    "fp_pwr": int(dut.out_fp_pwr.value),
+                    "snr": int(dut.out_snr.value),
+                    "los_ratio": int(dut.out_los_ratio.value),
+                    "los_spacing": int(dut.out_los_spacing.value),
+                    "bexp": int(dut.out_bexp.value),
+                    "no_credible": (flags >> 7) & 1,
+                    "wrapped": (flags >> 6) & 1,
+                    "sat": (flags >> 5) & 1,
+                    "ovf": (flags >> 4) & 1,
+                    "fit_bits": flags & 0xF,
+                })
+            dut.out_ready.value = int(ready)
+
+    async def measure(self, chains, log2n, cfg, rx_cal, tag=5, bw=2, timeout=200000):
+        """chains: list of dicts with re, im and optional chain, sat, ovf, bexp."""
+        self.configure(cfg, rx_cal)
+        model_chains = []
+        for position, chain in enumerate(chains):
+            number = chain.get("chain", position)
+            summary = summarize(chain["re"], chain["im"], log2n, cfg["tail_start"], cfg["tail_log2len"],
+                                chain.get("sat", False), chain.get("ovf", False))
+            model_chains.append((number, summary, chain.get("bexp", 0)))
+        expected = combine(model_chains, cfg, rx_cal, bw, tag, log2n)
+        count = len(self.results)
+        for position, chain in enumerate(chains):
+            order = chain.get("order")
+            await self.driver.send_chain(chain["re"], chain["im"], log2n, order=order, tag=tag, bw=bw,
+                                         chain=chain.get("chain", position),
+                                         last_chain=position == len(chains) - 1,
+                                         sat=chain.get("sat", False), ovf=chain.get("ovf", False),
+                                         bexp=chain.get("bexp", 0))
+        for _ in range(timeout):
+            if len(self.results) > count:
+                break
+            await FallingEdge(self.dut.clk)
+        assert len(self.results) == count + 1, "no result from the detector"
+        got = self.results[-1]
+        for key, value in expected.items():
+            assert got[key] == value, f"{key}: got {got[key]}, expected {value}\n got {got}\n want {expected}"
+        assert got["fit_bits"] == 0
+        block = (1 << log2n) // 64
+        for reads in self.chain_reads[-len(chains):]:
+            assert reads <= 2 * block + 20, f"{reads} power reads for block size {block}"
+        for reads in self.chain_bmax_reads[-len(chains):]:
+            assert reads <= 67, f"{reads} block-maximum reads"
+        return got, model_chains
+
+
+def chain_of(bench, log2n, paths, noise_rms=40.0, peak_amp=60000.0, **extra):
+    re, im = synth_cir(bench.nprng, log2n, paths, noise_rms=noise_rms, peak_amp=peak_amp)
+    order = list(range(1 << log2n))
+    bench.rng.shuffle(order)
+    return dict(re=re, im=im, order=order, **extra)
+
+
+def tail_cfg(log2n, **changes):
+    cfg = dict(DEFAULT_CFG)
+    n = 1 << log2n
+    cfg["tail_start"] = n // 2
+    cfg["tail_log2len"] = log2n - 2
+    cfg["window"] = min(256, n // 2)
+    cfg.update(changes)
+    return cfg
+
+
+@cocotb.test()
+async def fpdet_single_path_every_size(dut):
+    """One path at every size from 64 to 2048, two chains each."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    for log2n in range(6, 12):
+        n = 1 << log2n
+        delay = bench.rng.uniform(2, n / 8)
+        chains = [chain_of(bench, log2n, [(delay, 0, bench.rng.uniform(0, 6.3))]) for _ in range(2)]
+        got, _ = await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+        assert got["credible"] == 1
+        assert abs(got["cross_idx"] - delay) < 3, f"crossing {got['cross_idx']} for delay {delay:.2f}"
+        dut._log.info("size %d: delay %.2f, crossing %d, local peak %d, snr %d", n, delay,
+                      got["cross_idx"], got["peak_idx"], got["snr"])
+
+
+@cocotb.test()
+async def fpdet_two_paths_10ns(dut):
+    """Direct path 6 dB under an echo 10 ns later at 80 MHz (0.8 sample)."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    log2n = 10
+    for trial in range(4):
+        delay = 4.0 + trial * 0.3
+        paths = [(delay, -6.0, 0.0), (delay + 0.8, 0.0, bench.rng.uniform(0, 6.3))]
+        chains = [chain_of(bench, log2n, paths)]
+        got, _ = await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+        assert got["credible"] == 1
+        dut._log.info("direct %.2f: crossing %d, local peak %d, los ratio %d, spacing %d", delay,
+                      got["cross_idx"], got["peak_idx"], got["los_ratio"], got["los_spacing"])
+
+
+@cocotb.test()
+async def fpdet_wrapped_first_path(dut):
+    """A first path before index 0 appears at the end of the CIR as a negative delay."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    for log2n, delay in ((6, -1.5), (9, -3.0), (11, -6.2), (11, 0.3)):
+        chains = [chain_of(bench, log2n, [(delay, -3.0, 0.0), (delay + 5, 0.0, 1.0)])]
+        cfg = tail_cfg(log2n, window=min(64, (1 << log2n) // 2), precursor=16)
+        got, _ = await bench.measure(chains, log2n, cfg, [0] * 16)
+        assert got["credible"] == 1
+        if delay < -1:
+            assert got["wrapped"] == 1 and got["cross_idx"] < 0
+        dut._log.info("size %d, delay %.1f: crossing %d, wrapped %d", 1 << log2n, delay, got["cross_idx"],
+                      got["wrapped"])
+
+
+@cocotb.test()
+async def fpdet_saturated_and_overflowed(dut):
+    """Saturated and overflowed chains are never chosen, even when earlier."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    log2n = 9
+    chains = [
+        chain_of(bench, log2n, [(3.0, 0, 0.0)], sat=True),
+        chain_of(bench, log2n, [(3.0, 0, 1.0)], ovf=True),
+        chain_of(bench, log2n, [(6.0, 0, 2.0)]),
+        chain_of(bench, log2n, [(9.0, 0, 3.0)]),
+    ]
+    got, _ = await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+    assert got["credible"] == 1 and got["chain"] == 2
+    assert got["sat"] == 1 and got["ovf"] == 1
+    chains = [chain_of(bench, log2n, [(3.0, 0, 0.0)], sat=True, chain=0),
+              chain_of(bench, log2n, [(3.0, 0, 0.0)], ovf=True, chain=1)]
+    got, _ = await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+    assert got["credible"] == 0 and got["no_credible"] == 1
+    dut._log.info("saturated and overflowed chains skipped")
+
+
+@cocotb.test()
+async def fpdet_undetectable(dut):
+    """Noise only, a threshold above the peak, or too little SNR: invalid, never a number."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    log2n = 8
+    noise = [chain_of(bench, log2n, [(5.0, 0, 0.0)], peak_amp=1.0, noise_rms=300.0) for _ in range(2)]
+    got, _ = await bench.measure(noise, log2n, tail_cfg(log2n), [0] * 16)
+    assert got["credible"] == 0 and got["no_credible"] == 1
+    chains = [chain_of(bench, log2n, [(5.0, 0, 0.0)], noise_rms=10000.0)]
+    got, model = await bench.measure(chains, log2n, tail_cfg(log2n, noise_k=0xFFFF), [0] * 16)
+    assert not detect_chain(model[0][1], tail_cfg(log2n, noise_k=0xFFFF))["found"]
+    assert got["credible"] == 0
+    got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, min_snr=255), [0] * 16)
+    assert got["credible"] == 0 and got["cross_idx"] == 0 and got["snr"] == 0
+    dut._log.info("undetectable first paths give invalid results")
+
+
+@cocotb.test()
+async def fpdet_combining(dut):
+    """All chains credible against one credible, calibration and the tie rule."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    log2n = 10
+    bw = 2
+    paths = [(7.0, 0, 0.0)]
+    same = [chain_of(bench, log2n, paths, noise_rms=0.0) for _ in range(4)]
+    for chain in same:
+        chain["re"], chain["im"] = same[0]["re"], same[0]["im"]
+    got, _ = await bench.measure(same, log2n, tail_cfg(log2n), [0] * 16, bw=bw)
+    assert got["chain"] == 0, "a tie must go to the first chain"
+    cal = [0] * 16
+    cal[4 * 2 + bw] = 12500
+    got, _ = await bench.measure(same, log2n, tail_cfg(log2n), cal, bw=bw)
+    assert got["chain"] == 2, "the calibrated earliest chain must win"
+    cal[4 * 3 + bw] = 12500
+    got, _ = await bench.measure(same, log2n, tail_cfg(log2n), cal, bw=bw)
+    assert got["chain"] == 2, "a calibrated tie must go to the lower chain"
+    mixed = [chain_of(bench, log2n, [(7.0 + c, 0, c)], noise_rms=30.0) for c in range(4)]
+    mixed[0]["sat"] = True
+    mixed[1]["ovf"] = True
+    mixed[3]["ovf"] = True
+    got, _ = await bench.measure(mixed, log2n, tail_cfg(log2n), [0] * 16, bw=bw)
+    assert got["chain"] == 2
+    dut._log.info("combining and ties checked")
+
+
+@cocotb.test()
+async def fpdet_stall_2048(dut):
+    """Four 2048-point chains back to back: the IFFT is held only while the detector reads."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    log2n = 11
+    chains = [chain_of(bench, log2n, [(40.0, -3, 0.0), (52.0, 0, 1.0)], noise_rms=30.0) for _ in range(4)]
+    await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16, bw=3)
+    holds = bench.chain_hold[-4:]
+    dut._log.info("IFFT held %s cycles after each chain", holds)
+    assert max(holds[:3]) < 120
+
+
+@cocotb.test()
+async def fpdet_abort_and_reset(dut):
+    """Abort and reset in mid-measurement drop it, and the next one is clean."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    log2n = 9
+    chains = [chain_of(bench, log2n, [(4.0 + c, 0, c)]) for c in range(3)]
+    count = len(bench.results)
+    await bench.driver.send_chain(chains[0]["re"], chains[0]["im"], log2n, last_chain=False)
+    await bench.driver.send_chain(chains[1]["re"], chains[1]["im"], log2n, chain=1, last_chain=False,
+                                  stop_after=200)
+    dut.abort.value = 1
+    await FallingEdge(dut.clk)
+    dut.abort.value = 0
+    got, _ = await bench.measure(chains[1:], log2n, tail_cfg(log2n), [0] * 16)
+    assert len(bench.results) == count + 1
+
+    # Abort with the result waiting
+    bench.ready_prob = 0.0
+    await bench.driver.send_chain(chains[0]["re"], chains[0]["im"], log2n)
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+        if int(dut.out_valid.value):
+            break
+    assert int(dut.out_valid.value) == 1
+    dut.abort.value = 1
+    await FallingEdge(dut.clk)
+    dut.abort.value = 0
+    assert int(dut.out_valid.value) == 0
+    bench.ready_prob = 0.7
+    await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+
+    # Reset while the detector searches
+    await bench.driver.send_chain(chains[0]["re"], chains[0]["im"], log2n, last_chain=False)
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    await bench.reset()
+    await bench.measure(chains, log2n, tail_cfg(log2n), [0] * 16)
+    dut._log.info("abort and reset checked, %d results", len(bench.results))
+
+
+@cocotb.test()
+async def fpdet_random(dut):
+    """Random channels, sizes and settings against the model."""
+    bench = Bench(dut, 29 + cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.ready_prob = 0.6
+    rng = bench.rng
+    credible = 0
+    for trial in range(60):
+        log2n = rng.choice([6, 6, 7, 8, 9, 10, 11])
+        n = 1 << log2n
+        count = rng.randint(1, 4)
+        chains = []
+        base = rng.uniform(-4, n / 4)
+        for number in range(count):
+            paths = [(base + rng.uniform(0, 1), rng.uniform(-8, 0), rng.uniform(0, 6.3))]
+            paths += [(base + rng.uniform(0.8, 20), rng.uniform(-6, 6), rng.uniform(0, 6.3))
+                      for _ in range(rng.randint(0, 4))]
+            chains.append(chain_of(bench, log2n, paths, noise_rms=rng.choice([0.0, 50.0, 500.0, 5000.0]),
+                                   peak_amp=rng.choice([3000.0, 60000.0, 150000.0]),
+                                   sat=rng.random() < 0.1, ovf=rng.random() < 0.1,
+                                   bexp=rng.randrange(32), chain=number))
+        cfg = {
+            "noise_k": rng.choice([0, 256, 2560, 25600, rng.randrange(65536)]),
+            "peak_f": rng.choice([0, 65, 655, 6554, rng.randrange(65536)]),
+            "window": rng.choice([0, 1, 7, 64, 300, rng.randrange(2048)]),
+            "precursor": rng.choice([0, 16, rng.randrange(2048)]),
+            "min_snr": rng.choice([0, 40, 64, 120, rng.randrange(256)]),
+            "tail_start": rng.randrange(2048),
+            "tail_log2len": rng.randrange(16),
+        }
+        cal = [rng.randrange(-4000, 4000) for _ in range(16)]
+        got, _ = await bench.measure(chains, log2n, cfg, cal, tag=trial, bw=rng.randrange(4))
+        credible += got["credible"]
+    dut._log.info("60 random measurements matched the model, %d credible", credible)

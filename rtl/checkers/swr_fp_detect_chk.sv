@@ -1,0 +1,62 @@
+// First-path detector checker
+
+module swr_fp_detect_chk
+  import swr_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       abort,
+    input logic       sum_valid,
+    input logic       release_chain,
+    input logic       pwr_rd_en,
+    input logic       bmax_rd_en,
+    input logic       out_valid,
+    input logic       out_ready,
+    input fp_result_t out_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_release_with_summary :
+  assert property (release_chain |-> sum_valid);
+
+  a_reads_with_summary :
+  assert property (pwr_rd_en || bmax_rd_en |-> sum_valid);
+
+  a_one_read_kind :
+  assert property (!(pwr_rd_en && bmax_rd_en));
+
+  a_out_holds :
+  assert property (out_valid && !out_ready && !abort |=> out_valid && $stable(out_data));
+
+  a_credible_flag :
+  assert property (out_valid |-> out_data.credible != out_data.flags.no_credible);
+
+  a_invalid_has_no_number :
+  assert property (out_valid && !out_data.credible |->
+      out_data.cross_idx == '0 && out_data.peak_idx == '0 && out_data.fp_pwr == '0 &&
+      out_data.snr == '0 && out_data.los_ratio == '0 && out_data.los_spacing == '0 &&
+      !out_data.flags.wrapped);
+
+  a_credible_clean :
+  assert property (out_valid && out_data.credible |->
+      out_data.peak_idx >= out_data.cross_idx &&
+      out_data.flags.wrapped == (out_data.cross_idx < 0));
+
+  a_no_new_chain_while_offering :
+  assert property (out_valid |-> !release_chain);
+
+endmodule
+
+bind swr_fp_detect swr_fp_detect_chk u_swr_fp_detect_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .sum_valid    (rd.sum_valid),
+    .release_chain(rd.release_chain),
+    .pwr_rd_en    (rd.pwr_rd_en),
+    .bmax_rd_en   (rd.bmax_rd_en),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_data     (out.data)
+);

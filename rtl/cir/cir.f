@@ -1,0 +1,2 @@
+swr_cir_power.sv
+swr_fp_detect.sv
