@@ -57,15 +57,12 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def candidates(unit_dir):
+def candidates(paths):
     control, data = [], []
-    for name in sorted(os.listdir(unit_dir)):
-        if not name.endswith(".sv"):
-            continue
-        path = os.path.join(unit_dir, name)
+    for path in paths:
         with open(path, encoding="utf-8") as handle:
             for number, text in enumerate(handle, start=1):
-                if SKIP.match(text) or not any(re.search(op, text) for op, _ in OPERATORS):
+                if SKIP.match(text) or "rst_n" in text or not any(re.search(op, text) for op, _ in OPERATORS):
                     continue
                 entry = f"{os.path.relpath(path, ROOT)}:{number}"
                 (control if CONTROL_WORDS.search(text) else data).append(entry)
@@ -96,7 +93,8 @@ def mutate(text):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidates(os.path.join(ROOT, "rtl", args.unit))
+    files = [os.path.join(ROOT, name) for name in args.files]
+    control, data = candidates(files)
     wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for kind, pool in (("control", control), ("data", data)):
@@ -181,6 +179,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit")
     draw_parser.add_argument("test")
+    draw_parser.add_argument("files", nargs="+", help="RTL files of the unit")
     draw_parser.add_argument("--count", type=int, default=3)
     draw_parser.add_argument("--seed", default="1")
     run_parser = sub.add_parser("run")
