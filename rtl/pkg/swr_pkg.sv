@@ -322,6 +322,16 @@ package swr_pkg;
     logic signed [CFO_W-1:0] cfo_hz;
   } avg_xchg_t;
 
+  // Matcher discard and error counters
+  typedef struct packed {
+    logic [15:0] duplicate;
+    logic [15:0] stale;
+    logic [15:0] out_of_order;
+    logic [15:0] no_burst;
+    logic [15:0] join_unmatched;
+    logic [15:0] protocol;
+  } mtch_cnt_t;
+
   // Matcher to scheduler outcome
   typedef enum logic [1:0] {
     OUT_NEXT      = 2'd0,

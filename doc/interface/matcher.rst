@@ -1,0 +1,369 @@
+MAC event matcher
+~~~~~~~~~~~~~~~~~
+
+The matcher (``swr_matcher``) pairs the scheduler's opens with the MAC's
+TX-done and RX events, claims the frames those events name in the time
+base's frame table, and turns every exchange into exactly one 256-bit
+record. It holds 16 exchange slots in flops and a per-session table in a
+one-port RAM. Each table entry names the slots its session uses, so every
+event is matched by a direct index and a compare of at most three tokens.
+
+Ports
+^^^^^
+
+.. list-table:: ``swr_matcher``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``NUM_SESSIONS``
+     - parameter
+     - sessions (256 in AP-full, 64 in AP-lite)
+   * - ``HAS_INITIATOR``
+     - parameter
+     - 1 builds the initiator role and the averaging port
+   * - ``clk``, ``rst_n``
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``cfg``
+     - ``xchg_cfg_t``
+     - ``xchg_timeout`` and ``report_timeout`` in cycles
+   * - ``txdone``
+     - ``swr_vr_if.dst``, ``mac_txdone_t``
+     - TX-done events from the MAC
+   * - ``rx``
+     - ``swr_vr_if.dst``, ``mac_rx_t``
+     - RX events from the MAC
+   * - ``xchg``
+     - ``swr_xchg_if.matcher``
+     - opens, outcomes, closes, aborts and credits with the scheduler
+   * - ``join``
+     - ``swr_ftab_join_if.matcher``
+     - claims and cancels in the frame table, join answers
+   * - ``rec``
+     - ``swr_vr_if.src``, ``logic [255:0]``
+     - exchange records (``xchg_rec_t``) to the host
+   * - ``rec_accepted``
+     - logic
+     - one-cycle pulse from the host for every exchange record it has
+       accepted, in the order the records left ``rec``
+   * - ``avg``
+     - ``swr_vr_if.src``, ``avg_xchg_t``
+     - ended initiator exchanges to the averaging unit
+   * - ``counters``
+     - ``mtch_cnt_t``
+     - discard and error counters
+   * - ``sweep_busy``
+     - logic
+     - high from reset until the session table is cleared
+
+Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
+
+.. list-table:: Counters (``mtch_cnt_t``)
+   :header-rows: 1
+
+   * - Field
+     - Counts
+   * - ``duplicate``
+     - events and follow-ups whose token equals the session's last ended token
+   * - ``stale``
+     - events and follow-ups with an older token (see Classification)
+   * - ``out_of_order``
+     - events and follow-ups with a newer token that matches no live exchange
+   * - ``no_burst``
+     - peer frames with no live burst, after the close, or beyond the burst's
+       exchange count
+   * - ``join_unmatched``
+     - join answers that match no open claim of the slot they name
+   * - ``protocol``
+     - opens with no free slot, retries with no slot waiting, and TX-done
+       events with a status the kind does not allow
+
+Slots and the session table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A responder exchange takes one slot. An initiator burst takes two slots,
+a primary and a secondary, for its whole life. The primary holds the burst
+(live, closed, exchange count and limit, averaging slot) and first carries
+the burst request. Both slots then serve as the burst's two exchange lanes.
+Each slot has one of five states.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - free
+     - no exchange (a burst lane may be free while its burst lives)
+   * - wait
+     - collecting TX-done, RX event and the two joins
+   * - retry
+     - the frame was not acknowledged and the scheduler will re-send it
+   * - report
+     - initiator exchange joined locally, waiting for the peer's follow-up
+   * - end
+     - status decided, record and outcome not yet delivered
+
+The session table has one 28-bit word per session.
+
+.. list-table:: Session table word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0, 4:1
+     - ``xv``, ``xslot``
+     - the responder exchange, or the burst request, of the session
+   * - 5, 9:6
+     - ``rv0``, ``rslot0``
+     - the older open initiator exchange
+   * - 10, 14:11
+     - ``rv1``, ``rslot1``
+     - the newer open initiator exchange
+   * - 15, 19:16
+     - ``bv``, ``bslot``
+     - the primary slot of the live burst
+   * - 27:20
+     - ``last``
+     - token of the last exchange of the session that ended (0 after reset)
+
+A table reference is removed in the same step that moves its slot to the end
+state, so a table word never names a slot that another session can take.
+
+Opens
+^^^^^
+
+The matcher accepts every open (there is no ready). It allocates the slot at
+once, to the lowest free slot, and an initiator burst gets the two lowest
+free slots (the lower is the primary). The scheduler's credits guarantee a
+free slot. An open that finds none is dropped and counted as ``protocol``.
+The table word is written later by the pipeline. An open with
+``open_retry = 1`` allocates nothing. It re-targets the slot in ``xslot``,
+which must be in the retry state, with the new token and retry budget. One
+that finds no slot in the retry state is counted as ``protocol``.
+
+Responder exchange
+^^^^^^^^^^^^^^^^^^
+
+The slot waits for the TX-done of kind 0 and the RX event of kind 0 with the
+slot's token, in either order. An acknowledged TX-done claims the TX tag
+(t1) and the response claims the RX tag (t4). A TX-done with no
+acknowledgment or a failure cancels any RX claim. The slot then enters the
+retry state with outcome ``OUT_RETRY`` when ``retries_left`` is above 0, and
+otherwise ends ``FAILED`` with ``OUT_NEXT``. When both joins have answered,
+the slot ends with the status below and outcome ``OUT_NEXT``.
+
+.. list-table:: Status at the end of the joins
+   :header-rows: 1
+
+   * - Condition, first that holds
+     - Status
+   * - the TX answer is not ``MEAS_TX``, or the RX answer is not ``MEAS_DONE``
+     - ``XST_INVALID``
+   * - the two epochs differ
+     - ``XST_TB_STEP``
+   * - otherwise
+     - ``XST_COMPLETE``
+
+Only a ``COMPLETE`` responder outcome carries ``out_fu_valid = 1`` with t1
+and t4.
+
+Initiator burst
+^^^^^^^^^^^^^^^
+
+The burst request uses the responder rules for its TX-done of kind 0. When it
+is acknowledged the burst is live, the primary's lane becomes free, and the
+request leaves no record and no outcome. When it fails with no retries left
+or times out, it ends with a ``FAILED`` or ``TIMEOUT`` record and the burst
+is closed. Note that such a burst then gives ``OUT_BURST_END``, not
+``OUT_NEXT``.
+
+An RX event of kind 1 or 2 for the session is handled in two steps.
+
+1. If ``fu_valid`` is set, the follow-up goes to the open initiator exchange
+   (``rslot0`` or ``rslot1``) whose token equals ``fu_token``. It stores
+   ``t1 = fu_ta`` and ``t4 = fu_tb``. An exchange in the report state ends
+   ``COMPLETE`` at once. One still in the wait state ends when its joins
+   answer. A follow-up that matches neither is classified and counted.
+2. For kind 1 only, the frame opens an exchange if the burst is live, not
+   closed and has opened fewer than ``open_exchanges`` exchanges, and its
+   token is not a duplicate of the burst's newest frame or of an open
+   exchange (counted as ``duplicate``). Otherwise it is counted as
+   ``no_burst``. If two exchanges are still open, the older ends
+   ``NO_REPORT`` first. The new exchange takes the lane that no open
+   exchange uses and claims the frame's RX tag (t2).
+
+The TX-done of kind 1 with status 3 for an open exchange's token claims the
+TX tag (t3). Any other status ends that exchange ``FAILED``. When both joins
+have answered, a status other than ``COMPLETE`` from the table above ends
+the exchange at once. A ``COMPLETE`` exchange gives ``OUT_NEXT`` (the local
+outcome) and moves to the report state, or ends ``COMPLETE`` if its
+follow-up has already arrived. An exchange that ends before its local
+outcome, for any cause but an abort, gives ``OUT_NEXT`` when it ends. The
+frame-table entries are released by their join answers, so an exchange in
+the report state holds no claim.
+
+The scheduler closes the burst with ``close_valid``. The matcher then opens
+no more exchanges for it. When the burst is closed and both lanes are free,
+the matcher gives ``OUT_BURST_END`` and then returns the two credits.
+
+Classification
+^^^^^^^^^^^^^^
+
+An event whose token ``t`` matches no open exchange of its session is
+compared with a reference token ``R`` on the raw 8-bit values. It is a
+duplicate when ``t = R``, stale when ``(R - t) mod 256`` lies in 1 to 127,
+and out of order otherwise. It is discarded and counts once. For TX-done
+and RX events of kind 0, ``R`` is the token of the slot in ``xslot`` when
+the session has one (so a second TX-done for the frame in flight is a
+duplicate, and an event for a token replaced by a retry is stale), and the
+table's ``last`` token otherwise. For initiator events and follow-ups,
+``R`` is ``last``. A follow-up that matches nothing is classified by its
+``fu_token``. Late events for an exchange that ended or was aborted are
+discarded this way.
+
+Timeouts
+^^^^^^^^
+
+A free-running 24-bit cycle counter stamps a slot when it is opened and on
+every event that moves it. A sweeping pointer visits one slot per cycle. It
+marks a slot expired when the slot has waited at least ``xchg_timeout``
+cycles in the wait state, or ``report_timeout`` cycles in the report state,
+and the pipeline ends it with ``TIMEOUT`` (and ``OUT_NEXT``) or
+``NO_REPORT``. The retry state has no timeout because the scheduler's
+spacing bounds it. An event that moves an expired slot before the pipeline
+acts on the mark clears the mark.
+
+Abort
+^^^^^
+
+``abort_valid`` is held until ``abort_ready``, which is a one-cycle pulse.
+The matcher ends every slot its table word names with ``ABORTED`` (slots
+already in the end state keep their status), cancels their open claims with
+``JOIN_CANCEL``, closes the session's burst, and clears the word except
+``last``. Aborted exchanges give no outcome, and an aborted burst gives no
+``OUT_BURST_END``, so only its credits come back. Opens reach the table
+before an abort, so an open accepted before ``abort_valid`` rises is
+aborted too. The scheduler must not open the session again before
+``abort_ready``. ``close_valid`` and ``close_ready`` follow the same rule.
+
+Records, outcomes and credits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A slot in the end state first cancels any claim that has not been answered.
+Its record then goes out on ``rec``. For an initiator exchange, the matcher
+waits for the ``rec_accepted`` pulse of that record, then sends the
+exchange on ``avg``. The slot retires when its record, its averaging
+transfer and its outcome are all delivered and its claims are settled. A
+retired responder slot returns one credit (``credit_valid`` with
+``credit_count = 1``). A retired burst lane only becomes free, and the
+burst's last retirement returns two credits. At most one slot retires per
+cycle. Between slots, records, outcomes and join requests leave lowest slot
+first, so their order across slots is free.
+
+.. list-table:: Exchange record fields (``xchg_rec_t``)
+   :header-rows: 1
+
+   * - Field
+     - Responder
+     - Initiator
+   * - ``rtype``, ``status``
+     - ``REC_EXCHANGE``, the slot's status
+     - same
+   * - ``session``, ``token``, ``role``
+     - from the open, the last token sent
+     - the peer frame's token, role 1
+   * - ``t1``
+     - TX answer stamp
+     - ``fu_ta``
+   * - ``t2``
+     - 0
+     - RX answer stamp
+   * - ``t3``
+     - 0
+     - TX answer stamp
+   * - ``t4``
+     - RX answer stamp
+     - ``fu_tb``
+   * - ``toa_valid``, ``toa_chain``, ``snr``, ``los_ratio``
+     - from the RX answer
+     - from the RX answer
+   * - ``retries``
+     - number of re-sends
+     - 0, or the re-sends of a burst request
+   * - ``burst_seq``
+     - from the open
+     - from the burst's open
+
+A stamp field is 0 when its answer has not arrived or did not carry a valid
+stamp (a TX answer other than ``MEAS_TX`` or an RX answer other than
+``MEAS_DONE``), and the follow-up stamps are 0 without a follow-up. A failed
+burst request gives a record with role 1 and the request's token.
+
+Every ended initiator exchange goes to ``avg`` with ``session``,
+``avg_slot`` of its burst, t1 to t4 as in the record, the CFO of the RX
+answer, and ``stamps_valid = 1`` only for ``COMPLETE``.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Kind
+     - Given when
+   * - ``OUT_RETRY``
+     - a frame or burst request was not acknowledged and ``retries_left`` is
+       above 0, with the failed token
+   * - ``OUT_NEXT``
+     - a responder exchange ends, or an initiator exchange has its local
+       outcome, for any cause but an abort
+   * - ``OUT_BURST_END``
+     - a closed burst has no open exchange left, with the burst request's
+       token
+
+Outcomes carry the generation of the open.
+
+Frame-table joins
+^^^^^^^^^^^^^^^^^
+
+Each slot has one TX and one RX claim. A claim is requested when its MAC
+event is matched and leaves on ``join`` as ``JOIN_CLAIM_TX`` or
+``JOIN_CLAIM_RX`` with the tag and the slot. ``rsp_ready`` is always 1. An
+answer is taken as the TX answer when the slot's TX claim is out with the
+same tag, else as the RX answer on the same test, else it is discarded and
+counted as ``join_unmatched``. A claim that must be dropped before its
+answer leaves as ``JOIN_CANCEL`` with its tag. A cancel that has not yet
+left is void if the answer arrives first, because the answer releases the
+entry. A claim not yet sent is simply forgotten. The time base must not
+answer a claim after it has accepted that claim's cancel.
+
+Pipeline
+^^^^^^^^
+
+Every change to a table word goes through a three-stage pipeline. Stage 0
+picks one command and reads the session's word. Stage 1 receives the word.
+Stage 2 reads the slots, decides, writes the slots and writes the word back.
+Commands are taken in this priority: queued opens (a 16-entry queue), the
+abort, the close, slot checks, then RX and TX-done events alternately when
+both wait. A slot check is queued by a join answer, by the sweep and by a
+burst lane retiring, and names the slot's session. The RAM has one port, so
+stage 0 issues only while stage 2 is empty. Two rules keep the word right.
+
+* Bypass. When stage 2 writes the word of the session held in stage 1, stage
+  1 takes the written word instead of the one it read.
+* Lane stall. A peer frame in stage 2 that needs a lane still in the end
+  state (its record not yet delivered) holds stage 2, and stages 0 and 1
+  behind it, until the lane is free. The follow-up step is not repeated.
+
+MAC events therefore take at least two cycles each, and
+``txdone.ready`` and ``rx.ready`` are low while stage 0 cannot issue.
+
+Reset
+^^^^^
+
+Reset clears the slots, the open queue, the pipeline and the counters.
+Records, outcomes and credits of exchanges in flight are lost. The RAM is not
+reset, so the matcher then writes a cleared word to every session, one per
+cycle, with ``sweep_busy`` high. ``txdone.ready``, ``rx.ready``,
+``abort_ready`` and ``close_ready`` stay low until the sweep ends. Opens
+during the sweep are queued and applied after it.

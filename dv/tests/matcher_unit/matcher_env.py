@@ -1,0 +1,334 @@
+"""MAC, frame-table, scheduler and host stand-ins around the matcher."""
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+# Status and kind codes
+TXS_ACKED, TXS_NO_ACK, TXS_FAILED, TXS_SENT = 0, 1, 2, 3
+TXK_FRAME, TXK_ACK = 0, 1
+RXK_RESPONSE, RXK_FRAME, RXK_REPORT = 0, 1, 2
+OUT_NEXT, OUT_RETRY, OUT_BURST_END = 0, 1, 2
+MEAS_NONE, MEAS_DONE, MEAS_INVALID, MEAS_DROP_INCMP, MEAS_TX = 0, 2, 3, 10, 11
+JOIN_CLAIM_RX, JOIN_CLAIM_TX, JOIN_CANCEL = 0, 1, 2
+XST = {0: "COMPLETE", 1: "FAILED", 2: "TIMEOUT", 3: "INVALID", 4: "NO_REPORT",
+       5: "ABORTED", 6: "TB_STEP"}
+MASK48 = (1 << 48) - 1
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def decode_record(value):
+    return {
+        "rtype": field(value, 0, 4),
+        "status": XST[field(value, 4, 4)],
+        "session": field(value, 8, 8),
+        "token": field(value, 16, 8),
+        "role": field(value, 24, 1),
+        "toa_valid": field(value, 25, 1),
+        "toa_chain": field(value, 26, 2),
+        "retries": field(value, 28, 4),
+        "t1": field(value, 32, 48),
+        "t2": field(value, 80, 48),
+        "t3": field(value, 128, 48),
+        "t4": field(value, 176, 48),
+        "los": field(value, 224, 8),
+        "snr": field(value, 232, 8),
+        "burst_seq": field(value, 240, 16),
+    }
+
+
+def decode_avg(value):
+    cfo = field(value, 0, 24)
+    if cfo >= 1 << 23:
+        cfo -= 1 << 24
+    return {
+        "cfo": cfo,
+        "t4": field(value, 24, 48),
+        "t3": field(value, 72, 48),
+        "t2": field(value, 120, 48),
+        "t1": field(value, 168, 48),
+        "stamps_valid": field(value, 216, 1),
+        "avg_slot": field(value, 217, 3),
+        "session": field(value, 220, 8),
+    }
+
+
+def decode_counters(value):
+    names = ["protocol", "join_unmatched", "no_burst", "out_of_order", "stale", "duplicate"]
+    return {name: field(value, 16 * i, 16) for i, name in enumerate(names)}
+
+
+class MatcherEnv:
+    """Drives every port once per cycle at the falling edge and samples transfers."""
+
+    def __init__(self, dut, seed=1, ready_prob=1.0, answer_delay=(2, 2), accept_delay=(1, 4)):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_prob = ready_prob
+        self.answer_delay = answer_delay
+        self.accept_delay = accept_delay
+        self.cycle = 0
+        self.opens = deque()
+        self.txd_queue = []
+        self.rx_queue = []
+        self.frames = {}
+        self.claims = {}
+        self.answers = []
+        self.pending_accept = deque()
+        self.records = []
+        self.avgs = []
+        self.outcomes = []
+        self.credits = 0
+        self.join_log = []
+        self.abort_request = None
+        self.close_request = None
+        self.abort_done = 0
+        self.close_done = 0
+        self.running = False
+        self.log = dut._log
+
+    async def start(self, xchg_timeout=2000, report_timeout=4000):
+        dut = self.dut
+        Clock(dut.clk, 2, unit="ns").start()
+        dut.xchg_timeout.value = xchg_timeout
+        dut.report_timeout.value = report_timeout
+        for name in ["txd_valid", "rx_valid", "open_valid", "close_valid", "abort_valid",
+                     "join_rsp_valid", "rec_accepted", "out_ready", "rec_ready", "avg_ready",
+                     "join_req_ready"]:
+            getattr(dut, name).value = 0
+        for name in ["txd_session", "txd_token", "txd_tag", "txd_kind", "txd_status",
+                     "rx_session", "rx_token", "rx_tag", "rx_kind", "rx_fu_valid",
+                     "rx_fu_token", "rx_fu_ta", "rx_fu_tb", "open_session", "open_gen",
+                     "open_token", "open_role", "open_retry", "open_retries_left",
+                     "open_burst_seq", "open_exchanges", "open_avg_slot", "close_session",
+                     "abort_session", "join_rsp_slot", "join_rsp_tag", "join_rsp_status",
+                     "join_rsp_stamp", "join_rsp_epoch", "join_rsp_cfo", "join_rsp_snr",
+                     "join_rsp_los", "join_rsp_chain"]:
+            getattr(dut, name).value = 0
+        await self.reset()
+        if not self.running:
+            self.running = True
+            import cocotb
+            cocotb.start_soon(self._run())
+
+    async def reset(self, cycles=3):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.claims.clear()
+        self.answers.clear()
+        self.pending_accept.clear()
+
+    async def wait_sweep(self):
+        await RisingEdge(self.dut.clk)
+        while int(self.dut.sweep_busy.value):
+            await RisingEdge(self.dut.clk)
+        self.log.info("session table sweep done at cycle %d", self.cycle)
+
+    # Scenario helpers
+    def open(self, session, token, role=0, retry=0, retries_left=0, gen=0, burst_seq=0,
+             exchanges=0, avg_slot=0):
+        self.opens.append(dict(session=session, token=token, role=role, retry=retry,
+                               retries_left=retries_left, gen=gen, burst_seq=burst_seq,
+                               exchanges=exchanges, avg_slot=avg_slot))
+
+    def _due(self, session, token, delay):
+        # The MAC answers only after it has taken the request
+        for item in self.opens:
+            if (item["session"], item["token"]) == (session, token):
+                return ("gate", session, token, delay)
+        return self.cycle + delay
+
+    def txd(self, session, token, tag, kind=TXK_FRAME, status=TXS_ACKED, delay=0):
+        self.txd_queue.append((self._due(session, token, delay), dict(session=session, token=token, tag=tag,
+                                                         kind=kind, status=status)))
+
+    def rx(self, session, token, tag, kind=RXK_RESPONSE, fu=None, delay=0):
+        event = dict(session=session, token=token, tag=tag, kind=kind, fu_valid=0, fu_token=0,
+                     fu_ta=0, fu_tb=0)
+        if fu is not None:
+            event.update(fu_valid=1, fu_token=fu[0], fu_ta=fu[1], fu_tb=fu[2])
+        self.rx_queue.append((self._due(session, token, delay), event))
+
+    def frame(self, tag, status, stamp, epoch=0, delay=0, cfo=0, snr=30, los=5, chain=1):
+        self.frames[tag] = dict(status=status, stamp=stamp, epoch=epoch, ready=self.cycle + delay,
+                                cfo=cfo, snr=snr, los=los, chain=chain)
+
+    def abort(self, session):
+        self.abort_request = session
+
+    def close(self, session):
+        self.close_request = session
+
+    def counters(self):
+        return decode_counters(int(self.dut.counters.value))
+
+    async def wait_for(self, condition, limit=20000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"timed out waiting for {what}")
+
+    async def idle(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+    # Cycle loop
+    def _pop_due(self, queue):
+        for index, (due, event) in enumerate(queue):
+            if not isinstance(due, tuple) and due <= self.cycle:
+                return index, event
+        return None, None
+
+    async def _run(self):
+        dut = self.dut
+        pending = {}
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self._apply(pending)
+            pending = self._drive()
+            await ReadOnly()
+            pending = self._sample(pending)
+
+    def _drive(self):
+        dut = self.dut
+        rng = self.rng
+        state = {}
+
+        # Scheduler opens, one per cycle
+        if self.opens and int(dut.rst_n.value):
+            item = self.opens.popleft()
+            dut.open_valid.value = 1
+            for key, value in item.items():
+                getattr(dut, "open_" + key).value = value
+            self.log.debug("open %s at %d", item, self.cycle)
+            for queue in (self.txd_queue, self.rx_queue):
+                for index, (due, event) in enumerate(queue):
+                    if isinstance(due, tuple) and due[1:3] == (item["session"], item["token"]):
+                        queue[index] = (self.cycle + due[3], event)
+        else:
+            dut.open_valid.value = 0
+
+        # MAC events in queue order
+        index, event = self._pop_due(self.txd_queue)
+        dut.txd_valid.value = int(event is not None)
+        state["txd_index"] = index
+        if event is not None:
+            for key, value in event.items():
+                getattr(dut, "txd_" + key).value = value
+        index, event = self._pop_due(self.rx_queue)
+        dut.rx_valid.value = int(event is not None)
+        state["rx_index"] = index
+        if event is not None:
+            for key, value in event.items():
+                getattr(dut, "rx_" + key).value = value
+
+        # Host requests held until ready
+        dut.abort_valid.value = int(self.abort_request is not None)
+        dut.abort_session.value = self.abort_request or 0
+        dut.close_valid.value = int(self.close_request is not None)
+        dut.close_session.value = self.close_request or 0
+
+        # Frame-table answers whose time has come
+        self.answers.sort(key=lambda item: item[0])
+        if self.answers and self.answers[0][0] <= self.cycle:
+            _, slot, tag, info = self.answers.pop(0)
+            dut.join_rsp_valid.value = 1
+            dut.join_rsp_slot.value = slot
+            dut.join_rsp_tag.value = tag
+            dut.join_rsp_status.value = info["status"]
+            dut.join_rsp_stamp.value = info["stamp"]
+            dut.join_rsp_epoch.value = info["epoch"]
+            dut.join_rsp_cfo.value = info["cfo"] & 0xFFFFFF
+            dut.join_rsp_snr.value = info["snr"]
+            dut.join_rsp_los.value = info["los"]
+            dut.join_rsp_chain.value = info["chain"]
+            self.claims.pop((slot, tag), None)
+            self.join_log.append(("answer", self.cycle, slot, tag, info["status"]))
+        else:
+            dut.join_rsp_valid.value = 0
+
+        # Host accepts records in order
+        if self.pending_accept and self.pending_accept[0] <= self.cycle:
+            self.pending_accept.popleft()
+            dut.rec_accepted.value = 1
+        else:
+            dut.rec_accepted.value = 0
+
+        # Backpressure
+        for name in ["out_ready", "rec_ready", "avg_ready", "join_req_ready"]:
+            getattr(dut, name).value = int(rng.random() < self.ready_prob)
+        return state
+
+    def _sample(self, state):
+        dut = self.dut
+        done = dict(state)
+        if not int(dut.rst_n.value):
+            return {}
+        done["txd"] = int(dut.txd_valid.value) and int(dut.txd_ready.value)
+        done["rx"] = int(dut.rx_valid.value) and int(dut.rx_ready.value)
+        if int(dut.out_valid.value) and int(dut.out_ready.value):
+            self.outcomes.append(dict(session=int(dut.out_session.value),
+                                      gen=int(dut.out_gen.value),
+                                      token=int(dut.out_token.value),
+                                      kind=int(dut.out_kind.value),
+                                      fu_valid=int(dut.out_fu_valid.value),
+                                      t1=int(dut.out_fu_t1.value), t4=int(dut.out_fu_t4.value),
+                                      cycle=self.cycle))
+        if int(dut.rec_valid.value) and int(dut.rec_ready.value):
+            record = decode_record(int(dut.rec_data.value))
+            record["cycle"] = self.cycle
+            self.records.append(record)
+            last = self.pending_accept[-1] if self.pending_accept else 0
+            self.pending_accept.append(max(last + 1, self.cycle + self.rng.randint(*self.accept_delay)))
+        if int(dut.avg_valid.value) and int(dut.avg_ready.value):
+            item = decode_avg(int(dut.avg_data.value))
+            item["cycle"] = self.cycle
+            self.avgs.append(item)
+        if int(dut.credit_valid.value):
+            self.credits += int(dut.credit_count.value)
+        if int(dut.abort_valid.value) and int(dut.abort_ready.value):
+            done["abort"] = True
+        if int(dut.close_valid.value) and int(dut.close_ready.value):
+            done["close"] = True
+        if int(dut.join_req_valid.value) and int(dut.join_req_ready.value):
+            done["join"] = (int(dut.join_req_op.value), int(dut.join_req_slot.value),
+                            int(dut.join_req_tag.value))
+        assert int(dut.join_rsp_ready.value) == 1, "join answers must always be taken"
+        return done
+
+    def _apply(self, done):
+        if done.get("txd"):
+            self.txd_queue.pop(done["txd_index"])
+        if done.get("rx"):
+            self.rx_queue.pop(done["rx_index"])
+        if done.get("abort"):
+            self.abort_request = None
+            self.abort_done += 1
+        if done.get("close"):
+            self.close_request = None
+            self.close_done += 1
+        if "join" in done:
+            op, slot, tag = done["join"]
+            self.join_log.append(("request", self.cycle, op, slot, tag))
+            if op == JOIN_CANCEL:
+                self.claims.pop((slot, tag), None)
+                self.answers = [a for a in self.answers if (a[1], a[2]) != (slot, tag)]
+            else:
+                info = self.frames.get(tag)
+                want = MEAS_TX if op == JOIN_CLAIM_TX else None
+                if info is None or (want == MEAS_TX) != (info["status"] == MEAS_TX):
+                    info = dict(status=MEAS_NONE, stamp=0, epoch=0, cfo=0, snr=0, los=0,
+                                chain=0, ready=0)
+                else:
+                    del self.frames[tag]
+                delay = self.rng.randint(*self.answer_delay)
+                due = max(self.cycle + delay, info["ready"])
+                self.claims[(slot, tag)] = due
+                self.answers.append((due, slot, tag, info))

@@ -1,0 +1,236 @@
+// Matcher test wrapper
+
+module tb_matcher_unit
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 16,
+    parameter bit HAS_INITIATOR = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [23:0] xchg_timeout,
+    input logic [23:0] report_timeout,
+
+    input  logic       txd_valid,
+    output logic       txd_ready,
+    input  logic [7:0] txd_session,
+    input  logic [7:0] txd_token,
+    input  logic [7:0] txd_tag,
+    input  logic       txd_kind,
+    input  logic [1:0] txd_status,
+
+    input  logic        rx_valid,
+    output logic        rx_ready,
+    input  logic [ 7:0] rx_session,
+    input  logic [ 7:0] rx_token,
+    input  logic [ 7:0] rx_tag,
+    input  logic [ 1:0] rx_kind,
+    input  logic        rx_fu_valid,
+    input  logic [ 7:0] rx_fu_token,
+    input  logic [47:0] rx_fu_ta,
+    input  logic [47:0] rx_fu_tb,
+
+    input logic        open_valid,
+    input logic [ 7:0] open_session,
+    input logic [ 3:0] open_gen,
+    input logic [ 7:0] open_token,
+    input logic        open_role,
+    input logic        open_retry,
+    input logic [ 3:0] open_retries_left,
+    input logic [15:0] open_burst_seq,
+    input logic [ 5:0] open_exchanges,
+    input logic [ 2:0] open_avg_slot,
+
+    output logic        out_valid,
+    input  logic        out_ready,
+    output logic [ 7:0] out_session,
+    output logic [ 3:0] out_gen,
+    output logic [ 7:0] out_token,
+    output logic [ 1:0] out_kind,
+    output logic        out_fu_valid,
+    output logic [47:0] out_fu_t1,
+    output logic [47:0] out_fu_t4,
+
+    input  logic       close_valid,
+    output logic       close_ready,
+    input  logic [7:0] close_session,
+    input  logic       abort_valid,
+    output logic       abort_ready,
+    input  logic [7:0] abort_session,
+    output logic       credit_valid,
+    output logic [1:0] credit_count,
+
+    output logic        join_req_valid,
+    input  logic        join_req_ready,
+    output logic [ 1:0] join_req_op,
+    output logic [ 7:0] join_req_tag,
+    output logic [ 3:0] join_req_slot,
+    input  logic        join_rsp_valid,
+    output logic        join_rsp_ready,
+    input  logic [ 3:0] join_rsp_slot,
+    input  logic [ 7:0] join_rsp_tag,
+    input  logic [ 3:0] join_rsp_status,
+    input  logic [47:0] join_rsp_stamp,
+    input  logic [ 3:0] join_rsp_epoch,
+    input  logic [23:0] join_rsp_cfo,
+    input  logic [ 7:0] join_rsp_snr,
+    input  logic [ 7:0] join_rsp_los,
+    input  logic [ 1:0] join_rsp_chain,
+
+    output logic         rec_valid,
+    input  logic         rec_ready,
+    output logic [255:0] rec_data,
+    input  logic         rec_accepted,
+    output logic         avg_valid,
+    input  logic         avg_ready,
+    output logic [227:0] avg_data,
+
+    output logic [95:0] counters,
+    output logic        sweep_busy
+);
+
+  xchg_cfg_t cfg;
+  mtch_cnt_t count_value;
+  join_rsp_t rsp;
+
+  swr_vr_if #(
+      .T(mac_txdone_t)
+  ) txdone (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_vr_if #(
+      .T(mac_rx_t)
+  ) rx (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_vr_if #(
+      .T(logic [REC_W-1:0])
+  ) rec (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_vr_if #(
+      .T(avg_xchg_t)
+  ) avg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_xchg_if xchg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_ftab_join_if ftab (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Configuration
+  always_comb begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.xchg_timeout = xchg_timeout;
+    cfg.report_timeout = report_timeout;
+  end
+
+  // MAC events
+  assign txdone.valid = txd_valid;
+  assign txdone.data.session = txd_session;
+  assign txdone.data.token = txd_token;
+  assign txdone.data.tag = txd_tag;
+  assign txdone.data.kind = tx_kind_e'(txd_kind);
+  assign txdone.data.status = tx_status_e'(txd_status);
+  assign txd_ready = txdone.ready;
+
+  assign rx.valid = rx_valid;
+  assign rx.data.session = rx_session;
+  assign rx.data.token = rx_token;
+  assign rx.data.tag = rx_tag;
+  assign rx.data.kind = rx_kind_e'(rx_kind);
+  assign rx.data.fu_valid = rx_fu_valid;
+  assign rx.data.fu_token = rx_fu_token;
+  assign rx.data.fu_ta = rx_fu_ta;
+  assign rx.data.fu_tb = rx_fu_tb;
+  assign rx_ready = rx.ready;
+
+  // Scheduler side
+  assign xchg.open_valid = open_valid;
+  assign xchg.open_session = open_session;
+  assign xchg.open_gen = open_gen;
+  assign xchg.open_token = open_token;
+  assign xchg.open_role = role_e'(open_role);
+  assign xchg.open_retry = open_retry;
+  assign xchg.open_retries_left = open_retries_left;
+  assign xchg.open_burst_seq = open_burst_seq;
+  assign xchg.open_exchanges = open_exchanges;
+  assign xchg.open_avg_slot = open_avg_slot;
+  assign out_valid = xchg.out_valid;
+  assign xchg.out_ready = out_ready;
+  assign out_session = xchg.out_session;
+  assign out_gen = xchg.out_gen;
+  assign out_token = xchg.out_token;
+  assign out_kind = xchg.out_kind;
+  assign out_fu_valid = xchg.out_fu_valid;
+  assign out_fu_t1 = xchg.out_fu_t1;
+  assign out_fu_t4 = xchg.out_fu_t4;
+  assign xchg.close_valid = close_valid;
+  assign xchg.close_session = close_session;
+  assign close_ready = xchg.close_ready;
+  assign xchg.abort_valid = abort_valid;
+  assign xchg.abort_session = abort_session;
+  assign abort_ready = xchg.abort_ready;
+  assign credit_valid = xchg.credit_valid;
+  assign credit_count = xchg.credit_count;
+
+  // Frame table side
+  assign join_req_valid = ftab.req_valid;
+  assign ftab.req_ready = join_req_ready;
+  assign join_req_op = ftab.req_op;
+  assign join_req_tag = ftab.req_tag;
+  assign join_req_slot = ftab.req_slot;
+  always_comb begin
+    rsp = '0;
+    rsp.slot = join_rsp_slot;
+    rsp.tag = join_rsp_tag;
+    rsp.status = meas_status_e'(join_rsp_status);
+    rsp.stamp = join_rsp_stamp;
+    rsp.epoch = join_rsp_epoch;
+    rsp.cfo_hz = join_rsp_cfo;
+    rsp.snr = join_rsp_snr;
+    rsp.los_ratio = join_rsp_los;
+    rsp.chain = join_rsp_chain;
+  end
+  assign ftab.rsp_valid = join_rsp_valid;
+  assign ftab.rsp = rsp;
+  assign join_rsp_ready = ftab.rsp_ready;
+
+  // Host and averaging side
+  assign rec_valid = rec.valid;
+  assign rec.ready = rec_ready;
+  assign rec_data = rec.data;
+  assign avg_valid = avg.valid;
+  assign avg.ready = avg_ready;
+  assign avg_data = avg.data;
+  assign counters = count_value;
+
+  swr_matcher #(
+      .NUM_SESSIONS (NUM_SESSIONS),
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .txdone      (txdone),
+      .rx          (rx),
+      .xchg        (xchg),
+      .ftab        (ftab),
+      .rec         (rec),
+      .rec_accepted(rec_accepted),
+      .avg         (avg),
+      .counters    (count_value),
+      .sweep_busy  (sweep_busy)
+  );
+
+endmodule

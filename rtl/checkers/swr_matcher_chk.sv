@@ -1,0 +1,116 @@
+// Matcher assertions
+
+module swr_matcher_chk
+  import swr_pkg::*;
+  import swr_matcher_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic sweep_busy,
+    input logic txd_ready,
+    input logic rx_ready,
+    input logic rec_valid,
+    input logic rec_ready,
+    input logic [REC_W-1:0] rec_data,
+    input logic avg_valid,
+    input logic avg_ready,
+    input avg_xchg_t avg_data,
+    input logic out_valid,
+    input logic out_ready,
+    input session_t out_session,
+    input token_t out_token,
+    input outcome_e out_kind,
+    input logic req_valid,
+    input logic req_ready,
+    input tag_t req_tag,
+    input slot_t req_slot,
+    input logic credit_valid,
+    input logic [1:0] credit_count,
+    input logic open_valid,
+    input logic open_drop,
+    input logic r2_valid,
+    input logic s2_stall,
+    input mslot_t [XCHG_SLOTS-1:0] slot_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // MAC ports stay closed during the sweep
+  a_sweep_txd :
+  assert property (sweep_busy |-> !txd_ready);
+  a_sweep_rx :
+  assert property (sweep_busy |-> !rx_ready);
+
+  // Valid and payload hold until the transfer
+  a_rec_hold :
+  assert property (rec_valid && !rec_ready |=> rec_valid && $stable(rec_data));
+  a_avg_hold :
+  assert property (avg_valid && !avg_ready |=> avg_valid && $stable(avg_data));
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(
+      out_session
+  ) && $stable(
+      out_token
+  ) && $stable(
+      out_kind
+  ));
+  a_req_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_tag) && $stable(req_slot));
+
+  // Credits come back one slot or one burst at a time
+  a_credit :
+  assert property (credit_valid |-> credit_count == 2'd1 || credit_count == 2'd2);
+
+  // The scheduler never opens without a free slot
+  a_open_slot :
+  assert property (open_valid |-> !open_drop);
+
+  // A lane stall ends
+  a_stall_bound :
+  assert property (r2_valid && s2_stall |-> ##[1:4096] !s2_stall);
+
+  // A burst's two slots point at each other
+  for (genvar i = 0; i < XCHG_SLOTS; i++) begin : g_slot
+    a_partner :
+    assert property (slot_q[i].busy && slot_q[i].member |->
+                     slot_q[slot_q[i].partner].busy && slot_q[slot_q[i].partner].member &&
+                     slot_q[slot_q[i].partner].partner == SLOT_W'(i) &&
+                     slot_q[slot_q[i].partner].session == slot_q[i].session);
+    a_free_idle :
+    assert property (!slot_q[i].busy |-> slot_q[i].xstate == XS_FREE && !slot_q[i].out_pend &&
+                     !slot_q[i].rec_pend);
+  end
+
+endmodule
+
+bind swr_matcher swr_matcher_chk u_matcher_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sweep_busy  (sweep_busy),
+    .txd_ready   (txdone.ready),
+    .rx_ready    (rx.ready),
+    .rec_valid   (rec.valid),
+    .rec_ready   (rec.ready),
+    .rec_data    (rec_record),
+    .avg_valid   (avg.valid),
+    .avg_ready   (avg.ready),
+    .avg_data    (avg_value),
+    .out_valid   (xchg.out_valid),
+    .out_ready   (xchg.out_ready),
+    .out_session (xchg.out_session),
+    .out_token   (xchg.out_token),
+    .out_kind    (xchg.out_kind),
+    .req_valid   (ftab.req_valid),
+    .req_ready   (ftab.req_ready),
+    .req_tag     (ftab.req_tag),
+    .req_slot    (ftab.req_slot),
+    .credit_valid(xchg.credit_valid),
+    .credit_count(xchg.credit_count),
+    .open_valid  (xchg.open_valid),
+    .open_drop   (open_drop),
+    .r2_valid    (r2_valid),
+    .s2_stall    (s2_stall),
+    .slot_q      (slot_q)
+);

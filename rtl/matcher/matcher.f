@@ -1,0 +1,4 @@
+swr_matcher_pkg.sv
+swr_matcher_emit.sv
+swr_matcher_exec.sv
+swr_matcher.sv

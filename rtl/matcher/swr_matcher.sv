@@ -1,0 +1,662 @@
+// MAC event matcher
+
+module swr_matcher
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+  import swr_matcher_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 256,
+    parameter bit HAS_INITIATOR = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // enable and tick belong to the scheduler
+    input xchg_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    swr_vr_if.dst txdone,
+    swr_vr_if.dst rx,
+    swr_xchg_if.matcher xchg,
+    swr_ftab_join_if.matcher ftab,
+    swr_vr_if.src rec,
+    input logic rec_accepted,
+    swr_vr_if.src avg,
+    output mtch_cnt_t counters,
+    output logic sweep_busy
+);
+
+  localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
+  localparam int unsigned OPEN_W = SESSION_W + SLOT_W + 2 + TOKEN_W + 4;
+  localparam int unsigned OPEN_DEPTH = XCHG_SLOTS;
+
+  typedef ftab.join_op_e join_op_t;
+
+  typedef struct packed {
+    session_t session;
+    slot_t slot;
+    logic retry;
+    logic burst;
+    token_t token;
+    logic [3:0] retries_left;
+  } open_t;
+
+  mac_txdone_t txd_event;
+  mac_rx_t rx_event;
+  /* verilator lint_off UNUSEDSIGNAL */  // detection flags are not recorded
+  join_rsp_t rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mslot_t [XCHG_SLOTS-1:0] slot_q;
+  mslot_t [XCHG_SLOTS-1:0] slot_d;
+  logic [XCHG_SLOTS-1:0] eval_q;
+  logic [XCHG_SLOTS-1:0] eval_d;
+  logic [TIMER_W-1:0] now;
+  slot_t sweep_slot;
+
+  // Session table sweep after reset
+  logic [SESSION_AW-1:0] init_addr;
+
+  // Open queue
+  open_t open_in;
+  open_t open_head;
+  logic open_push;
+  logic open_head_valid;
+  logic open_pop;
+  logic open_drop;
+  slot_t alloc_first;
+  slot_t alloc_second;
+  logic alloc_first_ok;
+  logic alloc_second_ok;
+
+  // Pipeline
+  logic can_issue;
+  logic issue;
+  cmd_t issue_cmd;
+  logic take_abort;
+  logic take_close;
+  logic take_eval;
+  logic take_rx;
+  logic take_txd;
+  logic favor_rx;
+  slot_t eval_pick;
+  logic abort_busy;
+  logic close_busy;
+  logic r1_valid;
+  logic r1_fresh;
+  cmd_t r1_cmd;
+  entry_t r1_entry;
+  entry_t r1_word;
+  logic r2_valid;
+  logic r2_phase;
+  cmd_t r2_cmd;
+  entry_t r2_entry;
+  entry_t s2_entry;
+  logic s2_stall;
+  logic s2_done;
+  logic s2_abort_done;
+  logic s2_close_done;
+  bump_t bump;
+  logic answer_unmatched;
+  mslot_t [XCHG_SLOTS-1:0] slot_pre;
+  mslot_t [XCHG_SLOTS-1:0] slot_exec;
+  logic [XCHG_SLOTS-1:0] eval_pre;
+  logic [XCHG_SLOTS-1:0] eval_exec;
+
+  // RAM port
+  logic ram_en;
+  logic ram_we;
+  logic [SESSION_AW-1:0] ram_addr;
+  logic [ENTRY_W-1:0] ram_wdata;
+  logic [ENTRY_W-1:0] ram_rdata;
+
+  // Emitter links
+  logic [XCHG_SLOTS-1:0] rec_done;
+  logic [XCHG_SLOTS-1:0] acc_done;
+  logic [XCHG_SLOTS-1:0] avg_done;
+  logic [XCHG_SLOTS-1:0] out_done;
+  logic pick_valid;
+  slot_t pick_slot;
+  logic pick_tx;
+  logic req_done;
+  logic req_is_tx;
+  logic [1:0] req_op;
+  xchg_rec_t rec_record;
+  avg_xchg_t avg_value;
+
+  // Retirement
+  logic [XCHG_SLOTS-1:0] retire_want;
+  logic retire;
+  slot_t retire_slot;
+
+  assign txd_event = txdone.data;
+  assign rx_event  = rx.data;
+  assign rsp       = ftab.rsp;
+
+  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
+    slot_t index;
+    index = '0;
+    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
+      if (vector[i]) begin
+        index = SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Run the cycle counter and the sweeping pointer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      sweep_slot <= '0;
+    end else begin
+      now <= now + 1'b1;
+      sweep_slot <= sweep_slot + 1'b1;
+    end
+  end
+
+  // Clear the session table after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_busy <= 1'b1;
+      init_addr  <= '0;
+    end else if (sweep_busy) begin
+      init_addr <= init_addr + 1'b1;
+      if (init_addr == SESSION_AW'(NUM_SESSIONS - 1)) begin
+        sweep_busy <= 1'b0;
+      end
+    end
+  end
+
+  // Allocate slots for opens
+  always_comb begin
+    logic [XCHG_SLOTS-1:0] free;
+    logic [XCHG_SLOTS-1:0] rest;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      free[i] = !slot_q[i].busy;
+    end
+    alloc_first = lowest(free);
+    alloc_first_ok = |free;
+    rest = free;
+    rest[alloc_first] = 1'b0;
+    alloc_second = lowest(rest);
+    alloc_second_ok = |rest;
+  end
+
+  always_comb begin
+    logic burst;
+    burst = xchg.open_role == ROLE_INITIATOR;
+    open_drop = 1'b0;
+    if (xchg.open_valid && !xchg.open_retry) begin
+      if (burst) begin
+        open_drop = !HAS_INITIATOR || !alloc_second_ok;
+      end else begin
+        open_drop = !alloc_first_ok;
+      end
+    end
+    open_push = xchg.open_valid && !open_drop;
+    open_in.session = xchg.open_session;
+    open_in.slot = alloc_first;
+    open_in.retry = xchg.open_retry;
+    open_in.burst = burst;
+    open_in.token = xchg.open_token;
+    open_in.retries_left = xchg.open_retries_left;
+  end
+
+  // Credits bound the queue at one open per slot
+  /* verilator lint_off PINCONNECTEMPTY */  // never full, level not needed
+  swr_fifo #(
+      .WIDTH(OPEN_W),
+      .DEPTH(OPEN_DEPTH)
+  ) u_open_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (open_push),
+      .in_ready (),
+      .in_data  (open_in),
+      .out_valid(open_head_valid),
+      .out_ready(open_pop),
+      .out_data (open_head),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pick one command per free pipeline
+  assign can_issue = !sweep_busy && !r2_valid;
+  assign eval_pick = lowest(eval_q);
+  assign open_pop = can_issue && open_head_valid;
+  assign take_abort = can_issue && !open_head_valid && xchg.abort_valid && !abort_busy;
+  assign take_close = can_issue && !open_head_valid && !take_abort && xchg.close_valid &&
+      !close_busy;
+
+  always_comb begin
+    logic internal;
+    internal = open_head_valid || (xchg.abort_valid && !abort_busy) ||
+        (xchg.close_valid && !close_busy);
+    take_eval = can_issue && !internal && |eval_q;
+    rx.ready = can_issue && !internal && !(|eval_q) && (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || !favor_rx);
+  end
+
+  assign take_rx = rx.valid && rx.ready;
+  assign take_txd = txdone.valid && txdone.ready;
+  assign issue = open_pop || take_abort || take_close || take_eval || take_rx || take_txd;
+
+  always_comb begin
+    issue_cmd = '0;
+    if (open_pop) begin
+      issue_cmd.kind = CMD_OPEN;
+      issue_cmd.session = open_head.session;
+      issue_cmd.slot = open_head.slot;
+      issue_cmd.retry = open_head.retry;
+      issue_cmd.burst = open_head.burst;
+      issue_cmd.token = open_head.token;
+      issue_cmd.retries_left = open_head.retries_left;
+    end else if (take_abort) begin
+      issue_cmd.kind = CMD_ABORT;
+      issue_cmd.session = xchg.abort_session;
+    end else if (take_close) begin
+      issue_cmd.kind = CMD_CLOSE;
+      issue_cmd.session = xchg.close_session;
+    end else if (take_eval) begin
+      issue_cmd.kind = CMD_EVAL;
+      issue_cmd.session = slot_q[eval_pick].session;
+      issue_cmd.slot = eval_pick;
+    end else if (take_rx) begin
+      issue_cmd.kind = CMD_RX;
+      issue_cmd.session = rx_event.session;
+      issue_cmd.token = rx_event.token;
+      issue_cmd.tag = rx_event.tag;
+      issue_cmd.event_kind = rx_event.kind;
+      issue_cmd.fu_valid = rx_event.fu_valid;
+      issue_cmd.fu_token = rx_event.fu_token;
+      issue_cmd.fu_ta = rx_event.fu_ta;
+      issue_cmd.fu_tb = rx_event.fu_tb;
+    end else begin
+      issue_cmd.kind = CMD_TXD;
+      issue_cmd.session = txd_event.session;
+      issue_cmd.token = txd_event.token;
+      issue_cmd.tag = txd_event.tag;
+      issue_cmd.event_kind = {1'b0, txd_event.kind};
+      issue_cmd.status = txd_event.status;
+    end
+  end
+
+  // Track the host requests and the MAC turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_busy <= 1'b0;
+      close_busy <= 1'b0;
+      favor_rx   <= 1'b0;
+    end else begin
+      if (take_abort) begin
+        abort_busy <= 1'b1;
+      end else if (s2_abort_done) begin
+        abort_busy <= 1'b0;
+      end
+      if (take_close) begin
+        close_busy <= 1'b1;
+      end else if (s2_close_done) begin
+        close_busy <= 1'b0;
+      end
+      if (take_rx) begin
+        favor_rx <= 1'b0;
+      end else if (take_txd) begin
+        favor_rx <= 1'b1;
+      end
+    end
+  end
+
+  assign xchg.abort_ready = s2_abort_done;
+  assign xchg.close_ready = s2_close_done;
+
+  // Session table
+  assign ram_en = sweep_busy || issue || r2_valid;
+  assign ram_we = sweep_busy || r2_valid;
+  always_comb begin
+    if (sweep_busy) begin
+      ram_addr  = init_addr;
+      ram_wdata = '0;
+    end else if (r2_valid) begin
+      ram_addr  = SESSION_AW'(r2_cmd.session);
+      ram_wdata = s2_entry;
+    end else begin
+      ram_addr  = SESSION_AW'(issue_cmd.session);
+      ram_wdata = '0;
+    end
+  end
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(ENTRY_W)
+  ) u_table (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Take the word written by stage 2 for the same session
+  always_comb begin
+    r1_word = r1_fresh ? entry_t'(ram_rdata) : r1_entry;
+    if (r2_valid && r2_cmd.session == r1_cmd.session) begin
+      r1_word = s2_entry;
+    end
+  end
+
+  assign s2_done = r2_valid && !s2_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r1_fresh <= 1'b0;
+      r2_valid <= 1'b0;
+      r2_phase <= 1'b0;
+    end else begin
+      if (issue) begin
+        r1_valid <= 1'b1;
+        r1_fresh <= 1'b1;
+      end else if (r1_valid && (!r2_valid || s2_done)) begin
+        r1_valid <= 1'b0;
+      end else begin
+        r1_fresh <= 1'b0;
+      end
+      if (r2_valid && s2_stall) begin
+        r2_phase <= 1'b1;
+      end else begin
+        r2_valid <= r1_valid;
+        r2_phase <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      r1_cmd <= issue_cmd;
+    end
+    r1_entry <= r1_word;
+    if (r2_valid && s2_stall) begin
+      r2_entry <= s2_entry;
+    end else begin
+      r2_cmd   <= r1_cmd;
+      r2_entry <= r1_word;
+    end
+  end
+
+  // Slot updates ahead of stage 2
+  always_comb begin
+    logic locked_tx;
+    logic locked_rx;
+    logic [TIMER_W-1:0] age;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
+    mslot_t target;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    slot_pre = slot_q;
+    eval_pre = '0;
+    locked_tx = 1'b0;
+    locked_rx = 1'b0;
+    answer_unmatched = 1'b0;
+
+    // Sweep one slot for timeouts
+    age = now - slot_q[sweep_slot].start;
+    if (slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired) begin
+      if ((slot_q[sweep_slot].xstate == XS_WAIT && age >= cfg.xchg_timeout) ||
+          (slot_q[sweep_slot].xstate == XS_REPORT && age >= cfg.report_timeout)) begin
+        slot_pre[sweep_slot].expired = 1'b1;
+        eval_pre[sweep_slot] = 1'b1;
+      end
+    end
+
+    // Move claims picked and sent by the request port
+    if (pick_valid) begin
+      if (pick_tx && slot_q[pick_slot].tx.state == CL_REQ) begin
+        slot_pre[pick_slot].tx.state = CL_OUT;
+      end
+      if (!pick_tx && slot_q[pick_slot].rx.state == CL_REQ) begin
+        slot_pre[pick_slot].rx.state = CL_OUT;
+      end
+    end
+    if (req_done && req_op == 2'd2) begin
+      if (req_is_tx) begin
+        slot_pre[ftab.req_slot].tx.state = CL_NONE;
+      end else begin
+        slot_pre[ftab.req_slot].rx.state = CL_NONE;
+      end
+    end
+
+    // Take join answers
+    target = slot_q[rsp.slot];
+    if (ftab.rsp_valid) begin
+      locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) ||
+          (pick_valid && pick_tx && pick_slot == rsp.slot);
+      locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
+          (pick_valid && !pick_tx && pick_slot == rsp.slot);
+      if ((target.tx.state == CL_OUT || target.tx.state == CL_CANCEL) &&
+          target.tx.tag == rsp.tag) begin
+        if (target.tx.state == CL_OUT || !locked_tx) begin
+          slot_pre[rsp.slot].tx.state = CL_NONE;
+        end
+        if (target.tx.state == CL_OUT && target.xstate != XS_END) begin
+          slot_pre[rsp.slot].tx.joined = 1'b1;
+          slot_pre[rsp.slot].tx.ok = rsp.status == MEAS_TX;
+          slot_pre[rsp.slot].tx.stamp = rsp.stamp;
+          slot_pre[rsp.slot].tx.epoch = rsp.epoch;
+          eval_pre[rsp.slot] = 1'b1;
+        end
+      end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
+                   target.rx.tag == rsp.tag) begin
+        if (target.rx.state == CL_OUT || !locked_rx) begin
+          slot_pre[rsp.slot].rx.state = CL_NONE;
+        end
+        if (target.rx.state == CL_OUT && target.xstate != XS_END) begin
+          slot_pre[rsp.slot].rx.joined = 1'b1;
+          slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
+          slot_pre[rsp.slot].rx.stamp = rsp.stamp;
+          slot_pre[rsp.slot].rx.epoch = rsp.epoch;
+          slot_pre[rsp.slot].snr = rsp.snr;
+          slot_pre[rsp.slot].los = rsp.los_ratio;
+          slot_pre[rsp.slot].chain = rsp.chain;
+          slot_pre[rsp.slot].cfo = rsp.cfo_hz;
+          eval_pre[rsp.slot] = 1'b1;
+        end
+      end else begin
+        answer_unmatched = 1'b1;
+      end
+    end
+
+    // Clear what the ports delivered
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (rec_done[i]) begin
+        slot_pre[i].rec_pend = 1'b0;
+        slot_pre[i].acc_pend = HAS_INITIATOR && needs_avg(slot_q[i]);
+      end
+      if (acc_done[i]) begin
+        slot_pre[i].acc_pend = 1'b0;
+        slot_pre[i].avg_pend = 1'b1;
+      end
+      if (avg_done[i]) begin
+        slot_pre[i].avg_pend = 1'b0;
+      end
+      if (out_done[i]) begin
+        slot_pre[i].out_pend = 1'b0;
+      end
+    end
+  end
+
+  swr_matcher_exec #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_exec (
+      .valid     (r2_valid),
+      .phase     (r2_phase),
+      .command_in(r2_cmd),
+      .entry_in  (r2_entry),
+      .slot_q    (slot_q),
+      .slot_in   (slot_pre),
+      .now       (now),
+      .pick_valid(pick_valid),
+      .pick_slot (pick_slot),
+      .pick_tx   (pick_tx),
+      .slot_out  (slot_exec),
+      .entry_out (s2_entry),
+      .eval_set  (eval_exec),
+      .bump      (bump),
+      .stall     (s2_stall),
+      .abort_done(s2_abort_done),
+      .close_done(s2_close_done)
+  );
+
+  // Slot updates after stage 2
+  always_comb begin
+    slot_d = slot_exec;
+    eval_d = eval_q;
+    if (take_eval) begin
+      eval_d[eval_pick] = 1'b0;
+    end
+    eval_d = eval_d | eval_pre | eval_exec;
+
+    // Retire one finished slot
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      retire_want[i] = slot_q[i].busy && slot_q[i].xstate == XS_END && !slot_q[i].rec_pend &&
+          !slot_q[i].acc_pend && !slot_q[i].avg_pend && !slot_q[i].out_pend &&
+          slot_q[i].tx.state == CL_NONE && slot_q[i].rx.state == CL_NONE;
+    end
+    retire = |retire_want;
+    retire_slot = lowest(retire_want);
+    if (retire) begin
+      if (slot_q[retire_slot].finish) begin
+        slot_d[retire_slot] = '0;
+        slot_d[slot_q[retire_slot].partner] = '0;
+      end else if (slot_q[retire_slot].member) begin
+        clear_exchange(retire_slot);
+        eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
+      end else begin
+        slot_d[retire_slot] = '0;
+      end
+    end
+
+    // Allocate the slots of a new open
+    if (open_push && !xchg.open_retry) begin
+      slot_d[alloc_first] = '0;
+      slot_d[alloc_first].busy = 1'b1;
+      slot_d[alloc_first].xstate = XS_WAIT;
+      slot_d[alloc_first].session = xchg.open_session;
+      slot_d[alloc_first].gen = xchg.open_gen;
+      slot_d[alloc_first].role = xchg.open_role;
+      slot_d[alloc_first].token = xchg.open_token;
+      slot_d[alloc_first].retries_left = xchg.open_retries_left;
+      slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
+      slot_d[alloc_first].start = now;
+      if (open_in.burst) begin
+        slot_d[alloc_first].request = 1'b1;
+        slot_d[alloc_first].primary = 1'b1;
+        slot_d[alloc_first].member = 1'b1;
+        slot_d[alloc_first].partner = alloc_second;
+        slot_d[alloc_first].b_limit = xchg.open_exchanges;
+        slot_d[alloc_first].b_avg = xchg.open_avg_slot;
+        slot_d[alloc_first].b_token = xchg.open_token;
+        slot_d[alloc_second] = '0;
+        slot_d[alloc_second].busy = 1'b1;
+        slot_d[alloc_second].member = 1'b1;
+        slot_d[alloc_second].partner = alloc_first;
+        slot_d[alloc_second].session = xchg.open_session;
+        slot_d[alloc_second].gen = xchg.open_gen;
+        slot_d[alloc_second].role = ROLE_INITIATOR;
+        slot_d[alloc_second].burst_seq = xchg.open_burst_seq;
+        slot_d[alloc_second].b_avg = xchg.open_avg_slot;
+      end
+    end
+  end
+
+  task automatic clear_exchange(slot_t index);
+    slot_d[index].xstate = XS_FREE;
+    slot_d[index].status = XST_COMPLETE;
+    slot_d[index].tx = '0;
+    slot_d[index].rx = '0;
+    slot_d[index].report_seen = 1'b0;
+    slot_d[index].local_done = 1'b0;
+    slot_d[index].expired = 1'b0;
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+      eval_q <= '0;
+    end else begin
+      slot_q <= slot_d;
+      eval_q <= eval_d;
+    end
+  end
+
+  // Return credits
+  assign xchg.credit_valid = retire && (slot_q[retire_slot].finish || !slot_q[retire_slot].member);
+  assign xchg.credit_count = (retire && slot_q[retire_slot].finish) ? 2'd2 :
+      (retire && !slot_q[retire_slot].member) ? 2'd1 : 2'd0;
+
+  // Count discards and errors
+  function automatic logic [15:0] saturate(logic [15:0] value, logic [1:0] step);
+    logic [16:0] sum;
+    sum = {1'b0, value} + 17'(step);
+    return sum[16] ? 16'hffff : sum[15:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counters <= '0;
+    end else begin
+      counters.duplicate <= saturate(counters.duplicate, {1'b0, bump.duplicate});
+      counters.stale <= saturate(counters.stale, {1'b0, bump.stale});
+      counters.out_of_order <= saturate(counters.out_of_order, {1'b0, bump.newer});
+      counters.no_burst <= saturate(counters.no_burst, {1'b0, bump.no_burst});
+      counters.join_unmatched <= saturate(counters.join_unmatched, {1'b0, answer_unmatched});
+      counters.protocol <= saturate(
+          counters.protocol, 2'(bump.protocol) + 2'(xchg.open_valid && open_drop)
+      );
+    end
+  end
+
+  swr_matcher_emit #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_emit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slots       (slot_q),
+      .rec_valid   (rec.valid),
+      .rec_ready   (rec.ready),
+      .rec_data    (rec_record),
+      .rec_accepted(rec_accepted),
+      .rec_done    (rec_done),
+      .acc_done    (acc_done),
+      .avg_valid   (avg.valid),
+      .avg_ready   (avg.ready),
+      .avg_data    (avg_value),
+      .avg_done    (avg_done),
+      .out_valid   (xchg.out_valid),
+      .out_ready   (xchg.out_ready),
+      .out_session (xchg.out_session),
+      .out_gen     (xchg.out_gen),
+      .out_token   (xchg.out_token),
+      .out_kind    (xchg.out_kind),
+      .out_fu_valid(xchg.out_fu_valid),
+      .out_fu_t1   (xchg.out_fu_t1),
+      .out_fu_t4   (xchg.out_fu_t4),
+      .out_done    (out_done),
+      .req_valid   (ftab.req_valid),
+      .req_ready   (ftab.req_ready),
+      .req_op      (req_op),
+      .req_tag     (ftab.req_tag),
+      .req_slot    (ftab.req_slot),
+      .pick_valid  (pick_valid),
+      .pick_slot   (pick_slot),
+      .pick_tx     (pick_tx),
+      .req_done    (req_done),
+      .req_is_tx   (req_is_tx)
+  );
+
+  assign ftab.req_op = join_op_t'(req_op);
+  assign ftab.rsp_ready = 1'b1;
+  assign rec.data = rec_record;
+  assign avg.data = avg_value;
+
+endmodule

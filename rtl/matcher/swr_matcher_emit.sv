@@ -1,0 +1,252 @@
+// Matcher record, outcome and join request ports
+
+module swr_matcher_emit
+  import swr_pkg::*;
+  import swr_matcher_pkg::*;
+#(
+    parameter bit HAS_INITIATOR = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input mslot_t [XCHG_SLOTS-1:0] slots,
+
+    // Records and the host's acceptance
+    output logic rec_valid,
+    input logic rec_ready,
+    output xchg_rec_t rec_data,
+    input logic rec_accepted,
+    output logic [XCHG_SLOTS-1:0] rec_done,
+    output logic [XCHG_SLOTS-1:0] acc_done,
+
+    // Averaging transfers
+    output logic avg_valid,
+    input logic avg_ready,
+    output avg_xchg_t avg_data,
+    output logic [XCHG_SLOTS-1:0] avg_done,
+
+    // Outcomes
+    output logic out_valid,
+    input logic out_ready,
+    output session_t out_session,
+    output gen_t out_gen,
+    output token_t out_token,
+    output outcome_e out_kind,
+    output logic out_fu_valid,
+    output ts_t out_fu_t1,
+    output ts_t out_fu_t4,
+    output logic [XCHG_SLOTS-1:0] out_done,
+
+    // Join requests, picked one cycle before they are presented
+    output logic req_valid,
+    input logic req_ready,
+    output logic [1:0] req_op,
+    output tag_t req_tag,
+    output slot_t req_slot,
+    output logic pick_valid,
+    output slot_t pick_slot,
+    output logic pick_tx,
+    output logic req_done,
+    output logic req_is_tx
+);
+
+  localparam logic [1:0] OP_CLAIM_RX = 2'd0;
+  localparam logic [1:0] OP_CLAIM_TX = 2'd1;
+  localparam logic [1:0] OP_CANCEL = 2'd2;
+  localparam int unsigned ACC_W = SLOT_W + SEQ_W;
+
+  logic [XCHG_SLOTS-1:0] rec_want;
+  logic [XCHG_SLOTS-1:0] avg_want;
+  logic [XCHG_SLOTS-1:0] out_want;
+  logic [XCHG_SLOTS-1:0] tx_want;
+  logic [XCHG_SLOTS-1:0] rx_want;
+
+  logic rec_lock;
+  slot_t rec_slot;
+  logic avg_lock;
+  slot_t avg_slot;
+  logic out_lock;
+  slot_t out_slot;
+  logic req_lock;
+  logic req_lock_tx;
+  slot_t req_lock_slot;
+  logic [1:0] req_lock_op;
+  tag_t req_lock_tag;
+
+  logic [SEQ_W-1:0] sent_count;
+  logic [SEQ_W-1:0] accepted_count;
+  logic acc_push;
+  logic acc_head_valid;
+  logic acc_pop;
+  logic [ACC_W-1:0] acc_head;
+  logic [SEQ_W-1:0] acc_distance;
+
+  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
+    slot_t index;
+    index = '0;
+    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
+      if (vector[i]) begin
+        index = SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Find the slots that want each port
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      rec_want[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
+      avg_want[i] = slots[i].busy && slots[i].avg_pend;
+      out_want[i] = slots[i].busy && slots[i].out_pend;
+      tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
+      rx_want[i]  = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
+    end
+  end
+
+  // Lock one slot per port until its transfer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_lock <= 1'b0;
+      rec_slot <= '0;
+      avg_lock <= 1'b0;
+      avg_slot <= '0;
+      out_lock <= 1'b0;
+      out_slot <= '0;
+    end else begin
+      if (rec_lock) begin
+        rec_lock <= !rec_ready;
+      end else if (|rec_want) begin
+        rec_lock <= 1'b1;
+        rec_slot <= lowest(rec_want);
+      end
+      if (avg_lock) begin
+        avg_lock <= !avg_ready;
+      end else if (HAS_INITIATOR && |avg_want) begin
+        avg_lock <= 1'b1;
+        avg_slot <= lowest(avg_want);
+      end
+      if (out_lock) begin
+        out_lock <= !out_ready;
+      end else if (|out_want) begin
+        out_lock <= 1'b1;
+        out_slot <= lowest(out_want);
+      end
+    end
+  end
+
+  // Present records
+  assign rec_valid = rec_lock;
+  assign rec_data  = build_record(slots[rec_slot]);
+  always_comb begin
+    rec_done = '0;
+    rec_done[rec_slot] = rec_lock && rec_ready;
+  end
+
+  // Present averaging transfers
+  assign avg_valid = avg_lock;
+  assign avg_data  = build_avg(slots[avg_slot]);
+  always_comb begin
+    avg_done = '0;
+    avg_done[avg_slot] = avg_lock && avg_ready;
+  end
+
+  // Present outcomes
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // only the outcome fields are read
+    mslot_t slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    slot = slots[out_slot];
+    out_valid = out_lock;
+    out_session = slot.session;
+    out_gen = slot.gen;
+    out_token = slot.finish ? slot.b_token : slot.token;
+    out_kind = slot.out_kind;
+    out_fu_valid = slot.out_fu;
+    out_fu_t1 = slot.out_fu ? slot.tx.stamp : '0;
+    out_fu_t4 = slot.out_fu ? slot.rx.stamp : '0;
+    out_done = '0;
+    out_done[out_slot] = out_lock && out_ready;
+  end
+
+  // Pick the next join request, TX before RX within a slot
+  always_comb begin
+    slot_t index;
+    index = lowest(tx_want | rx_want);
+    pick_valid = !req_lock && |(tx_want | rx_want);
+    pick_slot = index;
+    pick_tx = tx_want[index];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_lock <= 1'b0;
+      req_lock_tx <= 1'b0;
+      req_lock_slot <= '0;
+      req_lock_op <= OP_CANCEL;
+      req_lock_tag <= '0;
+    end else if (req_lock) begin
+      req_lock <= !req_ready;
+    end else if (pick_valid) begin
+      req_lock <= 1'b1;
+      req_lock_tx <= pick_tx;
+      req_lock_slot <= pick_slot;
+      if (pick_tx) begin
+        req_lock_tag <= slots[pick_slot].tx.tag;
+        req_lock_op  <= (slots[pick_slot].tx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_TX;
+      end else begin
+        req_lock_tag <= slots[pick_slot].rx.tag;
+        req_lock_op  <= (slots[pick_slot].rx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_RX;
+      end
+    end
+  end
+
+  assign req_valid = req_lock;
+  assign req_op = req_lock_op;
+  assign req_tag = req_lock_tag;
+  assign req_slot = req_lock_slot;
+  assign req_done = req_lock && req_ready;
+  assign req_is_tx = req_lock_tx;
+
+  // Count records sent and accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_count <= '0;
+      accepted_count <= '0;
+    end else begin
+      if (rec_valid && rec_ready) begin
+        sent_count <= sent_count + 1'b1;
+      end
+      if (rec_accepted) begin
+        accepted_count <= accepted_count + 1'b1;
+      end
+    end
+  end
+
+  // Hold initiator exchanges until the host accepted their record
+  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(slots[rec_slot]);
+  assign acc_distance = accepted_count - acc_head[SEQ_W-1:0];
+  assign acc_pop = acc_head_valid && acc_distance != '0 && !acc_distance[SEQ_W-1];
+
+  /* verilator lint_off PINCONNECTEMPTY */  // one entry per slot, never full
+  swr_fifo #(
+      .WIDTH(ACC_W),
+      .DEPTH(XCHG_SLOTS)
+  ) u_accept_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (acc_push),
+      .in_ready (),
+      .in_data  ({rec_slot, sent_count}),
+      .out_valid(acc_head_valid),
+      .out_ready(acc_pop),
+      .out_data (acc_head),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    acc_done = '0;
+    acc_done[acc_head[ACC_W-1:SEQ_W]] = acc_pop;
+  end
+
+endmodule

@@ -1,0 +1,215 @@
+// Matcher slot and table types
+
+package swr_matcher_pkg;
+
+  import swr_pkg::*;
+
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned COUNT_W = 6;
+
+  // Exchange state of a slot
+  typedef enum logic [2:0] {
+    XS_FREE   = 3'd0,
+    XS_WAIT   = 3'd1,
+    XS_RETRY  = 3'd2,
+    XS_REPORT = 3'd3,
+    XS_END    = 3'd4
+  } xstate_e;
+
+  // Frame-table claim of a slot
+  typedef enum logic [1:0] {
+    CL_NONE   = 2'd0,
+    CL_REQ    = 2'd1,
+    CL_OUT    = 2'd2,
+    CL_CANCEL = 2'd3
+  } claim_e;
+
+  typedef struct packed {
+    claim_e state;
+    tag_t tag;
+    logic joined;
+    logic ok;
+    ts_t stamp;
+    epoch_t epoch;
+  } claim_t;
+
+  // Per-session table word, xv in bit 0
+  typedef struct packed {
+    token_t last;
+    slot_t  bslot;
+    logic   bv;
+    slot_t  rslot1;
+    logic   rv1;
+    slot_t  rslot0;
+    logic   rv0;
+    slot_t  xslot;
+    logic   xv;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  typedef struct packed {
+    // Allocation
+    logic busy;
+    logic primary;
+    logic member;
+    slot_t partner;
+    // Exchange
+    xstate_e xstate;
+    logic request;
+    xchg_status_e status;
+    session_t session;
+    gen_t gen;
+    role_e role;
+    token_t token;
+    logic [3:0] retries_left;
+    logic [3:0] retries;
+    logic [15:0] burst_seq;
+    logic txd_seen;
+    logic rx_seen;
+    logic report_seen;
+    logic local_done;
+    claim_t tx;
+    claim_t rx;
+    logic [SNR_W-1:0] snr;
+    logic [LOS_W-1:0] los;
+    chain_t chain;
+    logic signed [CFO_W-1:0] cfo;
+    ts_t fu_ta;
+    ts_t fu_tb;
+    logic [TIMER_W-1:0] start;
+    logic expired;
+    // Delivery
+    logic rec_pend;
+    logic acc_pend;
+    logic avg_pend;
+    logic out_pend;
+    outcome_e out_kind;
+    logic out_fu;
+    logic finish;
+    // Burst, kept in the primary
+    logic b_live;
+    logic b_closed;
+    logic b_aborted;
+    logic [COUNT_W-1:0] b_count;
+    logic [COUNT_W-1:0] b_limit;
+    logic [2:0] b_avg;
+    token_t b_token;
+    token_t b_newest;
+  } mslot_t;
+
+  // Pipeline commands
+  typedef enum logic [2:0] {
+    CMD_OPEN  = 3'd0,
+    CMD_ABORT = 3'd1,
+    CMD_CLOSE = 3'd2,
+    CMD_EVAL  = 3'd3,
+    CMD_RX    = 3'd4,
+    CMD_TXD   = 3'd5
+  } cmd_kind_e;
+
+  typedef struct packed {
+    cmd_kind_e kind;
+    session_t session;
+    slot_t slot;
+    logic retry;
+    logic burst;
+    token_t token;
+    logic [3:0] retries_left;
+    tag_t tag;
+    logic [1:0] event_kind;
+    tx_status_e status;
+    logic fu_valid;
+    token_t fu_token;
+    ts_t fu_ta;
+    ts_t fu_tb;
+  } cmd_t;
+
+  // Counter steps from stage 2
+  typedef struct packed {
+    logic duplicate;
+    logic stale;
+    logic newer;
+    logic no_burst;
+    logic protocol;
+  } bump_t;
+
+  // Token classes of unmatched events
+  typedef enum logic [1:0] {
+    TC_DUPLICATE = 2'd0,
+    TC_STALE     = 2'd1,
+    TC_NEWER     = 2'd2
+  } token_class_e;
+
+  function automatic token_class_e classify(token_t token, token_t last);
+    token_t distance;
+    distance = last - token;
+    if (distance == '0) begin
+      return TC_DUPLICATE;
+    end else if (!distance[TOKEN_W-1]) begin
+      return TC_STALE;
+    end
+    return TC_NEWER;
+  endfunction
+
+  // Functions below read a few fields of a whole slot
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Whether an ended slot goes to the averaging unit
+  function automatic logic needs_avg(mslot_t slot);
+    return slot.role == ROLE_INITIATOR && !slot.request && !slot.finish;
+  endfunction
+
+  // Record of an ended slot
+  function automatic xchg_rec_t build_record(mslot_t slot);
+    xchg_rec_t record;
+    logic tx_valid;
+    logic rx_valid;
+    tx_valid = slot.tx.joined && slot.tx.ok;
+    rx_valid = slot.rx.joined && slot.rx.ok;
+    record = '0;
+    record.rtype = REC_EXCHANGE;
+    record.status = slot.status;
+    record.session = slot.session;
+    record.token = slot.token;
+    record.role = slot.role;
+    record.burst_seq = slot.burst_seq;
+    record.toa_valid = rx_valid;
+    if (slot.rx.joined) begin
+      record.toa_chain = 2'(slot.chain);
+      record.snr = slot.snr;
+      record.los_ratio = slot.los;
+    end
+    if (slot.role == ROLE_RESPONDER) begin
+      record.retries = slot.retries;
+      record.t1 = tx_valid ? slot.tx.stamp : '0;
+      record.t4 = rx_valid ? slot.rx.stamp : '0;
+    end else begin
+      record.retries = slot.request ? slot.retries : '0;
+      record.t1 = slot.report_seen ? slot.fu_ta : '0;
+      record.t2 = rx_valid ? slot.rx.stamp : '0;
+      record.t3 = tx_valid ? slot.tx.stamp : '0;
+      record.t4 = slot.report_seen ? slot.fu_tb : '0;
+    end
+    return record;
+  endfunction
+
+  // Averaging transfer of an ended initiator exchange
+  function automatic avg_xchg_t build_avg(mslot_t slot);
+    xchg_rec_t record;
+    avg_xchg_t value;
+    record = build_record(slot);
+    value.session = slot.session;
+    value.avg_slot = slot.b_avg;
+    value.stamps_valid = slot.status == XST_COMPLETE;
+    value.t1 = record.t1;
+    value.t2 = record.t2;
+    value.t3 = record.t3;
+    value.t4 = record.t4;
+    value.cfo_hz = slot.rx.joined ? slot.cfo : '0;
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
