@@ -1,7 +1,7 @@
 """Host side: AXI4-Lite master, result FIFO or ring, interrupt"""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiWriteBus
 
 from . import regs
@@ -27,6 +27,30 @@ class Host:
             self.ram = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                                    reset_active_level=False, size=1 << 24)
         self.records = []
+        self.write_cycles = []
+        self.read_cycles = []
+        cocotb.start_soon(self._watch_responses())
+
+    async def _watch_responses(self):
+        """Cycle in which each register access executed (one before its response)"""
+        previous_b = previous_r = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            bvalid = read(self.dut.s_axil_bvalid)
+            rvalid = read(self.dut.s_axil_rvalid)
+            if bvalid and not previous_b:
+                self.write_cycles.append(self.clock.now() - 1)
+            if rvalid and not previous_r:
+                self.read_cycles.append(self.clock.now() - 1)
+            b_taken = bvalid and read(self.dut.s_axil_bready)
+            r_taken = rvalid and read(self.dut.s_axil_rready)
+            previous_b = bvalid and not b_taken
+            previous_r = rvalid and not r_taken
+
+    @property
+    def last_write_cycle(self):
+        return self.write_cycles[-1] if self.write_cycles else None
 
     async def read(self, address):
         response = await self.axil.read(address, 4)
@@ -51,6 +75,18 @@ class Host:
     async def write32(self, address, value):
         resp = await self.write(address, value)
         assert resp == 0, f"write of {address:#06x} answered {resp}"
+
+    async def load_time(self, value, timeline=None):
+        """Load the counter; the timeline learns the cycle the load lands"""
+        await self.write32(regs.TB_LOAD_LO, value & 0xFFFFFFFF)
+        await self.write32(regs.TB_LOAD_HI, (value >> 32) & 0xFFFF)
+        if timeline is not None:
+            timeline.load(self.last_write_cycle + 1, value)
+
+    async def trim_phase(self, picoseconds, timeline=None):
+        await self.write32(regs.TB_PHASE_TRIM, picoseconds & 0xFFFFFFFF)
+        if timeline is not None:
+            timeline.trim(self.last_write_cycle + 1, picoseconds)
 
     async def counter(self, name):
         return await self.read32(regs.COUNTERS + 4 * regs.COUNTER[name])

@@ -76,23 +76,40 @@ async def check_write_rules(env):
     env.log("write rules checked")
 
 
-async def check_time_moves(env):
+async def read_time_exact(env):
+    """TIME_LO and TIME_HI, checked against the model of the counter"""
     host = env.host
-    first, epoch = await host.time()
-    await env.clock.cycles(100)
-    second, epoch2 = await host.time()
-    elapsed = (second - first) % (1 << 48)
-    # about 2352.9 ps per cycle, plus the access cycles between the reads
-    assert 100 * 2352 <= elapsed <= 200 * 2353, f"time moved {elapsed} ps in 100 cycles"
-    assert epoch == epoch2
+    value, epoch = await host.time()
+    cycle = host.read_cycles[-2]
+    expected, expected_epoch = env.stamp(cycle)
+    assert (value, epoch) == (expected, expected_epoch), \
+        f"time {value:#x} epoch {epoch} in cycle {cycle}, model {expected:#x} epoch {expected_epoch}"
+    return value, epoch
 
-    # load steps the epoch and sets the counter
-    await host.write32(regs.TB_LOAD_LO, 0xFFFF0000)
-    await host.write32(regs.TB_LOAD_HI, 0xFFFF)
-    value, epoch3 = await host.time()
-    assert epoch3 == (epoch + 1) % 16, f"epoch {epoch} -> {epoch3} after a load"
-    assert (value - 0xFFFFFFFF0000) % (1 << 48) < 100 * 2353, f"time {value:#x} after the load"
-    env.log(f"time base moves and loads, epoch {epoch3}")
+
+async def check_time_moves(env):
+    """The counter runs, loads and trims exactly as the model says"""
+    host = env.host
+    first, epoch = await read_time_exact(env)
+    await env.clock.cycles(100)
+    second, _ = await read_time_exact(env)
+    assert second > first
+
+    # a load near the wrap steps the epoch
+    await host.load_time((1 << 48) - 100_000, env.timeline)
+    await env.clock.cycles(5)
+    value, epoch2 = await read_time_exact(env)
+    assert epoch2 == (epoch + 1) % 16
+    await env.clock.cycles(60)
+    value, _ = await read_time_exact(env)
+    assert value < 100_000 * 2, f"time {value:#x} did not wrap"
+
+    # a phase trim steps the epoch again
+    await host.trim_phase(-12345, env.timeline)
+    await env.clock.cycles(5)
+    _, epoch3 = await read_time_exact(env)
+    assert epoch3 == (epoch + 2) % 16
+    env.log(f"time base matches the model through a load, a wrap and a trim, epoch {epoch3}")
 
 
 async def check_sweep(env, timeout=5000):

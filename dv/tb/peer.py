@@ -21,7 +21,8 @@ class ResponderPeer:
     """
 
     def __init__(self, env, config, predict, channel_for, bw, tone_map=0, seed=1,
-                 scoreboard=None, ack=lambda request: 0, tags=None):
+                 scoreboard=None, ack=lambda request: 0, tags=None, hook=None,
+                 retry_limit=2, burst_seq=lambda request: 1):
         self.env = env
         self.config = config
         self.predict = predict  # (channel, rx_event) -> Stamp of the measurement
@@ -37,6 +38,9 @@ class ResponderPeer:
         self.errors = []
         self.tasks = []
         self.retries = {}
+        self.hook = hook  # awaited with the request before our frame leaves
+        self.retry_limit = retry_limit
+        self.burst_seq = burst_seq
 
     def start(self):
         cocotb.start_soon(self._loop())
@@ -64,15 +68,28 @@ class ResponderPeer:
         chain = rng.randrange(2)
         phase = rng.randrange(2352)
         tx_tag = self.tags.take()
+        if self.hook is not None:
+            await self.hook(request)
         tx_event = await env.phy.tx_event(tx_tag, self.bw, chain, phase)
         status = self.ack(request)
         stamp, epoch = env.stamp(tx_event.cycle)
         tx_cal = self.config.tx_cal[4 * chain + self.bw]
         tx = ex.Stamp("MEAS_TX", tbm.tod(stamp, phase, tx_cal), epoch)
         if status != 0:
+            retries = self.retries.get(request.session, 0)
+            if retries >= self.retry_limit:
+                self.retries.pop(request.session, None)
+                self.scoreboard.expect(ex.failed_record(request.session, request.token,
+                                                        retries=retries,
+                                                        burst_seq=self.burst_seq(request)))
+            else:
+                self.retries[request.session] = retries + 1
+                # a re-send repeats the follow-up stamps of the request it replaces
+                if request.fu_valid:
+                    self.follow_up[request.session] = (request.fu_token, request.fu_t1,
+                                                       request.fu_t4)
             await env.clock.cycles(rng.randrange(10, 200))
             await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, status))
-            self.retries[request.session] = self.retries.get(request.session, 0) + 1
             return
 
         # the acknowledgment arrives some microseconds later
@@ -88,8 +105,9 @@ class ResponderPeer:
         rx_stamp, rx_epoch = env.stamp(rx_event.cycle)
         rx = self.predict(channel, rx_event, tbm.ts_add(rx_stamp, rx_phase), rx_epoch)
         retries = self.retries.pop(request.session, 0)
-        fields = ex.responder_record(request.session, request.token, tx, rx, retries=retries)
-        self.scoreboard.expect(fields, compare=[k for k in fields if k != "burst_seq"])
+        fields = ex.responder_record(request.session, request.token, tx, rx, retries=retries,
+                                     burst_seq=self.burst_seq(request))
+        self.scoreboard.expect(fields)
         if fields["status"] == ex.XST["XST_COMPLETE"]:
             self.follow_up[request.session] = (request.token, fields["t1"], fields["t4"])
         await env.clock.cycles(3)

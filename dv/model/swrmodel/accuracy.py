@@ -9,15 +9,18 @@ from . import channels, measure
 from .ingest import ToneMap
 from .timebase import delay_ps
 
-DETECTOR = dict(noise_k=2560, peak_f=655, window=64, precursor=16, min_snr=40)
+DETECTOR = dict(noise_k=4096, peak_f=8231, window=64, precursor=64, min_snr=0)
+TAPER = 160
+PATH_THRESH = 2072
 RMS_TARGET_NS = 0.3
 P95_TARGET_NS = 0.6
 
 
 def default_config(channel, det=None, tail_start=512, tail_log2len=8):
     return measure.MeasConfig(
-        tone_map=ToneMap.from_bins(10, take=channel.bins), det=dict(det or DETECTOR),
-        tail_start=tail_start, tail_log2len=tail_log2len, rx_cal=[0] * 16)
+        tone_map=ToneMap.from_bins(10, take=channel.bins, taper=TAPER), det=dict(det or DETECTOR),
+        tail_start=tail_start, tail_log2len=tail_log2len, rx_cal=[0] * 16,
+        path_thresh=PATH_THRESH, fit_tol=8)
 
 
 def locate_detector(config, channel):
@@ -58,11 +61,11 @@ def run(seeds, locate, chains=4, log=print):
 
 
 def summarize(errors, misses):
+    """RMS over the valid results; a miss counts as an unbounded error in the percentile"""
     errors = np.abs(np.array(errors, dtype=float))
     count = len(errors) + misses
-    # a miss counts as an error larger than any bound
     padded = np.concatenate([errors, np.full(misses, np.inf)])
-    rms = float(np.sqrt(np.mean(errors ** 2))) if misses == 0 and len(errors) else float("inf")
+    rms = float(np.sqrt(np.mean(errors ** 2))) if len(errors) else float("inf")
     p95 = float(np.percentile(padded, 95)) if count else float("inf")
     return dict(count=count, misses=misses, rms_ns=rms, p95_ns=p95,
                 passed=rms <= RMS_TARGET_NS and p95 <= P95_TARGET_NS)

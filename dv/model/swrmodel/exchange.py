@@ -99,14 +99,17 @@ def decode(word):
 
 
 def responder_record(session, token, tx, rx, retries=0, burst_seq=0, status=None):
-    """Expected record of a responder exchange whose joins both answered"""
+    """Expected record of a responder exchange whose joins both answered
+
+    Stamps are zero unless their answer carried one; the quality fields
+    come from the RX answer whatever its status.
+    """
     if status is None:
         status = join_status(tx.status, rx.status, tx.epoch, rx.epoch)
     return dict(
         rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token, role=0,
         t1=tx.stamp if tx.valid_tx else 0, t2=0, t3=0, t4=rx.stamp if rx.valid_rx else 0,
-        toa_valid=int(rx.valid_rx), toa_chain=rx.chain if rx.valid_rx else 0,
-        snr=rx.snr if rx.valid_rx else 0, los_ratio=rx.los_ratio if rx.valid_rx else 0,
+        toa_valid=int(rx.valid_rx), toa_chain=rx.chain, snr=rx.snr, los_ratio=rx.los_ratio,
         retries=retries, burst_seq=burst_seq)
 
 
@@ -131,8 +134,7 @@ def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status
     return dict(
         rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token, role=1,
         t1=t1, t2=rx.stamp if rx.valid_rx else 0, t3=tx.stamp if tx.valid_tx else 0, t4=t4,
-        toa_valid=int(rx.valid_rx), toa_chain=rx.chain if rx.valid_rx else 0,
-        snr=rx.snr if rx.valid_rx else 0, los_ratio=rx.los_ratio if rx.valid_rx else 0,
+        toa_valid=int(rx.valid_rx), toa_chain=rx.chain, snr=rx.snr, los_ratio=rx.los_ratio,
         retries=0, burst_seq=burst_seq)
 
 

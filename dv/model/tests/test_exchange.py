@@ -46,6 +46,7 @@ def test_invalid_toa_carries_no_time():
     fields = ex.responder_record(1, 1, tx, rx)
     assert fields["status"] == ex.XST["XST_INVALID"]
     assert fields["t4"] == 0 and fields["toa_valid"] == 0 and fields["t1"] == 100
+    assert fields["snr"] == 3
 
 
 def test_missing_record_is_reported():

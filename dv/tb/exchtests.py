@@ -1,0 +1,161 @@
+"""End-to-end exchange checks shared by both tops"""
+
+from swrmodel import channels
+from swrmodel import exchange as ex
+from swrmodel import measure as meas
+
+from . import regs, sessions
+from .config import BlockConfig, program, standard_map
+from .peer import ResponderPeer
+
+
+def meas_config(config, map_index=0):
+    det = config.detector
+    return meas.MeasConfig(tone_map=config.maps[map_index], det=det.as_dict(),
+                           tail_start=det.tail_start, tail_log2len=det.tail_log2len,
+                           rx_cal=config.rx_cal, refine_enable=config.refine,
+                           fit_tol=config.fit_tol, path_thresh=config.path_thresh)
+
+
+def predictor(config, bw, map_index=0):
+    """Frame-table answer of a measurement, from the model"""
+    model = meas_config(config, map_index)
+
+    def predict(channel, rx_event, t_base, epoch):
+        beats = [channel.beats(c) for c in range(channel.chains)]
+        result = meas.measure(model, beats, rx_event.toff, bw, rx_event.tag)
+        if not result.valid:
+            return ex.Stamp("MEAS_INVALID", 0, epoch, channel.cfo_hz, result.snr,
+                            result.los_ratio, result.chain)
+        arrival = meas.arrival(result, t_base, rx_event.coarse, bw, config.rx_cal)
+        return ex.Stamp("MEAS_DONE", arrival, epoch, channel.cfo_hz, result.snr,
+                        result.los_ratio, result.chain)
+
+    return predict
+
+
+def exchange_config(log2n, tick=2000):
+    config = BlockConfig(tick=tick)
+    config.detector.window = min(64, 1 << log2n)
+    config.detector.tail_start = (1 << log2n) // 2
+    config.detector.tail_log2len = log2n - 2
+    config.add_map(0, standard_map(log2n))
+    config.tx_cal = [(37 * i - 200) for i in range(16)]
+    config.rx_cal = [(-53 * i + 311) for i in range(16)]
+    return config
+
+
+async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
+                         channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None):
+    """Responder sessions running until every exchange has a record"""
+    config = exchange_config(log2n)
+    env.host.ring_log2 = ring_log2
+    await env.host.wait_sweep()
+    await program(env.host, config)
+    rng = env.rng
+    if channel_for is None:
+        def channel_for(request):
+            return channels.random_channel(rng_numpy(env, request), 1 << log2n, 20 << bw,
+                                           chains, bins=channels.default_tones(1 << log2n),
+                                           direct=(2.0, 6.0))
+    peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
+                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook)
+    peer.start()
+    await env.host.start_ring()
+    for session in session_ids:
+        await sessions.responder(env.host, session, exchanges=exchanges)
+    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
+    wanted = len(session_ids) * exchanges
+    records = []
+    for _ in range(limit // 500):
+        await env.clock.cycles(500)
+        for word in await env.host.collect():
+            records.append(peer.scoreboard.observe(word))
+        if peer.scoreboard.matched >= wanted and not peer.scoreboard.expected:
+            break
+    env.log(f"{peer.requests} requests, {peer.scoreboard.matched} records matched")
+    for task in peer.tasks:
+        if not task.done():
+            task.cancel()
+    assert not peer.errors, f"{len(peer.errors)} follow-up errors, first: {peer.errors[0]}"
+    peer.scoreboard.check()
+    return peer, records
+
+
+def rng_numpy(env, request):
+    import numpy as np
+
+    return np.random.default_rng((env.seed << 16) ^ (request.session << 8) ^ request.token)
+
+
+async def responder_exchange(env):
+    """One responder session, ToA and ToD bit for bit with the model"""
+    await run_responders(env, [0], exchanges=3)
+
+
+async def many_sessions(env, count=6, exchanges=3):
+    """Several sessions at once: nothing lost, duplicated or misplaced"""
+    await run_responders(env, list(range(1, 1 + count)), exchanges=exchanges)
+
+
+async def undetectable_path(env):
+    """A response with only noise gives an invalid record and no time"""
+    def channel_for(request):
+        return channels.noise_only(n_fft=64, bw_mhz=20, chains=2, seed=request.token)
+
+    peer, records = await run_responders(env, [3], exchanges=2, channel_for=channel_for)
+    for record in records:
+        if isinstance(record, ex.Record):
+            assert record.toa_valid == 0 and record.t4 == 0
+            assert record.status == ex.XST["XST_INVALID"]
+
+
+async def wrapped_first_path(env):
+    """A first path before the event wraps to the end of the CIR"""
+    def channel_for(request):
+        return channels.single_path(-1.5, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
+                                    seed=request.token)
+
+    await run_responders(env, [4], exchanges=2, channel_for=channel_for)
+
+
+async def saturated_estimate(env):
+    """A saturated chain is never credible, the other chain decides"""
+    def channel_for(request):
+        channel = channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
+                                       seed=request.token)
+        channel.sat[0, 5] = True
+        return channel
+
+    await run_responders(env, [5], exchanges=2, channel_for=channel_for)
+
+
+async def timestamp_wrap(env):
+    """Load the counter just below 2^48 so the exchange's stamps straddle the wrap"""
+    loaded = []
+
+    async def hook(request):
+        if not loaded:
+            # the time base wraps about 15 cycles after the load lands
+            await env.host.load_time((1 << 48) - 15 * 2353, env.timeline)
+            await env.clock.cycles(4)
+            loaded.append(request.token)
+
+    peer, records = await run_responders(env, [2], exchanges=2, hook=hook)
+    wrapped = [r for r in records if isinstance(r, ex.Record) and r.token == loaded[0]]
+    assert wrapped and wrapped[0].t4 < wrapped[0].t1, "the exchange did not straddle the wrap"
+    assert wrapped[0].rtt() > 0
+
+
+async def missing_acknowledgments(env):
+    """Frames without acknowledgment are re-sent, then the exchange fails"""
+    def ack(request):
+        # token 1 of each session fails three times in a row, token 4 once
+        return 1 if request.token in (1, 2, 3, 5) else 0
+
+    await run_responders(env, [8, 9], exchanges=3, ack=ack)
+
+
+async def backpressure(env):
+    """Random ready and valid on every MAC and host port during exchanges"""
+    await run_responders(env, [6, 7], exchanges=3)
