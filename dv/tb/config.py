@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 from swrmodel import channels
 from swrmodel.ingest import ToneMap
+from swrmodel.refine import pulse_table, pulse_words
 
 from . import regs
 
@@ -12,8 +13,8 @@ CODE_WORDS = 512
 
 @dataclass
 class DetectorConfig:
-    noise_k: int = 2560  # 10 dB, unsigned 8.8
-    peak_f: int = 655  # -20 dB, unsigned 0.16
+    noise_k: int = 4096  # 12 dB, unsigned 8.8
+    peak_f: int = 8231  # -9 dB, unsigned 0.16
     window: int = 64
     precursor: int = 16
     min_snr: int = 40  # 5 log2 units, 15 dB
@@ -28,13 +29,14 @@ class DetectorConfig:
 @dataclass
 class BlockConfig:
     maps: dict = field(default_factory=dict)  # index -> ToneMap
+    pulses: dict = field(default_factory=dict)  # index -> pulse table P[0..64]
     tx_cal: list = field(default_factory=lambda: [0] * 16)
     rx_cal: list = field(default_factory=lambda: [0] * 16)
     detector: DetectorConfig = field(default_factory=DetectorConfig)
     gap_limit: int = 0x1000
     refine: bool = True
     fit_tol: int = 8
-    path_thresh: int = 0
+    path_thresh: int = 2072  # -15 dB
     tick: int = 0xA604
     xchg_timeout: int = 0x40D990
     report_timeout: int = 0xFFFFFF
@@ -49,6 +51,7 @@ class BlockConfig:
             last = max(m.base + m.n for m in self.maps.values())
             tone_map.base = (last + 15) & ~15
         self.maps[index] = tone_map
+        self.pulses[index] = pulse_table(tone_map)
         return tone_map
 
 
@@ -67,6 +70,8 @@ async def program(host, config, enable=True):
             await host.write32(regs.WIN_TONE_MAP + 4 * (first + offset), word)
         await host.write32(regs.MAP_CTRL + 8 * index, regs.map_ctrl(1, tone_map.log2n, tone_map.base))
         await host.write32(regs.MAP_SIZE + 8 * index, regs.map_size(tone_map.tone_count, tone_map.taper))
+        for offset, word in enumerate(pulse_words(config.pulses[index])):
+            await host.write32(regs.WIN_PULSE + 256 * index + 4 * offset, word)
     for index in range(16):
         await host.write32(regs.TX_CAL + 4 * index, config.tx_cal[index] & 0xFFFF)
         await host.write32(regs.RX_CAL + 4 * index, config.rx_cal[index] & 0xFFFF)

@@ -67,7 +67,7 @@ class Env:
     """Everything a top-level test needs, for either build"""
 
     def __init__(self, dut, seed=1, req_ready=1.0, event_valid=1.0, beat_probability=1.0,
-                 ring_ready=1.0):
+                 ring_ready=1.0, axil_ready=1.0):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(seed)
@@ -84,6 +84,13 @@ class Env:
             self.host.ram.aw_channel.set_pause_generator(self._pause(ring_ready, seed + 7))
             self.host.ram.w_channel.set_pause_generator(self._pause(ring_ready, seed + 8))
             self.host.ram.b_channel.set_pause_generator(self._pause(ring_ready, seed + 9))
+        if axil_ready < 1.0:
+            master = self.host.axil
+            channels = (master.write_if.aw_channel, master.write_if.w_channel,
+                        master.write_if.b_channel, master.read_if.ar_channel,
+                        master.read_if.r_channel)
+            for offset, channel in enumerate(channels):
+                channel.set_pause_generator(self._pause(axil_ready, seed + 20 + offset))
 
     def _restart_time(self, first_cycle):
         self.timeline = Timeline(first_cycle)

@@ -1,5 +1,7 @@
 """End-to-end exchange checks shared by both tops"""
 
+import numpy as np
+
 from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
@@ -14,7 +16,8 @@ def meas_config(config, map_index=0):
     return meas.MeasConfig(tone_map=config.maps[map_index], det=det.as_dict(),
                            tail_start=det.tail_start, tail_log2len=det.tail_log2len,
                            rx_cal=config.rx_cal, refine_enable=config.refine,
-                           fit_tol=config.fit_tol, path_thresh=config.path_thresh)
+                           fit_tol=config.fit_tol, path_thresh=config.path_thresh,
+                           pulse=config.pulses[map_index])
 
 
 def predictor(config, bw, map_index=0):
@@ -39,6 +42,7 @@ def exchange_config(log2n, tick=2000):
     config.detector.window = min(64, 1 << log2n)
     config.detector.tail_start = (1 << log2n) // 2
     config.detector.tail_log2len = log2n - 2
+    config.detector.precursor = (1 << log2n) // 4
     config.add_map(0, standard_map(log2n))
     config.tx_cal = [(37 * i - 200) for i in range(16)]
     config.rx_cal = [(-53 * i + 311) for i in range(16)]
@@ -52,12 +56,9 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
     env.host.ring_log2 = ring_log2
     await env.host.wait_sweep()
     await program(env.host, config)
-    rng = env.rng
     if channel_for is None:
         def channel_for(request):
-            return channels.random_channel(rng_numpy(env, request), 1 << log2n, 20 << bw,
-                                           chains, bins=channels.default_tones(1 << log2n),
-                                           direct=(2.0, 6.0))
+            return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
     peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
                          seed=env.seed, ack=ack or (lambda request: 0), hook=hook)
     peer.start()
@@ -82,9 +83,22 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
     return peer, records
 
 
-def rng_numpy(env, request):
-    import numpy as np
+def two_path_channel(rng, log2n, bw, chains):
+    """A direct path and one weaker echo six to twelve samples later"""
+    direct = rng.uniform(2.0, 6.0)
+    echo = direct + rng.uniform(6.0, 12.0)
+    gain = 10 ** (rng.uniform(-12.0, -6.0) / 20)
+    paths = []
+    for _ in range(chains):
+        phases = rng.uniform(0.0, 2 * np.pi, 2)
+        paths.append([channels.Path(direct, complex(np.exp(1j * phases[0]))),
+                      channels.Path(echo, complex(gain * np.exp(1j * phases[1])))])
+    return channels.make_channel(paths, n_fft=1 << log2n, bw_mhz=20 << bw,
+                                 bins=channels.default_tones(1 << log2n), snr_db=30.0, rng=rng,
+                                 cfo_ppm=rng.uniform(-20.0, 20.0))
 
+
+def rng_numpy(env, request):
     return np.random.default_rng((env.seed << 16) ^ (request.session << 8) ^ request.token)
 
 

@@ -36,6 +36,7 @@ async def setup_measurements(env, log2n=6, bw=0, chains=None):
     config.detector.window = min(64, 1 << log2n)
     config.detector.tail_start = (1 << log2n) // 2
     config.detector.tail_log2len = log2n - 2
+    config.detector.precursor = (1 << log2n) // 4
     config.add_map(0, standard_map(log2n))
     await env.host.wait_sweep()
     await program(env.host, config)
