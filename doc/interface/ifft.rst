@@ -177,8 +177,10 @@ With ``(c, s)`` the twiddle of ``A`` from the ROM, the rotated value is
 * ``re' = sat_W(rnd(c x re - s x im, 15))``,
 * ``im' = sat_W(rnd(s x re + c x im, 15))``,
 
-at the word width ``W`` of the stage before. ``A = 0`` leaves the value
-unchanged. The hardware forms the products in the three-multiplier form
+at the word width ``W`` of the stage before. A value whose angle index is
+``A = 0`` is not multiplied at all and passes unchanged. Note that the
+formula would scale it by 32767/32768 instead, because ``T[0]`` is limited
+to 32767. The hardware forms the products in the three-multiplier form
 ``k1 = c (re + im)``, ``k2 = re (s - c)``, ``k3 = im (c + s)``, ``re' = k1 -
 k3``, ``im' = k1 + k2``, with every sum and product kept at full width
 (``W + 17`` bits for the products), so the result is exactly the one above.

@@ -1,0 +1,8 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/ifft/ifft.f
+../../../rtl/checkers/swr_ifft_chk.sv
+../../../rtl/checkers/swr_ifft_stage_chk.sv
+tb_ifft_core.sv
