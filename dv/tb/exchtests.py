@@ -8,7 +8,7 @@ from swrmodel import measure as meas
 
 from . import regs, sessions
 from .config import BlockConfig, program, standard_map
-from .peer import ResponderPeer
+from .peer import InitiatorPeer, ResponderPeer
 
 
 def meas_config(config, map_index=0):
@@ -50,7 +50,8 @@ def exchange_config(log2n, tick=2000):
 
 
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
-                         channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None):
+                         channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
+                         collect_every=500, context=None, burst_seq=lambda request: 1):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n)
     env.host.ring_log2 = ring_log2
@@ -60,16 +61,18 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
         def channel_for(request):
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
     peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
-                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook)
+                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
+                         burst_seq=burst_seq)
     peer.start()
     await env.host.start_ring()
     for session in session_ids:
-        await sessions.responder(env.host, session, exchanges=exchanges)
+        await sessions.responder(env.host, session, exchanges=exchanges, **(context or {}))
     await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
-    wanted = len(session_ids) * exchanges
+    wanted = len(session_ids) * exchanges * (context or {}).get("num_bursts", 1)
     records = []
-    for _ in range(limit // 500):
-        await env.clock.cycles(500)
+    env.peer = peer
+    for _ in range(limit // collect_every):
+        await env.clock.cycles(collect_every)
         for word in await env.host.collect():
             records.append(peer.scoreboard.observe(word))
         if peer.scoreboard.matched >= wanted and not peer.scoreboard.expected:
@@ -170,6 +173,115 @@ async def missing_acknowledgments(env):
     await run_responders(env, [8, 9], exchanges=3, ack=ack)
 
 
+async def full_ring(env):
+    """Back-to-back bursts into a ring of three records read only now and then"""
+    context = dict(num_bursts=2, burst_period=1)
+
+    def burst_seq(request):
+        return 1 + (request.token - 1) // 3
+
+    peer, records = await run_responders(env, [12, 13, 14], exchanges=3, ring_log2=2,
+                                         collect_every=30000, context=context,
+                                         burst_seq=burst_seq, limit=900000)
+    space = await env.host.read32(regs.SPACE)
+    env.log(f"{len(records)} records through a ring of three, space now {space}")
+
+
+async def delete_in_flight(env):
+    """The host deletes a session whose frame is in flight, then re-creates it"""
+    session = 15
+    deleted = []
+
+    async def hook(request):
+        if request.session == session and request.token == 2 and not deleted:
+            resp = await sessions.action(env.host, session, sessions.ACTION_DELETE)
+            assert resp == 0, f"delete answered {resp}"
+            deleted.append(request.token)
+            return True
+        return False
+
+    before = sum([await env.host.counter(name) for name in ("MATCH_DUP", "MATCH_STALE", "MATCH_OOO")])
+    peer, records = await run_responders(env, [session], exchanges=2, hook=hook, limit=200000)
+    assert deleted, "no request of the session to delete"
+    state = await sessions.state(env.host, session)
+    assert state["state"] == "free", f"session state {state}"
+    after = sum([await env.host.counter(name) for name in ("MATCH_DUP", "MATCH_STALE", "MATCH_OOO")])
+    assert after >= before + 2, "late events of the deleted exchange were not discarded"
+
+    # re-create it: tokens continue, nothing of the old generation comes back
+    await sessions.responder(env.host, session, exchanges=2)
+    for _ in range(400):
+        await env.clock.cycles(500)
+        for word in await env.host.collect():
+            peer.scoreboard.observe(word)
+        if peer.scoreboard.matched >= len(records) + 2 and not peer.scoreboard.expected:
+            break
+    peer.scoreboard.check()
+    assert not peer.errors
+
+
 async def backpressure(env):
     """Random ready and valid on every MAC and host port during exchanges"""
     await run_responders(env, [6, 7], exchanges=3)
+
+
+async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
+                        limit=600000):
+    """One initiator burst (AP-full): exchange records, then the burst summary"""
+    config = exchange_config(log2n)
+    await env.host.wait_sweep()
+    await program(env.host, config)
+
+    def channel_for(request):
+        return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
+
+    peer = InitiatorPeer(env, config, predictor(config, bw), channel_for, bw, exchanges,
+                         seed=env.seed, report_last=report_last)
+    peer.start()
+    await env.host.start_ring()
+    await sessions.configure(env.host, session, sessions.Session(exchanges=exchanges, role=1))
+    assert await sessions.action(env.host, session, sessions.ACTION_START) == 0
+    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
+    summaries = []
+    for _ in range(limit // 1000):
+        await env.clock.cycles(1000)
+        for word in await env.host.collect():
+            record = peer.scoreboard.observe(word)
+            if isinstance(record, dict):
+                summaries.append((peer.scoreboard.matched, record))
+        if summaries and peer.scoreboard.matched >= exchanges and not peer.scoreboard.expected:
+            break
+    env.log(f"initiator burst: {peer.scoreboard.matched} exchange records, "
+            f"{len(summaries)} summaries")
+    peer.scoreboard.check()
+    assert len(summaries) == 1, f"{len(summaries)} burst summaries"
+    assert summaries[0][0] == exchanges, "the summary came before an exchange record"
+    return peer, summaries[0][1]
+
+
+async def initiator_burst(env):
+    """Every report one exchange late, the last one in a report-only event"""
+    peer, summary = await run_initiator(env, 10, exchanges=4)
+    check_summary(env, peer, summary)
+
+
+async def initiator_missing_report(env):
+    """The last report never comes, so that exchange ends with no report"""
+    config_timeout = 200000
+    await env.host.write32(regs.XCHG_REPORT_TIMEOUT, config_timeout)
+    peer, summary = await run_initiator(env, 11, exchanges=3, report_last=False)
+    check_summary(env, peer, summary)
+
+
+def check_summary(env, peer, summary):
+    """Burst summary against the model's RTT and averaging"""
+    from swrmodel import rtt
+
+    values = [rtt.rtt_ps(t1, t2, t3, t4, cfo, 0) for _, _, t1, t2, t3, t4, cfo in peer.completed]
+    expected = rtt.average(values, 0x20)
+    env.log(f"summary {summary}, model {expected}")
+    assert summary["n_stored"] == expected.n_stored
+    assert summary["n_used"] == expected.n_used
+    if expected.valid:
+        assert summary["rtt_min"] == expected.minimum
+        assert summary["rtt_mean"] == expected.mean

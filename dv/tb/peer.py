@@ -68,8 +68,9 @@ class ResponderPeer:
         chain = rng.randrange(2)
         phase = rng.randrange(2352)
         tx_tag = self.tags.take()
+        aborted = False
         if self.hook is not None:
-            await self.hook(request)
+            aborted = bool(await self.hook(request))
         tx_event = await env.phy.tx_event(tx_tag, self.bw, chain, phase)
         status = self.ack(request)
         stamp, epoch = env.stamp(tx_event.cycle)
@@ -105,11 +106,18 @@ class ResponderPeer:
         rx_stamp, rx_epoch = env.stamp(rx_event.cycle)
         rx = self.predict(channel, rx_event, tbm.ts_add(rx_stamp, rx_phase), rx_epoch)
         retries = self.retries.pop(request.session, 0)
-        fields = ex.responder_record(request.session, request.token, tx, rx, retries=retries,
-                                     burst_seq=self.burst_seq(request))
-        self.scoreboard.expect(fields)
-        if fields["status"] == ex.XST["XST_COMPLETE"]:
-            self.follow_up[request.session] = (request.token, fields["t1"], fields["t4"])
+        if aborted:
+            # the host ended the exchange before any of its events, which now come late
+            self.scoreboard.expect(ex.failed_record(request.session, request.token,
+                                                    retries=retries,
+                                                    burst_seq=self.burst_seq(request),
+                                                    status="XST_ABORTED"))
+        else:
+            fields = ex.responder_record(request.session, request.token, tx, rx,
+                                         retries=retries, burst_seq=self.burst_seq(request))
+            self.scoreboard.expect(fields)
+            if fields["status"] == ex.XST["XST_COMPLETE"]:
+                self.follow_up[request.session] = (request.token, fields["t1"], fields["t4"])
         await env.clock.cycles(3)
 
         # tones, TX-done and RX event in a seeded order
@@ -123,3 +131,142 @@ class ResponderPeer:
             await env.mac.rx.send(rxe)
             await env.mac.txd.send(txd)
         await tones
+
+
+class InitiatorPeer:
+    """The far end of an initiator burst (AP-full)
+
+    On a burst request it acknowledges our frame, then sends the burst's
+    ranging frames. Each carries the follow-up of the previous exchange
+    (its own t1 and t4), and a report-only event carries the last one. We
+    acknowledge every frame (TX-done kind 1, status 3).
+    """
+
+    def __init__(self, env, config, predict, channel_for, bw, exchanges, tone_map=0, seed=1,
+                 scoreboard=None, tags=None, report_last=True, peer_tokens=None):
+        self.env = env
+        self.config = config
+        self.predict = predict
+        self.channel_for = channel_for
+        self.bw = bw
+        self.exchanges = exchanges
+        self.tone_map = tone_map
+        self.rng = random.Random(seed)
+        self.scoreboard = scoreboard or ex.Scoreboard(env.log)
+        self.tags = tags or Tags()
+        self.report_last = report_last
+        self.peer_tokens = peer_tokens or {}
+        self.requests = 0
+        self.tasks = []
+        self.completed = []  # (session, token, t1, t2, t3, t4, cfo)
+
+    def start(self):
+        cocotb.start_soon(self._loop())
+
+    async def _loop(self):
+        while True:
+            request = await self.env.mac.requests.queue.get()
+            self.requests += 1
+            self.tasks.append(cocotb.start_soon(self.burst(request)))
+
+    def _next_peer_token(self, session):
+        token = ex.next_token(self.peer_tokens.get(session, 0))
+        self.peer_tokens[session] = token
+        return token
+
+    async def burst(self, request):
+        env = self.env
+        rng = self.rng
+        assert request.role == 1, f"session {request.session} sent a responder request"
+
+        # our burst request leaves and is acknowledged
+        tag = self.tags.take()
+        await env.phy.tx_event(tag, self.bw, 0, rng.randrange(2352))
+        await env.clock.cycles(rng.randrange(20, 100))
+        await env.mac.txd.send(TxDone(request.session, request.token, tag, 0, 0))
+
+        previous = None
+        for _ in range(self.exchanges):
+            await env.clock.cycles(rng.randrange(200, 600))
+            token = self._next_peer_token(request.session)
+            channel = self.channel_for(request)
+            rx_tag = self.tags.take()
+            phase = rng.randrange(2352)
+            coarse = rng.randrange(-40, 40)
+            rx_event = await env.phy.rx_event(rx_tag, self.bw, self.tone_map, channel.chains,
+                                              coarse, 0, phase)
+            await env.phy.cfo(rx_tag, channel.cfo_hz)
+            stamp, epoch = env.stamp(rx_event.cycle)
+            rx = self.predict(channel, rx_event, tbm.ts_add(stamp, phase), epoch)
+            finished = await self._finished()
+            await env.clock.cycles(3)
+            tones = cocotb.start_soon(env.phy.measurement(rx_tag, channel))
+            event = RxEvent(request.session, token, rx_tag, 1)
+            if previous is not None:
+                event.fu_valid, event.fu_token, event.fu_ta, event.fu_tb = previous[0]
+                if previous[1] is not None:
+                    self._expect(request, previous[1], previous[0])
+            await env.mac.rx.send(event)
+
+            # our acknowledgment of the peer frame
+            await env.clock.cycles(rng.randrange(5, 40))
+            ack_tag = self.tags.take()
+            ack_chain = rng.randrange(2)
+            ack_phase = rng.randrange(2352)
+            tx_event = await env.phy.tx_event(ack_tag, self.bw, ack_chain, ack_phase)
+            tx_stamp, tx_epoch = env.stamp(tx_event.cycle)
+            tod = tbm.tod(tx_stamp, ack_phase, self.config.tx_cal[4 * ack_chain + self.bw])
+            tx = ex.Stamp("MEAS_TX", tod, tx_epoch)
+            held = (token, rx, tx, request)
+            if ex.join_status(tx.status, rx.status, tx.epoch, rx.epoch) != "XST_COMPLETE":
+                # ends at its joins, so its follow-up will find nothing
+                fields = ex.initiator_record(request.session, token, rx, tx, None)
+                fields["burst_seq"] = 1
+                self.scoreboard.expect(fields)
+                held = None
+            await tones
+            await env.mac.txd.send(TxDone(request.session, token, ack_tag, 1, 3))
+
+            # wait for the measurement so the follow-up always finds the joins answered
+            await self._wait_finished(finished + 1)
+
+            # the peer's own stamps of this exchange, sent with its next frame
+            t1 = rng.randrange(1 << 48)
+            t4 = (t1 + rng.randrange(100_000, 3_000_000)) % (1 << 48)
+            previous = ((1, token, t1, t4), held)
+
+        if previous is not None:
+            if self.report_last:
+                await env.clock.cycles(rng.randrange(200, 600))
+                report = RxEvent(request.session, self._next_peer_token(request.session), 0, 2)
+                report.fu_valid, report.fu_token, report.fu_ta, report.fu_tb = previous[0]
+                if previous[1] is not None:
+                    self._expect(request, previous[1], previous[0])
+                await env.mac.rx.send(report)
+            elif previous[1] is not None:
+                token, rx, tx, _ = previous[1]
+                fields = ex.initiator_record(request.session, token, rx, tx, None)
+                fields["burst_seq"] = 1
+                self.scoreboard.expect(fields)
+
+    async def _finished(self):
+        host = self.env.host
+        return await host.counter("MEAS_DONE") + await host.counter("MEAS_INVALID")
+
+    async def _wait_finished(self, count, limit=100000):
+        for _ in range(limit // 200):
+            if await self._finished() >= count:
+                await self.env.clock.cycles(200)
+                return
+            await self.env.clock.cycles(200)
+        raise AssertionError("measurement of a peer frame did not finish")
+
+    def _expect(self, request, held, follow_up):
+        token, rx, tx, _ = held
+        fields = ex.initiator_record(request.session, token, rx, tx,
+                                     (follow_up[2], follow_up[3]))
+        fields["burst_seq"] = 1
+        self.scoreboard.expect(fields)
+        if fields["status"] == ex.XST["XST_COMPLETE"]:
+            self.completed.append((request.session, token, fields["t1"], fields["t2"],
+                                   fields["t3"], fields["t4"], rx.cfo_hz))
