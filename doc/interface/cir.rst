@@ -298,17 +298,20 @@ progress, clears ``rd.sum_valid`` and returns to waiting for a first
 sample. In ``swr_fp_detect`` it stops any search, forgets the chains
 combined so far and withdraws a result waiting on ``out``. A beat offered in
 the cycle of ``abort`` is accepted and discarded. Reset does the same as
-abort and also holds ``in.ready`` low until the first cycle after reset.
+abort. ``in.ready`` is low while ``rst_n`` is low and rises at the first
+clock edge at which ``rst_n`` is high, so a beat offered in the first cycle
+after reset waits one cycle.
 The contents of the power RAM are not reset and are never read before they
 are written.
 
 Throughput
 ~~~~~~~~~~
 
-The power unit accepts one beat per cycle and writes a sample's power four
-cycles after the beat is accepted. The detector spends, per chain, about 40
-cycles on the threshold and delay products, one cycle per block in the
-window up to the crossing block, and one cycle per power word read. It reads
-words only from the window start or the crossing block onward, at most
-2B + 18 of them, and makes no pass over the whole RAM. At 2048 points with a
-window of 256 samples the IFFT is held for about 90 cycles per chain.
+The power unit accepts one beat per cycle and writes a sample's power at
+the third clock edge after the beat is accepted. The detector spends, per
+chain, about 40 cycles on the threshold and delay products, one cycle per
+block in the window up to the crossing block, and one cycle per power word
+read. It reads words only from the window start or the crossing block
+onward, at most 2B + 18 of them, and makes no pass over the whole RAM. With
+a window of 256 samples at 2048 points, a single-path chain holds the IFFT
+for 61 cycles.

@@ -17,8 +17,8 @@ module swr_cir_power
   localparam int unsigned PWR_SHIFT = 11;
   localparam int unsigned NOISE_FRAC_W = 4;
   localparam int unsigned NOISE_SUM_W = PWR_W + MAX_LOG2N;
-  localparam int unsigned BLK_W = $clog2(BLK_MAX_ENTRIES);
-  localparam int unsigned BLK_SHIFT_W = 3;
+  localparam int unsigned BLOCK_W = $clog2(BLK_MAX_ENTRIES);
+  localparam int unsigned BLOCK_SHIFT_W = 3;
   localparam logic [PWR_W-1:0] PWR_MAX = '1;
 
   typedef enum logic [1:0] {
@@ -65,7 +65,7 @@ module swr_cir_power
   logic                           s2_last;
   beat_info_t                     s2_info;
   logic                           s2_in_tail;
-  logic         [      BLK_W-1:0] s2_blk;
+  logic         [    BLOCK_W-1:0] s2_block;
 
   // Stage 3: rounded power
   logic                           s3_valid;
@@ -74,7 +74,7 @@ module swr_cir_power
   logic                           s3_last;
   beat_info_t                     s3_info;
   logic                           s3_in_tail;
-  logic         [      BLK_W-1:0] s3_blk;
+  logic         [    BLOCK_W-1:0] s3_block;
 
   // Chain accumulators
   logic         [      PWR_W-1:0] peak_pwr;
@@ -82,7 +82,7 @@ module swr_cir_power
   logic         [NOISE_SUM_W-1:0] noise_sum;
   logic                           sat_any;
   logic                           ovf_any;
-  logic         [      PWR_W-1:0] blk_max        [BLK_MAX_ENTRIES];
+  logic         [      PWR_W-1:0] block_max      [BLK_MAX_ENTRIES];
 
   logic                           sum_valid;
   cir_summary_t                   summary;
@@ -175,17 +175,18 @@ module swr_cir_power
     end
   end
 
-  // Square both parts
+  // Locate the sample in the tail window and the block table
   logic [IDX_W-1:0] s1_mask;
   logic [IDX_W-1:0] s1_tail_offset;
   logic [LOG2N_W-1:0] s1_tail_log2;
-  logic [BLK_SHIFT_W-1:0] s1_blk_shift;
+  logic [BLOCK_SHIFT_W-1:0] s1_block_shift;
 
   assign s1_mask = IDX_W'((1 << s1_info.log2n) - 1);
   assign s1_tail_offset = (s1_idx - tail_start_q) & s1_mask;
   assign s1_tail_log2 = (tail_log2len_q < s1_info.log2n) ? tail_log2len_q : s1_info.log2n;
-  assign s1_blk_shift = BLK_SHIFT_W'(s1_info.log2n - LOG2N_W'(MIN_LOG2N));
+  assign s1_block_shift = BLOCK_SHIFT_W'(s1_info.log2n - LOG2N_W'(MIN_LOG2N));
 
+  // Square both parts
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       s2_valid <= 1'b0;
@@ -202,7 +203,7 @@ module swr_cir_power
       s2_last <= s1_last;
       s2_info <= s1_info;
       s2_in_tail <= (s1_tail_offset >> s1_tail_log2) == '0;
-      s2_blk <= BLK_W'(s1_idx >> s1_blk_shift);
+      s2_block <= BLOCK_W'(s1_idx >> s1_block_shift);
     end
   end
 
@@ -228,7 +229,7 @@ module swr_cir_power
       s3_last <= s2_last;
       s3_info <= s2_info;
       s3_in_tail <= s2_in_tail;
-      s3_blk <= s2_blk;
+      s3_block <= s2_block;
     end
   end
 
@@ -253,14 +254,27 @@ module swr_cir_power
     end
   end
 
+  // Share one table read between the update and the detector. A valid bit
+  // per entry stands in for clearing 1,536 flops at every chain start.
+  logic [BLK_MAX_ENTRIES-1:0] block_valid;
+  logic [BLOCK_W-1:0] table_addr;
+  logic [PWR_W-1:0] table_word;
+
+  assign table_addr = sum_valid ? rd.bmax_rd_addr : s3_block;
+  assign table_word = block_valid[table_addr] ? block_max[table_addr] : '0;
+
   // Update the block maxima
   always_ff @(posedge clk) begin
     if (!rst_n || clear_chain) begin
-      for (int entry = 0; entry < BLK_MAX_ENTRIES; entry++) begin
-        blk_max[entry] <= '0;
-      end
-    end else if (s3_valid && s3_pwr > blk_max[s3_blk]) begin
-      blk_max[s3_blk] <= s3_pwr;
+      block_valid <= '0;
+    end else if (s3_valid) begin
+      block_valid[s3_block] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && (!block_valid[s3_block] || s3_pwr > table_word)) begin
+      block_max[s3_block] <= s3_pwr;
     end
   end
 
@@ -326,7 +340,7 @@ module swr_cir_power
   // Read the block maxima
   always_ff @(posedge clk) begin
     if (rd.bmax_rd_en) begin
-      bmax_rd_data <= blk_max[rd.bmax_rd_addr];
+      bmax_rd_data <= table_word;
     end
   end
 

@@ -1,6 +1,5 @@
 """Synthetic CIRs and the beat driver shared by the CIR and detector tests."""
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 CIR_MAX = (1 << 17) - 1
@@ -39,16 +38,6 @@ def zero_inputs(dut):
         getattr(dut, name).value = 0
     if hasattr(dut, "in_zoom"):
         dut.in_zoom.value = 0
-
-
-async def start(dut, cycles=5):
-    Clock(dut.clk, 10, unit="ns").start()
-    zero_inputs(dut)
-    dut.rst_n.value = 0
-    for _ in range(cycles):
-        await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await FallingEdge(dut.clk)
 
 
 class BeatDriver:

@@ -6,7 +6,10 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from cir_ref import PWR_MAX, summarize
+import tb  # noqa: F401  (puts the model on the path)
+
+from swrmodel.cir import PWR_MAX
+from swrmodel.cir import summarize as model_summarize
 from cir_stim import BeatDriver, synth_cir, zero_inputs
 
 
@@ -106,6 +109,21 @@ async def check_chain(dut, expected, tag, chain, last_chain, bexp, bw, release_d
     await FallingEdge(dut.clk)
     dut.release_chain.value = 0
     assert int(dut.sum_valid.value) == 0, "summary still valid after release"
+
+
+def summarize(re, im, log2n, tail_start, tail_log2len, sat=False, ovf=False):
+    """Expected power words, block maxima and summary from the reference model."""
+    summary = model_summarize(list(zip(re, im)), log2n, tail_start, tail_log2len, sat=sat, ovf=ovf)
+    return {
+        "pwr": summary.power,
+        "bmax": summary.block_max,
+        "peak_pwr": summary.peak_pwr,
+        "peak_idx": summary.peak_idx,
+        "noise_pwr": summary.noise_pwr,
+        "log2n": log2n,
+        "sat": summary.sat,
+        "ovf": summary.ovf,
+    }
 
 
 def random_cir(rng, nprng, log2n):

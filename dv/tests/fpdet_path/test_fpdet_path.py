@@ -6,7 +6,9 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from tests.cir_power.cir_ref import combine, detect_chain, summarize
+import tb  # noqa: F401  (puts the model on the path)
+
+from swrmodel.cir import detect_chain, detect_measurement, summarize
 from tests.cir_power.cir_stim import BeatDriver, synth_cir, zero_inputs
 
 DEFAULT_CFG = {
@@ -112,13 +114,16 @@ class Bench:
     async def measure(self, chains, log2n, cfg, rx_cal, tag=5, bw=2, timeout=200000):
         """chains: list of dicts with re, im and optional chain, sat, ovf, bexp."""
         self.configure(cfg, rx_cal)
-        model_chains = []
+        summaries = []
         for position, chain in enumerate(chains):
-            number = chain.get("chain", position)
-            summary = summarize(chain["re"], chain["im"], log2n, cfg["tail_start"], cfg["tail_log2len"],
-                                chain.get("sat", False), chain.get("ovf", False))
-            model_chains.append((number, summary, chain.get("bexp", 0)))
-        expected = combine(model_chains, cfg, rx_cal, bw, tag, log2n)
+            summaries.append(summarize(list(zip(chain["re"], chain["im"])), log2n, cfg["tail_start"],
+                                       cfg["tail_log2len"], tag=tag, bw=bw,
+                                       chain=chain.get("chain", position),
+                                       last_chain=position == len(chains) - 1,
+                                       bexp=chain.get("bexp", 0), sat=chain.get("sat", False),
+                                       ovf=chain.get("ovf", False)))
+        model = detect_measurement(summaries, cfg, rx_cal)
+        expected = {key: int(getattr(model, key)) for key in FIELDS + ("no_credible", "wrapped", "sat", "ovf")}
         count = len(self.results)
         for position, chain in enumerate(chains):
             order = chain.get("order")
@@ -138,10 +143,10 @@ class Bench:
         assert got["fit_bits"] == 0
         block = (1 << log2n) // 64
         for reads in self.chain_reads[-len(chains):]:
-            assert reads <= 2 * block + 20, f"{reads} power reads for block size {block}"
+            assert reads <= 2 * block + 18, f"{reads} power reads for block size {block}"
         for reads in self.chain_bmax_reads[-len(chains):]:
-            assert reads <= 67, f"{reads} block-maximum reads"
-        return got, model_chains
+            assert reads <= 66, f"{reads} block-maximum reads"
+        return got, summaries
 
 
 def chain_of(bench, log2n, paths, noise_rms=40.0, peak_amp=60000.0, **extra):
@@ -242,7 +247,9 @@ async def fpdet_undetectable(dut):
     assert got["credible"] == 0 and got["no_credible"] == 1
     chains = [chain_of(bench, log2n, [(5.0, 0, 0.0)], noise_rms=10000.0)]
     got, model = await bench.measure(chains, log2n, tail_cfg(log2n, noise_k=0xFFFF), [0] * 16)
-    assert not detect_chain(model[0][1], tail_cfg(log2n, noise_k=0xFFFF))["found"]
+    cfg = tail_cfg(log2n, noise_k=0xFFFF)
+    assert not detect_chain(model[0], cfg["noise_k"], cfg["peak_f"], cfg["window"], cfg["precursor"],
+                            cfg["min_snr"], [0] * 16).found
     assert got["credible"] == 0
     got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, min_snr=255), [0] * 16)
     assert got["credible"] == 0 and got["cross_idx"] == 0 and got["snr"] == 0
