@@ -51,7 +51,7 @@ def exchange_config(log2n, tick=2000):
 
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
-                         collect_every=500, context=None, burst_seq=lambda request: 1):
+                         collect_every=500, context=None):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n)
     env.host.ring_log2 = ring_log2
@@ -61,11 +61,11 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
         def channel_for(request):
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
     peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
-                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
-                         burst_seq=burst_seq)
+                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook)
     peer.start()
     await env.host.start_ring()
     for session in session_ids:
+        peer.add_session(session, sessions.Session(exchanges=exchanges, **(context or {})))
         await sessions.responder(env.host, session, exchanges=exchanges, **(context or {}))
     await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
     wanted = len(session_ids) * exchanges * (context or {}).get("num_bursts", 1)
@@ -176,13 +176,8 @@ async def missing_acknowledgments(env):
 async def full_ring(env):
     """Back-to-back bursts into a ring of three records read only now and then"""
     context = dict(num_bursts=2, burst_period=1)
-
-    def burst_seq(request):
-        return 1 + (request.token - 1) // 3
-
     peer, records = await run_responders(env, [12, 13, 14], exchanges=3, ring_log2=2,
-                                         collect_every=30000, context=context,
-                                         burst_seq=burst_seq, limit=900000)
+                                         collect_every=30000, context=context, limit=900000)
     space = await env.host.read32(regs.SPACE)
     env.log(f"{len(records)} records through a ring of three, space now {space}")
 
@@ -209,6 +204,7 @@ async def delete_in_flight(env):
     assert after >= before + 2, "late events of the deleted exchange were not discarded"
 
     # re-create it: tokens continue, nothing of the old generation comes back
+    peer.add_session(session, sessions.Session(exchanges=2))
     await sessions.responder(env.host, session, exchanges=2)
     for _ in range(400):
         await env.clock.cycles(500)

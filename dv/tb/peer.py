@@ -6,6 +6,7 @@ import cocotb
 
 from swrmodel import exchange as ex
 from swrmodel import timebase as tbm
+from swrmodel.sched import SessionModel
 
 from .mac import RxEvent, TxDone
 from .meastests import Tags
@@ -16,31 +17,39 @@ class ResponderPeer:
 
     For each request it sends our frame (a TX start event and, later, the
     TX-done) and the peer's acknowledgment (an RX start event, its CFO and
-    tones, and the RX event), in an order drawn from the seed. It predicts
-    the record and the follow-up stamps from the model.
+    tones, and the RX event), in an order drawn from the seed. The session
+    model says what each request must carry, and the measurement model
+    what its record must hold.
     """
 
     def __init__(self, env, config, predict, channel_for, bw, tone_map=0, seed=1,
-                 scoreboard=None, ack=lambda request: 0, tags=None, hook=None,
-                 retry_limit=2, burst_seq=lambda request: 1):
+                 scoreboard=None, ack=lambda request: 0, tags=None, hook=None):
         self.env = env
         self.config = config
-        self.predict = predict  # (channel, rx_event) -> Stamp of the measurement
-        self.channel_for = channel_for  # request -> channel or None
+        self.predict = predict  # (channel, rx_event, t_base, epoch) -> Stamp
+        self.channel_for = channel_for  # request -> channel
         self.bw = bw
         self.tone_map = tone_map
         self.rng = random.Random(seed)
         self.scoreboard = scoreboard or ex.Scoreboard(env.log)
         self.ack = ack  # request -> TX-done status
         self.tags = tags or Tags()
-        self.follow_up = {}  # session -> expected (token, t1, t4) or None
+        self.hook = hook  # awaited with the request before our frame leaves
+        self.models = {}
         self.requests = 0
         self.errors = []
         self.tasks = []
-        self.retries = {}
-        self.hook = hook  # awaited with the request before our frame leaves
-        self.retry_limit = retry_limit
-        self.burst_seq = burst_seq
+
+    def add_session(self, session, context):
+        model = SessionModel(session, exchanges=context.exchanges,
+                             retry_limit=context.retry_limit, num_bursts=context.num_bursts,
+                             role=context.role, format=context.format)
+        old = self.models.get(session)
+        if old is not None:
+            model.token = old.token
+        model.start()
+        self.models[session] = model
+        return model
 
     def start(self):
         cocotb.start_soon(self._loop())
@@ -49,46 +58,57 @@ class ResponderPeer:
         while True:
             request = await self.env.mac.requests.queue.get()
             self.requests += 1
-            self._check_follow_up(request)
-            self.tasks.append(cocotb.start_soon(self.exchange(request)))
+            expected = self._check_request(request)
+            self.tasks.append(cocotb.start_soon(self.exchange(request, expected)))
 
-    def _check_follow_up(self, request):
-        expected = self.follow_up.pop(request.session, None)
-        seen = (request.fu_valid, request.fu_token, request.fu_t1, request.fu_t4) \
-            if request.fu_valid else (0,)
-        wanted = (1,) + expected if expected else (0,)
+    def _error(self, text):
+        self.errors.append(text)
+        self.env.log(text)
+
+    def _check_request(self, request):
+        model = self.models.get(request.session)
+        if model is None or not model.running:
+            self._error(f"request of session {request.session} that is not running")
+            return None
+        expected = model.request()
+        seen = (request.token, request.role, request.format, request.fu_valid)
+        wanted = (expected.token, expected.role, expected.format, expected.fu_valid)
+        if expected.fu_valid:
+            seen += (request.fu_token, request.fu_t1, request.fu_t4)
+            wanted += (expected.fu_token, expected.fu_t1, expected.fu_t4)
         if seen != wanted:
-            self.errors.append(f"session {request.session} token {request.token}: follow-up "
-                               f"{seen}, expected {wanted}")
-            self.env.log(self.errors[-1])
+            self._error(f"session {request.session}: request (token, role, format, follow-up) "
+                        f"{seen}, expected {wanted}")
+        return expected
 
-    async def exchange(self, request):
+    async def exchange(self, request, expected):
+        if expected is None:
+            return
         env = self.env
         rng = self.rng
+        model = self.models[request.session]
+        retries = model.retry_limit - expected.retries_left
         chain = rng.randrange(2)
         phase = rng.randrange(2352)
         tx_tag = self.tags.take()
         aborted = False
         if self.hook is not None:
             aborted = bool(await self.hook(request))
+        if aborted:
+            model.abort()
         tx_event = await env.phy.tx_event(tx_tag, self.bw, chain, phase)
         status = self.ack(request)
         stamp, epoch = env.stamp(tx_event.cycle)
         tx_cal = self.config.tx_cal[4 * chain + self.bw]
         tx = ex.Stamp("MEAS_TX", tbm.tod(stamp, phase, tx_cal), epoch)
-        if status != 0:
-            retries = self.retries.get(request.session, 0)
-            if retries >= self.retry_limit:
-                self.retries.pop(request.session, None)
+        if status != 0 and not aborted:
+            if expected.retries_left > 0:
+                model.outcome_retry()
+            else:
                 self.scoreboard.expect(ex.failed_record(request.session, request.token,
                                                         retries=retries,
-                                                        burst_seq=self.burst_seq(request)))
-            else:
-                self.retries[request.session] = retries + 1
-                # a re-send repeats the follow-up stamps of the request it replaces
-                if request.fu_valid:
-                    self.follow_up[request.session] = (request.fu_token, request.fu_t1,
-                                                       request.fu_t4)
+                                                        burst_seq=expected.burst_seq))
+                model.outcome_next(None)
             await env.clock.cycles(rng.randrange(10, 200))
             await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, status))
             return
@@ -105,19 +125,18 @@ class ResponderPeer:
         await env.phy.cfo(rx_tag, channel.cfo_hz)
         rx_stamp, rx_epoch = env.stamp(rx_event.cycle)
         rx = self.predict(channel, rx_event, tbm.ts_add(rx_stamp, rx_phase), rx_epoch)
-        retries = self.retries.pop(request.session, 0)
         if aborted:
             # the host ended the exchange before any of its events, which now come late
             self.scoreboard.expect(ex.failed_record(request.session, request.token,
                                                     retries=retries,
-                                                    burst_seq=self.burst_seq(request),
+                                                    burst_seq=expected.burst_seq,
                                                     status="XST_ABORTED"))
         else:
             fields = ex.responder_record(request.session, request.token, tx, rx,
-                                         retries=retries, burst_seq=self.burst_seq(request))
+                                         retries=retries, burst_seq=expected.burst_seq)
             self.scoreboard.expect(fields)
-            if fields["status"] == ex.XST["XST_COMPLETE"]:
-                self.follow_up[request.session] = (request.token, fields["t1"], fields["t4"])
+            complete = fields["status"] == ex.XST["XST_COMPLETE"]
+            model.outcome_next((request.token, fields["t1"], fields["t4"]) if complete else None)
         await env.clock.cycles(3)
 
         # tones, TX-done and RX event in a seeded order
