@@ -289,9 +289,9 @@ Blocks of one size stream at one beat per cycle. A block that is smaller
 than the block accepted before it waits at its first beat until the IFFT is
 empty. This only costs time when the size falls, which in the engine happens
 between measurements, when the path is idle anyway. At most eight blocks are
-inside at once, and a ninth waits at its first beat. From the last input
-beat of a block of ``N`` to its last output beat there are about ``N`` +
-80 cycles when neither side stalls.
+inside at once, and a ninth waits at its first beat. When neither side
+stalls, the last output beat of a block leaves ``N + 59`` cycles after its
+last input beat (123 cycles at 64 points, 2107 at 2048 points).
 
 Abort and reset
 ~~~~~~~~~~~~~~~

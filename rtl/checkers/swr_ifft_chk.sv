@@ -22,7 +22,13 @@ module swr_ifft_chk
     input logic        [ IDX_W-1:0] out_idx,
     input logic                     out_last,
     input blk_info_t                out_info,
-    input logic                     busy
+    input logic                     busy,
+    input logic                     out_push,
+    input logic                     out_room,
+    input logic                     block_push,
+    input logic                     block_ready,
+    input logic                     norm_in_valid,
+    input logic                     block_valid
 );
 
   localparam int unsigned MAX_N = 1 << LOG2N_MAX;
@@ -128,6 +134,16 @@ module swr_ifft_chk
   a_out_causal :
   assert property (disable iff (!rst_n) out_valid |-> in_blocks > out_blocks);
 
+  // Internal queues never overfill and the block information is there in time
+  a_out_queue_room :
+  assert property (disable iff (!rst_n) out_push |-> out_room);
+
+  a_block_queue_room :
+  assert property (disable iff (!rst_n) block_push |-> block_ready);
+
+  a_block_info_present :
+  assert property (disable iff (!rst_n) norm_in_valid |-> block_valid);
+
   a_busy :
   assert property (disable iff (!rst_n) out_valid |-> busy);
 
@@ -136,22 +152,28 @@ endmodule
 bind swr_ifft swr_ifft_chk #(
     .LOG2N_MAX(LOG2N_MAX)
 ) u_swr_ifft_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .abort    (abort),
-    .in_valid (in.valid),
-    .in_ready (in.ready),
-    .in_re    (in.re),
-    .in_im    (in.im),
-    .in_idx   (in.idx),
-    .in_last  (in.last),
-    .in_info  (in.info),
-    .out_valid(out.valid),
-    .out_ready(out.ready),
-    .out_re   (out.re),
-    .out_im   (out.im),
-    .out_idx  (out.idx),
-    .out_last (out.last),
-    .out_info (out.info),
-    .busy     (busy)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .in_valid     (in.valid),
+    .in_ready     (in.ready),
+    .in_re        (in.re),
+    .in_im        (in.im),
+    .in_idx       (in.idx),
+    .in_last      (in.last),
+    .in_info      (in.info),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_re       (out.re),
+    .out_im       (out.im),
+    .out_idx      (out.idx),
+    .out_last     (out.last),
+    .out_info     (out.info),
+    .busy         (busy),
+    .out_push     (out_push),
+    .out_room     (out_room),
+    .block_push   (block_push),
+    .block_ready  (block_ready),
+    .norm_in_valid(chain[0].valid),
+    .block_valid  (block_valid)
 );

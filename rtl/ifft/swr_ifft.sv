@@ -49,6 +49,7 @@ module swr_ifft
   localparam int unsigned WMAX = width_after(0);
   localparam int unsigned EVENTS = 2 * LOG2N_MAX + 1;
   localparam int unsigned NUM_BOUNDS = 13;
+  localparam int unsigned OUT_DEPTH = 2;
 
   // Smallest peak that needs exponent -j: floor(2^(16.5 - j)) + 1
   typedef logic [16:0] bound_t;
@@ -126,7 +127,7 @@ module swr_ifft
   logic block_valid;
   logic block_ready;
   logic [$clog2(MAX_BLOCKS + 1)-1:0] block_level;
-  logic [1:0] out_level;
+  logic out_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output side
@@ -143,6 +144,8 @@ module swr_ifft
   beat_t beat_out;
   logic out_fifo_valid;
   logic out_fifo_ready;
+  logic out_push;
+  logic [$clog2(OUT_DEPTH + 1)-1:0] out_level;
   logic leave_last;
 
   // The beat count gives the position and the block end; the checker compares idx and last with it
@@ -393,22 +396,34 @@ module swr_ifft
     beat_in.info.ovf = ovf_flags[norm_seq] || norm_sat;
   end
 
-  // Output queue; the pipeline steps only while it has room
+  // Output queue; the pipeline steps only while it is sure of room
   swr_fifo #(
       .WIDTH($bits(beat_t)),
-      .DEPTH(2)
+      .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (abort),
-      .in_valid (adv && norm_valid),
-      .in_ready (adv),
+      .in_valid (out_push),
+      .in_ready (out_room),
       .in_data  (beat_in),
       .out_valid(out_fifo_valid),
       .out_ready(out_fifo_ready),
       .out_data (beat_out),
       .level    (out_level)
   );
+
+  // Register the step enable so that its large fan-out starts at a flop. It is
+  // high when the queue keeps a free entry after this cycle's push and pop.
+  assign out_push = adv && norm_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      adv <= 1'b1;
+    end else begin
+      adv <= (32'(out_level) + 32'(out_push) - 32'(out_fifo_valid && out_fifo_ready)) < OUT_DEPTH;
+    end
+  end
 
   assign out_fifo_ready = out.ready && !abort;
   assign out.valid = out_fifo_valid && !abort;

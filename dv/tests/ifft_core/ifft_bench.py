@@ -85,6 +85,8 @@ class Bench:
         self.cycle = 0
         self.offering = False
         self.in_done = []
+        self.in_end_cycle = []
+        self.out_end_cycle = []
 
     async def start(self):
         dut = self.dut
@@ -139,6 +141,7 @@ class Bench:
             self.beat += 1
             if self.beat == 1 << self.queue[0].log2n:
                 self.in_done.append(self.queue.pop(0))
+                self.in_end_cycle.append(self.cycle)
                 self.beat = 0
         if take_out and int(dut.out_valid.value):
             self.current.append((int(dut.out_idx.value), dut.out_re.value.to_signed(),
@@ -146,6 +149,7 @@ class Bench:
                                  INFO.unpack(int(dut.out_info.value))))
             if int(dut.out_last.value):
                 self.blocks_out.append(self.current)
+                self.out_end_cycle.append(self.cycle)
                 self.current = []
 
     async def run(self, limit=200000):

@@ -69,6 +69,8 @@ async def ifft_throughput(dut):
         assert cycles <= len(blocks) * n_pts + n_pts + 200, "blocks of one size do not stream"
         for block, beats in zip(blocks, bench.blocks_out[-len(blocks):]):
             check_block(dut._log, block, beats)
+        latency = bench.out_end_cycle[-1] - bench.in_end_cycle[-1]
+        dut._log.info("%d points: last output %d cycles after the last input", n_pts, latency)
 
 
 @cocotb.test()
