@@ -1,0 +1,10 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/timebase/timebase.f
+-F ../../../rtl/ingest/ingest.f
+../../../rtl/checkers/swr_fifo_chk.sv
+../../../rtl/checkers/swr_timebase_chk.sv
+../../../rtl/checkers/swr_ingest_chk.sv
+tb_ingest_unit.sv

@@ -1,0 +1,107 @@
+// Ingest checker
+
+module swr_ingest_chk
+  import swr_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        out_valid,
+    input logic        out_ready,
+    input logic [15:0] out_re,
+    input logic [15:0] out_im,
+    input logic [10:0] out_idx,
+    input logic        out_last,
+    input logic        abort,
+    input logic        backlog_push,
+    input logic        backlog_ready,
+    input logic        side_push,
+    input logic        side_ready,
+    input logic        fifo_push,
+    input logic        fifo_ready,
+    input logic        grant,
+    input logic        iss_valid,
+    input logic        busy,
+    input logic        admit,
+    input logic [ 2:0] mark_level,
+    input logic        pass_done,
+    input logic        chain_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Sample stream to the IFFT
+  a_out_hold :
+  assert property (out_valid && !out_ready && !abort |=> out_valid || abort);
+
+  a_out_stable :
+  assert property (out_valid && !out_ready && !abort |=> abort || $stable(
+      {out_re, out_im, out_idx, out_last}
+  ));
+
+  a_no_transfer_on_abort :
+  assert property (abort |-> !out_valid);
+
+  // Queues never overflow
+  a_backlog_push :
+  assert property (backlog_push |-> backlog_ready);
+
+  a_side_push :
+  assert property (side_push |-> side_ready);
+
+  a_output_fifo_push :
+  assert property (fifo_push |-> fifo_ready);
+
+  a_mark_queue_bound :
+  assert property (mark_level <= 3'd4);
+
+  // Ownership of the multiplier and the path
+  a_lend_when_idle :
+  assert property (grant |-> !iss_valid);
+
+  a_abort_pulse :
+  assert property (abort |=> !abort);
+
+  a_admit_when_idle :
+  assert property (admit |-> !busy);
+
+  // Coverage
+  c_pass_done :
+  cover property (pass_done);
+
+  c_chain_end :
+  cover property (chain_valid);
+
+  c_abort :
+  cover property (abort);
+
+  c_grant :
+  cover property ($rose(grant));
+
+endmodule
+
+bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_re       (out.re),
+    .out_im       (out.im),
+    .out_idx      (out.idx),
+    .out_last     (out.last),
+    .abort        (abort),
+    .backlog_push (backlog_push),
+    .backlog_ready(backlog_ready),
+    .side_push    (side_push),
+    .side_ready   (side_ready),
+    .fifo_push    (u_out.valid1),
+    .fifo_ready   (u_out.fifo_in_ready),
+    .grant        (grant),
+    .iss_valid    (iss_valid),
+    .busy         (walk_busy),
+    .admit        (admit),
+    .mark_level   (u_admit.queue_level),
+    .pass_done    (replay.pass_done),
+    .chain_valid  (chain_valid)
+);

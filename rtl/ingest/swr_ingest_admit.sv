@@ -1,0 +1,401 @@
+// Measurement admission
+
+module swr_ingest_admit
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 4,
+    parameter int unsigned LOG2N_MAX  = 11,
+    parameter int unsigned BW_MAX     = 3
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input ingest_cfg_t cfg,
+
+    input logic              tone_valid,
+    input logic       [31:0] tone_data,
+    input tone_user_t        tone_user,
+    input logic              tone_last,
+
+    input logic busy,
+    input logic release_path,
+
+    swr_ftab_meas_if.client ftab,
+
+    output logic        backlog_valid,
+    input  logic        backlog_ready,
+    output logic [31:0] backlog_data,
+    output logic        side_valid,
+    output logic        side_sat,
+
+    output logic                              admit,
+    output tag_t                              admit_tag,
+    output bw_e                               admit_bw,
+    output logic          [CHAIN_W-1:0]       admit_chains_m1,
+    output logic signed   [ TOFF_W-1:0]       admit_toff,
+    output tone_map_cfg_t                     admit_desc,
+    output logic                              abandon,
+    output logic          [        6:0][31:0] drop_count,
+    output logic          [       31:0]       cnt_mark_lost
+);
+
+  localparam int unsigned COUNT_W = IDX_W + 1;
+  localparam int unsigned GAP_W = 16;
+  localparam int unsigned SIZE_W = 16;
+  localparam int unsigned CODE_SPACE = 8192;
+  localparam int unsigned QUEUE_DEPTH = 4;
+
+  // Drop counter index per cause
+  localparam int unsigned CNT_BUSY = 0;
+  localparam int unsigned CNT_NOEVT = 1;
+  localparam int unsigned CNT_MAP = 2;
+  localparam int unsigned CNT_SIZE = 3;
+  localparam int unsigned CNT_OVFL = 4;
+  localparam int unsigned CNT_COUNT = 5;
+  localparam int unsigned CNT_INCMP = 6;
+
+  typedef enum logic [1:0] {
+    MODE_ADMIT   = 2'd0,
+    MODE_DISCARD = 2'd1,
+    MODE_IGNORE  = 2'd2
+  } mode_e;
+
+  typedef struct packed {
+    tag_t tag;
+    meas_status_e status;
+  } mark_t;
+
+  // Registered beat
+  logic beat_valid;
+  logic [31:0] beat_data;
+  tone_user_t beat_user;
+  logic beat_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= tone_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_data <= tone_data;
+    beat_user <= tone_user;
+    beat_last <= tone_last;
+  end
+
+  // Open measurement
+  logic open;
+  mode_e mode;
+  tag_t open_tag;
+  logic chains_known;
+  logic [CHAIN_W-1:0] chains_m1;
+  logic [CHAIN_W-1:0] expect_chain;
+  logic [COUNT_W-1:0] beat_count;
+  logic [COUNT_W-1:0] tone_count;
+  logic [GAP_W-1:0] gap;
+  logic chain_sat;
+
+  // Check the descriptor named by the RX event
+  tone_map_cfg_t desc;
+  logic [SIZE_W-1:0] size;
+  logic [SIZE_W-1:0] map_end;
+  logic map_bad;
+  logic size_bad;
+
+  assign ftab.lookup_tag = beat_user.tag;
+  assign desc = cfg.map[ftab.lookup_map];
+  assign size = SIZE_W'(1) << desc.log2n;
+  assign map_end = SIZE_W'({desc.base[TONE_CODE_AW-1:4], 4'b0000}) + size;
+  assign map_bad = !desc.valid || (desc.log2n < LOG2N_W'(MIN_LOG2N)) ||
+      (desc.log2n > LOG2N_W'(MAX_LOG2N)) || (desc.tone_count == '0) ||
+      (SIZE_W'(desc.tone_count) > size) || ({desc.taper_len, 1'b0} > desc.tone_count) ||
+      (map_end > SIZE_W'(CODE_SPACE));
+  // The chain and bandwidth checks are constant in the full build
+  /* verilator lint_off CMPCONST */
+  assign size_bad = (desc.log2n > LOG2N_W'(LOG2N_MAX)) ||
+      (32'(ftab.lookup_chains_m1) >= NUM_CHAINS) || (32'(ftab.lookup_bw) > BW_MAX);
+  /* verilator lint_on CMPCONST */
+
+  // Decide what each beat does
+  logic first;
+  logic open_next;
+  mode_e mode_next;
+  tag_t open_tag_next;
+  logic chains_known_next;
+  logic [CHAIN_W-1:0] chains_m1_next;
+  logic [CHAIN_W-1:0] expect_next;
+  logic [COUNT_W-1:0] count_next;
+  logic [COUNT_W-1:0] tones_next;
+  logic [GAP_W-1:0] gap_next;
+  logic chain_sat_next;
+  logic push;
+  logic side_push;
+  logic side_push_sat;
+  logic admit_now;
+  logic abandon_now;
+  logic [6:0] count_inc;
+  mark_t mark_a;
+  mark_t mark_b;
+  logic mark_a_valid;
+  logic mark_b_valid;
+
+  function automatic logic count_bad(logic [CHAIN_W-1:0] want, logic [COUNT_W-1:0] seen,
+                                     logic [COUNT_W-1:0] tones, chain_t chain, logic last);
+    return (chain != want) || (seen >= tones) || (last && (seen + 1'b1 != tones));
+  endfunction
+
+  always_comb begin
+    first = beat_valid && (!open || (beat_user.tag != open_tag));
+    open_next = open;
+    mode_next = mode;
+    open_tag_next = open_tag;
+    chains_known_next = chains_known;
+    chains_m1_next = chains_m1;
+    expect_next = expect_chain;
+    count_next = beat_count;
+    tones_next = tone_count;
+    gap_next = gap;
+    chain_sat_next = chain_sat;
+    push = 1'b0;
+    side_push = 1'b0;
+    side_push_sat = 1'b0;
+    admit_now = 1'b0;
+    abandon_now = 1'b0;
+    count_inc = '0;
+    mark_a = '{tag: open_tag, status: MEAS_NONE};
+    mark_b = '{tag: beat_user.tag, status: MEAS_NONE};
+    mark_a_valid = 1'b0;
+    mark_b_valid = 1'b0;
+
+    // Continue the open measurement
+    if (open && !first) begin
+      if (beat_valid) begin
+        gap_next = '0;
+        if (mode == MODE_ADMIT) begin
+          if (count_bad(expect_chain, beat_count, tone_count, beat_user.chain, beat_last)) begin
+            abandon_now = 1'b1;
+            mark_a.status = MEAS_DROP_COUNT;
+            count_inc[CNT_COUNT] = 1'b1;
+          end else if (!backlog_ready) begin
+            abandon_now = 1'b1;
+            mark_a.status = MEAS_DROP_OVFL;
+            count_inc[CNT_OVFL] = 1'b1;
+          end else begin
+            push = 1'b1;
+            count_next = beat_count + 1'b1;
+            chain_sat_next = chain_sat || beat_user.sat;
+            if (beat_last) begin
+              side_push = 1'b1;
+              side_push_sat = chain_sat || beat_user.sat;
+              chain_sat_next = 1'b0;
+              count_next = '0;
+              expect_next = expect_chain + 1'b1;
+              if (beat_user.chain == chains_m1) begin
+                open_next = 1'b0;
+              end
+            end
+          end
+          mark_a_valid = abandon_now;
+        end else if (chains_known && beat_last && (beat_user.chain == chains_m1)) begin
+          open_next = 1'b0;
+        end
+      end else begin
+        gap_next = (gap == '1) ? gap : gap + 1'b1;
+        if ((cfg.gap_limit != '0) && (gap + 1'b1 >= cfg.gap_limit)) begin
+          if (mode == MODE_ADMIT) begin
+            abandon_now = 1'b1;
+            mark_a_valid = 1'b1;
+            mark_a.status = MEAS_DROP_INCMP;
+            count_inc[CNT_INCMP] = 1'b1;
+          end
+          open_next = 1'b0;
+        end
+      end
+    end
+
+    // Start a measurement on its first beat
+    if (first) begin
+      if (open && (mode == MODE_ADMIT)) begin
+        abandon_now = 1'b1;
+        mark_a_valid = 1'b1;
+        mark_a.status = MEAS_DROP_INCMP;
+        count_inc[CNT_INCMP] = 1'b1;
+      end
+      open_next = 1'b1;
+      open_tag_next = beat_user.tag;
+      mode_next = MODE_DISCARD;
+      chains_known_next = ftab.lookup_hit;
+      chains_m1_next = ftab.lookup_chains_m1;
+      gap_next = '0;
+      if (!cfg.enable) begin
+        mode_next = MODE_IGNORE;
+        chains_known_next = 1'b0;
+      end else if (!ftab.lookup_hit) begin
+        count_inc[CNT_NOEVT] = 1'b1;
+      end else begin
+        mark_b_valid = 1'b1;
+        if (busy || abandon_now) begin
+          mark_b.status = MEAS_DROP_BUSY;
+          count_inc[CNT_BUSY] = 1'b1;
+        end else if (map_bad) begin
+          mark_b.status = MEAS_DROP_MAP;
+          count_inc[CNT_MAP] = 1'b1;
+        end else if (size_bad) begin
+          mark_b.status = MEAS_DROP_SIZE;
+          count_inc[CNT_SIZE] = 1'b1;
+        end else if (beat_user.chain != '0) begin
+          mark_b.status = MEAS_DROP_COUNT;
+          count_inc[CNT_COUNT] = 1'b1;
+        end else begin
+          // Admit, then check the first beat like any other
+          mark_a = '{tag: beat_user.tag, status: MEAS_PENDING};
+          mark_a_valid = 1'b1;
+          mark_b_valid = 1'b0;
+          tones_next = desc.tone_count;
+          if (beat_last && (desc.tone_count != COUNT_W'(1))) begin
+            abandon_now = 1'b1;
+            mark_b_valid = 1'b1;
+            mark_b.status = MEAS_DROP_COUNT;
+            count_inc[CNT_COUNT] = 1'b1;
+          end else if (!backlog_ready) begin
+            abandon_now = 1'b1;
+            mark_b_valid = 1'b1;
+            mark_b.status = MEAS_DROP_OVFL;
+            count_inc[CNT_OVFL] = 1'b1;
+          end else begin
+            admit_now = 1'b1;
+            mode_next = MODE_ADMIT;
+            push = 1'b1;
+            count_next = COUNT_W'(1);
+            expect_next = '0;
+            chain_sat_next = beat_user.sat;
+            if (beat_last) begin
+              side_push = 1'b1;
+              side_push_sat = beat_user.sat;
+              chain_sat_next = 1'b0;
+              count_next = '0;
+              expect_next = CHAIN_W'(1);
+              if (ftab.lookup_chains_m1 == '0) begin
+                open_next = 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // An abandoned measurement discards the rest of its beats
+    if (abandon_now && !first) begin
+      mode_next = MODE_DISCARD;
+      chains_known_next = 1'b1;
+    end
+
+    // The result closes the admitted measurement
+    if (release_path && open_next && (mode_next == MODE_ADMIT)) begin
+      open_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open         <= 1'b0;
+      mode         <= MODE_IGNORE;
+      open_tag     <= '0;
+      chains_known <= 1'b0;
+      chains_m1    <= '0;
+      expect_chain <= '0;
+      beat_count   <= '0;
+      tone_count   <= '0;
+      gap          <= '0;
+      chain_sat    <= 1'b0;
+      abandon      <= 1'b0;
+    end else begin
+      open         <= open_next;
+      mode         <= mode_next;
+      open_tag     <= open_tag_next;
+      chains_known <= chains_known_next;
+      chains_m1    <= chains_m1_next;
+      expect_chain <= expect_next;
+      beat_count   <= count_next;
+      tone_count   <= tones_next;
+      gap          <= gap_next;
+      chain_sat    <= chain_sat_next;
+      abandon      <= abandon_now;
+    end
+  end
+
+  // Hand beats and chain flags to the path
+  assign backlog_valid   = push;
+  assign backlog_data    = beat_data;
+  assign side_valid      = side_push;
+  assign side_sat        = side_push_sat;
+  assign admit           = admit_now;
+  assign admit_tag       = beat_user.tag;
+  assign admit_bw        = ftab.lookup_bw;
+  assign admit_chains_m1 = ftab.lookup_chains_m1;
+  assign admit_toff      = ftab.lookup_toff;
+  assign admit_desc      = desc;
+
+  // Count drops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count <= '0;
+    end else begin
+      for (int cause = 0; cause < 7; cause++) begin
+        if (count_inc[cause]) begin
+          drop_count[cause] <= drop_count[cause] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Queue the marks, up to two per cycle
+  mark_t queue[QUEUE_DEPTH];
+  logic [1:0] queue_head;
+  logic [2:0] queue_level;
+  logic queue_pop;
+  logic [1:0] mark_count;
+  logic [2:0] queue_free;
+  logic [1:0] mark_taken;
+  mark_t first_mark;
+  mark_t second_mark;
+
+  always_comb begin
+    queue_pop   = (queue_level != '0);
+    mark_count  = 2'(mark_a_valid) + 2'(mark_b_valid);
+    first_mark  = mark_a_valid ? mark_a : mark_b;
+    second_mark = mark_b;
+    queue_free  = 3'(QUEUE_DEPTH) - queue_level + 3'(queue_pop);
+    mark_taken  = (3'(mark_count) <= queue_free) ? mark_count : queue_free[1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head    <= '0;
+      queue_level   <= '0;
+      cnt_mark_lost <= '0;
+    end else begin
+      queue_head    <= queue_head + 2'(queue_pop);
+      queue_level   <= queue_level - 3'(queue_pop) + 3'(mark_taken);
+      cnt_mark_lost <= cnt_mark_lost + 32'(mark_count - mark_taken);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] tail;
+    tail = queue_head + queue_level[1:0];
+    if (mark_taken != '0) begin
+      queue[tail] <= first_mark;
+    end
+    if (mark_taken == 2'd2) begin
+      queue[tail+2'd1] <= second_mark;
+    end
+  end
+
+  assign ftab.mark_valid  = (queue_level != '0);
+  assign ftab.mark_tag    = queue[queue_head].tag;
+  assign ftab.mark_status = queue[queue_head].status;
+
+endmodule

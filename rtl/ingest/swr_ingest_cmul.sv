@@ -1,0 +1,88 @@
+// Complex multiplier shared with the fit
+
+module swr_ingest_cmul #(
+    parameter  int unsigned TAG_W  = 16,
+    localparam int unsigned OP_W   = 18,
+    localparam int unsigned PROD_W = 2 * OP_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic grant,
+
+    input logic                    own_valid,
+    input logic signed [ OP_W-1:0] own_a_re,
+    input logic signed [ OP_W-1:0] own_a_im,
+    input logic signed [ OP_W-1:0] own_b_re,
+    input logic signed [ OP_W-1:0] own_b_im,
+    input logic        [TAG_W-1:0] own_tag,
+
+    output logic                     own_out_valid,
+    output logic        [ TAG_W-1:0] own_out_tag,
+    output logic signed [PROD_W-1:0] prod_re,
+    output logic signed [PROD_W-1:0] prod_im,
+
+    swr_cmul_if.owner lend
+);
+
+  localparam int unsigned PART_W = 2 * OP_W;
+
+  logic [2:0] valid_pipe;
+  logic [2:0] lent_pipe;
+  logic [TAG_W-1:0] tag_pipe[3];
+  logic signed [OP_W-1:0] a_re;
+  logic signed [OP_W-1:0] a_im;
+  logic signed [OP_W-1:0] b_re;
+  logic signed [OP_W-1:0] b_im;
+  logic signed [PART_W-1:0] re_re;
+  logic signed [PART_W-1:0] im_im;
+  logic signed [PART_W-1:0] re_im;
+  logic signed [PART_W-1:0] im_re;
+
+  // Track valid and owner through the three stages
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe <= '0;
+      lent_pipe  <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[1:0], grant ? lend.in_valid : own_valid};
+      lent_pipe  <= {lent_pipe[1:0], grant};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_pipe[0] <= own_tag;
+    tag_pipe[1] <= tag_pipe[0];
+    tag_pipe[2] <= tag_pipe[1];
+  end
+
+  // Select the operands
+  always_ff @(posedge clk) begin
+    a_re <= grant ? lend.a_re : own_a_re;
+    a_im <= grant ? lend.a_im : own_a_im;
+    b_re <= grant ? lend.b_re : own_b_re;
+    b_im <= grant ? lend.b_im : own_b_im;
+  end
+
+  // Multiply
+  always_ff @(posedge clk) begin
+    re_re <= a_re * b_re;
+    im_im <= a_im * b_im;
+    re_im <= a_re * b_im;
+    im_re <= a_im * b_re;
+  end
+
+  // Combine the partial products
+  always_ff @(posedge clk) begin
+    prod_re <= PROD_W'(re_re) - PROD_W'(im_im);
+    prod_im <= PROD_W'(re_im) + PROD_W'(im_re);
+  end
+
+  assign own_out_valid = valid_pipe[2] && !lent_pipe[2];
+  assign own_out_tag = tag_pipe[2];
+  assign lend.grant = grant;
+  assign lend.out_valid = valid_pipe[2] && lent_pipe[2];
+  assign lend.p_re = prod_re;
+  assign lend.p_im = prod_im;
+
+endmodule

@@ -1,0 +1,311 @@
+// Output rounding, record buffers and best chain
+
+module swr_ingest_out
+  import swr_pkg::*;
+#(
+    localparam int unsigned PROD_W = 37,
+    localparam int unsigned BIN_TAG_W = IDX_W + 1,
+    localparam int unsigned ENERGY_W = 36,
+    localparam int unsigned RECORD_W = 2 * REC_SMP_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic hold,
+
+    input logic                        iss_valid,
+    input logic                        prod_valid,
+    input logic signed [   PROD_W-1:0] prod_re,
+    input logic signed [   PROD_W-1:0] prod_im,
+    input logic        [BIN_TAG_W-1:0] prod_tag,
+
+    input logic                   block_start,
+    input blk_info_t              block_info,
+    input logic                   blk_sat_valid,
+    input logic                   blk_sat,
+    input logic      [TONE_W-1:0] input_peak,
+
+    input  logic                rec_rd_en,
+    input  logic [   IDX_W-1:0] rec_rd_addr,
+    output logic [RECORD_W-1:0] rec_rd_data,
+
+    swr_cplx_if.src out,
+
+    output logic                  credit_ok,
+    output logic                  block_idle,
+    output logic                  pass_done,
+    output logic                  best_valid,
+    output chain_t                best_chain,
+    output logic                  best_sat,
+    output logic                  chain_valid,
+    output chain_t                chain_index,
+    output logic   [ENERGY_W-1:0] chain_energy,
+    output logic   [  TONE_W-1:0] chain_peak,
+    output logic                  chain_sat
+);
+
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned WIDE_W = PROD_W - 15;
+  localparam int unsigned SQ_W = 2 * REC_SMP_W;
+  localparam int unsigned FIFO_W = 2 * TONE_W + 1;
+  localparam logic signed [TONE_W-1:0] SAMPLE_MAX = TONE_W'(32767);
+  localparam logic signed [REC_SMP_W-1:0] RECORD_MAX = REC_SMP_W'(2047);
+
+  logic record_mode;
+  assign record_mode = !block_info.zoom;
+
+  // Round the product to 16 bits, clipping symmetrically
+  function automatic logic [TONE_W:0] round_sample(logic signed [PROD_W-1:0] value);
+    logic signed [WIDE_W-1:0] wide;
+    wide = WIDE_W'((value + PROD_W'(32768)) >>> 16);
+    if (wide > WIDE_W'(SAMPLE_MAX)) begin
+      return {1'b1, SAMPLE_MAX};
+    end else if (wide < -WIDE_W'(SAMPLE_MAX)) begin
+      return {1'b1, -SAMPLE_MAX};
+    end
+    return {1'b0, TONE_W'(wide)};
+  endfunction
+
+  // Round a sample to the 12-bit record
+  function automatic logic [REC_SMP_W-1:0] record_sample(logic signed [TONE_W-1:0] value);
+    logic signed [TONE_W-1:0] scaled;
+    scaled = (value + TONE_W'(8)) >>> 4;
+    if (scaled > TONE_W'(RECORD_MAX)) begin
+      return RECORD_MAX;
+    end else if (scaled < -TONE_W'(RECORD_MAX)) begin
+      return -RECORD_MAX;
+    end
+    return REC_SMP_W'(scaled);
+  endfunction
+
+  logic [TONE_W:0] rounded_re;
+  logic [TONE_W:0] rounded_im;
+  assign rounded_re = round_sample(prod_re);
+  assign rounded_im = round_sample(prod_im);
+
+  logic valid1;
+  logic signed [TONE_W-1:0] y_re1;
+  logic signed [TONE_W-1:0] y_im1;
+  logic clip1;
+  logic [IDX_W-1:0] bin1;
+  logic last1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid1 <= 1'b0;
+    end else begin
+      valid1 <= prod_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    y_re1 <= rounded_re[TONE_W-1:0];
+    y_im1 <= rounded_im[TONE_W-1:0];
+    clip1 <= rounded_re[TONE_W] || rounded_im[TONE_W];
+    bin1  <= prod_tag[IDX_W-1:0];
+    last1 <= prod_tag[IDX_W];
+  end
+
+  // Write the record of the current chain
+  logic best_buffer;
+  logic record_write;
+  logic [REC_SMP_W-1:0] rec_re1;
+  logic [REC_SMP_W-1:0] rec_im1;
+  logic [1:0][RECORD_W-1:0] buffer_rdata;
+
+  assign rec_re1 = record_sample(y_re1);
+  assign rec_im1 = record_sample(y_im1);
+  assign record_write = valid1 && record_mode;
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_record
+    logic is_best;
+    assign is_best = (best_buffer == 1'(buffer));
+
+    swr_ram_sp #(
+        .DEPTH(1 << MAX_LOG2N),
+        .WIDTH(RECORD_W)
+    ) u_record (
+        .clk  (clk),
+        .en   ((record_write && !is_best) || (rec_rd_en && is_best)),
+        .we   (record_write && !is_best),
+        .addr (record_write ? bin1 : rec_rd_addr),
+        .wdata({rec_re1, rec_im1}),
+        .rdata(buffer_rdata[buffer])
+    );
+  end
+
+  assign rec_rd_data = buffer_rdata[best_buffer];
+
+  // Queue samples for the IFFT, the credit count keeps it from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */  // ready and level are covered by the credit count
+  logic fifo_in_ready;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fifo_valid;
+  logic [FIFO_W-1:0] fifo_data;
+  logic head_last;
+  logic out_fire;
+
+  swr_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (valid1),
+      .in_ready (fifo_in_ready),
+      .in_data  ({last1, y_re1, y_im1}),
+      .out_valid(fifo_valid),
+      .out_ready(out.ready && !hold),
+      .out_data (fifo_data),
+      .level    (fifo_level)
+  );
+
+  assign head_last = fifo_data[FIFO_W-1];
+  assign out.valid = fifo_valid && !hold && !(head_last && !blk_sat_valid);
+  assign out.re = fifo_data[2*TONE_W-1:TONE_W];
+  assign out.im = fifo_data[TONE_W-1:0];
+  assign out.last = head_last;
+  assign out_fire = out.valid && out.ready;
+
+  // Count samples in flight against the FIFO space
+  logic [CREDIT_W-1:0] in_flight;
+  logic [IDX_W-1:0] out_index;
+  logic [TONE_W-1:0] peak;
+  logic clip_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_flight <= '0;
+      pass_done <= 1'b0;
+    end else begin
+      in_flight <= in_flight + CREDIT_W'(iss_valid) - CREDIT_W'(out_fire);
+      pass_done <= out_fire && out.last && block_info.zoom;
+    end
+  end
+
+  assign credit_ok = (in_flight < CREDIT_W'(FIFO_DEPTH));
+
+  // Track the block's output peak, clips and index
+  logic [TONE_W-1:0] abs_re1;
+  logic [TONE_W-1:0] abs_im1;
+  assign abs_re1 = y_re1[TONE_W-1] ? -y_re1 : y_re1;
+  assign abs_im1 = y_im1[TONE_W-1] ? -y_im1 : y_im1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || block_start) begin
+      out_index <= '0;
+      peak      <= '0;
+      clip_seen <= 1'b0;
+    end else begin
+      if (out_fire) begin
+        out_index <= out_index + 1'b1;
+      end
+      if (valid1) begin
+        if (abs_re1 > peak && abs_re1 >= abs_im1) begin
+          peak <= abs_re1;
+        end else if (abs_im1 > peak) begin
+          peak <= abs_im1;
+        end
+        clip_seen <= clip_seen || clip1;
+      end
+    end
+  end
+
+  always_comb begin
+    out.info      = block_info;
+    out.info.sat  = (blk_sat_valid && blk_sat) || clip_seen;
+    out.info.peak = peak;
+  end
+  assign out.idx = out_index;
+
+  // Sum the chain energy of the record
+  logic [1:0] energy_valid;
+  logic [1:0] energy_last;
+  logic signed [REC_SMP_W-1:0] rec_re2;
+  logic signed [REC_SMP_W-1:0] rec_im2;
+  logic [SQ_W-1:0] square_re3;
+  logic [SQ_W-1:0] square_im3;
+  logic [ENERGY_W-1:0] energy;
+  logic energy_done;
+  logic decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      energy_valid <= '0;
+    end else begin
+      energy_valid <= {energy_valid[0], record_write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    energy_last <= {energy_last[0], last1};
+    rec_re2     <= rec_re1;
+    rec_im2     <= rec_im1;
+    square_re3  <= SQ_W'(rec_re2 * rec_re2);
+    square_im3  <= SQ_W'(rec_im2 * rec_im2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || block_start) begin
+      energy      <= '0;
+      energy_done <= 1'b0;
+    end else if (energy_valid[1]) begin
+      energy <= energy + ENERGY_W'(square_re3) + ENERGY_W'(square_im3);
+      if (energy_last[1]) begin
+        energy_done <= 1'b1;
+      end
+    end
+  end
+
+  // Choose the best chain when the chain ends
+  logic chain_saturated;
+  logic better;
+  logic [ENERGY_W-1:0] best_energy;
+  logic decide;
+
+  assign chain_saturated = blk_sat || clip_seen;
+  assign decide = record_mode && energy_done && blk_sat_valid && !decided;
+  assign better = !best_valid || (best_sat && !chain_saturated) ||
+      ((best_sat == chain_saturated) && (energy > best_energy));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      best_valid  <= 1'b0;
+      best_buffer <= 1'b1;
+      best_chain  <= '0;
+      best_sat    <= 1'b0;
+      best_energy <= '0;
+      decided     <= 1'b0;
+      chain_valid <= 1'b0;
+    end else begin
+      chain_valid <= decide;
+      if (block_start) begin
+        decided <= 1'b0;
+      end else if (decide) begin
+        decided <= 1'b1;
+        if (better) begin
+          best_valid  <= 1'b1;
+          best_buffer <= !best_buffer;
+          best_chain  <= block_info.chain;
+          best_sat    <= chain_saturated;
+          best_energy <= energy;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      chain_index  <= block_info.chain;
+      chain_energy <= energy;
+      chain_peak   <= input_peak;
+      chain_sat    <= chain_saturated;
+    end
+  end
+
+  assign block_idle = (in_flight == '0) && (block_info.zoom || decided);
+
+endmodule
