@@ -1,0 +1,492 @@
+Exchange control
+----------------
+
+Two units run the ranging exchanges. The scheduler (``swr_sched``) keeps the
+session contexts, decides when each session sends its next frame and issues
+the send requests to the MAC. The matcher (``swr_matcher``) pairs each
+request with the MAC's TX-done and RX events and the frame table's stamps,
+and writes one record per exchange. They talk over ``swr_xchg_if``.
+
+Session scheduler
+~~~~~~~~~~~~~~~~~
+
+Every session has a context in one-port RAM, and every waiting session sits
+on a timing wheel. The wheel has ``WHEEL_SLOTS`` slots (256), each the head
+of a doubly linked list of sessions. Time is counted in ticks of
+``tick_cycles`` clock cycles. The wheel position ``now`` is a 16-bit tick
+count, and slot ``now mod WHEEL_SLOTS`` is walked once per tick. A session
+placed ``d`` ticks ahead (1 to 65,535) is linked into slot
+``(now + d) mod WHEEL_SLOTS`` with its due tick ``now + d``. The walk visits
+the list one session per cycle and leaves every session whose due tick is
+not ``now`` where it is, so a session due more than one revolution ahead is
+passed over without being touched. A session that is due is unlinked and
+handled as described under Dispatch.
+
+Ports
+^^^^^
+
+.. list-table:: ``swr_sched``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``NUM_SESSIONS``
+     - parameter
+     - sessions (256 in AP-full, 64 in AP-lite)
+   * - ``WHEEL_SLOTS``
+     - parameter
+     - wheel slots, a power of two from 4 to 256 (256 in both builds)
+   * - ``HAS_INITIATOR``
+     - parameter
+     - 1 builds the initiator role and the averaging-slot port
+   * - ``clk``, ``rst_n``
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``cfg``
+     - ``xchg_cfg_t``
+     - ``enable`` and ``tick_cycles``
+   * - ``mac_req``
+     - ``swr_vr_if.src``, ``mac_req_t``
+     - send requests to the MAC
+   * - ``xchg``
+     - ``swr_xchg_if.sched``
+     - opens, outcomes, closes, aborts and credits with the matcher
+   * - ``credit``
+     - ``swr_credit_if.user``
+     - result space reservation with the host unit
+   * - ``win``
+     - ``swr_win_if.unit``, 32-bit data
+     - the host's session window
+   * - ``avg_claim_valid``, ``avg_claim_ready``, ``avg_claim_slot``
+     - out, in, in (3 bits)
+     - claim of an averaging slot at an initiator burst start
+   * - ``avg_free_valid``, ``avg_free_slot``
+     - out, out (3 bits)
+     - return of a claimed averaging slot whose burst never opened
+   * - ``sweep_busy``
+     - logic
+     - high from reset until the context and wheel sweep ends
+
+Sessions
+^^^^^^^^
+
+You configure a session through two configuration words and then start it.
+Periods are in ticks.
+
+.. list-table:: Configuration words (read and write)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - ``burst_period``
+     - ticks from one burst start to the next (0 acts as 1)
+   * - 0
+     - 27:16
+     - ``burst_duration``
+     - longest burst in ticks, 0 for no limit
+   * - 0
+     - 31:28
+     - ``retry_limit``
+     - re-sends of one frame after a missing acknowledgment
+   * - 1
+     - 7:0
+     - ``min_spacing``
+     - ticks between the end of one exchange and the next request (0 acts
+       as 1)
+   * - 1
+     - 13:8
+     - ``exchanges``
+     - exchanges per burst, 1 to 32
+   * - 1
+     - 14
+     - ``role``
+     - 0 responder, 1 initiator (AP-full only)
+   * - 1
+     - 15
+     - ``asap``
+     - 1 starts the first burst on the next tick, 0 one period after the
+       start
+   * - 1
+     - 23:16
+     - ``num_bursts``
+     - bursts to run, 0 for no end
+   * - 1
+     - 31:24
+     - ``format``
+     - frame format field, passed to the MAC in every request
+
+.. list-table:: State and follow-up words (read only)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 2:0
+     - ``state``
+     - see Session states
+   * - 2
+     - 6:3
+     - ``gen``
+     - generation, incremented by every abort and delete
+   * - 2
+     - 7
+     - ``queued``
+     - the dispatch queue holds an entry of the session, live or stale
+   * - 2
+     - 15:8
+     - ``token``
+     - last token sent (0 before the first)
+   * - 2
+     - 21:16
+     - ``count``
+     - exchanges of the current burst that have ended (initiator, local
+       outcome)
+   * - 2
+     - 25:22
+     - ``retries_left``
+     - re-sends left for the current frame
+   * - 2
+     - 26
+     - ``retry``
+     - the next request re-sends a frame
+   * - 2
+     - 29:27
+     - ``avg_slot``
+     - averaging slot of the current initiator burst
+   * - 2
+     - 30
+     - ``linked``
+     - the session is on the wheel
+   * - 3
+     - 15:0
+     - ``burst_seq``
+     - bursts started since the session was started
+   * - 3
+     - 31:16
+     - ``burst_start``
+     - tick of the current burst's first request
+   * - 4
+     - 7:0, 8
+     - ``fu_token``, ``fu_valid``
+     - follow-up stamps held for the next request
+   * - 5
+     - 31:0
+     - ``fu_t1[31:0]``
+     -
+   * - 6
+     - 15:0, 31:16
+     - ``fu_t1[47:32]``, ``fu_t4[15:0]``
+     -
+   * - 7
+     - 31:0
+     - ``fu_t4[47:16]``
+     -
+
+.. list-table:: Session states
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - free
+     - not configured (after reset and after a delete)
+   * - 1
+     - idle
+     - configured, not running (also after its last burst)
+   * - 2
+     - wait
+     - on the wheel until its next request, retry or burst start
+   * - 3
+     - queued
+     - in the dispatch queue
+   * - 4
+     - flight
+     - request sent, waiting for the matcher's outcome
+   * - 5
+     - live
+     - initiator burst live, on the wheel until its duration ends
+   * - 6
+     - close
+     - initiator burst closed, waiting for ``OUT_BURST_END``
+
+Session window
+^^^^^^^^^^^^^^
+
+The host reaches the contexts through ``win``. Bits 2:0 of the address
+select the word and the bits above them the session. The request is held
+until ``ack``, which is a one-cycle pulse, with ``err`` beside it. The
+scheduler serves its own traffic first, so a request can wait while a wheel
+slot is walked.
+
+.. list-table:: Window operations
+   :header-rows: 1
+
+   * - Operation
+     - Result
+   * - ``WIN_READ``, any word
+     - ``rdata`` holds the word
+   * - ``WIN_WRITE``, words 0 and 1
+     - written if the session is free or idle, and the session becomes
+       idle. Refused with ``err`` in any other state
+   * - ``WIN_WRITE``, words 2 to 7
+     - refused with ``err``
+   * - ``WIN_ACTION``, ``wdata[1:0] = 1`` (start)
+     - an idle session is started. ``burst_seq`` and ``count`` are cleared,
+       and the session is placed 1 tick ahead with ``asap`` or
+       ``burst_period`` ticks ahead without it. Refused with ``err`` in any
+       other state
+   * - ``WIN_ACTION``, ``wdata[1:0] = 2`` (abort)
+     - the session stops and becomes idle, see Abort and delete
+   * - ``WIN_ACTION``, ``wdata[1:0] = 3`` (delete)
+     - as abort, and the session becomes free
+   * - any operation on a session at or above ``NUM_SESSIONS``, an action
+     code of 0, or an initiator session started without ``HAS_INITIATOR``
+     - refused with ``err``
+
+A write does not change a configuration that a running session uses, so
+you abort the session, write and start it again.
+
+Dispatch
+^^^^^^^^
+
+When the walk finds a due session in the wait state, it checks the
+session's own conditions. The session must have no entry in the dispatch
+queue, live or stale (``queued = 0``), and an initiator burst start must
+claim an averaging slot (``avg_claim_valid`` and ``avg_claim_ready`` high
+in the same cycle, the slot taken from ``avg_claim_slot``). If they hold,
+the session enters the dispatch queue with its generation and becomes
+queued. Otherwise it is placed 1 tick ahead and tried again then. Note that
+``avg_claim_valid`` may fall without a transfer, because the claim is only
+tried in the cycle the walk looks at the session.
+
+A due initiator session in the live state has reached its burst duration,
+so its burst is closed (see Initiator bursts).
+
+The dispatch queue holds up to ``NUM_SESSIONS`` entries and never fills,
+because a session is never queued twice. Its head waits only for global
+credits, which come back without the queue moving.
+
+.. list-table:: Credits needed at the queue head
+   :header-rows: 1
+
+   * - Request
+     - Matcher slots
+     - Records reserved
+   * - responder exchange
+     - 1
+     - 1
+   * - initiator burst request
+     - 2
+     - ``exchanges + 1``
+   * - re-send after ``OUT_RETRY``
+     - 0
+     - 0
+
+The scheduler starts with 16 matcher slot credits and adds ``credit_count``
+on every ``credit_valid``. It reserves records with ``reserve_valid`` and
+``reserve_count`` in the cycle it raises ``mac_req.valid``, and expects
+``credit.space`` to show the reservation from the next cycle. A head entry
+whose generation is not the session's generation, or whose session is no
+longer queued, is dropped, and the session's ``queued`` bit is cleared.
+
+The request holds the session, the next token, the role and ``format``.
+A responder request also carries the session's follow-up stamps, if it has
+them. Tokens are per-session 8-bit counters that skip 0. They are cleared
+only by the reset sweep, never by an abort, delete or start. In the cycle
+the MAC takes the request, ``open_valid`` pulses with the fields below, and
+the session moves to the flight state.
+
+.. list-table:: Open fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``open_session``, ``open_gen``, ``open_token``, ``open_role``
+     - as in the request, with the session's generation
+   * - ``open_retry``
+     - 1 for a re-send after ``OUT_RETRY``
+   * - ``open_retries_left``
+     - re-sends left after this one
+   * - ``open_burst_seq``
+     - ``burst_seq`` of the burst (it counts from 1)
+   * - ``open_exchanges``
+     - ``exchanges`` (initiator), 0 for a responder
+   * - ``open_avg_slot``
+     - the claimed averaging slot (initiator), 0 for a responder
+
+The first request of a burst (``count = 0`` and no re-send) starts the
+burst. ``burst_seq`` is incremented and ``burst_start`` takes ``now``.
+
+Outcomes
+^^^^^^^^
+
+``out_ready`` is a one-cycle pulse for every outcome. An outcome whose
+generation is not the session's, or that arrives in a state that does not
+expect it, is taken and dropped. The scheduler takes outcomes ahead of host
+requests and dispatch, so an outcome waiting on ``out_valid`` is always
+taken before the next abort of its session is carried out.
+
+.. list-table:: Responder outcomes (flight state)
+   :header-rows: 1
+
+   * - Outcome
+     - Action
+   * - ``OUT_RETRY``
+     - ``retries_left`` drops by 1, the next request is a re-send, and the
+       session is placed ``min_spacing`` ticks ahead
+   * - ``OUT_NEXT``
+     - the follow-up stamps are replaced by ``out_fu_valid``, ``out_token``,
+       ``out_fu_t1`` and ``out_fu_t4``, and ``count`` rises by 1. If the
+       burst has reached ``exchanges``, or ``burst_duration`` is not 0 and
+       ``now - burst_start`` has reached it, the burst ends. Otherwise the
+       session is placed ``min_spacing`` ticks ahead and ``retries_left``
+       is reloaded
+   * - ``OUT_BURST_END``
+     - dropped
+
+The follow-up stamps stay with the session until the next ``OUT_NEXT``, so
+a re-send carries the same stamps as the request it repeats, and the stamps
+of a burst's last exchange go out with the next burst's first request.
+
+When a burst ends, ``count`` is cleared and ``retries_left`` is reloaded.
+If ``num_bursts`` is not 0 and ``burst_seq`` has reached it, the session
+becomes idle. Otherwise it is placed at ``burst_start + burst_period``, or 1
+tick ahead if that tick has passed.
+
+Initiator bursts
+^^^^^^^^^^^^^^^^
+
+An initiator burst starts with one burst request. ``OUT_RETRY`` re-sends it
+as for a responder. The acknowledged request gives no outcome, so the
+session stays in the flight state until the first exchange's ``OUT_NEXT``.
+
+.. list-table:: Initiator outcomes
+   :header-rows: 1
+
+   * - State, outcome
+     - Action
+   * - flight, ``OUT_RETRY``
+     - as for a responder
+   * - flight or live, ``OUT_NEXT``
+     - ``count`` rises by 1. At ``exchanges`` the burst is closed.
+       Otherwise the session is live, placed on the wheel at
+       ``burst_start + burst_duration`` if the duration is not 0 (1 tick
+       ahead if that has passed)
+   * - close, ``OUT_NEXT``
+     - ``count`` rises by 1, saturating at 63
+   * - flight, live or close, ``OUT_BURST_END``
+     - the burst ends as for a responder, after ``exchanges - count``
+       records are given back with ``unreserve_valid`` if that is above 0
+
+To close a burst, the session is unlinked from the wheel if it is on it and
+becomes closed, and its number is put in a close queue of 8 entries that
+drives ``close_valid`` and ``close_session`` until ``close_ready``. The
+queue never fills, because every entry holds a live burst and a burst holds
+two of the 16 matcher slots.
+
+The ``exchanges + 1`` records reserved for a burst cover its exchange
+records and one more, the burst's summary or the record of a failed burst
+request. ``OUT_BURST_END`` gives back the records of exchanges that never
+happened.
+
+Abort and delete
+^^^^^^^^^^^^^^^^
+
+An abort or delete takes effect at once in the scheduler. The generation
+rises by 1 (modulo 16), the session leaves the wheel if it is on it, the
+follow-up stamps are cleared, and the session becomes idle (abort) or free
+(delete). A queued session keeps ``queued = 1``, and its entry is dropped
+at the queue head. If the queued entry had claimed an averaging slot, that
+slot is returned at once with a one-cycle ``avg_free_valid`` pulse. An
+initiator session in the flight, live or close state gives back
+``exchanges - count - 1`` records, if that is above 0, because the matcher
+can still write up to two aborted exchange records and the burst has one
+more record reserved. Then ``abort_valid`` is raised with the session and
+held until ``abort_ready``, and only then is ``ack`` given. The next window
+request therefore never finds an abort of the matcher in progress, and a
+re-created session can open an exchange only after the matcher has ended
+every slot of its old generation.
+
+A host action on the session whose request is being offered to the MAC
+waits until the MAC takes it. The matcher then sees the open before the
+abort.
+
+Reset
+^^^^^
+
+Reset clears the control state, the dispatch and close queues and the
+credit counts, so exchanges in flight are forgotten. The RAM contents are
+not reset. The scheduler therefore writes every context to the free state
+with token 0 and generation 0, and every wheel slot to empty, one session
+and one slot per cycle, for ``max(NUM_SESSIONS, WHEEL_SLOTS)`` cycles.
+During the sweep ``sweep_busy`` is high, ``mac_req.valid``, ``ack``,
+``out_ready``, ``avg_claim_valid`` and ``reserve_valid`` stay low, and
+ticks are not counted. The first window request after the sweep is served
+normally.
+
+Throughput
+^^^^^^^^^^
+
+The context RAMs have one port, so the scheduler does one thing at a time,
+in this priority: committing the request the MAC has taken, an outcome, a
+host request, loading the queue head, and the walk of a wheel slot. A walk
+runs to its end once started. It takes 1 cycle per session that is not due,
+3 cycles per due session that is queued or closed and 5 per due session
+that is put back, plus 2 cycles per slot. Ticks that come while a walk runs
+are counted (up to 255) and walked in turn, so ``tick_cycles`` must exceed
+the longest walk on average. With all 256 sessions due in one tick, the
+walk takes about 770 cycles. A commit takes 1 cycle, and an outcome or a
+host request 2 to 6 cycles.
+
+Protocol model
+^^^^^^^^^^^^^^
+
+The responder exchange protocol was model-checked with Rumur before the
+scheduler was written. ``make model`` runs ``model/murphi/run.sh``, which
+checks every model in ``model/murphi`` and fails when Rumur or the C
+compiler is missing. The model ``exchange.m`` has two sessions, one matcher
+slot (so the sessions compete for its credit), 2-bit tokens, four
+generations and two frame-table entries with one frame tag each. It holds
+the scheduler, the matcher's slot, the frame table, the MAC (send request,
+PHY TX and RX events, ToA or drop, TX-done with and without an
+acknowledgment, RX response, in any order the ports allow), the sweep
+timeout, host abort, delete and re-create, and the outcome queue. Each
+exchange may be re-sent once. It checks that a session owns at most one
+slot and one exchange in flight, that every opened exchange gets exactly
+one record and gives its credit back once, that a complete record and its
+follow-up carry the stamps of that exchange's own frames, that every
+outcome the scheduler accepts names the exchange in flight, and that every
+state can still reach one with every record written. It explores about 3.7
+million states in about a minute on eight threads. It leaves out the
+initiator role, the averaging unit, the wheel (a waiting session may be
+dispatched at any time), the result space and MAC events that overtake a
+later request of their session.
+
+The model showed three things that the design relies on.
+
+* A frame tag can alias. Once an entry is reused and its tag has wrapped, a
+  TX-done can find an entry with its own tag that holds another frame. The
+  join checks the entry's kind (a TX claim takes only a TX entry), and the
+  MAC must report every frame before its tag comes round again, which the
+  matcher's timeout guarantees in practice. This concerns the matcher and
+  the frame table and has no scheduler test.
+* A retry-wait slot must not time out. When it does, the scheduler gets
+  ``OUT_RETRY`` and then ``OUT_NEXT`` for one exchange (constant
+  ``TIMEOUT_IN_RETRY``). The scheduler drops an outcome that finds the
+  session waiting, which ``test_model_counterexamples`` checks.
+* An old outcome must not meet a reused generation. With two generations
+  and host actions allowed ahead of waiting outcomes (constant
+  ``OUTCOME_FIRST``), an outcome of an aborted exchange was taken for the
+  new one. The scheduler therefore takes waiting outcomes before host
+  actions, and ``test_model_counterexamples`` delivers an old outcome after
+  a re-create.
+
+.. include:: matcher.rst

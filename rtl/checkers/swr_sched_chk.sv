@@ -1,0 +1,181 @@
+// Scheduler assertions
+
+module swr_sched_chk
+  import swr_pkg::*;
+  import swr_sched_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 256
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic sweep_busy,
+    input logic mac_valid,
+    input logic mac_ready,
+    input mac_req_t mac_data,
+    input logic open_valid,
+    input logic open_retry,
+    input gen_t open_gen,
+    input logic out_valid,
+    input logic out_ready,
+    input session_t out_session,
+    input gen_t out_gen,
+    input outcome_e out_kind,
+    input logic abort_valid,
+    input logic abort_ready,
+    input session_t abort_session,
+    input logic close_valid,
+    input logic close_ready,
+    input session_t close_session,
+    input logic win_req,
+    input logic win_ack,
+    input logic reserve_valid,
+    input logic [11:0] space,
+    input logic [MCREDIT_W-1:0] mcred,
+    input logic disp_push,
+    input logic disp_in_ready,
+    input logic disp_out_valid,
+    input logic disp_pop,
+    input logic close_push,
+    input logic close_in_ready
+);
+
+  localparam int unsigned DISPATCH_BOUND = 6 * NUM_SESSIONS + 8;
+  localparam int unsigned WAIT_W = $clog2(DISPATCH_BOUND + 2);
+
+  logic mac_fire;
+  logic [NUM_SESSIONS-1:0] outstanding;
+  role_e issued_role[NUM_SESSIONS];
+  gen_t issued_gen[NUM_SESSIONS];
+  logic [WAIT_W-1:0] wait_q;
+  logic credits_plenty;
+
+  assign mac_fire = mac_valid && mac_ready;
+  assign credits_plenty = (mcred >= MCREDIT_W'(2)) && (space >= 12'd33);
+
+  // Track the sessions with an exchange or burst in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (out_valid && out_ready && outstanding[out_session] &&
+          out_gen == issued_gen[out_session] &&
+          ((issued_role[out_session] == ROLE_RESPONDER && out_kind == OUT_NEXT) ||
+           out_kind == OUT_BURST_END)) begin
+        outstanding[out_session] <= 1'b0;
+      end
+      if (abort_valid && abort_ready) begin
+        outstanding[abort_session] <= 1'b0;
+      end
+      if (mac_fire) begin
+        outstanding[mac_data.session] <= 1'b1;
+        issued_role[mac_data.session] <= mac_data.role;
+        issued_gen[mac_data.session]  <= open_gen;
+      end
+    end
+  end
+
+  // Count cycles in which the dispatch queue could move but does not
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || !disp_out_valid || disp_pop || mac_fire || out_valid || win_req ||
+        !mac_ready || !credits_plenty) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing leaves during the sweep
+  a_sweep_quiet :
+  assert property (sweep_busy |-> !mac_valid && !win_ack && !out_ready && !reserve_valid);
+
+  // MAC request held until taken
+  a_req_stable :
+  assert property (mac_valid && !mac_ready |=> mac_valid && $stable(mac_data));
+
+  // Every open is the request the MAC took
+  a_open_with_fire :
+  assert property (open_valid == mac_fire);
+
+  // Never issue a session twice
+  a_no_double_issue :
+  assert property (mac_fire && !open_retry |-> !outstanding[mac_data.session]);
+
+  // A re-send goes only to a session in flight
+  a_retry_in_flight :
+  assert property (mac_fire && open_retry |-> outstanding[mac_data.session]);
+
+  // Tokens are never 0
+  a_token_nonzero :
+  assert property (mac_valid |-> mac_data.token != '0);
+
+  // Dispatch within the bound while credits and the MAC allow it
+  a_dispatch_bound :
+  assert property (32'(wait_q) < DISPATCH_BOUND);
+
+  // Neither queue fills
+  a_disp_room :
+  assert property (disp_push |-> disp_in_ready);
+
+  a_close_room :
+  assert property (close_push |-> close_in_ready);
+
+  // Matcher credits stay within the slots
+  a_credit_range :
+  assert property (32'(mcred) <= XCHG_SLOTS);
+
+  // Close and abort held until taken
+  a_close_stable :
+  assert property (close_valid && !close_ready |=> close_valid && $stable(close_session));
+
+  a_abort_stable :
+  assert property (abort_valid && !abort_ready |=> abort_valid && $stable(abort_session));
+
+  c_retry_issued :
+  cover property (mac_fire && open_retry);
+
+  c_stale_drop :
+  cover property (disp_pop && !mac_valid && !mac_fire);
+
+endmodule
+
+bind swr_sched swr_sched_chk #(
+    .NUM_SESSIONS(NUM_SESSIONS)
+) u_sched_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (cfg.enable),
+    .sweep_busy    (sweep_busy),
+    .mac_valid     (mac_req.valid),
+    .mac_ready     (mac_req.ready),
+    .mac_data      (hd_req_q),
+    .open_valid    (xchg.open_valid),
+    .open_retry    (xchg.open_retry),
+    .open_gen      (xchg.open_gen),
+    .out_valid     (xchg.out_valid),
+    .out_ready     (xchg.out_ready),
+    .out_session   (xchg.out_session),
+    .out_gen       (xchg.out_gen),
+    .out_kind      (xchg.out_kind),
+    .abort_valid   (xchg.abort_valid),
+    .abort_ready   (xchg.abort_ready),
+    .abort_session (xchg.abort_session),
+    .close_valid   (xchg.close_valid),
+    .close_ready   (xchg.close_ready),
+    .close_session (xchg.close_session),
+    .win_req       (win.req),
+    .win_ack       (win.ack),
+    .reserve_valid (credit.reserve_valid),
+    .space         (12'(credit.space)),
+    .mcred         (mcred_q),
+    .disp_push     (disp_push),
+    .disp_in_ready (disp_in_ready),
+    .disp_out_valid(disp_out_valid),
+    .disp_pop      (disp_pop),
+    .close_push    (close_push),
+    .close_in_ready(close_in_ready)
+);

@@ -1,0 +1,2 @@
+swr_sched_pkg.sv
+swr_sched.sv

@@ -1,0 +1,1006 @@
+// Session scheduler
+
+module swr_sched
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+  import swr_sched_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 256,
+    parameter int unsigned WHEEL_SLOTS = 256,
+    parameter bit HAS_INITIATOR = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the timeouts belong to the matcher
+    input xchg_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    swr_vr_if.src mac_req,
+    swr_xchg_if.sched xchg,
+    swr_credit_if.user credit,
+    swr_win_if.unit win,
+    output logic avg_claim_valid,
+    input logic avg_claim_ready,
+    input logic [AVG_SLOT_W-1:0] avg_claim_slot,
+    output logic avg_free_valid,
+    output logic [AVG_SLOT_W-1:0] avg_free_slot,
+    output logic sweep_busy
+);
+
+  localparam int unsigned SESS_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
+  localparam int unsigned WHEEL_AW = (WHEEL_SLOTS > 1) ? $clog2(WHEEL_SLOTS) : 1;
+  localparam int unsigned SWEEP_LEN = (NUM_SESSIONS > WHEEL_SLOTS) ? NUM_SESSIONS : WHEEL_SLOTS;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
+  localparam int unsigned PENDING_W = 8;
+  localparam int unsigned CLOSE_DEPTH = XCHG_SLOTS / 2;
+  localparam int unsigned TICK_CNT_W = $bits(cfg.tick_cycles);
+
+  typedef logic [SESS_AW-1:0] sess_idx_t;
+  typedef logic [WHEEL_AW-1:0] wheel_idx_t;
+
+  typedef struct packed {
+    logic      valid;
+    sess_idx_t ptr;
+  } link_t;
+
+  typedef enum logic [2:0] {
+    SQ_SWEEP     = 3'd0,
+    SQ_IDLE      = 3'd1,
+    SQ_DEC       = 3'd2,
+    SQ_UNL_WR    = 3'd3,
+    SQ_LNK_RD    = 3'd4,
+    SQ_LNK_WR    = 3'd5,
+    SQ_WALK_HD   = 3'd6,
+    SQ_WALK_NEXT = 3'd7
+  } seq_e;
+
+  typedef enum logic [1:0] {
+    OP_OUT  = 2'd0,
+    OP_HOST = 2'd1,
+    OP_LOAD = 2'd2,
+    OP_WALK = 2'd3
+  } op_e;
+
+  // Sequencer registers
+  seq_e seq_q;
+  op_e op_q;
+  sess_idx_t op_sess_q;
+  link_t walk_next_q;
+  logic link_pending_q;
+  tick_t link_due_q;
+  logic [SWEEP_W-1:0] sweep_idx_q;
+
+  // Time
+  tick_t now_q;
+  logic [TICK_CNT_W-1:0] tick_cnt_q;
+  logic [PENDING_W-1:0] pending_q;
+
+  // Queue head
+  logic hd_valid_q;
+  logic hd_offered_q;
+  logic commit_q;
+  sess_idx_t hd_sess_q;
+  mac_req_t hd_req_q;
+  sess_state_t hd_st_q;
+  logic hd_retry_q;
+  logic [1:0] hd_need_slots_q;
+  logic [COUNT_W-1:0] hd_need_space_q;
+  logic [15:0] hd_burst_seq_q;
+  logic [COUNT_W-1:0] hd_exchanges_q;
+  logic [AVG_SLOT_W-1:0] hd_avg_slot_q;
+  logic [RETRY_W-1:0] hd_retries_q;
+  gen_t hd_gen_q;
+  logic [MCREDIT_W-1:0] mcred_q;
+
+  // Host window
+  logic win_ack_q;
+  logic win_err_q;
+  logic [31:0] win_rdata_q;
+  logic abort_wait_q;
+  logic abort_valid_q;
+  session_t abort_sess_q;
+
+  // Pulses
+  logic avg_free_q;
+  logic [AVG_SLOT_W-1:0] avg_free_slot_q;
+  logic unres_q;
+  logic [COUNT_W-1:0] unres_count_q;
+
+  // RAM ports
+  logic st_en, st_we, cfg_en, cfg_we, fu_en, fu_we;
+  logic next_en, next_we, prev_en, prev_we, due_en, due_we, head_en, head_we;
+  sess_idx_t st_addr, cfg_addr, fu_addr, next_addr, prev_addr, due_addr;
+  wheel_idx_t head_addr;
+  sess_state_t st_wdata, st_rd;
+  sess_cfg_t cfg_wdata, cfg_rd;
+  sess_fu_t fu_wdata, fu_rd;
+  link_t next_wdata, next_rd, head_wdata, head_rd;
+  sess_idx_t prev_wdata, prev_rd;
+  tick_t due_wdata, due_rd;
+
+  // Queues
+  logic disp_push, disp_pop, disp_out_valid;
+  disp_entry_t disp_in, disp_out;
+  logic close_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker shows that neither queue fills
+  logic disp_in_ready, close_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  session_t close_out;
+
+  // Decisions
+  seq_e seq_d;
+  logic take_out, take_host, take_load, take_walk, do_commit;
+  logic dec_unlink, dec_link;
+  tick_t dec_link_delta;
+  sess_state_t st_new;
+  sess_cfg_t cfg_new;
+  logic dec_push_disp, dec_push_close, dec_out_ready, dec_claim, dec_free;
+  logic dec_unres;
+  logic [COUNT_W-1:0] dec_unres_count;
+  logic dec_ack, dec_err, dec_abort, dec_load;
+  logic [31:0] dec_rdata;
+  logic walk_due;
+  logic mac_fire, reserve_fire, credits_ok, tick;
+
+  // Host request fields
+  session_t win_session;
+  logic [WORD_SEL_W-1:0] win_word;
+  logic win_sess_ok;
+  sess_action_e win_action;
+  logic host_blocked;
+
+  // Context arithmetic
+  tick_t elapsed;
+  tick_t spacing_delta;
+  tick_t period_delta;
+  tick_t deadline_delta;
+  logic duration_hit;
+  logic burst_over;
+  logic is_init;
+  logic [COUNT_W-1:0] count_inc;
+  logic [COUNT_W:0] exch_left;
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH($bits(sess_state_t))
+  ) u_st_ram (
+      .clk  (clk),
+      .en   (st_en),
+      .we   (st_we),
+      .addr (st_addr),
+      .wdata(st_wdata),
+      .rdata(st_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH($bits(sess_cfg_t))
+  ) u_cfg_ram (
+      .clk  (clk),
+      .en   (cfg_en),
+      .we   (cfg_we),
+      .addr (cfg_addr),
+      .wdata(cfg_wdata),
+      .rdata(cfg_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH($bits(sess_fu_t))
+  ) u_fu_ram (
+      .clk  (clk),
+      .en   (fu_en),
+      .we   (fu_we),
+      .addr (fu_addr),
+      .wdata(fu_wdata),
+      .rdata(fu_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH($bits(link_t))
+  ) u_next_ram (
+      .clk  (clk),
+      .en   (next_en),
+      .we   (next_we),
+      .addr (next_addr),
+      .wdata(next_wdata),
+      .rdata(next_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(SESS_AW)
+  ) u_prev_ram (
+      .clk  (clk),
+      .en   (prev_en),
+      .we   (prev_we),
+      .addr (prev_addr),
+      .wdata(prev_wdata),
+      .rdata(prev_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(TICK_W)
+  ) u_due_ram (
+      .clk  (clk),
+      .en   (due_en),
+      .we   (due_we),
+      .addr (due_addr),
+      .wdata(due_wdata),
+      .rdata(due_rd)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(WHEEL_SLOTS),
+      .WIDTH($bits(link_t))
+  ) u_head_ram (
+      .clk  (clk),
+      .en   (head_en),
+      .we   (head_we),
+      .addr (head_addr),
+      .wdata(head_wdata),
+      .rdata(head_rd)
+  );
+
+  // Dispatch queue, one entry per session at most
+  swr_fifo #(
+      .WIDTH($bits(disp_entry_t)),
+      .DEPTH(NUM_SESSIONS)
+  ) u_disp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (disp_push),
+      .in_ready (disp_in_ready),
+      .in_data  (disp_in),
+      .out_valid(disp_out_valid),
+      .out_ready(disp_pop),
+      .out_data (disp_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Close queue, one entry per live burst at most
+  swr_fifo #(
+      .WIDTH(SESSION_W),
+      .DEPTH(CLOSE_DEPTH)
+  ) u_close_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (close_push),
+      .in_ready (close_in_ready),
+      .in_data  (session_t'(op_sess_q)),
+      .out_valid(xchg.close_valid),
+      .out_ready(xchg.close_ready),
+      .out_data (close_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign xchg.close_session = close_out;
+
+  // Decode the host request
+  assign win_session = win.addr[WORD_SEL_W+:SESSION_W];
+  assign win_word = win.addr[WORD_SEL_W-1:0];
+  assign win_sess_ok = (32'(win_session) < NUM_SESSIONS) &&
+      ((win.addr >> (WORD_SEL_W + SESSION_W)) == '0);
+  assign win_action = sess_action_e'(win.wdata[1:0]);
+  assign host_blocked = (win.op == WIN_ACTION) && hd_valid_q &&
+      (hd_sess_q == sess_idx_t'(win_session));
+
+  // Pick the next sequencer operation
+  assign do_commit = (seq_q == SQ_IDLE) && commit_q;
+  assign take_out = (seq_q == SQ_IDLE) && !commit_q && xchg.out_valid;
+  assign take_host = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && win.req &&
+      !win_ack_q && !abort_wait_q && !host_blocked;
+  assign take_load = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && !take_host &&
+      disp_out_valid && !hd_valid_q && cfg.enable;
+  assign take_walk = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && !take_host &&
+      !take_load && (pending_q != '0);
+
+  // Context arithmetic for the session being decided
+  assign is_init = HAS_INITIATOR && (cfg_rd.role == ROLE_INITIATOR);
+  assign elapsed = now_q - st_rd.burst_start;
+  assign spacing_delta = (cfg_rd.min_spacing == '0) ? tick_t'(1) : tick_t'(cfg_rd.min_spacing);
+  assign period_delta = (elapsed >= cfg_rd.burst_period) ? tick_t'(1) :
+      cfg_rd.burst_period - elapsed;
+  assign duration_hit = (cfg_rd.burst_duration != '0) &&
+      (elapsed >= tick_t'(cfg_rd.burst_duration));
+  assign deadline_delta = tick_t'(cfg_rd.burst_duration) - elapsed;
+  assign burst_over = (cfg_rd.num_bursts != '0) && (st_rd.burst_seq >= 16'(cfg_rd.num_bursts));
+  assign count_inc = (st_rd.count == '1) ? st_rd.count : st_rd.count + 1'b1;
+  assign exch_left = {1'b0, cfg_rd.exchanges} - {1'b0, st_rd.count};
+  assign walk_due = (due_rd == now_q);
+
+  // Decide one operation on a context
+  always_comb begin
+    st_new = st_rd;
+    cfg_new = cfg_rd;
+    dec_unlink = 1'b0;
+    dec_link = 1'b0;
+    dec_link_delta = tick_t'(1);
+    dec_push_disp = 1'b0;
+    dec_push_close = 1'b0;
+    dec_out_ready = 1'b0;
+    dec_claim = 1'b0;
+    dec_free = 1'b0;
+    dec_unres = 1'b0;
+    dec_unres_count = '0;
+    dec_ack = 1'b0;
+    dec_err = 1'b0;
+    dec_abort = 1'b0;
+    dec_load = 1'b0;
+    dec_rdata = '0;
+
+    if (seq_q == SQ_DEC) begin
+      unique case (op_q)
+
+        // Outcome from the matcher
+        OP_OUT: begin
+          dec_out_ready = 1'b1;
+          if (xchg.out_gen == st_rd.gen) begin
+            if (xchg.out_kind == OUT_RETRY && st_rd.state == SS_FLIGHT) begin
+              st_new.retries_left = (st_rd.retries_left == '0) ? '0 : st_rd.retries_left - 1'b1;
+              st_new.retry = 1'b1;
+              st_new.state = SS_WAIT;
+              st_new.linked = 1'b1;
+              dec_link = 1'b1;
+              dec_link_delta = spacing_delta;
+            end else if (xchg.out_kind == OUT_NEXT && !is_init && st_rd.state == SS_FLIGHT) begin
+              st_new.count = count_inc;
+              st_new.retry = 1'b0;
+              st_new.retries_left = cfg_rd.retry_limit;
+              if (count_inc >= cfg_rd.exchanges || duration_hit) begin
+                st_new.count = '0;
+                if (burst_over) begin
+                  st_new.state  = SS_IDLE;
+                  st_new.linked = 1'b0;
+                end else begin
+                  st_new.state = SS_WAIT;
+                  st_new.linked = 1'b1;
+                  dec_link = 1'b1;
+                  dec_link_delta = period_delta;
+                end
+              end else begin
+                st_new.state = SS_WAIT;
+                st_new.linked = 1'b1;
+                dec_link = 1'b1;
+                dec_link_delta = spacing_delta;
+              end
+            end else if (xchg.out_kind == OUT_NEXT && is_init &&
+                         (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE)) begin
+              st_new.count = count_inc;
+              st_new.retry = 1'b0;
+              st_new.retries_left = cfg_rd.retry_limit;
+              if (count_inc >= cfg_rd.exchanges || duration_hit) begin
+                st_new.state = SS_CLOSE;
+                st_new.linked = 1'b0;
+                dec_unlink = st_rd.linked;
+                dec_push_close = 1'b1;
+              end else begin
+                st_new.state = SS_LIVE;
+                if (!st_rd.linked && cfg_rd.burst_duration != '0) begin
+                  st_new.linked = 1'b1;
+                  dec_link = 1'b1;
+                  dec_link_delta = deadline_delta;
+                end
+              end
+            end else if (xchg.out_kind == OUT_NEXT && is_init && st_rd.state == SS_CLOSE) begin
+              st_new.count = count_inc;
+            end else if (xchg.out_kind == OUT_BURST_END && is_init &&
+                         (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
+                          st_rd.state == SS_CLOSE)) begin
+              dec_unlink = st_rd.linked;
+              dec_unres = !exch_left[COUNT_W] && (exch_left != '0);
+              dec_unres_count = exch_left[COUNT_W-1:0];
+              st_new.count = '0;
+              st_new.retry = 1'b0;
+              st_new.retries_left = cfg_rd.retry_limit;
+              if (burst_over) begin
+                st_new.state  = SS_IDLE;
+                st_new.linked = 1'b0;
+              end else begin
+                st_new.state = SS_WAIT;
+                st_new.linked = 1'b1;
+                dec_link = 1'b1;
+                dec_link_delta = period_delta;
+              end
+            end
+          end
+        end
+
+        // Host window request
+        OP_HOST: begin
+          dec_ack = 1'b1;
+          if (!win_sess_ok) begin
+            dec_err = 1'b1;
+          end else begin
+            unique case (win.op)
+              WIN_READ: begin
+                unique case (win_word)
+                  3'd0: dec_rdata = cfg_rd[31:0];
+                  3'd1: dec_rdata = cfg_rd[63:32];
+                  3'd2: dec_rdata = st_rd[31:0];
+                  3'd3: dec_rdata = st_rd[63:32];
+                  3'd4: dec_rdata = fu_rd[31:0];
+                  3'd5: dec_rdata = fu_rd[63:32];
+                  3'd6: dec_rdata = fu_rd[95:64];
+                  default: dec_rdata = fu_rd[127:96];
+                endcase
+              end
+              WIN_WRITE: begin
+                if (win_word < 3'd2 && (st_rd.state == SS_FREE || st_rd.state == SS_IDLE)) begin
+                  if (win_word == 3'd0) begin
+                    cfg_new[31:0] = win.wdata;
+                  end else begin
+                    cfg_new[63:32] = win.wdata;
+                  end
+                  st_new.state = SS_IDLE;
+                end else begin
+                  dec_err = 1'b1;
+                end
+              end
+              WIN_ACTION: begin
+                unique case (win_action)
+                  ACT_START: begin
+                    if (st_rd.state == SS_IDLE &&
+                        (HAS_INITIATOR || cfg_rd.role == ROLE_RESPONDER)) begin
+                      st_new.state = SS_WAIT;
+                      st_new.linked = 1'b1;
+                      st_new.count = '0;
+                      st_new.burst_seq = '0;
+                      st_new.retry = 1'b0;
+                      st_new.retries_left = cfg_rd.retry_limit;
+                      dec_link = 1'b1;
+                      dec_link_delta = (cfg_rd.asap || cfg_rd.burst_period == '0) ?
+                          tick_t'(1) : cfg_rd.burst_period;
+                    end else begin
+                      dec_err = 1'b1;
+                    end
+                  end
+                  ACT_ABORT, ACT_DELETE: begin
+                    dec_ack = 1'b0;
+                    dec_abort = 1'b1;
+                    dec_unlink = st_rd.linked;
+                    st_new.gen = st_rd.gen + 1'b1;
+                    st_new.linked = 1'b0;
+                    st_new.retry = 1'b0;
+                    st_new.count = '0;
+                    st_new.state = (win_action == ACT_DELETE || st_rd.state == SS_FREE) ?
+                        SS_FREE : SS_IDLE;
+                    dec_free = is_init && st_rd.state == SS_QUEUED && st_rd.count == '0 &&
+                        !st_rd.retry;
+                    if (is_init && (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
+                                    st_rd.state == SS_CLOSE)) begin
+                      dec_unres = !exch_left[COUNT_W] && (exch_left > 7'd1);
+                      dec_unres_count = exch_left[COUNT_W-1:0] - 1'b1;
+                    end
+                  end
+                  default: dec_err = 1'b1;
+                endcase
+              end
+              default: dec_err = 1'b1;
+            endcase
+          end
+        end
+
+        // Queue head: drop a stale entry or load the request
+        OP_LOAD: begin
+          if (disp_out.gen != st_rd.gen || st_rd.state != SS_QUEUED) begin
+            st_new.queued = 1'b0;
+          end else begin
+            dec_load = 1'b1;
+          end
+        end
+
+        // Wheel walk: handle a due session
+        OP_WALK: begin
+          if (walk_due) begin
+            dec_unlink = 1'b1;
+            st_new.linked = 1'b0;
+            if (st_rd.state == SS_WAIT) begin
+              if (st_rd.queued) begin
+                st_new.linked = 1'b1;
+                dec_link = 1'b1;
+              end else if (is_init && st_rd.count == '0 && !st_rd.retry) begin
+                dec_claim = 1'b1;
+                if (avg_claim_ready) begin
+                  st_new.avg_slot = avg_claim_slot;
+                  st_new.state = SS_QUEUED;
+                  st_new.queued = 1'b1;
+                  dec_push_disp = 1'b1;
+                end else begin
+                  st_new.linked = 1'b1;
+                  dec_link = 1'b1;
+                end
+              end else begin
+                st_new.state  = SS_QUEUED;
+                st_new.queued = 1'b1;
+                dec_push_disp = 1'b1;
+              end
+            end else if (st_rd.state == SS_LIVE) begin
+              st_new.state   = SS_CLOSE;
+              dec_push_close = 1'b1;
+            end
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // Sequencer next state
+  always_comb begin
+    seq_d = seq_q;
+    unique case (seq_q)
+      SQ_SWEEP: begin
+        if (32'(sweep_idx_q) == SWEEP_LEN - 1) begin
+          seq_d = SQ_IDLE;
+        end
+      end
+      SQ_IDLE: begin
+        if (take_out || take_host || take_load) begin
+          seq_d = SQ_DEC;
+        end else if (take_walk) begin
+          seq_d = SQ_WALK_HD;
+        end
+      end
+      SQ_DEC: begin
+        if (op_q == OP_WALK && !walk_due) begin
+          seq_d = next_rd.valid ? SQ_DEC : SQ_IDLE;
+        end else if (dec_unlink) begin
+          seq_d = SQ_UNL_WR;
+        end else if (dec_link) begin
+          seq_d = SQ_LNK_WR;
+        end else begin
+          seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+        end
+      end
+      SQ_UNL_WR: begin
+        if (link_pending_q) begin
+          seq_d = SQ_LNK_RD;
+        end else begin
+          seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+        end
+      end
+      SQ_LNK_RD: seq_d = SQ_LNK_WR;
+      SQ_LNK_WR: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+      SQ_WALK_HD: seq_d = head_rd.valid ? SQ_DEC : SQ_IDLE;
+      SQ_WALK_NEXT: seq_d = walk_next_q.valid ? SQ_DEC : SQ_IDLE;
+      default: seq_d = SQ_IDLE;
+    endcase
+  end
+
+  // Drive the RAM ports
+  always_comb begin
+    sess_idx_t read_sess;
+    logic read_ctx;
+
+    st_en = 1'b0;
+    st_we = 1'b0;
+    st_addr = op_sess_q;
+    st_wdata = st_new;
+    cfg_en = 1'b0;
+    cfg_we = 1'b0;
+    cfg_addr = op_sess_q;
+    cfg_wdata = cfg_new;
+    fu_en = 1'b0;
+    fu_we = 1'b0;
+    fu_addr = op_sess_q;
+    fu_wdata = fu_rd;
+    next_en = 1'b0;
+    next_we = 1'b0;
+    next_addr = op_sess_q;
+    next_wdata = next_rd;
+    prev_en = 1'b0;
+    prev_we = 1'b0;
+    prev_addr = op_sess_q;
+    prev_wdata = prev_rd;
+    due_en = 1'b0;
+    due_we = 1'b0;
+    due_addr = op_sess_q;
+    due_wdata = link_due_q;
+    head_en = 1'b0;
+    head_we = 1'b0;
+    head_addr = wheel_idx_t'(now_q);
+    head_wdata = head_rd;
+    read_ctx = 1'b0;
+    read_sess = op_sess_q;
+
+    unique case (seq_q)
+
+      // Clear contexts and wheel slots
+      SQ_SWEEP: begin
+        st_en = (32'(sweep_idx_q) < NUM_SESSIONS);
+        st_we = 1'b1;
+        st_addr = sess_idx_t'(sweep_idx_q);
+        st_wdata = '0;
+        cfg_en = st_en;
+        cfg_we = 1'b1;
+        cfg_addr = sess_idx_t'(sweep_idx_q);
+        cfg_wdata = '0;
+        fu_en = st_en;
+        fu_we = 1'b1;
+        fu_addr = sess_idx_t'(sweep_idx_q);
+        fu_wdata = '0;
+        next_en = st_en;
+        next_we = 1'b1;
+        next_addr = sess_idx_t'(sweep_idx_q);
+        next_wdata = '0;
+        head_en = (32'(sweep_idx_q) < WHEEL_SLOTS);
+        head_we = 1'b1;
+        head_addr = wheel_idx_t'(sweep_idx_q);
+        head_wdata = '0;
+      end
+
+      // Commit the request the MAC took, or start an operation
+      SQ_IDLE: begin
+        if (do_commit) begin
+          st_en = 1'b1;
+          st_we = 1'b1;
+          st_addr = hd_sess_q;
+          st_wdata = hd_st_q;
+        end else if (take_out) begin
+          read_ctx  = 1'b1;
+          read_sess = sess_idx_t'(xchg.out_session);
+        end else if (take_host) begin
+          read_ctx  = 1'b1;
+          read_sess = sess_idx_t'(win_session);
+        end else if (take_load) begin
+          read_ctx  = 1'b1;
+          read_sess = sess_idx_t'(disp_out.session);
+        end else if (take_walk) begin
+          head_en   = 1'b1;
+          head_addr = wheel_idx_t'(now_q + 1'b1);
+        end
+      end
+
+      // Write the decided context, then read what comes next
+      SQ_DEC: begin
+        st_en  = 1'b1;
+        st_we  = 1'b1;
+        cfg_en = (op_q == OP_HOST) && (win.op == WIN_WRITE) && !dec_err;
+        cfg_we = 1'b1;
+        if (op_q == OP_OUT && !is_init && xchg.out_gen == st_rd.gen &&
+            xchg.out_kind == OUT_NEXT && st_rd.state == SS_FLIGHT) begin
+          fu_en = 1'b1;
+          fu_we = 1'b1;
+          fu_wdata = '{
+              t4: xchg.out_fu_t4,
+              t1: xchg.out_fu_t1,
+              spare: '0,
+              valid: xchg.out_fu_valid,
+              token: xchg.out_token
+          };
+        end else if (dec_abort) begin
+          fu_en = 1'b1;
+          fu_we = 1'b1;
+          fu_wdata = '0;
+        end
+        if (op_q == OP_WALK && !walk_due) begin
+          st_en = 1'b0;
+          read_ctx = next_rd.valid;
+          read_sess = next_rd.ptr;
+        end else if (op_q == OP_HOST && dec_err) begin
+          st_en = 1'b0;
+        end else if (dec_unlink) begin
+          head_en   = 1'b1;
+          head_addr = wheel_idx_t'(due_rd);
+        end else if (dec_link) begin
+          head_en   = 1'b1;
+          head_addr = wheel_idx_t'(now_q + dec_link_delta);
+        end
+      end
+
+      // Unlink: the slot head or the previous session skips this one
+      SQ_UNL_WR: begin
+        if (head_rd.valid && head_rd.ptr == op_sess_q) begin
+          head_en = 1'b1;
+          head_we = 1'b1;
+          head_addr = wheel_idx_t'(due_rd);
+          head_wdata = next_rd;
+        end else begin
+          next_en = 1'b1;
+          next_we = 1'b1;
+          next_addr = prev_rd;
+          next_wdata = next_rd;
+        end
+        if (next_rd.valid) begin
+          prev_en = 1'b1;
+          prev_we = 1'b1;
+          prev_addr = next_rd.ptr;
+          prev_wdata = prev_rd;
+        end
+      end
+
+      SQ_LNK_RD: begin
+        head_en   = 1'b1;
+        head_addr = wheel_idx_t'(link_due_q);
+      end
+
+      // Link at the head of the due slot
+      SQ_LNK_WR: begin
+        next_en = 1'b1;
+        next_we = 1'b1;
+        next_addr = op_sess_q;
+        next_wdata = head_rd;
+        due_en = 1'b1;
+        due_we = 1'b1;
+        due_addr = op_sess_q;
+        due_wdata = link_due_q;
+        head_en = 1'b1;
+        head_we = 1'b1;
+        head_addr = wheel_idx_t'(link_due_q);
+        head_wdata = '{valid: 1'b1, ptr: op_sess_q};
+        if (head_rd.valid) begin
+          prev_en = 1'b1;
+          prev_we = 1'b1;
+          prev_addr = head_rd.ptr;
+          prev_wdata = op_sess_q;
+        end
+      end
+
+      SQ_WALK_HD: begin
+        read_ctx  = head_rd.valid;
+        read_sess = head_rd.ptr;
+      end
+
+      SQ_WALK_NEXT: begin
+        read_ctx  = walk_next_q.valid;
+        read_sess = walk_next_q.ptr;
+      end
+
+      default: ;
+    endcase
+
+    // Read a whole context
+    if (read_ctx) begin
+      st_en = 1'b1;
+      st_we = 1'b0;
+      st_addr = read_sess;
+      cfg_en = 1'b1;
+      cfg_we = 1'b0;
+      cfg_addr = read_sess;
+      fu_en = 1'b1;
+      fu_we = 1'b0;
+      fu_addr = read_sess;
+      next_en = 1'b1;
+      next_we = 1'b0;
+      next_addr = read_sess;
+      prev_en = 1'b1;
+      prev_we = 1'b0;
+      prev_addr = read_sess;
+      due_en = 1'b1;
+      due_we = 1'b0;
+      due_addr = read_sess;
+    end
+  end
+
+  // Sequencer registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_q <= SQ_SWEEP;
+      op_q <= OP_OUT;
+      op_sess_q <= '0;
+      walk_next_q <= '0;
+      link_pending_q <= 1'b0;
+      link_due_q <= '0;
+      sweep_idx_q <= '0;
+    end else begin
+      seq_q <= seq_d;
+      if (seq_q == SQ_SWEEP) begin
+        sweep_idx_q <= sweep_idx_q + 1'b1;
+      end
+      if (take_out) begin
+        op_q <= OP_OUT;
+        op_sess_q <= sess_idx_t'(xchg.out_session);
+      end else if (take_host) begin
+        op_q <= OP_HOST;
+        op_sess_q <= sess_idx_t'(win_session);
+      end else if (take_load) begin
+        op_q <= OP_LOAD;
+        op_sess_q <= sess_idx_t'(disp_out.session);
+      end else if (take_walk) begin
+        op_q <= OP_WALK;
+      end
+      if (seq_q == SQ_WALK_HD) begin
+        op_sess_q <= head_rd.ptr;
+      end
+      if (seq_q == SQ_WALK_NEXT) begin
+        op_sess_q <= walk_next_q.ptr;
+      end
+      if (seq_q == SQ_DEC) begin
+        link_pending_q <= dec_link;
+        link_due_q <= now_q + dec_link_delta;
+        walk_next_q <= next_rd;
+        if (op_q == OP_WALK && !walk_due) begin
+          op_sess_q <= next_rd.ptr;
+        end
+      end
+    end
+  end
+
+  // Ticks and the wheel position
+  assign tick = (seq_q != SQ_SWEEP) && cfg.enable && (tick_cnt_q + 1'b1 >= cfg.tick_cycles);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      tick_cnt_q <= '0;
+      pending_q <= '0;
+    end else begin
+      if (seq_q != SQ_SWEEP && cfg.enable) begin
+        tick_cnt_q <= tick ? '0 : tick_cnt_q + 1'b1;
+      end
+      if (take_walk) begin
+        now_q <= now_q + 1'b1;
+      end
+      if (tick && !take_walk && pending_q != '1) begin
+        pending_q <= pending_q + 1'b1;
+      end else if (!tick && take_walk) begin
+        pending_q <= pending_q - 1'b1;
+      end
+    end
+  end
+
+  // Queue pushes and pops
+  assign disp_push = dec_push_disp;
+  assign disp_in = '{session: session_t'(op_sess_q), gen: st_rd.gen};
+  assign disp_pop = do_commit || (seq_q == SQ_DEC && op_q == OP_LOAD && !dec_load);
+  assign close_push = dec_push_close;
+  assign xchg.out_ready = dec_out_ready;
+  assign avg_claim_valid = dec_claim;
+
+  // Credits at the queue head
+  assign credits_ok = (mcred_q >= MCREDIT_W'(hd_need_slots_q)) &&
+      (32'(credit.space) >= 32'(hd_need_space_q));
+  assign reserve_fire = hd_valid_q && !hd_offered_q && !commit_q && credits_ok;
+  assign mac_fire = mac_req.valid && mac_req.ready;
+
+  assign mac_req.valid = hd_offered_q;
+  assign mac_req.data = hd_req_q;
+  assign credit.reserve_valid = reserve_fire && (hd_need_space_q != '0);
+  assign credit.reserve_count = hd_need_space_q;
+  assign credit.unreserve_valid = unres_q;
+  assign credit.unreserve_count = unres_count_q;
+
+  // Open the exchange in the cycle the MAC takes the request
+  assign xchg.open_valid = mac_fire;
+  assign xchg.open_session = hd_req_q.session;
+  assign xchg.open_gen = hd_gen_q;
+  assign xchg.open_token = hd_req_q.token;
+  assign xchg.open_role = hd_req_q.role;
+  assign xchg.open_retry = hd_retry_q;
+  assign xchg.open_retries_left = hd_retries_q;
+  assign xchg.open_burst_seq = hd_burst_seq_q;
+  assign xchg.open_exchanges = hd_exchanges_q;
+  assign xchg.open_avg_slot = hd_avg_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hd_valid_q <= 1'b0;
+      hd_offered_q <= 1'b0;
+      commit_q <= 1'b0;
+      mcred_q <= MCREDIT_W'(XCHG_SLOTS);
+    end else begin
+      mcred_q <= mcred_q + (xchg.credit_valid ? MCREDIT_W'(xchg.credit_count) : '0) -
+          (reserve_fire ? MCREDIT_W'(hd_need_slots_q) : '0);
+      if (dec_load) begin
+        hd_valid_q <= 1'b1;
+      end
+      if (reserve_fire) begin
+        hd_offered_q <= 1'b1;
+      end
+      if (mac_fire) begin
+        hd_offered_q <= 1'b0;
+        commit_q <= 1'b1;
+      end
+      if (do_commit) begin
+        commit_q   <= 1'b0;
+        hd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Build the request and the committed context
+  always_ff @(posedge clk) begin
+    if (dec_load) begin
+      hd_sess_q <= op_sess_q;
+      hd_gen_q <= st_rd.gen;
+      hd_retry_q <= st_rd.retry;
+      hd_retries_q <= st_rd.retries_left;
+      hd_need_slots_q <= st_rd.retry ? 2'd0 : (is_init ? 2'd2 : 2'd1);
+      hd_need_space_q <= st_rd.retry ? '0 : (is_init ? cfg_rd.exchanges + 1'b1 : COUNT_W'(1));
+      hd_exchanges_q <= is_init ? cfg_rd.exchanges : '0;
+      hd_avg_slot_q <= is_init ? st_rd.avg_slot : '0;
+      hd_req_q <= '{
+          session: session_t'(op_sess_q),
+          token: next_token(st_rd.token),
+          role: is_init ? ROLE_INITIATOR : ROLE_RESPONDER,
+          format: cfg_rd.format,
+          fu_valid: !is_init && fu_rd.valid,
+          fu_token: fu_rd.token,
+          fu_t1: fu_rd.t1,
+          fu_t4: fu_rd.t4
+      };
+      hd_st_q <= st_rd;
+      hd_st_q.state <= SS_FLIGHT;
+      hd_st_q.queued <= 1'b0;
+      hd_st_q.retry <= 1'b0;
+      hd_st_q.token <= next_token(st_rd.token);
+      hd_burst_seq_q <= st_rd.burst_seq;
+      if (st_rd.count == '0 && !st_rd.retry) begin
+        hd_st_q.burst_seq <= st_rd.burst_seq + 1'b1;
+        hd_st_q.burst_start <= now_q;
+        hd_burst_seq_q <= st_rd.burst_seq + 1'b1;
+      end
+    end
+  end
+
+  // Host window answers
+  assign win.ack   = win_ack_q;
+  assign win.err   = win_err_q;
+  assign win.rdata = win_rdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_ack_q <= 1'b0;
+      win_err_q <= 1'b0;
+      win_rdata_q <= '0;
+      abort_wait_q <= 1'b0;
+      abort_valid_q <= 1'b0;
+      abort_sess_q <= '0;
+    end else begin
+      win_ack_q <= 1'b0;
+      win_err_q <= 1'b0;
+      if (dec_ack) begin
+        win_ack_q   <= 1'b1;
+        win_err_q   <= dec_err;
+        win_rdata_q <= dec_rdata;
+      end
+      if (dec_abort) begin
+        abort_wait_q  <= 1'b1;
+        abort_valid_q <= 1'b1;
+        abort_sess_q  <= session_t'(op_sess_q);
+      end
+      if (abort_valid_q && xchg.abort_ready) begin
+        abort_valid_q <= 1'b0;
+        abort_wait_q <= 1'b0;
+        win_ack_q <= 1'b1;
+        win_rdata_q <= '0;
+      end
+    end
+  end
+
+  assign xchg.abort_valid   = abort_valid_q;
+  assign xchg.abort_session = abort_sess_q;
+
+  // Averaging slot returns and record give-backs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avg_free_q <= 1'b0;
+      avg_free_slot_q <= '0;
+      unres_q <= 1'b0;
+      unres_count_q <= '0;
+    end else begin
+      avg_free_q <= dec_free;
+      if (dec_free) begin
+        avg_free_slot_q <= st_rd.avg_slot;
+      end
+      unres_q <= dec_unres;
+      if (dec_unres) begin
+        unres_count_q <= dec_unres_count;
+      end
+    end
+  end
+
+  assign avg_free_valid = avg_free_q;
+  assign avg_free_slot = avg_free_slot_q;
+  assign sweep_busy = (seq_q == SQ_SWEEP);
+
+endmodule
