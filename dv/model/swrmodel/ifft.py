@@ -128,10 +128,15 @@ def transform(samples, log2n, peak=None):
             else:
                 bit_next = (positions >> (k + 1)) & 1
                 angle = low * (2 * bit_k + bit_next) << (LMAX - 2 - k)
+            # an angle of zero passes unchanged, since T[0] is limited to 32767
             c, s = twiddle(angle)
-            new_re = sat(rnd(c * re - s * im, 15), width, flag)
-            new_im = sat(rnd(s * re + c * im, 15), width, flag)
-            re, im = new_re, new_im
+            rotate = angle != 0
+            new_re = sat(rnd(c * re - s * im, 15)[rotate], width, flag)
+            new_im = sat(rnd(s * re + c * im, 15)[rotate], width, flag)
+            re = re.copy()
+            im = im.copy()
+            re[rotate] = new_re
+            im[rotate] = new_im
 
     shift = output_shift(peak, log2n)
     bexp = first_shift(log2n) + shift

@@ -79,3 +79,15 @@ def test_low_peak_claim_overflows():
     assert not ovf
     _, _, ovf = ifft.transform(samples, 8, peak=100)
     assert ovf
+
+
+
+def test_zero_angle_is_not_multiplied():
+    # full-scale bin -32 only: every stage sees A = 0 or a zero value, and the
+    # output is exactly the rounded input, which a factor 32767/32768 would spoil
+    samples = [(0, 0)] * 64
+    samples[0] = (32767, 32767)
+    out, bexp, ovf = ifft.transform(samples, 6)
+    values = {value for value in out}
+    magnitudes = {(abs(re), abs(im)) for re, im in values}
+    assert len(magnitudes) == 1 and not ovf
