@@ -48,10 +48,10 @@ module swr_ifft
   localparam int unsigned COUNT_W = SEQ_W + 1;
   localparam int unsigned WMAX = width_after(0);
   localparam int unsigned EVENTS = 2 * LOG2N_MAX + 1;
-  localparam int unsigned NUM_BOUNDS = 13;
+  localparam int unsigned NUM_BOUNDS = 16;
   localparam int unsigned OUT_DEPTH = 2;
 
-  // Smallest peak that needs exponent -j: floor(2^(16.5 - j)) + 1
+  // Smallest peak that needs exponent -j: floor(2^(16.5 - j)) + 1, padded to 16
   typedef logic [16:0] bound_t;
   localparam bound_t PEAK_BOUND[NUM_BOUNDS] = '{
       17'd92682,
@@ -66,7 +66,10 @@ module swr_ifft
       17'd182,
       17'd91,
       17'd46,
-      17'd23
+      17'd23,
+      17'h1ffff,
+      17'h1ffff,
+      17'h1ffff
   };
 
   typedef struct packed {
@@ -208,7 +211,7 @@ module swr_ifft
       int bound_index;
       bound_index = int'(beat_l) + 1 - base - extra;
       if (bound_index >= 0 && bound_index < NUM_BOUNDS &&
-          17'(in.info.peak) >= PEAK_BOUND[bound_index]) begin
+          17'(in.info.peak) >= PEAK_BOUND[4'($unsigned(bound_index))]) begin
         gain = extra;
       end
     end

@@ -330,6 +330,29 @@ module swr_ifft_stage #(
         .head_data (store_head),
         .nonempty  (store_nonempty)
     );
+  end else if (DELAY == 1) begin : g_single_line
+    logic held;
+    logic [2*W_OUT-1:0] held_word;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        held <= 1'b0;
+      end else if (store_push) begin
+        held <= 1'b1;
+      end else if (store_pop) begin
+        held <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (store_push) begin
+        held_word <= {r2_push_im, r2_push_re};
+      end
+    end
+
+    assign store_head_valid = held;
+    assign store_head = held_word;
+    assign store_nonempty = held;
   end else begin : g_flop_line
     /* verilator lint_off UNUSEDSIGNAL */  // the line never holds more than its delay
     logic fifo_in_ready;
