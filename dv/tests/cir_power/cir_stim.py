@@ -47,8 +47,9 @@ class BeatDriver:
     the one sampled at the next rising edge.
     """
 
-    def __init__(self, dut, rng=None, gap=0.0):
+    def __init__(self, dut, rng=None, gap=0.0, stall_limit=20000):
         self.dut = dut
+        self.stall_limit = stall_limit
         self.rng = rng
         self.gap = gap
         self.stall_cycles = 0
@@ -60,6 +61,7 @@ class BeatDriver:
         n = 1 << log2n
         order = list(range(n)) if order is None else list(order)
         pos = 0
+        waiting = 0
         while pos < len(order):
             if stop_after is not None and pos >= stop_after:
                 dut.in_valid.value = 0
@@ -88,8 +90,11 @@ class BeatDriver:
             if accepted:
                 pos += 1
                 self.beats += 1
+                waiting = 0
             else:
                 self.stall_cycles += 1
+                waiting += 1
+                assert waiting < self.stall_limit, f"beat {pos} not accepted for {waiting} cycles"
         dut.in_valid.value = 0
         dut.in_last.value = 0
         return pos

@@ -374,3 +374,31 @@ async def fpdet_random(dut):
         got, _ = await bench.measure(chains, log2n, cfg, cal, tag=trial, bw=rng.randrange(4))
         credible += got["credible"]
     dut._log.info("60 random measurements matched the model, %d credible", credible)
+
+
+@cocotb.test()
+async def fpdet_partial_block_miss(dut):
+    """A block that crosses only before the window start is read, missed and passed over."""
+    bench = Bench(dut, 30)
+    await bench.start()
+    log2n = 11
+    n = 1 << log2n
+    re = [40] * n
+    im = [0] * n
+    re[1000] = 60000
+    re[990], re[991], re[992] = 20000, 30000, 25000
+    re[899] = 59000
+    cfg = tail_cfg(log2n, window=100, tail_start=1500, tail_log2len=8)
+    chains = [dict(re=re, im=im)]
+    got, _ = await bench.measure(chains, log2n, cfg, [0] * 16)
+    assert got["credible"] == 1 and got["cross_idx"] == 990 and got["peak_idx"] == 991
+    reads = bench.chain_reads[-1]
+    dut._log.info("crossing %d after a missed partial block, %d power reads", got["cross_idx"], reads)
+    assert reads > 32, "the partial first block was not read"
+
+    # A window starting on the block boundary takes the early sample
+    cfg = tail_cfg(log2n, window=105, tail_start=1500, tail_log2len=8)
+    got, _ = await bench.measure(chains, log2n, cfg, [0] * 16)
+    assert got["cross_idx"] == 899
+    dut._log.info("window from the block start: crossing %d, %d power reads", got["cross_idx"],
+                  bench.chain_reads[-1])
