@@ -45,6 +45,8 @@ module swr_sched_chk
 
   logic mac_fire;
   logic [NUM_SESSIONS-1:0] outstanding;
+  logic [NUM_SESSIONS-1:0] retry_wait;
+  logic out_current;
   role_e issued_role[NUM_SESSIONS];
   gen_t issued_gen[NUM_SESSIONS];
   logic [WAIT_W-1:0] wait_q;
@@ -53,22 +55,30 @@ module swr_sched_chk
   assign mac_fire = mac_valid && mac_ready;
   assign credits_plenty = (mcred >= MCREDIT_W'(2)) && (space >= 12'd33);
 
+  // An outcome of the exchange in flight that the scheduler acts on
+  assign out_current = out_valid && out_ready && outstanding[out_session] &&
+      !retry_wait[out_session] && out_gen == issued_gen[out_session];
+
   // Track the sessions with an exchange or burst in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
+      retry_wait  <= '0;
     end else begin
-      if (out_valid && out_ready && outstanding[out_session] &&
-          out_gen == issued_gen[out_session] &&
-          ((issued_role[out_session] == ROLE_RESPONDER && out_kind == OUT_NEXT) ||
-           out_kind == OUT_BURST_END)) begin
+      if (out_current && ((issued_role[out_session] == ROLE_RESPONDER && out_kind == OUT_NEXT) ||
+                          out_kind == OUT_BURST_END)) begin
         outstanding[out_session] <= 1'b0;
+      end
+      if (out_current && out_kind == OUT_RETRY) begin
+        retry_wait[out_session] <= 1'b1;
       end
       if (abort_valid && abort_ready) begin
         outstanding[abort_session] <= 1'b0;
+        retry_wait[abort_session]  <= 1'b0;
       end
       if (mac_fire) begin
         outstanding[mac_data.session] <= 1'b1;
+        retry_wait[mac_data.session]  <= 1'b0;
         issued_role[mac_data.session] <= mac_data.role;
         issued_gen[mac_data.session]  <= open_gen;
       end

@@ -1,244 +1,64 @@
-"""Scheduler unit tests: dispatch, bursts, retries, aborts and the wheel."""
+"""Scheduler unit tests, AP-full: dispatch, bursts, retries, aborts and the wheel."""
 import cocotb
-from cocotb.triggers import ClockCycles
 
-from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, SS_FLIGHT, SS_FREE, SS_IDLE,
-                       SS_QUEUED, WIN_READ, WIN_WRITE, SchedEnv)
-
-
-def seed_of(dut):
-    return cocotb.RANDOM_SEED
-
-
-async def start_sessions(env, sessions, **fields):
-    for session in sessions:
-        err = await env.configure(session, **fields)
-        assert not err, f"configuration of session {session} refused"
-    for session in sessions:
-        err = await env.action(session, ACT_START)
-        assert not err, f"start of session {session} refused"
-
-
-async def wait_quiet(env, sessions, limit=400000):
-    """Wait until every listed session has finished its bursts and the matcher is empty."""
-
-    def done():
-        for session in sessions:
-            entry = env.sessions[session]
-            cfg = entry.cfg
-            if entry.running and entry.bursts_done < cfg["bursts"]:
-                return False
-        return not env.busy()
-
-    await env.wait_for(done, limit=limit, what="sessions to finish")
-    await ClockCycles(env.dut.clk, 50)
-
-
-async def check_idle(env, sessions):
-    for session in sessions:
-        state = await env.read_state(session)
-        entry = env.sessions[session]
-        assert state["state"] == SS_IDLE, f"session {session} in state {state['state']}"
-        assert state["token"] == entry.token, f"session {session} token {state['token']}"
-        assert state["queued"] == 0, f"session {session} still queued"
+import sched_scenarios as scenario
 
 
 @cocotb.test()
 async def test_sweep_first_access(dut):
     """The sweep holds the window off, and the first access after it is served."""
-    env = SchedEnv(dut, seed=seed_of(dut))
-    await env.start()
-    read = cocotb.start_soon(env.win(WIN_READ, 5, 2))
-    cycles = await env.wait_sweep()
-    assert cycles <= 2100, f"sweep took {cycles} cycles"
-    rdata, err = await read
-    assert not err and rdata == 0, f"first read gave {rdata:#x} err {err}"
-    _, err = await env.win(WIN_WRITE, 5, 0, 0x1234)
-    assert not err
-    rdata, _ = await env.win(WIN_READ, 5, 0)
-    assert rdata == 0x1234, f"read back {rdata:#x}"
-    _, err = await env.win(WIN_WRITE, 5, 2, 1)
-    assert err, "write to a state word was accepted"
-    _, err = await env.win(WIN_READ, env.num_sessions, 0)
-    assert err, "access beyond the sessions was accepted"
-    env.assert_clean()
+    await scenario.run_sweep_first_access(dut)
 
 
 @cocotb.test()
 async def test_responder_bursts(dut):
     """Responder sessions run their bursts with tokens, follow-ups and burst numbers."""
-    env = SchedEnv(dut, seed=seed_of(dut) + 1)
-    await env.start(tick_cycles=32)
-    await env.wait_sweep()
-    sessions = [0, 1, 7, 9]
-    for index, session in enumerate(sessions):
-        await env.configure(session, exchanges=1 + index, bursts=2, period=40, spacing=1 + index)
-    for session in sessions:
-        await env.action(session, ACT_START)
-    await wait_quiet(env, sessions)
-    for session in sessions:
-        entry = env.sessions[session]
-        expected = 2 * entry.cfg["exchanges"]
-        assert entry.exchanges_done == expected, \
-            f"session {session} ran {entry.exchanges_done} exchanges, expected {expected}"
-    await check_idle(env, sessions)
-    env.assert_clean()
+    await scenario.run_responder_bursts(dut)
 
 
 @cocotb.test()
 async def test_all_due_one_tick(dut):
     """Every session starts at once and each is issued exactly its exchanges."""
-    env = SchedEnv(dut, seed=seed_of(dut) + 2, ready_prob=0.6, delay=(10, 300))
-    await env.start(tick_cycles=64)
-    await env.wait_sweep()
-    sessions = list(range(env.num_sessions))
-    dut.cfg_enable.value = 0
-    await start_sessions(env, sessions, exchanges=2, bursts=1, spacing=1)
-    dut.cfg_enable.value = 1
-    await wait_quiet(env, sessions, limit=600000)
-    for session in sessions:
-        assert env.sessions[session].requests == 2, \
-            f"session {session} sent {env.sessions[session].requests} requests"
-    await check_idle(env, sessions[:8] + sessions[-8:])
-    env.log.info("%d requests, last at cycle %d", len(env.requests), env.requests[-1][0])
-    env.assert_clean()
+    await scenario.run_all_due_one_tick(dut)
 
 
 @cocotb.test()
 async def test_retries(dut):
     """Missing acknowledgments are re-sent with new tokens up to the limit."""
-    env = SchedEnv(dut, seed=seed_of(dut) + 3, noack_prob=0.4)
-    await env.start(tick_cycles=16)
-    await env.wait_sweep()
-    sessions = list(range(12))
-    await start_sessions(env, sessions, exchanges=4, bursts=1, retry_limit=2, spacing=3)
-    await wait_quiet(env, sessions)
-    retries = sum(1 for _, data in env.requests if data["retry"])
-    env.log.info("%d requests, %d re-sends", len(env.requests), retries)
-    assert retries > 0, "no re-send was exercised"
-    for session in sessions:
-        assert env.sessions[session].exchanges_done == 4
-    await check_idle(env, sessions)
-    env.assert_clean()
-
-
-async def run_initiators(dut, count, seed):
-    env = SchedEnv(dut, seed=seed, delay=(20, 120))
-    await env.start(tick_cycles=32)
-    await env.wait_sweep()
-    sessions = list(range(count))
-    dut.cfg_enable.value = 0
-    await start_sessions(env, sessions, role=1, exchanges=3, bursts=1, duration=0)
-    dut.cfg_enable.value = 1
-    await wait_quiet(env, sessions)
-    for session in sessions:
-        entry = env.sessions[session]
-        assert entry.bursts_done == 1, f"session {session} ended {entry.bursts_done} bursts"
-        assert entry.exchanges_done == 3
-    await check_idle(env, sessions)
-    env.assert_clean()
+    await scenario.run_retries(dut)
 
 
 @cocotb.test()
 async def test_initiator_nine(dut):
     """Nine initiator bursts share eight averaging slots without a deadlock."""
-    await run_initiators(dut, 9, seed_of(dut) + 4)
+    await scenario.run_initiators(dut, 9, scenario.seed_of(dut) + 4)
 
 
 @cocotb.test()
 async def test_initiator_sixteen(dut):
     """Sixteen initiator bursts started together all finish."""
-    await run_initiators(dut, 16, seed_of(dut) + 5)
+    await scenario.run_initiators(dut, 16, scenario.seed_of(dut) + 5)
 
 
 @cocotb.test()
 async def test_initiator_duration(dut):
     """A burst whose peer sends too few frames is closed at its duration."""
-    env = SchedEnv(dut, seed=seed_of(dut) + 6, delay=(20, 60), peer_frames=lambda rng: 1)
-    await env.start(tick_cycles=32)
-    await env.wait_sweep()
-    sessions = [3, 4]
-    await start_sessions(env, sessions, role=1, exchanges=5, bursts=2, duration=20, period=60)
-    await wait_quiet(env, sessions)
-    for session in sessions:
-        assert env.sessions[session].bursts_done == 2
-    await check_idle(env, sessions)
-    env.assert_clean()
+    await scenario.run_initiator_duration(dut)
 
 
 @cocotb.test()
 async def test_abort_queued_and_in_flight(dut):
     """Abort, delete and re-create a queued session and abort one in flight."""
-    env = SchedEnv(dut, seed=seed_of(dut) + 7, delay=(400, 800))
-    await env.start(tick_cycles=64)
-    await env.wait_sweep()
-    count = min(240, env.num_sessions)
-    target = min(200, count - 1)
-    sessions = list(range(count))
-    dut.cfg_enable.value = 0
-    await start_sessions(env, sessions, exchanges=1, bursts=1)
-    dut.cfg_enable.value = 1
-
-    # Abort, delete and re-create while queued
-    await env.wait_for(lambda: env.opens >= XCHG_SLOTS_STARTED, what="slots to fill")
-    state = await env.read_state(target)
-    assert state["state"] == SS_QUEUED, f"session {target} in state {state['state']}"
-    assert not await env.action(target, ACT_ABORT)
-    state = await env.read_state(target)
-    assert state["state"] == SS_IDLE and state["queued"] == 1
-    assert not await env.action(target, ACT_DELETE)
-    state = await env.read_state(target)
-    assert state["state"] == SS_FREE
-    await start_sessions(env, [target], exchanges=1, bursts=1)
-    env.sessions[target].exchanges_done = 0
-    env.sessions[target].bursts_done = 0
-    env.sessions[target].requests = 0
-
-    # Abort one in flight
-    victim = env.requests[0][1]["session"]
-    state = await env.read_state(victim)
-    if state["state"] == SS_FLIGHT:
-        assert not await env.action(victim, ACT_ABORT)
-        env.log.info("aborted session %d in flight", victim)
-    await wait_quiet(env, [s for s in sessions if s != victim], limit=800000)
-    assert env.sessions[target].requests == 1, \
-        f"re-created session sent {env.sessions[target].requests} requests"
-    state = await env.read_state(target)
-    assert state["state"] == SS_IDLE and state["queued"] == 0 and state["gen"] == 2
-    env.assert_clean()
+    await scenario.run_abort_queued_and_in_flight(dut)
 
 
-XCHG_SLOTS_STARTED = 16
+@cocotb.test()
+async def test_model_counterexamples(dut):
+    """The protocol model's counterexamples: stray and old-generation outcomes."""
+    await scenario.run_model_counterexamples(dut)
 
 
 @cocotb.test()
 async def test_backpressure_random(dut):
     """Random roles, losses, aborts and MAC backpressure keep every rule."""
-    seed = seed_of(dut) + 8
-    env = SchedEnv(dut, seed=seed, ready_prob=0.3, noack_prob=0.2, delay=(5, 150))
-    rng = env.rng
-    await env.start(tick_cycles=24)
-    await env.wait_sweep()
-    sessions = list(range(min(40, env.num_sessions)))
-    for session in sessions:
-        role = int(rng.random() < 0.3 and int(dut.HAS_INITIATOR.value))
-        await env.configure(session, role=role, exchanges=rng.randint(1, 4),
-                            bursts=rng.randint(1, 3), period=rng.randint(10, 80),
-                            spacing=rng.randint(0, 5), duration=40 if role else 0,
-                            asap=rng.randint(0, 1), retry_limit=rng.randint(0, 3))
-        await env.action(session, ACT_START)
-    for _ in range(30):
-        await ClockCycles(dut.clk, rng.randint(50, 400))
-        session = rng.choice(sessions)
-        code = rng.choice([ACT_ABORT, ACT_DELETE])
-        assert not await env.action(session, code)
-        if code == ACT_DELETE:
-            role = env.sessions[session].cfg["role"]
-            await env.configure(session, role=role, exchanges=2, bursts=1,
-                                duration=40 if role else 0)
-        await env.action(session, ACT_START)
-        env.sessions[session].bursts_done = 0
-    await wait_quiet(env, sessions, limit=800000)
-    env.log.info("%d requests, %d re-sends", len(env.requests),
-                 sum(1 for _, data in env.requests if data["retry"]))
-    env.assert_clean()
+    await scenario.run_backpressure_random(dut)
