@@ -3,8 +3,10 @@
 module swr_ifft_dline #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
+    parameter int unsigned RAM_WORDS = DEPTH / 2,
     localparam int unsigned WORDS = DEPTH / 2,
     localparam int unsigned ADDR_W = $clog2(WORDS),
+    localparam int unsigned RAM_AW = $clog2(RAM_WORDS),
     localparam int unsigned HEAD_N = 4,
     localparam int unsigned HCOUNT_W = 3
 ) (
@@ -34,7 +36,7 @@ module swr_ifft_dline #(
   logic do_write;
   logic do_read;
   logic ram_en;
-  logic [ADDR_W-1:0] ram_addr;
+  logic [RAM_AW-1:0] ram_addr;
   logic [2*WIDTH-1:0] ram_rdata;
 
   // Choose the RAM access: a finished pair first, then a prefetch
@@ -43,10 +45,10 @@ module swr_ifft_dline #(
   assign do_write = write_valid;
   assign do_read = !write_valid && (stored_words != '0) && (head_room <= (HCOUNT_W + 1)'(HEAD_N));
   assign ram_en = do_write || do_read;
-  assign ram_addr = do_write ? write_addr : read_addr;
+  assign ram_addr = RAM_AW'(do_write ? write_addr : read_addr);
 
   swr_ram_sp #(
-      .DEPTH(WORDS),
+      .DEPTH(RAM_WORDS),
       .WIDTH(2 * WIDTH)
   ) u_ram (
       .clk  (clk),

@@ -314,11 +314,13 @@ module swr_ifft_stage #(
   assign ovf_event = adv && (out_sat || push_sat);
   assign ovf_seq   = out_sat ? r1_out_seq : r1_push_seq;
 
-  // Delay line storage
-  if (DELAY >= 32) begin : g_ram_line
+  // Delay line storage. The 128-sample line is given a RAM of twice its size,
+  // because at 4,096 bits it would otherwise be built from about 12,000 cells.
+  if (DELAY >= 128) begin : g_ram_line
     swr_ifft_dline #(
-        .DEPTH(DELAY),
-        .WIDTH(2 * W_OUT)
+        .DEPTH    (DELAY),
+        .WIDTH    (2 * W_OUT),
+        .RAM_WORDS((DELAY == 128) ? DELAY : DELAY / 2)
     ) u_line (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -1,21 +1,22 @@
 // IFFT twiddle rotator
 
 module swr_ifft_twiddle #(
-    parameter  int unsigned LOG2N_MAX  = 11,
-    parameter  int unsigned K          = 2,
-    parameter  int unsigned W          = 16,
-    parameter  int unsigned WMAX       = 20,
-    parameter  int unsigned SEQ_W      = 3,
-    localparam int unsigned POS_W      = LOG2N_MAX,
-    localparam int unsigned L_W        = swr_pkg::LOG2N_W,
-    localparam int unsigned ANGLE_W    = LOG2N_MAX,
-    localparam int unsigned ROM_W      = LOG2N_MAX - 2,
-    localparam int unsigned COEF_W     = 16,
-    localparam int unsigned PRODUCT_W  = W + COEF_W + 2,
-    localparam int unsigned FRAC_BITS  = 15,
-    localparam int unsigned DEPTH      = 6,
-    localparam int unsigned SOLO_SHIFT = LOG2N_MAX - 1 - K,
-    localparam int unsigned PAIR_SHIFT = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
+    parameter  int unsigned LOG2N_MAX   = 11,
+    parameter  int unsigned K           = 2,
+    parameter  int unsigned W           = 16,
+    parameter  int unsigned WMAX        = 20,
+    parameter  int unsigned SEQ_W       = 3,
+    localparam int unsigned POS_W       = LOG2N_MAX,
+    localparam int unsigned L_W         = swr_pkg::LOG2N_W,
+    localparam int unsigned ANGLE_W     = LOG2N_MAX,
+    localparam int unsigned ROM_W       = LOG2N_MAX - 2,
+    localparam int unsigned ROM_VALUE_W = 16,
+    localparam int unsigned COEF_W      = ROM_VALUE_W + 1,
+    localparam int unsigned PRODUCT_W   = W + COEF_W + 2,
+    localparam int unsigned FRAC_BITS   = 15,
+    localparam int unsigned DEPTH       = 6,
+    localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
+    localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -39,15 +40,13 @@ module swr_ifft_twiddle #(
 
   typedef logic signed [W-1:0] word_t;
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
   // Sample and side information, carried down the pipeline
   typedef struct packed {
-    logic bypass;
-    word_t re;
-    word_t im;
     logic [POS_W-1:0] pos;
-    logic [L_W-1:0] l;
+    logic [L_W-1:0]   l;
     logic [SEQ_W-1:0] seq;
   } carry_t;
 
@@ -60,6 +59,8 @@ module swr_ifft_twiddle #(
   carry_t carry_in;
   carry_t carry[DEPTH];
   logic carry_valid[DEPTH];
+  word_t data_re[3];
+  word_t data_im[3];
 
   // Angle stage
   logic [1:0] angle_quadrant;
@@ -71,8 +72,8 @@ module swr_ifft_twiddle #(
   coef_t table_sin_raw;
   logic [1:0] table_quadrant;
   logic table_sin_zero;
-  coef_t rom_direct;
-  coef_t rom_mirror;
+  rom_value_t rom_direct;
+  rom_value_t rom_mirror;
 
   // Coefficient stage
   coef_t table_sin;
@@ -119,14 +120,7 @@ module swr_ifft_twiddle #(
     end
   end
 
-  assign carry_in = '{
-          bypass: (angle == '0),
-          re: in_re_link[W-1:0],
-          im: in_im_link[W-1:0],
-          pos: in_pos,
-          l: in_l,
-          seq: in_seq
-      };
+  assign carry_in = '{pos: in_pos, l: in_l, seq: in_seq};
 
   // Advance the carried sample
   always_ff @(posedge clk) begin
@@ -147,6 +141,12 @@ module swr_ifft_twiddle #(
       carry[0] <= carry_in;
       for (int step = 1; step < DEPTH; step++) begin
         carry[step] <= carry[step-1];
+      end
+      data_re[0] <= in_re_link[W-1:0];
+      data_im[0] <= in_im_link[W-1:0];
+      for (int step = 1; step < 3; step++) begin
+        data_re[step] <= data_re[step-1];
+        data_im[step] <= data_im[step-1];
       end
     end
   end
@@ -175,10 +175,12 @@ module swr_ifft_twiddle #(
       .value(rom_mirror)
   );
 
+  // Take the cosine of angle 0 as exactly 32768, so that such a value passes
+  // through the rotation unchanged; the table itself stops at 32767
   always_ff @(posedge clk) begin
     if (adv) begin
-      table_cos <= rom_direct;
-      table_sin_raw <= rom_mirror;
+      table_cos <= (angle_index == '0 && angle_quadrant == 2'd0) ? coef_t'(32768) : coef_t'(rom_direct);
+      table_sin_raw <= coef_t'(rom_mirror);
       table_sin_zero <= (angle_index == '0);
       table_quadrant <= angle_quadrant;
     end
@@ -213,12 +215,12 @@ module swr_ifft_twiddle #(
   // Pre-add the operands of the three-multiplier form
   always_ff @(posedge clk) begin
     if (adv) begin
-      sum_x <= (W + 1)'(carry[2].re) + (W + 1)'(carry[2].im);
+      sum_x <= (W + 1)'(data_re[2]) + (W + 1)'(data_im[2]);
       sin_minus_cos <= (COEF_W + 1)'(coef_sin) - (COEF_W + 1)'(coef_cos);
       cos_plus_sin <= (COEF_W + 1)'(coef_cos) + (COEF_W + 1)'(coef_sin);
       cos_hold <= coef_cos;
-      re_hold <= carry[2].re;
-      im_hold <= carry[2].im;
+      re_hold <= data_re[2];
+      im_hold <= data_im[2];
     end
   end
 
@@ -266,7 +268,7 @@ module swr_ifft_twiddle #(
     logic clip_im;
     round_re  = round_clip(full_re, clip_re);
     round_im  = round_clip(full_im, clip_im);
-    round_sat = carry_valid[DEPTH-1] && !carry[DEPTH-1].bypass && (clip_re || clip_im);
+    round_sat = carry_valid[DEPTH-1] && (clip_re || clip_im);
   end
 
   // Output register
@@ -280,8 +282,8 @@ module swr_ifft_twiddle #(
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      out_re  <= WMAX'(carry[DEPTH-1].bypass ? carry[DEPTH-1].re : round_re);
-      out_im  <= WMAX'(carry[DEPTH-1].bypass ? carry[DEPTH-1].im : round_im);
+      out_re  <= WMAX'(round_re);
+      out_im  <= WMAX'(round_im);
       out_pos <= carry[DEPTH-1].pos;
       out_l   <= carry[DEPTH-1].l;
       out_seq <= carry[DEPTH-1].seq;
