@@ -171,7 +171,9 @@ module swr_ifft_stage #(
   assign b_re = rotate ? -hold_t'(in_im_word) : hold_t'(in_re_word);
   assign b_im = rotate ? hold_t'(in_re_word) : hold_t'(in_im_word);
 
-  // Pick the oldest entry: storage, then the second and first registers
+  // Pick the oldest entry: storage, then the second and first registers.
+  // Entries reach the line two steps after they are formed, so the lines of
+  // one and two samples take their partner straight from these registers.
   assign cancel_r2 = adv && do_pop && !store_nonempty && r2_push_valid;
   assign cancel_r1 = adv && do_pop && !store_nonempty && !r2_push_valid;
   assign store_pop = adv && do_pop && store_nonempty;
