@@ -8,6 +8,8 @@ from cocotb.triggers import FallingEdge
 
 import tb  # noqa: F401  (puts the model on the path)
 
+from swrmodel import channels, ingest, measure
+from swrmodel.accuracy import DETECTOR, TAPER
 from swrmodel.cir import detect_chain, detect_measurement, summarize
 from tests.cir_power.cir_stim import BeatDriver, synth_cir, zero_inputs
 
@@ -402,3 +404,30 @@ async def fpdet_partial_block_miss(dut):
     assert got["cross_idx"] == 899
     dut._log.info("window from the block start: crossing %d, %d power reads", got["cross_idx"],
                   bench.chain_reads[-1])
+
+
+@cocotb.test()
+async def fpdet_model_chain(dut):
+    """Channels of the accuracy recipe through the ingest and IFFT models, at the study settings."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    bench.ready_prob = 0.8
+    rng = np.random.default_rng(20261220)
+    credible = 0
+    for trial, (log2n, bw_mhz, chain_count) in enumerate(
+            [(10, 80, 4), (10, 80, 4), (10, 80, 2), (9, 40, 4), (8, 20, 2), (11, 160, 4)]):
+        n = 1 << log2n
+        channel = channels.random_channel(rng, n, bw_mhz, chain_count)
+        tone_map = ingest.ToneMap.from_bins(log2n, take=channel.bins, taper=TAPER * n // 1024)
+        path = ingest.ingest(tone_map, [channel.beats(c) for c in range(channel.chains)], 0)
+        chains = []
+        for number, chain in enumerate(path.chains):
+            output, bexp, ovf = measure.cir_of_chain(chain.samples, log2n)
+            chains.append(dict(re=[int(value[0]) for value in output], im=[int(value[1]) for value in output],
+                               bexp=int(bexp), sat=bool(chain.sat), ovf=bool(ovf), chain=number))
+        cfg = dict(DETECTOR, tail_start=n // 2, tail_log2len=log2n - 2, min_snr=64)
+        got, _ = await bench.measure(chains, log2n, cfg, [0] * 16, tag=trial, bw=channels.bw_code(bw_mhz))
+        credible += got["credible"]
+        dut._log.info("%d points, %d chains: crossing %d on chain %d, true first path %.2f", n, chain_count,
+                      got["cross_idx"], got["chain"], channel.first_path_delay)
+    assert credible >= 5
