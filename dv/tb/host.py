@@ -24,8 +24,15 @@ class Host:
         self.read_index = 0
         self.ram = None
         if self.full:
-            self.ram = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                                   reset_active_level=False, size=1 << 24)
+            bus = AxiWriteBus.from_prefix(dut, "m_axi")
+            # drop the optional signals the port lacks (IDs, user), which the
+            # memory model would otherwise try to drive
+            for channel in (bus.aw, bus.w, bus.b):
+                for name in list(vars(channel)):
+                    if getattr(channel, name) is None:
+                        delattr(channel, name)
+            self.ram = AxiRamWrite(bus, dut.clk, dut.rst_n, reset_active_level=False,
+                                   size=1 << 24)
         self.records = []
         self.write_cycles = []
         self.read_cycles = []
