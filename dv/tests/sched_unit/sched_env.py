@@ -178,6 +178,18 @@ class SchedEnv:
     def busy(self):
         return bool(self.live) or bool(self.outq) or self.presented is not None
 
+    def forget(self):
+        """Drop everything in flight, as a reset of the scheduler and its neighbours does."""
+        self.sessions = [Session(i) for i in range(self.num_sessions)]
+        self.slots_free = XCHG_SLOTS
+        self.live = {}
+        self.outq = []
+        self.presented = None
+        self.credit_returns.clear()
+        self.abort_at = None
+        self.close_at = None
+        self.avg_owner = [None] * AVG_SLOTS
+
     # Matcher stand-in
     def _schedule(self, when, outcome):
         self.outq.append((when, outcome))

@@ -1,6 +1,6 @@
 """Scheduler scenarios shared by the full and lite unit tests."""
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, OUT_NEXT, SS_FLIGHT, SS_FREE, SS_IDLE,
                        SS_QUEUED, SS_WAIT, WIN_ACTION, WIN_READ, WIN_WRITE, SchedEnv)
@@ -236,6 +236,39 @@ async def run_model_counterexamples(dut):
     env.sessions[1].bursts_done = 0
     await wait_quiet(env, [1])
     assert env.sessions[1].exchanges_done == 2
+    env.assert_clean()
+
+
+async def run_reset_mid_traffic(dut):
+    """A reset in mid-traffic clears every session, and work starts again after the sweep."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 11, ready_prob=0.7, delay=(30, 200))
+    await env.start(tick_cycles=32)
+    await env.wait_sweep()
+    sessions = list(range(min(48, env.num_sessions)))
+    await start_sessions(env, sessions, exchanges=3, bursts=2, period=30)
+    await env.wait_for(lambda: len(env.requests) >= 40, what="traffic")
+
+    # Reset with a window request already waiting
+    env.log.info("reset after %d requests", len(env.requests))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    env.forget()
+    read = cocotb.start_soon(env.win(WIN_READ, 3, 2))
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await env.wait_sweep()
+    rdata, err = await read
+    assert not err and rdata == 0, f"session 3 after reset reads {rdata:#x}"
+    state = await env.read_state(sessions[-1])
+    assert state["state"] == SS_FREE and state["token"] == 0
+
+    # Run again from the swept state
+    before = len(env.requests)
+    await start_sessions(env, sessions[:16], exchanges=2, bursts=1)
+    await wait_quiet(env, sessions[:16])
+    assert len(env.requests) - before == 32, f"{len(env.requests) - before} requests after reset"
+    await check_idle(env, sessions[:16])
     env.assert_clean()
 
 

@@ -59,6 +59,12 @@ async def test_model_counterexamples(dut):
 
 
 @cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic clears every session and the sweep runs again."""
+    await scenario.run_reset_mid_traffic(dut)
+
+
+@cocotb.test()
 async def test_backpressure_random(dut):
     """Random roles, losses, aborts and MAC backpressure keep every rule."""
     await scenario.run_backpressure_random(dut)
