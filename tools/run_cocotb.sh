@@ -16,7 +16,7 @@ export COCOTB_RESULTS_FILE=$build/results.xml
 export COCOTB_RANDOM_SEED=$seed
 export PYGPI_PYTHON_BIN=$(command -v python3)
 export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
-export PYTHONPATH="$testdir:$root/dv:${PYTHONPATH:-}"
+export PYTHONPATH="$testdir:$root/dv:$root/dv/model:${PYTHONPATH:-}"
 cd "$build"
 echo "simulate $top ($modules), seed $seed"
 set +e
