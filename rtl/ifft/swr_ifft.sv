@@ -209,9 +209,10 @@ module swr_ifft
     gain = 0;
     for (int extra = 1; extra <= 3; extra++) begin
       int bound_index;
+      logic [3:0] bound_slot;
       bound_index = int'(beat_l) + 1 - base - extra;
-      if (bound_index >= 0 && bound_index < NUM_BOUNDS &&
-          17'(in.info.peak) >= PEAK_BOUND[4'($unsigned(bound_index))]) begin
+      bound_slot  = 4'($unsigned(bound_index));
+      if (bound_index >= 0 && bound_index < NUM_BOUNDS && 17'(in.info.peak) >= PEAK_BOUND[bound_slot]) begin
         gain = extra;
       end
     end
