@@ -228,3 +228,43 @@ async def ifft_bit_exact(dut):
     for block, beats in zip(blocks, bench.blocks_out):
         check_block(dut._log, block, beats, min_sqnr=None, exact=model_result(block))
         dut._log.info("%4d points, tag %d: equal to the model", 1 << block.log2n, block.info["tag"])
+
+
+@cocotb.test()
+async def ifft_random_mix(dut):
+    """Random sizes, rates and aborts; every block that completes equals the model."""
+    rng = np.random.default_rng(29)
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    checked = 0
+    dropped = 0
+    for round_index in range(12):
+        bench.in_rate = float(rng.choice([1.0, 0.9, 0.5]))
+        bench.out_rate = float(rng.choice([1.0, 0.8, 0.4]))
+        blocks = [random_block(rng, int(rng.integers(6, 12)), tag=round_index * 8 + k,
+                               scale=float(rng.uniform(0.02, 1.0)))
+                  for k in range(int(rng.integers(1, 5)))]
+        before = len(bench.blocks_out)
+        for block in blocks:
+            bench.send(block)
+        if rng.random() < 0.4:
+            for _ in range(int(rng.integers(1, 4000))):
+                await bench.step()
+                if not bench.queue and int(dut.busy.value) == 0:
+                    break
+            await bench.step(abort=True)
+            bench.queue.clear()
+            await FallingEdge(dut.clk)
+            assert int(dut.busy.value) == 0
+        else:
+            await bench.run()
+        done = bench.blocks_out[before:]
+        assert len(done) <= len(blocks)
+        for block, beats in zip(blocks, done):
+            check_block(dut._log, block, beats, min_sqnr=None, exact=model_result(block))
+        checked += len(done)
+        dropped += len(blocks) - len(done)
+        dut._log.info("round %d: rates %.1f/%.1f, %d blocks equal to the model, %d dropped by abort",
+                      round_index, bench.in_rate, bench.out_rate, len(done), len(blocks) - len(done))
+    dut._log.info("%d blocks checked, %d dropped", checked, dropped)
+    assert checked > 10
