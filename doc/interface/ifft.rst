@@ -59,9 +59,9 @@ reversal of ``p``. ``out.last`` is set on beat ``N - 1``. The value is
 
 .. math::
 
-   y[n] \approx 2^{-bexp} \sum_{k=0}^{N-1} X[k] \, e^{+j 2 \pi k n / N}
+   y[n] \approx 2^{-bexp} \sum_{m=0}^{N-1} X[m] \, e^{+j 2 \pi m n / N}
 
-where ``X[k]`` is bin ``k`` taken modulo ``N`` (bin ``-1`` is ``X[N-1]``). The
+where ``X[m]`` is bin ``m`` taken modulo ``N`` (bin ``-1`` is ``X[N-1]``). The
 exact integer result is given below. ``out.info`` is the block's input info
 with ``peak`` as it came on the last input beat, and with ``bexp`` and
 ``ovf`` set by the IFFT. ``bexp`` is the same on every beat. ``ovf`` is the
