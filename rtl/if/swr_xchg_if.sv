@@ -63,4 +63,14 @@ interface swr_xchg_if (
       input abort_valid, output abort_ready, input abort_session,
       output credit_valid, output credit_count);
 
+  modport mon(
+      input open_valid, input open_session, input open_gen, input open_token,
+      input open_role, input open_retry, input open_retries_left, input open_burst_seq,
+      input open_exchanges, input open_avg_slot,
+      input out_valid, input out_ready, input out_session, input out_gen, input out_token,
+      input out_kind, input out_fu_valid, input out_fu_t1, input out_fu_t4,
+      input close_valid, input close_ready, input close_session,
+      input abort_valid, input abort_ready, input abort_session,
+      input credit_valid, input credit_count);
+
 endinterface
