@@ -96,7 +96,7 @@ def draw(args):
     files = [os.path.join(ROOT, name) for name in args.files]
     control, data = candidates(files)
     wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"]) for row in rows] + [int(args.first_id) - 1]) + 1
     for kind, pool in (("control", control), ("data", data)):
         for entry in shuffled(pool, f"{args.unit}-{kind}-{args.seed}"):
             if wanted[kind] == 0:
@@ -126,7 +126,11 @@ def run_one(row, build):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # Follow a line that only moved, as long as its text is unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
@@ -182,6 +186,7 @@ def main():
     draw_parser.add_argument("files", nargs="+", help="RTL files of the unit")
     draw_parser.add_argument("--count", type=int, default=3)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--first-id", default="1", help="lowest id to give, above every id ever used")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("unit", nargs="*")
     args = parser.parse_args()
