@@ -97,24 +97,43 @@ module swr_ingest_admit
   logic [GAP_W-1:0] gap;
   logic chain_sat;
 
-  // Check the descriptor named by the RX event
+  // Check every descriptor a cycle ahead, so admission only selects a flag
   tone_map_cfg_t desc;
-  logic [SIZE_W-1:0] size;
-  logic [SIZE_W-1:0] map_end;
+  logic [NUM_TONE_MAPS-1:0] map_bad_q;
+  logic [NUM_TONE_MAPS-1:0] map_big_q;
   logic map_bad;
   logic size_bad;
 
+  function automatic logic descriptor_bad(tone_map_cfg_t map);
+    logic [SIZE_W-1:0] size;
+    logic [SIZE_W-1:0] map_end;
+    size = SIZE_W'(1) << map.log2n;
+    map_end = SIZE_W'({map.base[TONE_CODE_AW-1:4], 4'b0000}) + size;
+    return !map.valid || (map.log2n < LOG2N_W'(MIN_LOG2N)) ||
+        (map.log2n > LOG2N_W'(MAX_LOG2N)) || (map.tone_count == '0) ||
+        (SIZE_W'(map.tone_count) > size) || ({map.taper_len, 1'b0} > map.tone_count) ||
+        (map_end > SIZE_W'(CODE_SPACE));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_bad_q <= '1;
+      map_big_q <= '1;
+    end else begin
+      for (int m = 0; m < NUM_TONE_MAPS; m++) begin
+        map_bad_q[m] <= descriptor_bad(cfg.map[m]);
+        map_big_q[m] <= (cfg.map[m].log2n > LOG2N_W'(LOG2N_MAX));
+      end
+    end
+  end
+
   assign ftab.lookup_tag = beat_user.tag;
   assign desc = cfg.map[ftab.lookup_map];
-  assign size = SIZE_W'(1) << desc.log2n;
-  assign map_end = SIZE_W'({desc.base[TONE_CODE_AW-1:4], 4'b0000}) + size;
-  assign map_bad = !desc.valid || (desc.log2n < LOG2N_W'(MIN_LOG2N)) ||
-      (desc.log2n > LOG2N_W'(MAX_LOG2N)) || (desc.tone_count == '0) ||
-      (SIZE_W'(desc.tone_count) > size) || ({desc.taper_len, 1'b0} > desc.tone_count) ||
-      (map_end > SIZE_W'(CODE_SPACE));
+  assign map_bad = map_bad_q[ftab.lookup_map];
+
   // The chain and bandwidth checks are constant in the full build
   /* verilator lint_off CMPCONST */
-  assign size_bad = (desc.log2n > LOG2N_W'(LOG2N_MAX)) ||
+  assign size_bad = map_big_q[ftab.lookup_map] ||
       (32'(ftab.lookup_chains_m1) >= NUM_CHAINS) || (32'(ftab.lookup_bw) > BW_MAX);
   /* verilator lint_on CMPCONST */
 

@@ -89,6 +89,11 @@ class Env:
         self.cycle = 0
         self.in_reset = True
         self.req_driven = 0
+        self.rsp_ready = 1
+
+    def set_rsp_ready(self, value):
+        self.rsp_ready = value
+        self.dut.rsp_ready.value = value
 
     def apply_cfg(self):
         for name, value in self.cfg.items():
@@ -128,7 +133,7 @@ class Env:
                     f"model {self.model.time:#x}")
                 assert int(dut.epoch_now.value) == self.model.epoch, (
                     f"cycle {self.cycle}: epoch {int(dut.epoch_now.value)}, model {self.model.epoch}")
-                if int(dut.rsp_valid.value) and int(dut.rsp_ready.value):
+                if int(dut.rsp_valid.value) and self.rsp_ready:
                     self.answers.append(self.read_answer())
                 if self.req_driven and int(dut.req_ready.value):
                     self.taken += 1
@@ -492,3 +497,29 @@ async def reset_mid_traffic(dut):
     answer = await env.take_answer()
     assert answer["stamp"] == toa_model(base, 10, 0, 0, 0) and answer["epoch"] == epoch, answer
     dut._log.info("reset cleared the table and the first event after it was stamped")
+
+
+@cocotb.test()
+async def answer_backpressure(dut):
+    """Answers held by rsp_ready, and requests held off while a miss answer waits."""
+    env = Env(dut, 17)
+    await env.start()
+    await env.event(EVT_TX, 0x61)
+    await env.step(3)
+    env.set_rsp_ready(0)
+    await env.request(CLAIM_TX, 0x61, 1)
+    await env.request(CLAIM_RX, 0x62, 2)
+    # A further request waits while the miss answer cannot reach the answer register
+    for _ in range(6):
+        dut.req_valid.value = 1
+        dut.req_op.value = CLAIM_RX
+        dut.req_tag.value = 0x63
+        dut.req_slot.value = 3
+        assert int(dut.req_ready.value) == 0, "a request must wait while a miss answer waits"
+        await env.step()
+    env.set_rsp_ready(1)
+    await env.step(6)
+    got = [(a["tag"], a["slot"], a["status"]) for a in env.answers]
+    assert got == [(0x61, 1, MEAS_TX), (0x62, 2, MEAS_NONE)], got
+    assert env.taken == 2
+    dut._log.info("answers in order under backpressure: %s", got)
