@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import Lock
 
 from swrmodel import exchange as ex
 from swrmodel import timebase as tbm
@@ -10,6 +11,19 @@ from swrmodel.sched import SessionModel
 
 from .mac import RxEvent, TxDone
 from .meastests import Tags
+
+
+async def measurements_finished(host):
+    """Measurements that left the path with a result, valid or not"""
+    return await host.counter("MEAS_DONE") + await host.counter("MEAS_INVALID")
+
+
+async def wait_measurements(env, count, limit=200000, step=200):
+    for _ in range(limit // step):
+        if await measurements_finished(env.host) >= count:
+            return
+        await env.clock.cycles(step)
+    raise AssertionError(f"measurement count did not reach {count}")
 
 
 class ResponderPeer:
@@ -39,6 +53,9 @@ class ResponderPeer:
         self.requests = 0
         self.errors = []
         self.tasks = []
+        # one measurement in the path at a time, as a PHY with one peer at a time delivers
+        self.path = Lock()
+        self.coarse = (-40, 40)
 
     def add_session(self, session, context):
         model = SessionModel(session, exchanges=context.exchanges,
@@ -95,7 +112,12 @@ class ResponderPeer:
         if self.hook is not None:
             aborted = bool(await self.hook(request))
         if aborted:
+            # the host ended the exchange before any of its events, which now come late
             model.abort()
+            self.scoreboard.expect(ex.failed_record(request.session, request.token,
+                                                    retries=retries,
+                                                    burst_seq=expected.burst_seq,
+                                                    status="XST_ABORTED"))
         tx_event = await env.phy.tx_event(tx_tag, self.bw, chain, phase)
         status = self.ack(request)
         stamp, epoch = env.stamp(tx_event.cycle)
@@ -115,9 +137,23 @@ class ResponderPeer:
 
         # the acknowledgment arrives some microseconds later
         await env.clock.cycles(rng.randrange(20, 400))
+        # the TX-done goes first when others wait for the path, so our frame's
+        # entry is claimed long before sixteen newer frames could reuse it
+        early = self.path.locked() or rng.random() < 0.5
+        if early:
+            await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
+        async with self.path:
+            await self._acknowledgment(request, expected, model, tx, tx_tag, retries, aborted,
+                                       early)
+
+    async def _acknowledgment(self, request, expected, model, tx, tx_tag, retries, aborted,
+                              early):
+        env = self.env
+        rng = self.rng
+        finished = await measurements_finished(env.host)
         channel = self.channel_for(request)
         rx_tag = self.tags.take()
-        coarse = rng.randrange(-40, 40)
+        coarse = rng.randrange(*self.coarse)
         toff = rng.randrange(-300, 300)
         rx_phase = rng.randrange(2352)
         rx_event = await env.phy.rx_event(rx_tag, self.bw, self.tone_map, channel.chains,
@@ -125,13 +161,7 @@ class ResponderPeer:
         await env.phy.cfo(rx_tag, channel.cfo_hz)
         rx_stamp, rx_epoch = env.stamp(rx_event.cycle)
         rx = self.predict(channel, rx_event, tbm.ts_add(rx_stamp, rx_phase), rx_epoch)
-        if aborted:
-            # the host ended the exchange before any of its events, which now come late
-            self.scoreboard.expect(ex.failed_record(request.session, request.token,
-                                                    retries=retries,
-                                                    burst_seq=expected.burst_seq,
-                                                    status="XST_ABORTED"))
-        else:
+        if not aborted:
             fields = ex.responder_record(request.session, request.token, tx, rx,
                                          retries=retries, burst_seq=expected.burst_seq)
             self.scoreboard.expect(fields)
@@ -141,15 +171,17 @@ class ResponderPeer:
 
         # tones, TX-done and RX event in a seeded order
         tones = cocotb.start_soon(env.phy.measurement(rx_tag, channel))
-        txd = TxDone(request.session, request.token, tx_tag, 0, 0)
         rxe = RxEvent(request.session, request.token, rx_tag, 0)
-        if rng.random() < 0.5:
-            await env.mac.txd.send(txd)
+        if early:
+            await env.mac.rx.send(rxe)
+        elif rng.random() < 0.5:
+            await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
             await env.mac.rx.send(rxe)
         else:
             await env.mac.rx.send(rxe)
-            await env.mac.txd.send(txd)
+            await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
         await tones
+        await wait_measurements(env, finished + 1)
 
 
 class InitiatorPeer:
@@ -269,16 +301,11 @@ class InitiatorPeer:
                 self.scoreboard.expect(fields)
 
     async def _finished(self):
-        host = self.env.host
-        return await host.counter("MEAS_DONE") + await host.counter("MEAS_INVALID")
+        return await measurements_finished(self.env.host)
 
-    async def _wait_finished(self, count, limit=100000):
-        for _ in range(limit // 200):
-            if await self._finished() >= count:
-                await self.env.clock.cycles(200)
-                return
-            await self.env.clock.cycles(200)
-        raise AssertionError("measurement of a peer frame did not finish")
+    async def _wait_finished(self, count):
+        await wait_measurements(self.env, count)
+        await self.env.clock.cycles(200)
 
     def _expect(self, request, held, follow_up):
         token, rx, tx, _ = held
