@@ -1,0 +1,397 @@
+"""Directed tests of the refinement with zoom samples from NumPy"""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from refine_stim import Setup, cal_offset
+
+WIN_READ = 0
+WIN_WRITE = 1
+WIN_ACTION = 2
+FLAG_NO_CREDIBLE = 0x80
+FLAG_WRAPPED = 0x40
+FLAG_SAT = 0x20
+FLAG_OVF = 0x10
+FLAG_FIT_REJECT = 0x08
+FLAG_FIT_FALLBACK = 0x04
+
+
+def idle_inputs(dut):
+    for name in ("abort", "fp_valid", "best_valid", "req_ready", "zoom_valid", "zoom_last",
+                 "zoom_zoom", "grant", "win_req", "res_ready", "zoom_sat", "zoom_ovf"):
+        getattr(dut, name).value = 0
+
+
+async def reset(dut, cycles=4):
+    idle_inputs(dut)
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        assert int(dut.fp_ready.value) == 0, "fp_in ready during reset"
+        assert int(dut.zoom_ready.value) == 0, "zoom_in ready during reset"
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+async def setup(dut, rx_cal=None):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.cfg_enable.value = 1
+    dut.cfg_fit_tol.value = 8
+    dut.cfg_path_thresh.value = 2072
+    set_cal(dut, rx_cal or [0] * 16)
+    await reset(dut)
+
+
+def set_cal(dut, rx_cal):
+    packed = 0
+    for index, value in enumerate(rx_cal):
+        packed |= (value & 0xFFFF) << (16 * index)
+    dut.rx_cal.value = packed
+
+
+async def window_access(dut, op, addr, wdata=0, limit=100000):
+    dut.win_req.value = 1
+    dut.win_op.value = op
+    dut.win_addr.value = addr
+    dut.win_wdata.value = wdata
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        if int(dut.win_ack.value):
+            rdata = int(dut.win_rdata.value)
+            err = int(dut.win_err.value)
+            dut.win_req.value = 0
+            await FallingEdge(dut.clk)
+            return rdata, err
+    raise AssertionError("window access never acknowledged")
+
+
+async def load_table(dut, words, map_index):
+    for j, word in enumerate(words):
+        _, err = await window_access(dut, WIN_WRITE, 64 * map_index + j, word)
+        assert err == 0
+    dut._log.info("pulse table of map %d loaded", map_index)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Measurement:
+    def __init__(self, setup, blocks, cross, peak=None, tag=0x5A, bw=2, det_chain=0,
+                 best_chain=0, credible=True, flags=0, map_index=3):
+        self.setup = setup
+        self.blocks = blocks
+        self.cross = cross
+        self.peak = cross if peak is None else peak
+        self.tag = tag
+        self.bw = bw
+        self.det_chain = det_chain
+        self.best_chain = best_chain
+        self.credible = credible
+        self.flags = flags
+        self.map_index = map_index
+
+
+async def drive_fp(dut, meas):
+    dut.fp_tag.value = meas.tag
+    dut.fp_bw.value = meas.bw
+    dut.fp_credible.value = int(meas.credible)
+    dut.fp_chain.value = meas.det_chain
+    dut.fp_log2n.value = meas.setup.log2n
+    dut.fp_cross_idx.value = meas.cross & 0x1FFF
+    dut.fp_peak_idx.value = meas.peak & 0x1FFF
+    dut.fp_snr.value = 77
+    dut.fp_los_ratio.value = 5
+    dut.fp_los_spacing.value = 9
+    dut.fp_flags.value = meas.flags
+    dut.fp_valid.value = 1
+    while True:
+        taken = int(dut.fp_ready.value)
+        await FallingEdge(dut.clk)
+        if taken:
+            break
+    dut.fp_valid.value = 0
+
+
+async def serve_replay(dut, meas, rng, gaps):
+    """Answer pass requests and stream each pass as one zoom block"""
+    dut.best_valid.value = 1
+    dut.best_chain.value = meas.best_chain
+    dut.best_log2n.value = meas.setup.log2n
+    dut.best_map.value = meas.map_index
+    order = []
+    sent = 0
+    while sent < 8:
+        while True:
+            ready = rng.random() < 0.7
+            dut.req_ready.value = int(ready)
+            offered = int(dut.req_valid.value)
+            pass_index = int(dut.req_pass.value)
+            await FallingEdge(dut.clk)
+            if ready and offered:
+                order.append(pass_index)
+                break
+        dut.req_ready.value = 0
+        pass_index = order[-1]
+        samples, bexp = meas.blocks[pass_index]
+        n = meas.setup.n
+        dut.zoom_zoom.value = 1
+        dut.zoom_pass.value = pass_index
+        dut.zoom_bexp.value = bexp
+        for index, (re, im) in enumerate(samples):
+            while gaps and rng.random() < gaps:
+                dut.zoom_valid.value = 0
+                await FallingEdge(dut.clk)
+            dut.zoom_valid.value = 1
+            dut.zoom_re.value = re & 0x3FFFF
+            dut.zoom_im.value = im & 0x3FFFF
+            dut.zoom_idx.value = index
+            dut.zoom_last.value = int(index == n - 1)
+            await FallingEdge(dut.clk)
+        dut.zoom_valid.value = 0
+        dut.zoom_last.value = 0
+        sent += 1
+    assert order == list(range(8)), f"passes requested out of order: {order}"
+    dut.grant.value = 1
+
+
+async def run(dut, meas, rng=None, gaps=0.0, backpressure=0.3, limit=200000):
+    """Offer one first path, serve the zoom, and return the result and fit cycles"""
+    rng = rng or random.Random(1)
+    await drive_fp(dut, meas)
+    server = None
+    if meas.credible and int(dut.cfg_enable.value):
+        server = cocotb.start_soon(serve_replay(dut, meas, rng, gaps))
+    cycles = 0
+    fit_cycles = 0
+    for _ in range(limit):
+        ready = rng.random() >= backpressure
+        dut.res_ready.value = int(ready)
+        offered = int(dut.res_valid.value)
+        if offered:
+            result = dict(tag=int(dut.res_tag.value), ok=int(dut.res_ok.value),
+                          chain=int(dut.res_chain.value),
+                          fp_pos=signed(int(dut.res_fp_pos.value), 23),
+                          snr=int(dut.res_snr.value), los_ratio=int(dut.res_los_ratio.value),
+                          los_spacing=int(dut.res_los_spacing.value),
+                          flags=int(dut.res_flags.value))
+        await FallingEdge(dut.clk)
+        cycles += 1
+        if int(dut.grant.value):
+            fit_cycles += 1
+        if cycles % 5000 == 0:
+            dut._log.info("cycle %d: unit state %s, fit state %s, paths %s", cycles,
+                          dut.u_dut.state.value, dut.u_dut.u_fit.state.value,
+                          dut.u_dut.u_fit.held.value)
+        if ready and offered:
+            dut.res_ready.value = 0
+            assert int(dut.path_release.value) == 1, "no path_release after the result"
+            dut.grant.value = 0
+            dut.best_valid.value = 0
+            await FallingEdge(dut.clk)
+            assert int(dut.path_release.value) == 0
+            assert int(dut.fp_ready.value) == 1, "not idle after the release"
+            if server is not None:
+                assert server.done()
+            return result, cycles, fit_cycles
+    raise AssertionError("no result")
+
+
+def check_fitted(dut, meas, result, offset=0, fit_tol=8, label=""):
+    valid, position, reject, fit = meas.setup.expect(meas.blocks, meas.cross, fit_tol, offset)
+    dut._log.info("%s: model %s paths, first at %s, valid %d; design valid %d at %d",
+                  label, len(fit.paths), position / 1024, valid, result["ok"], result["fp_pos"])
+    assert result["tag"] == meas.tag
+    assert result["ok"] == int(valid), f"{label}: valid {result['ok']} expected {valid}"
+    assert result["fp_pos"] == position, f"{label}: fp_pos {result['fp_pos']} expected {position}"
+    assert result["chain"] == meas.best_chain
+    assert bool(result["flags"] & FLAG_FIT_REJECT) == reject
+    assert result["snr"] == 77 and result["los_ratio"] == 5 and result["los_spacing"] == 9
+    return valid, position
+
+
+@cocotb.test()
+async def test_single_path_delays(dut):
+    """One path at many fractional delays, bit for bit and against the true delay"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    rng = np.random.default_rng(7)
+    for delay in (5.0, 5.125, 5.3, 5.5, 5.77, 5.9375, 6.61):
+        gain = np.exp(1j * rng.uniform(0, 2 * np.pi))
+        blocks = tone_map.blocks(tone_map.spectrum([(delay, gain)]))
+        meas = Measurement(tone_map, blocks, cross=int(np.floor(delay)))
+        result, cycles, fit_cycles = await run(dut, meas)
+        valid, position = check_fitted(dut, meas, result, label=f"delay {delay}")
+        error = position / 1024 - delay
+        dut._log.info("delay %.4f: error %.4f sample, %d cycles, %d in the fit",
+                      delay, error, cycles, fit_cycles)
+        assert valid and abs(error) < 0.01
+
+
+@cocotb.test()
+async def test_two_paths_10ns(dut):
+    """A direct path and an echo 10 ns later at 80 MHz (0.8 sample)"""
+    await setup(dut)
+    tone_map = Setup(log2n=10)
+    await load_table(dut, tone_map.words, 3)
+    for delay, echo, gain in ((4.3, 0.8, 0.7 * np.exp(2.1j)), (6.05, 0.8, 1.4 * np.exp(-1.0j))):
+        paths = [(delay, 1.0), (delay + echo, gain)]
+        blocks = tone_map.blocks(tone_map.spectrum(paths))
+        meas = Measurement(tone_map, blocks, cross=int(np.floor(delay)))
+        result, _, fit_cycles = await run(dut, meas)
+        valid, position = check_fitted(dut, meas, result, label=f"direct {delay}")
+        error_ns = (position / 1024 - delay) * 12.5
+        dut._log.info("direct %.2f, echo +%.1f: error %.3f ns, %d fit cycles",
+                      delay, echo, error_ns, fit_cycles)
+        assert valid and abs(error_ns) < 0.6
+
+
+@cocotb.test()
+async def test_wrapped_first_path(dut):
+    """A first path before index 0, wrapped to the end of the CIR"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    for delay in (-1.3, -0.45, 0.2):
+        blocks = tone_map.blocks(tone_map.spectrum([(delay, 0.8 - 0.5j)]))
+        cross = int(np.floor(delay))
+        meas = Measurement(tone_map, blocks, cross=cross,
+                           flags=FLAG_WRAPPED if cross < 0 else 0)
+        result, _, _ = await run(dut, meas)
+        valid, position = check_fitted(dut, meas, result, label=f"delay {delay}")
+        assert valid and abs(position / 1024 - delay) < 0.02
+        assert bool(result["flags"] & FLAG_WRAPPED) == (cross < 0)
+
+
+@cocotb.test()
+async def test_fit_rejected(dut):
+    """A crossing three samples late puts the fitted path beyond fit_tol"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    delay = 7.4
+    blocks = tone_map.blocks(tone_map.spectrum([(delay, 1.0)]))
+    meas = Measurement(tone_map, blocks, cross=int(delay) + 3)
+    result, _, _ = await run(dut, meas)
+    check_fitted(dut, meas, result, label="late crossing")
+    assert result["ok"] == 0 and result["fp_pos"] == 0
+    assert result["flags"] & FLAG_FIT_REJECT
+    dut.cfg_fit_tol.value = 40
+    result, _, _ = await run(dut, meas)
+    check_fitted(dut, meas, result, fit_tol=40, label="late crossing, wide tolerance")
+    assert result["ok"] == 1
+
+
+@cocotb.test()
+async def test_no_credible_chain(dut):
+    """No credible chain gives an invalid result at once, without a zoom"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    meas = Measurement(tone_map, None, cross=0, credible=False, flags=FLAG_NO_CREDIBLE | FLAG_SAT,
+                       det_chain=2)
+    result, cycles, _ = await run(dut, meas, backpressure=0.0)
+    dut._log.info("invalid result after %d cycles", cycles)
+    assert result["ok"] == 0 and result["fp_pos"] == 0
+    assert result["flags"] == FLAG_NO_CREDIBLE | FLAG_SAT
+    assert result["chain"] == 2
+    assert cycles < 10
+    assert int(dut.req_valid.value) == 0
+
+
+@cocotb.test()
+async def test_fallback_when_disabled(dut):
+    """With the refinement disabled the detector's local peak is reported"""
+    await setup(dut)
+    dut.cfg_enable.value = 0
+    tone_map = Setup(log2n=8)
+    meas = Measurement(tone_map, None, cross=-3, peak=-2, det_chain=1, best_chain=3)
+    result, _, _ = await run(dut, meas)
+    assert result["ok"] == 1 and result["fp_pos"] == -2 * 1024
+    assert result["chain"] == 1
+    assert result["flags"] & FLAG_FIT_FALLBACK
+
+
+@cocotb.test()
+async def test_calibration_offset(dut):
+    """The detector's chain differs from the best chain and the calibration moves the window"""
+    rx_cal = [0] * 16
+    rx_cal[4 * 1 + 2] = -1234
+    rx_cal[4 * 3 + 2] = 2990
+    await setup(dut, rx_cal)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 5)
+    offset = cal_offset(rx_cal, 3, 1, 2)
+    delay = 6.2
+    blocks = tone_map.blocks(tone_map.spectrum([(delay, 1.0j)]))
+    cross = int(np.floor(delay - offset / 1024))
+    meas = Measurement(tone_map, blocks, cross=cross, det_chain=1, best_chain=3, map_index=5)
+    result, _, _ = await run(dut, meas)
+    dut._log.info("calibration offset %d/1024 sample", offset)
+    valid, position = check_fitted(dut, meas, result, offset=offset, label="calibrated")
+    assert valid and abs(position / 1024 - delay) < 0.02
+
+
+@cocotb.test()
+async def test_pulse_window(dut):
+    """Host reads and writes of the pulse tables, and refused requests"""
+    await setup(dut)
+    rng = random.Random(3)
+    written = {}
+    for _ in range(60):
+        addr = rng.randrange(512)
+        value = rng.getrandbits(32)
+        _, err = await window_access(dut, WIN_WRITE, addr, value)
+        assert err == 0
+        written[addr] = value
+    for addr, value in written.items():
+        rdata, err = await window_access(dut, WIN_READ, addr)
+        assert err == 0 and rdata == value, f"word {addr}: {rdata:#x} != {value:#x}"
+    _, err = await window_access(dut, WIN_READ, 512)
+    assert err == 1
+    _, err = await window_access(dut, WIN_ACTION, 4)
+    assert err == 1
+
+
+@cocotb.test()
+async def test_abort_and_reset_mid_measurement(dut):
+    """Abort in the fit and reset in the zoom, each followed by a clean measurement"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    blocks = tone_map.blocks(tone_map.spectrum([(5.4, 1.0), (6.6, 0.5j)]))
+    meas = Measurement(tone_map, blocks, cross=5)
+
+    for stop in ("abort", "reset"):
+        await drive_fp(dut, meas)
+        server = cocotb.start_soon(serve_replay(dut, meas, random.Random(2), 0.0))
+        wait = 0
+        while True:
+            await FallingEdge(dut.clk)
+            wait += 1
+            if stop == "abort" and int(dut.grant.value) and wait > 3000:
+                break
+            if stop == "reset" and wait == 900:
+                break
+        if stop == "abort":
+            dut.abort.value = 1
+            await FallingEdge(dut.clk)
+            dut.abort.value = 0
+        else:
+            server.kill()
+            await reset(dut)
+        server.kill()
+        idle_inputs(dut)
+        for _ in range(60):
+            await FallingEdge(dut.clk)
+            assert int(dut.res_valid.value) == 0
+            assert int(dut.path_release.value) == 0
+            assert int(dut.req_valid.value) == 0
+        assert int(dut.fp_ready.value) == 1
+        result, _, _ = await run(dut, meas)
+        check_fitted(dut, meas, result, label=f"after {stop}")

@@ -1,0 +1,99 @@
+// Refinement checker
+
+module swr_refine_chk
+  import swr_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                abort,
+    input logic                fp_valid,
+    input logic                fp_ready,
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic         [ 2:0] req_pass,
+    input logic                mul_valid,
+    input logic                grant,
+    input logic                div_valid,
+    input logic                div_ready,
+    input logic         [47:0] div_a,
+    input logic         [31:0] div_b,
+    input logic                win_ack,
+    input logic                res_valid,
+    input logic                res_ready,
+    input meas_result_t        res_data,
+    input logic                path_release,
+    input logic                fitting
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_result_holds :
+  assert property (res_valid && !res_ready && !abort |=> res_valid && $stable(res_data));
+
+  a_invalid_has_no_number :
+  assert property (res_valid && !res_data.valid |-> res_data.fp_pos == '0);
+
+  a_reject_is_invalid :
+  assert property (res_valid && res_data.flags.fit_reject |-> !res_data.valid);
+
+  a_release_after_accept :
+  assert property (res_valid && res_ready |=> path_release);
+
+  a_release_only_after_accept :
+  assert property (path_release |-> $past(res_valid && res_ready));
+
+  a_no_take_while_offering :
+  assert property (res_valid |-> !fp_ready);
+
+  a_replay_holds :
+  assert property (req_valid && !req_ready && !abort |=> req_valid && $stable(req_pass));
+
+  a_divide_holds :
+  assert property (div_valid && !div_ready && !abort |=> div_valid && $stable(
+      div_a
+  ) && $stable(
+      div_b
+  ));
+
+  a_multiply_granted :
+  assert property (mul_valid |-> grant);
+
+  a_grant_kept_while_fitting :
+  assert property (fitting |-> grant);
+
+  a_window_ack_single :
+  assert property (win_ack |=> !win_ack);
+
+  c_fit_reject :
+  cover property (res_valid && res_ready && res_data.flags.fit_reject);
+
+  c_fit_valid :
+  cover property (res_valid && res_ready && res_data.valid && !res_data.flags.fit_fallback);
+
+  c_fp_taken :
+  cover property (fp_valid && fp_ready);
+
+endmodule
+
+bind swr_refine swr_refine_chk u_swr_refine_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .abort       (abort),
+    .fp_valid    (fp_in.valid),
+    .fp_ready    (fp_in.ready),
+    .req_valid   (replay.req_valid),
+    .req_ready   (replay.req_ready),
+    .req_pass    (replay.req_pass),
+    .mul_valid   (cmul.in_valid),
+    .grant       (cmul.grant),
+    .div_valid   (div.req_valid),
+    .div_ready   (div.req_ready),
+    .div_a       (div.a),
+    .div_b       (div.b),
+    .win_ack     (pulse_win.ack),
+    .res_valid   (result.valid),
+    .res_ready   (result.ready),
+    .res_data    (result.data),
+    .path_release(path_release),
+    .fitting     (state == T_FIT)
+);
