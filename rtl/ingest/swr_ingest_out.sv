@@ -67,13 +67,13 @@ module swr_ingest_out
     return {1'b0, TONE_W'(wide)};
   endfunction
 
-  // Round a sample to the 12-bit record
+  // Round a sample to the 12-bit record, one bit wider so that 32767 + 8 cannot wrap
   function automatic logic [REC_SMP_W-1:0] record_sample(logic signed [TONE_W-1:0] value);
-    logic signed [TONE_W-1:0] scaled;
-    scaled = (value + TONE_W'(8)) >>> 4;
-    if (scaled > TONE_W'(RECORD_MAX)) begin
+    logic signed [TONE_W:0] scaled;
+    scaled = ((TONE_W + 1)'(value) + (TONE_W + 1)'(8)) >>> 4;
+    if (scaled > (TONE_W + 1)'(RECORD_MAX)) begin
       return RECORD_MAX;
-    end else if (scaled < -TONE_W'(RECORD_MAX)) begin
+    end else if (scaled < -(TONE_W + 1)'(RECORD_MAX)) begin
       return -RECORD_MAX;
     end
     return REC_SMP_W'(scaled);

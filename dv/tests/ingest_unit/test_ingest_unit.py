@@ -222,6 +222,11 @@ class Bench:
         n = 1 << log2n
         assert len(block) == n, f"block of {len(block)} samples, expected {n}"
         for j, (sample, (yr, yi)) in enumerate(zip(block, expected)):
+            if (sample["re"], sample["im"]) != (yr, yi):
+                got = [(s["re"], s["im"]) for s in block]
+                near = [k for k, value in enumerate(expected) if value == got[j]]
+                self.dut._log.info("bin %d mismatch, got value expected at %s; first bad %s", j, near,
+                                   [k for k in range(len(got)) if got[k] != expected[k]][:10])
             assert sample["idx"] == j, f"index {sample['idx']} at position {j}"
             assert (sample["re"], sample["im"]) == (yr, yi), (
                 f"chain {chain} pass {zoom_pass} bin {j}: {sample['re']},{sample['im']} "
@@ -506,3 +511,43 @@ async def reset_mid_measurement(dut):
     await bench.run_measurement(0x51, 0, 2, 5000, toff=77, replay=False)
     await bench.release(0x51)
     dut._log.info("reset emptied the path and the next measurement passed")
+
+
+@cocotb.test()
+async def random_measurements(dut):
+    """Random sizes, tone sets, tapers, offsets and stalls, with window reads in between."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    rng = bench.rng
+    programmed = {}
+    for index in range(4):
+        log2n = rng.randrange(6, 10)
+        n = 1 << log2n
+        edge = rng.randrange(n // 4, n // 2 - 2)
+        inner = rng.randrange(0, 4)
+        null = tuple(rng.sample([k for k in range(-edge, edge + 1) if abs(k) >= inner], 3))
+        tone_map = he_map(log2n, edge, inner, 0, null=null)
+        tone_map.taper = rng.randrange(0, min(20, tone_map.tone_count // 2))
+        base = 1024 * index
+        await bench.program_map(index, tone_map, base)
+        for offset, word in enumerate(tone_map.words()):
+            programmed[(base >> 4) + offset] = word
+
+    async def host_reads():
+        for _ in range(60):
+            addr = rng.choice(list(programmed))
+            assert await bench.window(WIN_READ, addr) == (programmed[addr], 0)
+            await bench.cycles(rng.randrange(1, 30))
+
+    reader = cocotb.start_soon(host_reads())
+    for frame in range(10):
+        index = rng.randrange(4)
+        bench.ready_prob = rng.choice([1.0, 0.8, 0.4])
+        await bench.run_measurement(0xA0 + frame, index, rng.randrange(1, 5), 32767,
+                                    toff=rng.randrange(-32768, 32768),
+                                    gap=rng.randrange(0, 40), replay=frame % 3 == 0,
+                                    sat_every=rng.choice([0, 30]))
+        await bench.release(0xA0 + frame)
+        dut._log.info("frame %d: map %d (%d points, taper %d) matched", frame, index,
+                      bench.maps[index].n, bench.maps[index].taper)
+    await reader
