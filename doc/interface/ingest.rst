@@ -182,6 +182,8 @@ this order of priority:
      - admitted, ``MEAS_PENDING``
 
 The map, bandwidth, chain count and timing offset come from the lookup.
+The descriptor checks are registered a cycle ahead of use, so a descriptor
+must be stable for two cycles before the first beat that uses it.
 Every beat of a dropped measurement is consumed and discarded, its entry is
 marked with the status, and the counter of the cause increments. A dropped
 measurement stays open until a beat with another tag, the ``tone_last`` of
@@ -333,7 +335,8 @@ stays low, and ``cmul.grant`` is high until the path is idle. While
 ``grant`` is high, operands presented with ``in_valid`` in cycle n give
 ``out_valid`` with ``p_re = a_re x b_re - a_im x b_im`` and
 ``p_im = a_re x b_im + a_im x b_re`` (exact, 37 bits) in cycle n+3.
-``in_valid`` is ignored while ``grant`` is low.
+``in_valid`` is ignored while ``grant`` is low, and products still in the
+pipeline when the path empties are dropped.
 
 Throughput
 ~~~~~~~~~~
