@@ -196,7 +196,12 @@ An RX event of kind 1 or 2 for the session is handled in two steps.
    exchange uses and claims the frame's RX tag (t2).
 
 The TX-done of kind 1 with status 3 for an open exchange's token claims the
-TX tag (t3). Any other status ends that exchange ``FAILED``. When both joins
+TX tag (t3). Any other status ends that exchange ``FAILED``. The two MAC
+ports are not ordered against each other, so this TX-done can arrive before
+the frame's RX event. When it matches no open exchange, the burst is live
+and its token is newer than the burst's newest frame, it is kept in the
+burst (one per burst, a later one replaces it). The next frame that opens
+an exchange drops it, and claims its TX tag when the tokens are equal. When both joins
 have answered, a status other than ``COMPLETE`` from the table above ends
 the exchange at once. A ``COMPLETE`` exchange gives ``OUT_NEXT`` (the local
 outcome) and moves to the report state, or ends ``COMPLETE`` if its
@@ -245,8 +250,9 @@ already in the end state keep their status), cancels their open claims with
 ``JOIN_CANCEL``, closes the session's burst, and clears the word except
 ``last``. Aborted exchanges give no outcome, and an aborted burst gives no
 ``OUT_BURST_END``, so only its credits come back. Opens reach the table
-before an abort, so an open accepted before ``abort_valid`` rises is
-aborted too. The scheduler must not open the session again before
+before an abort, so an open given in the same cycle as ``abort_valid``, or
+earlier, is aborted too (a retry open in that cycle re-targets its slot
+first). The scheduler must not open the session again before
 ``abort_ready``. ``close_valid`` and ``close_ready`` follow the same rule.
 
 Records, outcomes and credits
@@ -357,6 +363,56 @@ stage 0 issues only while stage 2 is empty. Two rules keep the word right.
 
 MAC events therefore take at least two cycles each, and
 ``txdone.ready`` and ``rx.ready`` are low while stage 0 cannot issue.
+
+Pipeline model
+^^^^^^^^^^^^^^
+
+The pipeline is checked cycle by cycle by a Murphi model,
+``model/murphi/matcher_pipe.m`` (``make model``). It holds the session
+table, its read register, stages 0 to 2, the open queue, the slots with
+their claims, the join, record and outcome ports, and stand-ins for the
+scheduler, the MAC and the frame table. Two sessions share three slots.
+Each session opens two exchanges. The first may be re-sent once and its
+frame may go unacknowledged, the second is acknowledged. The MAC may send
+TX-done and response in either order and back to back, the frame table
+answers claims in any order, and the host may abort one session at any
+time. The model checks that every exchange ends with exactly one record,
+that a MAC event or join answer is applied only to the slot of its own
+exchange and session, that every outcome names the exchange the scheduler
+has in flight, that credits equal the free slots, that a table word names
+only a live slot of its own session, and that the pipeline never stops
+with work left.
+
+The model leaves out the initiator role with its lanes and the lane stall,
+the timeouts and the sweep, the classification counters, duplicate
+responses (a switch in the model turns them on, at a cost in run time) and
+backpressure on the output ports, which are always ready. It had to be cut
+to this size to finish in under five minutes. It explores about 6.1 million
+states in about 70 seconds on two cores. The initiator role, the timeouts
+and backpressure are covered by the unit tests only.
+
+The model gave two counterexamples, each now a unit test. The first needs
+the bypass switched off in the model, and the second was a fault of the
+RTL, fixed since.
+
+.. list-table:: Model findings
+   :header-rows: 1
+
+   * - Case
+     - Decision
+     - Test
+   * - Without the bypass, an abort followed in the next cycle by a response
+       of the same session writes back the word read before the abort, so
+       the table names a slot that has ended.
+     - Stage 2 forwards its word to stage 1.
+     - ``test_abort_then_event``
+   * - A retry open given in the same cycle as ``abort_valid`` was overtaken
+       by the abort, which left the retry without its slot.
+     - The abort and the close wait while an open is given.
+     - ``test_abort_with_retry_open``
+
+Stage 0 reads only while stage 2 is empty, so a read never meets a write on
+the RAM port and stage 2 is the only stage that can hold a newer word.
 
 Reset
 ^^^^^

@@ -224,9 +224,11 @@ module swr_matcher
   assign can_issue = !sweep_busy && !r2_valid;
   assign eval_pick = lowest(eval_q);
   assign open_pop = can_issue && open_head_valid;
-  assign take_abort = can_issue && !open_head_valid && xchg.abort_valid && !abort_busy;
-  assign take_close = can_issue && !open_head_valid && !take_abort && xchg.close_valid &&
-      !close_busy;
+  // An open in the same cycle as the abort or close reaches the table first
+  assign take_abort = can_issue && !open_head_valid && !xchg.open_valid && xchg.abort_valid &&
+      !abort_busy;
+  assign take_close = can_issue && !open_head_valid && !xchg.open_valid && !take_abort &&
+      xchg.close_valid && !close_busy;
 
   always_comb begin
     logic internal;
@@ -569,7 +571,7 @@ module swr_matcher
     end
   end
 
-  task automatic clear_exchange(slot_t index);
+  function automatic void clear_exchange(slot_t index);
     slot_d[index].xstate = XS_FREE;
     slot_d[index].status = XST_COMPLETE;
     slot_d[index].tx = '0;
@@ -577,7 +579,7 @@ module swr_matcher
     slot_d[index].report_seen = 1'b0;
     slot_d[index].local_done = 1'b0;
     slot_d[index].expired = 1'b0;
-  endtask
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

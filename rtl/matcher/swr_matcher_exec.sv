@@ -112,6 +112,7 @@ module swr_matcher_exec
                   slot_out[x].request = 1'b0;
                   slot_out[x].b_live = 1'b1;
                   entry.xv = 1'b0;
+                  eval_set[x] = 1'b1;
                 end else begin
                   slot_out[x].tx.state = CL_REQ;
                   slot_out[x].tx.tag   = command.tag;
@@ -157,6 +158,16 @@ module swr_matcher_exec
                 drop_reference(entry, lane);
                 entry.last = slot_q[lane].token;
               end
+            end else if (b_ok && command.status == TXS_SENT && slot_q[primary].b_live &&
+                         !slot_q[primary].b_closed &&
+                         (slot_q[primary].b_count == '0 ||
+                          classify(
+                    command.token, slot_q[primary].b_newest
+                ) == TC_NEWER)) begin
+              // Keep an acknowledgment that overtook its frame until the frame opens
+              slot_out[primary].b_ack_valid = 1'b1;
+              slot_out[primary].b_ack_token = command.token;
+              slot_out[primary].b_ack_tag   = command.tag;
             end else begin
               count_class(command.token, entry.last);
             end
@@ -232,6 +243,12 @@ module swr_matcher_exec
                   stall = 1'b1;
                 end else begin
                   open_lane(lane, primary, command.token, command.tag);
+                  slot_out[primary].b_ack_valid = 1'b0;
+                  if (slot_q[primary].b_ack_valid && slot_q[primary].b_ack_token == command.token) begin
+                    slot_out[lane].txd_seen = 1'b1;
+                    slot_out[lane].tx.state = CL_REQ;
+                    slot_out[lane].tx.tag   = slot_q[primary].b_ack_tag;
+                  end
                   if (entry.rv0) begin
                     entry.rv1 = 1'b1;
                     entry.rslot1 = lane;
@@ -301,7 +318,7 @@ module swr_matcher_exec
   endfunction
 
   // Move a slot to the end state
-  task automatic end_slot(slot_t index, xchg_status_e status, logic give_outcome);
+  function automatic void end_slot(slot_t index, xchg_status_e status, logic give_outcome);
     slot_out[index].xstate   = XS_END;
     slot_out[index].status   = status;
     slot_out[index].rec_pend = 1'b1;
@@ -312,18 +329,18 @@ module swr_matcher_exec
       slot_out[index].out_kind = OUT_NEXT;
       slot_out[index].out_fu   = slot_q[index].role == ROLE_RESPONDER && status == XST_COMPLETE;
     end
-  endtask
+  endfunction
 
-  task automatic abort_slot(slot_t index);
+  function automatic void abort_slot(slot_t index);
     if (slot_q[index].xstate != XS_END && slot_q[index].xstate != XS_FREE) begin
       end_slot(index, XST_ABORTED, 1'b0);
       if (slot_q[index].request) begin
         slot_out[index].b_closed = 1'b1;
       end
     end
-  endtask
+  endfunction
 
-  task automatic drop_reference(inout entry_t entry, input slot_t index);
+  function automatic void drop_reference(inout entry_t entry, input slot_t index);
     if (entry.rv0 && entry.rslot0 == index) begin
       entry.rv0 = entry.rv1;
       entry.rslot0 = entry.rslot1;
@@ -331,9 +348,9 @@ module swr_matcher_exec
     end else if (entry.rv1 && entry.rslot1 == index) begin
       entry.rv1 = 1'b0;
     end
-  endtask
+  endfunction
 
-  task automatic count_class(token_t token, token_t last);
+  function automatic void count_class(token_t token, token_t last);
     case (classify(
         token, last
     ))
@@ -341,9 +358,9 @@ module swr_matcher_exec
       TC_STALE: bump.stale = 1'b1;
       default: bump.newer = 1'b1;
     endcase
-  endtask
+  endfunction
 
-  task automatic open_lane(slot_t index, slot_t primary, token_t token, tag_t tag);
+  function automatic void open_lane(slot_t index, slot_t primary, token_t token, tag_t tag);
     slot_out[index].xstate = XS_WAIT;
     slot_out[index].request = 1'b0;
     slot_out[index].role = ROLE_INITIATOR;
@@ -363,11 +380,11 @@ module swr_matcher_exec
     slot_out[index].fu_tb = '0;
     slot_out[index].start = now;
     slot_out[index].expired = 1'b0;
-  endtask
+  endfunction
 
 
   // Look at one slot after a join answer, a timeout or a lane retiring
-  task automatic evaluate(inout entry_t entry, input slot_t index);
+  function automatic void evaluate(inout entry_t entry, input slot_t index);
     /* verilator lint_off UNUSEDSIGNAL */  // only state and join fields are read
     mslot_t slot;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -412,15 +429,15 @@ module swr_matcher_exec
         entry.bv = 1'b0;
       end
     end
-  endtask
+  endfunction
 
   // Remove an ended slot from the table word
-  task automatic forget(inout entry_t entry, input slot_t index);
+  function automatic void forget(inout entry_t entry, input slot_t index);
     if (entry.xv && entry.xslot == index) begin
       entry.xv = 1'b0;
     end
     drop_reference(entry, index);
     entry.last = slot_q[index].token;
-  endtask
+  endfunction
 
 endmodule

@@ -97,6 +97,9 @@ package swr_matcher_pkg;
     logic [2:0] b_avg;
     token_t b_token;
     token_t b_newest;
+    logic b_ack_valid;
+    token_t b_ack_token;
+    tag_t b_ack_tag;
   } mslot_t;
 
   // Pipeline commands

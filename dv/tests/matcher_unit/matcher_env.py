@@ -84,11 +84,12 @@ class MatcherEnv:
         self.outcomes = []
         self.credits = 0
         self.join_log = []
-        self.abort_request = None
-        self.close_request = None
+        self.abort_requests = deque()
+        self.close_requests = deque()
         self.abort_done = 0
         self.close_done = 0
         self.running = False
+        self.stall_cycles = 0
         self.log = dut._log
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
@@ -160,10 +161,13 @@ class MatcherEnv:
                                 cfo=cfo, snr=snr, los=los, chain=chain)
 
     def abort(self, session):
-        self.abort_request = session
+        self.abort_requests.append(session)
 
     def close(self, session):
-        self.close_request = session
+        self.close_requests.append(session)
+
+    def close_pending(self, session):
+        return session in self.close_requests
 
     def counters(self):
         return decode_counters(int(self.dut.counters.value))
@@ -230,10 +234,10 @@ class MatcherEnv:
                 getattr(dut, "rx_" + key).value = value
 
         # Host requests held until ready
-        dut.abort_valid.value = int(self.abort_request is not None)
-        dut.abort_session.value = self.abort_request or 0
-        dut.close_valid.value = int(self.close_request is not None)
-        dut.close_session.value = self.close_request or 0
+        dut.abort_valid.value = int(bool(self.abort_requests))
+        dut.abort_session.value = self.abort_requests[0] if self.abort_requests else 0
+        dut.close_valid.value = int(bool(self.close_requests))
+        dut.close_session.value = self.close_requests[0] if self.close_requests else 0
 
         # Frame-table answers whose time has come
         self.answers.sort(key=lambda item: item[0])
@@ -301,6 +305,8 @@ class MatcherEnv:
             done["join"] = (int(dut.join_req_op.value), int(dut.join_req_slot.value),
                             int(dut.join_req_tag.value))
         assert int(dut.join_rsp_ready.value) == 1, "join answers must always be taken"
+        if int(dut.u_dut.r2_valid.value) and int(dut.u_dut.s2_stall.value):
+            self.stall_cycles += 1
         return done
 
     def _apply(self, done):
@@ -309,10 +315,10 @@ class MatcherEnv:
         if done.get("rx"):
             self.rx_queue.pop(done["rx_index"])
         if done.get("abort"):
-            self.abort_request = None
+            self.abort_requests.popleft()
             self.abort_done += 1
         if done.get("close"):
-            self.close_request = None
+            self.close_requests.popleft()
             self.close_done += 1
         if "join" in done:
             op, slot, tag = done["join"]
@@ -332,3 +338,37 @@ class MatcherEnv:
                 due = max(self.cycle + delay, info["ready"])
                 self.claims[(slot, tag)] = due
                 self.answers.append((due, slot, tag, info))
+
+
+SLOT_FIELDS = [("busy", 1), ("primary", 1), ("member", 1), ("partner", 4), ("xstate", 3),
+               ("request", 1), ("status", 4), ("session", 8), ("gen", 4), ("role", 1),
+               ("token", 8), ("retries_left", 4), ("retries", 4), ("burst_seq", 16),
+               ("txd_seen", 1), ("rx_seen", 1), ("report_seen", 1), ("local_done", 1),
+               ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1), ("tx_stamp", 48),
+               ("tx_epoch", 4), ("rx_state", 2), ("rx_tag", 8), ("rx_joined", 1), ("rx_ok", 1),
+               ("rx_stamp", 48), ("rx_epoch", 4), ("snr", 8), ("los", 8), ("chain", 2),
+               ("cfo", 24), ("fu_ta", 48), ("fu_tb", 48), ("start", 24), ("expired", 1),
+               ("rec_pend", 1), ("acc_pend", 1), ("avg_pend", 1), ("out_pend", 1),
+               ("out_kind", 2), ("out_fu", 1), ("finish", 1), ("b_live", 1), ("b_closed", 1),
+               ("b_aborted", 1), ("b_count", 6), ("b_limit", 6), ("b_avg", 3), ("b_token", 8),
+               ("b_newest", 8), ("b_ack_valid", 1), ("b_ack_token", 8), ("b_ack_tag", 8)]
+SLOT_W = sum(width for _, width in SLOT_FIELDS)
+SHOWN = ["busy", "primary", "member", "partner", "xstate", "session", "token", "tx_state",
+         "rx_state", "tx_joined", "rx_joined", "report_seen", "rec_pend", "acc_pend", "avg_pend",
+         "out_pend", "finish", "b_live", "b_closed", "b_count", "b_limit", "expired"]
+
+
+def dump_slots(dut):
+    """Decode the matcher's slot flops for a failure report."""
+    value = int(dut.u_dut.slot_q.value)
+    lines = []
+    for index in range(16):
+        word = (value >> (index * SLOT_W)) & ((1 << SLOT_W) - 1)
+        position = SLOT_W
+        fields = {}
+        for name, width in SLOT_FIELDS:
+            position -= width
+            fields[name] = (word >> position) & ((1 << width) - 1)
+        if fields["busy"]:
+            lines.append(f"slot {index}: " + " ".join(f"{k}={fields[k]}" for k in SHOWN))
+    return lines

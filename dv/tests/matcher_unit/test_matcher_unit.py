@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 
 from matcher_env import (JOIN_CANCEL, MASK48, MEAS_DONE, MEAS_DROP_INCMP, MEAS_TX, OUT_BURST_END,
                          OUT_NEXT, OUT_RETRY, RXK_FRAME, RXK_REPORT, RXK_RESPONSE, TXK_ACK,
-                         TXS_ACKED, TXS_NO_ACK, TXS_SENT, MatcherEnv)
+                         TXS_ACKED, TXS_NO_ACK, TXS_SENT, MatcherEnv, dump_slots)
 
 
 async def setup(dut, **kwargs):
@@ -310,3 +310,206 @@ async def test_reset_mid_traffic(dut):
     responder(env, 0, 2, 0x20, 0x21, 5, 6)
     await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="record after reset")
     assert env.records[0]["status"] == "COMPLETE" and env.records[0]["token"] == 2
+
+
+@cocotb.test()
+async def test_abort_with_retry_open(dut):
+    """A retry open in the same cycle as the abort reaches the table first."""
+    env = await setup(dut)
+    env.open(7, 1, retries_left=1)
+    env.txd(7, 1, 0x60, status=TXS_NO_ACK, delay=3)
+    await env.wait_for(lambda: len(env.outcomes) == 1, what="retry outcome")
+    env.open(7, 2, retry=1, retries_left=0)
+    env.abort(7)
+    await env.wait_for(lambda: env.abort_done == 1 and len(env.records) == 1 and env.credits == 1,
+                       what="abort")
+    record = env.records[0]
+    assert record["status"] == "ABORTED" and record["token"] == 2 and record["retries"] == 1
+    assert env.counters()["protocol"] == 0
+    assert len(env.outcomes) == 1
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Open, TX-done and response of one session in consecutive cycles, answers at once."""
+    env = await setup(dut)
+    for round_index in range(3):
+        token = 10 + round_index
+        env.frame(0x10 + 2 * round_index, MEAS_TX, 100 * token)
+        env.frame(0x11 + 2 * round_index, MEAS_DONE, 100 * token + 7)
+        env.open(4, token)
+        env.txd(4, token, 0x10 + 2 * round_index, delay=1)
+        env.rx(4, token, 0x11 + 2 * round_index, delay=1)
+        env.rx(4, token, 0x11 + 2 * round_index, delay=2)
+        await env.wait_for(lambda: len(env.records) == round_index + 1 and
+                           env.credits == round_index + 1, what="record")
+        await env.idle(2)
+    assert [r["status"] for r in env.records] == ["COMPLETE"] * 3
+    assert [r["t4"] for r in env.records] == [1007, 1107, 1207]
+    assert env.counters()["duplicate"] == 3
+
+
+@cocotb.test()
+async def test_abort_then_event(dut):
+    """An abort and a response of the same session back to back, then a new exchange."""
+    env = await setup(dut)
+    env.open(5, 3)
+    env.frame(0x30, MEAS_TX, 70)
+    env.txd(5, 3, 0x30, delay=2)
+    await env.wait_for(lambda: any(item[0] == "answer" for item in env.join_log), what="t1")
+    env.abort(5)
+    env.rx(5, 3, 0x31, delay=0)
+    await env.wait_for(lambda: env.abort_done == 1 and len(env.records) == 1 and env.credits == 1,
+                       what="abort")
+    await env.idle(10)
+    assert env.records[0]["status"] == "ABORTED"
+    counts = env.counters()
+    assert counts["duplicate"] + counts["stale"] + counts["out_of_order"] == 1, counts
+    responder(env, 5, 4, 0x32, 0x33, 80, 90)
+    await env.wait_for(lambda: len(env.records) == 2 and env.credits == 2, what="next exchange")
+    assert env.records[1]["status"] == "COMPLETE" and env.records[1]["token"] == 4
+    assert env.counters()["protocol"] == 0
+
+
+@cocotb.test()
+async def test_random_initiator(dut):
+    """Random initiator bursts with late and missing reports and backpressure everywhere."""
+    seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
+    env = await setup(dut, seed=seed, ready_prob=0.6, answer_delay=(2, 8), report_timeout=1500,
+                      xchg_timeout=3000)
+    rng = random.Random(seed + 11)
+    expected = {}
+    tags = iter(range(1, 1 << 20))
+
+    def tag():
+        return next(tags) & 0xFF
+
+    peer_tokens = {}
+
+    async def burst(session, number):
+        token = rng.randint(1, 255)
+        exchanges = rng.randint(2, 6)
+        env.open(session, token, role=1, exchanges=exchanges, avg_slot=session % 8,
+                 burst_seq=number)
+        env.txd(session, token, tag(), status=TXS_ACKED, delay=rng.randint(1, 10))
+        await env.wait_for(lambda: not [e for _, e in env.txd_queue if e["session"] == session],
+                           what="burst request")
+        await ClockCycles(dut.clk, 10)
+        peer_token = peer_tokens.setdefault(session, rng.randint(1, 255))
+        previous = None
+        for _ in range(exchanges):
+            peer_token = peer_token % 255 + 1
+            rx_tag, tx_tag = tag(), tag()
+            t2 = rng.getrandbits(48)
+            t3 = (t2 + rng.randint(100, 5000)) & MASK48
+            t1, t4 = rng.getrandbits(48), rng.getrandbits(48)
+            env.frame(rx_tag, MEAS_DONE, t2, cfo=rng.randint(-5000, 5000),
+                      delay=rng.randint(0, 20))
+            env.frame(tx_tag, MEAS_TX, t3)
+            fu = None
+            if previous is not None and rng.random() < 0.8:
+                fu = previous[1]
+                expected[(session, previous[0])] = ("COMPLETE",) + previous[1][1:]
+            env.rx(session, peer_token, rx_tag, kind=RXK_FRAME, fu=fu, delay=0)
+            if rng.random() < 0.2:
+                env.rx(session, peer_token, rx_tag, kind=RXK_FRAME, delay=rng.randint(1, 4))
+            env.txd(session, peer_token, tx_tag, kind=TXK_ACK, status=TXS_SENT,
+                    delay=rng.randint(1, 6))
+            expected[(session, peer_token)] = ("NO_REPORT", 0, 0)
+            previous = (peer_token, (peer_token, t1, t4))
+            await ClockCycles(dut.clk, rng.randint(20, 80))
+        peer_tokens[session] = peer_token
+        env.close(session)
+        await env.wait_for(lambda: not env.close_pending(session), what="close")
+        if rng.random() < 0.8:
+            expected[(session, previous[0])] = ("COMPLETE",) + previous[1][1:]
+            env.rx(session, previous[0], tag(), kind=RXK_REPORT, fu=previous[1],
+                   delay=rng.randint(1, 30))
+        try:
+            await env.wait_for(lambda: len([o for o in env.outcomes if o["session"] == session and
+                                            o["kind"] == OUT_BURST_END]) == number + 1,
+                               limit=40000, what=f"burst end of session {session}")
+        except AssertionError:
+            env.log.error("records %s", [r for r in env.records if r["session"] == session])
+            env.log.error("outcomes %s", [o for o in env.outcomes if o["session"] == session])
+            env.log.error("queues %s %s", env.txd_queue, env.rx_queue)
+            env.log.error("avgs %d records %d accepts %s", len(env.avgs), len(env.records),
+                          list(env.pending_accept))
+            env.log.error("expected %s", {k: v[0] for k, v in expected.items() if k[0] == session})
+            for line in dump_slots(dut):
+                env.log.error("%s", line)
+            raise
+
+    async def session_loop(session):
+        for number in range(2):
+            await burst(session, number)
+            await ClockCycles(dut.clk, rng.randint(1, 40))
+
+    tasks = [cocotb.start_soon(session_loop(session)) for session in range(30, 34)]
+    for task in tasks:
+        await task
+    await env.idle(100)
+    got = {(r["session"], r["token"]): r for r in env.records}
+    assert len(got) == len(env.records), "two records for one exchange"
+    assert set(got) == set(expected), f"{sorted(set(got) ^ set(expected))}"
+    for key, (status, t1, t4) in expected.items():
+        record = got[key]
+        assert record["status"] == status, (key, record["status"], status)
+        if status == "COMPLETE":
+            assert record["t1"] == t1 and record["t4"] == t4
+    assert len(env.avgs) == len(env.records)
+    valid = sum(item["stamps_valid"] for item in env.avgs)
+    assert valid == sum(1 for status, _, _ in expected.values() if status == "COMPLETE")
+    for end in [o for o in env.outcomes if o["kind"] == OUT_BURST_END]:
+        before = [a for a in env.avgs if a["session"] == end["session"] and a["cycle"] < end["cycle"]]
+        assert before, "burst end before its exchanges"
+    assert env.credits == 2 * 2 * 4
+    locals_ = sum(1 for o in env.outcomes if o["kind"] == OUT_NEXT)
+    assert locals_ == len(expected), (locals_, len(expected))
+    env.log.info("%d initiator exchanges, %d lane stall cycles, counters %s", len(expected),
+                 env.stall_cycles, env.counters())
+
+
+@cocotb.test()
+async def test_burst_close_and_fail(dut):
+    """A burst closed before its request is acknowledged, and a burst request that fails."""
+    env = await setup(dut)
+    env.open(40, 9, role=1, exchanges=4)
+    env.close(40)
+    await env.wait_for(lambda: env.close_done == 1, what="close")
+    env.txd(40, 9, 0x11, status=TXS_ACKED, delay=2)
+    await env.wait_for(lambda: any(o["kind"] == OUT_BURST_END for o in env.outcomes) and
+                       env.credits == 2, what="burst end after a close")
+    assert not env.records
+    env.open(41, 20, role=1, exchanges=4)
+    env.txd(41, 20, 0x12, status=TXS_NO_ACK, delay=2)
+    await env.wait_for(lambda: env.credits == 4, what="failed burst")
+    assert [r["status"] for r in env.records] == ["FAILED"]
+    assert env.records[0]["role"] == 1 and env.records[0]["token"] == 20
+    ends = [o for o in env.outcomes if o["kind"] == OUT_BURST_END]
+    assert len(ends) == 2 and ends[1]["token"] == 20
+    env.rx(41, 77, 0x13, kind=RXK_FRAME, delay=1)
+    await env.idle(20)
+    assert env.counters()["no_burst"] == 1
+
+
+@cocotb.test()
+async def test_ack_before_frame(dut):
+    """The TX-done of our acknowledgment overtakes the peer frame's RX event."""
+    env = await setup(dut)
+    env.open(50, 5, role=1, exchanges=2, avg_slot=1)
+    env.txd(50, 5, 0x21, status=TXS_ACKED, delay=2)
+    await env.idle(30)
+    env.frame(0x22, MEAS_DONE, 1000)
+    env.frame(0x23, MEAS_TX, 1500)
+    env.txd(50, 60, 0x23, kind=TXK_ACK, status=TXS_SENT, delay=0)
+    env.rx(50, 60, 0x22, kind=RXK_FRAME, delay=6)
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 1,
+                       what="local outcome")
+    env.close(50)
+    env.rx(50, 61, 0x24, kind=RXK_REPORT, fu=(60, 400, 2400), delay=10)
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+    record = env.records[0]
+    assert record["status"] == "COMPLETE" and record["t2"] == 1000 and record["t3"] == 1500
+    assert record["t1"] == 400 and record["t4"] == 2400
+    assert env.avgs[0]["stamps_valid"] == 1
