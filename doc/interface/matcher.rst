@@ -38,7 +38,7 @@ Ports
    * - ``xchg``
      - ``swr_xchg_if.matcher``
      - opens, outcomes, closes, aborts and credits with the scheduler
-   * - ``join``
+   * - ``ftab``
      - ``swr_ftab_join_if.matcher``
      - claims and cancels in the frame table, join answers
    * - ``rec``
@@ -47,7 +47,8 @@ Ports
    * - ``rec_accepted``
      - logic
      - one-cycle pulse from the host for every exchange record it has
-       accepted, in the order the records left ``rec``
+       accepted, in the order the records left ``rec`` (the host's
+       ``xrec_done_valid``)
    * - ``avg``
      - ``swr_vr_if.src``, ``avg_xchg_t``
      - ended initiator exchanges to the averaging unit
@@ -77,8 +78,11 @@ Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
    * - ``join_unmatched``
      - join answers that match no open claim of the slot they name
    * - ``protocol``
-     - opens with no free slot, retries with no slot waiting, and TX-done
-       events with a status the kind does not allow
+     - opens with no free slot, retries with no slot waiting, opens of a
+       session already in flight, TX-done events with a status the kind does
+       not allow, and TX-done events of kind 1 in a build without the
+       initiator role (RX events of kind 1 and 2 count as ``no_burst``
+       there)
 
 Slots and the session table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -258,8 +262,8 @@ first). The scheduler must not open the session again before
 Records, outcomes and credits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A slot in the end state first cancels any claim that has not been answered.
-Its record then goes out on ``rec``. For an initiator exchange, the matcher
+A slot in the end state cancels any claim that has not been answered, and
+its record goes out on ``rec``. For an initiator exchange, the matcher
 waits for the ``rec_accepted`` pulse of that record, then sends the
 exchange on ``avg``. The slot retires when its record, its averaging
 transfer and its outcome are all delivered and its claims are settled. A
@@ -333,7 +337,7 @@ Frame-table joins
 ^^^^^^^^^^^^^^^^^
 
 Each slot has one TX and one RX claim. A claim is requested when its MAC
-event is matched and leaves on ``join`` as ``JOIN_CLAIM_TX`` or
+event is matched and leaves on ``ftab`` as ``JOIN_CLAIM_TX`` or
 ``JOIN_CLAIM_RX`` with the tag and the slot. ``rsp_ready`` is always 1. An
 answer is taken as the TX answer when the slot's TX claim is out with the
 same tag, else as the RX answer on the same test, else it is discarded and

@@ -28,8 +28,16 @@ module swr_matcher_chk
     input logic [1:0] credit_count,
     input logic open_valid,
     input logic open_drop,
+    input logic abort_valid,
+    input logic abort_ready,
+    input logic close_valid,
+    input logic close_ready,
     input logic r2_valid,
     input logic s2_stall,
+    input session_t r2_session,
+    /* verilator lint_off UNUSEDSIGNAL */  // the burst and last fields are not checked
+    input entry_t r2_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input mslot_t [XCHG_SLOTS-1:0] slot_q
 );
 
@@ -66,6 +74,28 @@ module swr_matcher_chk
   // The scheduler never opens without a free slot
   a_open_slot :
   assert property (open_valid |-> !open_drop);
+
+  // Host requests are answered only while they are raised
+  a_abort_ready :
+  assert property (abort_ready |-> abort_valid);
+  a_close_ready :
+  assert property (close_ready |-> close_valid);
+
+  // Stage 2 sees a word that names live slots of its own session
+  a_word_exchange :
+  assert property (r2_valid && r2_entry.xv |->
+                   slot_q[r2_entry.xslot].busy && slot_q[r2_entry.xslot].session == r2_session &&
+                   slot_q[r2_entry.xslot].xstate != XS_END);
+  a_word_report0 :
+  assert property (r2_valid && r2_entry.rv0 |->
+                   slot_q[r2_entry.rslot0].busy &&
+                   slot_q[r2_entry.rslot0].session == r2_session &&
+                   slot_q[r2_entry.rslot0].xstate != XS_END);
+  a_word_report1 :
+  assert property (r2_valid && r2_entry.rv1 |->
+                   slot_q[r2_entry.rslot1].busy &&
+                   slot_q[r2_entry.rslot1].session == r2_session &&
+                   slot_q[r2_entry.rslot1].xstate != XS_END);
 
   // A lane stall ends
   a_stall_bound :
@@ -110,7 +140,13 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .credit_count(xchg.credit_count),
     .open_valid  (xchg.open_valid),
     .open_drop   (open_drop),
+    .abort_valid (xchg.abort_valid),
+    .abort_ready (xchg.abort_ready),
+    .close_valid (xchg.close_valid),
+    .close_ready (xchg.close_ready),
     .r2_valid    (r2_valid),
     .s2_stall    (s2_stall),
+    .r2_session  (r2_cmd.session),
+    .r2_entry    (r2_entry),
     .slot_q      (slot_q)
 );
