@@ -12,7 +12,9 @@ Session scheduler
 
 Every session has a context in one-port RAM, and every waiting session sits
 on a timing wheel. The wheel has ``WHEEL_SLOTS`` slots (256), each the head
-of a doubly linked list of sessions. Time is counted in ticks of
+and tail of a doubly linked list of sessions. A session is appended at the
+tail, so sessions due in one tick are handled in the order they were
+placed. Time is counted in ticks of
 ``tick_cycles`` clock cycles. The wheel position ``now`` is a 16-bit tick
 count, and slot ``now mod WHEEL_SLOTS`` is walked once per tick. A session
 placed ``d`` ticks ahead (1 to 65,535) is linked into slot
@@ -146,8 +148,8 @@ Periods are in ticks.
    * - 2
      - 21:16
      - ``count``
-     - exchanges of the current burst that have ended (initiator, local
-       outcome)
+     - exchanges of the current burst that have ended (for an initiator,
+       by their local outcome)
    * - 2
      - 25:22
      - ``retries_left``
@@ -270,9 +272,10 @@ tried in the cycle the walk looks at the session.
 A due initiator session in the live state has reached its burst duration,
 so its burst is closed (see Initiator bursts).
 
-The dispatch queue holds up to ``NUM_SESSIONS`` entries and never fills,
-because a session is never queued twice. Its head waits only for global
-credits, which come back without the queue moving.
+The dispatch queue is first in, first out, and is linked through the
+session contexts, so it has room for every session and never fills. A
+session is never queued twice. The head waits only for global credits,
+which come back without the queue moving.
 
 .. list-table:: Credits needed at the queue head
    :header-rows: 1
@@ -290,8 +293,9 @@ credits, which come back without the queue moving.
      - 0
      - 0
 
-The scheduler starts with 16 matcher slot credits and adds ``credit_count``
-on every ``credit_valid``. It reserves records with ``reserve_valid`` and
+While ``enable`` is low, ticks are not counted and the queue head is not
+loaded, so no request is made. The scheduler starts with 16 matcher slot
+credits and adds ``credit_count`` on every ``credit_valid``. It reserves records with ``reserve_valid`` and
 ``reserve_count`` in the cycle it raises ``mac_req.valid``, and expects
 ``credit.space`` to show the reservation from the next cycle. A head entry
 whose generation is not the session's generation, or whose session is no
@@ -376,10 +380,10 @@ session stays in the flight state until the first exchange's ``OUT_NEXT``.
    * - flight, ``OUT_RETRY``
      - as for a responder
    * - flight or live, ``OUT_NEXT``
-     - ``count`` rises by 1. At ``exchanges`` the burst is closed.
-       Otherwise the session is live, placed on the wheel at
-       ``burst_start + burst_duration`` if the duration is not 0 (1 tick
-       ahead if that has passed)
+     - ``count`` rises by 1. At ``exchanges``, or once a ``burst_duration``
+       other than 0 has passed since ``burst_start``, the burst is closed.
+       Otherwise the session is live, and with a duration other than 0 it
+       is placed on the wheel at ``burst_start + burst_duration``
    * - close, ``OUT_NEXT``
      - ``count`` rises by 1, saturating at 63
    * - flight, live or close, ``OUT_BURST_END``
@@ -438,13 +442,55 @@ Throughput
 The context RAMs have one port, so the scheduler does one thing at a time,
 in this priority: committing the request the MAC has taken, an outcome, a
 host request, loading the queue head, and the walk of a wheel slot. A walk
-runs to its end once started. It takes 1 cycle per session that is not due,
-3 cycles per due session that is queued or closed and 5 per due session
-that is put back, plus 2 cycles per slot. Ticks that come while a walk runs
-are counted (up to 255) and walked in turn, so ``tick_cycles`` must exceed
-the longest walk on average. With all 256 sessions due in one tick, the
-walk takes about 770 cycles. A commit takes 1 cycle, and an outcome or a
-host request 2 to 6 cycles.
+runs to its end once started. It takes 1 cycle per session that is not due
+and up to 12 cycles per due session, because taking a session out of a list
+and putting it into another read and write the neighbours' contexts. Each
+slot adds 2 cycles. Ticks that come while a walk runs are counted (up to
+255) and walked in turn, so ``tick_cycles`` must exceed the longest walk on
+average. With all 256 sessions due in one tick and queued, the walk takes
+about 2,300 cycles. A commit takes 1 cycle, and an outcome or a host
+request 2 to 16 cycles.
+
+The contexts take four one-port macros in AP-full: the session word (state,
+wheel links and queue link, 256 x 128), the follow-up stamps (256 x 128),
+the configuration (256 x 64) and the wheel slots (256 x 32).
+
+Formal proofs
+^^^^^^^^^^^^^
+
+``sby -f formal/sched/sched.sby`` proves the scheduler's two main rules on a
+small instance: 4 sessions, 4 wheel slots, a tick of 1 cycle and the
+responder role only. The harness lets the host issue any window request
+(held until ``ack``), lets the MAC stall at will, and has the matcher answer
+only an exchange in flight with its own generation, hold each outcome until
+``out_ready``, wait for the re-send after ``OUT_RETRY`` and pulse
+``abort_ready`` only while ``abort_valid`` is high. No credits come back,
+so at most 16 requests go out, and result space is always free.
+
+.. list-table:: Proven properties
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``p_no_double_issue``
+     - a request that is not a re-send never names a session whose last
+       request has not ended (by ``OUT_NEXT`` or a completed abort)
+   * - ``p_retry_in_flight``
+     - a re-send names only a session whose request has not ended
+   * - ``p_dispatch_bound``
+     - while the dispatch queue holds an entry, no outcome or window request
+       waits, the MAC is ready and two matcher credits are free, an entry is
+       issued or dropped within ``12 x NUM_SESSIONS + 8`` cycles (56 here)
+   * - ``p_disp_room``
+     - the dispatch queue is never pushed when full
+
+Each property is one expression in the harness, and the same rules are
+concurrent assertions in the bound checker (``swr_sched_chk``), which every
+scheduler test runs. Because a due session enters the queue in the walk of
+its own tick when its own conditions hold, the bound also covers such a
+session from its tick to its request.
+
+RESULTS_PLACEHOLDER
 
 Protocol model
 ^^^^^^^^^^^^^^

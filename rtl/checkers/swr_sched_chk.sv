@@ -18,7 +18,9 @@ module swr_sched_chk
     input gen_t open_gen,
     input logic out_valid,
     input logic out_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // session bits above the build's sessions are 0
     input session_t out_session,
+    /* verilator lint_on UNUSEDSIGNAL */
     input gen_t out_gen,
     input outcome_e out_kind,
     input logic abort_valid,
@@ -32,15 +34,14 @@ module swr_sched_chk
     input logic reserve_valid,
     input logic [11:0] space,
     input logic [MCREDIT_W-1:0] mcred,
-    input logic disp_push,
-    input logic disp_in_ready,
     input logic disp_out_valid,
     input logic disp_pop,
     input logic close_push,
     input logic close_in_ready
 );
 
-  localparam int unsigned DISPATCH_BOUND = 6 * NUM_SESSIONS + 8;
+  localparam int unsigned DISPATCH_BOUND = 12 * NUM_SESSIONS + 8;
+  localparam int unsigned SESS_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
   localparam int unsigned WAIT_W = $clog2(DISPATCH_BOUND + 2);
 
   logic mac_fire;
@@ -56,8 +57,8 @@ module swr_sched_chk
   assign credits_plenty = (mcred >= MCREDIT_W'(2)) && (space >= 12'd33);
 
   // An outcome of the exchange in flight that the scheduler acts on
-  assign out_current = out_valid && out_ready && outstanding[out_session] &&
-      !retry_wait[out_session] && out_gen == issued_gen[out_session];
+  assign out_current = out_valid && out_ready && outstanding[SESS_AW'(out_session)] &&
+      !retry_wait[SESS_AW'(out_session)] && out_gen == issued_gen[SESS_AW'(out_session)];
 
   // Track the sessions with an exchange or burst in flight
   always_ff @(posedge clk) begin
@@ -65,22 +66,22 @@ module swr_sched_chk
       outstanding <= '0;
       retry_wait  <= '0;
     end else begin
-      if (out_current && ((issued_role[out_session] == ROLE_RESPONDER && out_kind == OUT_NEXT) ||
+      if (out_current && ((issued_role[SESS_AW'(out_session)] == ROLE_RESPONDER && out_kind == OUT_NEXT) ||
                           out_kind == OUT_BURST_END)) begin
-        outstanding[out_session] <= 1'b0;
+        outstanding[SESS_AW'(out_session)] <= 1'b0;
       end
       if (out_current && out_kind == OUT_RETRY) begin
-        retry_wait[out_session] <= 1'b1;
+        retry_wait[SESS_AW'(out_session)] <= 1'b1;
       end
       if (abort_valid && abort_ready) begin
-        outstanding[abort_session] <= 1'b0;
-        retry_wait[abort_session]  <= 1'b0;
+        outstanding[SESS_AW'(abort_session)] <= 1'b0;
+        retry_wait[SESS_AW'(abort_session)]  <= 1'b0;
       end
       if (mac_fire) begin
-        outstanding[mac_data.session] <= 1'b1;
-        retry_wait[mac_data.session]  <= 1'b0;
-        issued_role[mac_data.session] <= mac_data.role;
-        issued_gen[mac_data.session]  <= open_gen;
+        outstanding[SESS_AW'(mac_data.session)] <= 1'b1;
+        retry_wait[SESS_AW'(mac_data.session)]  <= 1'b0;
+        issued_role[SESS_AW'(mac_data.session)] <= mac_data.role;
+        issued_gen[SESS_AW'(mac_data.session)]  <= open_gen;
       end
     end
   end
@@ -113,11 +114,11 @@ module swr_sched_chk
 
   // Never issue a session twice
   a_no_double_issue :
-  assert property (mac_fire && !open_retry |-> !outstanding[mac_data.session]);
+  assert property (mac_fire && !open_retry |-> !outstanding[SESS_AW'(mac_data.session)]);
 
   // A re-send goes only to a session in flight
   a_retry_in_flight :
-  assert property (mac_fire && open_retry |-> outstanding[mac_data.session]);
+  assert property (mac_fire && open_retry |-> outstanding[SESS_AW'(mac_data.session)]);
 
   // Tokens are never 0
   a_token_nonzero :
@@ -127,10 +128,7 @@ module swr_sched_chk
   a_dispatch_bound :
   assert property (32'(wait_q) < DISPATCH_BOUND);
 
-  // Neither queue fills
-  a_disp_room :
-  assert property (disp_push |-> disp_in_ready);
-
+  // The close queue never fills
   a_close_room :
   assert property (close_push |-> close_in_ready);
 
@@ -182,8 +180,6 @@ bind swr_sched swr_sched_chk #(
     .reserve_valid (credit.reserve_valid),
     .space         (12'(credit.space)),
     .mcred         (mcred_q),
-    .disp_push     (disp_push),
-    .disp_in_ready (disp_in_ready),
     .disp_out_valid(disp_out_valid),
     .disp_pop      (disp_pop),
     .close_push    (close_push),

@@ -34,6 +34,12 @@ module swr_sched
   localparam int unsigned CLOSE_DEPTH = XCHG_SLOTS / 2;
   localparam int unsigned TICK_CNT_W = $bits(cfg.tick_cycles);
 
+  // Session and wheel words fill whole 32-bit columns of their macros
+  localparam int unsigned CTX_RAW_W = $bits(sess_state_t) + TICK_W + 3 * SESS_AW + 2;
+  localparam int unsigned CTX_PAD_W = ((CTX_RAW_W + 31) / 32) * 32 - CTX_RAW_W;
+  localparam int unsigned WHEEL_RAW_W = 2 * SESS_AW + 2;
+  localparam int unsigned WHEEL_PAD_W = ((WHEEL_RAW_W + 31) / 32) * 32 - WHEEL_RAW_W;
+
   typedef logic [SESS_AW-1:0] sess_idx_t;
   typedef logic [WHEEL_AW-1:0] wheel_idx_t;
 
@@ -42,15 +48,41 @@ module swr_sched
     sess_idx_t ptr;
   } link_t;
 
-  typedef enum logic [2:0] {
-    SQ_SWEEP     = 3'd0,
-    SQ_IDLE      = 3'd1,
-    SQ_DEC       = 3'd2,
-    SQ_UNL_WR    = 3'd3,
-    SQ_LNK_RD    = 3'd4,
-    SQ_LNK_WR    = 3'd5,
-    SQ_WALK_HD   = 3'd6,
-    SQ_WALK_NEXT = 3'd7
+  // Session word: state, wheel links and the dispatch queue link
+  typedef struct packed {
+    logic [CTX_PAD_W-1:0] spare;
+    sess_idx_t            qnext;
+    tick_t                due;
+    link_t                prev;
+    link_t                next;
+    sess_state_t          st;
+  } ctx_t;
+
+  // Wheel slot: a list appended at its tail, so a slot keeps start order
+  typedef struct packed {
+    logic [WHEEL_PAD_W-1:0] spare;
+    link_t tail;
+    link_t head;
+  } wheel_slot_t;
+
+  typedef enum logic [4:0] {
+    SQ_SWEEP     = 5'd0,
+    SQ_IDLE      = 5'd1,
+    SQ_DEC       = 5'd2,
+    SQ_UNL_P     = 5'd3,
+    SQ_UNL_PW    = 5'd4,
+    SQ_UNL_N     = 5'd5,
+    SQ_UNL_NW    = 5'd6,
+    SQ_UNL_HW    = 5'd7,
+    SQ_LNK_H     = 5'd8,
+    SQ_LNK_T     = 5'd9,
+    SQ_LNK_TW    = 5'd10,
+    SQ_LNK_HW    = 5'd11,
+    SQ_ENQ       = 5'd12,
+    SQ_ENQ_W     = 5'd13,
+    SQ_X_WR      = 5'd14,
+    SQ_WALK_HD   = 5'd15,
+    SQ_WALK_NEXT = 5'd16
   } seq_e;
 
   typedef enum logic [1:0] {
@@ -64,10 +96,19 @@ module swr_sched
   seq_e seq_q;
   op_e op_q;
   sess_idx_t op_sess_q;
+  ctx_t ax_q;
+  wheel_slot_t wh_q;
+  wheel_idx_t unl_slot_q;
   link_t walk_next_q;
-  logic link_pending_q;
+  logic need_link_q;
+  logic need_enq_q;
   tick_t link_due_q;
   logic [SWEEP_W-1:0] sweep_idx_q;
+
+  // Dispatch queue, linked through the session words
+  logic q_empty_q;
+  sess_idx_t qhead_q;
+  sess_idx_t qtail_q;
 
   // Time
   tick_t now_q;
@@ -80,7 +121,7 @@ module swr_sched
   logic commit_q;
   sess_idx_t hd_sess_q;
   mac_req_t hd_req_q;
-  sess_state_t hd_st_q;
+  ctx_t hd_ctx_q;
   logic hd_retry_q;
   logic [1:0] hd_need_slots_q;
   logic [COUNT_W-1:0] hd_need_space_q;
@@ -106,25 +147,22 @@ module swr_sched
   logic [COUNT_W-1:0] unres_count_q;
 
   // RAM ports
-  logic st_en, st_we, cfg_en, cfg_we, fu_en, fu_we;
-  logic next_en, next_we, prev_en, prev_we, due_en, due_we, head_en, head_we;
-  sess_idx_t st_addr, cfg_addr, fu_addr, next_addr, prev_addr, due_addr;
-  wheel_idx_t head_addr;
-  sess_state_t st_wdata, st_rd;
+  logic ctx_en, ctx_we, cfg_en, cfg_we, fu_en, fu_we, wheel_en, wheel_we;
+  sess_idx_t ctx_addr, cfg_addr, fu_addr;
+  wheel_idx_t wheel_addr;
+  ctx_t ctx_wdata, ctx_rd;
+  sess_state_t st_rd;
   sess_cfg_t cfg_wdata, cfg_rd;
   sess_fu_t fu_wdata, fu_rd;
-  link_t next_wdata, next_rd, head_wdata, head_rd;
-  sess_idx_t prev_wdata, prev_rd;
-  tick_t due_wdata, due_rd;
+  wheel_slot_t wheel_wdata, wheel_rd;
 
   // Queues
-  logic disp_push, disp_pop, disp_out_valid;
-  disp_entry_t disp_in, disp_out;
+  logic disp_out_valid, disp_pop;
   logic close_push;
-  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker shows that neither queue fills
-  logic disp_in_ready, close_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   session_t close_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker shows that the close queue never fills
+  logic close_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Decisions
   seq_e seq_d;
@@ -133,6 +171,7 @@ module swr_sched
   tick_t dec_link_delta;
   sess_state_t st_new;
   sess_cfg_t cfg_new;
+  ctx_t ax_new;
   logic dec_push_disp, dec_push_close, dec_out_ready, dec_claim, dec_free;
   logic dec_unres;
   logic [COUNT_W-1:0] dec_unres_count;
@@ -140,6 +179,7 @@ module swr_sched
   logic [31:0] dec_rdata;
   logic walk_due;
   logic mac_fire, reserve_fire, credits_ok, tick;
+  wheel_slot_t wh_unl;
 
   // Host request fields
   session_t win_session;
@@ -161,14 +201,14 @@ module swr_sched
 
   swr_ram_sp #(
       .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(sess_state_t))
-  ) u_st_ram (
+      .WIDTH($bits(ctx_t))
+  ) u_ctx_ram (
       .clk  (clk),
-      .en   (st_en),
-      .we   (st_we),
-      .addr (st_addr),
-      .wdata(st_wdata),
-      .rdata(st_rd)
+      .en   (ctx_en),
+      .we   (ctx_we),
+      .addr (ctx_addr),
+      .wdata(ctx_wdata),
+      .rdata(ctx_rd)
   );
 
   swr_ram_sp #(
@@ -196,70 +236,15 @@ module swr_sched
   );
 
   swr_ram_sp #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(link_t))
-  ) u_next_ram (
-      .clk  (clk),
-      .en   (next_en),
-      .we   (next_we),
-      .addr (next_addr),
-      .wdata(next_wdata),
-      .rdata(next_rd)
-  );
-
-  swr_ram_sp #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH(SESS_AW)
-  ) u_prev_ram (
-      .clk  (clk),
-      .en   (prev_en),
-      .we   (prev_we),
-      .addr (prev_addr),
-      .wdata(prev_wdata),
-      .rdata(prev_rd)
-  );
-
-  swr_ram_sp #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH(TICK_W)
-  ) u_due_ram (
-      .clk  (clk),
-      .en   (due_en),
-      .we   (due_we),
-      .addr (due_addr),
-      .wdata(due_wdata),
-      .rdata(due_rd)
-  );
-
-  swr_ram_sp #(
       .DEPTH(WHEEL_SLOTS),
-      .WIDTH($bits(link_t))
-  ) u_head_ram (
+      .WIDTH($bits(wheel_slot_t))
+  ) u_wheel_ram (
       .clk  (clk),
-      .en   (head_en),
-      .we   (head_we),
-      .addr (head_addr),
-      .wdata(head_wdata),
-      .rdata(head_rd)
-  );
-
-  // Dispatch queue, one entry per session at most
-  swr_fifo #(
-      .WIDTH($bits(disp_entry_t)),
-      .DEPTH(NUM_SESSIONS)
-  ) u_disp_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (disp_push),
-      .in_ready (disp_in_ready),
-      .in_data  (disp_in),
-      .out_valid(disp_out_valid),
-      .out_ready(disp_pop),
-      .out_data (disp_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .level    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .en   (wheel_en),
+      .we   (wheel_we),
+      .addr (wheel_addr),
+      .wdata(wheel_wdata),
+      .rdata(wheel_rd)
   );
 
   // Close queue, one entry per live burst at most
@@ -282,6 +267,7 @@ module swr_sched
   );
 
   assign xchg.close_session = close_out;
+  assign st_rd = ctx_rd.st;
 
   // Decode the host request
   assign win_session = win.addr[WORD_SEL_W+:SESSION_W];
@@ -293,6 +279,7 @@ module swr_sched
       (hd_sess_q == sess_idx_t'(win_session));
 
   // Pick the next sequencer operation
+  assign disp_out_valid = !q_empty_q;
   assign do_commit = (seq_q == SQ_IDLE) && commit_q;
   assign take_out = (seq_q == SQ_IDLE) && !commit_q && xchg.out_valid;
   assign take_host = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && win.req &&
@@ -314,7 +301,7 @@ module swr_sched
   assign burst_over = (cfg_rd.num_bursts != '0) && (st_rd.burst_seq >= 16'(cfg_rd.num_bursts));
   assign count_inc = (st_rd.count == '1) ? st_rd.count : st_rd.count + 1'b1;
   assign exch_left = {1'b0, cfg_rd.exchanges} - {1'b0, st_rd.count};
-  assign walk_due = (due_rd == now_q);
+  assign walk_due = (ctx_rd.due == now_q);
 
   // Decide one operation on a context
   always_comb begin
@@ -488,9 +475,9 @@ module swr_sched
           end
         end
 
-        // Queue head: drop a stale entry or load the request
+        // Queue head: drop an aborted entry or load the request
         OP_LOAD: begin
-          if (disp_out.gen != st_rd.gen || st_rd.state != SS_QUEUED) begin
+          if (st_rd.state != SS_QUEUED) begin
             st_new.queued = 1'b0;
           end else begin
             dec_load = 1'b1;
@@ -534,6 +521,12 @@ module swr_sched
     end
   end
 
+  // Session word after the decision
+  always_comb begin
+    ax_new = ctx_rd;
+    ax_new.st = st_new;
+  end
+
   // Sequencer next state
   always_comb begin
     seq_d = seq_q;
@@ -552,39 +545,59 @@ module swr_sched
       end
       SQ_DEC: begin
         if (op_q == OP_WALK && !walk_due) begin
-          seq_d = next_rd.valid ? SQ_DEC : SQ_IDLE;
+          seq_d = ctx_rd.next.valid ? SQ_DEC : SQ_IDLE;
         end else if (dec_unlink) begin
-          seq_d = SQ_UNL_WR;
+          seq_d = SQ_UNL_P;
         end else if (dec_link) begin
-          seq_d = SQ_LNK_WR;
+          seq_d = SQ_LNK_T;
+        end else if (dec_push_disp) begin
+          seq_d = SQ_ENQ;
         end else begin
           seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
         end
       end
-      SQ_UNL_WR: begin
-        if (link_pending_q) begin
-          seq_d = SQ_LNK_RD;
+      SQ_UNL_P: seq_d = ax_q.prev.valid ? SQ_UNL_PW : SQ_UNL_N;
+      SQ_UNL_PW: seq_d = SQ_UNL_N;
+      SQ_UNL_N: seq_d = ax_q.next.valid ? SQ_UNL_NW : SQ_UNL_HW;
+      SQ_UNL_NW: seq_d = SQ_UNL_HW;
+      SQ_UNL_HW: begin
+        if (need_link_q) begin
+          seq_d = SQ_LNK_H;
         end else begin
-          seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+          seq_d = need_enq_q ? SQ_ENQ : SQ_X_WR;
         end
       end
-      SQ_LNK_RD: seq_d = SQ_LNK_WR;
-      SQ_LNK_WR: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
-      SQ_WALK_HD: seq_d = head_rd.valid ? SQ_DEC : SQ_IDLE;
+      SQ_LNK_H: seq_d = SQ_LNK_T;
+      SQ_LNK_T: seq_d = wheel_rd.tail.valid ? SQ_LNK_TW : SQ_LNK_HW;
+      SQ_LNK_TW: seq_d = SQ_LNK_HW;
+      SQ_LNK_HW: seq_d = need_enq_q ? SQ_ENQ : SQ_X_WR;
+      SQ_ENQ: seq_d = q_empty_q ? SQ_X_WR : SQ_ENQ_W;
+      SQ_ENQ_W: seq_d = SQ_X_WR;
+      SQ_X_WR: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+      SQ_WALK_HD: seq_d = wheel_rd.head.valid ? SQ_DEC : SQ_IDLE;
       SQ_WALK_NEXT: seq_d = walk_next_q.valid ? SQ_DEC : SQ_IDLE;
       default: seq_d = SQ_IDLE;
     endcase
+  end
+
+  // Wheel slot with this session taken out of its list
+  always_comb begin
+    wh_unl = wheel_rd;
+    if (!ax_q.prev.valid) begin
+      wh_unl.head = ax_q.next;
+    end
   end
 
   // Drive the RAM ports
   always_comb begin
     sess_idx_t read_sess;
     logic read_ctx;
+    ctx_t neighbor;
 
-    st_en = 1'b0;
-    st_we = 1'b0;
-    st_addr = op_sess_q;
-    st_wdata = st_new;
+    ctx_en = 1'b0;
+    ctx_we = 1'b0;
+    ctx_addr = op_sess_q;
+    ctx_wdata = ax_new;
     cfg_en = 1'b0;
     cfg_we = 1'b0;
     cfg_addr = op_sess_q;
@@ -593,58 +606,43 @@ module swr_sched
     fu_we = 1'b0;
     fu_addr = op_sess_q;
     fu_wdata = fu_rd;
-    next_en = 1'b0;
-    next_we = 1'b0;
-    next_addr = op_sess_q;
-    next_wdata = next_rd;
-    prev_en = 1'b0;
-    prev_we = 1'b0;
-    prev_addr = op_sess_q;
-    prev_wdata = prev_rd;
-    due_en = 1'b0;
-    due_we = 1'b0;
-    due_addr = op_sess_q;
-    due_wdata = link_due_q;
-    head_en = 1'b0;
-    head_we = 1'b0;
-    head_addr = wheel_idx_t'(now_q);
-    head_wdata = head_rd;
+    wheel_en = 1'b0;
+    wheel_we = 1'b0;
+    wheel_addr = wheel_idx_t'(now_q);
+    wheel_wdata = wh_q;
     read_ctx = 1'b0;
     read_sess = op_sess_q;
+    neighbor = ctx_rd;
 
     unique case (seq_q)
 
-      // Clear contexts and wheel slots
+      // Clear session words and wheel slots
       SQ_SWEEP: begin
-        st_en = (32'(sweep_idx_q) < NUM_SESSIONS);
-        st_we = 1'b1;
-        st_addr = sess_idx_t'(sweep_idx_q);
-        st_wdata = '0;
-        cfg_en = st_en;
+        ctx_en = (32'(sweep_idx_q) < NUM_SESSIONS);
+        ctx_we = 1'b1;
+        ctx_addr = sess_idx_t'(sweep_idx_q);
+        ctx_wdata = '0;
+        cfg_en = ctx_en;
         cfg_we = 1'b1;
         cfg_addr = sess_idx_t'(sweep_idx_q);
         cfg_wdata = '0;
-        fu_en = st_en;
+        fu_en = ctx_en;
         fu_we = 1'b1;
         fu_addr = sess_idx_t'(sweep_idx_q);
         fu_wdata = '0;
-        next_en = st_en;
-        next_we = 1'b1;
-        next_addr = sess_idx_t'(sweep_idx_q);
-        next_wdata = '0;
-        head_en = (32'(sweep_idx_q) < WHEEL_SLOTS);
-        head_we = 1'b1;
-        head_addr = wheel_idx_t'(sweep_idx_q);
-        head_wdata = '0;
+        wheel_en = (32'(sweep_idx_q) < WHEEL_SLOTS);
+        wheel_we = 1'b1;
+        wheel_addr = wheel_idx_t'(sweep_idx_q);
+        wheel_wdata = '0;
       end
 
       // Commit the request the MAC took, or start an operation
       SQ_IDLE: begin
         if (do_commit) begin
-          st_en = 1'b1;
-          st_we = 1'b1;
-          st_addr = hd_sess_q;
-          st_wdata = hd_st_q;
+          ctx_en = 1'b1;
+          ctx_we = 1'b1;
+          ctx_addr = hd_sess_q;
+          ctx_wdata = hd_ctx_q;
         end else if (take_out) begin
           read_ctx  = 1'b1;
           read_sess = sess_idx_t'(xchg.out_session);
@@ -653,17 +651,15 @@ module swr_sched
           read_sess = sess_idx_t'(win_session);
         end else if (take_load) begin
           read_ctx  = 1'b1;
-          read_sess = sess_idx_t'(disp_out.session);
+          read_sess = qhead_q;
         end else if (take_walk) begin
-          head_en   = 1'b1;
-          head_addr = wheel_idx_t'(now_q + 1'b1);
+          wheel_en   = 1'b1;
+          wheel_addr = wheel_idx_t'(now_q + 1'b1);
         end
       end
 
-      // Write the decided context, then read what comes next
+      // Write the decided context, or start its list changes
       SQ_DEC: begin
-        st_en  = 1'b1;
-        st_we  = 1'b1;
         cfg_en = (op_q == OP_HOST) && (win.op == WIN_WRITE) && !dec_err;
         cfg_we = 1'b1;
         if (op_q == OP_OUT && !is_init && xchg.out_gen == st_rd.gen &&
@@ -683,71 +679,108 @@ module swr_sched
           fu_wdata = '0;
         end
         if (op_q == OP_WALK && !walk_due) begin
-          st_en = 1'b0;
-          read_ctx = next_rd.valid;
-          read_sess = next_rd.ptr;
-        end else if (op_q == OP_HOST && dec_err) begin
-          st_en = 1'b0;
+          read_ctx  = ctx_rd.next.valid;
+          read_sess = ctx_rd.next.ptr;
         end else if (dec_unlink) begin
-          head_en   = 1'b1;
-          head_addr = wheel_idx_t'(due_rd);
+          wheel_en   = 1'b1;
+          wheel_addr = wheel_idx_t'(ctx_rd.due);
         end else if (dec_link) begin
-          head_en   = 1'b1;
-          head_addr = wheel_idx_t'(now_q + dec_link_delta);
+          wheel_en   = 1'b1;
+          wheel_addr = wheel_idx_t'(now_q + dec_link_delta);
+        end else if (!dec_push_disp && !(op_q == OP_HOST && dec_err) && !dec_load) begin
+          ctx_en = 1'b1;
+          ctx_we = 1'b1;
         end
       end
 
-      // Unlink: the slot head or the previous session skips this one
-      SQ_UNL_WR: begin
-        if (head_rd.valid && head_rd.ptr == op_sess_q) begin
-          head_en = 1'b1;
-          head_we = 1'b1;
-          head_addr = wheel_idx_t'(due_rd);
-          head_wdata = next_rd;
-        end else begin
-          next_en = 1'b1;
-          next_we = 1'b1;
-          next_addr = prev_rd;
-          next_wdata = next_rd;
-        end
-        if (next_rd.valid) begin
-          prev_en = 1'b1;
-          prev_we = 1'b1;
-          prev_addr = next_rd.ptr;
-          prev_wdata = prev_rd;
+      // Unlink: the previous session skips this one
+      SQ_UNL_P: begin
+        ctx_en   = ax_q.prev.valid;
+        ctx_addr = ax_q.prev.ptr;
+      end
+
+      SQ_UNL_PW: begin
+        neighbor.next = ax_q.next;
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_addr = ax_q.prev.ptr;
+        ctx_wdata = neighbor;
+      end
+
+      // Unlink: the next session points back past this one
+      SQ_UNL_N: begin
+        ctx_en   = ax_q.next.valid;
+        ctx_addr = ax_q.next.ptr;
+      end
+
+      SQ_UNL_NW: begin
+        neighbor.prev = ax_q.prev;
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_addr = ax_q.next.ptr;
+        ctx_wdata = neighbor;
+      end
+
+      SQ_UNL_HW: begin
+        wheel_en = 1'b1;
+        wheel_we = 1'b1;
+        wheel_addr = unl_slot_q;
+        wheel_wdata = wh_q;
+        if (!ax_q.next.valid) begin
+          wheel_wdata.tail = ax_q.prev;
         end
       end
 
-      SQ_LNK_RD: begin
-        head_en   = 1'b1;
-        head_addr = wheel_idx_t'(link_due_q);
+      // Link at the tail of the due slot
+      SQ_LNK_H: begin
+        wheel_en   = 1'b1;
+        wheel_addr = wheel_idx_t'(link_due_q);
       end
 
-      // Link at the head of the due slot
-      SQ_LNK_WR: begin
-        next_en = 1'b1;
-        next_we = 1'b1;
-        next_addr = op_sess_q;
-        next_wdata = head_rd;
-        due_en = 1'b1;
-        due_we = 1'b1;
-        due_addr = op_sess_q;
-        due_wdata = link_due_q;
-        head_en = 1'b1;
-        head_we = 1'b1;
-        head_addr = wheel_idx_t'(link_due_q);
-        head_wdata = '{valid: 1'b1, ptr: op_sess_q};
-        if (head_rd.valid) begin
-          prev_en = 1'b1;
-          prev_we = 1'b1;
-          prev_addr = head_rd.ptr;
-          prev_wdata = op_sess_q;
-        end
+      SQ_LNK_T: begin
+        ctx_en   = wheel_rd.tail.valid;
+        ctx_addr = wheel_rd.tail.ptr;
+      end
+
+      SQ_LNK_TW: begin
+        neighbor.next = '{valid: 1'b1, ptr: op_sess_q};
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_addr = wh_q.tail.ptr;
+        ctx_wdata = neighbor;
+      end
+
+      SQ_LNK_HW: begin
+        wheel_en = 1'b1;
+        wheel_we = 1'b1;
+        wheel_addr = wheel_idx_t'(link_due_q);
+        wheel_wdata.tail = '{valid: 1'b1, ptr: op_sess_q};
+        wheel_wdata.head = wh_q.head.valid ? wh_q.head : '{valid: 1'b1, ptr: op_sess_q};
+      end
+
+      // Append to the dispatch queue
+      SQ_ENQ: begin
+        ctx_en   = !q_empty_q;
+        ctx_addr = qtail_q;
+      end
+
+      SQ_ENQ_W: begin
+        neighbor.qnext = op_sess_q;
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_addr = qtail_q;
+        ctx_wdata = neighbor;
+      end
+
+      SQ_X_WR: begin
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_wdata = ax_q;
       end
 
       SQ_WALK_HD: begin
-        read_ctx  = head_rd.valid;
-        read_sess = head_rd.ptr;
+        read_ctx  = wheel_rd.head.valid;
+        read_sess = wheel_rd.head.ptr;
       end
 
       SQ_WALK_NEXT: begin
@@ -760,24 +793,15 @@ module swr_sched
 
     // Read a whole context
     if (read_ctx) begin
-      st_en = 1'b1;
-      st_we = 1'b0;
-      st_addr = read_sess;
+      ctx_en = 1'b1;
+      ctx_we = 1'b0;
+      ctx_addr = read_sess;
       cfg_en = 1'b1;
       cfg_we = 1'b0;
       cfg_addr = read_sess;
       fu_en = 1'b1;
       fu_we = 1'b0;
       fu_addr = read_sess;
-      next_en = 1'b1;
-      next_we = 1'b0;
-      next_addr = read_sess;
-      prev_en = 1'b1;
-      prev_we = 1'b0;
-      prev_addr = read_sess;
-      due_en = 1'b1;
-      due_we = 1'b0;
-      due_addr = read_sess;
     end
   end
 
@@ -788,7 +812,8 @@ module swr_sched
       op_q <= OP_OUT;
       op_sess_q <= '0;
       walk_next_q <= '0;
-      link_pending_q <= 1'b0;
+      need_link_q <= 1'b0;
+      need_enq_q <= 1'b0;
       link_due_q <= '0;
       sweep_idx_q <= '0;
     end else begin
@@ -804,23 +829,73 @@ module swr_sched
         op_sess_q <= sess_idx_t'(win_session);
       end else if (take_load) begin
         op_q <= OP_LOAD;
-        op_sess_q <= sess_idx_t'(disp_out.session);
+        op_sess_q <= qhead_q;
       end else if (take_walk) begin
         op_q <= OP_WALK;
       end
       if (seq_q == SQ_WALK_HD) begin
-        op_sess_q <= head_rd.ptr;
+        op_sess_q <= wheel_rd.head.ptr;
       end
       if (seq_q == SQ_WALK_NEXT) begin
         op_sess_q <= walk_next_q.ptr;
       end
       if (seq_q == SQ_DEC) begin
-        link_pending_q <= dec_link;
-        link_due_q <= now_q + dec_link_delta;
-        walk_next_q <= next_rd;
+        need_link_q <= dec_link;
+        need_enq_q  <= dec_push_disp;
+        link_due_q  <= now_q + dec_link_delta;
+        walk_next_q <= ctx_rd.next;
         if (op_q == OP_WALK && !walk_due) begin
-          op_sess_q <= next_rd.ptr;
+          op_sess_q <= ctx_rd.next.ptr;
         end
+      end
+    end
+  end
+
+  // Session word and wheel slot held through the list changes
+  always_ff @(posedge clk) begin
+    if (seq_q == SQ_DEC) begin
+      ax_q <= ax_new;
+      unl_slot_q <= wheel_idx_t'(ctx_rd.due);
+    end
+    if (seq_q == SQ_UNL_P) begin
+      wh_q <= wh_unl;
+    end
+    if (seq_q == SQ_UNL_HW) begin
+      ax_q.next <= '0;
+      ax_q.prev <= '0;
+    end
+    if (seq_q == SQ_LNK_T) begin
+      wh_q <= wheel_rd;
+    end
+    if (seq_q == SQ_LNK_HW) begin
+      ax_q.prev <= wh_q.tail;
+      ax_q.next <= '0;
+      ax_q.due  <= link_due_q;
+    end
+  end
+
+  // Dispatch queue pointers
+  assign disp_pop = (seq_q == SQ_DEC) && (op_q == OP_LOAD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_empty_q <= 1'b1;
+      qhead_q   <= '0;
+      qtail_q   <= '0;
+    end else begin
+      if (disp_pop) begin
+        qhead_q <= ctx_rd.qnext;
+        if (op_sess_q == qtail_q) begin
+          q_empty_q <= 1'b1;
+        end
+      end
+      if (seq_q == SQ_ENQ && q_empty_q) begin
+        qhead_q   <= op_sess_q;
+        qtail_q   <= op_sess_q;
+        q_empty_q <= 1'b0;
+      end
+      if (seq_q == SQ_ENQ_W) begin
+        qtail_q <= op_sess_q;
       end
     end
   end
@@ -848,10 +923,7 @@ module swr_sched
     end
   end
 
-  // Queue pushes and pops
-  assign disp_push = dec_push_disp;
-  assign disp_in = '{session: session_t'(op_sess_q), gen: st_rd.gen};
-  assign disp_pop = do_commit || (seq_q == SQ_DEC && op_q == OP_LOAD && !dec_load);
+  // Queue and port pulses
   assign close_push = dec_push_close;
   assign xchg.out_ready = dec_out_ready;
   assign avg_claim_valid = dec_claim;
@@ -928,15 +1000,15 @@ module swr_sched
           fu_t1: fu_rd.t1,
           fu_t4: fu_rd.t4
       };
-      hd_st_q <= st_rd;
-      hd_st_q.state <= SS_FLIGHT;
-      hd_st_q.queued <= 1'b0;
-      hd_st_q.retry <= 1'b0;
-      hd_st_q.token <= next_token(st_rd.token);
+      hd_ctx_q <= ctx_rd;
+      hd_ctx_q.st.state <= SS_FLIGHT;
+      hd_ctx_q.st.queued <= 1'b0;
+      hd_ctx_q.st.retry <= 1'b0;
+      hd_ctx_q.st.token <= next_token(st_rd.token);
       hd_burst_seq_q <= st_rd.burst_seq;
       if (st_rd.count == '0 && !st_rd.retry) begin
-        hd_st_q.burst_seq <= st_rd.burst_seq + 1'b1;
-        hd_st_q.burst_start <= now_q;
+        hd_ctx_q.st.burst_seq <= st_rd.burst_seq + 1'b1;
+        hd_ctx_q.st.burst_start <= now_q;
         hd_burst_seq_q <= st_rd.burst_seq + 1'b1;
       end
     end
