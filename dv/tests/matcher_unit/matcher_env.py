@@ -65,8 +65,10 @@ def decode_counters(value):
 class MatcherEnv:
     """Drives every port once per cycle at the falling edge and samples transfers."""
 
-    def __init__(self, dut, seed=1, ready_prob=1.0, answer_delay=(2, 2), accept_delay=(1, 4)):
+    def __init__(self, dut, seed=1, ready_prob=1.0, answer_delay=(2, 2), accept_delay=(1, 4),
+                 core=None):
         self.dut = dut
+        self.core = core if core is not None else dut.u_dut
         self.rng = random.Random(seed)
         self.ready_prob = ready_prob
         self.answer_delay = answer_delay
@@ -305,7 +307,7 @@ class MatcherEnv:
             done["join"] = (int(dut.join_req_op.value), int(dut.join_req_slot.value),
                             int(dut.join_req_tag.value))
         assert int(dut.join_rsp_ready.value) == 1, "join answers must always be taken"
-        if int(dut.u_dut.r2_valid.value) and int(dut.u_dut.s2_stall.value):
+        if int(self.core.r2_valid.value) and int(self.core.s2_stall.value):
             self.stall_cycles += 1
         return done
 

@@ -1,0 +1,8 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/matcher/matcher.f
+../../../rtl/checkers/swr_matcher_chk.sv
+../matcher_unit/tb_matcher_unit.sv
+tb_matcher_lite.sv

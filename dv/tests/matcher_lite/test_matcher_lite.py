@@ -1,0 +1,84 @@
+"""Responder-only matcher build with 64 sessions."""
+import os
+import random
+import sys
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "matcher_unit"))
+
+from matcher_env import (MASK48, MEAS_DONE, MEAS_TX, OUT_NEXT, OUT_RETRY, RXK_FRAME,  # noqa: E402
+                         RXK_REPORT, TXK_ACK, TXS_NO_ACK, TXS_SENT, MatcherEnv)
+
+
+async def setup(dut, **kwargs):
+    env = MatcherEnv(dut, core=dut.u_tb.u_dut, **kwargs)
+    await env.start()
+    await env.wait_sweep()
+    return env
+
+
+@cocotb.test()
+async def test_lite_sessions(dut):
+    """Every one of the 64 sessions completes an exchange, some after a retry."""
+    env = await setup(dut, seed=3, ready_prob=0.7, answer_delay=(2, 12))
+    rng = random.Random(5)
+    credits = 16
+    tags = iter(range(1 << 20))
+    done = []
+
+    async def session_run(session):
+        nonlocal credits
+        while credits == 0:
+            await ClockCycles(dut.clk, 1)
+        credits -= 1
+        retry = rng.random() < 0.3
+        env.open(session, 1, retries_left=1 if retry else 0)
+        token = 1
+        if retry:
+            env.txd(session, 1, next(tags) & 0xFF, status=TXS_NO_ACK, delay=rng.randint(1, 20))
+            await env.wait_for(lambda: any(o["session"] == session and o["kind"] == OUT_RETRY
+                                           for o in env.outcomes), what="retry")
+            token = 2
+            env.open(session, 2, retry=1)
+        tx_tag, rx_tag = next(tags) & 0xFF, next(tags) & 0xFF
+        t1 = rng.getrandbits(48)
+        env.frame(tx_tag, MEAS_TX, t1)
+        env.frame(rx_tag, MEAS_DONE, (t1 + 5000) & MASK48, delay=rng.randint(0, 100))
+        env.txd(session, token, tx_tag, delay=rng.randint(1, 20))
+        env.rx(session, token, rx_tag, delay=rng.randint(1, 20))
+        await env.wait_for(lambda: any(o["session"] == session and o["kind"] == OUT_NEXT
+                                       for o in env.outcomes), limit=40000, what="exchange")
+        done.append((session, token, t1))
+
+    async def credit_loop():
+        nonlocal credits
+        seen = 0
+        while True:
+            await ClockCycles(dut.clk, 1)
+            credits += env.credits - seen
+            seen = env.credits
+
+    cocotb.start_soon(credit_loop())
+    tasks = [cocotb.start_soon(session_run(session)) for session in range(64)]
+    for task in tasks:
+        await task
+    await env.wait_for(lambda: len(env.records) == 64 and env.credits == 64, what="records")
+    got = sorted((r["session"], r["token"], r["status"], r["t1"]) for r in env.records)
+    assert got == sorted((s, t, "COMPLETE", t1) for s, t, t1 in done)
+    env.log.info("64 sessions done, counters %s", env.counters())
+
+
+@cocotb.test()
+async def test_lite_initiator_events(dut):
+    """Initiator events are discarded and counted in the responder-only build."""
+    env = await setup(dut)
+    env.rx(9, 4, 0x10, kind=RXK_FRAME, delay=1)
+    env.rx(9, 5, 0x11, kind=RXK_REPORT, fu=(4, 1, 2), delay=2)
+    env.txd(9, 4, 0x12, kind=TXK_ACK, status=TXS_SENT, delay=3)
+    await env.idle(30)
+    counts = env.counters()
+    assert counts["no_burst"] == 2 and counts["protocol"] == 1, counts
+    assert not env.records and not env.outcomes
+    assert int(dut.avg_valid.value) == 0
