@@ -5,6 +5,7 @@ import numpy as np
 from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
+from swrmodel import rtt
 
 from . import regs, sessions
 from .config import BlockConfig, program, standard_map
@@ -230,6 +231,7 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
                         limit=600000):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
+    config.carrier_recip = rtt.carrier_recip(5.18e9)
     await env.host.wait_sweep()
     await program(env.host, config)
 
@@ -257,32 +259,31 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
     peer.scoreboard.check()
     assert len(summaries) == 1, f"{len(summaries)} burst summaries"
     assert summaries[0][0] == exchanges, "the summary came before an exchange record"
-    return peer, summaries[0][1]
+    return peer, summaries[0][1], config
 
 
 async def initiator_burst(env):
     """Every report one exchange late, the last one in a report-only event"""
-    peer, summary = await run_initiator(env, 10, exchanges=4)
-    check_summary(env, peer, summary)
+    peer, summary, config = await run_initiator(env, 10, exchanges=4)
+    check_summary(env, peer, summary, config, 10)
 
 
 async def initiator_missing_report(env):
     """The last report never comes, so that exchange ends with no report"""
     config_timeout = 200000
     await env.host.write32(regs.XCHG_REPORT_TIMEOUT, config_timeout)
-    peer, summary = await run_initiator(env, 11, exchanges=3, report_last=False)
-    check_summary(env, peer, summary)
+    peer, summary, config = await run_initiator(env, 11, exchanges=3, report_last=False)
+    check_summary(env, peer, summary, config, 11)
 
 
-def check_summary(env, peer, summary):
+def check_summary(env, peer, summary, config, session):
     """Burst summary against the model's RTT and averaging"""
-    from swrmodel import rtt
-
-    values = [rtt.rtt_ps(t1, t2, t3, t4, cfo, 0) for _, _, t1, t2, t3, t4, cfo in peer.completed]
-    expected = rtt.average(values, 0x20)
+    burst = rtt.Burst(session, 1, trim_frac=config.trim_frac, recip=config.carrier_recip)
+    for t1, t2, t3, t4, cfo, valid in peer.ended:
+        burst.exchange(t1, t2, t3, t4, cfo, valid)
+    expected = burst.summary()
     env.log(f"summary {summary}, model {expected}")
-    assert summary["n_stored"] == expected.n_stored
-    assert summary["n_used"] == expected.n_used
-    if expected.valid:
-        assert summary["rtt_min"] == expected.minimum
-        assert summary["rtt_mean"] == expected.mean
+    wrong = {name: (summary[name], value) for name, value in expected.items()
+             if summary[name] != value}
+    assert not wrong, f"summary fields (seen, expected): {wrong}"
+    assert summary["word"] >> 176 == 0, "reserved summary bits are not zero"

@@ -209,7 +209,7 @@ class InitiatorPeer:
         self.peer_tokens = peer_tokens or {}
         self.requests = 0
         self.tasks = []
-        self.completed = []  # (session, token, t1, t2, t3, t4, cfo)
+        self.ended = []  # (t1, t2, t3, t4, cfo, stamps_valid) of every exchange, in record order
 
     def start(self):
         cocotb.start_soon(self._loop())
@@ -274,6 +274,7 @@ class InitiatorPeer:
                 fields = ex.initiator_record(request.session, token, rx, tx, None)
                 fields["burst_seq"] = 1
                 self.scoreboard.expect(fields)
+                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False))
                 held = None
             await tones
             await env.mac.txd.send(TxDone(request.session, token, ack_tag, 1, 3))
@@ -299,6 +300,7 @@ class InitiatorPeer:
                 fields = ex.initiator_record(request.session, token, rx, tx, None)
                 fields["burst_seq"] = 1
                 self.scoreboard.expect(fields)
+                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False))
 
     async def _finished(self):
         return await measurements_finished(self.env.host)
@@ -313,6 +315,5 @@ class InitiatorPeer:
                                      (follow_up[2], follow_up[3]))
         fields["burst_seq"] = 1
         self.scoreboard.expect(fields)
-        if fields["status"] == ex.XST["XST_COMPLETE"]:
-            self.completed.append((request.session, token, fields["t1"], fields["t2"],
-                                   fields["t3"], fields["t4"], rx.cfo_hz))
+        self.ended.append((fields["t1"], fields["t2"], fields["t3"], fields["t4"], rx.cfo_hz,
+                           fields["status"] == ex.XST["XST_COMPLETE"]))

@@ -93,7 +93,9 @@ def decode(word):
     """Record from its 256-bit word; summaries keep their own fields"""
     rtype = word & 0xF
     if rtype == REC["REC_SUMMARY"]:
-        return SUMMARY_REC.unpack(word)
+        fields = SUMMARY_REC.unpack(word)
+        fields["word"] = word
+        return fields
     fields = XCHG_REC.unpack(word)
     return Record(word=word, **fields)
 
