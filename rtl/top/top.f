@@ -1,0 +1,3 @@
+-F ../swr_ftm_full.f
+swr_ftm_lite.sv
+-F ../sim.f
