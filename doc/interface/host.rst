@@ -78,6 +78,65 @@ Host ports
 
 The AXI4 master has no ID signals and no read channels.
 
+Inside the core, ``swr_host`` connects to the other units through these
+ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``cfg``
+     - out, ``core_cfg_t``
+     - the configuration registers below
+   * - ``time_now``, ``time_epoch``
+     - in, 48 and 4 bits
+     - current time and trim epoch from the time base
+   * - ``sweep_busy``
+     - in
+     - the scheduler or the matcher is sweeping its tables
+   * - ``counters``
+     - in, 24 x 32 bits
+     - counter values kept by the units, indexed as in the counter table
+   * - ``sess_win``, ``tone_win``, ``pulse_win``
+     - ``swr_win_if.host``
+     - table windows of the scheduler, the ingest and the refinement
+   * - ``xrec``, ``srec``
+     - ``swr_vr_if.dst``, 256 bits
+     - exchange records from the matcher, burst summaries from the averaging
+       unit
+   * - ``xrec_done_valid``, ``xrec_done_session``, ``xrec_done_token``
+     - out, 1, 8 and 8 bits
+     - an exchange record was accepted
+   * - ``credit``
+     - ``swr_credit_if.host``
+     - result space and reservations
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - AP-full
+     - AP-lite
+     - Meaning
+   * - ``NUM_CHAINS``, ``LOG2N_MAX``, ``NUM_SESSIONS``
+     - 4, 11, 256
+     - 2, 10, 64
+     - build limits shown in ``BUILD``
+   * - ``HAS_INIT``, ``HAS_AVG``, ``HAS_RING``
+     - 1, 1, 1
+     - 0, 0, 0
+     - initiator role, averaging unit, ring writer instead of the FIFO
+   * - ``FIFO_RECORDS``
+     - 
+     - 32
+     - result FIFO depth in records
+   * - ``RING_BURSTS``
+     - 4
+     - 
+     - ring bursts in flight, also the records held in the host
+
 AXI4-Lite transfers
 ~~~~~~~~~~~~~~~~~~~
 
@@ -160,7 +219,7 @@ reads back the last value written). Reset values are hexadecimal.
      - ``RESERVED``
      - RO
      - 0
-     - [11:0] records reserved and not yet delivered
+     - [16:0] records reserved and not yet accepted
    * - 0x0020
      - ``TIME_LO``
      - RO
@@ -318,38 +377,41 @@ descriptor throughout a measurement.
    * - 0x0400
      - ``CIR_TAIL``
      - RW
-     - 40000
+     - 80200
      - [10:0] ``tail_start``, [19:16] ``tail_log2len``
    * - 0x0404
      - ``DET_NOISE_K``
      - RW
-     - 0
+     - 1000
      - [15:0] ``noise_k``
    * - 0x0408
      - ``DET_PEAK_F``
      - RW
-     - 0
+     - 2027
      - [15:0] ``peak_f``
    * - 0x040C
      - ``DET_WINDOW``
      - RW
-     - 0
+     - 400040
      - [10:0] ``window``, [26:16] ``precursor``
    * - 0x0410
      - ``DET_MIN_SNR``
      - RW
-     - 0
+     - 1B
      - [7:0] ``min_snr``
    * - 0x0420
      - ``REFINE_CTRL``
      - RW
-     - 8
+     - 8180008
      - [7:0] ``fit_tol`` in 1/8 sample, [31:16] ``path_thresh``
 
 The fields drive ``cir_cfg``, ``det_cfg`` and ``refine_cfg`` unchanged. Their
-formats are given in the CIR and refinement sections. The reset values of
-the detector fields are placeholders until the refinement's model study
-fixes them, so you must program them before you enable the ingest.
+formats are given in the CIR and refinement sections. The reset values are
+the ones the refinement's model study fixed for 80 MHz channels at 1024
+points: k of 12 dB, f of -9 dB, a search window and pre-cursor span of 64
+samples, a minimum SNR of 10 dB, a credible path at -15 dB and a noise tail
+of 256 samples from index 512. The tail start is taken modulo N, so
+program ``CIR_TAIL`` for other transform sizes.
 
 .. list-table:: Exchanges and averaging
    :header-rows: 1
@@ -409,23 +471,18 @@ An index not listed reads zero.
      - measurements dropped, one counter per cause ``MEAS_DROP_*``
    * - 7, 8
      - ``MEAS_DONE``, ``MEAS_INVALID``
-     - measurements finished with a valid and an invalid first path
-   * - 9
-     - ``FTAB_EVICT``
-     - frame-table entries reallocated while unclaimed
-   * - 10 to 13
-     - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_UNEXP``
-     - MAC events discarded as duplicate, stale, out of order, or peer frames
-       with no live burst
-   * - 14
-     - ``MATCH_TIMEOUT``
-     - exchange slots ended by timeout
-   * - 15 to 17
-     - ``SCHED_REQ``, ``SCHED_RETRY``, ``SCHED_DEFER``
-     - send requests issued, retries issued, sessions put back on the wheel
-   * - 18
-     - ``AVG_BURSTS``
-     - burst summaries produced
+     - measurement results with a valid and an invalid first path
+   * - 9 to 11
+     - ``FTAB_EVICT``, ``FTAB_CLAIM_LOST``, ``FTAB_ORPHAN``
+     - frame-table entries reallocated while unclaimed or while claimed, and
+       CFO values or results that found no entry
+   * - 12
+     - ``INGEST_MARK_LOST``
+     - frame-table status marks the ingest could not place
+   * - 13 to 18
+     - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_NO_BURST``,
+       ``MATCH_UNMATCHED``, ``MATCH_PROTOCOL``
+     - the matcher's discard and error counters, zero-extended from 16 bits
    * - 24, 25
      - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
      - exchange records and burst summaries accepted
@@ -673,6 +730,10 @@ complete, ``RING_STATUS`` then shows idle and the ``RING_IDLE`` cause is set.
 Records that were not yet written stay in the host interface until you set
 the enable again. ``RING_STATUS`` running is high while the enable is set
 and there is no error.
+
+A write to ``RING_SIZE`` sets both indices to zero, so the ring starts
+empty at its new size. A write to ``RING_WR_INDEX`` restarts the writer at
+that slot.
 
 These writes are refused with SLVERR: ``RING_BASE_LO``, ``RING_BASE_HI``,
 ``RING_SIZE`` and ``RING_WR_INDEX`` while the enable is set or the ring is

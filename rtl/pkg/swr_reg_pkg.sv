@@ -135,30 +135,30 @@ package swr_reg_pkg;
   localparam int unsigned CNT_UNIT_NUM = 24;
   localparam int unsigned CNT_NUM = 32;
   typedef enum int unsigned {
-    CNT_DROP_BUSY      = 0,
-    CNT_DROP_NOEVT     = 1,
-    CNT_DROP_MAP       = 2,
-    CNT_DROP_SIZE      = 3,
-    CNT_DROP_OVFL      = 4,
-    CNT_DROP_COUNT     = 5,
-    CNT_DROP_INCMP     = 6,
-    CNT_MEAS_DONE      = 7,
-    CNT_MEAS_INVALID   = 8,
-    CNT_FTAB_EVICT     = 9,
-    CNT_MATCH_DUP      = 10,
-    CNT_MATCH_STALE    = 11,
-    CNT_MATCH_OOO      = 12,
-    CNT_MATCH_UNEXP    = 13,
-    CNT_MATCH_TIMEOUT  = 14,
-    CNT_SCHED_REQ      = 15,
-    CNT_SCHED_RETRY    = 16,
-    CNT_SCHED_DEFER    = 17,
-    CNT_AVG_BURSTS     = 18,
-    CNT_HOST_EXCHANGES = 24,
-    CNT_HOST_SUMMARIES = 25,
-    CNT_HOST_DELIVERED = 26,
-    CNT_HOST_RING_ERR  = 27,
-    CNT_HOST_STRAY     = 28
+    CNT_DROP_BUSY        = 0,
+    CNT_DROP_NOEVT       = 1,
+    CNT_DROP_MAP         = 2,
+    CNT_DROP_SIZE        = 3,
+    CNT_DROP_OVFL        = 4,
+    CNT_DROP_COUNT       = 5,
+    CNT_DROP_INCMP       = 6,
+    CNT_MEAS_DONE        = 7,
+    CNT_MEAS_INVALID     = 8,
+    CNT_FTAB_EVICT       = 9,
+    CNT_FTAB_CLAIM_LOST  = 10,
+    CNT_FTAB_ORPHAN      = 11,
+    CNT_INGEST_MARK_LOST = 12,
+    CNT_MATCH_DUP        = 13,
+    CNT_MATCH_STALE      = 14,
+    CNT_MATCH_OOO        = 15,
+    CNT_MATCH_NO_BURST   = 16,
+    CNT_MATCH_UNMATCHED  = 17,
+    CNT_MATCH_PROTOCOL   = 18,
+    CNT_HOST_EXCHANGES   = 24,
+    CNT_HOST_SUMMARIES   = 25,
+    CNT_HOST_DELIVERED   = 26,
+    CNT_HOST_RING_ERR    = 27,
+    CNT_HOST_STRAY       = 28
   } counter_e;
   localparam int unsigned CNT_DROP_FIRST = 0;
   localparam int unsigned CNT_DROP_NUM = 7;
@@ -180,14 +180,14 @@ package swr_reg_pkg;
   localparam logic [4:0] RING_LOG2_RESET = 5'd8;
   localparam logic [3:0] RING_CACHE_RESET = 4'b0011;
 
-  // Detector defaults, provisional until the refinement study fixes them
-  localparam logic [10:0] CIR_TAIL_START_RESET = 11'd0;
-  localparam logic [3:0] CIR_TAIL_LOG2_RESET = 4'd4;
-  localparam logic [15:0] DET_NOISE_K_RESET = 16'd0;
-  localparam logic [15:0] DET_PEAK_F_RESET = 16'd0;
-  localparam logic [10:0] DET_WINDOW_RESET = 11'd0;
-  localparam logic [10:0] DET_PRECURSOR_RESET = 11'd0;
-  localparam logic [7:0] DET_MIN_SNR_RESET = 8'd0;
-  localparam logic [15:0] REFINE_PATH_THRESH_RESET = 16'd0;
+  // Detector defaults from the refinement study at 80 MHz and 1024 points
+  localparam logic [10:0] CIR_TAIL_START_RESET = 11'd512;
+  localparam logic [3:0] CIR_TAIL_LOG2_RESET = 4'd8;
+  localparam logic [15:0] DET_NOISE_K_RESET = 16'd4096;
+  localparam logic [15:0] DET_PEAK_F_RESET = 16'd8231;
+  localparam logic [10:0] DET_WINDOW_RESET = 11'd64;
+  localparam logic [10:0] DET_PRECURSOR_RESET = 11'd64;
+  localparam logic [7:0] DET_MIN_SNR_RESET = 8'd27;
+  localparam logic [15:0] REFINE_PATH_THRESH_RESET = 16'd2072;
 
 endpackage

@@ -1,0 +1,12 @@
+../../../rtl/pkg/swr_pkg.sv
+../../../rtl/pkg/swr_cfg_pkg.sv
+../../../rtl/pkg/swr_reg_pkg.sv
+../../../rtl/if/swr_win_if.sv
+../../../rtl/if/swr_vr_if.sv
+../../../rtl/if/swr_credit_if.sv
+../../../rtl/common/swr_ram_sp.sv
+../../../rtl/common/swr_fifo_ram.sv
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/host/host.f
+../../../rtl/checkers/swr_host_chk.sv
+tb_host_lite.sv

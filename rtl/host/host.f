@@ -1,0 +1,5 @@
+swr_host_regs.sv
+swr_host_records.sv
+swr_host_fifo.sv
+swr_host_ring.sv
+swr_host.sv

@@ -1,0 +1,605 @@
+// Host interface
+
+module swr_host
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+  import swr_reg_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 4,
+    parameter int unsigned LOG2N_MAX = 11,
+    parameter int unsigned NUM_SESSIONS = 256,
+    parameter bit HAS_INIT = 1'b1,
+    parameter bit HAS_AVG = 1'b1,
+    parameter bit HAS_RING = 1'b1,
+    parameter int unsigned CREDIT_W = 12,
+    parameter int unsigned FIFO_RECORDS = 32,
+    parameter int unsigned RING_BURSTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite slave
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ADDR_W-1:0] s_axil_awaddr,   // bits [1:0] are ignored
+    input  logic [       2:0] s_axil_awprot,   // every access is allowed
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              s_axil_awvalid,
+    output logic              s_axil_awready,
+    input  logic [DATA_W-1:0] s_axil_wdata,
+    input  logic [       3:0] s_axil_wstrb,
+    input  logic              s_axil_wvalid,
+    output logic              s_axil_wready,
+    output logic [       1:0] s_axil_bresp,
+    output logic              s_axil_bvalid,
+    input  logic              s_axil_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ADDR_W-1:0] s_axil_araddr,   // bits [1:0] are ignored
+    input  logic [       2:0] s_axil_arprot,   // every access is allowed
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              s_axil_arvalid,
+    output logic              s_axil_arready,
+    output logic [DATA_W-1:0] s_axil_rdata,
+    output logic [       1:0] s_axil_rresp,
+    output logic              s_axil_rvalid,
+    input  logic              s_axil_rready,
+    output logic              irq,
+
+    // AXI4 ring master
+    output logic [ 63:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic [  3:0] m_axi_awcache,
+    output logic [  2:0] m_axi_awprot,
+    output logic         m_axi_awvalid,
+    input  logic         m_axi_awready,
+    output logic [127:0] m_axi_wdata,
+    output logic [ 15:0] m_axi_wstrb,
+    output logic         m_axi_wlast,
+    output logic         m_axi_wvalid,
+    input  logic         m_axi_wready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  1:0] m_axi_bresp,    // unused in AP-lite
+    input  logic         m_axi_bvalid,   // unused in AP-lite
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         m_axi_bready,
+
+    // Block configuration and status
+    output core_cfg_t                          cfg,
+    input  ts_t                                time_now,
+    input  epoch_t                             time_epoch,
+    input  logic                               sweep_busy,
+    input  logic      [CNT_UNIT_NUM-1:0][31:0] counters,
+
+    // Table windows
+    swr_win_if.host sess_win,
+    swr_win_if.host tone_win,
+    swr_win_if.host pulse_win,
+
+    // Records and result space
+    swr_vr_if.dst xrec,
+    swr_vr_if.dst srec,
+    output logic xrec_done_valid,
+    output session_t xrec_done_session,
+    output token_t xrec_done_token,
+    swr_credit_if.host credit
+);
+
+  localparam int unsigned COUNT_W = RING_IDX_W + 1;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned WIN_AW = 16;
+
+  typedef enum logic [1:0] {
+    TGT_TONE,
+    TGT_PULSE,
+    TGT_SESSION
+  } win_target_e;
+
+  typedef struct packed {
+    logic hit;
+    logic refuse;
+    win_target_e target;
+    win_op_e op;
+    logic [WIN_AW-1:0] addr;
+  } win_sel_t;
+
+  typedef enum logic [1:0] {
+    WIN_IDLE,
+    WIN_HOLD,
+    WIN_REQ
+  } win_state_e;
+
+  // Decode a window access
+  function automatic win_sel_t win_decode(logic [ADDR_W-1:2] word, logic is_write);
+    win_sel_t sel;
+    sel.hit = 1'b1;
+    sel.refuse = 1'b0;
+    sel.target = TGT_TONE;
+    sel.op = is_write ? WIN_WRITE : WIN_READ;
+    sel.addr = '0;
+    if (word[15:11] == WIN_TONE_BASE[15:11]) begin
+      sel.addr = WIN_AW'(word[10:2]);
+    end else if (word[15:11] == WIN_PULSE_BASE[15:11]) begin
+      sel.target = TGT_PULSE;
+      sel.addr   = WIN_AW'(word[10:2]);
+    end else if (word[15:13] == WIN_SESSION_BASE[15:13]) begin
+      sel.target = TGT_SESSION;
+      sel.addr   = WIN_AW'(word[12:2]);
+      sel.refuse = 9'(word[12:5]) >= 9'(NUM_SESSIONS);
+    end else if (word[15:10] == WIN_ACTION_BASE[15:10]) begin
+      sel.target = TGT_SESSION;
+      sel.op     = WIN_ACTION;
+      sel.addr   = WIN_AW'(word[9:2]);
+      sel.refuse = !is_write || 9'(word[9:2]) >= 9'(NUM_SESSIONS);
+    end else begin
+      sel.hit = 1'b0;
+    end
+    return sel;
+  endfunction
+
+  // Address, data and read holding registers
+  logic aw_full_q;
+  reg_addr_t aw_addr_q;
+  logic w_full_q;
+  logic [DATA_W-1:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic ar_full_q;
+  reg_addr_t ar_addr_q;
+  logic b_valid_q;
+  logic [1:0] b_resp_q;
+  logic r_valid_q;
+  logic [1:0] r_resp_q;
+  logic [DATA_W-1:0] r_data_q;
+
+  // Window engine
+  win_state_e win_state_q;
+  logic win_write_q;
+  win_target_e win_target_q;
+  win_op_e win_op_q;
+  logic [WIN_AW-1:0] win_addr_q;
+  logic [DATA_W-1:0] win_wdata_q;
+
+  logic win_busy;
+  logic win_ack;
+  logic win_err;
+  logic [DATA_W-1:0] win_rdata;
+  logic win_done;
+
+  win_sel_t wsel;
+  win_sel_t rsel;
+  logic wr_ready;
+  logic wr_reg;
+  logic wr_refused;
+  logic wr_win_want;
+  logic rd_ready;
+  logic rd_reg;
+  logic rd_refused;
+  logic rd_win_want;
+  logic start_write;
+  logic start_read;
+
+  logic reg_wr_err;
+  logic [DATA_W-1:0] reg_rd_data;
+  logic reg_rd_err;
+  logic reg_rd_wait;
+
+  assign s_axil_awready = rst_n && !aw_full_q;
+  assign s_axil_wready = rst_n && !w_full_q;
+  assign s_axil_arready = rst_n && !ar_full_q;
+  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bresp = b_resp_q;
+  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rresp = r_resp_q;
+  assign s_axil_rdata = r_data_q;
+
+  assign wsel = win_decode(aw_addr_q[ADDR_W-1:2], 1'b1);
+  assign rsel = win_decode(ar_addr_q[ADDR_W-1:2], 1'b0);
+
+  // Execute writes: registers at once, windows through the engine
+  assign wr_ready = aw_full_q && w_full_q && !b_valid_q && !(win_busy && win_write_q);
+  assign wr_reg = wr_ready && !wsel.hit;
+  assign wr_refused = wr_ready && wsel.hit && (wsel.refuse || w_strb_q != 4'hF);
+  assign wr_win_want = wr_ready && wsel.hit && !wsel.refuse && w_strb_q == 4'hF;
+
+  // Execute reads the same way
+  assign rd_ready = ar_full_q && !r_valid_q && !(win_busy && !win_write_q);
+  assign rd_reg = rd_ready && !rsel.hit && !reg_rd_wait;
+  assign rd_refused = rd_ready && rsel.hit && rsel.refuse;
+  assign rd_win_want = rd_ready && rsel.hit && !rsel.refuse;
+
+  // Start one window access at a time, writes first
+  assign start_write = win_state_q == WIN_IDLE && wr_win_want;
+  assign start_read = win_state_q == WIN_IDLE && !wr_win_want && rd_win_want;
+  assign win_busy = win_state_q != WIN_IDLE;
+  assign win_done = win_state_q == WIN_REQ && win_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_resp_q  <= RESP_OKAY;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_full_q <= 1'b1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_full_q <= 1'b1;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        b_valid_q <= 1'b0;
+      end
+      if (wr_reg || wr_refused || (win_done && win_write_q)) begin
+        aw_full_q <= 1'b0;
+        w_full_q  <= 1'b0;
+        b_valid_q <= 1'b1;
+        if (wr_reg) begin
+          b_resp_q <= reg_wr_err ? RESP_SLVERR : RESP_OKAY;
+        end else if (wr_refused) begin
+          b_resp_q <= RESP_SLVERR;
+        end else begin
+          b_resp_q <= win_err ? RESP_SLVERR : RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_addr_q <= {s_axil_awaddr[ADDR_W-1:2], 2'b00};
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_full_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_resp_q  <= RESP_OKAY;
+      r_data_q  <= '0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_full_q <= 1'b1;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        r_valid_q <= 1'b0;
+      end
+      if (rd_reg || rd_refused || (win_done && !win_write_q)) begin
+        ar_full_q <= 1'b0;
+        r_valid_q <= 1'b1;
+        if (rd_reg) begin
+          r_resp_q <= reg_rd_err ? RESP_SLVERR : RESP_OKAY;
+          r_data_q <= reg_rd_data;
+        end else if (rd_refused || win_err) begin
+          r_resp_q <= RESP_SLVERR;
+          r_data_q <= '0;
+        end else begin
+          r_resp_q <= RESP_OKAY;
+          r_data_q <= win_rdata;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      ar_addr_q <= {s_axil_araddr[ADDR_W-1:2], 2'b00};
+    end
+  end
+
+  // Window requests wait for the initialization sweep to end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_state_q <= WIN_IDLE;
+      win_write_q <= 1'b0;
+    end else begin
+      unique case (win_state_q)
+        WIN_IDLE: begin
+          if (start_write || start_read) begin
+            win_state_q <= sweep_busy ? WIN_HOLD : WIN_REQ;
+            win_write_q <= start_write;
+          end
+        end
+        WIN_HOLD: begin
+          if (!sweep_busy) begin
+            win_state_q <= WIN_REQ;
+          end
+        end
+        WIN_REQ: begin
+          if (win_ack) begin
+            win_state_q <= WIN_IDLE;
+          end
+        end
+        default: win_state_q <= WIN_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_write) begin
+      win_target_q <= wsel.target;
+      win_op_q     <= wsel.op;
+      win_addr_q   <= wsel.addr;
+      win_wdata_q  <= w_data_q;
+    end else if (start_read) begin
+      win_target_q <= rsel.target;
+      win_op_q     <= rsel.op;
+      win_addr_q   <= rsel.addr;
+      win_wdata_q  <= '0;
+    end
+  end
+
+  assign tone_win.req = win_state_q == WIN_REQ && win_target_q == TGT_TONE;
+  assign pulse_win.req = win_state_q == WIN_REQ && win_target_q == TGT_PULSE;
+  assign sess_win.req = win_state_q == WIN_REQ && win_target_q == TGT_SESSION;
+  assign tone_win.op = win_op_q;
+  assign pulse_win.op = win_op_q;
+  assign sess_win.op = win_op_q;
+  assign tone_win.addr = win_addr_q;
+  assign pulse_win.addr = win_addr_q;
+  assign sess_win.addr = win_addr_q;
+  assign tone_win.wdata = win_wdata_q;
+  assign pulse_win.wdata = win_wdata_q;
+  assign sess_win.wdata = win_wdata_q;
+
+  always_comb begin
+    unique case (win_target_q)
+      TGT_PULSE: begin
+        win_ack   = pulse_win.ack;
+        win_err   = pulse_win.err;
+        win_rdata = pulse_win.rdata;
+      end
+      TGT_SESSION: begin
+        win_ack   = sess_win.ack;
+        win_err   = sess_win.err;
+        win_rdata = sess_win.rdata;
+      end
+      default: begin
+        win_ack   = tone_win.ack;
+        win_err   = tone_win.err;
+        win_rdata = tone_win.rdata;
+      end
+    endcase
+  end
+
+  // Records and result space
+  logic store_ready;
+  logic rec_push;
+  logic [REC_W-1:0] rec_data;
+  logic acc_exchange;
+  logic acc_summary;
+  logic delivered;
+  logic [COUNT_W-1:0] capacity;
+  logic [COUNT_W-1:0] occupied;
+  logic [COUNT_W-1:0] reserved;
+  logic [CREDIT_W-1:0] space;
+  logic [15:0] res_held;
+
+  swr_host_records #(
+      .HAS_AVG (HAS_AVG),
+      .CREDIT_W(CREDIT_W),
+      .COUNT_W (COUNT_W)
+  ) u_records (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .xrec_valid       (xrec.valid),
+      .xrec_ready       (xrec.ready),
+      .xrec_data        (xrec.data),
+      .srec_valid       (srec.valid),
+      .srec_ready       (srec.ready),
+      .srec_data        (srec.data),
+      .store_ready      (store_ready),
+      .rec_push         (rec_push),
+      .rec_data         (rec_data),
+      .acc_exchange     (acc_exchange),
+      .acc_summary      (acc_summary),
+      .xrec_done_valid  (xrec_done_valid),
+      .xrec_done_session(xrec_done_session),
+      .xrec_done_token  (xrec_done_token),
+      .capacity         (capacity),
+      .occupied         (occupied),
+      .reserve_valid    (credit.reserve_valid),
+      .reserve_count    (credit.reserve_count),
+      .unreserve_valid  (credit.unreserve_valid),
+      .unreserve_count  (credit.unreserve_count),
+      .reserved         (reserved),
+      .space            (space)
+  );
+
+  assign credit.space = space;
+
+  // Result store, FIFO or ring
+  logic [15:0] fifo_records;
+  logic [2:0] fifo_word;
+  logic fifo_out_valid;
+  logic [31:0] fifo_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fifo_pop;
+  // AP-full leaves the FIFO pop unused and AP-lite the ring controls
+  logic ring_enable;
+  logic [63:0] ring_base;
+  logic [4:0] ring_log2;
+  logic [RING_IDX_W-1:0] ring_rd_index;
+  logic [3:0] ring_cache;
+  logic [2:0] ring_prot;
+  logic ring_index_load;
+  logic [RING_IDX_W-1:0] ring_index_value;
+  logic ring_error_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RING_IDX_W-1:0] ring_wr_index;
+  logic ring_error;
+  logic ring_idle;
+  logic [1:0] ring_bresp;
+  logic ring_error_rsp;
+  logic ring_stray;
+  logic ring_idle_event;
+
+  if (HAS_RING) begin : g_ring
+    localparam int unsigned HELD_W = $clog2(RING_BURSTS) + 1;
+    logic [  HELD_W-1:0] held;
+    logic [RING_IDX_W:0] ring_occupancy;
+
+    swr_host_ring #(
+        .BURSTS(RING_BURSTS)
+    ) u_ring (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push         (rec_push),
+        .push_data    (rec_data),
+        .push_ready   (store_ready),
+        .held         (held),
+        .enable       (ring_enable),
+        .base         (ring_base),
+        .log2_size    (ring_log2),
+        .rd_index     (ring_rd_index),
+        .cache        (ring_cache),
+        .prot         (ring_prot),
+        .index_load   (ring_index_load),
+        .index_value  (ring_index_value),
+        .error_clear  (ring_error_clear),
+        .wr_index     (ring_wr_index),
+        .occupancy    (ring_occupancy),
+        .error        (ring_error),
+        .idle         (ring_idle),
+        .last_bresp   (ring_bresp),
+        .delivered    (delivered),
+        .error_rsp    (ring_error_rsp),
+        .stray        (ring_stray),
+        .idle_event   (ring_idle_event),
+        .m_axi_awaddr (m_axi_awaddr),
+        .m_axi_awlen  (m_axi_awlen),
+        .m_axi_awsize (m_axi_awsize),
+        .m_axi_awburst(m_axi_awburst),
+        .m_axi_awcache(m_axi_awcache),
+        .m_axi_awprot (m_axi_awprot),
+        .m_axi_awvalid(m_axi_awvalid),
+        .m_axi_awready(m_axi_awready),
+        .m_axi_wdata  (m_axi_wdata),
+        .m_axi_wstrb  (m_axi_wstrb),
+        .m_axi_wlast  (m_axi_wlast),
+        .m_axi_wvalid (m_axi_wvalid),
+        .m_axi_wready (m_axi_wready),
+        .m_axi_bresp  (m_axi_bresp),
+        .m_axi_bvalid (m_axi_bvalid),
+        .m_axi_bready (m_axi_bready)
+    );
+
+    assign capacity = (ring_enable && !ring_error) ? COUNT_W'((17'd1 << ring_log2) - 17'd1) : '0;
+    assign occupied = COUNT_W'(ring_occupancy) + COUNT_W'(held);
+    assign res_held = 16'(held);
+    assign fifo_records = '0;
+    assign fifo_word = '0;
+    assign fifo_out_valid = 1'b0;
+    assign fifo_data = '0;
+
+  end else begin : g_fifo
+    localparam int unsigned HELD_W = $clog2(FIFO_RECORDS + 1);
+    logic [HELD_W-1:0] held;
+    logic [HELD_W-1:0] records;
+
+    swr_host_fifo #(
+        .RECORDS(FIFO_RECORDS)
+    ) u_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (rec_push),
+        .push_data (rec_data),
+        .push_ready(store_ready),
+        .held      (held),
+        .delivered (delivered),
+        .pop       (fifo_pop),
+        .records   (records),
+        .word_index(fifo_word),
+        .out_valid (fifo_out_valid),
+        .out_data  (fifo_data)
+    );
+
+    assign capacity = COUNT_W'(FIFO_RECORDS);
+    assign occupied = COUNT_W'(held);
+    assign res_held = 16'(held);
+    assign fifo_records = 16'(records);
+    assign ring_wr_index = '0;
+    assign ring_error = 1'b0;
+    assign ring_idle = 1'b1;
+    assign ring_bresp = '0;
+    assign ring_error_rsp = 1'b0;
+    assign ring_stray = 1'b0;
+    assign ring_idle_event = 1'b0;
+    assign m_axi_awaddr = '0;
+    assign m_axi_awlen = '0;
+    assign m_axi_awsize = '0;
+    assign m_axi_awburst = '0;
+    assign m_axi_awcache = '0;
+    assign m_axi_awprot = '0;
+    assign m_axi_awvalid = 1'b0;
+    assign m_axi_wdata = '0;
+    assign m_axi_wstrb = '0;
+    assign m_axi_wlast = 1'b0;
+    assign m_axi_wvalid = 1'b0;
+    assign m_axi_bready = 1'b0;
+  end
+
+  // Registers
+  swr_host_regs #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .LOG2N_MAX   (LOG2N_MAX),
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .HAS_INIT    (HAS_INIT),
+      .HAS_AVG     (HAS_AVG),
+      .HAS_RING    (HAS_RING),
+      .CREDIT_W    (CREDIT_W),
+      .COUNT_W     (COUNT_W)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (wr_reg),
+      .wr_addr         (aw_addr_q),
+      .wr_data         (w_data_q),
+      .wr_strb         (w_strb_q),
+      .wr_err          (reg_wr_err),
+      .rd_en           (rd_reg),
+      .rd_addr         (ar_addr_q),
+      .rd_data         (reg_rd_data),
+      .rd_err          (reg_rd_err),
+      .rd_wait         (reg_rd_wait),
+      .cfg             (cfg),
+      .irq             (irq),
+      .time_now        (time_now),
+      .time_epoch      (time_epoch),
+      .sweep_busy      (sweep_busy),
+      .win_busy        (win_busy),
+      .counters        (counters),
+      .space           (space),
+      .reserved        (reserved),
+      .res_held        (res_held),
+      .acc_exchange    (acc_exchange),
+      .acc_summary     (acc_summary),
+      .delivered       (delivered),
+      .fifo_records    (fifo_records),
+      .fifo_word       (fifo_word),
+      .fifo_out_valid  (fifo_out_valid),
+      .fifo_data       (fifo_data),
+      .fifo_pop        (fifo_pop),
+      .ring_enable     (ring_enable),
+      .ring_base       (ring_base),
+      .ring_log2       (ring_log2),
+      .ring_rd_index   (ring_rd_index),
+      .ring_cache      (ring_cache),
+      .ring_prot       (ring_prot),
+      .ring_index_load (ring_index_load),
+      .ring_index_value(ring_index_value),
+      .ring_error_clear(ring_error_clear),
+      .ring_wr_index   (ring_wr_index),
+      .ring_error      (ring_error),
+      .ring_idle       (ring_idle),
+      .ring_bresp      (ring_bresp),
+      .ring_error_rsp  (ring_error_rsp),
+      .ring_stray      (ring_stray),
+      .ring_idle_event (ring_idle_event)
+  );
+
+endmodule

@@ -1,0 +1,117 @@
+// Record merge and result space
+
+module swr_host_records
+  import swr_pkg::*;
+#(
+    parameter bit HAS_AVG = 1'b1,
+    parameter int unsigned CREDIT_W = 12,
+    parameter int unsigned COUNT_W = 17
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Exchange records and burst summaries
+    input  logic             xrec_valid,
+    output logic             xrec_ready,
+    input  logic [REC_W-1:0] xrec_data,
+    input  logic             srec_valid,
+    output logic             srec_ready,
+    input  logic [REC_W-1:0] srec_data,
+
+    // Merged records to the store
+    input  logic                 store_ready,
+    output logic                 rec_push,
+    output logic     [REC_W-1:0] rec_data,
+    output logic                 acc_exchange,
+    output logic                 acc_summary,
+    output logic                 xrec_done_valid,
+    output session_t             xrec_done_session,
+    output token_t               xrec_done_token,
+
+    // Result space
+    input  logic [ COUNT_W-1:0] capacity,
+    input  logic [ COUNT_W-1:0] occupied,
+    input  logic                reserve_valid,
+    input  logic [         5:0] reserve_count,
+    input  logic                unreserve_valid,
+    input  logic [         5:0] unreserve_count,
+    output logic [ COUNT_W-1:0] reserved,
+    output logic [CREDIT_W-1:0] space
+);
+
+  localparam int unsigned SUM_W = COUNT_W + 2;
+
+  logic summary_valid;
+  logic prefer_exchange_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  xchg_rec_t xrec;  // only session and token are passed on
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign summary_valid = HAS_AVG && srec_valid;
+  assign xrec = xchg_rec_t'(xrec_data);
+
+  // Alternate between the ports when both offer a record
+  assign xrec_ready = rst_n && store_ready && (!summary_valid || prefer_exchange_q);
+  assign srec_ready = rst_n && HAS_AVG && store_ready && (!xrec_valid || !prefer_exchange_q);
+  assign acc_exchange = xrec_valid && xrec_ready;
+  assign acc_summary = summary_valid && srec_ready;
+  assign rec_push = acc_exchange || acc_summary;
+  assign rec_data = acc_exchange ? xrec_data : srec_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_exchange_q <= 1'b1;
+    end else if (acc_exchange) begin
+      prefer_exchange_q <= 1'b0;
+    end else if (acc_summary) begin
+      prefer_exchange_q <= 1'b1;
+    end
+  end
+
+  // Tell the averaging unit which exchange ended
+  assign xrec_done_valid   = acc_exchange;
+  assign xrec_done_session = xrec.session;
+  assign xrec_done_token   = xrec.token;
+
+  // Reservations, never below zero
+  logic signed [SUM_W-1:0] reserved_next;
+
+  always_comb begin
+    reserved_next = SUM_W'(reserved);
+    if (reserve_valid) begin
+      reserved_next = reserved_next + SUM_W'(reserve_count);
+    end
+    if (unreserve_valid) begin
+      reserved_next = reserved_next - SUM_W'(unreserve_count);
+    end
+    if (rec_push) begin
+      reserved_next = reserved_next - SUM_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else if (reserved_next < 0) begin
+      reserved <= '0;
+    end else begin
+      reserved <= COUNT_W'(reserved_next);
+    end
+  end
+
+  // Space left for new reservations
+  logic signed [SUM_W-1:0] free;
+
+  assign free = SUM_W'(capacity) - SUM_W'(occupied) - SUM_W'(reserved);
+
+  always_comb begin
+    if (!rst_n || free <= 0) begin
+      space = '0;
+    end else if (free >= SUM_W'(2 ** CREDIT_W - 1)) begin
+      space = '1;
+    end else begin
+      space = CREDIT_W'(free);
+    end
+  end
+
+endmodule

@@ -1,0 +1,626 @@
+// Host registers and interrupts
+
+module swr_host_regs
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+  import swr_reg_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 4,
+    parameter int unsigned LOG2N_MAX = 11,
+    parameter int unsigned NUM_SESSIONS = 256,
+    parameter bit HAS_INIT = 1'b1,
+    parameter bit HAS_AVG = 1'b1,
+    parameter bit HAS_RING = 1'b1,
+    parameter int unsigned CREDIT_W = 12,
+    parameter int unsigned COUNT_W = 17
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register access
+    input  logic                   wr_en,
+    input  reg_addr_t              wr_addr,
+    input  logic      [DATA_W-1:0] wr_data,
+    input  logic      [       3:0] wr_strb,
+    output logic                   wr_err,
+    input  logic                   rd_en,
+    input  reg_addr_t              rd_addr,
+    output logic      [DATA_W-1:0] rd_data,
+    output logic                   rd_err,
+    output logic                   rd_wait,
+
+    // Configuration and interrupt
+    output core_cfg_t cfg,
+    output logic      irq,
+
+    // Block status
+    input ts_t                             time_now,
+    input epoch_t                          time_epoch,
+    input logic                            sweep_busy,
+    input logic                            win_busy,
+    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,
+    input logic   [    CREDIT_W-1:0]       space,
+    input logic   [     COUNT_W-1:0]       reserved,
+    input logic   [            15:0]       res_held,
+
+    // Record events
+    input logic acc_exchange,
+    input logic acc_summary,
+    input logic delivered,
+
+    // Result FIFO
+    input  logic [15:0] fifo_records,
+    input  logic [ 2:0] fifo_word,
+    input  logic        fifo_out_valid,
+    input  logic [31:0] fifo_data,
+    output logic        fifo_pop,
+
+    // Ring writer
+    output logic                  ring_enable,
+    output logic [          63:0] ring_base,
+    output logic [           4:0] ring_log2,
+    output logic [RING_IDX_W-1:0] ring_rd_index,
+    output logic [           3:0] ring_cache,
+    output logic [           2:0] ring_prot,
+    output logic                  ring_index_load,
+    output logic [RING_IDX_W-1:0] ring_index_value,
+    output logic                  ring_error_clear,
+    input  logic [RING_IDX_W-1:0] ring_wr_index,
+    input  logic                  ring_error,
+    input  logic                  ring_idle,
+    input  logic [           1:0] ring_bresp,
+    input  logic                  ring_error_rsp,
+    input  logic                  ring_stray,
+    input  logic                  ring_idle_event
+);
+
+  // Plain read/write registers, one 32-bit word each
+  localparam int unsigned P_CTRL = 0;
+  localparam int unsigned P_IRQ_ENABLE = 1;
+  localparam int unsigned P_COAL_COUNT = 2;
+  localparam int unsigned P_COAL_TIME = 3;
+  localparam int unsigned P_DROP_THRESH = 4;
+  localparam int unsigned P_TB_INCR_FRAC = 5;
+  localparam int unsigned P_TB_RATE_TRIM = 6;
+  localparam int unsigned P_TB_LOAD_LO = 7;
+  localparam int unsigned P_INGEST_CTRL = 8;
+  localparam int unsigned P_CIR_TAIL = 9;
+  localparam int unsigned P_DET_NOISE_K = 10;
+  localparam int unsigned P_DET_PEAK_F = 11;
+  localparam int unsigned P_DET_WINDOW = 12;
+  localparam int unsigned P_DET_MIN_SNR = 13;
+  localparam int unsigned P_REFINE_CTRL = 14;
+  localparam int unsigned P_XCHG_TICK = 15;
+  localparam int unsigned P_XCHG_TIMEOUT = 16;
+  localparam int unsigned P_XCHG_REPORT = 17;
+  localparam int unsigned P_AVG_TRIM = 18;
+  localparam int unsigned P_AVG_RECIP = 19;
+  localparam int unsigned P_RING_CTRL = 20;
+  localparam int unsigned P_RING_BASE_LO = 21;
+  localparam int unsigned P_RING_BASE_HI = 22;
+  localparam int unsigned P_RING_RD_INDEX = 23;
+  localparam int unsigned P_TX_CAL = 24;
+  localparam int unsigned P_RX_CAL = P_TX_CAL + CAL_ENTRIES;
+  localparam int unsigned P_MAP_CTRL = P_RX_CAL + CAL_ENTRIES;
+  localparam int unsigned P_MAP_SIZE = P_MAP_CTRL + NUM_TONE_MAPS;
+  localparam int unsigned P_NUM = P_MAP_SIZE + NUM_TONE_MAPS;
+  localparam int unsigned P_IDX_W = $clog2(P_NUM);
+
+  // Pad to a power of two so that no index passes the end; the spare words are constant zero
+  localparam int unsigned P_SLOTS = 1 << P_IDX_W;
+
+  typedef logic [P_SLOTS-1:0][31:0] plain_words_t;
+
+  function automatic plain_words_t plain_masks();
+    plain_words_t masks = '0;
+    masks[P_CTRL] = 32'h0000_0007;
+    masks[P_IRQ_ENABLE] = 32'((1 << IRQ_CAUSES) - 1);
+    masks[P_COAL_COUNT] = 32'h0000_00FF;
+    masks[P_COAL_TIME] = 32'h00FF_FFFF;
+    masks[P_DROP_THRESH] = 32'hFFFF_FFFF;
+    masks[P_TB_INCR_FRAC] = 32'hFFFF_FFFF;
+    masks[P_TB_RATE_TRIM] = 32'hFFFF_FFFF;
+    masks[P_TB_LOAD_LO] = 32'hFFFF_FFFF;
+    masks[P_INGEST_CTRL] = 32'h0000_FFFF;
+    masks[P_CIR_TAIL] = 32'h000F_07FF;
+    masks[P_DET_NOISE_K] = 32'h0000_FFFF;
+    masks[P_DET_PEAK_F] = 32'h0000_FFFF;
+    masks[P_DET_WINDOW] = 32'h07FF_07FF;
+    masks[P_DET_MIN_SNR] = 32'h0000_00FF;
+    masks[P_REFINE_CTRL] = 32'hFFFF_00FF;
+    masks[P_XCHG_TICK] = 32'h000F_FFFF;
+    masks[P_XCHG_TIMEOUT] = 32'h00FF_FFFF;
+    masks[P_XCHG_REPORT] = 32'h00FF_FFFF;
+    masks[P_AVG_TRIM] = 32'h0000_00FF;
+    masks[P_AVG_RECIP] = 32'hFFFF_FFFF;
+    masks[P_RING_CTRL] = 32'h0000_07F1;
+    masks[P_RING_BASE_LO] = 32'hFFFF_FFFF;
+    masks[P_RING_BASE_HI] = 32'hFFFF_FFFF;
+    masks[P_RING_RD_INDEX] = 32'(RING_IDX_W'('1));
+    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
+      masks[P_TX_CAL+entry] = 32'h0000_FFFF;
+      masks[P_RX_CAL+entry] = 32'h0000_FFFF;
+    end
+    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
+      masks[P_MAP_CTRL+map] = 32'h1FFF_00F1;
+      masks[P_MAP_SIZE+map] = 32'h07FF_0FFF;
+    end
+    return masks;
+  endfunction
+
+  function automatic plain_words_t plain_resets();
+    plain_words_t values = '0;
+    values[P_CTRL] = CTRL_RESET;
+    values[P_COAL_COUNT] = 32'(COAL_COUNT_RESET);
+    values[P_COAL_TIME] = 32'(COAL_TIME_RESET);
+    values[P_DROP_THRESH] = DROP_THRESH_RESET;
+    values[P_TB_INCR_FRAC] = TB_INCR_FRAC_RESET;
+    values[P_INGEST_CTRL] = 32'(GAP_LIMIT_RESET);
+    values[P_CIR_TAIL] = {12'd0, CIR_TAIL_LOG2_RESET, 5'd0, CIR_TAIL_START_RESET};
+    values[P_DET_NOISE_K] = 32'(DET_NOISE_K_RESET);
+    values[P_DET_PEAK_F] = 32'(DET_PEAK_F_RESET);
+    values[P_DET_WINDOW] = {5'd0, DET_PRECURSOR_RESET, 5'd0, DET_WINDOW_RESET};
+    values[P_DET_MIN_SNR] = 32'(DET_MIN_SNR_RESET);
+    values[P_REFINE_CTRL] = {REFINE_PATH_THRESH_RESET, 8'd0, FIT_TOL_RESET};
+    values[P_XCHG_TICK] = 32'(XCHG_TICK_RESET);
+    values[P_XCHG_TIMEOUT] = 32'(XCHG_TIMEOUT_RESET);
+    values[P_XCHG_REPORT] = 32'(REPORT_TIMEOUT_RESET);
+    values[P_AVG_TRIM] = 32'(AVG_TRIM_RESET);
+    values[P_AVG_RECIP] = CARRIER_RECIP_RESET;
+    values[P_RING_CTRL] = 32'(RING_CACHE_RESET) << RING_CACHE_LSB;
+    return values;
+  endfunction
+
+  localparam plain_words_t PLAIN_MASK = plain_masks();
+  localparam plain_words_t PLAIN_RESET = plain_resets();
+
+  typedef struct packed {
+    logic hit;
+    logic [P_IDX_W-1:0] index;
+  } plain_sel_t;
+
+  // Map an address onto a plain register
+  function automatic plain_sel_t plain_decode(reg_addr_t addr);
+    plain_sel_t sel;
+    sel.hit   = 1'b1;
+    sel.index = '0;
+    if (addr[15:6] == REG_TX_CAL[15:6]) begin
+      sel.index = P_IDX_W'(P_TX_CAL) + P_IDX_W'(addr[5:2]);
+    end else if (addr[15:6] == REG_RX_CAL[15:6]) begin
+      sel.index = P_IDX_W'(P_RX_CAL) + P_IDX_W'(addr[5:2]);
+    end else if (addr[15:6] == REG_MAP_CTRL[15:6]) begin
+      sel.index = (addr[2] ? P_IDX_W'(P_MAP_SIZE) : P_IDX_W'(P_MAP_CTRL)) + P_IDX_W'(addr[5:3]);
+    end else begin
+      unique case (addr)
+        REG_CTRL: sel.index = P_IDX_W'(P_CTRL);
+        REG_IRQ_ENABLE: sel.index = P_IDX_W'(P_IRQ_ENABLE);
+        REG_COAL_COUNT: sel.index = P_IDX_W'(P_COAL_COUNT);
+        REG_COAL_TIME: sel.index = P_IDX_W'(P_COAL_TIME);
+        REG_DROP_THRESH: sel.index = P_IDX_W'(P_DROP_THRESH);
+        REG_TB_INCR_FRAC: sel.index = P_IDX_W'(P_TB_INCR_FRAC);
+        REG_TB_RATE_TRIM: sel.index = P_IDX_W'(P_TB_RATE_TRIM);
+        REG_TB_LOAD_LO: sel.index = P_IDX_W'(P_TB_LOAD_LO);
+        REG_INGEST_CTRL: sel.index = P_IDX_W'(P_INGEST_CTRL);
+        REG_CIR_TAIL: sel.index = P_IDX_W'(P_CIR_TAIL);
+        REG_DET_NOISE_K: sel.index = P_IDX_W'(P_DET_NOISE_K);
+        REG_DET_PEAK_F: sel.index = P_IDX_W'(P_DET_PEAK_F);
+        REG_DET_WINDOW: sel.index = P_IDX_W'(P_DET_WINDOW);
+        REG_DET_MIN_SNR: sel.index = P_IDX_W'(P_DET_MIN_SNR);
+        REG_REFINE_CTRL: sel.index = P_IDX_W'(P_REFINE_CTRL);
+        REG_XCHG_TICK: sel.index = P_IDX_W'(P_XCHG_TICK);
+        REG_XCHG_TIMEOUT: sel.index = P_IDX_W'(P_XCHG_TIMEOUT);
+        REG_XCHG_REPORT_TIMEOUT: sel.index = P_IDX_W'(P_XCHG_REPORT);
+        REG_AVG_TRIM: sel.index = P_IDX_W'(P_AVG_TRIM);
+        REG_AVG_CARRIER_RECIP: sel.index = P_IDX_W'(P_AVG_RECIP);
+        REG_RING_CTRL: begin
+          sel.index = P_IDX_W'(P_RING_CTRL);
+          sel.hit   = HAS_RING;
+        end
+        REG_RING_BASE_LO: begin
+          sel.index = P_IDX_W'(P_RING_BASE_LO);
+          sel.hit   = HAS_RING;
+        end
+        REG_RING_BASE_HI: begin
+          sel.index = P_IDX_W'(P_RING_BASE_HI);
+          sel.hit   = HAS_RING;
+        end
+        REG_RING_RD_INDEX: begin
+          sel.index = P_IDX_W'(P_RING_RD_INDEX);
+          sel.hit   = HAS_RING;
+        end
+        default: sel.hit = 1'b0;
+      endcase
+    end
+    return sel;
+  endfunction
+
+  // Special write kinds
+  typedef enum logic [3:0] {
+    W_NONE,
+    W_PLAIN,
+    W_INCR_INT,
+    W_PHASE_TRIM,
+    W_LOAD_HI,
+    W_IRQ_STATUS,
+    W_RING_STATUS,
+    W_RING_SIZE,
+    W_RING_WR_INDEX
+  } write_kind_e;
+
+  localparam int unsigned HOST_CNT_NUM = CNT_NUM - CNT_UNIT_NUM;
+  localparam int unsigned HOST_IDX_W = $clog2(HOST_CNT_NUM);
+  localparam int unsigned COAL_PENDING_W = 8;
+  localparam int unsigned COAL_TIMER_W = 24;
+
+  plain_words_t plain_q;
+  logic [15:0] incr_int_q;
+  logic [31:0] incr_frac_q;
+  logic [31:0] phase_trim_q;
+  logic phase_stb_q;
+  ts_t load_value_q;
+  logic load_stb_q;
+  logic [4:0] ring_log2_q;
+  logic [15:0] time_hi_q;
+  epoch_t epoch_q;
+  logic [IRQ_CAUSES-1:0] irq_status_q;
+  logic [CNT_DROP_NUM-1:0] drop_above_q;
+  logic sweep_q;
+  logic [COAL_PENDING_W-1:0] coal_pending_q;
+  logic [COAL_TIMER_W-1:0] coal_timer_q;
+  logic [HOST_CNT_NUM-1:0][31:0] host_cnt_q;
+
+  plain_sel_t wsel;
+  plain_sel_t rsel;
+  write_kind_e write_kind;
+  logic [31:0] byte_mask;
+  logic [31:0] merged;
+  logic ring_locked;
+  logic [31:0] rd_plain;
+  logic [RING_IDX_W-1:0] ring_mask;
+
+  assign byte_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
+  assign wsel = plain_decode(wr_addr);
+  assign rsel = plain_decode(rd_addr);
+  assign ring_locked = ring_enable || !ring_idle;
+  assign ring_mask = RING_IDX_W'((17'd1 << ring_log2_q) - 17'd1);
+
+  // Classify the write and refuse what the map forbids
+  always_comb begin
+    write_kind = W_NONE;
+    wr_err = 1'b0;
+    merged = (plain_q[wsel.index] & ~byte_mask) | (wr_data & byte_mask);
+    if (wsel.hit) begin
+      write_kind = W_PLAIN;
+      if ((wsel.index == P_IDX_W'(P_RING_BASE_LO) || wsel.index == P_IDX_W'(P_RING_BASE_HI)) &&
+          ring_locked) begin
+        wr_err = 1'b1;
+      end
+    end else begin
+      unique case (wr_addr)
+        REG_TB_INCR_INT: begin
+          write_kind = W_INCR_INT;
+          wr_err = (wr_strb != 4'hF);
+        end
+        REG_TB_PHASE_TRIM: begin
+          write_kind = W_PHASE_TRIM;
+          wr_err = (wr_strb != 4'hF);
+        end
+        REG_TB_LOAD_HI: begin
+          write_kind = W_LOAD_HI;
+          wr_err = (wr_strb != 4'hF);
+        end
+        REG_IRQ_STATUS: write_kind = W_IRQ_STATUS;
+        REG_RING_STATUS: begin
+          write_kind = W_RING_STATUS;
+          wr_err = !HAS_RING || (wr_data[RING_ERROR_BIT] && wr_strb[0] && !ring_idle);
+        end
+        REG_RING_SIZE: begin
+          write_kind = W_RING_SIZE;
+          merged = (32'(ring_log2_q) & ~byte_mask) | (wr_data & byte_mask);
+          wr_err = !HAS_RING || ring_locked || merged[31:5] != '0 ||
+              merged[4:0] < 5'(RING_LOG2_MIN) || merged[4:0] > 5'(RING_LOG2_MAX);
+        end
+        REG_RING_WR_INDEX: begin
+          write_kind = W_RING_WR_INDEX;
+          merged = (32'(ring_wr_index) & ~byte_mask) | (wr_data & byte_mask);
+          wr_err = !HAS_RING || ring_locked;
+        end
+        default: wr_err = 1'b1;
+      endcase
+    end
+    if (!wr_en || wr_err) begin
+      write_kind = W_NONE;
+    end
+  end
+
+  // Plain registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plain_q <= PLAIN_RESET;
+    end else begin
+      if (write_kind == W_PLAIN) begin
+        plain_q[wsel.index] <= merged & PLAIN_MASK[wsel.index];
+      end
+      if (write_kind == W_RING_SIZE) begin
+        plain_q[P_RING_RD_INDEX] <= '0;
+      end
+    end
+  end
+
+  // Time base commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      incr_int_q   <= TB_INCR_INT_RESET;
+      incr_frac_q  <= TB_INCR_FRAC_RESET;
+      phase_trim_q <= '0;
+      phase_stb_q  <= 1'b0;
+      load_value_q <= '0;
+      load_stb_q   <= 1'b0;
+    end else begin
+      phase_stb_q <= (write_kind == W_PHASE_TRIM);
+      load_stb_q  <= (write_kind == W_LOAD_HI);
+      if (write_kind == W_INCR_INT) begin
+        incr_int_q  <= wr_data[15:0];
+        incr_frac_q <= plain_q[P_TB_INCR_FRAC];
+      end
+      if (write_kind == W_PHASE_TRIM) begin
+        phase_trim_q <= wr_data;
+      end
+      if (write_kind == W_LOAD_HI) begin
+        load_value_q <= {wr_data[15:0], plain_q[P_TB_LOAD_LO]};
+      end
+    end
+  end
+
+  // Ring size and index commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_log2_q <= RING_LOG2_RESET;
+    end else if (write_kind == W_RING_SIZE) begin
+      ring_log2_q <= merged[4:0];
+    end
+  end
+
+  assign ring_index_load  = (write_kind == W_RING_SIZE) || (write_kind == W_RING_WR_INDEX);
+  assign ring_index_value = (write_kind == W_RING_SIZE) ? '0 : merged[RING_IDX_W-1:0] & ring_mask;
+  assign ring_error_clear = (write_kind == W_RING_STATUS) && wr_strb[0] && wr_data[RING_ERROR_BIT];
+
+  // Latch the high time word on a low-word read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_hi_q <= '0;
+      epoch_q   <= '0;
+    end else if (rd_en && rd_addr == REG_TIME_LO) begin
+      time_hi_q <= time_now[47:32];
+      epoch_q   <= time_epoch;
+    end
+  end
+
+  // Coalesce delivered records by count and time
+  logic [COAL_PENDING_W-1:0] coal_limit;
+  logic [COAL_TIMER_W-1:0] coal_time;
+  logic records_set;
+
+  assign coal_limit = (plain_q[P_COAL_COUNT][7:0] == '0) ? 8'd1 : plain_q[P_COAL_COUNT][7:0];
+  assign coal_time = plain_q[P_COAL_TIME][COAL_TIMER_W-1:0];
+  assign records_set = (delivered && (9'(coal_pending_q) + 9'd1 >= 9'(coal_limit))) ||
+      (coal_pending_q != '0 && coal_time != '0 && 25'(coal_timer_q) + 25'd1 >= 25'(coal_time));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coal_pending_q <= '0;
+      coal_timer_q   <= '0;
+    end else if (records_set) begin
+      coal_pending_q <= '0;
+      coal_timer_q   <= '0;
+    end else begin
+      if (delivered && coal_pending_q != '1) begin
+        coal_pending_q <= coal_pending_q + 1'b1;
+      end
+      if (coal_pending_q != '0 && coal_timer_q != '1) begin
+        coal_timer_q <= coal_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // Detect drop counters reaching the threshold
+  logic [CNT_DROP_NUM-1:0] drop_above;
+  logic [31:0] drop_thresh;
+
+  assign drop_thresh = plain_q[P_DROP_THRESH];
+  always_comb begin
+    for (int unsigned cause = 0; cause < CNT_DROP_NUM; cause++) begin
+      drop_above[cause] = (drop_thresh != '0) && (counters[CNT_DROP_FIRST+cause] >= drop_thresh);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_above_q <= '0;
+      sweep_q      <= 1'b0;
+    end else begin
+      drop_above_q <= drop_above;
+      sweep_q      <= sweep_busy;
+    end
+  end
+
+  // Interrupt causes, a set in the clearing cycle wins
+  logic [IRQ_CAUSES-1:0] irq_set;
+  logic [IRQ_CAUSES-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_RECORDS_BIT] = records_set;
+    irq_set[IRQ_RING_ERROR_BIT] = ring_error_rsp;
+    irq_set[IRQ_DROP_BIT] = |(drop_above & ~drop_above_q);
+    irq_set[IRQ_STRAY_BIT] = ring_stray;
+    irq_set[IRQ_SWEEP_DONE_BIT] = sweep_q && !sweep_busy;
+    irq_set[IRQ_RING_IDLE_BIT] = ring_idle_event;
+    irq_clear = (write_kind == W_IRQ_STATUS) ? IRQ_CAUSES'(wr_data & byte_mask) : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  logic [IRQ_CAUSES-1:0] irq_enable;
+
+  assign irq_enable = plain_q[P_IRQ_ENABLE][IRQ_CAUSES-1:0];
+  assign irq = rst_n && |(irq_status_q & irq_enable);
+
+  // Host counters
+  logic [HOST_CNT_NUM-1:0] host_cnt_inc;
+
+  always_comb begin
+    host_cnt_inc = '0;
+    host_cnt_inc[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = acc_exchange;
+    host_cnt_inc[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = acc_summary;
+    host_cnt_inc[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = delivered;
+    host_cnt_inc[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = ring_error_rsp;
+    host_cnt_inc[CNT_HOST_STRAY-CNT_UNIT_NUM] = ring_stray;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_cnt_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
+        if (host_cnt_inc[index]) begin
+          host_cnt_q[index] <= host_cnt_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read multiplexer
+  logic res_data_hit;
+  logic [4:0] counter_index;
+
+  assign rd_plain = plain_q[rsel.index];
+  assign res_data_hit = !HAS_RING && rd_addr[15:5] == REG_RES_DATA[15:5];
+  assign counter_index = rd_addr[6:2];
+  assign rd_wait = res_data_hit && fifo_records != '0 && !fifo_out_valid;
+  assign fifo_pop = rd_en && res_data_hit && fifo_records != '0;
+
+  always_comb begin
+    rd_data = '0;
+    rd_err  = 1'b0;
+    if (rsel.hit) begin
+      rd_data = rd_plain;
+    end else if (rd_addr[15:7] == REG_COUNTER[15:7]) begin
+      if (counter_index < 5'(CNT_UNIT_NUM)) begin
+        rd_data = counters[counter_index];
+      end else begin
+        rd_data = host_cnt_q[HOST_IDX_W'(counter_index-5'(CNT_UNIT_NUM))];
+      end
+    end else if (res_data_hit) begin
+      rd_data = (fifo_records != '0) ? fifo_data : '0;
+    end else begin
+      unique case (rd_addr)
+        REG_ID: rd_data = ID_VALUE;
+        REG_VERSION: rd_data = VERSION_VALUE;
+        REG_BUILD: begin
+          rd_data[BUILD_CHAINS_LSB+:3] = 3'(NUM_CHAINS);
+          rd_data[BUILD_LOG2N_LSB+:4] = 4'(LOG2N_MAX);
+          rd_data[BUILD_SESSIONS_LSB+:9] = 9'(NUM_SESSIONS);
+          rd_data[BUILD_INITIATOR_BIT] = HAS_INIT;
+          rd_data[BUILD_AVG_BIT] = HAS_AVG;
+          rd_data[BUILD_RING_BIT] = HAS_RING;
+        end
+        REG_STATUS: begin
+          rd_data[STATUS_SWEEP_BIT] = sweep_busy;
+          rd_data[STATUS_WIN_BUSY_BIT] = win_busy;
+        end
+        REG_SPACE: rd_data = 32'(space);
+        REG_RESERVED: rd_data = 32'(reserved);
+        REG_TIME_LO: rd_data = time_now[31:0];
+        REG_TIME_HI: rd_data = {epoch_q, 12'd0, time_hi_q};
+        REG_IRQ_STATUS: rd_data = 32'(irq_status_q);
+        REG_TB_INCR_INT: rd_data = 32'(incr_int_q);
+        REG_TB_PHASE_TRIM: rd_data = phase_trim_q;
+        REG_TB_LOAD_HI: rd_data = 32'(load_value_q[47:32]);
+        REG_RES_STATUS: begin
+          if (HAS_RING) begin
+            rd_data[15:0] = res_held;
+          end else begin
+            rd_data[15:0]  = fifo_records;
+            rd_data[18:16] = fifo_word;
+          end
+        end
+        REG_RING_STATUS: begin
+          rd_data[RING_IDLE_BIT] = ring_idle;
+          rd_data[RING_ERROR_BIT] = ring_error;
+          rd_data[RING_RUNNING_BIT] = ring_enable && !ring_error;
+          rd_data[RING_BRESP_LSB+:2] = ring_bresp;
+          rd_err = !HAS_RING;
+        end
+        REG_RING_SIZE: begin
+          rd_data = 32'(ring_log2_q);
+          rd_err  = !HAS_RING;
+        end
+        REG_RING_WR_INDEX: begin
+          rd_data = 32'(ring_wr_index);
+          rd_err  = !HAS_RING;
+        end
+        default: rd_err = 1'b1;
+      endcase
+      if (rd_err) begin
+        rd_data = '0;
+      end
+    end
+  end
+
+  // Ring controls
+  assign ring_enable = HAS_RING && plain_q[P_RING_CTRL][RING_ENABLE_BIT];
+  assign ring_cache = plain_q[P_RING_CTRL][RING_CACHE_LSB+:4];
+  assign ring_prot = plain_q[P_RING_CTRL][RING_PROT_LSB+:3];
+  assign ring_base = {plain_q[P_RING_BASE_HI], plain_q[P_RING_BASE_LO]};
+  assign ring_log2 = ring_log2_q;
+  assign ring_rd_index = plain_q[P_RING_RD_INDEX][RING_IDX_W-1:0] & ring_mask;
+
+  // Configuration to the units
+  always_comb begin
+    cfg = '0;
+    cfg.tb.incr_int = incr_int_q;
+    cfg.tb.incr_frac = incr_frac_q;
+    cfg.tb.rate_trim = plain_q[P_TB_RATE_TRIM];
+    cfg.tb.phase_trim_stb = phase_stb_q;
+    cfg.tb.phase_trim_ps = phase_trim_q;
+    cfg.tb.load_stb = load_stb_q;
+    cfg.tb.load_value = load_value_q;
+    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
+      cfg.cal.tx_cal[entry] = plain_q[P_TX_CAL+entry][CAL_W-1:0];
+      cfg.cal.rx_cal[entry] = plain_q[P_RX_CAL+entry][CAL_W-1:0];
+    end
+    cfg.ingest.enable = plain_q[P_CTRL][CTRL_INGEST_EN_BIT];
+    cfg.ingest.gap_limit = plain_q[P_INGEST_CTRL][15:0];
+    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
+      cfg.ingest.map[map].valid = plain_q[P_MAP_CTRL+map][MAP_VALID_BIT];
+      cfg.ingest.map[map].log2n = plain_q[P_MAP_CTRL+map][MAP_LOG2N_LSB+:LOG2N_W];
+      cfg.ingest.map[map].base = plain_q[P_MAP_CTRL+map][MAP_BASE_LSB+:TONE_CODE_AW];
+      cfg.ingest.map[map].tone_count = plain_q[P_MAP_SIZE+map][MAP_TONES_LSB+:IDX_W+1];
+      cfg.ingest.map[map].taper_len = plain_q[P_MAP_SIZE+map][MAP_TAPER_LSB+:IDX_W];
+    end
+    cfg.cir.tail_start = plain_q[P_CIR_TAIL][IDX_W-1:0];
+    cfg.cir.tail_log2len = plain_q[P_CIR_TAIL][19:16];
+    cfg.det.noise_k = plain_q[P_DET_NOISE_K][15:0];
+    cfg.det.peak_f = plain_q[P_DET_PEAK_F][15:0];
+    cfg.det.window = plain_q[P_DET_WINDOW][IDX_W-1:0];
+    cfg.det.precursor = plain_q[P_DET_WINDOW][16+:IDX_W];
+    cfg.det.min_snr = plain_q[P_DET_MIN_SNR][SNR_W-1:0];
+    cfg.refine.enable = plain_q[P_CTRL][CTRL_REFINE_EN_BIT];
+    cfg.refine.fit_tol = plain_q[P_REFINE_CTRL][7:0];
+    cfg.refine.path_thresh = plain_q[P_REFINE_CTRL][31:16];
+    cfg.xchg.enable = plain_q[P_CTRL][CTRL_XCHG_EN_BIT];
+    cfg.xchg.tick_cycles = plain_q[P_XCHG_TICK][19:0];
+    cfg.xchg.xchg_timeout = plain_q[P_XCHG_TIMEOUT][23:0];
+    cfg.xchg.report_timeout = plain_q[P_XCHG_REPORT][23:0];
+    cfg.avg.trim_frac = plain_q[P_AVG_TRIM][7:0];
+    cfg.avg.carrier_recip = plain_q[P_AVG_RECIP];
+  end
+
+endmodule
