@@ -154,8 +154,8 @@ scale with ``d = e - e0``: ``clamp(v << d, -2^17, 2^17 - 1)`` for ``d >= 0``
 and ``v >> -d`` for ``d < 0``. The stored value of fine point f is
 ``r[f] = (r_re, r_im)``. Every fine point is written exactly once. The zoom
 ends with the last beat of the eighth zoom block. ``info.sat`` or
-``info.ovf`` of any zoom block sets ``flags.sat`` or ``flags.ovf`` of the
-result.
+``info.ovf`` on the last beat of any zoom block sets ``flags.sat`` or
+``flags.ovf`` of the result.
 
 Pulse tables
 ~~~~~~~~~~~~
@@ -241,7 +241,7 @@ five times.
 4. Append the path, then run up to 12 rounds. A round takes every path
    ``k`` in list order, runs the local fit from ``(tau_k + 64) >> 7``
    leaving out path k, and replaces path k at once. A round ends the loop
-   when no ``tau`` moved by 8 or more.
+   when no ``tau`` moved by 16 or more.
 
 **First path.** With ``pmax`` the largest ``pw`` held, a path is credible
 when ``pw >> 3 >= (pmax >> 19) * path_thresh``. The first path is the
@@ -322,13 +322,38 @@ the zoom has written it.
 Timing
 ~~~~~~
 
-The zoom takes eight passes of N beats plus the IFFT's latency. The fit
-costs about 2K + 1 multiplier cycles per residual with K paths held, plus
-pipeline overhead and one divide per local fit. On the development seeds of
-the accuracy set the fit used about 7,000 cycles on average and 15,600 at
-most (with a 50-cycle divide), against about 3,000 in the plan, so a
-measurement at 160 MHz with four chains can exceed the 40,000-cycle budget
-in rare cases.
+The zoom takes eight passes of N beats plus the IFFT's latency. A residual
+costs two multiplier cycles per path held, and a group of three or four
+residuals about 14 more cycles of pipeline. Each local fit adds one divide
+(about 51 cycles with the shared divider). On the 60 target channels at
+80 MHz with four chains the fit took 5,756 cycles on average and 13,325 at
+most, against
+about 3,000 in the plan. A measurement at 160 MHz with four chains
+therefore exceeds the 40,000-cycle budget when the fit runs past about
+10,800 cycles, which happens for channels with five paths in the window.
+
+Measured accuracy
+~~~~~~~~~~~~~~~~~
+
+The accuracy run in ``dv/accuracy`` drives this unit in simulation with
+zoom blocks and crossings formed in NumPy (a floating-point IFFT and
+detector), so it measures the fit in RTL but not the rest of the path.
+
+.. list-table:: Refinement accuracy on the 60 target channels
+   :header-rows: 1
+
+   * - Chains
+     - RMS (ns)
+     - 95th percentile (ns)
+     - Invalid
+   * - 4
+     - 0.118
+     - 0.255
+     - 0
+   * - 2
+     - 0.117
+     - 0.255
+     - 0
 
 Model study
 ~~~~~~~~~~~
@@ -346,8 +371,12 @@ accuracy set, with four chains unless stated. The study script is in
      - Invalid
    * - Parabolic vertex on the first path's lobe of the fine response
      - 1.199
-     - above 10
+     - no bound
      - 12
+   * - The same without the ``fit_tol`` check
+     - 5.286
+     - 12.135
+     - 0
    * - Greedy extraction of 4 paths, 12 re-estimation rounds at the end, no taper
      - 0.516
      - 1.049
@@ -356,21 +385,30 @@ accuracy set, with four chains unless stated. The study script is in
      - 0.305
      - 0.381
      - 1
-   * - Fixed point as specified (12 rounds), 4 chains
+   * - Fixed point, 12 rounds, settle step 8, 4 chains
      - 0.244
      - 0.395
      - 1
-   * - Fixed point as specified, 2 chains (AP-lite)
+   * - Fixed point, 12 rounds, settle step 8, 2 chains
      - 0.348
      - 0.274
+     - 0
+   * - Fixed point as specified (settle step 16), 4 chains
+     - 0.251
+     - 0.417
+     - 1
+   * - Fixed point as specified (settle step 16), 2 chains (AP-lite)
+     - 0.420
+     - 0.269
      - 0
 
 The 95th percentile counts an invalid result as an error larger than any
 bound. With four chains the fixed-point fit meets both figures on the valid
 results, but one channel of 200 is rejected by the ``fit_tol`` check. With
-two chains the RMS misses the target by 0.05 ns, because of two channels
-whose direct path and a stronger echo are less than a sample apart. The
-target seeds were not used.
+two chains the RMS misses the target, because of two channels whose direct
+path and a stronger echo are less than a sample apart. The settle step of 16
+was kept over 8 because it cuts the fit time by about a quarter. The target
+seeds were not used in the study.
 
 A greedy extraction that takes the strongest residual point and corrects
 the list only at the end leaves a phantom path beside two paths less than
@@ -406,7 +444,7 @@ The values fixed by the study are:
    * - Window
      - 16 samples from 4 before the crossing, 128 fine points
    * - Paths, rounds, settle step
-     - 5, 12, 8/1024 sample
+     - 5, 12, 16/1024 sample
    * - Scan
      - every fourth fine point from 2
    * - Pulse table

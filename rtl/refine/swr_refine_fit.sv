@@ -39,7 +39,7 @@ module swr_refine_fit
 
   localparam int unsigned ROUNDS = 12;
   localparam int unsigned HILL_MOVES = 8;
-  localparam int unsigned SETTLE = 8;
+  localparam int unsigned SETTLE = 16;
   localparam int unsigned SCAN_GROUPS = 8;
   localparam int unsigned ORDER_SHIFT = 10;
   localparam int unsigned DIV_BITS = 24;

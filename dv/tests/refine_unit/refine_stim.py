@@ -74,3 +74,19 @@ class Setup:
 
 def cal_offset(rx_cal, best, detector, bw):
     return fixed.cal_offset(rx_cal[4 * best + bw], rx_cal[4 * detector + bw], bw)
+
+
+def accuracy_case(seed, chains=4):
+    """Zoom blocks, crossing and true delay of one channel of the accuracy set
+
+    The detector is the study's floating-point stand-in, so only the
+    refinement is bit exact here.
+    """
+    import study  # noqa: E402  (pulls in the channel generator)
+    from swrmodel import channels  # noqa: E402
+
+    channel = channels.accuracy_channel(seed, chains=4)
+    tone_map = Setup(log2n=10)
+    combined, best = study.detect(channel, chains, tone_map.weights, study.Detector())
+    values = channel.i[best] + 1j * channel.q[best]
+    return tone_map, tone_map.blocks(values), combined, best, channel.first_path_delay

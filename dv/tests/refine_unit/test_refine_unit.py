@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from refine_stim import Setup, cal_offset
+from refine_stim import Setup, accuracy_case, cal_offset
 
 WIN_READ = 0
 WIN_WRITE = 1
@@ -395,3 +395,22 @@ async def test_abort_and_reset_mid_measurement(dut):
         assert int(dut.fp_ready.value) == 1
         result, _, _ = await run(dut, meas)
         check_fitted(dut, meas, result, label=f"after {stop}")
+
+
+@cocotb.test()
+async def test_accuracy_channels(dut):
+    """Multipath channels of the accuracy recipe on development seeds, bit for bit"""
+    await setup(dut)
+    loaded = False
+    for seed in (3, 49, 112, 178):
+        tone_map, blocks, combined, best, delay = accuracy_case(seed)
+        if not loaded:
+            await load_table(dut, tone_map.words, 2)
+            loaded = True
+        meas = Measurement(tone_map, blocks, cross=combined["cross"], peak=combined["peak"],
+                           best_chain=best, map_index=2)
+        result, cycles, fit_cycles = await run(dut, meas, rng=random.Random(seed))
+        valid, position = check_fitted(dut, meas, result, label=f"seed {seed}")
+        error = (position / 1024 - delay) * 12.5 if valid else float("nan")
+        dut._log.info("seed %d: error %.3f ns, %d cycles, %d in the fit",
+                      seed, error, cycles, fit_cycles)
