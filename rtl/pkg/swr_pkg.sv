@@ -296,7 +296,7 @@ package swr_pkg;
   } summary_status_e;
 
   typedef struct packed {
-    logic [47:0] reserved;
+    logic [79:0] reserved;
     logic [15:0] burst_seq;
     logic [47:0] variance;
     logic signed [31:0] rtt_min;

@@ -1,0 +1,326 @@
+RTT and burst averaging
+-----------------------
+
+The averaging unit (``swr_rtt_avg``, AP-full only) turns the initiator
+exchanges of a burst into one summary record. It owns eight burst slots.
+The scheduler claims a slot before it starts an initiator burst, the matcher
+hands over every ended exchange of the burst, and the unit computes each
+exchange's round-trip time with the clock-ratio correction and stores it in
+the burst's slot. When the burst ends, the stored values are sorted, a
+programmable fraction is trimmed from each end, and the mean, minimum and
+variance of the rest go to the host as a ``REC_SUMMARY`` record.
+
+The values sit in one 256 x 32 one-port RAM, 32 words per slot (slot s uses
+words 32 x s to 32 x s + 31). The products go through a sequential
+multiplier owned by the unit, and the two divisions of each summary through
+the divider that the unit shares with the refinement.
+
+Ports
+~~~~~
+
+.. list-table:: ``swr_rtt_avg``
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - logic
+     - clock, synchronous reset (active low)
+   * - ``cfg``
+     - ``avg_cfg_t``
+     - ``trim_frac`` and ``carrier_recip``, see below
+   * - ``avg_claim_valid``, ``avg_claim_ready``, ``avg_claim_slot``
+     - in, out, out (3 bits)
+     - slot claim by the scheduler
+   * - ``avg_free_valid``, ``avg_free_slot``
+     - in, in (3 bits)
+     - return of a claimed slot whose burst never opened
+   * - ``xchg``
+     - ``swr_xchg_if.mon``
+     - opens, outcomes, aborts and credits between scheduler and matcher,
+       watched only
+   * - ``xchg_in``
+     - ``swr_vr_if.dst``, ``avg_xchg_t``
+     - ended initiator exchanges from the matcher
+   * - ``mult``
+     - ``swr_arith_if.client``, AW 56, BW 48, RW 56
+     - the unit's sequential multiplier (``swr_mult_seq``)
+   * - ``div``
+     - ``swr_arith_if.client``, AW 48, BW 32, RW 48
+     - the shared sequential divider, through ``swr_arith_arb``
+   * - ``summary``
+     - ``swr_vr_if.src``, 256 bits
+     - summary records (``summary_rec_t``) to the host's ``srec`` port
+   * - ``cnt_bursts``
+     - out, 32 bits
+     - summaries accepted by the host (counter ``AVG_BURSTS``)
+   * - ``cnt_orphans``
+     - out, 32 bits
+     - exchanges received with no burst known (counter ``AVG_ORPHANS``)
+
+Both counters wrap at 2^32 and are cleared by reset.
+
+.. list-table:: Configuration (``avg_cfg_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``trim_frac``
+     - 8
+     - fraction trimmed from each end of a burst, in 1/256 (unsigned)
+   * - ``carrier_recip``
+     - 32
+     - reciprocal carrier frequency, round(2^63 / f_c) with f_c in Hz
+       (unsigned), 0 turns the correction off
+
+The carrier reciprocal covers carriers from 2.15 GHz upwards. For channel
+36 at 5.18 GHz it is 1,780,573,752, and for channel 1 at 2.412 GHz it is
+3,823,951,922. The unit samples ``carrier_recip`` when it accepts an
+exchange, and ``trim_frac`` when a burst close starts.
+
+Slot claims and bursts
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each slot is free, claimed, live, draining or closing. After reset every
+slot is free.
+
+.. list-table:: Slot life
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - ``avg_claim_valid`` and ``avg_claim_ready``
+     - the slot on ``avg_claim_slot`` becomes claimed
+   * - ``avg_free_valid``
+     - the named slot becomes free if it is claimed, and nothing happens
+       otherwise
+   * - ``open_valid`` with ``open_role = 1`` and ``open_retry = 0``
+     - slot ``open_avg_slot`` becomes live with ``open_session``,
+       ``open_gen`` and ``open_burst_seq``, and its counts are cleared
+   * - ``out_valid``, ``out_ready`` and ``out_kind = OUT_BURST_END``
+     - the live slot whose session and generation equal ``out_session`` and
+       ``out_gen`` is closed normally
+   * - ``abort_valid`` and ``abort_ready``
+     - the live slot of ``abort_session`` starts draining
+   * - the summary is accepted on ``summary``
+     - the slot becomes free
+
+``avg_claim_ready`` is high while a slot is free, and ``avg_claim_slot``
+names the lowest free slot. Both depend only on the slot states, never on
+``avg_claim_valid``, so a ninth claim while eight bursts hold slots sees
+``avg_claim_ready`` low. A claim and a free of another slot in the same
+cycle are both carried out. A slot freed in a cycle can be claimed from the
+next cycle.
+
+Exchanges
+^^^^^^^^^
+
+``xchg_in.ready`` is high while the RTT engine is idle, so the unit takes
+one exchange at a time. The exchange names its burst by ``session`` and
+``avg_slot``. What happens to it depends on that slot, sampled in the cycle
+of the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot named, exchange
+     - Effect
+   * - live with this session, ``stamps_valid = 1``
+     - the RTT is computed and stored as below
+   * - live with this session, ``stamps_valid = 0``
+     - counted in ``n_exchanges`` and ``n_dropped``
+   * - draining with this session
+     - counted in ``n_exchanges`` and ``n_dropped``
+   * - any other state, or another session
+     - counted in ``cnt_orphans`` and dropped
+
+When its RTT is ready (about 110 cycles later) the value is written to word
+``n_stored`` of the slot and ``n_stored`` rises by one. An RTT outside the
+signed 32-bit range, or one that finds 32 values already stored, is not
+written and counts in ``n_dropped``. Either way ``n_exchanges`` rises by
+one. ``n_exchanges`` therefore always equals ``n_stored + n_dropped``, and
+each saturates at 63.
+
+RTT arithmetic
+^^^^^^^^^^^^^^
+
+In the initiator role t1 and t4 are the peer's stamps and t2 and t3 are
+ours. The CFO is the received carrier minus the local carrier, taken from
+the peer frame that gave t2. All operations below are on exact integers
+unless a width is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - peer interval
+     - ``P = (t4 - t1) mod 2^48``, read as a signed 48-bit number
+   * - local interval
+     - ``L = (t3 - t2) mod 2^48``, read as a signed 48-bit number
+   * - clock ratio
+     - ``K = cfo_hz x carrier_recip`` (cfo_hz signed 24-bit, so
+       abs(K) < 2^55)
+   * - correction
+     - ``C = floor((L x K + 2^62) / 2^63)``, which is L x delta rounded
+       half up, with delta = K / 2^63
+   * - RTT
+     - ``R = P - L - C`` in ps
+
+R is stored when -2^31 <= R <= 2^31 - 1. A difference whose raw value is
+2^47 or more is negative, so a timestamp wrap inside an exchange gives the
+right interval, and a peer stamp that lies before its partner gives a
+negative interval instead of a huge one.
+
+The unit computes K and then L x K on the multiplier in signed mode (K with
+``a`` = the sign-extended CFO and ``b`` = the carrier reciprocal, then
+``a`` = K and ``b`` = L). C is bits 111 to 63 of the product plus its bit 62.
+
+Burst close
+~~~~~~~~~~~
+
+Slots that are closed wait for the one close engine, which takes them in
+round-robin order. It starts on a slot only when the RTT engine holds no
+exchange of that slot, so the last RTT of a burst is always stored before
+the close reads it. The close engine loads the n = ``n_stored`` values into
+a 32-entry insertion sorter, one value per cycle, and then works on the
+sorted values v(0) <= v(1) <= ... <= v(n-1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - trim per end
+     - ``T = floor(n x trim_frac / 256)``
+   * - values used
+     - ``m = n - 2 T``. With m < 2 the summary is ``SST_INVALID``
+   * - minimum
+     - ``v(T)``
+   * - sum
+     - ``S = v(T) + ... + v(n-T-1)``
+   * - mean
+     - ``sign(S) x floor((abs(S) x 256 + floor(m / 2)) / m)``, in 1/256 ps,
+       which is S / m rounded half away from zero
+   * - spread
+     - ``D = m x (v(T)^2 + ... + v(n-T-1)^2) - S^2``
+   * - variance
+     - ``floor(D / m^2)`` in ps^2 when D < 2^48, and 2^48 - 1 otherwise
+
+The variance is the population variance of the values used, rounded down.
+It reads 2^48 - 1 once D reaches 2^48, that is from a standard deviation of
+about 2^24 / m ps upwards. The unit forms D from the deviations
+d = v - v(T), which gives the same D, and takes it as saturated as soon as
+one deviation reaches 2^24. The mean is computed on the divider as a signed
+division of ``S x 256 + sign(S) x floor(m / 2)`` by m, and the variance as an
+unsigned division of D by m^2.
+
+A draining slot is released to the close engine once every burst that the
+matcher has ended has also returned its credits (see Abort). Its summary is
+``SST_ABORTED``, and the close engine does not read its values.
+
+Summary record
+~~~~~~~~~~~~~~
+
+.. list-table:: ``summary_rec_t`` (256 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 3:0
+     - ``rtype``
+     - ``REC_SUMMARY``
+   * - 7:4
+     - ``status``
+     - ``SST_VALID``, ``SST_INVALID`` or ``SST_ABORTED``
+   * - 15:8
+     - ``session``
+     - from the burst's open
+   * - 21:16
+     - ``n_exchanges``
+     - exchanges received for the burst
+   * - 27:22
+     - ``n_dropped``
+     - exchanges received and not stored
+   * - 33:28
+     - ``n_stored``
+     - values stored (n)
+   * - 39:34
+     - ``n_used``
+     - m, or max(m, 0) when invalid, 0 when aborted
+   * - 79:40
+     - ``rtt_mean``
+     - signed, in 1/256 ps
+   * - 111:80
+     - ``rtt_min``
+     - signed, in ps
+   * - 159:112
+     - ``variance``
+     - unsigned, in ps^2
+   * - 175:160
+     - ``burst_seq``
+     - from the burst's open
+   * - 255:176
+     - ``reserved``
+     - 0
+
+``rtt_mean``, ``rtt_min`` and ``variance`` are 0 in an invalid or aborted
+summary. ``summary.valid`` holds the record steady until ``summary.ready``.
+The counter ``cnt_bursts`` rises in the cycle the host accepts it, and the
+slot is free from the next cycle.
+
+Ordering
+^^^^^^^^
+
+The matcher sends an exchange to the unit only after the host has accepted
+its record, and gives ``OUT_BURST_END`` only after every exchange of the
+burst has retired. Because the close waits for the RTT engine as above, a
+burst summary always follows every exchange record of its burst. Summaries
+of different bursts leave in the order their closes start.
+
+Abort
+~~~~~
+
+An abort of a session with a live burst ends the burst with an
+``SST_ABORTED`` summary. The matcher gives no ``OUT_BURST_END`` for an
+aborted burst, and it can still send aborted exchanges of it after
+``abort_ready`` (their records must first be accepted by the host). The slot
+therefore drains. Exchanges of it are counted and dropped, and the slot is
+neither closed nor reused while such an exchange can still arrive.
+
+The unit tells the end of the drain from the matcher's credits. A burst that
+the matcher ends returns two credits in one ``credit_valid`` pulse with
+``credit_count = 2``, and only after all its exchanges have gone to the unit.
+The unit keeps the number of bursts ended and not yet returned. It rises
+by one on every ``OUT_BURST_END`` transfer and on every abort that finds a
+live slot, and falls by one on every ``credit_count = 2`` pulse. While it is
+0, every draining slot is closed. The summary of an aborted burst can
+therefore wait while other bursts end, but never longer than the matcher
+takes to retire them.
+
+An exchange that arrives in the same cycle as the abort transfer is handled
+as for a live burst. An RTT still being computed when the abort arrives is
+stored as usual and counts in ``n_stored``.
+
+Timing
+~~~~~~
+
+The RTT engine takes about 110 cycles per exchange, two multiplications of
+about 52 cycles each. The close of a burst with m values used takes about
+n + 60 m + 230 cycles, plus any wait for the divider. The engines share the
+multiplier through a round-robin arbiter inside the unit. The RAM port
+serves the RTT write first, and the close engine's read waits a cycle when
+both want it.
+
+Reset
+~~~~~
+
+Reset clears every slot to free, the counters, the drain count, both
+engines and the sorter. Stored values and bursts in progress are forgotten
+and give no summary. The RAM contents are not reset and are not read before
+they are written again. While ``rst_n`` is low, ``avg_claim_ready``,
+``xchg_in.ready`` and ``summary.valid`` are low. From the first cycle after
+reset a claim is accepted.

@@ -1,0 +1,8 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/rtt/rtt.f
+../../../rtl/checkers/swr_arith_chk.sv
+../../../rtl/checkers/swr_rtt_avg_chk.sv
+tb_rtt_unit.sv

@@ -1,0 +1,245 @@
+"""Scheduler, matcher and host stand-ins around the averaging unit."""
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from swrmodel import pkg
+
+SUMMARY = pkg.struct("summary_rec_t")
+OUT_NEXT, OUT_RETRY, OUT_BURST_END = 0, 1, 2
+MASK48 = (1 << 48) - 1
+
+PULSE_DEFAULTS = {
+    "claim_valid": 0, "free_valid": 0, "free_slot": 0,
+    "open_valid": 0, "open_session": 0, "open_gen": 0, "open_role": 0, "open_retry": 0,
+    "open_burst_seq": 0, "open_exchanges": 0, "open_avg_slot": 0,
+    "out_valid": 0, "out_ready": 0, "out_session": 0, "out_gen": 0, "out_kind": 0,
+    "abort_valid": 0, "abort_ready": 0, "abort_session": 0,
+    "credit_valid": 0, "credit_count": 0,
+}
+
+
+class Exchange:
+    def __init__(self, session, slot, t1=0, t2=0, t3=0, t4=0, cfo=0, stamps_valid=1):
+        self.session = session
+        self.slot = slot
+        self.t = [t & MASK48 for t in (t1, t2, t3, t4)]
+        self.cfo = cfo
+        self.stamps_valid = stamps_valid
+        self.taken_cycle = None
+
+
+class RttEnv:
+    """Drives inputs at the falling edge and samples transfers before the rising edge."""
+
+    def __init__(self, dut, seed=1, sum_ready_prob=1.0, other_load=0.0):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.sum_ready_prob = sum_ready_prob
+        self.other_load = other_load
+        self.cycle = 0
+        self.pulses = deque()
+        self.pulse_results = {}
+        self.exchanges = deque()
+        self.taken = []
+        self.summaries = []
+        self.other_answers = 0
+        self.other_expect = deque()
+        self.other_pending = None
+        self.in_reset = True
+        self.reset_left = 0
+        self.trim_frac = 0
+        self.recip = 0
+
+    async def start(self, trim_frac=0, recip=0):
+        self.trim_frac = trim_frac
+        self.recip = recip
+        dut = self.dut
+        self._apply_idle()
+        dut.rst_n.value = 0
+        dut.trim_frac.value = trim_frac
+        dut.carrier_recip.value = recip
+        Clock(dut.clk, 10, unit="ns").start()
+        self.reset_left = 4
+        self._loop_task = cocotb_start(self._loop())
+        await self.wait_for(lambda: not self.in_reset and self.reset_left == 0, 100, "reset")
+
+    def _apply_idle(self):
+        dut = self.dut
+        for name, value in PULSE_DEFAULTS.items():
+            getattr(dut, name).value = value
+        dut.xin_valid.value = 0
+        dut.xin_session.value = 0
+        dut.xin_slot.value = 0
+        dut.xin_stamps_valid.value = 0
+        for name in ("xin_t1", "xin_t2", "xin_t3", "xin_t4", "xin_cfo"):
+            getattr(dut, name).value = 0
+        dut.sum_ready.value = 0
+        dut.other_valid.value = 0
+        dut.other_a.value = 0
+        dut.other_b.value = 1
+
+    def set_config(self, trim_frac=None, recip=None):
+        if trim_frac is not None:
+            self.trim_frac = trim_frac
+            self.dut.trim_frac.value = trim_frac
+        if recip is not None:
+            self.recip = recip
+            self.dut.carrier_recip.value = recip
+
+    async def reset(self, cycles=3):
+        """Hold reset for a few cycles; queued exchanges are dropped, queued pulses kept"""
+        self.reset_left = cycles
+        self.exchanges.clear()
+        await self.wait_for(lambda: self.in_reset, 100, "reset start")
+        self.other_pending = None
+        self.other_expect.clear()
+        await self.wait_for(lambda: not self.in_reset, 100, "reset end")
+
+    async def _loop(self):
+        dut = self.dut
+        xin_shown = None
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.reset_left > 0:
+                self.reset_left -= 1
+                self.in_reset = True
+                dut.rst_n.value = 0
+                self._apply_idle()
+                self.other_pending = None
+                self.other_expect.clear()
+                continue
+            if self.in_reset:
+                dut.rst_n.value = 1
+                self.in_reset = False
+                self.log.info("reset released at cycle %d", self.cycle)
+            fields = dict(PULSE_DEFAULTS)
+            pulse = None
+            if self.pulses:
+                pulse = self.pulses.popleft()
+                fields.update(pulse[1])
+            for name, value in fields.items():
+                getattr(dut, name).value = value
+
+            # Exchange at the head of the queue
+            xin_shown = self.exchanges[0] if self.exchanges else None
+            if xin_shown is not None:
+                ex = xin_shown
+                dut.xin_valid.value = 1
+                dut.xin_session.value = ex.session
+                dut.xin_slot.value = ex.slot
+                dut.xin_stamps_valid.value = ex.stamps_valid
+                dut.xin_t1.value = ex.t[0]
+                dut.xin_t2.value = ex.t[1]
+                dut.xin_t3.value = ex.t[2]
+                dut.xin_t4.value = ex.t[3]
+                dut.xin_cfo.value = ex.cfo & 0xFFFFFF
+            else:
+                dut.xin_valid.value = 0
+
+            ready = 1 if self.rng.random() < self.sum_ready_prob else 0
+            dut.sum_ready.value = ready
+
+            # Other divider client
+            if self.other_pending is None and self.rng.random() < self.other_load:
+                a = self.rng.randrange(1 << 40)
+                b = self.rng.randrange(1, 1 << 20)
+                self.other_pending = (a, b)
+            if self.other_pending is not None:
+                dut.other_valid.value = 1
+                dut.other_a.value = self.other_pending[0]
+                dut.other_b.value = self.other_pending[1]
+            else:
+                dut.other_valid.value = 0
+
+            await ReadOnly()
+            if xin_shown is not None and int(dut.xin_ready.value):
+                xin_shown.taken_cycle = self.cycle
+                self.taken.append(self.exchanges.popleft())
+            if ready and int(dut.sum_valid.value):
+                record = SUMMARY.unpack(int(dut.sum_data.value))
+                record["cycle"] = self.cycle
+                self.summaries.append(record)
+                self.log.info("summary %s", short(record))
+            if pulse is not None and pulse[0] is not None:
+                self.pulse_results[pulse[0]] = (int(dut.claim_ready.value), int(dut.claim_slot.value))
+            if self.other_pending is not None and int(dut.other_ready.value):
+                a, b = self.other_pending
+                self.other_expect.append(a // b)
+                self.other_pending = None
+            if int(dut.other_rsp_valid.value):
+                assert self.other_expect, "divider answer with no request"
+                expected = self.other_expect.popleft()
+                assert int(dut.other_r0.value) == expected, "other divider client got a wrong quotient"
+                self.other_answers += 1
+
+    # Control pulses, one per cycle in the order given
+    async def pulse(self, key=None, **fields):
+        self.pulses.append((key, fields))
+        while any(p[1] is fields for p in self.pulses):
+            await FallingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+
+    async def claim(self):
+        key = object()
+        await self.pulse(key, claim_valid=1)
+        return self.pulse_results.pop(key)
+
+    async def free(self, slot):
+        await self.pulse(free_valid=1, free_slot=slot)
+
+    async def open(self, session, slot, gen=0, seq=1, exchanges=32, retry=0, role=1):
+        await self.pulse(open_valid=1, open_session=session, open_gen=gen, open_role=role,
+                         open_retry=retry, open_burst_seq=seq, open_exchanges=exchanges,
+                         open_avg_slot=slot)
+
+    async def burst_end(self, session, gen=0, credit_delay=2):
+        await self.pulse(out_valid=1, out_ready=1, out_session=session, out_gen=gen,
+                         out_kind=OUT_BURST_END)
+        if credit_delay is not None:
+            await ClockCycles(self.dut.clk, credit_delay)
+            await self.credit()
+
+    async def outcome(self, session, kind, gen=0):
+        await self.pulse(out_valid=1, out_ready=1, out_session=session, out_gen=gen, out_kind=kind)
+
+    async def abort(self, session):
+        await self.pulse(abort_valid=1, abort_ready=1, abort_session=session)
+
+    async def credit(self, count=2):
+        await self.pulse(credit_valid=1, credit_count=count)
+
+    def send(self, exchange):
+        self.exchanges.append(exchange)
+        return exchange
+
+    async def drain_exchanges(self, limit=100000):
+        await self.wait_for(lambda: not self.exchanges, limit, "exchanges taken")
+
+    async def wait_for(self, condition, limit=200000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"timeout waiting for {what} at cycle {self.cycle}")
+
+    async def wait_summaries(self, count, limit=200000):
+        await self.wait_for(lambda: len(self.summaries) >= count, limit, f"{count} summaries")
+
+    async def idle(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+
+def cocotb_start(coro):
+    import cocotb
+    return cocotb.start_soon(coro)
+
+
+def short(record):
+    keys = ["status", "session", "burst_seq", "n_exchanges", "n_stored", "n_dropped", "n_used",
+            "rtt_mean", "rtt_min", "variance"]
+    return {key: record[key] for key in keys}

@@ -1,0 +1,491 @@
+"""Directed and random tests of the RTT and burst averaging unit."""
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import rtt_ref
+from rtt_env import MASK48, OUT_NEXT, Exchange, RttEnv, short
+from swrmodel import rtt as model_rtt
+
+CARRIERS = [2.412e9, 2.462e9, 5.18e9, 5.5e9, 5.975e9, 6.115e9, 7.115e9]
+SPEED_OF_LIGHT = 299792458.0
+
+
+async def setup(dut, trim_frac=0, recip=0, **kwargs):
+    env = RttEnv(dut, seed=cocotb.RANDOM_SEED, **kwargs)
+    await env.start(trim_frac=trim_frac, recip=recip)
+    return env
+
+
+def plain(session, slot, value, stamps_valid=1):
+    """Exchange whose RTT is exactly value (no turnaround, no offset)"""
+    return Exchange(session, slot, t1=0, t2=0, t3=0, t4=value & MASK48, stamps_valid=stamps_valid)
+
+
+async def start_burst(env, session, gen=0, seq=1, exchanges=32):
+    ready, slot = await env.claim()
+    assert ready, "claim refused with a slot free"
+    await env.open(session, slot, gen=gen, seq=seq, exchanges=exchanges)
+    return slot
+
+
+def check_summary(env, record, values, session, seq=1, exchanges=None, dropped=0):
+    expected = rtt_ref.summary(values, env.trim_frac)
+    if exchanges is None:
+        exchanges = len(values) + dropped
+    seen = {key: record[key] for key in expected}
+    assert seen == expected, f"summary {short(record)} expected {expected}"
+    assert record["session"] == session and record["burst_seq"] == seq
+    assert record["n_exchanges"] == exchanges and record["n_dropped"] == dropped, short(record)
+    assert record["rtype"] == 2 and record["reserved"] == 0
+
+
+def find(env, session, seq=1):
+    hits = [r for r in env.summaries if r["session"] == session and r["burst_seq"] == seq]
+    assert len(hits) == 1, f"{len(hits)} summaries for session {session} burst {seq}"
+    return hits[0]
+
+
+@cocotb.test()
+async def test_claims_eight_and_refuse_ninth(dut):
+    """Eight bursts live at once, a ninth claim refused, a freed slot claimed again."""
+    env = await setup(dut)
+    slots = []
+    for _ in range(8):
+        ready, slot = await env.claim()
+        assert ready
+        slots.append(slot)
+    assert sorted(slots) == list(range(8)), slots
+    env.log.info("eight slots claimed %s", slots)
+    ready, _ = await env.claim()
+    assert not ready, "ninth claim accepted"
+
+    # A claim whose burst never opened comes back
+    await env.free(5)
+    ready, slot = await env.claim()
+    assert ready and slot == 5
+    env.log.info("slot 5 freed and claimed again")
+
+    # Every slot carries a live burst, then all end
+    for index, slot in enumerate(slots):
+        await env.open(20 + index, slot, seq=index + 1)
+    values = {}
+    for index, slot in enumerate(slots):
+        values[index] = [300000 + 10 * index + k for k in range(3)]
+        for value in values[index]:
+            env.send(plain(20 + index, slot, value))
+    await env.drain_exchanges()
+    ready, _ = await env.claim()
+    assert not ready
+    for index in range(8):
+        await env.burst_end(20 + index)
+    await env.wait_summaries(8)
+    for index in range(8):
+        check_summary(env, find(env, 20 + index, index + 1), values[index], 20 + index, index + 1)
+    assert int(dut.cnt_bursts.value) == 8
+    for _ in range(8):
+        ready, _ = await env.claim()
+        assert ready
+    env.log.info("all eight slots free again after their summaries")
+
+
+def random_exchange(rng, session, slot, recip, carrier, wrap=False, full_cfo=False):
+    """Random stamps with an RTT in range, often across the 48-bit wrap"""
+    if full_cfo:
+        cfo = rng.choice([-(1 << 23), (1 << 23) - 1, rng.randrange(-(1 << 23), 1 << 23)])
+    else:
+        ppm = rng.uniform(-20.0, 20.0)
+        cfo = int(round(carrier * ppm * 1e-6))
+    local = rng.randrange(0, 1 << 44)
+    target = rng.randrange(-(1 << 28), 1 << 28)
+    peer = local + target + (local * cfo) // int(carrier)
+    if wrap:
+        t1 = (1 << 48) - rng.randrange(1, 1 << 20)
+        t2 = (1 << 48) - rng.randrange(1, 1 << 20)
+    else:
+        t1 = rng.randrange(1 << 48)
+        t2 = rng.randrange(1 << 48)
+    return Exchange(session, slot, t1=t1, t2=t2, t3=t2 + local, t4=t1 + peer, cfo=cfo)
+
+
+def expected_rtt(exchange, recip):
+    return rtt_ref.rtt(*exchange.t, exchange.cfo, recip)
+
+
+@cocotb.test()
+async def test_rtt_bit_exact(dut):
+    """RTT bit for bit across the wrap, at +-20 ppm of both signs and at full-scale CFO."""
+    rng = random.Random(cocotb.RANDOM_SEED + 11)
+    env = await setup(dut)
+    checked = 0
+    for burst in range(24):
+        carrier = rng.choice(CARRIERS)
+        recip = rtt_ref.recip_for(carrier)
+        env.set_config(recip=recip)
+        session = rng.randrange(256)
+        slot = await start_burst(env, session, seq=burst + 1)
+        pair = [random_exchange(rng, session, slot, recip, carrier, wrap=(burst % 3 == 0),
+                                full_cfo=(burst % 8 == 7)) for _ in range(2)]
+        if burst == 1:
+            pair[1].cfo = -pair[0].cfo
+        for exchange in pair:
+            env.send(exchange)
+        await env.drain_exchanges()
+        await env.burst_end(session)
+        await env.wait_summaries(burst + 1)
+        values = [expected_rtt(e, recip) for e in pair]
+        assert all(rtt_ref.stored(v) for v in values), values
+        check_summary(env, env.summaries[-1], values, session, burst + 1)
+
+        # The verifier's model agrees once given the same reciprocal scale
+        for exchange, value in zip(pair, values):
+            assert model_rtt.rtt_ps(*exchange.t, exchange.cfo, recip, shift=63) == value
+        checked += 2
+    env.log.info("%d RTT values matched the reference bit for bit", checked)
+
+
+def true_exchange(rng, session, slot, carrier, peer_ppm, local_ppm, distance_m, turn_ps,
+                  near_wrap):
+    """Stamps of one exchange on two free-running clocks"""
+    tof = distance_m / SPEED_OF_LIGHT * 1e12
+    start = rng.uniform(0, 1e9)
+    peer_offset = ((1 << 48) - rng.uniform(1e6, 3e8)) if near_wrap else rng.uniform(0, 1e14)
+    local_offset = ((1 << 48) - rng.uniform(1e6, 3e8)) if near_wrap else rng.uniform(0, 1e14)
+
+    def peer_clock(time):
+        return int(round(peer_offset + time * (1 + peer_ppm * 1e-6))) & MASK48
+
+    def local_clock(time):
+        return int(round(local_offset + time * (1 + local_ppm * 1e-6))) & MASK48
+
+    t1 = peer_clock(start)
+    t2 = local_clock(start + tof)
+    t3 = local_clock(start + tof + turn_ps)
+    t4 = peer_clock(start + 2 * tof + turn_ps)
+    cfo = int(round(carrier * (1 + peer_ppm * 1e-6) - carrier * (1 + local_ppm * 1e-6)))
+    return Exchange(session, slot, t1=t1, t2=t2, t3=t3, t4=t4, cfo=cfo), 2 * tof
+
+
+@cocotb.test()
+async def test_rtt_true_distance(dut):
+    """RTT against the true flight time with clock offsets of both signs."""
+    rng = random.Random(cocotb.RANDOM_SEED + 23)
+    carrier = 5.18e9
+    recip = rtt_ref.recip_for(carrier)
+    env = await setup(dut, recip=recip)
+    cases = [(18.0, -15.0), (-19.5, 12.0), (20.0, 0.0), (0.0, -20.0), (-7.0, -19.0), (16.0, 19.5)]
+    worst = 0.0
+    for index, (peer_ppm, local_ppm) in enumerate(cases):
+        session = 40 + index
+        slot = await start_burst(env, session, seq=index + 1)
+        truths = []
+        exchanges = []
+        for k in range(2):
+            distance = rng.uniform(1.0, 150.0)
+            turn = rng.uniform(16e6, 1e9)
+            exchange, truth = true_exchange(rng, session, slot, carrier, peer_ppm, local_ppm,
+                                            distance, turn, near_wrap=(k == 1))
+            exchanges.append(exchange)
+            truths.append(truth)
+            env.send(exchange)
+        await env.drain_exchanges()
+        await env.burst_end(session)
+        await env.wait_summaries(index + 1)
+        record = env.summaries[-1]
+        values = [expected_rtt(e, recip) for e in exchanges]
+        check_summary(env, record, values, session, index + 1)
+        for exchange, value, truth in zip(exchanges, values, truths):
+            # The RTT is counted in the peer's clock, so it carries that clock's own rate error
+            error = value - truth
+            limit = 3.0 + truth * abs(peer_ppm) * 1e-6
+            uncorrected = rtt_ref.rtt(*exchange.t, exchange.cfo, 0) - truth
+            env.log.info("peer %+.1f ppm local %+.1f ppm: RTT error %.2f ps (limit %.2f), "
+                         "%.0f ps uncorrected", peer_ppm, local_ppm, error, limit, uncorrected)
+            assert abs(error) <= limit, f"RTT off the true flight time by {error} ps"
+            assert abs(uncorrected) > 10 * limit or abs(peer_ppm - local_ppm) < 1
+            worst = max(worst, abs(error) - truth * abs(peer_ppm) * 1e-6)
+    env.log.info("worst RTT error beyond the peer clock's rate %.2f ps", worst)
+
+
+TRIM_COUNTS = [0, 1, 2, 7, 10, 32]
+TRIM_FRACTIONS = [0, 32, 64, 100, 128, 200, 255]
+
+
+@cocotb.test()
+async def test_trim_fractions(dut):
+    """Bursts of 0, 1, 2, 7, 10 and 32 stored values at several trim fractions."""
+    rng = random.Random(cocotb.RANDOM_SEED + 31)
+    env = await setup(dut, other_load=0.2)
+    seq = 0
+    for fraction in TRIM_FRACTIONS:
+        env.set_config(trim_frac=fraction)
+        bursts = []
+        for count in TRIM_COUNTS:
+            seq += 1
+            session = rng.randrange(256)
+            slot = await start_burst(env, session, seq=seq)
+            base = rng.randrange(-(1 << 20), 1 << 22)
+            values = [base + rng.randrange(-5000, 5000) for _ in range(count)]
+            if count == 10:
+                values[3] = base + 1000000
+                values[8] = base - 800000
+            dropped = 1 if count in (2, 7) else 0
+            bursts.append((session, seq, slot, values, dropped))
+        for session, _, slot, values, dropped in bursts:
+            for value in values:
+                env.send(plain(session, slot, value))
+            for _ in range(dropped):
+                env.send(plain(session, slot, 0, stamps_valid=0))
+        await env.drain_exchanges()
+        for session, burst_seq, _, _, _ in bursts:
+            await env.burst_end(session)
+        await env.wait_summaries(seq)
+        for session, burst_seq, _, values, dropped in bursts:
+            record = find(env, session, burst_seq)
+            check_summary(env, record, values, session, burst_seq, dropped=dropped)
+            model = model_rtt.average(values, fraction)
+            assert model.valid == (record["status"] == rtt_ref.SST_VALID)
+            assert model.n_used == record["n_used"]
+            if model.valid:
+                assert model.minimum == record["rtt_min"] and model.variance == record["variance"]
+        env.log.info("trim fraction %d/256: %d bursts match", fraction, len(bursts))
+    env.log.info("the other divider client got %d answers", env.other_answers)
+    assert env.other_answers > 0
+
+
+@cocotb.test()
+async def test_limits(dut):
+    """Stored range edges, variance saturation and extreme means."""
+    env = await setup(dut)
+    high = (1 << 31) - 1
+    low = -(1 << 31)
+    cases = [
+        ([high, high - 1, high + 1], 1),
+        ([low, low + 3, low - 1], 1),
+        ([0, 1 << 24], 0),
+        ([0, (1 << 24) - 1], 0),
+        ([5, 5 + (1 << 24), 5 + (1 << 25)], 0),
+        ([-3, -4], 0),
+        ([-3, -2], 0),
+        ([high, low], 0),
+        ([1000 + 2000 * k for k in range(32)], 0),
+        ([k * 56000 for k in range(32)], 0),
+        ([k * 57000 for k in range(32)], 0),
+        ([k * 541000 for k in range(32)], 0),
+    ]
+    for index, (raw, _) in enumerate(cases):
+        session = 100 + index
+        slot = await start_burst(env, session, seq=index + 1)
+        for value in raw:
+            env.send(plain(session, slot, value))
+        await env.drain_exchanges()
+        await env.burst_end(session)
+        await env.wait_summaries(index + 1)
+        kept = [v for v in raw if rtt_ref.stored(v)]
+        record = env.summaries[-1]
+        check_summary(env, record, kept, session, index + 1, exchanges=len(raw),
+                      dropped=len(raw) - len(kept))
+        env.log.info("limit case %d: %s", index, short(record))
+
+
+@cocotb.test()
+async def test_abort_mid_burst(dut):
+    """Abort drains the slot until its credits return, then gives an ABORTED summary."""
+    env = await setup(dut)
+    slot = await start_burst(env, 9, seq=4)
+    for value in (1000, 1100, 1200):
+        env.send(plain(9, slot, value))
+    await env.drain_exchanges()
+    await env.abort(9)
+
+    # Aborted exchanges and one complete exchange arrive after the abort
+    env.send(plain(9, slot, 0, stamps_valid=0))
+    env.send(plain(9, slot, 0, stamps_valid=0))
+    env.send(plain(9, slot, 1300))
+    await env.drain_exchanges()
+    await env.idle(300)
+    assert not env.summaries, "aborted summary before the burst's credits came back"
+    await env.credit()
+    await env.wait_summaries(1)
+    record = env.summaries[0]
+    assert record["status"] == rtt_ref.SST_ABORTED, short(record)
+    assert (record["n_exchanges"], record["n_stored"], record["n_dropped"]) == (6, 3, 3)
+    assert record["n_used"] == 0 and record["rtt_mean"] == 0 and record["variance"] == 0
+    assert record["burst_seq"] == 4 and record["session"] == 9
+
+    # The slot is gone, so a late exchange is an orphan
+    env.send(plain(9, slot, 0, stamps_valid=0))
+    await env.drain_exchanges()
+    await env.idle(5)
+    assert int(dut.cnt_orphans.value) == 1
+
+    # A drain also waits for the credits of a burst that ended normally
+    slot_a = await start_burst(env, 1, seq=1)
+    slot_b = await start_burst(env, 2, seq=1)
+    env.send(plain(1, slot_a, 500))
+    env.send(plain(1, slot_a, 700))
+    env.send(plain(2, slot_b, 900))
+    await env.drain_exchanges()
+    await env.burst_end(1, credit_delay=None)
+    await env.abort(2)
+    await env.wait_summaries(2)
+    check_summary(env, find(env, 1), [500, 700], 1)
+    await env.credit()
+    await env.idle(200)
+    assert len(env.summaries) == 2, "drain released with a burst's credits still out"
+    await env.credit()
+    await env.wait_summaries(3)
+    record = find(env, 2)
+    assert record["status"] == rtt_ref.SST_ABORTED and record["n_stored"] == 1
+    assert int(dut.cnt_bursts.value) == 3
+
+    # An abort of a session with no live burst changes nothing
+    await env.abort(77)
+    await env.credit(1)
+    slot_c = await start_burst(env, 3, seq=2)
+    env.send(plain(3, slot_c, 42))
+    env.send(plain(3, slot_c, 44))
+    await env.drain_exchanges()
+    await env.burst_end(3)
+    await env.wait_summaries(4)
+    check_summary(env, find(env, 3, 2), [42, 44], 3, 2)
+
+
+@cocotb.test()
+async def test_summary_after_last_exchange(dut):
+    """The burst end arrives while the last RTT is still being computed."""
+    rng = random.Random(cocotb.RANDOM_SEED + 41)
+    carrier = 5.5e9
+    recip = rtt_ref.recip_for(carrier)
+    env = await setup(dut, trim_frac=32, recip=recip)
+    for burst in range(4):
+        session = 60 + burst
+        slot = await start_burst(env, session, seq=burst + 1)
+        exchanges = [random_exchange(rng, session, slot, recip, carrier) for _ in range(5 + burst)]
+        for exchange in exchanges:
+            env.send(exchange)
+        last = exchanges[-1]
+        await env.wait_for(lambda: last.taken_cycle is not None, 100000, "last exchange taken")
+        await env.burst_end(session)
+        assert int(dut.xin_ready.value) == 0, "RTT engine finished before the burst end"
+        await env.wait_summaries(burst + 1)
+        values = [expected_rtt(e, recip) for e in exchanges]
+        check_summary(env, env.summaries[-1], values, session, burst + 1)
+        env.log.info("burst %d closed after its last exchange, %s", burst,
+                     short(env.summaries[-1]))
+
+
+@cocotb.test()
+async def test_summary_backpressure(dut):
+    """Eight bursts end together while the host takes summaries slowly."""
+    rng = random.Random(cocotb.RANDOM_SEED + 53)
+    env = await setup(dut, trim_frac=40, sum_ready_prob=0.05, other_load=0.5)
+    for round_index in range(2):
+        bursts = []
+        for index in range(8):
+            session = 8 * round_index + index
+            slot = await start_burst(env, session, gen=round_index, seq=round_index + 1)
+            values = [rng.randrange(-(1 << 30), 1 << 30) >> rng.randrange(31)
+                      for _ in range(rng.randrange(0, 12))]
+            bursts.append((session, slot, values))
+        for step in range(12):
+            for session, slot, values in bursts:
+                if step < len(values):
+                    env.send(plain(session, slot, values[step]))
+        await env.drain_exchanges()
+        for session, _, _ in bursts:
+            await env.burst_end(session, gen=round_index)
+        await env.wait_summaries(8 * (round_index + 1), limit=400000)
+        for session, _, values in bursts:
+            check_summary(env, find(env, session, round_index + 1), values, session,
+                          round_index + 1)
+        env.log.info("round %d: eight summaries through a slow host", round_index)
+
+    # Held valid with ready low
+    env.sum_ready_prob = 0.0
+    slot = await start_burst(env, 200, seq=9)
+    env.send(plain(200, slot, 11))
+    env.send(plain(200, slot, 13))
+    await env.drain_exchanges()
+    await env.burst_end(200)
+    await env.wait_for(lambda: int(dut.sum_valid.value) == 1, 20000, "summary valid")
+    held = int(dut.sum_data.value)
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        assert int(dut.sum_valid.value) == 1 and int(dut.sum_data.value) == held
+    env.sum_ready_prob = 1.0
+    await env.wait_summaries(17)
+    check_summary(env, env.summaries[-1], [11, 13], 200, 9)
+
+
+@cocotb.test()
+async def test_reset_mid_burst(dut):
+    """Reset with RTTs and a close in flight, a claim in the first cycle after it."""
+    env = await setup(dut, recip=rtt_ref.recip_for(5.18e9))
+    slot_a = await start_burst(env, 1)
+    slot_b = await start_burst(env, 2)
+    for value in range(20):
+        env.send(plain(1, slot_a, 1000 + value))
+    env.send(plain(2, slot_b, 5))
+    env.send(plain(2, slot_b, 6))
+    await env.wait_for(lambda: len(env.taken) == 2, 10000, "two exchanges taken")
+    await env.wait_for(lambda: len(env.taken) == 22, 20000, "all exchanges taken")
+    await env.burst_end(1)
+    env.send(plain(2, slot_b, 7))
+    await env.idle(40)
+
+    # Reset while burst 1 closes and burst 2 computes; queue a claim for the first cycle after
+    env.pulses.append(("first", {"claim_valid": 1}))
+    cnt_before = len(env.summaries)
+    await env.reset(3)
+    await env.wait_for(lambda: "first" in env.pulse_results, 10, "first claim")
+    assert env.pulse_results.pop("first") == (1, 0), "claim refused in the first cycle after reset"
+    assert int(dut.cnt_bursts.value) == 0 and int(dut.cnt_orphans.value) == 0
+    ready, slot = await env.claim()
+    assert ready and slot == 1, "the claim in the first cycle after reset was not taken"
+    await env.idle(2000)
+    assert len(env.summaries) == cnt_before, "a summary of a burst from before the reset"
+
+    # Slot 0 was claimed in the first cycle, slot 1 just now
+    await env.open(5, 0, seq=3)
+    await env.open(6, 1, seq=4)
+    env.send(plain(5, 0, 77))
+    env.send(plain(5, 0, 79))
+    env.send(plain(6, 1, -10))
+    await env.drain_exchanges()
+    await env.burst_end(5)
+    await env.burst_end(6)
+    await env.wait_summaries(cnt_before + 2)
+    check_summary(env, find(env, 5, 3), [77, 79], 5, 3)
+    assert find(env, 6, 4)["status"] == rtt_ref.SST_INVALID
+    env.log.info("bursts after reset summarized normally")
+
+
+@cocotb.test()
+async def test_orphans_and_counts(dut):
+    """Exchanges with no burst known are counted and dropped; retries and other outcomes ignored."""
+    env = await setup(dut)
+    env.send(plain(3, 2, 100))
+    await env.drain_exchanges()
+    ready, slot = await env.claim()
+    env.send(plain(3, slot, 100))
+    await env.drain_exchanges()
+    await env.open(3, slot, seq=2)
+    await env.open(3, slot, seq=2, retry=1)
+    await env.open(4, slot, role=0)
+    env.send(plain(4, slot, 100))
+    env.send(plain(3, slot, 200))
+    env.send(plain(3, slot, 300))
+    await env.drain_exchanges()
+    await env.outcome(3, OUT_NEXT)
+    await env.burst_end(3, gen=1, credit_delay=None)
+    await env.idle(200)
+    assert not env.summaries, "burst end with another generation closed the burst"
+    await env.credit()
+    await env.burst_end(3, gen=0)
+    await env.wait_summaries(1)
+    check_summary(env, env.summaries[0], [200, 300], 3, 2)
+    await env.idle(5)
+    assert int(dut.cnt_orphans.value) == 3
+    assert int(dut.cnt_bursts.value) == 1

@@ -1,0 +1,111 @@
+// Averaging unit checker
+
+module swr_rtt_avg_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       claim_valid,
+    input logic       claim_ready,
+    input logic [2:0] claim_slot,
+    input logic       free_valid,
+    input logic [2:0] free_slot,
+    input logic       open_burst,
+    input logic [2:0] open_slot,
+    input logic [7:0] free_mask,
+    input logic [7:0] drain_mask,
+    input logic [7:0] claimed_mask,
+
+    input logic xin_ready,
+    input logic calc_busy,
+    input logic store,
+    input logic close_rd_grant,
+
+    input logic         sum_valid,
+    input logic         sum_ready,
+    input logic [255:0] sum_data,
+
+    input logic       finish_returned,
+    input logic [4:0] finish_pending,
+    input logic       close_busy,
+    input logic [2:0] close_slot,
+    input logic [7:0] closing_mask
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Ports stay closed in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !claim_ready && !xin_ready && !sum_valid);
+
+  // Claims, frees and opens name slots in the right state
+  a_claim_free_slot :
+  assert property (claim_valid && claim_ready |-> free_mask[claim_slot]);
+
+  a_claim_ready_exact :
+  assert property (claim_ready == (free_mask != '0));
+
+  a_free_claimed :
+  assert property (free_valid |-> claimed_mask[free_slot]);
+
+  a_open_claimed :
+  assert property (open_burst |-> claimed_mask[open_slot]);
+
+  // One exchange at a time
+  a_busy_not_ready :
+  assert property (calc_busy |-> !xin_ready);
+
+  // The RTT write and the close read never share the RAM port
+  a_ram_one_access :
+  assert property (!(store && close_rd_grant));
+
+  // Summary handshake
+  a_summary_hold :
+  assert property (sum_valid && !sum_ready |=> sum_valid && $stable(sum_data));
+
+  a_summary_type :
+  assert property (sum_valid |-> sum_data[3:0] == 4'd2);
+
+  // Credits of an ended burst are expected
+  a_finish_expected :
+  assert property (finish_returned |-> finish_pending != '0);
+
+  a_drain_only_pending :
+  assert property (drain_mask != '0 |-> finish_pending != '0 || $past(finish_pending) != '0);
+
+  // The close engine works on exactly the slot marked closing
+  a_closing_slot :
+  assert property (close_busy |-> closing_mask == (8'd1 << close_slot));
+
+  a_closing_idle :
+  assert property (!close_busy |-> closing_mask == '0);
+
+endmodule
+
+bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .claim_valid    (avg_claim_valid),
+    .claim_ready    (avg_claim_ready),
+    .claim_slot     (avg_claim_slot),
+    .free_valid     (avg_free_valid),
+    .free_slot      (avg_free_slot),
+    .open_burst     (open_burst),
+    .open_slot      (xchg.open_avg_slot),
+    .free_mask      (free_mask),
+    .drain_mask     (drain_mask),
+    .claimed_mask   (claimed_mask),
+    .xin_ready      (xchg_in.ready),
+    .calc_busy      (calc_busy),
+    .store          (store),
+    .close_rd_grant (close_rd_grant),
+    .sum_valid      (summary.valid),
+    .sum_ready      (summary.ready),
+    .sum_data       (summary.data),
+    .finish_returned(finish_returned),
+    .finish_pending (finish_pending),
+    .close_busy     (close_busy),
+    .close_slot     (close_slot),
+    .closing_mask   (closing_mask)
+);

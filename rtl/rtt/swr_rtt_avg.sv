@@ -1,0 +1,376 @@
+// RTT and burst averaging
+
+module swr_rtt_avg
+  import swr_pkg::*;
+  import swr_cfg_pkg::*;
+#(
+    localparam int unsigned SLOT_IDX_W = $clog2(AVG_SLOTS)
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input avg_cfg_t cfg,
+
+    input  logic                  avg_claim_valid,
+    output logic                  avg_claim_ready,
+    output logic [SLOT_IDX_W-1:0] avg_claim_slot,
+    input  logic                  avg_free_valid,
+    input  logic [SLOT_IDX_W-1:0] avg_free_slot,
+
+    swr_xchg_if.mon     xchg,
+    swr_vr_if.dst       xchg_in,
+    swr_arith_if.client div,
+    swr_arith_if.client mult,
+    swr_vr_if.src       summary,
+
+    output logic [31:0] cnt_bursts,
+    output logic [31:0] cnt_orphans
+);
+
+  localparam int unsigned INDEX_W = $clog2(AVG_DEPTH);
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned RTT_W = 32;
+  localparam int unsigned PENDING_W = SLOT_IDX_W + 2;
+  localparam int unsigned MULT_AW = 56;
+  localparam int unsigned MULT_BW = 48;
+  localparam int unsigned DIV_AW = 48;
+  localparam int unsigned DIV_BW = 32;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE,
+    SLOT_CLAIMED,
+    SLOT_LIVE,
+    SLOT_DRAIN,
+    SLOT_WAIT,
+    SLOT_CLOSING
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    logic aborted;
+    session_t session;
+    gen_t gen;
+    logic [15:0] burst_seq;
+    logic [COUNT_W-1:0] exchanges;
+    logic [COUNT_W-1:0] stored;
+    logic [COUNT_W-1:0] dropped;
+  } burst_slot_t;
+
+  burst_slot_t slot_q[AVG_SLOTS];
+  burst_slot_t slot_d[AVG_SLOTS];
+  logic [PENDING_W-1:0] finish_pending;
+  logic [SLOT_IDX_W-1:0] close_next;
+
+  function automatic logic [COUNT_W-1:0] bump(logic [COUNT_W-1:0] count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  // Slot masks
+  logic [AVG_SLOTS-1:0] free_mask;
+  logic [AVG_SLOTS-1:0] live_mask;
+  logic [AVG_SLOTS-1:0] drain_mask;
+  logic [AVG_SLOTS-1:0] wait_mask;
+  logic [AVG_SLOTS-1:0] claimed_mask;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic [AVG_SLOTS-1:0] closing_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < AVG_SLOTS; i++) begin
+      free_mask[i] = (slot_q[i].state == SLOT_FREE);
+      live_mask[i] = (slot_q[i].state == SLOT_LIVE);
+      drain_mask[i] = (slot_q[i].state == SLOT_DRAIN);
+      wait_mask[i] = (slot_q[i].state == SLOT_WAIT);
+      claimed_mask[i] = (slot_q[i].state == SLOT_CLAIMED);
+      closing_mask[i] = (slot_q[i].state == SLOT_CLOSING);
+    end
+  end
+
+  // Claims go to the lowest free slot
+  always_comb begin
+    avg_claim_slot = '0;
+    for (int i = AVG_SLOTS - 1; i >= 0; i--) begin
+      if (free_mask[i]) begin
+        avg_claim_slot = SLOT_IDX_W'(i);
+      end
+    end
+  end
+
+  assign avg_claim_ready = rst_n && (free_mask != '0);
+
+  // Burst events seen on the exchange control interface
+  logic open_burst;
+  logic burst_end;
+  logic abort_taken;
+  logic finish_returned;
+  logic [AVG_SLOTS-1:0] end_hit;
+  logic [AVG_SLOTS-1:0] abort_hit;
+
+  assign open_burst = xchg.open_valid && xchg.open_role == ROLE_INITIATOR && !xchg.open_retry;
+  assign burst_end = xchg.out_valid && xchg.out_ready && xchg.out_kind == OUT_BURST_END;
+  assign abort_taken = xchg.abort_valid && xchg.abort_ready;
+  assign finish_returned = xchg.credit_valid && xchg.credit_count == 2'd2;
+
+  always_comb begin
+    for (int i = 0; i < AVG_SLOTS; i++) begin
+      end_hit[i] = burst_end && live_mask[i] && slot_q[i].session == xchg.out_session &&
+          slot_q[i].gen == xchg.out_gen;
+      abort_hit[i] = abort_taken && live_mask[i] && slot_q[i].session == xchg.abort_session;
+    end
+  end
+
+  // Exchanges from the matcher
+  avg_xchg_t incoming;
+  logic calc_busy;
+  logic calc_done;
+  logic signed [RTT_W-1:0] calc_rtt;
+  logic calc_in_range;
+  logic take;
+  logic known;
+  logic compute;
+  logic [SLOT_IDX_W-1:0] calc_slot;
+
+  assign incoming = xchg_in.data;
+  assign xchg_in.ready = rst_n && !calc_busy;
+  assign take = xchg_in.valid && xchg_in.ready;
+  assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
+      slot_q[incoming.avg_slot].session == incoming.session;
+  assign compute = take && known && slot_q[incoming.avg_slot].state == SLOT_LIVE && incoming.stamps_valid;
+
+  always_ff @(posedge clk) begin
+    if (compute) begin
+      calc_slot <= incoming.avg_slot;
+    end
+  end
+
+  // Multiplier shared by the RTT and close engines
+  swr_arith_if #(
+      .AW(MULT_AW),
+      .BW(MULT_BW),
+      .RW(MULT_AW)
+  ) calc_mult (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_arith_if #(
+      .AW(MULT_AW),
+      .BW(MULT_BW),
+      .RW(MULT_AW)
+  ) close_mult (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  swr_arith_arb u_mult_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .client0(calc_mult),
+      .client1(close_mult),
+      .server (mult)
+  );
+
+  swr_rtt_calc #(
+      .MULT_AW(MULT_AW),
+      .MULT_BW(MULT_BW),
+      .RTT_W  (RTT_W)
+  ) u_calc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (compute),
+      .t1      (incoming.t1),
+      .t2      (incoming.t2),
+      .t3      (incoming.t3),
+      .t4      (incoming.t4),
+      .cfo_hz  (incoming.cfo_hz),
+      .recip   (cfg.carrier_recip),
+      .busy    (calc_busy),
+      .done    (calc_done),
+      .rtt     (calc_rtt),
+      .in_range(calc_in_range),
+      .mult    (calc_mult)
+  );
+
+  // Store the RTT, or count it as dropped
+  logic store;
+
+  assign store = calc_done && calc_in_range && slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
+
+  // Close engine
+  logic close_start;
+  logic close_busy;
+  logic close_done;
+  logic [SLOT_IDX_W-1:0] close_slot;
+  logic [SLOT_IDX_W-1:0] close_pick;
+  logic [AVG_SLOTS-1:0] close_ready_mask;
+  logic close_rd_req;
+  logic [INDEX_W-1:0] close_rd_index;
+  logic close_rd_grant;
+  logic signed [RTT_W-1:0] ram_rdata;
+
+  // A slot waits while the RTT engine still holds one of its exchanges
+  always_comb begin
+    close_ready_mask = wait_mask;
+    if (calc_busy) begin
+      close_ready_mask[calc_slot] = 1'b0;
+    end
+  end
+
+  // Round robin from the slot after the last one closed
+  logic [SLOT_IDX_W-1:0] candidate;
+
+  always_comb begin
+    candidate  = close_next;
+    close_pick = close_next;
+    for (int offset = AVG_SLOTS - 1; offset >= 0; offset--) begin
+      candidate = close_next + SLOT_IDX_W'(offset);
+      if (close_ready_mask[candidate]) begin
+        close_pick = candidate;
+      end
+    end
+  end
+
+  assign close_start = !close_busy && (close_ready_mask != '0);
+
+  swr_rtt_close #(
+      .MULT_AW(MULT_AW),
+      .MULT_BW(MULT_BW),
+      .DIV_AW (DIV_AW),
+      .DIV_BW (DIV_BW),
+      .RTT_W  (RTT_W)
+  ) u_close (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .trim_frac      (cfg.trim_frac),
+      .start          (close_start),
+      .start_slot     (close_pick),
+      .start_aborted  (slot_q[close_pick].aborted),
+      .start_session  (slot_q[close_pick].session),
+      .start_burst_seq(slot_q[close_pick].burst_seq),
+      .start_exchanges(slot_q[close_pick].exchanges),
+      .start_dropped  (slot_q[close_pick].dropped),
+      .start_stored   (slot_q[close_pick].stored),
+      .busy           (close_busy),
+      .slot           (close_slot),
+      .done           (close_done),
+      .rd_req         (close_rd_req),
+      .rd_index       (close_rd_index),
+      .rd_grant       (close_rd_grant),
+      .rd_data        (ram_rdata),
+      .mult           (close_mult),
+      .div            (div),
+      .summary        (summary)
+  );
+
+  // Value RAM, the RTT write ahead of the close read
+  logic ram_en;
+  logic [SLOT_IDX_W+INDEX_W-1:0] ram_addr;
+  logic [RTT_W-1:0] ram_rdata_raw;
+
+  assign close_rd_grant = close_rd_req && !store;
+  assign ram_en = store || close_rd_req;
+  assign ram_addr = store ? {calc_slot, slot_q[calc_slot].stored[INDEX_W-1:0]} : {close_slot, close_rd_index};
+  assign ram_rdata = ram_rdata_raw;
+
+  swr_ram_sp #(
+      .DEPTH(AVG_SLOTS * AVG_DEPTH),
+      .WIDTH(RTT_W)
+  ) u_values (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (store),
+      .addr (ram_addr),
+      .wdata(calc_rtt),
+      .rdata(ram_rdata_raw)
+  );
+
+  // Slot table updates
+  always_comb begin
+    for (int i = 0; i < AVG_SLOTS; i++) begin
+      slot_d[i] = slot_q[i];
+    end
+
+    if (avg_claim_valid && avg_claim_ready) begin
+      slot_d[avg_claim_slot].state = SLOT_CLAIMED;
+    end
+    if (avg_free_valid && claimed_mask[avg_free_slot]) begin
+      slot_d[avg_free_slot].state = SLOT_FREE;
+    end
+
+    if (open_burst) begin
+      slot_d[xchg.open_avg_slot] = '0;
+      slot_d[xchg.open_avg_slot].state = SLOT_LIVE;
+      slot_d[xchg.open_avg_slot].session = xchg.open_session;
+      slot_d[xchg.open_avg_slot].gen = xchg.open_gen;
+      slot_d[xchg.open_avg_slot].burst_seq = xchg.open_burst_seq;
+    end
+
+    for (int i = 0; i < AVG_SLOTS; i++) begin
+      if (end_hit[i]) begin
+        slot_d[i].state = SLOT_WAIT;
+      end
+      if (abort_hit[i]) begin
+        slot_d[i].state   = SLOT_DRAIN;
+        slot_d[i].aborted = 1'b1;
+      end
+      if (drain_mask[i] && finish_pending == '0) begin
+        slot_d[i].state = SLOT_WAIT;
+      end
+    end
+
+    // Exchanges counted without an RTT
+    if (take && known && !compute) begin
+      slot_d[incoming.avg_slot].exchanges = bump(slot_q[incoming.avg_slot].exchanges);
+      slot_d[incoming.avg_slot].dropped   = bump(slot_q[incoming.avg_slot].dropped);
+    end
+
+    if (calc_done) begin
+      slot_d[calc_slot].exchanges = bump(slot_q[calc_slot].exchanges);
+      if (store) begin
+        slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
+      end else begin
+        slot_d[calc_slot].dropped = bump(slot_q[calc_slot].dropped);
+      end
+    end
+
+    if (close_start) begin
+      slot_d[close_pick].state = SLOT_CLOSING;
+    end
+    if (close_done) begin
+      slot_d[close_slot].state = SLOT_FREE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < AVG_SLOTS; i++) begin
+        slot_q[i] <= '0;
+      end
+      finish_pending <= '0;
+      close_next <= '0;
+      cnt_bursts <= '0;
+      cnt_orphans <= '0;
+    end else begin
+      for (int i = 0; i < AVG_SLOTS; i++) begin
+        slot_q[i] <= slot_d[i];
+      end
+
+      // Bursts ended by the matcher whose credits are still out
+      if (finish_pending == '0 && finish_returned) begin
+        finish_pending <= finish_pending + PENDING_W'(burst_end) + PENDING_W'(abort_hit != '0);
+      end else begin
+        finish_pending <= finish_pending + PENDING_W'(burst_end) + PENDING_W'(abort_hit != '0) -
+            PENDING_W'(finish_returned);
+      end
+
+      if (close_start) begin
+        close_next <= close_pick + 1'b1;
+      end
+      if (close_done) begin
+        cnt_bursts <= cnt_bursts + 1'b1;
+      end
+      if (take && !known) begin
+        cnt_orphans <= cnt_orphans + 1'b1;
+      end
+    end
+  end
+
+endmodule
