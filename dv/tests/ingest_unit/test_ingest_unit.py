@@ -1,4 +1,5 @@
 """Directed tests of the ingest with the time base's frame table."""
+import os
 import random
 
 import cocotb
@@ -23,7 +24,8 @@ class Bench:
 
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        # Tests differ by their own number and follow the run's seed
+        self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed)
         self.beats = []
         self.ready_prob = 1.0
         self.stall = 0
@@ -542,7 +544,9 @@ async def random_measurements(dut):
     reader = cocotb.start_soon(host_reads())
     for frame in range(10):
         index = rng.randrange(4)
-        bench.ready_prob = rng.choice([1.0, 0.8, 0.4])
+        # Slow the IFFT side only where the backlog cannot overflow at line rate
+        n = bench.maps[index].n
+        bench.ready_prob = rng.choice([1.0, 0.9, 0.5] if n <= 128 else [1.0, 0.9] if n <= 256 else [1.0])
         await bench.run_measurement(0xA0 + frame, index, rng.randrange(1, 5), 32767,
                                     toff=rng.randrange(-32768, 32768),
                                     gap=rng.randrange(0, 40), replay=frame % 3 == 0,

@@ -1,4 +1,5 @@
 """Directed and random tests of the time base and the frame table."""
+import os
 import random
 
 import cocotb
@@ -77,7 +78,8 @@ class Env:
 
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        # Tests differ by their own number and follow the run's seed
+        self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + seed)
         self.model = CounterModel()
         self.cfg = {"incr_int": RESET_INCR_INT, "incr_frac": RESET_INCR_FRAC, "rate_trim": 0,
                     "phase_trim_stb": 0, "phase_trim_ps": 0, "load_stb": 0, "load_value": 0}
