@@ -582,8 +582,8 @@ Window writes need all four strobes.
 
 Reads and writes of the first three windows use ``WIN_READ`` and
 ``WIN_WRITE``. A write to the action window uses ``WIN_ACTION`` with the
-session number as the address and the written word as the data, and a read
-there is refused. An access to a session at or beyond the build's session
+address of word 0 of that session's context (8 x s) and the written word as
+the data, and a read there is refused. An access to a session at or beyond the build's session
 count is refused by the host interface without a request. An error answer
 from the unit gives SLVERR.
 
@@ -598,7 +598,8 @@ acceptance is the order in which you receive records. In the cycle an
 exchange record is accepted, ``xrec_done_valid`` pulses with the record's
 session and token on ``xrec_done_session`` and ``xrec_done_token``. The
 averaging unit counts an exchange as ended only on this pulse, so a burst
-summary always comes after every exchange record of its burst.
+summary always comes after every exchange record of its burst. In AP-lite
+the summary port is never ready.
 
 Result space
 ^^^^^^^^^^^^
@@ -619,7 +620,8 @@ the summary). The host interface keeps
 the ring occupancy (``RING_WR_INDEX`` minus ``RING_RD_INDEX`` modulo the ring
 size). It never goes below zero and saturates at 4095. It is computed from
 the state of the current cycle, so a reservation is seen in ``space`` in
-the next cycle. A full FIFO or ring therefore pauses new exchanges, and no
+the next cycle. The scheduler must never reserve more than the ``space`` of
+the cycle in which it reserves. A full FIFO or ring therefore pauses new exchanges, and no
 record is ever dropped. A record that has been reserved waits at its port
 while the host has no room for it.
 
@@ -627,7 +629,9 @@ AP-lite result FIFO
 ^^^^^^^^^^^^^^^^^^^
 
 The FIFO holds 32 records of eight words. Word k of a record is bits
-[32k+31:32k], so word 0 begins with the record type.
+[32k+31:32k], so word 0 begins with the record type. A record enters the
+FIFO one word per cycle, so the host interface accepts at most one record
+every nine cycles in AP-lite.
 
 .. list-table::
    :header-rows: 1

@@ -130,7 +130,7 @@ module swr_host
     end else if (word[15:10] == WIN_ACTION_BASE[15:10]) begin
       sel.target = TGT_SESSION;
       sel.op     = WIN_ACTION;
-      sel.addr   = WIN_AW'(word[9:2]);
+      sel.addr   = WIN_AW'({word[9:2], 3'b000});
       sel.refuse = !is_write || 9'(word[9:2]) >= 9'(NUM_SESSIONS);
     end else begin
       sel.hit = 1'b0;
@@ -417,9 +417,9 @@ module swr_host
   logic [2:0] fifo_word;
   logic fifo_out_valid;
   logic [31:0] fifo_data;
+  // AP-full leaves the FIFO pop unused and AP-lite the ring controls
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_pop;
-  // AP-full leaves the FIFO pop unused and AP-lite the ring controls
   logic ring_enable;
   logic [63:0] ring_base;
   logic [4:0] ring_log2;

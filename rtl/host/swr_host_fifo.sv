@@ -40,7 +40,7 @@ module swr_host_fifo
   logic last_push;
   logic last_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] fifo_level;  // read by the checker only
+  logic [LEVEL_W-1:0] fifo_level;  // whole records are counted here instead
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign push_ready = rst_n && !stage_valid_q && held_q != HELD_W'(RECORDS);

@@ -106,7 +106,7 @@ module swr_host_regs
   localparam int unsigned P_NUM = P_MAP_SIZE + NUM_TONE_MAPS;
   localparam int unsigned P_IDX_W = $clog2(P_NUM);
 
-  // Pad to a power of two so that no index passes the end; the spare words are constant zero
+  // Pad to a power of two so that no index passes the end. The spare words stay zero.
   localparam int unsigned P_SLOTS = 1 << P_IDX_W;
 
   typedef logic [P_SLOTS-1:0][31:0] plain_words_t;

@@ -110,7 +110,7 @@ module swr_host_ring
   assign idle = !bursting && inflight_q == '0;
   assign idle_event = idle && !idle_q && !enable;
 
-  // Accept records
+  // Keep each record until its response, so that a failed burst can be sent again
   always_ff @(posedge clk) begin
     if (push) begin
       buffer_q[tail_q[ENTRY_W-1:0]] <= push_data;

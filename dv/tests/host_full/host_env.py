@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, ReadWrite, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiWriteBus
 
 # Register map of the specification
@@ -316,16 +316,15 @@ class HostEnv:
         assert resp == OKAY, f"write of {address:#06x} answered {resp}"
 
     async def reserve(self, count, limit=100000):
-        """Reserve result space the way the scheduler does, waiting for it"""
+        """Reserve result space the way the scheduler does, in a cycle that offers it"""
         dut = self.dut
         for _ in range(limit):
             await RisingEdge(dut.clk)
-            await ReadOnly()
+            await ReadWrite()
             if value_of(dut.rst_n) and value_of(dut.space) >= count:
                 break
         else:
             raise AssertionError(f"no space for {count} records")
-        await RisingEdge(dut.clk)
         dut.reserve_valid.value = 1
         dut.reserve_count.value = count
         await RisingEdge(dut.clk)

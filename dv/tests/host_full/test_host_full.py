@@ -232,7 +232,7 @@ async def test_windows(dut):
 
     # Actions go to the scheduler with the session as the address
     await host.write32(env.WIN_ACTION + 4 * 200, 3)
-    assert host.sess.log[-1] == (env.WIN_ACTION_OP, 200, 3)
+    assert host.sess.log[-1] == (env.WIN_ACTION_OP, 200 * 8, 3)
     value, resp = await host.read(env.WIN_ACTION + 4 * 200)
     assert resp == env.SLVERR and value == 0
     assert host.sess.log[-1][0] == env.WIN_ACTION_OP, "a refused read reached the unit"
@@ -536,3 +536,27 @@ async def test_reset_mid_burst_and_stray(dut):
     assert await host.read32(env.RING_WR_INDEX) == 0
     assert await host.read32(env.RING_STATUS) & 0x3 == 0x1
     dut._log.info("reset mid-burst and stray response handled")
+
+
+@cocotb.test()
+async def test_read_meets_write(dut):
+    """A read executing with a write to the same register returns the old value"""
+    host = await start(dut)
+    same_cycle = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.u_host.wr_reg) and value_of(dut.u_host.rd_reg):
+                same_cycle.append(host.cycle)
+
+    cocotb.start_soon(watch())
+    for old, new in ((32, 0x55), (0x55, 0x7)):
+        write = cocotb.start_soon(host.write(env.AVG_TRIM, new))
+        read = cocotb.start_soon(host.read(env.AVG_TRIM))
+        assert await write == env.OKAY
+        value, resp = await read
+        assert resp == env.OKAY and value == old, f"read {value:#x}, old {old:#x}"
+        assert await host.read32(env.AVG_TRIM) == new
+    assert len(same_cycle) == 2, "the read and the write did not execute together"
+    dut._log.info("read beside a write returned the old value")

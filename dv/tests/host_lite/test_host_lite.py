@@ -82,7 +82,7 @@ async def test_lite_session_range(dut):
     assert resp == env.SLVERR and value == 0
     assert len(host.sess.log) == count
     await host.write32(env.WIN_ACTION + 4 * 63, 2)
-    assert host.sess.log[-1] == (env.WIN_ACTION_OP, 63, 2)
+    assert host.sess.log[-1] == (env.WIN_ACTION_OP, 63 * 8, 2)
     dut._log.info("session window limited to 64 sessions")
 
 
