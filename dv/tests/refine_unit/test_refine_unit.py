@@ -414,3 +414,39 @@ async def test_accuracy_channels(dut):
         error = (position / 1024 - delay) * 12.5 if valid else float("nan")
         dut._log.info("seed %d: error %.3f ns, %d cycles, %d in the fit",
                       seed, error, cycles, fit_cycles)
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """A first path and a window write offered in the first cycle after reset are taken"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    meas = Measurement(tone_map, None, cross=0, credible=False, flags=FLAG_NO_CREDIBLE)
+    idle_inputs(dut)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.fp_valid.value = 1
+    dut.fp_credible.value = 0
+    dut.fp_flags.value = meas.flags
+    dut.fp_tag.value = 0x21
+    dut.win_req.value = 1
+    dut.win_op.value = WIN_WRITE
+    dut.win_addr.value = 77
+    dut.win_wdata.value = 0x1234ABCD
+    await FallingEdge(dut.clk)
+    dut.fp_valid.value = 0
+    assert int(dut.fp_ready.value) == 0, "first path not taken in the first cycle after reset"
+    assert int(dut.win_ack.value) == 1, "window write not served after reset"
+    dut.win_req.value = 0
+    dut.res_ready.value = 1
+    for _ in range(10):
+        if int(dut.res_valid.value):
+            break
+        await FallingEdge(dut.clk)
+    assert int(dut.res_valid.value) == 1 and int(dut.res_tag.value) == 0x21
+    await FallingEdge(dut.clk)
+    dut.res_ready.value = 0
+    rdata, err = await window_access(dut, WIN_READ, 77)
+    assert err == 0 and rdata == 0x1234ABCD

@@ -1,0 +1,99 @@
+"""First-path accuracy of the AP-full top over the seeded channel set
+
+Each channel of the set is the response of one responder exchange. The
+scoreboard checks every record against the model bit for bit, and the
+error is the model's arrival time minus the true direct-path time. Set
+ACCURACY_SEEDS to "target" (default) or "development", and ACCURACY_COUNT
+to run only the first channels of the set.
+"""
+
+import os
+
+import cocotb
+
+import tb  # noqa: F401  (puts the model on the path)
+from swrmodel import channels
+from swrmodel.accuracy import summarize
+from tb import exchtests, regs, sessions
+from tb.config import program, standard_map
+from tb.env import Env
+from tb.peer import ResponderPeer
+
+TS_PS = 12500
+BW_80 = 2
+TAPER = 160
+
+
+def accuracy_config():
+    config = exchtests.exchange_config(10)
+    config.maps = {}
+    config.pulses = {}
+    config.add_map(0, standard_map(10, taper=TAPER))
+    config.tx_cal = [0] * 16
+    config.rx_cal = [0] * 16
+    config.detector.window = 64
+    config.detector.precursor = 64
+    config.detector.tail_start = 512
+    config.detector.tail_log2len = 8
+    return config
+
+
+@cocotb.test()
+async def test_accuracy_top(dut):
+    """RMS and 95th percentile of the first-path error against the targets"""
+    which = os.environ.get("ACCURACY_SEEDS", "target")
+    seeds = list(channels.TARGET_SEEDS if which == "target" else channels.DEVELOPMENT_SEEDS)
+    seeds = seeds[:int(os.environ.get("ACCURACY_COUNT", len(seeds)))]
+    env = Env(dut, int(cocotb.RANDOM_SEED))
+    await env.start()
+    config = accuracy_config()
+    await env.host.wait_sweep()
+    await program(env.host, config)
+
+    pending = iter(seeds)
+    errors = []
+    invalid = []
+    model = exchtests.predictor(config, BW_80)
+
+    def channel_for(request):
+        seed = next(pending)
+        channel = channels.accuracy_channel(seed, chains=4)
+        channel.extra["seed"] = seed
+        return channel
+
+    def predict(channel, rx_event, t_base, epoch):
+        stamp = model(channel, rx_event, t_base, epoch)
+        seed = channel.extra["seed"]
+        if stamp.status != "MEAS_DONE":
+            invalid.append(seed)
+            env.log(f"seed {seed}: invalid")
+            return stamp
+        delay = rx_event.coarse + channel.first_path_delay - rx_event.toff / 1024
+        true_ps = t_base + round(delay * TS_PS)
+        error = ((stamp.stamp - true_ps + (1 << 47)) % (1 << 48)) - (1 << 47)
+        errors.append(error / 1000)
+        env.log(f"seed {seed}: error {errors[-1]:+.3f} ns")
+        return stamp
+
+    peer = ResponderPeer(env, config, predict, channel_for, BW_80, seed=env.seed,
+                         ack=lambda request: 0)
+    peer.start()
+    await env.host.start_ring()
+    peer.add_session(0, sessions.Session(exchanges=len(seeds)))
+    await sessions.responder(env.host, 0, exchanges=len(seeds))
+    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
+    for _ in range(200 * len(seeds)):
+        await env.clock.cycles(500)
+        for word in await env.host.collect():
+            peer.scoreboard.observe(word)
+        if peer.scoreboard.matched >= len(seeds) and not peer.scoreboard.expected:
+            break
+    for task in peer.tasks:
+        if not task.done():
+            task.cancel()
+    peer.scoreboard.check()
+    summary = summarize(errors, len(invalid))
+    env.log(f"{which} seeds: {summary['count']} channels, {summary['misses']} invalid, "
+            f"RMS {summary['rms_ns']:.3f} ns, 95th percentile {summary['p95_ns']:.3f} ns")
+    assert summary["count"] == len(seeds), "not every channel was measured"
+    assert summary["passed"], "accuracy target missed"
