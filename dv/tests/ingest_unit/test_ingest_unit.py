@@ -506,6 +506,8 @@ async def reset_mid_measurement(dut):
     dut.rst_n.value = 1
     bench.blocks.clear()
     bench.current.clear()
+    # A window access in the first cycle after reset
+    assert await bench.window(WIN_READ, 0) == (tone_map.words()[0], 0)
     await bench.cycles(200)
     assert int(dut.busy.value) == 0
     assert bench.drops("NOEVT") == 1, "the rest of the measurement has no event after reset"
@@ -555,3 +557,32 @@ async def random_measurements(dut):
         dut._log.info("frame %d: map %d (%d points, taper %d) matched", frame, index,
                       bench.maps[index].n, bench.maps[index].taper)
     await reader
+
+
+@cocotb.test()
+async def one_beat_measurements(dut):
+    """One-beat measurements with a new tag every cycle fill the mark queue."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    single = model.ToneMap.from_bins(6, [5])
+    await bench.program_map(0, single, 0)
+    dut.gap_limit.value = 20
+    tags = list(range(0x20, 0x30))
+    for tag in tags:
+        await bench.rx_event(tag, 0, 2)
+    for tag in tags:
+        bench.beats.append((tag, 0, 100, -100, 0, 1))
+    await bench.cycles(100)
+    admitted = bench.drops("INCMP")
+    busy = bench.drops("BUSY")
+    lost = int(dut.cnt_mark_lost.value)
+    assert admitted + busy == len(tags), f"{admitted} abandoned and {busy} busy of {len(tags)}"
+    assert lost > 0, "the mark queue must overflow on this pattern"
+    assert bench.aborts == admitted and int(dut.busy.value) == 0
+    dut._log.info("%d admitted and abandoned, %d dropped busy, %d marks lost", admitted, busy, lost)
+    dut.gap_limit.value = 1000
+    tone_map = he_map(6, 26, 1, 2)
+    await bench.program_map(1, tone_map, 64)
+    bench.blocks.clear()
+    await bench.run_measurement(0x40, 1, 2, 4000, toff=5, replay=False)
+    await bench.release(0x40)
