@@ -7,16 +7,20 @@ module swr_ingest
     parameter  int unsigned NUM_CHAINS = 4,
     parameter  int unsigned LOG2N_MAX  = 11,
     parameter  int unsigned BW_MAX     = 3,
-    localparam int unsigned LEVEL_W    = 10
+    localparam int unsigned LEVEL_W    = 10,
+    localparam int unsigned BEAT_W     = 2 * TONE_W,
+    localparam int unsigned CAUSES     = 7,
+    localparam int unsigned COUNTER_W  = 32,
+    localparam int unsigned ENERGY_W   = 36
 ) (
     input logic        clk,
     input logic        rst_n,
     input ingest_cfg_t cfg,
 
-    input logic              tone_valid,
-    input logic       [31:0] tone_data,
-    input tone_user_t        tone_user,
-    input logic              tone_last,
+    input logic                    tone_valid,
+    input logic       [BEAT_W-1:0] tone_data,
+    input tone_user_t              tone_user,
+    input logic                    tone_last,
 
     swr_ftab_meas_if.client ftab,
     swr_win_if.unit         win,
@@ -30,16 +34,16 @@ module swr_ingest
     /* verilator lint_on SYMRSVDWORD */
     output logic busy,
 
-    output logic [        6:0][31:0] drop_count,
-    output logic [       31:0]       cnt_mark_lost,
-    output logic [LEVEL_W-1:0]       backlog_level,
-    output logic [LEVEL_W-1:0]       backlog_high,
+    output logic [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
+    output logic [COUNTER_W-1:0]                cnt_mark_lost,
+    output logic [  LEVEL_W-1:0]                backlog_level,
+    output logic [  LEVEL_W-1:0]                backlog_high,
 
-    output logic          chain_valid,
-    output chain_t        chain_index,
-    output logic   [35:0] chain_energy,
-    output logic   [15:0] chain_peak,
-    output logic          chain_sat
+    output logic                  chain_valid,
+    output chain_t                chain_index,
+    output logic   [ENERGY_W-1:0] chain_energy,
+    output logic   [  TONE_W-1:0] chain_peak,
+    output logic                  chain_sat
 );
 
   localparam int unsigned BACKLOG_DEPTH = 512;
@@ -55,7 +59,7 @@ module swr_ingest
   // Admission
   logic backlog_push;
   logic backlog_ready;
-  logic [31:0] backlog_in;
+  logic [BEAT_W-1:0] backlog_in;
   logic side_push;
   logic side_in;
   logic admit;
@@ -103,7 +107,7 @@ module swr_ingest
   // Backlog and chain flags
   logic backlog_valid;
   logic backlog_pop;
-  logic [31:0] backlog_out;
+  logic [BEAT_W-1:0] backlog_out;
   logic side_valid;
   logic side_pop;
   logic side_out;
@@ -113,7 +117,7 @@ module swr_ingest
   /* verilator lint_on UNUSEDSIGNAL */
 
   swr_fifo_ram #(
-      .WIDTH(32),
+      .WIDTH(BEAT_W),
       .DEPTH(BACKLOG_DEPTH)
   ) u_backlog (
       .clk      (clk),
@@ -158,7 +162,7 @@ module swr_ingest
   logic iss_zero;
   logic iss_record;
   logic iss_take;
-  logic [31:0] iss_data;
+  logic [BEAT_W-1:0] iss_data;
   logic [ANGLE_W-1:0] iss_phase;
   logic iss_flat;
   logic [ANGLE_W-1:0] iss_theta;

@@ -4,39 +4,42 @@ module swr_ingest_admit
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 4,
-    parameter int unsigned LOG2N_MAX  = 11,
-    parameter int unsigned BW_MAX     = 3
+    parameter  int unsigned NUM_CHAINS = 4,
+    parameter  int unsigned LOG2N_MAX  = 11,
+    parameter  int unsigned BW_MAX     = 3,
+    localparam int unsigned BEAT_W     = 2 * TONE_W,
+    localparam int unsigned CAUSES     = 7,
+    localparam int unsigned COUNTER_W  = 32
 ) (
     input logic        clk,
     input logic        rst_n,
     input ingest_cfg_t cfg,
 
-    input logic              tone_valid,
-    input logic       [31:0] tone_data,
-    input tone_user_t        tone_user,
-    input logic              tone_last,
+    input logic                    tone_valid,
+    input logic       [BEAT_W-1:0] tone_data,
+    input tone_user_t              tone_user,
+    input logic                    tone_last,
 
     input logic busy,
     input logic release_path,
 
     swr_ftab_meas_if.client ftab,
 
-    output logic        backlog_valid,
-    input  logic        backlog_ready,
-    output logic [31:0] backlog_data,
-    output logic        side_valid,
-    output logic        side_sat,
+    output logic              backlog_valid,
+    input  logic              backlog_ready,
+    output logic [BEAT_W-1:0] backlog_data,
+    output logic              side_valid,
+    output logic              side_sat,
 
-    output logic                              admit,
-    output tag_t                              admit_tag,
-    output bw_e                               admit_bw,
-    output logic          [CHAIN_W-1:0]       admit_chains_m1,
-    output logic signed   [ TOFF_W-1:0]       admit_toff,
-    output tone_map_cfg_t                     admit_desc,
-    output logic                              abandon,
-    output logic          [        6:0][31:0] drop_count,
-    output logic          [       31:0]       cnt_mark_lost
+    output logic                                         admit,
+    output tag_t                                         admit_tag,
+    output bw_e                                          admit_bw,
+    output logic          [  CHAIN_W-1:0]                admit_chains_m1,
+    output logic signed   [   TOFF_W-1:0]                admit_toff,
+    output tone_map_cfg_t                                admit_desc,
+    output logic                                         abandon,
+    output logic          [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
+    output logic          [COUNTER_W-1:0]                cnt_mark_lost
 );
 
   localparam int unsigned COUNT_W = IDX_W + 1;
@@ -67,7 +70,7 @@ module swr_ingest_admit
 
   // Registered beat
   logic beat_valid;
-  logic [31:0] beat_data;
+  logic [BEAT_W-1:0] beat_data;
   tone_user_t beat_user;
   logic beat_last;
 
@@ -154,7 +157,7 @@ module swr_ingest_admit
   logic side_push_sat;
   logic admit_now;
   logic abandon_now;
-  logic [6:0] count_inc;
+  logic [CAUSES-1:0] count_inc;
   mark_t mark_a;
   mark_t mark_b;
   logic mark_a_valid;
@@ -362,7 +365,7 @@ module swr_ingest_admit
     if (!rst_n) begin
       drop_count <= '0;
     end else begin
-      for (int cause = 0; cause < 7; cause++) begin
+      for (int cause = 0; cause < CAUSES; cause++) begin
         if (count_inc[cause]) begin
           drop_count[cause] <= drop_count[cause] + 1'b1;
         end
@@ -398,7 +401,7 @@ module swr_ingest_admit
     end else begin
       queue_head    <= queue_head + 2'(queue_pop);
       queue_level   <= queue_level - 3'(queue_pop) + 3'(mark_taken);
-      cnt_mark_lost <= cnt_mark_lost + 32'(mark_count - mark_taken);
+      cnt_mark_lost <= cnt_mark_lost + COUNTER_W'(mark_count - mark_taken);
     end
   end
 
