@@ -196,10 +196,12 @@ class Bench:
         dut = self.dut
         dut.req_valid.value = 1
         dut.req_tag.value = tag
-        while True:
+        for _ in range(50):
             await FallingEdge(dut.clk)
             if int(dut.req_ready.value):
                 break
+        else:
+            raise AssertionError(f"claim of {tag:#x} not taken")
         dut.req_valid.value = 0
         for _ in range(20):
             await FallingEdge(dut.clk)

@@ -195,7 +195,7 @@ class Env:
     async def request(self, op, tag, slot):
         dut = self.dut
         taken = self.taken
-        while True:
+        for _ in range(50):
             dut.req_valid.value = 1
             self.req_driven = 1
             dut.req_op.value = op
@@ -204,6 +204,7 @@ class Env:
             await self.step()
             if self.taken > taken:
                 return
+        raise AssertionError(f"join request for tag {tag:#x} not taken")
 
     async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
         dut = self.dut
