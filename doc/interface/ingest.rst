@@ -298,7 +298,10 @@ At the end of the chain, ``chain_valid`` pulses with the first three, and
 the chain becomes the best chain if there is none yet, if it is unsaturated
 and the best is saturated, or if both have the same saturation flag and its
 energy is strictly larger. A tie keeps the earlier chain. A new best chain
-only swaps the roles of the two record buffers. ``replay.best_valid`` is
+only swaps the roles of the two record buffers. A chain is always written
+into the buffer that does not hold the best chain, and a replay reads only
+the best chain's buffer, so the two never meet on one RAM.
+``replay.best_valid`` is
 high from the end of chain 0 until the path is idle, with the best chain's
 index, ``log2n`` and tone map.
 

@@ -201,7 +201,8 @@ count minus one and timing offset. On a miss these outputs are zero.
 to a live RX entry with the mark's tag. ``MEAS_PENDING`` is applied only
 from ``MEAS_NONE``. A drop status (``MEAS_DROP_*``) is applied from
 ``MEAS_NONE`` or ``MEAS_PENDING``. Every other mark, and every mark for an
-entry that does not match, is ignored.
+entry that does not match, is ignored. A lookup in the cycle of a mark sees
+the entry as it was before the mark.
 
 Arrival time
 ~~~~~~~~~~~~
