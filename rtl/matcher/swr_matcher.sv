@@ -47,6 +47,13 @@ module swr_matcher
 
   mslot_t [XCHG_SLOTS-1:0] slot_q;
   mslot_t [XCHG_SLOTS-1:0] slot_d;
+  mdata_t [XCHG_SLOTS-1:0] data_q;
+  logic [XCHG_SLOTS-1:0][TIMER_W-1:0] start_q;
+  logic [XCHG_SLOTS-1:0] tx_write;
+  logic [XCHG_SLOTS-1:0] rx_write;
+  logic [XCHG_SLOTS-1:0] fu_write;
+  logic [XCHG_SLOTS-1:0] refresh_exec;
+  logic [XCHG_SLOTS-1:0] refresh;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
   logic [TIMER_W-1:0] now;
@@ -396,13 +403,15 @@ module swr_matcher
     /* verilator lint_on UNUSEDSIGNAL */
 
     slot_pre = slot_q;
+    tx_write = '0;
+    rx_write = '0;
     eval_pre = '0;
     locked_tx = 1'b0;
     locked_rx = 1'b0;
     answer_unmatched = 1'b0;
 
     // Sweep one slot for timeouts
-    age = now - slot_q[sweep_slot].start;
+    age = now - start_q[sweep_slot];
     if (slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired) begin
       if ((slot_q[sweep_slot].xstate == XS_WAIT && age >= cfg.xchg_timeout) ||
           (slot_q[sweep_slot].xstate == XS_REPORT && age >= cfg.report_timeout)) begin
@@ -443,8 +452,7 @@ module swr_matcher
         if (target.tx.state == CL_OUT && target.xstate != XS_END) begin
           slot_pre[rsp.slot].tx.joined = 1'b1;
           slot_pre[rsp.slot].tx.ok = rsp.status == MEAS_TX;
-          slot_pre[rsp.slot].tx.stamp = rsp.stamp;
-          slot_pre[rsp.slot].tx.epoch = rsp.epoch;
+          tx_write[rsp.slot] = 1'b1;
           eval_pre[rsp.slot] = 1'b1;
         end
       end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
@@ -455,12 +463,7 @@ module swr_matcher
         if (target.rx.state == CL_OUT && target.xstate != XS_END) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
           slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
-          slot_pre[rsp.slot].rx.stamp = rsp.stamp;
-          slot_pre[rsp.slot].rx.epoch = rsp.epoch;
-          slot_pre[rsp.slot].snr = rsp.snr;
-          slot_pre[rsp.slot].los = rsp.los_ratio;
-          slot_pre[rsp.slot].chain = rsp.chain;
-          slot_pre[rsp.slot].cfo = rsp.cfo_hz;
+          rx_write[rsp.slot] = 1'b1;
           eval_pre[rsp.slot] = 1'b1;
         end
       end else begin
@@ -496,11 +499,13 @@ module swr_matcher
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
-      .now       (now),
+      .data_q    (data_q),
       .pick_valid(pick_valid),
       .pick_slot (pick_slot),
       .pick_tx   (pick_tx),
       .slot_out  (slot_exec),
+      .refresh   (refresh_exec),
+      .fu_write  (fu_write),
       .entry_out (s2_entry),
       .eval_set  (eval_exec),
       .bump      (bump),
@@ -528,13 +533,13 @@ module swr_matcher
     retire_slot = lowest(retire_want);
     if (retire) begin
       if (slot_q[retire_slot].finish) begin
-        slot_d[retire_slot] = '0;
-        slot_d[slot_q[retire_slot].partner] = '0;
+        release_slot(retire_slot);
+        release_slot(slot_q[retire_slot].partner);
       end else if (slot_q[retire_slot].member) begin
         clear_exchange(retire_slot);
         eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
       end else begin
-        slot_d[retire_slot] = '0;
+        release_slot(retire_slot);
       end
     end
 
@@ -549,7 +554,6 @@ module swr_matcher
       slot_d[alloc_first].token = xchg.open_token;
       slot_d[alloc_first].retries_left = xchg.open_retries_left;
       slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
-      slot_d[alloc_first].start = now;
       if (open_in.burst) begin
         slot_d[alloc_first].request = 1'b1;
         slot_d[alloc_first].primary = 1'b1;
@@ -571,6 +575,15 @@ module swr_matcher
     end
   end
 
+  // Free a slot, leaving its other fields for the next open to set
+  function automatic void release_slot(slot_t index);
+    slot_d[index].busy = 1'b0;
+    slot_d[index].xstate = XS_FREE;
+    slot_d[index].member = 1'b0;
+    slot_d[index].primary = 1'b0;
+    slot_d[index].finish = 1'b0;
+  endfunction
+
   function automatic void clear_exchange(slot_t index);
     slot_d[index].xstate = XS_FREE;
     slot_d[index].status = XST_COMPLETE;
@@ -580,6 +593,39 @@ module swr_matcher
     slot_d[index].local_done = 1'b0;
     slot_d[index].expired = 1'b0;
   endfunction
+
+  // Stamp a slot opened or moved this cycle
+  always_comb begin
+    refresh = refresh_exec;
+    if (open_push && !xchg.open_retry) begin
+      refresh[alloc_first] = 1'b1;
+    end
+  end
+
+  // Write stamps and timers, which need no reset
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (refresh[i]) begin
+        start_q[i] <= now;
+      end
+      if (tx_write[i]) begin
+        data_q[i].tx_stamp <= rsp.stamp;
+        data_q[i].tx_epoch <= rsp.epoch;
+      end
+      if (rx_write[i]) begin
+        data_q[i].rx_stamp <= rsp.stamp;
+        data_q[i].rx_epoch <= rsp.epoch;
+        data_q[i].snr <= rsp.snr;
+        data_q[i].los <= rsp.los_ratio;
+        data_q[i].chain <= rsp.chain;
+        data_q[i].cfo <= rsp.cfo_hz;
+      end
+      if (fu_write[i]) begin
+        data_q[i].fu_ta <= r2_cmd.fu_ta;
+        data_q[i].fu_tb <= r2_cmd.fu_tb;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -624,6 +670,7 @@ module swr_matcher
       .clk         (clk),
       .rst_n       (rst_n),
       .slots       (slot_q),
+      .datas       (data_q),
       .rec_valid   (rec.valid),
       .rec_ready   (rec.ready),
       .rec_data    (rec_record),

@@ -9,6 +9,7 @@ module swr_matcher_emit
     input logic clk,
     input logic rst_n,
     input mslot_t [XCHG_SLOTS-1:0] slots,
+    input mdata_t [XCHG_SLOTS-1:0] datas,
 
     // Records and the host's acceptance
     output logic rec_valid,
@@ -60,10 +61,10 @@ module swr_matcher_emit
   logic [XCHG_SLOTS-1:0] tx_want;
   logic [XCHG_SLOTS-1:0] rx_want;
 
-  logic rec_lock;
-  slot_t rec_slot;
-  logic avg_lock;
-  slot_t avg_slot;
+  logic xfer_lock;
+  logic xfer_avg;
+  slot_t xfer_slot;
+  xchg_rec_t xfer_record;
   logic out_lock;
   slot_t out_slot;
   logic req_lock;
@@ -102,27 +103,26 @@ module swr_matcher_emit
     end
   end
 
-  // Lock one slot per port until its transfer
+  // Lock one slot per port until its transfer. Records and averaging
+  // transfers share one read of the stamps, and averaging goes first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rec_lock <= 1'b0;
-      rec_slot <= '0;
-      avg_lock <= 1'b0;
-      avg_slot <= '0;
-      out_lock <= 1'b0;
-      out_slot <= '0;
+      xfer_lock <= 1'b0;
+      xfer_avg  <= 1'b0;
+      xfer_slot <= '0;
+      out_lock  <= 1'b0;
+      out_slot  <= '0;
     end else begin
-      if (rec_lock) begin
-        rec_lock <= !rec_ready;
-      end else if (|rec_want) begin
-        rec_lock <= 1'b1;
-        rec_slot <= lowest(rec_want);
-      end
-      if (avg_lock) begin
-        avg_lock <= !avg_ready;
+      if (xfer_lock) begin
+        xfer_lock <= xfer_avg ? !avg_ready : !rec_ready;
       end else if (HAS_INITIATOR && |avg_want) begin
-        avg_lock <= 1'b1;
-        avg_slot <= lowest(avg_want);
+        xfer_lock <= 1'b1;
+        xfer_avg  <= 1'b1;
+        xfer_slot <= lowest(avg_want);
+      end else if (|rec_want) begin
+        xfer_lock <= 1'b1;
+        xfer_avg  <= 1'b0;
+        xfer_slot <= lowest(rec_want);
       end
       if (out_lock) begin
         out_lock <= !out_ready;
@@ -133,20 +133,27 @@ module swr_matcher_emit
     end
   end
 
-  // Present records
-  assign rec_valid = rec_lock;
-  assign rec_data  = build_record(slots[rec_slot]);
+  // Present records and averaging transfers
+  assign xfer_record = build_record(slots[xfer_slot], datas[xfer_slot]);
+  assign rec_valid = xfer_lock && !xfer_avg;
+  assign rec_data = xfer_record;
+  assign avg_valid = xfer_lock && xfer_avg;
+  always_comb begin
+    avg_data = '0;
+    avg_data.session = slots[xfer_slot].session;
+    avg_data.avg_slot = slots[xfer_slot].b_avg;
+    avg_data.stamps_valid = slots[xfer_slot].status == XST_COMPLETE;
+    avg_data.t1 = xfer_record.t1;
+    avg_data.t2 = xfer_record.t2;
+    avg_data.t3 = xfer_record.t3;
+    avg_data.t4 = xfer_record.t4;
+    avg_data.cfo_hz = slots[xfer_slot].rx.joined ? datas[xfer_slot].cfo : '0;
+  end
   always_comb begin
     rec_done = '0;
-    rec_done[rec_slot] = rec_lock && rec_ready;
-  end
-
-  // Present averaging transfers
-  assign avg_valid = avg_lock;
-  assign avg_data  = build_avg(slots[avg_slot]);
-  always_comb begin
     avg_done = '0;
-    avg_done[avg_slot] = avg_lock && avg_ready;
+    rec_done[xfer_slot] = rec_valid && rec_ready;
+    avg_done[xfer_slot] = avg_valid && avg_ready;
   end
 
   // Present outcomes
@@ -161,8 +168,8 @@ module swr_matcher_emit
     out_token = slot.finish ? slot.b_token : slot.token;
     out_kind = slot.out_kind;
     out_fu_valid = slot.out_fu;
-    out_fu_t1 = slot.out_fu ? slot.tx.stamp : '0;
-    out_fu_t4 = slot.out_fu ? slot.rx.stamp : '0;
+    out_fu_t1 = slot.out_fu ? datas[out_slot].tx_stamp : '0;
+    out_fu_t4 = slot.out_fu ? datas[out_slot].rx_stamp : '0;
     out_done = '0;
     out_done[out_slot] = out_lock && out_ready;
   end
@@ -222,7 +229,7 @@ module swr_matcher_emit
   end
 
   // Hold initiator exchanges until the host accepted their record
-  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(slots[rec_slot]);
+  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(slots[xfer_slot]);
   assign acc_distance = accepted_count - acc_head[SEQ_W-1:0];
   assign acc_pop = acc_head_valid && acc_distance != '0 && !acc_distance[SEQ_W-1];
 
@@ -236,7 +243,7 @@ module swr_matcher_emit
       .flush    (1'b0),
       .in_valid (acc_push),
       .in_ready (),
-      .in_data  ({rec_slot, sent_count}),
+      .in_data  ({xfer_slot, sent_count}),
       .out_valid(acc_head_valid),
       .out_ready(acc_pop),
       .out_data (acc_head),

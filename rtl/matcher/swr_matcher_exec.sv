@@ -12,11 +12,13 @@ module swr_matcher_exec
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mslot_t [XCHG_SLOTS-1:0] slot_in,
-    input logic [TIMER_W-1:0] now,
+    input mdata_t [XCHG_SLOTS-1:0] data_q,
     input logic pick_valid,
     input slot_t pick_slot,
     input logic pick_tx,
     output mslot_t [XCHG_SLOTS-1:0] slot_out,
+    output logic [XCHG_SLOTS-1:0] refresh,
+    output logic [XCHG_SLOTS-1:0] fu_write,
     output entry_t entry_out,
     output logic [XCHG_SLOTS-1:0] eval_set,
     output bump_t bump,
@@ -28,7 +30,9 @@ module swr_matcher_exec
   // Decide one command against the registered slots
   always_comb begin
     entry_t entry;
+    /* verilator lint_off UNUSEDSIGNAL */  // follow-up stamps are written by the caller
     cmd_t   command;
+    /* verilator lint_on UNUSEDSIGNAL */
     slot_t  x;
     slot_t  r0;
     slot_t  r1;
@@ -44,6 +48,8 @@ module swr_matcher_exec
     logic   lane_ok;
 
     slot_out = slot_in;
+    refresh = '0;
+    fu_write = '0;
     eval_set = '0;
     bump = '0;
     stall = 1'b0;
@@ -89,7 +95,7 @@ module swr_matcher_exec
             slot_out[x].rx_seen = 1'b0;
             slot_out[x].tx.joined = 1'b0;
             slot_out[x].rx.joined = 1'b0;
-            slot_out[x].start = now;
+            refresh[x] = 1'b1;
             slot_out[x].expired = 1'b0;
             if (slot_q[x].request) begin
               slot_out[x].b_token = command.token;
@@ -103,7 +109,7 @@ module swr_matcher_exec
           if (command.event_kind[0] == TXK_FRAME) begin
             if (x_ok && slot_q[x].xstate == XS_WAIT && slot_q[x].token == command.token &&
                 !slot_q[x].txd_seen) begin
-              slot_out[x].start   = now;
+              refresh[x] = 1'b1;
               slot_out[x].expired = 1'b0;
               if (command.status == TXS_ACKED) begin
                 slot_out[x].txd_seen = 1'b1;
@@ -147,7 +153,7 @@ module swr_matcher_exec
                 !slot_q[r1].txd_seen;
             if (hit0 || hit1) begin
               lane = hit0 ? r0 : r1;
-              slot_out[lane].start = now;
+              refresh[lane] = 1'b1;
               slot_out[lane].expired = 1'b0;
               if (command.status == TXS_SENT) begin
                 slot_out[lane].txd_seen = 1'b1;
@@ -183,7 +189,7 @@ module swr_matcher_exec
               slot_out[x].rx_seen = 1'b1;
               slot_out[x].rx.state = CL_REQ;
               slot_out[x].rx.tag = command.tag;
-              slot_out[x].start = now;
+              refresh[x] = 1'b1;
               slot_out[x].expired = 1'b0;
             end else begin
               count_class(command.token, x_ok ? slot_q[x].token : entry.last);
@@ -200,8 +206,7 @@ module swr_matcher_exec
               if (hit0 || hit1) begin
                 lane = hit0 ? r0 : r1;
                 slot_out[lane].report_seen = 1'b1;
-                slot_out[lane].fu_ta = command.fu_ta;
-                slot_out[lane].fu_tb = command.fu_tb;
+                fu_write[lane] = 1'b1;
                 if (slot_q[lane].xstate == XS_REPORT) begin
                   end_slot(lane, XST_COMPLETE, 1'b0);
                   drop_reference(entry, lane);
@@ -376,9 +381,7 @@ module swr_matcher_exec
     slot_out[index].rx = '0;
     slot_out[index].rx.state = CL_REQ;
     slot_out[index].rx.tag = tag;
-    slot_out[index].fu_ta = '0;
-    slot_out[index].fu_tb = '0;
-    slot_out[index].start = now;
+    refresh[index] = 1'b1;
     slot_out[index].expired = 1'b0;
   endfunction
 
@@ -391,7 +394,7 @@ module swr_matcher_exec
     xchg_status_e status;
     slot = slot_q[index];
     if (slot.tx.joined && slot.tx.ok && slot.rx.joined && slot.rx.ok) begin
-      status = (slot.tx.epoch != slot.rx.epoch) ? XST_TB_STEP : XST_COMPLETE;
+      status = (data_q[index].tx_epoch != data_q[index].rx_epoch) ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
@@ -415,7 +418,7 @@ module swr_matcher_exec
         slot_out[index].out_pend = 1'b1;
         slot_out[index].out_kind = OUT_NEXT;
         slot_out[index].out_fu = 1'b0;
-        slot_out[index].start = now;
+        refresh[index] = 1'b1;
         slot_out[index].expired = 1'b0;
       end
     end else if (slot.primary && slot.b_closed && !slot.finish && slot.xstate == XS_FREE &&

@@ -27,12 +27,24 @@ package swr_matcher_pkg;
 
   typedef struct packed {
     claim_e state;
-    tag_t tag;
-    logic joined;
-    logic ok;
-    ts_t stamp;
-    epoch_t epoch;
+    tag_t   tag;
+    logic   joined;
+    logic   ok;
   } claim_t;
+
+  // Stamps and quality of a slot, kept apart from its control state
+  typedef struct packed {
+    ts_t tx_stamp;
+    epoch_t tx_epoch;
+    ts_t rx_stamp;
+    epoch_t rx_epoch;
+    logic [SNR_W-1:0] snr;
+    logic [LOS_W-1:0] los;
+    chain_t chain;
+    logic signed [CFO_W-1:0] cfo;
+    ts_t fu_ta;
+    ts_t fu_tb;
+  } mdata_t;
 
   // Per-session table word, xv in bit 0
   typedef struct packed {
@@ -72,13 +84,6 @@ package swr_matcher_pkg;
     logic local_done;
     claim_t tx;
     claim_t rx;
-    logic [SNR_W-1:0] snr;
-    logic [LOS_W-1:0] los;
-    chain_t chain;
-    logic signed [CFO_W-1:0] cfo;
-    ts_t fu_ta;
-    ts_t fu_tb;
-    logic [TIMER_W-1:0] start;
     logic expired;
     // Delivery
     logic rec_pend;
@@ -165,7 +170,7 @@ package swr_matcher_pkg;
   endfunction
 
   // Record of an ended slot
-  function automatic xchg_rec_t build_record(mslot_t slot);
+  function automatic xchg_rec_t build_record(mslot_t slot, mdata_t data);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
@@ -180,39 +185,24 @@ package swr_matcher_pkg;
     record.burst_seq = slot.burst_seq;
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(slot.chain);
-      record.snr = slot.snr;
-      record.los_ratio = slot.los;
+      record.toa_chain = 2'(data.chain);
+      record.snr = data.snr;
+      record.los_ratio = data.los;
     end
     if (slot.role == ROLE_RESPONDER) begin
       record.retries = slot.retries;
-      record.t1 = tx_valid ? slot.tx.stamp : '0;
-      record.t4 = rx_valid ? slot.rx.stamp : '0;
+      record.t1 = tx_valid ? data.tx_stamp : '0;
+      record.t4 = rx_valid ? data.rx_stamp : '0;
     end else begin
       record.retries = slot.request ? slot.retries : '0;
-      record.t1 = slot.report_seen ? slot.fu_ta : '0;
-      record.t2 = rx_valid ? slot.rx.stamp : '0;
-      record.t3 = tx_valid ? slot.tx.stamp : '0;
-      record.t4 = slot.report_seen ? slot.fu_tb : '0;
+      record.t1 = slot.report_seen ? data.fu_ta : '0;
+      record.t2 = rx_valid ? data.rx_stamp : '0;
+      record.t3 = tx_valid ? data.tx_stamp : '0;
+      record.t4 = slot.report_seen ? data.fu_tb : '0;
     end
     return record;
   endfunction
 
-  // Averaging transfer of an ended initiator exchange
-  function automatic avg_xchg_t build_avg(mslot_t slot);
-    xchg_rec_t record;
-    avg_xchg_t value;
-    record = build_record(slot);
-    value.session = slot.session;
-    value.avg_slot = slot.b_avg;
-    value.stamps_valid = slot.status == XST_COMPLETE;
-    value.t1 = record.t1;
-    value.t2 = record.t2;
-    value.t3 = record.t3;
-    value.t4 = record.t4;
-    value.cfo_hz = slot.rx.joined ? slot.cfo : '0;
-    return value;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

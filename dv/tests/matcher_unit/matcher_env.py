@@ -92,6 +92,7 @@ class MatcherEnv:
         self.close_done = 0
         self.running = False
         self.stall_cycles = 0
+        self.cancel_withdraws = True
         self.log = dut._log
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
@@ -327,7 +328,8 @@ class MatcherEnv:
             self.join_log.append(("request", self.cycle, op, slot, tag))
             if op == JOIN_CANCEL:
                 self.claims.pop((slot, tag), None)
-                self.answers = [a for a in self.answers if (a[1], a[2]) != (slot, tag)]
+                if self.cancel_withdraws:
+                    self.answers = [a for a in self.answers if (a[1], a[2]) != (slot, tag)]
             else:
                 info = self.frames.get(tag)
                 want = MEAS_TX if op == JOIN_CLAIM_TX else None
@@ -346,10 +348,8 @@ SLOT_FIELDS = [("busy", 1), ("primary", 1), ("member", 1), ("partner", 4), ("xst
                ("request", 1), ("status", 4), ("session", 8), ("gen", 4), ("role", 1),
                ("token", 8), ("retries_left", 4), ("retries", 4), ("burst_seq", 16),
                ("txd_seen", 1), ("rx_seen", 1), ("report_seen", 1), ("local_done", 1),
-               ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1), ("tx_stamp", 48),
-               ("tx_epoch", 4), ("rx_state", 2), ("rx_tag", 8), ("rx_joined", 1), ("rx_ok", 1),
-               ("rx_stamp", 48), ("rx_epoch", 4), ("snr", 8), ("los", 8), ("chain", 2),
-               ("cfo", 24), ("fu_ta", 48), ("fu_tb", 48), ("start", 24), ("expired", 1),
+               ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1),
+               ("rx_state", 2), ("rx_tag", 8), ("rx_joined", 1), ("rx_ok", 1), ("expired", 1),
                ("rec_pend", 1), ("acc_pend", 1), ("avg_pend", 1), ("out_pend", 1),
                ("out_kind", 2), ("out_fu", 1), ("finish", 1), ("b_live", 1), ("b_closed", 1),
                ("b_aborted", 1), ("b_count", 6), ("b_limit", 6), ("b_avg", 3), ("b_token", 8),

@@ -513,3 +513,49 @@ async def test_ack_before_frame(dut):
     assert record["status"] == "COMPLETE" and record["t2"] == 1000 and record["t3"] == 1500
     assert record["t1"] == 400 and record["t4"] == 2400
     assert env.avgs[0]["stamps_valid"] == 1
+
+
+@cocotb.test()
+async def test_timeout_late_answer(dut):
+    """A slot times out with its ToA pending, and the late answer is discarded."""
+    env = await setup(dut, xchg_timeout=300)
+    env.cancel_withdraws = False
+    env.open(11, 8)
+    env.frame(0x40, MEAS_TX, 123)
+    env.frame(0x41, MEAS_DONE, 456, delay=900)
+    env.txd(11, 8, 0x40, delay=2)
+    env.rx(11, 8, 0x41, delay=4)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="timeout")
+    record = env.records[0]
+    assert record["status"] == "TIMEOUT" and record["t1"] == 123 and record["t4"] == 0
+    assert record["toa_valid"] == 0
+    assert any(item[0] == "request" and item[2] == JOIN_CANCEL and item[4] == 0x41
+               for item in env.join_log)
+    await env.wait_for(lambda: any(item[0] == "answer" and item[3] == 0x41 for item in env.join_log),
+                       what="late answer")
+    await env.idle(20)
+    assert env.counters()["join_unmatched"] == 1
+    assert len(env.records) == 1 and len(env.outcomes) == 1
+    responder(env, 11, 9, 0x42, 0x43, 1, 2)
+    await env.wait_for(lambda: len(env.records) == 2, what="next exchange")
+    assert env.records[1]["status"] == "COMPLETE"
+
+
+@cocotb.test()
+async def test_token_wrap_classes(dut):
+    """Unmatched tokens are classified across the 8-bit wrap."""
+    env = await setup(dut)
+    responder(env, 2, 255, 0x50, 0x51, 10, 20)
+    await env.wait_for(lambda: len(env.records) == 1, what="exchange 255")
+    record = env.records[0]
+    assert record["snr"] == 30 and record["los"] == 5 and record["toa_chain"] == 1
+    for delay, token in enumerate([255, 254, 128, 1, 127], start=1):
+        env.rx(2, token, 0x60 + delay, delay=delay)
+    await env.idle(40)
+    counts = env.counters()
+    assert counts["duplicate"] == 1, counts
+    assert counts["stale"] == 2, counts
+    assert counts["out_of_order"] == 2, counts
+    responder(env, 2, 1, 0x70, 0x71, 30, 40)
+    await env.wait_for(lambda: len(env.records) == 2, what="exchange after the wrap")
+    assert env.records[1]["token"] == 1 and env.records[1]["status"] == "COMPLETE"
