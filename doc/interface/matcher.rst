@@ -271,7 +271,9 @@ retired responder slot returns one credit (``credit_valid`` with
 ``credit_count = 1``). A retired burst lane only becomes free, and the
 burst's last retirement returns two credits. At most one slot retires per
 cycle. Between slots, records, outcomes and join requests leave lowest slot
-first, so their order across slots is free.
+first, so their order across slots is free. Records and averaging transfers
+read the slot stamps through one port, one transfer at a time, and a waiting
+averaging transfer goes ahead of the next record.
 
 .. list-table:: Exchange record fields (``xchg_rec_t``)
    :header-rows: 1
