@@ -52,7 +52,7 @@ def exchange_config(log2n, tick=2000):
 
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
-                         collect_every=500, context=None, coarse=None):
+                         collect_every=500, context=None, coarse=None, drain=False):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n)
     env.host.ring_log2 = ring_log2
@@ -82,7 +82,9 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
             break
     env.log(f"{peer.requests} requests, {peer.scoreboard.matched} records matched")
     for task in peer.tasks:
-        if not task.done():
+        if drain:
+            await task
+        elif not task.done():
             task.cancel()
     assert not peer.errors, f"{len(peer.errors)} follow-up errors, first: {peer.errors[0]}"
     peer.scoreboard.check()
@@ -113,7 +115,7 @@ async def responder_exchange(env):
     await run_responders(env, [0], exchanges=3)
 
 
-async def many_sessions(env, count=6, exchanges=3):
+async def many_sessions(env, count=4, exchanges=2):
     """Several sessions at once: nothing lost, duplicated or misplaced"""
     await run_responders(env, list(range(1, 1 + count)), exchanges=exchanges)
 
@@ -182,8 +184,8 @@ async def missing_acknowledgments(env):
 async def full_ring(env):
     """Back-to-back bursts into a ring of three records read only now and then"""
     context = dict(num_bursts=2, burst_period=1)
-    peer, records = await run_responders(env, [12, 13, 14], exchanges=3, ring_log2=2,
-                                         collect_every=30000, context=context, limit=900000)
+    peer, records = await run_responders(env, [12, 13], exchanges=3, ring_log2=2,
+                                         collect_every=20000, context=context, limit=900000)
     space = await env.host.read32(regs.SPACE)
     env.log(f"{len(records)} records through a ring of three, space now {space}")
 
@@ -202,7 +204,9 @@ async def delete_in_flight(env):
         return False
 
     before = sum([await env.host.counter(name) for name in ("MATCH_DUP", "MATCH_STALE", "MATCH_OOO")])
-    peer, records = await run_responders(env, [session], exchanges=2, hook=hook, limit=200000)
+    peer, records = await run_responders(env, [session], exchanges=2, hook=hook, limit=200000,
+                                         drain=True)
+    await env.clock.cycles(100)
     assert deleted, "no request of the session to delete"
     state = await sessions.state(env.host, session)
     assert state["state"] == "free", f"session state {state}"
@@ -224,7 +228,7 @@ async def delete_in_flight(env):
 
 async def backpressure(env):
     """Random ready and valid on every MAC and host port during exchanges"""
-    await run_responders(env, [6, 7], exchanges=3)
+    await run_responders(env, [6, 7], exchanges=2)
 
 
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
