@@ -55,7 +55,8 @@ module swr_host_chk
     // Interrupt
     input logic                  irq,
     input logic [IRQ_CAUSES-1:0] irq_status,
-    input logic [IRQ_CAUSES-1:0] irq_enable
+    input logic [IRQ_CAUSES-1:0] irq_enable,
+    input logic [IRQ_CAUSES-1:0] irq_set
 );
 
   // Nothing is accepted while in reset
@@ -151,6 +152,16 @@ module swr_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
   else $error("host: irq does not match the enabled causes");
 
+  // A cause set in the cycle it is cleared stays set
+  logic [IRQ_CAUSES-1:0] irq_set_q;
+
+  always_ff @(posedge clk) begin
+    irq_set_q <= rst_n ? irq_set : '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_status & irq_set_q) == irq_set_q)
+  else $error("host: interrupt cause lost");
+
 endmodule
 
 bind swr_host swr_host_chk u_host_chk (
@@ -194,5 +205,6 @@ bind swr_host swr_host_chk u_host_chk (
     .fifo_out_valid(fifo_out_valid),
     .irq           (irq),
     .irq_status    (u_regs.irq_status_q),
-    .irq_enable    (u_regs.irq_enable)
+    .irq_enable    (u_regs.irq_enable),
+    .irq_set       (u_regs.irq_set)
 );

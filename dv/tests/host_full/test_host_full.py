@@ -560,3 +560,53 @@ async def test_read_meets_write(dut):
         assert await host.read32(env.AVG_TRIM) == new
     assert len(same_cycle) == 2, "the read and the write did not execute together"
     dut._log.info("read beside a write returned the old value")
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Concurrent random reads and writes under random valid and ready delays"""
+    host = await start(dut)
+    rng = random.Random(env.seed())
+
+    def pauses(probability):
+        while True:
+            yield rng.random() < probability
+
+    for channel in (host.axil.write_if.aw_channel, host.axil.write_if.w_channel,
+                    host.axil.write_if.b_channel, host.axil.read_if.ar_channel,
+                    host.axil.read_if.r_channel):
+        channel.set_pause_generator(pauses(0.4))
+    writable = [address for address in env.PLAIN if address != env.IRQ_ENABLE]
+    model = {address: reset for address, (_, reset) in env.PLAIN.items()}
+    windows = {}
+
+    async def writer():
+        for _ in range(150):
+            if rng.random() < 0.3:
+                word = rng.randrange(512)
+                value = rng.getrandbits(32)
+                await host.write32(env.WIN_PULSE + 4 * word, value)
+                windows[word] = value
+            else:
+                address = rng.choice(writable)
+                value = rng.getrandbits(32)
+                await host.write32(address, value)
+                model[address] = value & env.PLAIN[address][0]
+
+    async def reader():
+        for _ in range(150):
+            address = rng.choice((env.ID, env.VERSION, env.BUILD, env.WIN_TONE + 4 * rng.randrange(8)))
+            value, resp = await host.read(address)
+            assert resp == env.OKAY
+            if address == env.ID:
+                assert value == 0x53575246
+
+    write_task = cocotb.start_soon(writer())
+    read_task = cocotb.start_soon(reader())
+    await write_task
+    await read_task
+    for address, expected in model.items():
+        assert await host.read32(address) == expected, f"{address:#06x}"
+    for word, expected in windows.items():
+        assert await host.read32(env.WIN_PULSE + 4 * word) == expected
+    dut._log.info("300 concurrent accesses under random stalls, state matches")
