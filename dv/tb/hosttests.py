@@ -2,6 +2,8 @@
 
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from swrmodel import channels
+
 from . import regs
 from .mac import RxEvent, TxDone
 from .signals import read
@@ -147,11 +149,19 @@ async def first_cycle_after_reset(env):
     assert not any(mac.values()), f"MAC readies during the sweep: {mac}"
     ident = await env.host.read32(regs.ID)
     assert ident == regs.ID_VALUE
+
+    # a measurement during the sweep is neither admitted nor counted
+    channel = channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=1, seed=1)
+    await env.phy.rx_event(0x31, 0, 0, 1)
+    await env.phy.measurement(0x31, channel)
     await env.host.wait_sweep()
     sweep_end = env.clock.now()
     await done.wait()
     taken = env.mac.txd.sent[-1][0]
     assert taken >= sweep_end - 4, f"TX-done taken in cycle {taken}, sweep seen ending at {sweep_end}"
+    for index in range(9):
+        value = await env.host.read32(regs.COUNTERS + 4 * index)
+        assert value == 0, f"counter {regs.COUNTER_NAMES[index]} is {value} after a measurement in the sweep"
     env.log("first cycle after reset: registers answer, MAC ports wait for the sweep")
 
 
