@@ -199,7 +199,7 @@ async def test_initiator_burst(dut):
 @cocotb.test()
 async def test_random_responder(dut):
     """Random responder traffic with a lossy, duplicating MAC and backpressure everywhere."""
-    seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
+    seed = cocotb.RANDOM_SEED
     env = await setup(dut, seed=seed, ready_prob=0.6, answer_delay=(2, 30), xchg_timeout=1500)
     rng = random.Random(seed + 7)
     credits = 16
@@ -374,7 +374,7 @@ async def test_abort_then_event(dut):
 @cocotb.test()
 async def test_random_initiator(dut):
     """Random initiator bursts with late and missing reports and backpressure everywhere."""
-    seed = cocotb.RANDOM_SEED if hasattr(cocotb, "RANDOM_SEED") else 1
+    seed = cocotb.RANDOM_SEED
     env = await setup(dut, seed=seed, ready_prob=0.6, answer_delay=(2, 8), report_timeout=1500,
                       xchg_timeout=3000)
     rng = random.Random(seed + 11)
