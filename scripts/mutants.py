@@ -126,11 +126,11 @@ def run_one(row, build):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that only moved, as long as its text is unique
+        # Follow a line that only moved: the same text nearest to where it was
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return "line gone"
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
