@@ -1,0 +1,33 @@
+# Synthesis of one build with its reports
+#
+# Words: top, output folder, SDC, Liberty files, dont-use patterns, kept
+# unit modules, threads, then the source files.
+
+lassign $argv top out sdc libs dont_use units threads
+set sources [lrange $argv 7 end]
+file mkdir $out
+
+# Read the libraries, standard cells first so that they set the units
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use $dont_use
+set_thread_count $threads
+
+# Keep one level of hierarchy per unit
+set_keep_hierarchy $units
+set_design_rules -same_polarity
+
+# Read the design and its constraints
+read_rtl -top $top {*}$sources
+read_sdc $sdc
+
+# Synthesize and report
+synthesize
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_memories > $out/memories.txt
+report_checks -path_count 20 -digits 1 > $out/paths.txt
+report_checks -path_count 1000000 -slack_max 0 -format end -digits 1 > $out/failing.txt
+report_estimate > $out/estimate.txt
+write_netlist $out/$top.v
