@@ -1,0 +1,31 @@
+# Scrubwren FTM layout settings for OpenROAD-flow-scripts on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= swr_ftm_lite
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Sources and constraints, from the folder of this file
+SWR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES ?= $(shell python3 $(SWR_ROOT)/scripts/flist.py $(SWR_ROOT)/rtl/$(DESIGN_NAME).f)
+export SDC_FILE = $(SWR_ROOT)/syn/constraints.sdc
+
+# RAM macros of the RAM wrappers
+SWR_MACROS = fakeram_512x8 fakeram_256x64 fakeram_256x128 fakeram7_256x32 \
+	fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SWR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SWR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners; the macros have one timing view for both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
