@@ -394,7 +394,8 @@ the timeouts and the sweep, the classification counters, duplicate
 responses (a switch in the model turns them on, at a cost in run time) and
 backpressure on the output ports, which are always ready. It had to be cut
 to this size to finish in under five minutes. It explores about 6.1 million
-states in about 70 seconds on two cores. The initiator role, the timeouts
+states, which took 66 to 106 seconds on two cores, plus about 20 seconds to
+compile. The initiator role, the timeouts
 and backpressure are covered by the unit tests only.
 
 The model gave two counterexamples, each now a unit test. The first needs
