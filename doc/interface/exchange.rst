@@ -420,8 +420,10 @@ re-created session can open an exchange only after the matcher has ended
 every slot of its old generation.
 
 A host action on the session whose request is being offered to the MAC
-waits until the MAC takes it. The matcher then sees the open before the
-abort.
+waits until the MAC takes it, and every host action waits while the close
+queue is not empty. The matcher therefore sees the open and any close of the
+old generation before the abort, and never a close after a re-created
+session has opened its burst.
 
 Reset
 ^^^^^

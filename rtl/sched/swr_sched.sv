@@ -275,8 +275,11 @@ module swr_sched
   assign win_sess_ok = (32'(win_session) < NUM_SESSIONS) &&
       ((win.addr >> (WORD_SEL_W + SESSION_W)) == '0);
   assign win_action = sess_action_e'(win.wdata[1:0]);
-  assign host_blocked = (win.op == WIN_ACTION) && hd_valid_q &&
-      (hd_sess_q == sess_idx_t'(win_session));
+  // Hold actions while the head request or a close is pending, so the
+  // matcher never sees a close or an open of an older generation after
+  // the abort.
+  assign host_blocked = (win.op == WIN_ACTION) &&
+      ((hd_valid_q && (hd_sess_q == sess_idx_t'(win_session))) || xchg.close_valid);
 
   // Pick the next sequencer operation
   assign disp_out_valid = !q_empty_q;
