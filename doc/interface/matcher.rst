@@ -340,7 +340,8 @@ Frame-table joins
 
 Each slot has one TX and one RX claim. A claim is requested when its MAC
 event is matched and leaves on ``ftab`` as ``JOIN_CLAIM_TX`` or
-``JOIN_CLAIM_RX`` with the tag and the slot. ``rsp_ready`` is always 1. An
+``JOIN_CLAIM_RX`` with the tag and the slot. ``rsp_ready`` is 1 except
+during reset. An
 answer is taken as the TX answer when the slot's TX claim is out with the
 same tag, else as the RX answer on the same test, else it is discarded and
 counted as ``join_unmatched``. A claim that must be dropped before its
@@ -425,6 +426,8 @@ Reset
 ^^^^^
 
 Reset clears the slots, the open queue, the pipeline and the counters.
+While ``rst_n`` is low every ready and valid output of the matcher is low,
+from the first cycle of reset on.
 Records, outcomes and credits of exchanges in flight are lost. The RAM is not
 reset, so the matcher then writes a cleared word to every session, one per
 cycle, with ``sweep_busy`` high. ``txdone.ready``, ``rx.ready``,

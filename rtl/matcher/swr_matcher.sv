@@ -228,7 +228,8 @@ module swr_matcher
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Pick one command per free pipeline
-  assign can_issue = !sweep_busy && !r2_valid;
+  // Every port is closed while reset is asserted, before the first edge clears the state
+  assign can_issue = rst_n && !sweep_busy && !r2_valid;
   assign eval_pick = lowest(eval_q);
   assign open_pop = can_issue && open_head_valid;
   // An open in the same cycle as the abort or close reaches the table first
@@ -315,8 +316,8 @@ module swr_matcher
     end
   end
 
-  assign xchg.abort_ready = s2_abort_done;
-  assign xchg.close_ready = s2_close_done;
+  assign xchg.abort_ready = rst_n && s2_abort_done;
+  assign xchg.close_ready = rst_n && s2_close_done;
 
   // Session table
   assign ram_en = sweep_busy || issue || r2_valid;
@@ -638,7 +639,8 @@ module swr_matcher
   end
 
   // Return credits
-  assign xchg.credit_valid = retire && (slot_q[retire_slot].finish || !slot_q[retire_slot].member);
+  assign xchg.credit_valid = rst_n && retire &&
+      (slot_q[retire_slot].finish || !slot_q[retire_slot].member);
   assign xchg.credit_count = (retire && slot_q[retire_slot].finish) ? 2'd2 :
       (retire && !slot_q[retire_slot].member) ? 2'd1 : 2'd0;
 
@@ -704,7 +706,7 @@ module swr_matcher
   );
 
   assign ftab.req_op = join_op_t'(req_op);
-  assign ftab.rsp_ready = 1'b1;
+  assign ftab.rsp_ready = rst_n;
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 

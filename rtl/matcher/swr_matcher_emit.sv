@@ -135,9 +135,9 @@ module swr_matcher_emit
 
   // Present records and averaging transfers
   assign xfer_record = build_record(slots[xfer_slot], datas[xfer_slot]);
-  assign rec_valid = xfer_lock && !xfer_avg;
+  assign rec_valid = rst_n && xfer_lock && !xfer_avg;
   assign rec_data = xfer_record;
-  assign avg_valid = xfer_lock && xfer_avg;
+  assign avg_valid = rst_n && xfer_lock && xfer_avg;
   always_comb begin
     avg_data = '0;
     avg_data.session = slots[xfer_slot].session;
@@ -162,7 +162,7 @@ module swr_matcher_emit
     mslot_t slot;
     /* verilator lint_on UNUSEDSIGNAL */
     slot = slots[out_slot];
-    out_valid = out_lock;
+    out_valid = rst_n && out_lock;
     out_session = slot.session;
     out_gen = slot.gen;
     out_token = slot.finish ? slot.b_token : slot.token;
@@ -171,7 +171,7 @@ module swr_matcher_emit
     out_fu_t1 = slot.out_fu ? datas[out_slot].tx_stamp : '0;
     out_fu_t4 = slot.out_fu ? datas[out_slot].rx_stamp : '0;
     out_done = '0;
-    out_done[out_slot] = out_lock && out_ready;
+    out_done[out_slot] = out_valid && out_ready;
   end
 
   // Pick the next join request, TX before RX within a slot
@@ -206,11 +206,11 @@ module swr_matcher_emit
     end
   end
 
-  assign req_valid = req_lock;
+  assign req_valid = rst_n && req_lock;
   assign req_op = req_lock_op;
   assign req_tag = req_lock_tag;
   assign req_slot = req_lock_slot;
-  assign req_done = req_lock && req_ready;
+  assign req_done = req_valid && req_ready;
   assign req_is_tx = req_lock_tx;
 
   // Count records sent and accepted

@@ -2,7 +2,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from matcher_env import (JOIN_CANCEL, MASK48, MEAS_DONE, MEAS_DROP_INCMP, MEAS_TX, OUT_BURST_END,
                          OUT_NEXT, OUT_RETRY, RXK_FRAME, RXK_REPORT, RXK_RESPONSE, TXK_ACK,
@@ -300,6 +300,15 @@ async def test_reset_mid_traffic(dut):
     await env.idle(12)
     env.txd_queue.clear()
     env.opens.clear()
+    env.ready_prob = 1.0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    for name in ["txd_ready", "rx_ready", "out_valid", "rec_valid", "avg_valid", "join_req_valid",
+                 "join_rsp_ready", "credit_valid", "abort_ready", "close_ready"]:
+        assert int(getattr(dut, name).value) == 0, f"{name} high in the first cycle of reset"
+    env.log.info("every port closed in the first cycle of reset")
+    await ClockCycles(dut.clk, 1)
     await env.reset()
     env.records.clear()
     env.outcomes.clear()
