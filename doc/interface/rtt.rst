@@ -136,7 +136,7 @@ of the transfer.
    * - any other state, or another session
      - counted in ``cnt_orphans`` and dropped
 
-When its RTT is ready (about 110 cycles later) the value is written to word
+When its RTT is ready (about 100 cycles later) the value is written to word
 ``n_stored`` of the slot and ``n_stored`` rises by one. An RTT outside the
 signed 32-bit range, or one that finds 32 values already stored, is not
 written and counts in ``n_dropped``. Either way ``n_exchanges`` rises by
@@ -269,8 +269,8 @@ Summary record
 
 ``rtt_mean``, ``rtt_min`` and ``variance`` are 0 in an invalid or aborted
 summary. ``summary.valid`` holds the record steady until ``summary.ready``.
-The counter ``cnt_bursts`` rises in the cycle the host accepts it, and the
-slot is free from the next cycle.
+From the cycle after the host accepts it, ``cnt_bursts`` includes it and the
+slot is free.
 
 Ordering
 ^^^^^^^^
@@ -308,12 +308,14 @@ stored as usual and counts in ``n_stored``.
 Timing
 ~~~~~~
 
-The RTT engine takes about 110 cycles per exchange, two multiplications of
-about 52 cycles each. The close of a burst with m values used takes about
-n + 60 m + 230 cycles, plus any wait for the divider. The engines share the
-multiplier through a round-robin arbiter inside the unit. The RAM port
-serves the RTT write first, and the close engine's read waits a cycle when
-both want it.
+The RTT engine takes 106 cycles per exchange while the multiplier is free,
+most of it in the two multiplications. From ``OUT_BURST_END`` to the summary,
+the close of a burst of n stored values with m used takes at most
+n + 60 m + 230 cycles when the divider and the host do not hold it up
+(1,913 cycles for 32 values and 323 for 2 in the unit test). The engines
+share the multiplier through a round-robin arbiter inside the unit. The RAM
+port serves the RTT write first, and the close engine's read waits a cycle
+when both want it.
 
 Reset
 ~~~~~

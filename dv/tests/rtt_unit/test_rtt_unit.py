@@ -489,3 +489,113 @@ async def test_orphans_and_counts(dut):
     await env.idle(5)
     assert int(dut.cnt_orphans.value) == 3
     assert int(dut.cnt_bursts.value) == 1
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Cycles per exchange and per close, against the figures in the specification."""
+    env = await setup(dut, recip=rtt_ref.recip_for(5.18e9))
+    slot = await start_burst(env, 12)
+    exchanges = [env.send(plain(12, slot, 4000 + k)) for k in range(32)]
+    await env.drain_exchanges()
+    gaps = [b.taken_cycle - a.taken_cycle for a, b in zip(exchanges, exchanges[1:])]
+    env.log.info("RTT engine: %d to %d cycles per exchange", min(gaps), max(gaps))
+    assert max(gaps) <= 115
+    await env.idle(150)
+    for count in (32, 2):
+        start = env.cycle
+        await env.burst_end(12 if count == 32 else 13, credit_delay=None)
+        await env.wait_summaries(1 if count == 32 else 2)
+        cycles = env.summaries[-1]["cycle"] - start
+        bound = count + 60 * count + 230
+        env.log.info("close of %d values: %d cycles (specified about %d)", count, cycles, bound)
+        assert cycles <= bound
+        if count == 32:
+            slot = await start_burst(env, 13)
+            env.send(plain(13, slot, 1))
+            env.send(plain(13, slot, 2))
+            await env.drain_exchanges()
+            await env.idle(150)
+
+
+async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
+    """One burst from claim to its end or abort, with the matcher's credit rule"""
+    session = index
+    while True:
+        ready, slot = await env.claim()
+        if ready:
+            break
+        await env.idle(rng.randrange(5, 60))
+    if rng.random() < 0.15:
+        await env.idle(rng.randrange(1, 20))
+        await env.free(slot)
+        while True:
+            ready, slot = await env.claim()
+            if ready:
+                break
+            await env.idle(rng.randrange(5, 60))
+    gen = rng.randrange(16)
+    await env.open(session, slot, gen=gen, seq=index + 1)
+    count = rng.choice([0, 1, 2, 3, 5, 8, 13, 20, 32])
+    sent = []
+    for _ in range(count):
+        if rng.random() < 0.1:
+            exchange = plain(session, slot, 0, stamps_valid=0)
+        elif rng.random() < 0.05:
+            exchange = plain(session, slot, rng.choice([1 << 31, -(1 << 31) - 5, 1 << 40]))
+        else:
+            exchange = random_exchange(rng, session, slot, recip, carrier, wrap=rng.random() < 0.3)
+        sent.append(env.send(exchange))
+        await env.idle(rng.randrange(0, 80))
+    await env.wait_for(lambda: all(e.taken_cycle is not None for e in sent), 100000, "burst taken")
+
+    def value_of(exchange):
+        if not exchange.stamps_valid:
+            return None
+        value = rtt_ref.rtt(*exchange.t, exchange.cfo, recip)
+        return value if rtt_ref.stored(value) else None
+
+    values = [v for v in map(value_of, sent) if v is not None]
+    if rng.random() < 0.25:
+        await env.abort(session)
+        late = [env.send(plain(session, slot, 0, stamps_valid=rng.random() < 0.5))
+                for _ in range(rng.randrange(0, 3))]
+        await env.wait_for(lambda: all(e.taken_cycle is not None for e in late), 100000, "late")
+        await env.idle(rng.randrange(0, 40))
+        expected[(session, index + 1)] = dict(status=rtt_ref.SST_ABORTED, n_stored=len(values),
+                                              n_exchanges=count + len(late),
+                                              n_dropped=count + len(late) - len(values))
+        await env.credit()
+    else:
+        await env.burst_end(session, gen=gen, credit_delay=rng.randrange(0, 30))
+        reference = rtt_ref.summary(values, trim_frac)
+        reference.update(n_exchanges=count, n_dropped=count - len(values))
+        expected[(session, index + 1)] = reference
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random bursts, claims, frees, aborts, backpressure and divider load against the reference."""
+    rng = random.Random(cocotb.RANDOM_SEED + 67)
+    carrier = 5.975e9
+    recip = rtt_ref.recip_for(carrier)
+    trim_frac = rng.choice([0, 20, 32, 51, 64])
+    env = await setup(dut, trim_frac=trim_frac, recip=recip, sum_ready_prob=0.3, other_load=0.3)
+    expected = {}
+    tasks = []
+    for index in range(40):
+        tasks.append(cocotb.start_soon(random_burst(env, rng, index, recip, carrier, trim_frac,
+                                                    expected)))
+        await env.idle(rng.randrange(20, 400))
+    for task in tasks:
+        await task
+    await env.wait_summaries(40, limit=400000)
+    await env.idle(100)
+    assert len(env.summaries) == 40
+    for (session, seq), reference in expected.items():
+        record = find(env, session, seq)
+        for key, value in reference.items():
+            assert record[key] == value, f"burst {session}: {key} {record[key]} != {value}"
+    aborted = sum(1 for r in env.summaries if r["status"] == rtt_ref.SST_ABORTED)
+    env.log.info("40 random bursts at trim %d/256 matched, %d aborted", trim_frac, aborted)
+    assert int(dut.cnt_bursts.value) == 40 and int(dut.cnt_orphans.value) == 0
