@@ -199,13 +199,12 @@ An RX event of kind 1 or 2 for the session is handled in two steps.
    ``NO_REPORT`` first. The new exchange takes the lane that no open
    exchange uses and claims the frame's RX tag (t2).
 
+The lane of an exchange that has ended stays taken until its record and
+averaging transfer are delivered. A frame that needs such a lane waits for
+it in the pipeline (see Pipeline).
+
 The TX-done of kind 1 with status 3 for an open exchange's token claims the
-TX tag (t3). Any other status ends that exchange ``FAILED``. The two MAC
-ports are not ordered against each other, so this TX-done can arrive before
-the frame's RX event. When it matches no open exchange, the burst is live
-and its token is newer than the burst's newest frame, it is kept in the
-burst (one per burst, a later one replaces it). The next frame that opens
-an exchange drops it, and claims its TX tag when the tokens are equal. When both joins
+TX tag (t3). Any other status ends that exchange ``FAILED``. When both joins
 have answered, a status other than ``COMPLETE`` from the table above ends
 the exchange at once. A ``COMPLETE`` exchange gives ``OUT_NEXT`` (the local
 outcome) and moves to the report state, or ends ``COMPLETE`` if its
@@ -213,6 +212,14 @@ follow-up has already arrived. An exchange that ends before its local
 outcome, for any cause but an abort, gives ``OUT_NEXT`` when it ends. The
 frame-table entries are released by their join answers, so an exchange in
 the report state holds no claim.
+
+The two MAC ports are not ordered against each other, so the TX-done of our
+acknowledgment can arrive before the frame's RX event. A TX-done of kind 1
+with status 3 that matches no open exchange is kept in the burst when the
+burst is live and not closed and its token is newer than the burst's newest
+frame (any token before the first frame). The burst keeps one, and a later
+one replaces it. The next frame that opens an exchange drops it, and claims
+its TX tag as t3 when the tokens are equal.
 
 The scheduler closes the burst with ``close_valid``. The matcher then opens
 no more exchanges for it. When the burst is closed and both lanes are free,
@@ -299,9 +306,12 @@ averaging transfer goes ahead of the next record.
    * - ``t4``
      - RX answer stamp
      - ``fu_tb``
-   * - ``toa_valid``, ``toa_chain``, ``snr``, ``los_ratio``
-     - from the RX answer
-     - from the RX answer
+   * - ``toa_valid``
+     - 1 when the RX answer is ``MEAS_DONE``
+     - same
+   * - ``toa_chain``, ``snr``, ``los_ratio``
+     - from the RX answer, 0 without one
+     - same
    * - ``retries``
      - number of re-sends
      - 0, or the re-sends of a burst request
