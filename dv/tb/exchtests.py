@@ -250,14 +250,18 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
     assert await sessions.action(env.host, session, sessions.ACTION_START) == 0
     await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
     summaries = []
+    waited_for_summary = 0
     for _ in range(limit // 1000):
         await env.clock.cycles(1000)
         for word in await env.host.collect():
             record = peer.scoreboard.observe(word)
             if isinstance(record, dict):
                 summaries.append((peer.scoreboard.matched, record))
-        if summaries and peer.scoreboard.matched >= exchanges and not peer.scoreboard.expected:
-            break
+        if peer.scoreboard.matched >= exchanges and not peer.scoreboard.expected:
+            # the summary follows the last record within a few thousand cycles
+            waited_for_summary += 1000
+            if summaries or waited_for_summary >= 50000:
+                break
     env.log(f"initiator burst: {peer.scoreboard.matched} exchange records, "
             f"{len(summaries)} summaries")
     peer.scoreboard.check()
