@@ -278,7 +278,7 @@ async def initiator_burst(env):
 
 async def initiator_missing_report(env):
     """The last report never comes, so that exchange ends with no report"""
-    config_timeout = 200000
+    config_timeout = 40000
     await env.host.write32(regs.XCHG_REPORT_TIMEOUT, config_timeout)
     peer, summary, config = await run_initiator(env, 11, exchanges=3, report_last=False)
     check_summary(env, peer, summary, config, 11)
