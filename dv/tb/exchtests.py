@@ -232,10 +232,12 @@ async def backpressure(env):
 
 
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
-                        limit=600000):
+                        limit=600000, report_timeout=None):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
+    if report_timeout is not None:
+        config.report_timeout = report_timeout
     await env.host.wait_sweep()
     await program(env.host, config)
 
@@ -278,9 +280,8 @@ async def initiator_burst(env):
 
 async def initiator_missing_report(env):
     """The last report never comes, so that exchange ends with no report"""
-    config_timeout = 40000
-    await env.host.write32(regs.XCHG_REPORT_TIMEOUT, config_timeout)
-    peer, summary, config = await run_initiator(env, 11, exchanges=3, report_last=False)
+    peer, summary, config = await run_initiator(env, 11, exchanges=3, report_last=False,
+                                                report_timeout=40000)
     check_summary(env, peer, summary, config, 11)
 
 
