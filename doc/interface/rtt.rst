@@ -99,13 +99,22 @@ slot is free.
    * - ``open_valid`` with ``open_role = 1`` and ``open_retry = 0``
      - slot ``open_avg_slot`` becomes live with ``open_session``,
        ``open_gen`` and ``open_burst_seq``, and its counts are cleared
-   * - ``out_valid``, ``out_ready`` and ``out_kind = OUT_BURST_END``
+   * - ``out_valid``, ``out_ready`` and ``out_kind = OUT_NEXT``
      - the live slot whose session and generation equal ``out_session`` and
-       ``out_gen`` is closed normally
+       ``out_gen`` notes that its burst has had an exchange
+   * - ``out_valid``, ``out_ready`` and ``out_kind = OUT_BURST_END``
+     - the live slot whose session and generation match is closed normally,
+       or becomes free at once if it has not had an exchange
    * - ``abort_valid`` and ``abort_ready``
      - the live slot of ``abort_session`` starts draining
    * - the summary is accepted on ``summary``
      - the slot becomes free
+
+A burst that reaches ``OUT_BURST_END`` without any ``OUT_NEXT`` had its
+burst request fail, because every exchange gives its ``OUT_NEXT`` before the
+burst can end. Such a burst gets no summary. The matcher's ``FAILED`` or
+``TIMEOUT`` record of the request takes the place of the summary in the
+result space that the scheduler reserved for the burst.
 
 ``avg_claim_ready`` is high while a slot is free, and ``avg_claim_slot``
 names the lowest free slot. Both depend only on the slot states, never on

@@ -47,6 +47,7 @@ module swr_rtt_avg
   typedef struct packed {
     slot_state_e state;
     logic aborted;
+    logic outcome_seen;
     session_t session;
     gen_t gen;
     logic [15:0] burst_seq;
@@ -100,19 +101,24 @@ module swr_rtt_avg
   // Burst events seen on the exchange control interface
   logic open_burst;
   logic burst_end;
+  logic local_outcome;
   logic abort_taken;
   logic finish_returned;
   logic [AVG_SLOTS-1:0] end_hit;
+  logic [AVG_SLOTS-1:0] outcome_hit;
   logic [AVG_SLOTS-1:0] abort_hit;
 
   assign open_burst = xchg.open_valid && xchg.open_role == ROLE_INITIATOR && !xchg.open_retry;
   assign burst_end = xchg.out_valid && xchg.out_ready && xchg.out_kind == OUT_BURST_END;
+  assign local_outcome = xchg.out_valid && xchg.out_ready && xchg.out_kind == OUT_NEXT;
   assign abort_taken = xchg.abort_valid && xchg.abort_ready;
   assign finish_returned = xchg.credit_valid && xchg.credit_count == 2'd2;
 
   always_comb begin
     for (int i = 0; i < AVG_SLOTS; i++) begin
       end_hit[i] = burst_end && live_mask[i] && slot_q[i].session == xchg.out_session &&
+          slot_q[i].gen == xchg.out_gen;
+      outcome_hit[i] = local_outcome && live_mask[i] && slot_q[i].session == xchg.out_session &&
           slot_q[i].gen == xchg.out_gen;
       abort_hit[i] = abort_taken && live_mask[i] && slot_q[i].session == xchg.abort_session;
     end
@@ -304,8 +310,13 @@ module swr_rtt_avg
     end
 
     for (int i = 0; i < AVG_SLOTS; i++) begin
+      if (outcome_hit[i]) begin
+        slot_d[i].outcome_seen = 1'b1;
+      end
+
+      // A burst that ends before any exchange gave an outcome had its request fail
       if (end_hit[i]) begin
-        slot_d[i].state = SLOT_WAIT;
+        slot_d[i].state = slot_q[i].outcome_seen ? SLOT_WAIT : SLOT_FREE;
       end
       if (abort_hit[i]) begin
         slot_d[i].state   = SLOT_DRAIN;

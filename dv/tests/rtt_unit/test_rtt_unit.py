@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import rtt_ref
-from rtt_env import MASK48, OUT_NEXT, Exchange, RttEnv, short
+from rtt_env import MASK48, OUT_NEXT, OUT_RETRY, Exchange, RttEnv, short
 from swrmodel import rtt as model_rtt
 
 CARRIERS = [2.412e9, 2.462e9, 5.18e9, 5.5e9, 5.975e9, 6.115e9, 7.115e9]
@@ -23,10 +23,13 @@ def plain(session, slot, value, stamps_valid=1):
     return Exchange(session, slot, t1=0, t2=0, t3=0, t4=value & MASK48, stamps_valid=stamps_valid)
 
 
-async def start_burst(env, session, gen=0, seq=1, exchanges=32):
+async def start_burst(env, session, gen=0, seq=1, exchanges=32, outcome=True):
+    """Claim, open, and give the local outcome that every burst's first exchange gives"""
     ready, slot = await env.claim()
     assert ready, "claim refused with a slot free"
     await env.open(session, slot, gen=gen, seq=seq, exchanges=exchanges)
+    if outcome:
+        await env.outcome(session, OUT_NEXT, gen=gen)
     return slot
 
 
@@ -70,6 +73,7 @@ async def test_claims_eight_and_refuse_ninth(dut):
     # Every slot carries a live burst, then all end
     for index, slot in enumerate(slots):
         await env.open(20 + index, slot, seq=index + 1)
+        await env.outcome(20 + index, OUT_NEXT)
     values = {}
     for index, slot in enumerate(slots):
         values[index] = [300000 + 10 * index + k for k in range(3)]
@@ -450,6 +454,8 @@ async def test_reset_mid_burst(dut):
     # Slot 0 was claimed in the first cycle, slot 1 just now
     await env.open(5, 0, seq=3)
     await env.open(6, 1, seq=4)
+    await env.outcome(5, OUT_NEXT)
+    await env.outcome(6, OUT_NEXT)
     env.send(plain(5, 0, 77))
     env.send(plain(5, 0, 79))
     env.send(plain(6, 1, -10))
@@ -536,6 +542,12 @@ async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
             await env.idle(rng.randrange(5, 60))
     gen = rng.randrange(16)
     await env.open(session, slot, gen=gen, seq=index + 1)
+    if rng.random() < 0.1:
+        # The burst request fails: no outcome, no exchange, no summary
+        await env.idle(rng.randrange(1, 50))
+        await env.burst_end(session, gen=gen, credit_delay=rng.randrange(0, 30))
+        return
+    await env.outcome(session, OUT_NEXT, gen=gen)
     count = rng.choice([0, 1, 2, 3, 5, 8, 13, 20, 32])
     sent = []
     for _ in range(count):
@@ -589,13 +601,37 @@ async def test_random_traffic(dut):
         await env.idle(rng.randrange(20, 400))
     for task in tasks:
         await task
-    await env.wait_summaries(40, limit=400000)
+    await env.wait_summaries(len(expected), limit=400000)
     await env.idle(100)
-    assert len(env.summaries) == 40
+    assert len(env.summaries) == len(expected)
     for (session, seq), reference in expected.items():
         record = find(env, session, seq)
         for key, value in reference.items():
             assert record[key] == value, f"burst {session}: {key} {record[key]} != {value}"
     aborted = sum(1 for r in env.summaries if r["status"] == rtt_ref.SST_ABORTED)
-    env.log.info("40 random bursts at trim %d/256 matched, %d aborted", trim_frac, aborted)
-    assert int(dut.cnt_bursts.value) == 40 and int(dut.cnt_orphans.value) == 0
+    env.log.info("%d random bursts at trim %d/256 matched, %d aborted, %d failed requests",
+                 len(expected), trim_frac, aborted, 40 - len(expected))
+    assert int(dut.cnt_bursts.value) == len(expected) and int(dut.cnt_orphans.value) == 0
+
+
+@cocotb.test()
+async def test_failed_burst_request(dut):
+    """A burst that ends with no local outcome had its request fail and gets no summary."""
+    env = await setup(dut)
+    ready, slot = await env.claim()
+    await env.open(30, slot, gen=2, seq=5)
+    await env.outcome(30, OUT_RETRY, gen=2)
+    await env.open(30, slot, gen=2, seq=5, retry=1)
+    await env.outcome(30, OUT_NEXT, gen=3)
+    await env.burst_end(30, gen=2)
+    await env.idle(300)
+    assert not env.summaries and int(dut.cnt_bursts.value) == 0
+    ready, again = await env.claim()
+    assert ready and again == slot, "slot of a failed burst request not freed"
+    await env.open(31, again, gen=0, seq=1)
+    await env.outcome(31, OUT_NEXT)
+    await env.burst_end(31)
+    await env.wait_summaries(1)
+    record = env.summaries[0]
+    assert record["status"] == rtt_ref.SST_INVALID and record["n_exchanges"] == 0
+    env.log.info("failed request freed its slot, an empty burst gave %s", short(record))
