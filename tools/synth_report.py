@@ -155,6 +155,8 @@ def parse_paths(out):
             continue
         if re.match(r"^\s+delay\s+time\s+fanout", line):
             continue
+        if re.match(rf"^\s+{NUMBER}\s+{NUMBER}\s+input delay and latency$", line):
+            continue
         match = re.match(rf"^\s+({NUMBER})\s+(arrival at|required|slack)", line)
         if match:
             if match.group(2) == "arrival at" and paths:
@@ -183,7 +185,7 @@ def parse_failing(out):
         if match:
             ends.append((match.group(1), float(match.group(2)), match.group(3)))
             continue
-        if re.fullmatch(r"No paths found\.?|Endpoint\s+Slack|-+", text):
+        if re.fullmatch(r"no path is found", text):
             continue
         fail(f"failing.txt: unparsed line: {line}")
     return ends
