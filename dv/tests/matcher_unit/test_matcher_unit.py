@@ -205,6 +205,7 @@ async def test_random_responder(dut):
     credits = 16
     expected = []
     tag = [0]
+    stale_sent = [0]
 
     def next_tag():
         tag[0] = (tag[0] + 1) & 0xFF
@@ -249,6 +250,10 @@ async def test_random_responder(dut):
                     lambda: len([o for o in env.outcomes if o["session"] == session]) > start,
                     limit=40000, what=f"outcome of session {session}")
                 outcome = [o for o in env.outcomes if o["session"] == session][-1]
+                if rng.random() < 0.2:
+                    stale = (token - 2) % 255 + 1
+                    env.rx(session, stale, next_tag(), delay=rng.randint(0, 30))
+                    stale_sent[0] += 1
                 token = token % 255 + 1
                 if outcome["kind"] == OUT_RETRY:
                     attempt += 1
@@ -287,7 +292,9 @@ async def test_random_responder(dut):
         if match[0][3] is not None:
             assert record["t1"] == match[0][3]
     assert env.credits == len(expected)
-    env.log.info("%d exchanges, counters %s", len(expected), env.counters())
+    counts = env.counters()
+    assert counts["stale"] >= stale_sent[0] > 0, (counts, stale_sent)
+    env.log.info("%d exchanges, %d stale events, counters %s", len(expected), stale_sent[0], counts)
 
 
 @cocotb.test()
