@@ -42,8 +42,9 @@ module swr_timebase_chk
   assert property ((claimed & ~live) == '0);
 
   // Results and path release
+  // Sample the reset with the ready, so a reset released on the clock edge does not race
   a_result_ready :
-  assert property (result_ready);
+  assert property (rst_n |-> result_ready);
 
   a_release_follows_result :
   assert property (path_release |-> $past(result_valid && result_ready));
