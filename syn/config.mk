@@ -29,3 +29,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# Repair hold with 10 ps to spare, so that routing parasitics do not undo it
+export HOLD_SLACK_MARGIN ?= 10
