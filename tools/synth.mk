@@ -77,3 +77,36 @@ synth:
 
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@$(call synth_run,$*)
+
+# Layout unit by unit with laypnr under OpenROAD-flow-scripts (make pnr, outside CI)
+PNR_UNITS ?= swr_fp_detect swr_divider swr_sched swr_timebase
+PNR_DIR := $(BUILD)/pnr
+PNR_EXE ?= /usr/local/bin/laypnr
+PNR_CORES ?= $(shell nproc)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesize the unit alone from the same constraints, then lay it out and check the finish report
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@out=$(CURDIR)/$(PNR_DIR)/$*; rm -rf $$out; mkdir -p $$out; \
+	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; files=$$(echo $$files); \
+	echo "pnr $*: synthesis"; \
+	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out $(SYNTH_SDC) \
+	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$*" $(SYNTH_THREADS) $$files >$$out/synth.log 2>&1 \
+	  || { echo "pnr $*: synthesis failed, see $$out/synth.log"; exit 1; }; \
+	echo "pnr $*: layout"; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$* VERILOG_FILES=$$out/$*.v SYNTH_NETLIST_FILES=$$out/$*.v \
+	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) >$$out/flow.log 2>&1 \
+	  || { echo "pnr $*: flow failed, see $$out/flow.log"; tail -n 20 $$out/flow.log; exit 1; }; \
+	reports=$$out/flow/reports/asap7/$*/base; \
+	echo "pnr $*: layout in $$(( $$(date +%s) - start )) s"; \
+	grep -E "^(tns max|worst slack max|setup violation count|hold violation count|max slew violation count|max cap violation count)" \
+	  $$reports/6_finish.rpt | sed "s/^/pnr $*: /"; \
+	test -f $$out/flow/results/asap7/$*/base/6_final.gds || { echo "pnr $*: no GDS"; exit 1; }; \
+	test ! -s $$reports/5_route_drc.rpt || { echo "pnr $*: router DRC violations in $$reports/5_route_drc.rpt"; exit 1; }; \
+	grep -q "^setup violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: setup violations"; exit 1; }; \
+	grep -q "^hold violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: hold violations"; exit 1; }; \
+	echo "pnr $*: passed"
