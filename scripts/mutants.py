@@ -6,6 +6,7 @@ applied to a copy of the repository, never to the product, and run against
 the test named in the row.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -165,11 +166,15 @@ def run(args):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waived[ident] = reason
     outcome = {}
-    for row in rows:
-        result = run_one(row, build)
-        outcome[row["id"]] = result
-        note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}", flush=True)
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_one, row, build): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result = future.result()
+            outcome[row["id"]] = result
+            note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}", flush=True)
     killed = sum(1 for result in outcome.values() if result == "killed")
     bad = [ident for ident, result in outcome.items()
            if result != "killed" and not (result == "survived" and ident in waived)]
