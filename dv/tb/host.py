@@ -104,9 +104,13 @@ class Host:
         return ((high & 0xFFFF) << 32) | low, (high >> 28) & 0xF
 
     async def wait_sweep(self, limit=10000):
+        """Poll STATUS until the sweep ends; returns the last cycle it read busy"""
+        last_busy = None
         for _ in range(limit):
-            if not await self.read32(regs.STATUS) & 1:
-                return
+            busy = await self.read32(regs.STATUS) & 1
+            if not busy:
+                return last_busy
+            last_busy = self.read_cycles[-1] if self.read_cycles else None
         raise AssertionError("initialization sweep did not end")
 
     async def start_ring(self):

@@ -1,5 +1,6 @@
 """Register, reset and sweep checks shared by both tops"""
 
+import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from swrmodel import channels
@@ -129,8 +130,9 @@ async def check_sweep(env, timeout=5000):
 async def first_cycle_after_reset(env):
     """Every AXI4-Lite ready is high in the first cycle after reset
 
-    The MAC readies stay low until the sweep ends, and an event offered in
-    that cycle is only taken after it.
+    The MAC readies stay low until the sweep ends, an event offered in that
+    cycle is only taken after it, and a measurement during the sweep is
+    neither admitted nor counted.
     """
     dut = env.dut
     env.dut.rst_n.value = 0
@@ -147,22 +149,29 @@ async def first_cycle_after_reset(env):
     mac = {name: read(getattr(dut, name)) for name in ("mac_txd_ready", "mac_rx_ready")}
     assert all(readies.values()), f"AXI4-Lite readies in the first cycle after reset: {readies}"
     assert not any(mac.values()), f"MAC readies during the sweep: {mac}"
+    await RisingEdge(dut.clk)
+
+    # a measurement during the sweep, while the host polls the status
+    channel = channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=1, seed=1)
+
+    async def during_sweep():
+        await env.phy.rx_event(0x31, 0, 0, 1)
+        await env.phy.measurement(0x31, channel)
+
+    phy = cocotb.start_soon(during_sweep())
     ident = await env.host.read32(regs.ID)
     assert ident == regs.ID_VALUE
-
-    # a measurement during the sweep is neither admitted nor counted
-    channel = channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=1, seed=1)
-    await env.phy.rx_event(0x31, 0, 0, 1)
-    await env.phy.measurement(0x31, channel)
-    await env.host.wait_sweep()
-    sweep_end = env.clock.now()
+    last_busy = await env.host.wait_sweep()
+    await phy
+    assert last_busy is not None, "the sweep was not seen running"
+    assert env.phy.events[-1].cycle < last_busy, "the measurement did not start within the sweep"
     await done.wait()
     taken = env.mac.txd.sent[-1][0]
-    assert taken >= sweep_end - 4, f"TX-done taken in cycle {taken}, sweep seen ending at {sweep_end}"
+    assert taken > last_busy, f"TX-done taken in cycle {taken}, sweep still running in {last_busy}"
     for index in range(9):
         value = await env.host.read32(regs.COUNTERS + 4 * index)
         assert value == 0, f"counter {regs.COUNTER_NAMES[index]} is {value} after a measurement in the sweep"
-    env.log("first cycle after reset: registers answer, MAC ports wait for the sweep")
+    env.log("first cycle after reset: registers answer, MAC ports and PHY wait for the sweep")
 
 
 async def reset_in_traffic(env, cycles=200):
