@@ -381,37 +381,46 @@ stage 0 issues only while stage 2 is empty. Two rules keep the word right.
 MAC events therefore take at least two cycles each, and
 ``txdone.ready`` and ``rx.ready`` are low while stage 0 cannot issue.
 
-Pipeline model
-^^^^^^^^^^^^^^
+Pipeline models
+^^^^^^^^^^^^^^^
 
-The pipeline is checked cycle by cycle by a Murphi model,
-``model/murphi/matcher_pipe.m`` (``make model``). It holds the session
-table, its read register, stages 0 to 2, the open queue, the slots with
-their claims, the join, record and outcome ports, and stand-ins for the
-scheduler, the MAC and the frame table. Two sessions share three slots.
-Each session opens two exchanges. The first may be re-sent once and its
-frame may go unacknowledged, the second is acknowledged. The MAC may send
-TX-done and response in either order and back to back, the frame table
-answers claims in any order, and the host may abort one session at any
-time. The model checks that every exchange ends with exactly one record,
-that a MAC event or join answer is applied only to the slot of its own
-exchange and session, that every outcome names the exchange the scheduler
-has in flight, that credits equal the free slots, that a table word names
-only a live slot of its own session, and that the pipeline never stops
-with work left.
+The pipeline is checked cycle by cycle by two Murphi models in
+``model/murphi`` (run each with ``model/murphi/run.sh``). Each holds the
+session table, its read register, stages 0 to 2 with the bypass and the
+stall, the slots with their claims, the join, record and outcome ports, and
+stand-ins for the scheduler, the MAC and the frame table, which answers
+claims in any order.
 
-The model leaves out the initiator role with its lanes and the lane stall,
-the timeouts and the sweep, the classification counters, duplicate
-responses (a switch in the model turns them on, at a cost in run time) and
-backpressure on the output ports, which are always ready. It had to be cut
-to this size to finish in under five minutes. It explores about 6.1 million
-states, which took 66 to 106 seconds on two cores, plus about 20 seconds to
-compile. The initiator role, the timeouts
-and backpressure are covered by the unit tests only.
+``matcher_pipe.m`` covers the responder role. Two sessions share three
+slots. Each session opens two exchanges. The first may be re-sent once and
+its frame may go unacknowledged, the second is acknowledged. The MAC may
+send TX-done and response in either order and back to back, and the host may
+abort one session at any time. ``matcher_lanes.m`` covers one initiator
+burst in its two slots. The peer sends three frames, each with or without
+the follow-up of the one before, our acknowledgments are reported in any
+order after their frames, the last report comes after the close or never,
+report timeouts run out at any time, and the host holds records for any
+number of cycles, so frames wait for lanes.
 
-The model gave two counterexamples, each now a unit test. The first needs
-the bypass switched off in the model, and the second was a fault of the
-RTL, fixed since.
+Both check that every exchange ends with exactly one record (and, for the
+burst, one averaging transfer after it), that a MAC event or join answer is
+applied only to the slot of its own exchange, that every outcome names an
+exchange in flight and comes once, that ``OUT_BURST_END`` follows every
+exchange of its burst, that credits come back once, that a table word names
+only live slots of its own session, and that the pipeline never stops with
+work left. ``matcher_pipe.m`` explores about 6.1 million states, which took
+66 to 106 seconds on two cores, and ``matcher_lanes.m`` about 0.7 million
+states in 10 seconds, each plus about 20 seconds to compile.
+
+They leave out the timer itself (a timeout is a choice of the model), the
+classification counters, duplicate responses (a switch in
+``matcher_pipe.m``), backpressure on the outcome and join ports (always
+ready), acknowledgments that overtake their frame, a burst request that is
+not acknowledged, an abort of a burst, and bursts together with responder
+sessions. The models had to be cut to this size to finish in under five
+minutes, and the unit tests cover what they leave out.
+
+The models gave three counterexamples, each now a unit test.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -425,9 +434,15 @@ RTL, fixed since.
      - Stage 2 forwards its word to stage 1.
      - ``test_abort_then_event``
    * - A retry open given in the same cycle as ``abort_valid`` was overtaken
-       by the abort, which left the retry without its slot.
+       by the abort, which left the retry without its slot. This was a fault
+       of the RTL, fixed since.
      - The abort and the close wait while an open is given.
      - ``test_abort_with_retry_open``
+   * - Without the lane stall, a frame takes a lane whose record has not
+       left, and the exchange of the new frame goes to the averaging unit
+       before its record.
+     - A frame waits in stage 2 until its lane is free.
+     - ``test_lane_stall``
 
 Stage 0 reads only while stage 2 is empty, so a read never meets a write on
 the RAM port and stage 2 is the only stage that can hold a newer word.

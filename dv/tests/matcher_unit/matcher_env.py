@@ -93,6 +93,7 @@ class MatcherEnv:
         self.running = False
         self.stall_cycles = 0
         self.cancel_withdraws = True
+        self.hold_records = False
         self.log = dut._log
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
@@ -271,6 +272,8 @@ class MatcherEnv:
         # Backpressure
         for name in ["out_ready", "rec_ready", "avg_ready", "join_req_ready"]:
             getattr(dut, name).value = int(rng.random() < self.ready_prob)
+        if self.hold_records:
+            dut.rec_ready.value = 0
         return state
 
     def _sample(self, state):

@@ -575,3 +575,40 @@ async def test_token_wrap_classes(dut):
     responder(env, 2, 1, 0x70, 0x71, 30, 40)
     await env.wait_for(lambda: len(env.records) == 2, what="exchange after the wrap")
     assert env.records[1]["token"] == 1 and env.records[1]["status"] == "COMPLETE"
+
+
+@cocotb.test()
+async def test_lane_stall(dut):
+    """A frame waits for a lane whose record the host has not taken yet."""
+    env = await setup(dut)
+    session = 60
+    env.open(session, 1, role=1, exchanges=3, avg_slot=2)
+    env.txd(session, 1, 0x01, status=TXS_ACKED, delay=2)
+    await env.idle(20)
+    env.hold_records = True
+    stamps = {}
+    for index, token in enumerate([31, 32, 33]):
+        rx_tag, tx_tag = 0x40 + 2 * index, 0x41 + 2 * index
+        env.frame(rx_tag, MEAS_DONE, 1000 * token)
+        env.frame(tx_tag, MEAS_TX, 1000 * token + 50)
+        stamps[token] = (token, 7 * token, 9 * token)
+        fu = stamps[token - 1] if token > 31 else None
+        env.rx(session, token, rx_tag, kind=RXK_FRAME, fu=fu, delay=1)
+        env.txd(session, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+        if index < 2:
+            await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == index + 1,
+                               what=f"local outcome {index}")
+        await env.idle(30)
+    assert env.stall_cycles > 20, env.stall_cycles
+    assert sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 2
+    env.log.info("frame 33 held for %d cycles behind an undelivered record", env.stall_cycles)
+    env.hold_records = False
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 3,
+                       what="third local outcome")
+    env.close(session)
+    env.rx(session, 34, 0x50, kind=RXK_REPORT, fu=stamps[33], delay=5)
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+    assert [r["token"] for r in env.records] == [31, 32, 33]
+    assert all(r["status"] == "COMPLETE" for r in env.records)
+    assert [r["t1"] for r in env.records] == [7 * 31, 7 * 32, 7 * 33]
+    assert len(env.avgs) == 3
