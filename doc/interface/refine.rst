@@ -94,8 +94,9 @@ Ports
      - smallest power of a credible path relative to the strongest path
        (-15 dB is 2072)
 
-``cfg`` and ``cal`` are sampled when ``fp_in`` is accepted. Change them only
-between measurements.
+``cfg`` is sampled when ``fp_in`` is accepted, and ``cal`` a few cycles
+later, when ``replay.best_valid`` is seen. Change them only between
+measurements.
 
 Operation
 ~~~~~~~~~
@@ -185,9 +186,13 @@ table of ``replay.best_map``.
    * - any other request
      - ``ack`` with ``err``
 
-The table is one single-port RAM. A host request is served only while the
-unit is not fitting, so a request that arrives during a fit waits for the
-fit to end. Do not write a table while a measurement uses it.
+The table is one single-port RAM with two 32-bit words in each 64-bit RAM
+word, so a write reads the RAM word and writes it back merged. A request
+taken at a clock edge is acknowledged in the cycle that follows, and the
+unit ignores ``req`` in the cycle after an acknowledgment. A host request
+is served only while the unit is not fitting, so a request that arrives
+during a fit waits for the fit to end. Do not write a table while a
+measurement uses it.
 
 Fit
 ~~~
@@ -335,25 +340,36 @@ therefore exceeds the 40,000-cycle budget when the fit runs past about
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
 
-The accuracy run in ``dv/accuracy`` drives this unit in simulation with
-zoom blocks and crossings formed in NumPy (a floating-point IFFT and
-detector), so it measures the fit in RTL but not the rest of the path.
+Two accuracy runs are in ``dv/accuracy``. ``test_accuracy_top`` sends each
+channel of the set through the AP-full top as one responder exchange, with
+the tone map and detector values of the study and zero calibration. The
+testbench checks every exchange record against the model bit for bit, and
+the error is the arrival time minus the true direct-path time.
+``test_accuracy`` drives this unit alone with zoom blocks and crossings
+formed in NumPy (a floating-point IFFT and detector), so it measures the fit
+in RTL but not the rest of the path.
 
-.. list-table:: Refinement accuracy on the 60 target channels
+.. list-table:: Accuracy on the 60 target channels
    :header-rows: 1
 
-   * - Chains
+   * - Run
      - RMS (ns)
      - 95th percentile (ns)
      - Invalid
-   * - 4
+   * - AP-full top, 4 chains
+     - 0.215
+     - 0.302
+     - 0
+   * - Refinement alone, 4 chains
      - 0.118
      - 0.255
      - 0
-   * - 2
+   * - Refinement alone, 2 chains
      - 0.117
      - 0.255
      - 0
+
+The AP-lite top has not been run over the set.
 
 Model study
 ~~~~~~~~~~~

@@ -263,7 +263,7 @@ async def test_wrapped_first_path(dut):
         cross = int(np.floor(delay))
         meas = Measurement(tone_map, blocks, cross=cross,
                            flags=FLAG_WRAPPED if cross < 0 else 0)
-        result, _, _ = await run(dut, meas)
+        result, _, _ = await run(dut, meas, gaps=0.25)
         valid, position = check_fitted(dut, meas, result, label=f"delay {delay}")
         assert valid and abs(position / 1024 - delay) < 0.02
         assert bool(result["flags"] & FLAG_WRAPPED) == (cross < 0)
