@@ -272,8 +272,9 @@ module swr_core
   assign mac_req_fu_t1 = mac_req.data.fu_t1;
   assign mac_req_fu_t4 = mac_req.data.fu_t4;
 
-  assign mac_txdone.valid = mac_txd_valid;
-  assign mac_txd_ready = mac_txdone.ready;
+  // Hold the MAC event ports off until both sweeps have ended
+  assign mac_txdone.valid = mac_txd_valid && !sweep_busy;
+  assign mac_txd_ready = mac_txdone.ready && !sweep_busy;
   assign mac_txdone.data = '{
           session: mac_txd_session,
           token: mac_txd_token,
@@ -282,8 +283,8 @@ module swr_core
           status: tx_status_e'(mac_txd_status)
       };
 
-  assign mac_rx.valid = mac_rx_valid;
-  assign mac_rx_ready = mac_rx.ready;
+  assign mac_rx.valid = mac_rx_valid && !sweep_busy;
+  assign mac_rx_ready = mac_rx.ready && !sweep_busy;
   assign mac_rx.data = '{
           session: mac_rx_session,
           token: mac_rx_token,
