@@ -38,13 +38,13 @@ def predictor(config, bw, map_index=0):
     return predict
 
 
-def exchange_config(log2n, tick=2000):
+def exchange_config(log2n, tick=2000, taper=0):
     config = BlockConfig(tick=tick)
     config.detector.window = min(64, 1 << log2n)
     config.detector.tail_start = (1 << log2n) // 2
-    config.detector.tail_log2len = log2n - 2
-    config.detector.precursor = (1 << log2n) // 4
-    config.add_map(0, standard_map(log2n))
+    config.detector.tail_log2len = min(8, log2n - 2)
+    config.detector.precursor = min(64, (1 << log2n) // 4)
+    config.add_map(0, standard_map(log2n, taper=taper))
     config.tx_cal = [(37 * i - 200) for i in range(16)]
     config.rx_cal = [(-53 * i + 311) for i in range(16)]
     return config
@@ -52,9 +52,9 @@ def exchange_config(log2n, tick=2000):
 
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
-                         collect_every=500, context=None, coarse=None, drain=False):
+                         collect_every=500, context=None, coarse=None, drain=False, taper=0):
     """Responder sessions running until every exchange has a record"""
-    config = exchange_config(log2n)
+    config = exchange_config(log2n, tick=2000 << max(0, log2n - 6), taper=taper)
     env.host.ring_log2 = ring_log2
     await env.host.wait_sweep()
     await program(env.host, config)
@@ -80,7 +80,11 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
             records.append(peer.scoreboard.observe(word))
         if peer.scoreboard.matched >= wanted and not peer.scoreboard.expected:
             break
-    env.log(f"{peer.requests} requests, {peer.scoreboard.matched} records matched")
+    statuses = {}
+    for record in records:
+        if isinstance(record, ex.Record):
+            statuses[record.status_name] = statuses.get(record.status_name, 0) + 1
+    env.log(f"{peer.requests} requests, {peer.scoreboard.matched} records matched, {statuses}")
     for task in peer.tasks:
         if drain:
             await task
@@ -113,6 +117,17 @@ def rng_numpy(env, request):
 async def responder_exchange(env):
     """One responder session, ToA and ToD bit for bit with the model"""
     await run_responders(env, [0], exchanges=3)
+
+
+async def accuracy_channel_exchange(env, exchanges=2):
+    """Channels of the accuracy set at 80 MHz and 1024 points, every chain of the build"""
+    chains = 4 if env.full else 2
+
+    def channel_for(request):
+        return channels.accuracy_channel(1000 + request.token, chains=chains)
+
+    await run_responders(env, [5], exchanges=exchanges, log2n=10, bw=2, chains=chains,
+                         channel_for=channel_for, taper=160, limit=1000000, collect_every=2000)
 
 
 async def many_sessions(env, count=4, exchanges=2):

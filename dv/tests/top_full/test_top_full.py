@@ -151,3 +151,11 @@ async def top_full_initiator_missing_report(dut):
     await env.start()
     await exchtests.initiator_missing_report(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_full_accuracy_channel(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.accuracy_channel_exchange(env)
+    env.check_ports()

@@ -87,3 +87,11 @@ async def top_lite_delete_in_flight(dut):
     await env.start()
     await exchtests.delete_in_flight(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_accuracy_channel(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.accuracy_channel_exchange(env)
+    env.check_ports()
