@@ -6,8 +6,11 @@
 set clock_period 2350
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Keep 50 ps for clock skew and jitter, which layout has not built yet
-set_clock_uncertainty 50 [get_clocks clk]
+# Keep 50 ps of setup margin for skew and jitter, which layout has not built
+# yet, and 10 ps of hold margin, because jitter does not move a launch and a
+# capture on the same edge
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Port groups
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
