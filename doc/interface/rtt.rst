@@ -10,8 +10,8 @@ the burst's slot. When the burst ends, the stored values are sorted, a
 programmable fraction is trimmed from each end, and the mean, minimum and
 variance of the rest go to the host as a ``REC_SUMMARY`` record.
 
-The values sit in one 256 x 32 one-port RAM, 32 words per slot (slot s uses
-words 32 x s to 32 x s + 31). The products go through a sequential
+The values are 24-bit words in one 256-word one-port RAM (a 256 x 32 macro),
+32 words per slot (slot s uses words 32 x s to 32 x s + 31). The products go through a sequential
 multiplier owned by the unit, and the two divisions of each summary through
 the divider that the unit shares with the refinement.
 
@@ -147,8 +147,8 @@ of the transfer.
 
 When its RTT is ready (about 100 cycles later) the value is written to word
 ``n_stored`` of the slot and ``n_stored`` rises by one. An RTT outside the
-signed 32-bit range, or one that finds 32 values already stored, is not
-written and counts in ``n_dropped``. Either way ``n_exchanges`` rises by
+stored range given below, or one that finds 32 values already stored, is
+not written and counts in ``n_dropped``. Either way ``n_exchanges`` rises by
 one. ``n_exchanges`` therefore always equals ``n_stored + n_dropped``, and
 each saturates at 63.
 
@@ -178,7 +178,8 @@ unless a width is given.
    * - RTT
      - ``R = P - L - C`` in ps
 
-R is stored when -2^31 <= R <= 2^31 - 1. A difference whose raw value is
+R is stored when -2^23 <= R <= 2^23 - 1, which covers round trips of
+8.39 us, about 1,250 m of one-way distance. A difference whose raw value is
 2^47 or more is negative, so a timestamp wrap inside an exchange gives the
 right interval, and a peer stamp that lies before its partner gives a
 negative interval instead of a huge one.
@@ -221,8 +222,7 @@ sorted values v(0) <= v(1) <= ... <= v(n-1).
 The variance is the population variance of the values used, rounded down.
 It reads 2^48 - 1 once D reaches 2^48, that is from a standard deviation of
 about 2^24 / m ps upwards. The unit forms D from the deviations
-d = v - v(T), which gives the same D, and takes it as saturated as soon as
-one deviation reaches 2^24. The mean is computed on the divider as a signed
+d = v - v(T), which gives the same D with narrower products. The mean is computed on the divider as a signed
 division of ``S x 256 + sign(S) x floor(m / 2)`` by m, and the variance as an
 unsigned division of D by m^2.
 
@@ -321,7 +321,7 @@ The RTT engine takes 106 cycles per exchange while the multiplier is free,
 most of it in the two multiplications. From ``OUT_BURST_END`` to the summary,
 the close of a burst of n stored values with m used takes at most
 n + 60 m + 230 cycles when the divider and the host do not hold it up
-(1,913 cycles for 32 values and 323 for 2 in the unit test). The engines
+(1,915 cycles for 32 values and 325 for 2 in the unit test). The engines
 share the multiplier through a round-robin arbiter inside the unit. The RAM
 port serves the RTT write first, and the close engine's read waits a cycle
 when both want it.

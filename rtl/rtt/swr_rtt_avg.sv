@@ -28,7 +28,8 @@ module swr_rtt_avg
 
   localparam int unsigned INDEX_W = $clog2(AVG_DEPTH);
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned RTT_W = 32;
+  localparam int unsigned RTT_W = 24;
+  localparam int unsigned RAM_W = 32;
   localparam int unsigned PENDING_W = SLOT_IDX_W + 2;
   localparam int unsigned MULT_AW = 56;
   localparam int unsigned MULT_BW = 48;
@@ -269,22 +270,26 @@ module swr_rtt_avg
   // Value RAM, the RTT write ahead of the close read
   logic ram_en;
   logic [SLOT_IDX_W+INDEX_W-1:0] ram_addr;
-  logic [RTT_W-1:0] ram_rdata_raw;
+  logic [RAM_W-1:0] ram_wdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // values fill the low bits of the macro word
+  logic [RAM_W-1:0] ram_rdata_raw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign close_rd_grant = close_rd_req && !store;
   assign ram_en = store || close_rd_req;
   assign ram_addr = store ? {calc_slot, slot_q[calc_slot].stored[INDEX_W-1:0]} : {close_slot, close_rd_index};
-  assign ram_rdata = ram_rdata_raw;
+  assign ram_wdata = RAM_W'(calc_rtt);
+  assign ram_rdata = ram_rdata_raw[RTT_W-1:0];
 
   swr_ram_sp #(
       .DEPTH(AVG_SLOTS * AVG_DEPTH),
-      .WIDTH(RTT_W)
+      .WIDTH(RAM_W)
   ) u_values (
       .clk  (clk),
       .en   (ram_en),
       .we   (store),
       .addr (ram_addr),
-      .wdata(calc_rtt),
+      .wdata(ram_wdata),
       .rdata(ram_rdata_raw)
   );
 

@@ -5,7 +5,7 @@ module swr_rtt_calc
 #(
     parameter int unsigned MULT_AW = 56,
     parameter int unsigned MULT_BW = 48,
-    parameter int unsigned RTT_W   = 32
+    parameter int unsigned RTT_W   = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,12 +48,11 @@ module swr_rtt_calc
   ts_t stamp2;
   ts_t stamp3;
   ts_t stamp4;
-  logic signed [CFO_W-1:0] cfo;
-  logic [31:0] carrier_recip;
   logic signed [TS_W-1:0] peer;
   logic signed [TS_W-1:0] local_turn;
   logic signed [SPAN_W-1:0] span;
-  logic signed [MULT_AW-1:0] ratio;
+  logic [MULT_AW-1:0] mult_a;
+  logic [MULT_BW-1:0] mult_b;
   logic signed [CORR_W-1:0] correction;
   logic round_up;
   logic signed [RESULT_W-1:0] result;
@@ -61,18 +60,11 @@ module swr_rtt_calc
   assign busy = (state != ST_IDLE);
   assign done = (state == ST_DONE);
 
-  // Operands for the two products
-  always_comb begin
-    mult.req_valid  = (state == ST_RATIO_REQ) || (state == ST_CORR_REQ);
-    mult.req_signed = 1'b1;
-    if (state == ST_CORR_REQ) begin
-      mult.a = ratio;
-      mult.b = MULT_BW'(local_turn);
-    end else begin
-      mult.a = MULT_AW'(cfo);
-      mult.b = MULT_BW'({1'b0, carrier_recip});
-    end
-  end
+  // Operands stay in registers while a request waits
+  assign mult.req_valid = (state == ST_RATIO_REQ) || (state == ST_CORR_REQ);
+  assign mult.req_signed = 1'b1;
+  assign mult.a = mult_a;
+  assign mult.b = mult_b;
 
   // Sequence one exchange
   always_ff @(posedge clk) begin
@@ -125,8 +117,8 @@ module swr_rtt_calc
       stamp2 <= t2;
       stamp3 <= t3;
       stamp4 <= t4;
-      cfo <= cfo_hz;
-      carrier_recip <= recip;
+      mult_a <= MULT_AW'(cfo_hz);
+      mult_b <= MULT_BW'({1'b0, recip});
     end
 
     // Take both intervals modulo 2^48
@@ -139,8 +131,10 @@ module swr_rtt_calc
       span <= SPAN_W'(peer) - SPAN_W'(local_turn);
     end
 
+    // The clock ratio multiplies the local interval next
     if (state == ST_RATIO_WAIT && mult.rsp_valid) begin
-      ratio <= mult.r0;
+      mult_a <= mult.r0;
+      mult_b <= MULT_BW'(local_turn);
     end
 
     // Keep product bits 111:63 and round on bit 62

@@ -7,7 +7,7 @@ module swr_rtt_close
     parameter int unsigned MULT_BW = 48,
     parameter int unsigned DIV_AW = 48,
     parameter int unsigned DIV_BW = 32,
-    parameter int unsigned RTT_W = 32,
+    parameter int unsigned RTT_W = 24,
     localparam int unsigned SLOT_IDX_W = $clog2(AVG_SLOTS),
     localparam int unsigned INDEX_W = $clog2(AVG_DEPTH),
     localparam int unsigned COUNT_W = 6
@@ -44,9 +44,8 @@ module swr_rtt_close
 
   // Accumulator widths
   localparam int unsigned SUM_W = RTT_W + INDEX_W + 1;
-  localparam int unsigned DEV_LIMIT_W = 24;
-  localparam int unsigned DEV_SUM_W = DEV_LIMIT_W + INDEX_W;
-  localparam int unsigned SQ_SUM_W = 2 * DEV_LIMIT_W + INDEX_W + 1;
+  localparam int unsigned DEV_SUM_W = RTT_W + INDEX_W;
+  localparam int unsigned SQ_SUM_W = 2 * RTT_W + INDEX_W + 1;
   localparam int unsigned WIDE_W = 60;
   localparam int unsigned VAR_W = 48;
   localparam int unsigned MEAN_W = 40;
@@ -62,11 +61,13 @@ module swr_rtt_close
     ST_TAKE,
     ST_SQ_REQ,
     ST_SQ_WAIT,
+    ST_NQ_PREP,
     ST_NQ_REQ,
     ST_NQ_WAIT,
     ST_SS_REQ,
     ST_SS_WAIT,
     ST_SPREAD,
+    ST_VAR_PREP,
     ST_VAR_REQ,
     ST_VAR_WAIT,
     ST_MEAN_PREP,
@@ -94,15 +95,19 @@ module swr_rtt_close
   logic signed [SUM_W-1:0] sum;
   logic [DEV_SUM_W-1:0] dev_sum;
   logic [SQ_SUM_W-1:0] sq_sum;
-  logic [DEV_LIMIT_W-1:0] deviation;
-  logic saturated;
-  logic [WIDE_W-1:0] scaled_squares;
-  logic [WIDE_W-1:0] sum_squared;
   logic [WIDE_W-1:0] spread;
+  logic [WIDE_W-1:0] sum_squared;
   logic [2*COUNT_W-1:0] used_squared;
+  logic too_wide;
   logic [VAR_W-1:0] variance;
-  logic signed [DIV_AW-1:0] mean_num;
   logic signed [MEAN_W-1:0] mean;
+
+  // Operands stay in registers while a request waits
+  logic [MULT_AW-1:0] mult_a;
+  logic [MULT_BW-1:0] mult_b;
+  logic [DIV_AW-1:0] div_a;
+  logic [DIV_BW-1:0] div_b;
+  logic div_signed;
 
   // Sorter
   logic sort_clear;
@@ -128,13 +133,15 @@ module swr_rtt_close
   logic [COUNT_W+7:0] trim_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [COUNT_W+1:0] left;
+  /* verilator lint_off UNUSEDSIGNAL */  // the top bit is 0 because the values come out sorted
   logic [RTT_W:0] head_offset;
-  logic small_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [DIV_AW-1:0] scaled_sum;
 
   assign trim_product = stored * trim_frac;
   assign left = $signed({2'b00, stored}) - $signed({1'b0, trim, 1'b0});
   assign head_offset = (RTT_W + 1)'(head) - (RTT_W + 1)'(minimum);
-  assign small_offset = (head_offset[RTT_W:DEV_LIMIT_W] == '0);
+  assign scaled_sum = DIV_AW'(sum) <<< MEAN_FRAC_W;
 
   assign busy = (state != ST_IDLE);
   assign rd_req = (state == ST_LOAD) && (issued != stored);
@@ -176,11 +183,7 @@ module swr_rtt_close
           state <= ST_TAKE;
         end
         ST_TAKE: begin
-          if (!saturated && small_offset) begin
-            state <= ST_SQ_REQ;
-          end else if (taken + 1'b1 == used) begin
-            state <= ST_NQ_REQ;
-          end
+          state <= ST_SQ_REQ;
         end
         ST_SQ_REQ: begin
           if (mult.req_ready) begin
@@ -189,13 +192,14 @@ module swr_rtt_close
         end
         ST_SQ_WAIT: begin
           if (mult.rsp_valid) begin
-            state <= (taken == used) ? ST_NQ_REQ : ST_TAKE;
+            state <= (taken == used) ? ST_NQ_PREP : ST_TAKE;
           end
         end
+        ST_NQ_PREP: begin
+          state <= ST_NQ_REQ;
+        end
         ST_NQ_REQ: begin
-          if (saturated) begin
-            state <= ST_MEAN_PREP;
-          end else if (mult.req_ready) begin
+          if (mult.req_ready) begin
             state <= ST_NQ_WAIT;
           end
         end
@@ -215,10 +219,13 @@ module swr_rtt_close
           end
         end
         ST_SPREAD: begin
+          state <= ST_VAR_PREP;
+        end
+        ST_VAR_PREP: begin
           state <= ST_VAR_REQ;
         end
         ST_VAR_REQ: begin
-          if (spread[WIDE_W-1:VAR_W] != '0) begin
+          if (too_wide) begin
             state <= ST_MEAN_PREP;
           end else if (div.req_ready) begin
             state <= ST_VAR_WAIT;
@@ -296,27 +303,34 @@ module swr_rtt_close
         sum <= '0;
         dev_sum <= '0;
         sq_sum <= '0;
-        saturated <= 1'b0;
         taken <= '0;
         used_squared <= used * used;
       end
+
+      // Square the deviation from the minimum
       ST_TAKE: begin
         sum <= sum + SUM_W'(head);
-        dev_sum <= dev_sum + DEV_SUM_W'(head_offset[DEV_LIMIT_W-1:0]);
-        deviation <= head_offset[DEV_LIMIT_W-1:0];
+        dev_sum <= dev_sum + DEV_SUM_W'(head_offset[RTT_W-1:0]);
+        mult_a <= MULT_AW'(head_offset[RTT_W-1:0]);
+        mult_b <= MULT_BW'(head_offset[RTT_W-1:0]);
         taken <= taken + 1'b1;
-        if (!small_offset) begin
-          saturated <= 1'b1;
-        end
       end
       ST_SQ_WAIT: begin
         if (mult.rsp_valid) begin
           sq_sum <= sq_sum + SQ_SUM_W'(mult.r0);
         end
       end
+
+      // Then m x sum of squares and the squared sum
+      ST_NQ_PREP: begin
+        mult_a <= MULT_AW'(sq_sum);
+        mult_b <= MULT_BW'(used);
+      end
       ST_NQ_WAIT: begin
         if (mult.rsp_valid) begin
-          scaled_squares <= WIDE_W'({mult.r1, mult.r0});
+          spread <= WIDE_W'({mult.r1, mult.r0});
+          mult_a <= MULT_AW'(dev_sum);
+          mult_b <= MULT_BW'(dev_sum);
         end
       end
       ST_SS_WAIT: begin
@@ -324,11 +338,19 @@ module swr_rtt_close
           sum_squared <= WIDE_W'({mult.r1, mult.r0});
         end
       end
+
+      // Variance divides the spread by m^2 unless it saturates
       ST_SPREAD: begin
-        spread <= scaled_squares - sum_squared;
+        spread <= spread - sum_squared;
+      end
+      ST_VAR_PREP: begin
+        div_a <= spread[DIV_AW-1:0];
+        div_b <= DIV_BW'(used_squared);
+        div_signed <= 1'b0;
+        too_wide <= (spread[WIDE_W-1:VAR_W] != '0);
       end
       ST_VAR_REQ: begin
-        if (spread[WIDE_W-1:VAR_W] != '0) begin
+        if (too_wide) begin
           variance <= '1;
         end
       end
@@ -337,16 +359,16 @@ module swr_rtt_close
           variance <= VAR_W'(div.r0);
         end
       end
-      // Round half away from zero by biasing the dividend
+
+      // Round the mean half away from zero by biasing the dividend
       ST_MEAN_PREP: begin
         if (sum < 0) begin
-          mean_num <= (DIV_AW'(sum) <<< MEAN_FRAC_W) - DIV_AW'(used[COUNT_W-1:1]);
+          div_a <= scaled_sum - DIV_AW'(used[COUNT_W-1:1]);
         end else begin
-          mean_num <= (DIV_AW'(sum) <<< MEAN_FRAC_W) + DIV_AW'(used[COUNT_W-1:1]);
+          div_a <= scaled_sum + DIV_AW'(used[COUNT_W-1:1]);
         end
-        if (saturated) begin
-          variance <= '1;
-        end
+        div_b <= DIV_BW'(used);
+        div_signed <= 1'b1;
       end
       ST_MEAN_WAIT: begin
         if (div.rsp_valid) begin
@@ -359,40 +381,16 @@ module swr_rtt_close
     endcase
   end
 
-  // Products: squares of deviations, then m x squares and the squared sum
-  always_comb begin
-    mult.req_valid  = (state == ST_SQ_REQ) || (state == ST_NQ_REQ && !saturated) ||
-        (state == ST_SS_REQ);
-    mult.req_signed = 1'b0;
-    case (state)
-      ST_NQ_REQ: begin
-        mult.a = MULT_AW'(sq_sum);
-        mult.b = MULT_BW'(used);
-      end
-      ST_SS_REQ: begin
-        mult.a = MULT_AW'(dev_sum);
-        mult.b = MULT_BW'(dev_sum);
-      end
-      default: begin
-        mult.a = MULT_AW'(deviation);
-        mult.b = MULT_BW'(deviation);
-      end
-    endcase
-  end
+  // Shared arithmetic requests
+  assign mult.req_valid = (state == ST_SQ_REQ) || (state == ST_NQ_REQ) || (state == ST_SS_REQ);
+  assign mult.req_signed = 1'b0;
+  assign mult.a = mult_a;
+  assign mult.b = mult_b;
 
-  // Divisions: variance unsigned, mean signed
-  always_comb begin
-    div.req_valid = (state == ST_VAR_REQ && spread[WIDE_W-1:VAR_W] == '0) || (state == ST_MEAN_REQ);
-    if (state == ST_MEAN_REQ) begin
-      div.req_signed = 1'b1;
-      div.a = mean_num;
-      div.b = DIV_BW'(used);
-    end else begin
-      div.req_signed = 1'b0;
-      div.a = DIV_AW'(spread);
-      div.b = DIV_BW'(used_squared);
-    end
-  end
+  assign div.req_valid = (state == ST_VAR_REQ && !too_wide) || (state == ST_MEAN_REQ);
+  assign div.req_signed = div_signed;
+  assign div.a = div_a;
+  assign div.b = div_b;
 
   // Summary record
   summary_rec_t record;
@@ -407,7 +405,7 @@ module swr_rtt_close
     record.n_stored = stored;
     record.n_used = (status == SST_ABORTED) ? '0 : used;
     record.rtt_mean = (status == SST_VALID) ? mean : '0;
-    record.rtt_min = (status == SST_VALID) ? minimum : '0;
+    record.rtt_min = (status == SST_VALID) ? 32'(minimum) : '0;
     record.variance = (status == SST_VALID) ? variance : '0;
     record.burst_seq = burst_seq;
   end

@@ -2,8 +2,8 @@
 
 MASK48 = (1 << 48) - 1
 RECIP_SHIFT = 63
-RTT_LOW = -(1 << 31)
-RTT_HIGH = (1 << 31) - 1
+RTT_LOW = -(1 << 23)
+RTT_HIGH = (1 << 23) - 1
 VAR_LIMIT = 1 << 48
 SST_VALID, SST_INVALID, SST_ABORTED = 0, 1, 2
 

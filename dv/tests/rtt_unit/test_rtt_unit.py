@@ -94,15 +94,17 @@ async def test_claims_eight_and_refuse_ninth(dut):
     env.log.info("all eight slots free again after their summaries")
 
 
-def random_exchange(rng, session, slot, recip, carrier, wrap=False, full_cfo=False):
+def random_exchange(rng, session, slot, recip, carrier, wrap=False, full_cfo=False, cfo=None):
     """Random stamps with an RTT in range, often across the 48-bit wrap"""
-    if full_cfo:
+    if cfo is not None:
+        pass
+    elif full_cfo:
         cfo = rng.choice([-(1 << 23), (1 << 23) - 1, rng.randrange(-(1 << 23), 1 << 23)])
     else:
         ppm = rng.uniform(-20.0, 20.0)
         cfo = int(round(carrier * ppm * 1e-6))
     local = rng.randrange(0, 1 << 44)
-    target = rng.randrange(-(1 << 28), 1 << 28)
+    target = rng.randrange(-(1 << 22), 1 << 22)
     peer = local + target + (local * cfo) // int(carrier)
     if wrap:
         t1 = (1 << 48) - rng.randrange(1, 1 << 20)
@@ -130,9 +132,10 @@ async def test_rtt_bit_exact(dut):
         session = rng.randrange(256)
         slot = await start_burst(env, session, seq=burst + 1)
         pair = [random_exchange(rng, session, slot, recip, carrier, wrap=(burst % 3 == 0),
-                                full_cfo=(burst % 8 == 7)) for _ in range(2)]
-        if burst == 1:
-            pair[1].cfo = -pair[0].cfo
+                                full_cfo=(burst % 8 == 7))]
+        opposite = min(-pair[0].cfo, (1 << 23) - 1) if burst % 2 else None
+        pair.append(random_exchange(rng, session, slot, recip, carrier, wrap=(burst % 3 == 0),
+                                    full_cfo=(burst % 8 == 7), cfo=opposite))
         for exchange in pair:
             env.send(exchange)
         await env.drain_exchanges()
@@ -262,21 +265,21 @@ async def test_trim_fractions(dut):
 async def test_limits(dut):
     """Stored range edges, variance saturation and extreme means."""
     env = await setup(dut)
-    high = (1 << 31) - 1
-    low = -(1 << 31)
+    high = (1 << 23) - 1
+    low = -(1 << 23)
     cases = [
         ([high, high - 1, high + 1], 1),
         ([low, low + 3, low - 1], 1),
-        ([0, 1 << 24], 0),
-        ([0, (1 << 24) - 1], 0),
-        ([5, 5 + (1 << 24), 5 + (1 << 25)], 0),
+        ([0, high], 0),
+        ([low, high], 0),
+        ([low, high, 0], 0),
+        ([5, 1 << 31, -(1 << 40), 7], 0),
         ([-3, -4], 0),
         ([-3, -2], 0),
-        ([high, low], 0),
         ([1000 + 2000 * k for k in range(32)], 0),
         ([k * 56000 for k in range(32)], 0),
         ([k * 57000 for k in range(32)], 0),
-        ([k * 541000 for k in range(32)], 0),
+        ([low + k * 541000 for k in range(32)], 0),
     ]
     for index, (raw, _) in enumerate(cases):
         session = 100 + index
@@ -390,7 +393,7 @@ async def test_summary_backpressure(dut):
         for index in range(8):
             session = 8 * round_index + index
             slot = await start_burst(env, session, gen=round_index, seq=round_index + 1)
-            values = [rng.randrange(-(1 << 30), 1 << 30) >> rng.randrange(31)
+            values = [rng.randrange(-(1 << 23), 1 << 23) >> rng.randrange(24)
                       for _ in range(rng.randrange(0, 12))]
             bursts.append((session, slot, values))
         for step in range(12):
@@ -554,7 +557,7 @@ async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
         if rng.random() < 0.1:
             exchange = plain(session, slot, 0, stamps_valid=0)
         elif rng.random() < 0.05:
-            exchange = plain(session, slot, rng.choice([1 << 31, -(1 << 31) - 5, 1 << 40]))
+            exchange = plain(session, slot, rng.choice([1 << 23, -(1 << 23) - 5, 1 << 40]))
         else:
             exchange = random_exchange(rng, session, slot, recip, carrier, wrap=rng.random() < 0.3)
         sent.append(env.send(exchange))
