@@ -10,10 +10,11 @@ the burst's slot. When the burst ends, the stored values are sorted, a
 programmable fraction is trimmed from each end, and the mean, minimum and
 variance of the rest go to the host as a ``REC_SUMMARY`` record.
 
-The values are 24-bit words in one 256-word one-port RAM (a 256 x 32 macro),
-32 words per slot (slot s uses words 32 x s to 32 x s + 31). The products go through a sequential
-multiplier owned by the unit, and the two divisions of each summary through
-the divider that the unit shares with the refinement.
+The values are 24-bit words in one 256-word one-port RAM (a 256 x 32
+macro), 32 words per slot (slot s uses words 32 x s to 32 x s + 31). The
+products go through a sequential multiplier owned by the unit, and the two
+divisions of each summary through the divider that the unit shares with the
+refinement.
 
 Ports
 ~~~~~
@@ -83,8 +84,8 @@ exchange, and ``trim_frac`` when a burst close starts.
 Slot claims and bursts
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each slot is free, claimed, live, draining or closing. After reset every
-slot is free.
+Each slot is free, claimed, live, draining, waiting for the close engine or
+closing. After reset every slot is free.
 
 .. list-table:: Slot life
    :header-rows: 1
@@ -103,10 +104,14 @@ slot is free.
      - the live slot whose session and generation equal ``out_session`` and
        ``out_gen`` notes that its burst has had an exchange
    * - ``out_valid``, ``out_ready`` and ``out_kind = OUT_BURST_END``
-     - the live slot whose session and generation match is closed normally,
-       or becomes free at once if it has not had an exchange
+     - the live slot whose session and generation match waits for the close
+       engine, or becomes free at once if it has not had an exchange
    * - ``abort_valid`` and ``abort_ready``
      - the live slot of ``abort_session`` starts draining
+   * - the drain ends (see Abort)
+     - every draining slot waits for the close engine
+   * - the close engine starts on the slot
+     - the slot is closing
    * - the summary is accepted on ``summary``
      - the slot becomes free
 
@@ -186,7 +191,8 @@ negative interval instead of a huge one.
 
 The unit computes K and then L x K on the multiplier in signed mode (K with
 ``a`` = the sign-extended CFO and ``b`` = the carrier reciprocal, then
-``a`` = K and ``b`` = L). C is bits 111 to 63 of the product plus its bit 62.
+``a`` = K and ``b`` = L). C is bits 111 to 63 of the second product,
+sign-extended to 112 bits, plus its bit 62.
 
 Burst close
 ~~~~~~~~~~~
@@ -222,13 +228,13 @@ sorted values v(0) <= v(1) <= ... <= v(n-1).
 The variance is the population variance of the values used, rounded down.
 It reads 2^48 - 1 once D reaches 2^48, that is from a standard deviation of
 about 2^24 / m ps upwards. The unit forms D from the deviations
-d = v - v(T), which gives the same D with narrower products. The mean is computed on the divider as a signed
-division of ``S x 256 + sign(S) x floor(m / 2)`` by m, and the variance as an
-unsigned division of D by m^2.
+d = v - v(T), which gives the same D with narrower products. The mean is
+computed on the divider as a signed division of
+``S x 256 + sign(S) x floor(m / 2)`` by m, and the variance as an unsigned
+division of D by m^2.
 
-A draining slot is released to the close engine once every burst that the
-matcher has ended has also returned its credits (see Abort). Its summary is
-``SST_ABORTED``, and the close engine does not read its values.
+The summary of a draining slot is ``SST_ABORTED``, and the close engine
+does not read its values.
 
 Summary record
 ~~~~~~~~~~~~~~
@@ -306,9 +312,9 @@ the matcher ends returns two credits in one ``credit_valid`` pulse with
 The unit keeps the number of bursts ended and not yet returned. It rises
 by one on every ``OUT_BURST_END`` transfer and on every abort that finds a
 live slot, and falls by one on every ``credit_count = 2`` pulse. While it is
-0, every draining slot is closed. The summary of an aborted burst can
-therefore wait while other bursts end, but never longer than the matcher
-takes to retire them.
+0, the drain ends and every draining slot waits for the close engine. The
+summary of an aborted burst can therefore also wait for other bursts that
+the matcher has ended and not yet retired.
 
 An exchange that arrives in the same cycle as the abort transfer is handled
 as for a live burst. An RTT still being computed when the abort arrives is
