@@ -116,6 +116,8 @@ class Env:
     async def reset(self, cycles=8):
         self.mac.txd.flush()
         self.mac.rx.flush()
+        self.phy.flush()
+        self.host.read_index = 0
         await self.clock.reset(cycles)
 
     def log(self, text):

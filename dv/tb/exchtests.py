@@ -9,6 +9,7 @@ from swrmodel import rtt
 
 from . import regs, sessions
 from .config import BlockConfig, program, standard_map
+from .meastests import Tags
 from .peer import InitiatorPeer, ResponderPeer
 
 
@@ -52,7 +53,8 @@ def exchange_config(log2n, tick=2000, taper=0):
 
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
-                         collect_every=500, context=None, coarse=None, drain=False, taper=0):
+                         collect_every=500, context=None, coarse=None, drain=False, taper=0,
+                         first_tag=1):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n, tick=2000 << max(0, log2n - 6), taper=taper)
     env.host.ring_log2 = ring_log2
@@ -62,7 +64,8 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
         def channel_for(request):
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
     peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
-                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook)
+                         seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
+                         tags=Tags(first_tag))
     if coarse is not None:
         peer.coarse = coarse
     peer.start()
@@ -128,6 +131,44 @@ async def accuracy_channel_exchange(env, exchanges=2):
 
     await run_responders(env, [5], exchanges=exchanges, log2n=10, bw=2, chains=chains,
                          channel_for=channel_for, taper=160, limit=1000000, collect_every=2000)
+
+
+async def reset_during_exchanges(env):
+    """Reset while a session runs: no record from before, a clean start after"""
+    config = exchange_config(6)
+    await env.host.wait_sweep()
+    await program(env.host, config)
+
+    def channel_for(request):
+        return two_path_channel(rng_numpy(env, request), 6, 0, 2)
+
+    peer = ResponderPeer(env, config, predictor(config, 0), channel_for, 0, seed=env.seed)
+    peer.start()
+    await env.host.start_ring()
+    peer.add_session(3, sessions.Session(exchanges=4))
+    await sessions.responder(env.host, 3, exchanges=4)
+    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
+
+    # let the second exchange get under way, then reset at a seeded point
+    for _ in range(400):
+        await env.clock.cycles(250)
+        if peer.requests >= 2:
+            break
+    assert peer.requests >= 2, "the session did not reach its second exchange"
+    await env.clock.cycles(env.rng.randrange(50, 3000))
+    peer.stop()
+    env.log(f"reset after {peer.requests} requests")
+    await env.reset()
+    await env.host.wait_sweep()
+    await env.clock.cycles(3000)
+    stale = await env.host.collect()
+    assert not stale, f"{len(stale)} records after a reset in mid-exchange"
+    state = await sessions.state(env.host, 3)
+    assert state["state"] == "free" and state["token"] == 0, f"session after reset: {state}"
+
+    # everything starts afresh: the tokens count from 1 again
+    env.mac.requests.queue = type(env.mac.requests.queue)()
+    await run_responders(env, [3], exchanges=2, first_tag=100)
 
 
 async def many_sessions(env, count=4, exchanges=2):

@@ -69,7 +69,14 @@ class ResponderPeer:
         return model
 
     def start(self):
-        cocotb.start_soon(self._loop())
+        self.loop = cocotb.start_soon(self._loop())
+
+    def stop(self):
+        """Forget every exchange, as a reset of the block does"""
+        self.loop.cancel()
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
 
     async def _loop(self):
         while True:
@@ -283,7 +290,11 @@ class InitiatorPeer:
             await self._wait_finished(finished + 1)
 
             # the peer's own stamps of this exchange, sent with its next frame
-            t1 = rng.randrange(1 << 48)
+            # every other exchange has peer stamps that straddle the 48-bit wrap
+            if rng.random() < 0.5:
+                t1 = (1 << 48) - rng.randrange(1, 2_000_000)
+            else:
+                t1 = rng.randrange(1 << 48)
             t4 = (t1 + rng.randrange(100_000, 3_000_000)) % (1 << 48)
             previous = ((1, token, t1, t4), held)
 

@@ -57,6 +57,13 @@ class PhyDriver:
         dut.phy_cfo_tag.value = 0
         dut.phy_cfo_hz.value = 0
 
+    def flush(self):
+        """Drop everything not yet sent, releasing whoever waits on it"""
+        for queue in (self.tone_queue, self.event_queue, self.cfo_queue):
+            while not queue.empty():
+                _, done = queue.get_nowait()
+                done.set()
+
     def start(self):
         cocotb.start_soon(self._tone_loop())
         cocotb.start_soon(self._event_loop())

@@ -95,3 +95,11 @@ async def top_lite_accuracy_channel(dut):
     await env.start()
     await exchtests.accuracy_channel_exchange(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_reset_during_exchanges(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.reset_during_exchanges(env)
+    env.check_ports()
