@@ -30,14 +30,45 @@ module swr_ingest_cmul #(
   logic [2:0] valid_pipe;
   logic [2:0] lent_pipe;
   logic [TAG_W-1:0] tag_pipe[3];
+  localparam int unsigned LOW_W = OP_W / 2;
+  localparam int unsigned HIGH_W = OP_W - LOW_W;
+  localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
+  localparam int unsigned HIGH_PART_W = OP_W + HIGH_W;
+
+  typedef struct packed {
+    logic signed [HIGH_PART_W-1:0] high;
+    logic signed [LOW_PART_W-1:0]  low;
+  } split_t;
+
   logic signed [OP_W-1:0] a_re;
   logic signed [OP_W-1:0] a_im;
   logic signed [OP_W-1:0] b_re;
   logic signed [OP_W-1:0] b_im;
+  split_t re_re_split;
+  split_t im_im_split;
+  split_t re_im_split;
+  split_t im_re_split;
   logic signed [PART_W-1:0] re_re;
   logic signed [PART_W-1:0] im_im;
   logic signed [PART_W-1:0] re_im;
   logic signed [PART_W-1:0] im_re;
+
+  // An 18 x 18 product does not fit one cycle, so each is split on the second
+  // operand into two 18 x 9 products that are added in the next stage
+  function automatic split_t split_product(logic signed [OP_W-1:0] x, logic signed [OP_W-1:0] y);
+    split_t parts;
+    logic signed [LOW_W:0] y_low;
+    logic signed [HIGH_W-1:0] y_high;
+    y_low = {1'b0, y[LOW_W-1:0]};
+    y_high = y[OP_W-1:LOW_W];
+    parts.high = HIGH_PART_W'(x) * HIGH_PART_W'(y_high);
+    parts.low = LOW_PART_W'(x) * LOW_PART_W'(y_low);
+    return parts;
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] join_product(split_t parts);
+    return (PART_W'(parts.high) <<< LOW_W) + PART_W'(parts.low);
+  endfunction
 
   // Track valid and owner through the three stages
   always_ff @(posedge clk) begin
@@ -56,20 +87,25 @@ module swr_ingest_cmul #(
     tag_pipe[2] <= tag_pipe[1];
   end
 
-  // Select the operands
+  // Select the operands and form the split products
+  assign a_re = grant ? lend.a_re : own_a_re;
+  assign a_im = grant ? lend.a_im : own_a_im;
+  assign b_re = grant ? lend.b_re : own_b_re;
+  assign b_im = grant ? lend.b_im : own_b_im;
+
   always_ff @(posedge clk) begin
-    a_re <= grant ? lend.a_re : own_a_re;
-    a_im <= grant ? lend.a_im : own_a_im;
-    b_re <= grant ? lend.b_re : own_b_re;
-    b_im <= grant ? lend.b_im : own_b_im;
+    re_re_split <= split_product(a_re, b_re);
+    im_im_split <= split_product(a_im, b_im);
+    re_im_split <= split_product(a_re, b_im);
+    im_re_split <= split_product(a_im, b_re);
   end
 
-  // Multiply
+  // Add the halves of each product
   always_ff @(posedge clk) begin
-    re_re <= a_re * b_re;
-    im_im <= a_im * b_im;
-    re_im <= a_re * b_im;
-    im_re <= a_im * b_re;
+    re_re <= join_product(re_re_split);
+    im_im <= join_product(im_im_split);
+    re_im <= join_product(re_im_split);
+    im_re <= join_product(im_re_split);
   end
 
   // Combine the partial products

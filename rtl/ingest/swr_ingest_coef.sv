@@ -247,28 +247,41 @@ module swr_ingest_coef
     tag4     <= tag3;
   end
 
-  // Stage 4: weight times rotation
+  // Stage 4: weight times rotation, split on the rotation into two 18 x 9
+  // products because a full 18 x 18 product does not fit one cycle
+  localparam int unsigned LOW_W = OP_W / 2;
+  localparam int unsigned HIGH_W = OP_W - LOW_W;
+  localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
+  localparam int unsigned HIGH_PART_W = OP_W + HIGH_W;
+
   logic signed [OP_W-1:0] x_re5;
   logic signed [OP_W-1:0] x_im5;
-  logic signed [WPROD_W-1:0] weighted_re5;
-  logic signed [WPROD_W-1:0] weighted_im5;
+  logic signed [HIGH_PART_W-1:0] weighted_re_high5;
+  logic signed [LOW_PART_W-1:0] weighted_re_low5;
+  logic signed [HIGH_PART_W-1:0] weighted_im_high5;
+  logic signed [LOW_PART_W-1:0] weighted_im_low5;
   logic [BIN_TAG_W-1:0] tag5;
 
   always_ff @(posedge clk) begin
-    x_re5        <= x_re4;
-    x_im5        <= x_im4;
-    weighted_re5 <= weight4 * cos_psi4;
-    weighted_im5 <= weight4 * sin_psi4;
-    tag5         <= tag4;
+    x_re5             <= x_re4;
+    x_im5             <= x_im4;
+    weighted_re_high5 <= HIGH_PART_W'(weight4) * HIGH_PART_W'($signed(cos_psi4[OP_W-1:LOW_W]));
+    weighted_re_low5  <= LOW_PART_W'(weight4) * LOW_PART_W'({1'b0, cos_psi4[LOW_W-1:0]});
+    weighted_im_high5 <= HIGH_PART_W'(weight4) * HIGH_PART_W'($signed(sin_psi4[OP_W-1:LOW_W]));
+    weighted_im_low5  <= LOW_PART_W'(weight4) * LOW_PART_W'({1'b0, sin_psi4[LOW_W-1:0]});
+    tag5              <= tag4;
   end
 
-  // Stage 5: round the coefficient, whose products stay below 2^33 in magnitude
+  // Stage 5: join the halves and round the coefficient, whose products stay
+  // below 2^33 in magnitude
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WPROD_W-1:0] round_re5;
   logic signed [WPROD_W-1:0] round_im5;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign round_re5 = (weighted_re5 + WPROD_W'(32768)) >>> 16;
-  assign round_im5 = (weighted_im5 + WPROD_W'(32768)) >>> 16;
+  assign round_re5 = ((WPROD_W'(weighted_re_high5) <<< LOW_W) + WPROD_W'(weighted_re_low5) +
+                      WPROD_W'(32768)) >>> 16;
+  assign round_im5 = ((WPROD_W'(weighted_im_high5) <<< LOW_W) + WPROD_W'(weighted_im_low5) +
+                      WPROD_W'(32768)) >>> 16;
 
   always_ff @(posedge clk) begin
     mul_a_re <= x_re5;
