@@ -10,8 +10,8 @@ TS_W = P["TS_W"]
 # Scale of the host's reciprocal carrier frequency: 1/fc = recip x 2^-RECIP_SHIFT
 RECIP_SHIFT = 63
 TRIM_FRAC_W = 8
-RTT_MIN = -(1 << 31)
-RTT_MAX = (1 << 31) - 1
+RTT_MIN = -(1 << 23)
+RTT_MAX = (1 << 23) - 1
 VARIANCE_MAX = (1 << 48) - 1
 COUNT_MAX = 63
 

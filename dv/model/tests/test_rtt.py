@@ -48,9 +48,16 @@ def test_burst_counts_drops_and_summary():
     burst.exchange(0, 0, 0, 1000, 0)
     burst.exchange(0, 0, 0, 3000, 0)
     burst.exchange(0, 0, 0, 0, 0, stamps_valid=False)
-    burst.exchange(0, 0, 0, (1 << 40), 0)
+    burst.exchange(0, 0, 0, (1 << 23), 0)
     fields = burst.summary()
     assert (fields["n_exchanges"], fields["n_dropped"], fields["n_stored"]) == (4, 2, 2)
     assert fields["status"] == 0 and fields["rtt_mean"] == 2000 * 256
     assert fields["variance"] == 1_000_000 and fields["rtt_min"] == 1000
     assert burst.summary(aborted=True)["status"] == 2
+
+
+def test_largest_stored_rtt():
+    burst = rtt.Burst(1, 1)
+    assert burst.exchange(0, 0, 0, (1 << 23) - 1, 0) == (1 << 23) - 1
+    assert burst.exchange(0, 0, 0, (1 << 48) - (1 << 23), 0) == -(1 << 23)
+    assert burst.exchange(0, 0, 0, (1 << 48) - (1 << 23) - 1, 0) is None
