@@ -341,7 +341,7 @@ Measured accuracy
 ~~~~~~~~~~~~~~~~~
 
 Two accuracy runs are in ``dv/accuracy``. ``test_accuracy_top`` sends each
-channel of the set through the AP-full top as one responder exchange, with
+channel of the set through a top as one responder exchange, with
 the tone map and detector values of the study and zero calibration. The
 testbench checks every exchange record against the model bit for bit, and
 the error is the arrival time minus the true direct-path time.
@@ -360,6 +360,10 @@ in RTL but not the rest of the path.
      - 0.215
      - 0.302
      - 0
+   * - AP-lite top, 2 chains
+     - 0.102
+     - 0.214
+     - 0
    * - Refinement alone, 4 chains
      - 0.118
      - 0.255
@@ -369,7 +373,8 @@ in RTL but not the rest of the path.
      - 0.255
      - 0
 
-The AP-lite top has not been run over the set.
+Each top-level run takes 15 to 20 minutes of simulation, so neither is in
+the unit test suite.
 
 Model study
 ~~~~~~~~~~~

@@ -1,10 +1,11 @@
-"""First-path accuracy of the AP-full top over the seeded channel set
+"""First-path accuracy of a top over the seeded channel set
 
 Each channel of the set is the response of one responder exchange. The
 scoreboard checks every record against the model bit for bit, and the
 error is the model's arrival time minus the true direct-path time. Set
-ACCURACY_SEEDS to "target" (default) or "development", and ACCURACY_COUNT
-to run only the first channels of the set.
+ACCURACY_SEEDS to "target" (default) or "development", ACCURACY_CHAINS to 4
+(AP-full, default) or 2 (AP-lite), and ACCURACY_COUNT to run only the first
+channels of the set.
 """
 
 import os
@@ -44,6 +45,7 @@ async def test_accuracy_top(dut):
     which = os.environ.get("ACCURACY_SEEDS", "target")
     seeds = list(channels.TARGET_SEEDS if which == "target" else channels.DEVELOPMENT_SEEDS)
     seeds = seeds[:int(os.environ.get("ACCURACY_COUNT", len(seeds)))]
+    chains = int(os.environ.get("ACCURACY_CHAINS", "4"))
     env = Env(dut, int(cocotb.RANDOM_SEED))
     await env.start()
     config = accuracy_config()
@@ -57,7 +59,7 @@ async def test_accuracy_top(dut):
 
     def channel_for(request):
         seed = next(pending)
-        channel = channels.accuracy_channel(seed, chains=4)
+        channel = channels.accuracy_channel(seed, chains=chains)
         channel.extra["seed"] = seed
         return channel
 
@@ -93,7 +95,7 @@ async def test_accuracy_top(dut):
             task.cancel()
     peer.scoreboard.check()
     summary = summarize(errors, len(invalid))
-    env.log(f"{which} seeds: {summary['count']} channels, {summary['misses']} invalid, "
+    env.log(f"{which} seeds, {chains} chains: {summary['count']} channels, {summary['misses']} invalid, "
             f"RMS {summary['rms_ns']:.3f} ns, 95th percentile {summary['p95_ns']:.3f} ns")
     assert summary["count"] == len(seeds), "not every channel was measured"
     assert summary["passed"], "accuracy target missed"
