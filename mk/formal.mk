@@ -1,0 +1,11 @@
+# SymbiYosys proofs under formal/
+
+BUILD ?= build
+PYTHON ?= python3
+FORMAL_TIMEOUT ?= 300
+
+.PHONY: formal
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: missing tool sby"; exit 1; }
+	@TMPDIR=/tmp $(PYTHON) scripts/formal_run.py --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT)
