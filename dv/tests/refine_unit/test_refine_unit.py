@@ -450,3 +450,33 @@ async def test_first_cycle_after_reset(dut):
     dut.res_ready.value = 0
     rdata, err = await window_access(dut, WIN_READ, 77)
     assert err == 0 and rdata == 0x1234ABCD
+
+
+@cocotb.test()
+async def test_exponent_alignment_and_silence(dut):
+    """Passes with different block exponents, then a zoom of zeros, bit for bit"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    blocks = tone_map.blocks(tone_map.spectrum([(4.6, 900.0), (5.9, 500.0j)]))
+    base_exp = blocks[0][1]
+    shifted = []
+    for m, shift in enumerate((0, 1, -1, 2, 0, -2, 1, 3)):
+        samples, _ = blocks[m]
+        if shift >= 0:
+            moved = [(re >> shift, im >> shift) for re, im in samples]
+        else:
+            limit = (1 << 17) - 1
+            moved = [(max(-limit - 1, min(limit, re << -shift)),
+                      max(-limit - 1, min(limit, im << -shift))) for re, im in samples]
+        shifted.append((moved, base_exp + shift))
+    dut._log.info("reference exponent %d, pass shifts 0 1 -1 2 0 -2 1 3", base_exp)
+    meas = Measurement(tone_map, shifted, cross=4)
+    result, _, _ = await run(dut, meas)
+    check_fitted(dut, meas, result, label="mixed exponents")
+
+    silent = [([(0, 0)] * tone_map.n, 0) for _ in range(8)]
+    meas = Measurement(tone_map, silent, cross=4)
+    result, _, fit_cycles = await run(dut, meas)
+    check_fitted(dut, meas, result, label="zeros")
+    dut._log.info("zero response: valid %d, %d fit cycles", result["ok"], fit_cycles)
