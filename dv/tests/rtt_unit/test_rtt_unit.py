@@ -43,6 +43,14 @@ def check_summary(env, record, values, session, seq=1, exchanges=None, dropped=0
     assert record["n_exchanges"] == exchanges and record["n_dropped"] == dropped, short(record)
     assert record["rtype"] == 2 and record["reserved"] == 0
 
+    # The verifier's model gives the same statistics
+    model = model_rtt.average(values, env.trim_frac)
+    assert model.valid == (record["status"] == rtt_ref.SST_VALID)
+    assert model.n_used == record["n_used"]
+    if model.valid:
+        assert (model.mean, model.minimum, model.variance) == \
+            (record["rtt_mean"], record["rtt_min"], record["variance"])
+
 
 def find(env, session, seq=1):
     hits = [r for r in env.summaries if r["session"] == session and r["burst_seq"] == seq]
@@ -145,9 +153,9 @@ async def test_rtt_bit_exact(dut):
         assert all(rtt_ref.stored(v) for v in values), values
         check_summary(env, env.summaries[-1], values, session, burst + 1)
 
-        # The verifier's model agrees once given the same reciprocal scale
+        # The verifier's model agrees
         for exchange, value in zip(pair, values):
-            assert model_rtt.rtt_ps(*exchange.t, exchange.cfo, recip, shift=63) == value
+            assert model_rtt.rtt_ps(*exchange.t, exchange.cfo, recip) == value
         checked += 2
     env.log.info("%d RTT values matched the reference bit for bit", checked)
 
@@ -251,11 +259,6 @@ async def test_trim_fractions(dut):
         for session, burst_seq, _, values, dropped in bursts:
             record = find(env, session, burst_seq)
             check_summary(env, record, values, session, burst_seq, dropped=dropped)
-            model = model_rtt.average(values, fraction)
-            assert model.valid == (record["status"] == rtt_ref.SST_VALID)
-            assert model.n_used == record["n_used"]
-            if model.valid:
-                assert model.minimum == record["rtt_min"] and model.variance == record["variance"]
         env.log.info("trim fraction %d/256: %d bursts match", fraction, len(bursts))
     env.log.info("the other divider client got %d answers", env.other_answers)
     assert env.other_answers > 0
