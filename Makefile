@@ -19,7 +19,7 @@ LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
 unit_top = $(word 1,$(subst :, ,$(1)))
 unit_list = $(word 2,$(subst :, ,$(1)))
 
-.PHONY: all lint elab test test-model model check-tools mutants
+.PHONY: all lint elab test test-model model check-tools mutants accuracy
 
 all: lint elab test
 
@@ -47,6 +47,12 @@ test-check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
+# Accuracy on the 60 target channels through both tops, outside CI (about 20 minutes each)
+accuracy:
+	@$(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
+	@ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
+	  dv/accuracy/files_top_lite.f $(SEED)
+
 mutants:
 	@$(PYTHON) scripts/mutants.py run
 
@@ -63,6 +69,12 @@ check-tools:
 	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# Accuracy on the 60 target channels through both tops, outside CI (about 20 minutes each)
+accuracy:
+	@$(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
+	@ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
+	  dv/accuracy/files_top_lite.f $(SEED)
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run
