@@ -35,11 +35,11 @@ module swr_rtt_avg_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // Ports stay closed in reset
+  // Keep the ports closed in reset
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !claim_ready && !xin_ready && !sum_valid);
 
-  // Claims, frees and opens name slots in the right state
+  // Check that claims, frees and opens name slots in the right state
   a_claim_free_slot :
   assert property (claim_valid && claim_ready |-> free_mask[claim_slot]);
 
@@ -52,29 +52,29 @@ module swr_rtt_avg_chk (
   a_open_claimed :
   assert property (open_burst |-> claimed_mask[open_slot]);
 
-  // One exchange at a time
+  // Take one exchange at a time
   a_busy_not_ready :
   assert property (calc_busy |-> !xin_ready);
 
-  // The RTT write and the close read never share the RAM port
+  // Never give the RAM port to the RTT write and the close read together
   a_ram_one_access :
   assert property (!(store && close_rd_grant));
 
-  // Summary handshake
+  // Hold the summary until it is taken
   a_summary_hold :
   assert property (sum_valid && !sum_ready |=> sum_valid && $stable(sum_data));
 
   a_summary_type :
   assert property (sum_valid |-> sum_data[3:0] == 4'd2);
 
-  // Credits of an ended burst are expected
+  // Expect every burst credit return
   a_finish_expected :
   assert property (finish_returned |-> finish_pending != '0);
 
   a_drain_only_pending :
   assert property (drain_mask != '0 |-> finish_pending != '0 || $past(finish_pending) != '0);
 
-  // The close engine works on exactly the slot marked closing
+  // Close exactly the slot marked closing
   a_closing_slot :
   assert property (close_busy |-> closing_mask == (8'd1 << close_slot));
 

@@ -66,7 +66,7 @@ module swr_rtt_avg
     return (count == '1) ? count : count + 1'b1;
   endfunction
 
-  // Slot masks
+  // Decode the slot states
   logic [AVG_SLOTS-1:0] free_mask;
   logic [AVG_SLOTS-1:0] live_mask;
   logic [AVG_SLOTS-1:0] drain_mask;
@@ -87,7 +87,7 @@ module swr_rtt_avg
     end
   end
 
-  // Claims go to the lowest free slot
+  // Offer the lowest free slot
   always_comb begin
     avg_claim_slot = '0;
     for (int i = AVG_SLOTS - 1; i >= 0; i--) begin
@@ -99,7 +99,7 @@ module swr_rtt_avg
 
   assign avg_claim_ready = rst_n && (free_mask != '0);
 
-  // Burst events seen on the exchange control interface
+  // Watch burst events between scheduler and matcher
   logic open_burst;
   logic burst_end;
   logic local_outcome;
@@ -125,7 +125,7 @@ module swr_rtt_avg
     end
   end
 
-  // Exchanges from the matcher
+  // Take exchanges from the matcher
   avg_xchg_t incoming;
   logic calc_busy;
   logic calc_done;
@@ -149,7 +149,7 @@ module swr_rtt_avg
     end
   end
 
-  // Multiplier shared by the RTT and close engines
+  // Share the multiplier between the RTT and close engines
   swr_arith_if #(
       .AW(MULT_AW),
       .BW(MULT_BW),
@@ -201,7 +201,7 @@ module swr_rtt_avg
 
   assign store = calc_done && calc_in_range && slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
 
-  // Close engine
+  // Close bursts
   logic close_start;
   logic close_busy;
   logic close_done;
@@ -213,7 +213,7 @@ module swr_rtt_avg
   logic close_rd_grant;
   logic signed [RTT_W-1:0] ram_rdata;
 
-  // A slot waits while the RTT engine still holds one of its exchanges
+  // Hold back a slot while the RTT engine still has one of its exchanges
   always_comb begin
     close_ready_mask = wait_mask;
     if (calc_busy) begin
@@ -221,7 +221,7 @@ module swr_rtt_avg
     end
   end
 
-  // Round robin from the slot after the last one closed
+  // Pick round robin from the slot after the last one closed
   logic [SLOT_IDX_W-1:0] candidate;
 
   always_comb begin
@@ -267,7 +267,7 @@ module swr_rtt_avg
       .summary        (summary)
   );
 
-  // Value RAM, the RTT write ahead of the close read
+  // Keep the values in one RAM, the RTT write ahead of the close read
   logic ram_en;
   logic [SLOT_IDX_W+INDEX_W-1:0] ram_addr;
   logic [RAM_W-1:0] ram_wdata;
@@ -293,7 +293,7 @@ module swr_rtt_avg
       .rdata(ram_rdata_raw)
   );
 
-  // Slot table updates
+  // Update the slot table
   always_comb begin
     for (int i = 0; i < AVG_SLOTS; i++) begin
       slot_d[i] = slot_q[i];
@@ -332,7 +332,7 @@ module swr_rtt_avg
       end
     end
 
-    // Exchanges counted without an RTT
+    // Count exchanges that leave no value
     if (take && known && !compute) begin
       slot_d[incoming.avg_slot].exchanges = bump(slot_q[incoming.avg_slot].exchanges);
       slot_d[incoming.avg_slot].dropped   = bump(slot_q[incoming.avg_slot].dropped);
@@ -369,7 +369,7 @@ module swr_rtt_avg
         slot_q[i] <= slot_d[i];
       end
 
-      // Bursts ended by the matcher whose credits are still out
+      // Count bursts ended by the matcher whose credits are still out
       if (finish_pending == '0 && finish_returned) begin
         finish_pending <= finish_pending + PENDING_W'(burst_end) + PENDING_W'(abort_hit != '0);
       end else begin

@@ -26,7 +26,7 @@ module swr_rtt_calc
     swr_arith_if.client mult
 );
 
-  // Interval, correction and result widths
+  // Name the interval, correction and result widths
   localparam int unsigned SPAN_W = TS_W + 1;
   localparam int unsigned CORR_W = 2 * MULT_AW - 63;
   localparam int unsigned RESULT_W = CORR_W + 1;
@@ -60,7 +60,7 @@ module swr_rtt_calc
   assign busy = (state != ST_IDLE);
   assign done = (state == ST_DONE);
 
-  // Operands stay in registers while a request waits
+  // Drive the multiplier from registers
   assign mult.req_valid = (state == ST_RATIO_REQ) || (state == ST_CORR_REQ);
   assign mult.req_signed = 1'b1;
   assign mult.a = mult_a;
@@ -110,7 +110,7 @@ module swr_rtt_calc
     end
   end
 
-  // Datapath registers
+  // Compute the intervals, the ratio and the sum
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && start) begin
       stamp1 <= t1;
@@ -131,7 +131,7 @@ module swr_rtt_calc
       span <= SPAN_W'(peer) - SPAN_W'(local_turn);
     end
 
-    // The clock ratio multiplies the local interval next
+    // Multiply the local interval by the clock ratio next
     if (state == ST_RATIO_WAIT && mult.rsp_valid) begin
       mult_a <= mult.r0;
       mult_b <= MULT_BW'(local_turn);

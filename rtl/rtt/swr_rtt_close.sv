@@ -42,7 +42,7 @@ module swr_rtt_close
     swr_vr_if.src       summary
 );
 
-  // Accumulator widths
+  // Name the accumulator widths
   localparam int unsigned SUM_W = RTT_W + INDEX_W + 1;
   localparam int unsigned DEV_SUM_W = RTT_W + INDEX_W;
   localparam int unsigned SQ_SUM_W = 2 * RTT_W + INDEX_W + 1;
@@ -102,14 +102,14 @@ module swr_rtt_close
   logic [VAR_W-1:0] variance;
   logic signed [MEAN_W-1:0] mean;
 
-  // Operands stay in registers while a request waits
+  // Hold the operands while a request waits
   logic [MULT_AW-1:0] mult_a;
   logic [MULT_BW-1:0] mult_b;
   logic [DIV_AW-1:0] div_a;
   logic [DIV_BW-1:0] div_b;
   logic div_signed;
 
-  // Sorter
+  // Sort the burst
   logic sort_clear;
   logic sort_insert;
   logic sort_pop;
@@ -128,7 +128,7 @@ module swr_rtt_close
       .head  (head)
   );
 
-  // Trim count and values left, from n x trim_frac / 256
+  // Derive the trim count and the values left from n x trim_frac / 256
   /* verilator lint_off UNUSEDSIGNAL */  // the low byte is the fraction that the floor drops
   logic [COUNT_W+7:0] trim_product;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -150,7 +150,7 @@ module swr_rtt_close
   assign sort_insert = fetch_pending;
   assign sort_pop = (state == ST_SKIP && skip != '0) || (state == ST_TAKE);
 
-  // Control
+  // Step through the close
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -258,7 +258,7 @@ module swr_rtt_close
     end
   end
 
-  // Datapath
+  // Accumulate and divide
   always_ff @(posedge clk) begin
     case (state)
       ST_IDLE: begin
@@ -321,7 +321,7 @@ module swr_rtt_close
         end
       end
 
-      // Then m x sum of squares and the squared sum
+      // Form m x sum of squares, then the squared sum
       ST_NQ_PREP: begin
         mult_a <= MULT_AW'(sq_sum);
         mult_b <= MULT_BW'(used);
@@ -339,7 +339,7 @@ module swr_rtt_close
         end
       end
 
-      // Variance divides the spread by m^2 unless it saturates
+      // Divide the spread by m^2 unless it saturates
       ST_SPREAD: begin
         spread <= spread - sum_squared;
       end
@@ -381,7 +381,7 @@ module swr_rtt_close
     endcase
   end
 
-  // Shared arithmetic requests
+  // Request the shared units
   assign mult.req_valid = (state == ST_SQ_REQ) || (state == ST_NQ_REQ) || (state == ST_SS_REQ);
   assign mult.req_signed = 1'b0;
   assign mult.a = mult_a;
@@ -392,7 +392,7 @@ module swr_rtt_close
   assign div.a = div_a;
   assign div.b = div_b;
 
-  // Summary record
+  // Build the summary record
   summary_rec_t record;
 
   always_comb begin

@@ -19,14 +19,14 @@ module swr_rtt_sorter #(
   logic signed [WIDTH-1:0] entry[DEPTH];
   logic [DEPTH-1:0] ahead;
 
-  // The new value goes ahead of every entry that is empty or larger
+  // Place the new value ahead of every entry that is empty or larger
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       ahead[i] = !filled[i] || (value < entry[i]);
     end
   end
 
-  // Occupancy is a thermometer code from entry 0
+  // Track occupancy as a thermometer code from entry 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filled <= '0;
@@ -39,7 +39,7 @@ module swr_rtt_sorter #(
     end
   end
 
-  // Shift the larger cells up on insert, every entry down on pop
+  // Shift the larger entries up on insert, every entry down on pop
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     logic signed [WIDTH-1:0] below;
     logic signed [WIDTH-1:0] above;
