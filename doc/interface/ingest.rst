@@ -312,7 +312,8 @@ Each chain is one block of ``N`` beats on ``out`` with ``idx = j`` in order
 from 0 and ``last`` on ``j = N - 1``. ``info`` carries the tag, bandwidth,
 tone map, ``log2n`` and chain, ``zoom = 0``, ``zoom_pass = 0``,
 ``last_chain`` on the last chain, ``ovf = 0`` and ``bexp = 0``. ``sat`` and
-``peak`` (the output peak) are valid on the last beat of the block.
+``peak`` (the output peak) are given on the last beat of the block and are
+zero on the other beats, so a beat held by the IFFT never changes.
 
 Replay for the zoom
 ~~~~~~~~~~~~~~~~~~~

@@ -3,28 +3,29 @@
 module swr_ingest_chk
   import swr_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        out_valid,
-    input logic        out_ready,
-    input logic [15:0] out_re,
-    input logic [15:0] out_im,
-    input logic [10:0] out_idx,
-    input logic        out_last,
-    input logic        abort,
-    input logic        backlog_push,
-    input logic        backlog_ready,
-    input logic        side_push,
-    input logic        side_ready,
-    input logic        fifo_push,
-    input logic        fifo_ready,
-    input logic        grant,
-    input logic        iss_valid,
-    input logic        busy,
-    input logic        admit,
-    input logic [ 2:0] mark_level,
-    input logic        pass_done,
-    input logic        chain_valid
+    input logic             clk,
+    input logic             rst_n,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic      [15:0] out_re,
+    input logic      [15:0] out_im,
+    input logic      [10:0] out_idx,
+    input logic             out_last,
+    input blk_info_t        out_info,
+    input logic             abort,
+    input logic             backlog_push,
+    input logic             backlog_ready,
+    input logic             side_push,
+    input logic             side_ready,
+    input logic             fifo_push,
+    input logic             fifo_ready,
+    input logic             grant,
+    input logic             iss_valid,
+    input logic             busy,
+    input logic             admit,
+    input logic      [ 2:0] mark_level,
+    input logic             pass_done,
+    input logic             chain_valid
 );
 
   default clocking cb @(posedge clk);
@@ -37,7 +38,7 @@ module swr_ingest_chk
 
   a_out_stable :
   assert property (out_valid && !out_ready && !abort |=> abort || $stable(
-      {out_re, out_im, out_idx, out_last}
+      {out_re, out_im, out_idx, out_last, out_info}
   ));
 
   a_no_transfer_on_abort :
@@ -90,6 +91,7 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .out_im       (out.im),
     .out_idx      (out.idx),
     .out_last     (out.last),
+    .out_info     (out.info),
     .abort        (abort),
     .backlog_push (backlog_push),
     .backlog_ready(backlog_ready),

@@ -48,10 +48,6 @@ module swr_ingest_cmul #(
   split_t im_im_split;
   split_t re_im_split;
   split_t im_re_split;
-  logic signed [PART_W-1:0] re_re;
-  logic signed [PART_W-1:0] im_im;
-  logic signed [PART_W-1:0] re_im;
-  logic signed [PART_W-1:0] im_re;
 
   // An 18 x 18 product does not fit one cycle, so each is split on the second
   // operand into two 18 x 9 products that are added in the next stage
@@ -87,12 +83,15 @@ module swr_ingest_cmul #(
     tag_pipe[2] <= tag_pipe[1];
   end
 
-  // Select the operands and form the split products
-  assign a_re = grant ? lend.a_re : own_a_re;
-  assign a_im = grant ? lend.a_im : own_a_im;
-  assign b_re = grant ? lend.b_re : own_b_re;
-  assign b_im = grant ? lend.b_im : own_b_im;
+  // Select the operands
+  always_ff @(posedge clk) begin
+    a_re <= grant ? lend.a_re : own_a_re;
+    a_im <= grant ? lend.a_im : own_a_im;
+    b_re <= grant ? lend.b_re : own_b_re;
+    b_im <= grant ? lend.b_im : own_b_im;
+  end
 
+  // Form the split products
   always_ff @(posedge clk) begin
     re_re_split <= split_product(a_re, b_re);
     im_im_split <= split_product(a_im, b_im);
@@ -100,18 +99,10 @@ module swr_ingest_cmul #(
     im_re_split <= split_product(a_im, b_re);
   end
 
-  // Add the halves of each product
+  // Add the four halves of each output
   always_ff @(posedge clk) begin
-    re_re <= join_product(re_re_split);
-    im_im <= join_product(im_im_split);
-    re_im <= join_product(re_im_split);
-    im_re <= join_product(im_re_split);
-  end
-
-  // Combine the partial products
-  always_ff @(posedge clk) begin
-    prod_re <= PROD_W'(re_re) - PROD_W'(im_im);
-    prod_im <= PROD_W'(re_im) + PROD_W'(im_re);
+    prod_re <= PROD_W'(join_product(re_re_split)) - PROD_W'(join_product(im_im_split));
+    prod_im <= PROD_W'(join_product(re_im_split)) + PROD_W'(join_product(im_re_split));
   end
 
   assign own_out_valid = valid_pipe[2] && !lent_pipe[2];

@@ -214,10 +214,12 @@ module swr_ingest_out
     end
   end
 
+  // Show saturation and peak on the last beat only, the one beat that waits
+  // after every sample of the block has been counted, so held beats stay stable
   always_comb begin
     out.info      = block_info;
-    out.info.sat  = (blk_sat_valid && blk_sat) || clip_seen;
-    out.info.peak = peak;
+    out.info.sat  = head_last && ((blk_sat_valid && blk_sat) || clip_seen);
+    out.info.peak = head_last ? peak : '0;
   end
   assign out.idx = out_index;
 
