@@ -1,6 +1,9 @@
 # Scrubwren FTM
 
 include tools/flow.mk
+-include tools/synth.mk
+-include mk/coverage.mk
+-include mk/formal.mk
 
 BUILD ?= build
 SEED ?= 1
@@ -10,14 +13,11 @@ FLIST := $(PYTHON) scripts/flist.py
 TESTS := $(sort $(notdir $(wildcard dv/tests/*)))
 RAM_MODELS := $(sort $(wildcard rtl/ram/*.sv))
 
-# Lint and elaboration units: top:file list
-BUILD_TOPS := $(foreach top,swr_ftm_full swr_ftm_lite,$(if $(wildcard rtl/$(top).f),$(top):rtl/$(top).f))
+# Lint and elaboration units, as top:file list
+BUILD_TOPS := swr_ftm_full:rtl/swr_ftm_full.f swr_ftm_lite:rtl/swr_ftm_lite.f
 COMMON_UNITS := swr_fifo:rtl/common/common.f swr_fifo_ram:rtl/common/common.f \
 	swr_ram_sp:rtl/common/common.f swr_ram_1r1w:rtl/common/common.f
 LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
-
-unit_top = $(word 1,$(subst :, ,$(1)))
-unit_list = $(word 2,$(subst :, ,$(1)))
 
 .PHONY: all lint elab test test-model model check-tools mutants accuracy
 
@@ -42,25 +42,11 @@ elab:
 
 test: test-model $(addprefix test-,$(TESTS))
 
-test-check-tools:
-	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
-	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
-	done
-
-# Accuracy on the 60 target channels through both tops, outside CI (about 20 minutes each)
-accuracy:
-	@$(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
-	@ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
-	  dv/accuracy/files_top_lite.f $(SEED)
-
-mutants:
-	@$(PYTHON) scripts/mutants.py run
-
-model:
-	@if [ -d dv/model/tests ]; then \
-	  echo "reference model self-tests"; \
-	  $(PYTHON) -m pytest -q dv/model/tests; \
-	fi
+# Reference model self-tests, results written like the simulator's
+test-model:
+	@echo "reference model self-tests"
+	@mkdir -p $(BUILD)/test/model
+	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model/results.xml dv/model/tests
 
 test-%:
 	@$(SIM_COCOTB) $(BUILD)/test/$* tb_$* test_$* dv/tests/$*/files.f $(SEED)
@@ -79,5 +65,6 @@ accuracy:
 mutants:
 	@$(PYTHON) scripts/mutants.py run
 
+# Protocol models, outside CI
 model:
 	@model/murphi/run.sh
