@@ -47,7 +47,7 @@ define synth_run
 	echo "synth $(1): units$$units"; \
 	start=$$(date +%s); \
 	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $(1) $$out $(SYNTH_SDC) \
-	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$$units" $(SYNTH_THREADS) $$files \
+	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$$units" $(SYNTH_THREADS) "" $$files \
 	  >$$out/synth.log 2>&1; \
 	status=$$?; \
 	echo "$$(( $$(date +%s) - start ))" >$$out/elapsed.txt; \
@@ -65,7 +65,7 @@ synth:
 	@test -d $(SYNTH_LIB_DIR) || { echo "synth: no ASAP7 libraries in $(SYNTH_LIB_DIR)"; exit 1; }
 	@start=$$(date +%s); pids=""; \
 	for top in $(SYNTH_BUILDS); do \
-	  $(MAKE) --no-print-directory $(foreach file,$(MAKEFILE_LIST),-f $(file)) synth-$$top & \
+	  ( $(call synth_run,$$top) ) & \
 	  pids="$$pids $$!"; \
 	done; \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
@@ -79,7 +79,12 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@$(call synth_run,$*)
 
 # Layout unit by unit with laypnr under OpenROAD-flow-scripts (make pnr, outside CI)
-PNR_UNITS ?= swr_fp_detect swr_divider swr_sched swr_timebase
+PNR_UNITS ?= swr_fp_detect swr_divider swr_sched swr_timebase swr_cir_power swr_refine \
+	swr_host swr_ingest swr_ifft swr_matcher
+
+# Reduced sizes for the units over 40,000 cells at full size
+PNR_PARAMS_swr_ifft := LOG2N_MAX=7
+PNR_PARAMS_swr_matcher := NUM_SESSIONS=64 HAS_INITIATOR=0
 PNR_DIR := $(BUILD)/pnr
 PNR_EXE ?= /usr/local/bin/laypnr
 PNR_CORES ?= $(shell nproc)
@@ -92,9 +97,10 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@out=$(CURDIR)/$(PNR_DIR)/$*; rm -rf $$out; mkdir -p $$out; \
 	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; files=$$(echo $$files); \
-	echo "pnr $*: synthesis"; \
+	echo "pnr $*: synthesis $(PNR_PARAMS_$*)"; \
 	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out $(SYNTH_SDC) \
-	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$*" $(SYNTH_THREADS) $$files >$$out/synth.log 2>&1 \
+	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$*" $(SYNTH_THREADS) "$(PNR_PARAMS_$*)" $$files \
+	  >$$out/synth.log 2>&1 \
 	  || { echo "pnr $*: synthesis failed, see $$out/synth.log"; exit 1; }; \
 	echo "pnr $*: layout"; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -1,10 +1,10 @@
 # Synthesis of one build with its reports
 #
 # Words: top, output folder, SDC, Liberty files, dont-use patterns, kept
-# unit modules, threads, then the source files.
+# unit modules, threads, top parameters (name=value), then the source files.
 
-lassign $argv top out sdc libs dont_use units threads
-set sources [lrange $argv 7 end]
+lassign $argv top out sdc libs dont_use units threads params
+set sources [lrange $argv 8 end]
 file mkdir $out
 
 # Read the libraries, standard cells first so that they set the units
@@ -19,7 +19,11 @@ set_keep_hierarchy $units
 set_design_rules -same_polarity
 
 # Read the design and its constraints
-read_rtl -top $top {*}$sources
+set options {}
+foreach param $params {
+  lappend options -parameter $param
+}
+read_rtl -top $top {*}$options {*}$sources
 read_sdc $sdc
 
 # Synthesize and report
