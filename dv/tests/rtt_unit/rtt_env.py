@@ -2,6 +2,7 @@
 import random
 from collections import deque
 
+import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
@@ -64,7 +65,7 @@ class RttEnv:
         dut.carrier_recip.value = recip
         Clock(dut.clk, 10, unit="ns").start()
         self.reset_left = 4
-        self._loop_task = cocotb_start(self._loop())
+        self._loop_task = cocotb.start_soon(self._loop())
         await self.wait_for(lambda: not self.in_reset and self.reset_left == 0, 100, "reset")
 
     def _apply_idle(self):
@@ -232,11 +233,6 @@ class RttEnv:
 
     async def idle(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
-
-
-def cocotb_start(coro):
-    import cocotb
-    return cocotb.start_soon(coro)
 
 
 def short(record):

@@ -104,11 +104,9 @@ async def test_claims_eight_and_refuse_ninth(dut):
 
 def random_exchange(rng, session, slot, recip, carrier, wrap=False, full_cfo=False, cfo=None):
     """Random stamps with an RTT in range, often across the 48-bit wrap"""
-    if cfo is not None:
-        pass
-    elif full_cfo:
+    if cfo is None and full_cfo:
         cfo = rng.choice([-(1 << 23), (1 << 23) - 1, rng.randrange(-(1 << 23), 1 << 23)])
-    else:
+    elif cfo is None:
         ppm = rng.uniform(-20.0, 20.0)
         cfo = int(round(carrier * ppm * 1e-6))
     local = rng.randrange(0, 1 << 44)
