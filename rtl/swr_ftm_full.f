@@ -9,6 +9,7 @@ pkg/swr_reg_pkg.sv
 -F refine/refine.f
 -F sched/sched.f
 -F matcher/matcher.f
+-F rtt/rtt.f
 -F host/host.f
 top/swr_core.sv
 top/swr_ftm_full.sv

@@ -483,6 +483,10 @@ An index not listed reads zero.
      - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_NO_BURST``,
        ``MATCH_UNMATCHED``, ``MATCH_PROTOCOL``
      - the matcher's discard and error counters, zero-extended from 16 bits
+   * - 19, 20
+     - ``AVG_BURSTS``, ``AVG_ORPHANS``
+     - burst summaries produced, and averaging transfers for no known burst
+       (AP-full, zero in AP-lite)
    * - 24, 25
      - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
      - exchange records and burst summaries accepted

@@ -69,7 +69,9 @@ module swr_ram_sp #(
     logic [TILE_AW-1:0] tile_addr;
     logic [PAD_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
+    /* verilator lint_off UNUSEDSIGNAL */  // macro columns past WIDTH are never read
     logic [PAD_WIDTH-1:0] wide_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the address into tile row and word
     if (ROWS > 1) begin : g_rows

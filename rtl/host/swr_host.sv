@@ -52,13 +52,15 @@ module swr_host
     output logic [  3:0] m_axi_awcache,
     output logic [  2:0] m_axi_awprot,
     output logic         m_axi_awvalid,
-    input  logic         m_axi_awready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         m_axi_awready,  // unused in AP-lite
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [127:0] m_axi_wdata,
     output logic [ 15:0] m_axi_wstrb,
     output logic         m_axi_wlast,
     output logic         m_axi_wvalid,
-    input  logic         m_axi_wready,
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         m_axi_wready,   // unused in AP-lite
     input  logic [  1:0] m_axi_bresp,    // unused in AP-lite
     input  logic         m_axi_bvalid,   // unused in AP-lite
     /* verilator lint_on UNUSEDSIGNAL */

@@ -154,6 +154,8 @@ package swr_reg_pkg;
     CNT_MATCH_NO_BURST   = 16,
     CNT_MATCH_UNMATCHED  = 17,
     CNT_MATCH_PROTOCOL   = 18,
+    CNT_AVG_BURSTS       = 19,
+    CNT_AVG_ORPHANS      = 20,
     CNT_HOST_EXCHANGES   = 24,
     CNT_HOST_SUMMARIES   = 25,
     CNT_HOST_DELIVERED   = 26,

@@ -186,6 +186,14 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_arith_if #(
+      .AW(48),
+      .BW(32),
+      .RW(48)
+  ) refine_div_client (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   swr_win_if sess_win (
       .clk  (clk),
       .rst_n(rst_n)
@@ -426,7 +434,7 @@ module swr_core
       .replay      (replay),
       .zoom_in     (zoom_in),
       .cmul        (cmul),
-      .div         (refine_div),
+      .div         (refine_div_client),
       .pulse_win   (pulse_win),
       .result      (meas_result),
       .path_release()
@@ -472,8 +480,11 @@ module swr_core
   // Matcher
   mtch_cnt_t matcher_counters;
   logic xrec_done_valid;
+  // The matcher knows its records by order, so the accepted record's names go unread
+  /* verilator lint_off UNUSEDSIGNAL */
   session_t xrec_done_session;
   token_t xrec_done_token;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   swr_matcher #(
       .NUM_SESSIONS (NUM_SESSIONS),
@@ -495,12 +506,84 @@ module swr_core
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
 
-  // Averaging slots and summaries until the averaging unit is built
-  assign avg_claim_ready = 1'b1;
-  assign avg_claim_slot = '0;
-  assign avg_xchg.ready = 1'b1;
-  assign summary_rec.valid = 1'b0;
-  assign summary_rec.data = '0;
+  // RTT and burst averaging, sharing the refinement's divider
+  logic [31:0] cnt_avg_bursts;
+  logic [31:0] cnt_avg_orphans;
+
+  swr_arith_if #(
+      .AW(48),
+      .BW(32),
+      .RW(48)
+  ) avg_div (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  swr_arith_arb u_div_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .client0(refine_div_client),
+      .client1(avg_div),
+      .server (refine_div)
+  );
+
+  if (HAS_AVG) begin : g_avg
+    swr_arith_if #(
+        .AW(56),
+        .BW(48),
+        .RW(56)
+    ) avg_mult (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    swr_rtt_avg u_rtt_avg (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cfg            (cfg.avg),
+        .avg_claim_valid(avg_claim_valid),
+        .avg_claim_ready(avg_claim_ready),
+        .avg_claim_slot (avg_claim_slot),
+        .avg_free_valid (avg_free_valid),
+        .avg_free_slot  (avg_free_slot),
+        .xchg           (xchg),
+        .xchg_in        (avg_xchg),
+        .div            (avg_div),
+        .mult           (avg_mult),
+        .summary        (summary_rec),
+        .cnt_bursts     (cnt_avg_bursts),
+        .cnt_orphans    (cnt_avg_orphans)
+    );
+
+    swr_mult_seq #(
+        .AW(56),
+        .BW(48),
+        .RW(56)
+    ) u_mult (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (avg_mult)
+    );
+  end else begin : g_no_avg
+    // Fold what only the averaging unit reads, so it is visibly unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_avg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_avg = ^{cfg.avg, avg_claim_valid, avg_free_valid, avg_free_slot, avg_xchg.valid,
+        avg_xchg.data};
+
+    assign avg_claim_ready = 1'b0;
+    assign avg_claim_slot = '0;
+    assign avg_xchg.ready = 1'b1;
+    assign summary_rec.valid = 1'b0;
+    assign summary_rec.data = '0;
+    assign avg_div.req_valid = 1'b0;
+    assign avg_div.req_signed = 1'b0;
+    assign avg_div.a = '0;
+    assign avg_div.b = '0;
+    assign cnt_avg_bursts = '0;
+    assign cnt_avg_orphans = '0;
+  end
 
   // Unit counters for the host
   always_comb begin
@@ -520,6 +603,8 @@ module swr_core
     counters[CNT_MATCH_NO_BURST] = 32'(matcher_counters.no_burst);
     counters[CNT_MATCH_UNMATCHED] = 32'(matcher_counters.join_unmatched);
     counters[CNT_MATCH_PROTOCOL] = 32'(matcher_counters.protocol);
+    counters[CNT_AVG_BURSTS] = cnt_avg_bursts;
+    counters[CNT_AVG_ORPHANS] = cnt_avg_orphans;
   end
 
   // Host interface

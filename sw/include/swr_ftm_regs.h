@@ -113,6 +113,8 @@
 #define SWR_CNT_MATCH_NO_BURST      16u
 #define SWR_CNT_MATCH_UNMATCHED     17u
 #define SWR_CNT_MATCH_PROTOCOL      18u
+#define SWR_CNT_AVG_BURSTS          19u
+#define SWR_CNT_AVG_ORPHANS         20u
 #define SWR_CNT_HOST_EXCHANGES      24u
 #define SWR_CNT_HOST_SUMMARIES      25u
 #define SWR_CNT_HOST_DELIVERED      26u
