@@ -193,7 +193,7 @@ def parse_failing(out):
 
 def unit_of(name, units):
     for unit in units:
-        if re.match(rf"^u_core\.u_{unit[len('swr_'):]}[./]", name):
+        if re.match(rf"^u_core\.(?:g_\w+\.)?u_{unit[len('swr_'):]}[./]", name):
             return unit
     return "top"
 
