@@ -80,7 +80,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 
 # Layout unit by unit with laypnr under OpenROAD-flow-scripts (make pnr, outside CI)
 PNR_UNITS ?= swr_fp_detect swr_divider swr_sched swr_timebase swr_cir_power swr_refine \
-	swr_host swr_ingest swr_ifft swr_matcher
+	swr_host swr_ingest swr_ifft swr_matcher swr_rtt_avg
 
 # Reduced sizes for the units over 40,000 cells at full size
 PNR_PARAMS_swr_ifft := LOG2N_MAX=7
