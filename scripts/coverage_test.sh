@@ -38,7 +38,7 @@ if ! make -s -j "${COV_BUILD_JOBS:-2}" -C "$build/obj" -f Vtop.mk \
   exit 1
 fi
 
-# Run the cocotb tests
+# Run the cocotb tests from a random initial state of every register and memory
 echo "coverage run $test, seed $seed"
 export COCOTB_TEST_MODULES=test_$test
 export COCOTB_TOPLEVEL=tb_$test
@@ -51,7 +51,8 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH="$testdir:$root/dv:$root/dv/model:${PYTHONPATH:-}"
 cd "$build"
 set +e
-"$build/obj/Vtop" +verilator+seed+"$seed" +verilator+coverage+file+"$build/coverage.dat" >sim.log 2>&1
+"$build/obj/Vtop" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$build/coverage.dat" >sim.log 2>&1
 rc=$?
 set -e
 if [ $rc -ne 0 ]; then

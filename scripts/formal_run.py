@@ -66,6 +66,7 @@ def main():
     parser.add_argument("--root", default="formal")
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=300, help="seconds for each job")
+    parser.add_argument("--all-tasks", action="store_true", help="run tasks outside the defaults too")
     args = parser.parse_args()
     jobs = sorted(job for job in glob.glob(os.path.join(args.root, "**", "*.sby"), recursive=True)
                   if not is_workdir(os.path.dirname(job)))
@@ -82,7 +83,8 @@ def main():
         prefix = os.path.abspath(os.path.join(args.build, name))
         os.makedirs(os.path.dirname(prefix), exist_ok=True)
         try:
-            tasks = sby_lines(["--dumpdefaults", os.path.basename(job)], cwd) or [""]
+            listing = "--dumptasks" if args.all_tasks else "--dumpdefaults"
+            tasks = sby_lines([listing, os.path.basename(job)], cwd) or [""]
         except RuntimeError as err:
             print(f"FAIL {job}: {err}")
             return 1

@@ -149,9 +149,9 @@ module swr_core_cov
   c_summary_invalid :
   cover property (@(posedge clk) srec_fire && srec.status == SST_INVALID);
 
-  // Result space, ring errors and the interrupt
+  // Result space running out, ring errors and the interrupt
   c_result_space_full :
-  cover property (@(posedge clk) active && space == '0);
+  cover property (@(posedge clk) active && $past(active) && space == '0 && $past(space) != '0);
   c_ring_error :
   cover property (@(posedge clk) active && ring_bvalid && ring_bready && ring_bresp != 2'b00);
   c_irq :
