@@ -1,0 +1,3 @@
+-F ../../../rtl/swr_ftm_full.f
+-F ../../../rtl/sim.f
+tb_top_perf.sv
