@@ -460,16 +460,16 @@ the configuration (256 x 64) and the wheel slots (256 x 32).
 Formal proofs
 ^^^^^^^^^^^^^
 
-``sby -f formal/sched/sched.sby`` proves the scheduler's two main rules on a
-small instance: 4 sessions, 4 wheel slots, a tick of 1 cycle and the
-responder role only. The harness lets the host issue any window request
-(held until ``ack``), lets the MAC stall at will, and has the matcher answer
-only an exchange in flight with its own generation, hold each outcome until
-``out_ready``, wait for the re-send after ``OUT_RETRY`` and pulse
-``abort_ready`` only while ``abort_valid`` is high. No credits come back,
-so at most 16 requests go out, and result space is always free.
+The proof harness ``formal/sched/swr_sched_formal.sv`` wraps the scheduler
+with 4 sessions, 8 wheel slots, a tick of 3 cycles and the responder role
+only. It lets the host issue any window request (held until ``ack``), lets
+the MAC stall at will, and has the matcher answer only an exchange in
+flight with its own generation, hold each outcome until ``out_ready``, wait
+for the re-send after ``OUT_RETRY`` and pulse ``abort_ready`` only while
+``abort_valid`` is high. No credits come back, so at most 16 requests go
+out, and result space is always free.
 
-.. list-table:: Proven properties
+.. list-table:: Properties
    :header-rows: 1
 
    * - Property
@@ -482,17 +482,48 @@ so at most 16 requests go out, and result space is always free.
    * - ``p_dispatch_bound``
      - while the dispatch queue holds an entry, no outcome or window request
        waits, the MAC is ready and two matcher credits are free, an entry is
-       issued or dropped within ``12 x NUM_SESSIONS + 8`` cycles (56 here)
-   * - ``p_disp_room``
-     - the dispatch queue is never pushed when full
+       issued or dropped within ``12 x NUM_SESSIONS + 8`` cycles
 
 Each property is one expression in the harness, and the same rules are
 concurrent assertions in the bound checker (``swr_sched_chk``), which every
-scheduler test runs. Because a due session enters the queue in the walk of
-its own tick when its own conditions hold, the bound also covers such a
-session from its tick to its request.
+scheduler test runs. A due session whose own conditions hold enters the
+queue in the walk of its own tick, so the bound also covers such a session
+from its tick to its request.
 
-RESULTS_PLACEHOLDER
+``sby -f formal/sched/sched.sby`` runs the default task ``bmc``, a bounded
+proof of depth 40. The other tasks run by name: ``prove`` (unbounded, PDR),
+``deep`` (2 sessions and short configurations, depth 56), ``cover`` and
+``deepcover`` (the cover points ``c_issue``, ``c_resend`` and
+``c_second_issue``).
+
+These runs were made on the current design, several at a time on one
+machine.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Task
+     - Result
+   * - ``bmc``
+     - passed at depth 40 (9 minutes)
+   * - ``deep``
+     - no failure up to step 47, stopped after 44 minutes
+   * - ``cover``
+     - ``c_issue`` reached at step 30, the other two not reached up to step
+       46, stopped after 67 minutes
+   * - ``deepcover``
+     - ``c_issue`` reached at step 30, the other two not reached up to step
+       47, stopped after 44 minutes
+   * - ``prove``
+     - no verdict, stopped after 67 minutes
+
+A first request comes 30 cycles after reset at the earliest (sweep,
+configuration, start, walk, queue head and MAC transfer), and no second
+request of a session was reached within 47 cycles. The bounded proofs
+therefore check the dispatch bound and every first request, but they do not
+yet reach the case the double-issue rule guards. That rule rests on the
+bound checker, which all scheduler tests run, until a deeper or unbounded
+proof passes.
 
 Protocol model
 ^^^^^^^^^^^^^^
@@ -501,7 +532,7 @@ The responder exchange protocol was model-checked with Rumur before the
 scheduler was written. ``make model`` runs ``model/murphi/run.sh``, which
 checks every model in ``model/murphi`` and fails when Rumur or the C
 compiler is missing. The model ``exchange.m`` has two sessions, one matcher
-slot (so the sessions compete for its credit), 2-bit tokens, four
+slot (so the sessions compete for its credit), 2-bit tokens, two
 generations and two frame-table entries with one frame tag each. It holds
 the scheduler, the matcher's slot, the frame table, the MAC (send request,
 PHY TX and RX events, ToA or drop, TX-done with and without an
@@ -513,7 +544,7 @@ one record and gives its credit back once, that a complete record and its
 follow-up carry the stamps of that exchange's own frames, that every
 outcome the scheduler accepts names the exchange in flight, and that every
 state can still reach one with every record written. It explores about 3.7
-million states in about a minute on eight threads. It leaves out the
+million states in one to two minutes on eight threads. It leaves out the
 initiator role, the averaging unit, the wheel (a waiting session may be
 dispatched at any time), the result space and MAC events that overtake a
 later request of their session.
