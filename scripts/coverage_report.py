@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point figures from merged Verilator coverage data."""
 import argparse
+import glob
 import os
 import re
 import sys
@@ -8,6 +9,7 @@ from collections import defaultdict
 
 TARGET = 90.0
 BRANCH_ARMS = {"if", "elsif", "else", "case"}
+LOGIC_RE = re.compile(r"^\s*(always\w*|assign)\b", re.MULTILINE)
 POINT_RE = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 
 
@@ -164,6 +166,17 @@ def main():
     if not figures["all"][1]:
         fail("no RTL lines in the coverage data")
 
+    # Find RTL files with logic that no test elaborated
+    counted = {name for name, _ in line_hits}
+    unseen = []
+    for path in sorted(glob.glob(os.path.join(root, "rtl", "**", "*.sv"), recursive=True)):
+        name = os.path.relpath(path, root)
+        if name in counted or waived(waivers, used, name, None):
+            continue
+        with open(path, encoding="utf-8") as handle:
+            if LOGIC_RE.search(handle.read()):
+                unseen.append(name)
+
     print(f"{'unit':<10} {'lines':>17} {'branches':>17}")
     for key in sorted(figures, key=lambda unit: (unit == "all", unit)):
         lines_hit, lines, arms_hit, arms = figures[key]
@@ -175,6 +188,9 @@ def main():
     for target in stale:
         print(f"warning: waiver matches nothing: {target}")
 
+    for name in unseen:
+        print(f"FAIL no counters for {name}: no test elaborates its logic")
+
     # List the functional cover points
     missed = sorted(name for name, count in covers.items() if count == 0)
     print(f"cover points of {args.cover_file}: {len(covers) - len(missed)} of {len(covers)} hit")
@@ -182,7 +198,7 @@ def main():
         print(f"  {'hit ' if covers[name] else 'MISS'} {name} ({covers[name]})")
 
     # Judge the figures against the target and the known-issues list
-    failures = 0
+    failures = len(unseen)
     lines_hit, lines, arms_hit, arms = figures["all"]
     for metric, value in (("lines", percent(lines_hit, lines)),
                           ("branches", percent(arms_hit, arms))):
