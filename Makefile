@@ -58,8 +58,8 @@ check-tools:
 
 # Accuracy on the 60 target channels through both tops, outside CI (about 20 minutes each)
 accuracy:
-	@$(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
-	@ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
+	@SWR_WATCHDOG_MS=200 $(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
+	@SWR_WATCHDOG_MS=200 ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
 	  dv/accuracy/files_top_lite.f $(SEED)
 
 mutants:

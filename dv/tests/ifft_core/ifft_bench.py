@@ -173,8 +173,10 @@ def check_block(log, block, beats, min_sqnr=60.0, exact=None):
     lasts = [beat[3] for beat in beats]
     assert lasts == [0] * (n_pts - 1) + [1], "last flag not on the final beat only"
     info = beats[-1][4]
-    for name in ("tag", "bw", "tone_map", "log2n", "chain", "zoom", "zoom_pass", "last_chain", "sat"):
-        assert info[name] == block.info[name], f"info.{name} {info[name]}, sent {block.info[name]}"
+    for position, beat in enumerate(beats):
+        for name in ("tag", "bw", "tone_map", "log2n", "chain", "zoom", "zoom_pass", "last_chain", "sat"):
+            assert beat[4][name] == block.info[name], \
+                f"beat {position}: info.{name} {beat[4][name]}, sent {block.info[name]}"
     assert info["peak"] == block.peak, f"info.peak {info['peak']}, sent {block.peak}"
     bexp = info["bexp"]
     assert all(beat[4]["bexp"] == bexp for beat in beats), "bexp changes within a block"
