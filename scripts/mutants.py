@@ -118,6 +118,18 @@ def draw(args):
     write_table(rows)
 
 
+def known_failures():
+    """Known failures by name, from the known-issues list of the tests."""
+    known = {}
+    with open(os.path.join(ROOT, "dv", "known_failures.txt"), encoding="utf-8") as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def run_one(row, build):
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -176,10 +188,17 @@ def run(args):
             note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}", flush=True)
     killed = sum(1 for result in outcome.values() if result == "killed")
+    known = known_failures()
     bad = [ident for ident, result in outcome.items()
            if result != "killed" and not (result == "survived" and ident in waived)]
-    print(f"{killed} passed, {len(bad)} failed")
-    return 1 if bad else 0
+    listed = [ident for ident in bad if f"mutant.{ident}" in known]
+    for ident in listed:
+        print(f"KNOWN mutant {ident}: {known['mutant.' + ident]}")
+    failed = len(bad) - len(listed)
+    if listed:
+        print(f"{len(listed)} known failures, listed in the known-issues list")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
