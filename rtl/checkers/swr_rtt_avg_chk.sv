@@ -43,8 +43,9 @@ module swr_rtt_avg_chk (
   a_claim_free_slot :
   assert property (claim_valid && claim_ready |-> free_mask[claim_slot]);
 
+  // Sample the reset with the ready, so a reset released on the clock edge does not race
   a_claim_ready_exact :
-  assert property (claim_ready == (free_mask != '0));
+  assert property (rst_n |-> claim_ready == (free_mask != '0));
 
   a_free_claimed :
   assert property (free_valid |-> claimed_mask[free_slot]);

@@ -1,0 +1,159 @@
+Verification
+============
+
+The block is verified at three levels with cocotb on the simulator. Common
+blocks and units have self-checking testbenches of their own, and the two
+tops are driven through their flat ports by one top-level testbench
+(``dv/tb``). Expected values come from one transaction-level reference model,
+``swrmodel`` in ``dv/model``, which was written from this specification
+without reading the RTL. The model is bit-exact for the fixed-point
+measurement chain (ingest, IFFT, CIR power, detector, refinement, arrival
+time), for session sequencing and exchange records, and for the RTT and
+burst arithmetic. Where the model and the design disagreed, the
+specification decided which one was fixed. Every unit also carries
+concurrent assertions in a bound checker (``rtl/checkers``), which are on in
+every simulation, and a failed assertion fails the test.
+
+You run everything that CI runs with ``make lint elab test``. Tests run on
+fixed seeds (``SEED``, default 1) and print their progress and figures as
+they run.
+
+Test suites
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - What it covers
+   * - ``test-model``
+     - 74
+     - model self-tests, including the accuracy run of the model on the
+       target channels
+   * - ``common_fifo``, ``common_ram``, ``common_arith``
+     - 5
+     - FIFOs under random rates and flushes, RAM wrappers at several macro
+       shapes, shared divider and multiplier through the arbiter
+   * - ``timebase_unit``
+     - 7
+     - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
+       either order, frame-table reuse after 16 frames and after a tag wrap,
+       answer backpressure, reset in mid-traffic
+   * - ``ingest_unit``
+     - 7
+     - line-rate chains bit-exact with the model, all eight zoom passes,
+       interleaved tone maps of one size, every drop cause, backlog
+       overflow, incomplete measurements by tag change and gap, reset
+   * - ``ifft_core``
+     - 9
+     - SQNR against NumPy at every size, bit-exact blocks with size changes
+       and random stalls, impulses and tones, saturation and overflow,
+       abort, reset
+   * - ``cir_power``, ``fpdet_path``
+     - 16
+     - power, noise window edge cases, block maxima, peak ties, the IFFT
+       stall, single and two-path CIRs, wrapped first paths, saturated and
+       overflowed chains, undetectable paths, chain combining
+   * - ``refine_unit``
+     - 12
+     - single paths at fractional delays, two close paths, wrapped paths,
+       the fit tolerance check, no credible chain, abort and reset
+   * - ``sched_unit``, ``sched_lite``
+     - 18
+     - bursts, spacing, retries, all sessions due in one tick, nine and
+       sixteen initiator sessions started together, abort, delete and
+       re-create while queued and in flight, the protocol model's
+       counterexamples, backpressure, the first access after the sweep
+   * - ``matcher_unit``, ``matcher_lite``
+     - 21
+     - joins in either order, timestamp wrap, retries, timeouts, abort in
+       flight, initiator bursts with late and missing reports, token classes
+       across the wrap, random traffic with backpressure, reset
+   * - ``rtt_unit``
+     - 13
+     - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
+       distance, bursts of 0 to 32 values at several trim fractions, eight
+       bursts and a ninth refused, abort, backpressure, reset
+   * - ``host_full``, ``host_lite``
+     - 23
+     - registers and access types, coherent time read, windows, SLVERR
+       cases, ring and FIFO delivery with backpressure, error and stray
+       responses, full ring, interrupt coalescing, reset in mid-burst
+   * - ``top_full``, ``top_lite``
+     - 30
+     - end-to-end exchanges checked bit for bit against the model:
+       registers, admission, responder and initiator exchanges, many
+       sessions, undetectable paths, wrapped first paths, saturated
+       estimates, timestamp wrap, missing acknowledgments, backpressure on
+       every port, delete in flight, full ring, accuracy channels, reset in
+       traffic and in the first cycle after reset
+
+``make accuracy`` runs the 60 target channels through both tops and compares
+every record with the model. It takes about 20 minutes a top, so CI does not
+run it. ``make model`` runs the Murphi protocol models (``model/murphi``),
+also outside CI.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is a table of deliberate test bugs: one-line RTL
+faults drawn with ``shuf`` by ``scripts/mutants.py`` from a fixed list of
+operators, half on control lines. A unit's rows are drawn once its own tests
+pass, and the table is committed before any run. ``make mutants`` applies
+each fault to a copy of the repository and runs the test named in its row.
+A build error or a wall-clock time-out is not a kill. Survivors that are
+equivalent at the unit's ports are listed with their reason in
+``dv/mutants/waivers.tsv``.
+
+Known issues
+------------
+
+Each line is a failing test, a missed target, or a feature not yet built,
+with its reason. Failing tests stay in the suite and are listed in
+``dv/known_failures.txt`` so that CI reports them without failing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Reason
+   * - AP-full has 206,890 standard cells against a target of under 80,000
+       (``make synth``)
+     - The IFFT (59,000), the matcher (56,000), the host (17,000), the ingest
+       (17,000) and the time base (15,000) are each far above the plan. Most
+       of it is flops: the ASAP7 flop has an inverted output only, so each
+       register bit costs about three cells, and the matcher keeps 16 slots
+       of stamps, the IFFT its short delay lines and five rotators in flops.
+   * - AP-full instantiates 368.0 kbit of SRAM macros against under 360 kbit
+       (``make synth``)
+     - The IFFT's 128-sample delay line sits in a half-used 128x64 macro and
+       the scheduler uses 88 kbit against about 64 kbit planned.
+   * - Setup slack before layout is negative at 425 MHz in the matcher, the
+       refinement, the IFFT, the detector and the divider (``make synth``,
+       worst -176 ps in AP-full and -58 ps in AP-lite)
+     - The failing paths are known (timeout sweep, strongest-path compare,
+       twiddle multipliers, a multiplier addend, the divider subtract).
+       Layout of each unit alone met timing (``make pnr``), but layout of
+       the whole block has not been run.
+   * - Layout of the whole block, the equivalence check of routed netlists and
+       gate-level simulation have not been run
+     - ``make pnr`` lays out each unit alone, the IFFT at 128 points and the
+       matcher at 64 sessions, because both exceed 40,000 cells at full
+       size.
+   * - The fit takes 5,756 cycles on average and up to 13,325 against about
+       3,000 in the plan
+     - The worst measured latency is 38,424 cycles against 40,000
+       (``make test-top_perf``), so a slower fit on another channel can miss
+       the latency target.
+   * - The formal proofs of the scheduler are bounded at depth 40 and never
+       reach a second request from one session (``make formal``)
+     - The first request appears at step 30. No double issue is therefore
+       proved only for first requests. The same property runs as a
+       concurrent assertion in every simulation. The unbounded proof gave no
+       verdict after 67 minutes.
+   * - Not tested at the top level: ring error and stray responses, the
+       orderly ring stop, the time-step status ``XST_TB_STEP``, abort as
+       opposed to delete, and abort of initiator bursts
+     - Each is tested in its unit's testbench (host, matcher, scheduler,
+       averaging), not yet through the tops.

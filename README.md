@@ -32,17 +32,36 @@ test plan with the known-issues list in `doc/verification.rst`.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang
+make lint      # Verilator -Wall and slang on both builds and the common blocks
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make test      # reference-model self-tests and every cocotb test
-make model     # protocol models (outside CI)
+make formal    # SymbiYosys proofs of the scheduler
+make coverage  # line and branch coverage of the same tests on Verilator
 make mutants   # deliberate test bugs from dv/mutants/mutants.tsv
+make accuracy  # the 60 target channels through both tops (outside CI)
+make model     # Murphi protocol models (outside CI, needs the rumur package)
+make synth     # synthesis of both builds for ASAP7 (outside CI)
+make pnr       # unit-by-unit layout (outside CI)
 ```
 
-`make lint elab test` is the test command that CI (`.ci/run`) runs. Tools and
-their versions are listed in `tools/README.rst`.
+`make lint elab test` is the test command that CI (`.ci/run`) runs, followed
+by the formal, coverage and mutant targets. Tools and their versions are
+listed in `tools/README.rst`.
 
 ## Measured results
 
-No figure has been measured yet. Every figure listed here names the make
-target that measured it.
+Each figure names the make target that measured it. Targets are the
+customer's. The known-issues list in `doc/verification.rst` lists every
+target that is missed.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.215 ns RMS, 0.302 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.102 ns RMS, 0.214 ns 95th percentile, no invalid result | `make accuracy` |
+| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | 30,470 to 38,424 cycles on three channels | `make test-top_perf` |
+| Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
+| IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
+| Standard cells, AP-full | under 80,000 | 206,890 (missed) | `make synth` |
+| SRAM macro bits, AP-full | under 360 kbit | 368.0 kbit (missed) | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | -176 ps (missed) | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 167,635 cells, 280.0 kbit | `make synth` |
