@@ -94,6 +94,28 @@ every record with the model. It takes about 20 minutes a top, so CI does not
 run it. ``make model`` runs the Murphi protocol models (``model/murphi``),
 also outside CI.
 
+Synthesis and layout
+--------------------
+
+``make synth`` synthesizes AP-full and AP-lite for ASAP7 at the slow corner
+(SS libraries, RVT cells) against the 425 MHz clock in
+``syn/constraints.sdc``. The RAM macros that the wrappers instantiate are
+read as library cells. Each unit is kept as one level of hierarchy, so cells
+and failing endpoints are counted per unit. The figures are written to
+``build/synth/<top>/summary.txt``. The target fails on a synthesis error, on
+a constraint that was not applied, and on a report that is missing or cannot
+be read. Slack is timed with an ideal clock and wires estimated from fan-out,
+before any repair, so it is pessimistic compared with a layout.
+
+``make pnr`` is not run in CI. It synthesizes each unit alone from the same
+constraints and takes it through the stock OpenROAD-flow-scripts with
+``syn/config.mk`` to a routed GDS, timed at the WC and BC corners. The IFFT
+is laid out at 128 points and the matcher at 64 sessions without the
+initiator role, because at full size both exceed 40,000 cells. Unit ports
+carry the top-level port delays, so paths between units are not timed by
+this run. Every unit reached GDS with no router DRC violation and no setup
+or hold violation, with a worst slow-corner slack of +65 ps (averaging).
+
 Mutants
 -------
 
