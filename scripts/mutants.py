@@ -11,6 +11,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -147,12 +148,17 @@ def run_one(row, build):
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
+    # Run in a process group of its own, so a time-out ends the simulator too
+    process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
-                                capture_output=True, text=True, timeout=900)
+        log, _ = process.communicate(timeout=900)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "wall-clock timeout"
-    log = result.stdout + result.stderr
+    result = process
     results = os.path.join(copy, "build", "test", row["test"], "results.xml")
     if not os.path.exists(results):
         return "no build"
