@@ -248,9 +248,14 @@ every event that moves it. A sweeping pointer visits one slot per cycle. It
 marks a slot expired when the slot has waited at least ``xchg_timeout``
 cycles in the wait state, or ``report_timeout`` cycles in the report state,
 and the pipeline ends it with ``TIMEOUT`` (and ``OUT_NEXT``) or
-``NO_REPORT``. The retry state has no timeout because the scheduler's
-spacing bounds it. An event that moves an expired slot before the pipeline
-acts on the mark clears the mark.
+``NO_REPORT``. The slot is read in one cycle, its age is compared in the
+next, and the mark is set in the third, only if the slot is still busy,
+unmarked and in the same state and was not stamped in between, so a mark
+never lands on a newer exchange. A slot is therefore marked no sooner than
+``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles after its stamp. The
+retry state has no timeout because the scheduler's spacing bounds it. An
+event that moves an expired slot before the pipeline acts on the mark clears
+the mark.
 
 Abort
 ^^^^^
@@ -350,15 +355,16 @@ Frame-table joins
 
 Each slot has one TX and one RX claim. A claim is requested when its MAC
 event is matched and leaves on ``ftab`` as ``JOIN_CLAIM_TX`` or
-``JOIN_CLAIM_RX`` with the tag and the slot. ``rsp_ready`` is 1 except
-during reset. An
-answer is taken as the TX answer when the slot's TX claim is out with the
-same tag, else as the RX answer on the same test, else it is discarded and
-counted as ``join_unmatched``. A claim that must be dropped before its
-answer leaves as ``JOIN_CANCEL`` with its tag. A cancel that has not yet
-left is void if the answer arrives first, because the answer releases the
-entry. A claim not yet sent is simply forgotten. The time base must not
-answer a claim after it has accepted that claim's cancel.
+``JOIN_CLAIM_RX`` with the tag and the slot. The slot is chosen from the
+claims as they stood one cycle earlier and is taken only if its claim still
+waits, which costs one cycle before the request is presented. ``rsp_ready``
+is 1 except during reset. An answer is taken as the TX answer when the
+slot's TX claim is out with the same tag, else as the RX answer on the same
+test, else it is discarded and counted as ``join_unmatched``. A claim that
+must be dropped before its answer leaves as ``JOIN_CANCEL`` with its tag. A
+cancel that has not yet left is void if the answer arrives first, because
+the answer releases the entry. A claim not yet sent is simply forgotten. The
+time base must not answer a claim after it has accepted that claim's cancel.
 
 Pipeline
 ^^^^^^^^
@@ -378,7 +384,9 @@ stage 0 issues only while stage 2 is empty. Two rules keep the word right.
   state (its record not yet delivered) holds stage 2, and stages 0 and 1
   behind it, until the lane is free. The follow-up step is not repeated.
 
-MAC events therefore take at least two cycles each, and
+A peer frame that carries a follow-up holds stage 2 for one more cycle:
+the follow-up is matched first, and the frame picks and opens its lane in
+the next cycle. MAC events therefore take at least two cycles each, and
 ``txdone.ready`` and ``rx.ready`` are low while stage 0 cannot issue.
 
 Pipeline models

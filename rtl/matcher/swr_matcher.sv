@@ -58,6 +58,15 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] eval_d;
   logic [TIMER_W-1:0] now;
   slot_t sweep_slot;
+  logic sweep_live_q;
+  slot_t sweep_slot_q;
+  xstate_e sweep_state_q;
+  logic [TIMER_W-1:0] sweep_start_q;
+  logic [TIMER_W-1:0] sweep_age;
+  logic expire_q;
+  slot_t expire_slot_q;
+  xstate_e expire_state_q;
+  logic expire_live;
 
   // Session table sweep after reset
   logic [SESSION_AW-1:0] init_addr;
@@ -120,9 +129,8 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] acc_done;
   logic [XCHG_SLOTS-1:0] avg_done;
   logic [XCHG_SLOTS-1:0] out_done;
-  logic pick_valid;
-  slot_t pick_slot;
-  logic pick_tx;
+  logic [XCHG_SLOTS-1:0] picked_tx;
+  logic [XCHG_SLOTS-1:0] picked_rx;
   logic req_done;
   logic req_is_tx;
   logic [1:0] req_op;
@@ -394,11 +402,41 @@ module swr_matcher
     end
   end
 
+  // Sweep one slot for timeouts
+  // The slot read, the age compare and the mark take a cycle each. A slot stamped, moved
+  // or freed before its mark lands keeps running, so a late mark never ends a newer exchange.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_live_q <= 1'b0;
+      sweep_slot_q <= '0;
+      sweep_state_q <= XS_FREE;
+      sweep_start_q <= '0;
+      expire_q <= 1'b0;
+      expire_slot_q <= '0;
+      expire_state_q <= XS_FREE;
+    end else begin
+      sweep_live_q <= slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired &&
+          !refresh[sweep_slot] &&
+          (slot_q[sweep_slot].xstate == XS_WAIT || slot_q[sweep_slot].xstate == XS_REPORT);
+      sweep_slot_q <= sweep_slot;
+      sweep_state_q <= slot_q[sweep_slot].xstate;
+      sweep_start_q <= start_q[sweep_slot];
+      expire_q <= sweep_live_q && !refresh[sweep_slot_q] &&
+          (sweep_age >= ((sweep_state_q == XS_WAIT) ? cfg.xchg_timeout : cfg.report_timeout));
+      expire_slot_q <= sweep_slot_q;
+      expire_state_q <= sweep_state_q;
+    end
+  end
+
+  assign sweep_age = now - sweep_start_q;
+
+  assign expire_live = expire_q && slot_q[expire_slot_q].busy &&
+      !slot_q[expire_slot_q].expired && slot_q[expire_slot_q].xstate == expire_state_q;
+
   // Slot updates ahead of stage 2
   always_comb begin
-    logic locked_tx;
-    logic locked_rx;
-    logic [TIMER_W-1:0] age;
+    logic   locked_tx;
+    logic   locked_rx;
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t target;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -411,23 +449,19 @@ module swr_matcher
     locked_rx = 1'b0;
     answer_unmatched = 1'b0;
 
-    // Sweep one slot for timeouts
-    age = now - start_q[sweep_slot];
-    if (slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired) begin
-      if ((slot_q[sweep_slot].xstate == XS_WAIT && age >= cfg.xchg_timeout) ||
-          (slot_q[sweep_slot].xstate == XS_REPORT && age >= cfg.report_timeout)) begin
-        slot_pre[sweep_slot].expired = 1'b1;
-        eval_pre[sweep_slot] = 1'b1;
-      end
+    // Mark the slot found expired a cycle ago
+    if (expire_live) begin
+      slot_pre[expire_slot_q].expired = 1'b1;
+      eval_pre[expire_slot_q] = 1'b1;
     end
 
     // Move claims picked and sent by the request port
-    if (pick_valid) begin
-      if (pick_tx && slot_q[pick_slot].tx.state == CL_REQ) begin
-        slot_pre[pick_slot].tx.state = CL_OUT;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (picked_tx[i] && slot_q[i].tx.state == CL_REQ) begin
+        slot_pre[i].tx.state = CL_OUT;
       end
-      if (!pick_tx && slot_q[pick_slot].rx.state == CL_REQ) begin
-        slot_pre[pick_slot].rx.state = CL_OUT;
+      if (picked_rx[i] && slot_q[i].rx.state == CL_REQ) begin
+        slot_pre[i].rx.state = CL_OUT;
       end
     end
     if (req_done && req_op == 2'd2) begin
@@ -441,10 +475,9 @@ module swr_matcher
     // Take join answers
     target = slot_q[rsp.slot];
     if (ftab.rsp_valid) begin
-      locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) ||
-          (pick_valid && pick_tx && pick_slot == rsp.slot);
+      locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
       locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
-          (pick_valid && !pick_tx && pick_slot == rsp.slot);
+          picked_rx[rsp.slot];
       if ((target.tx.state == CL_OUT || target.tx.state == CL_CANCEL) &&
           target.tx.tag == rsp.tag) begin
         if (target.tx.state == CL_OUT || !locked_tx) begin
@@ -501,9 +534,6 @@ module swr_matcher
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
       .data_q    (data_q),
-      .pick_valid(pick_valid),
-      .pick_slot (pick_slot),
-      .pick_tx   (pick_tx),
       .slot_out  (slot_exec),
       .refresh   (refresh_exec),
       .fu_write  (fu_write),
@@ -698,9 +728,8 @@ module swr_matcher
       .req_op      (req_op),
       .req_tag     (ftab.req_tag),
       .req_slot    (ftab.req_slot),
-      .pick_valid  (pick_valid),
-      .pick_slot   (pick_slot),
-      .pick_tx     (pick_tx),
+      .picked_tx   (picked_tx),
+      .picked_rx   (picked_rx),
       .req_done    (req_done),
       .req_is_tx   (req_is_tx)
   );

@@ -43,9 +43,8 @@ module swr_matcher_emit
     output logic [1:0] req_op,
     output tag_t req_tag,
     output slot_t req_slot,
-    output logic pick_valid,
-    output slot_t pick_slot,
-    output logic pick_tx,
+    output logic [XCHG_SLOTS-1:0] picked_tx,
+    output logic [XCHG_SLOTS-1:0] picked_rx,
     output logic req_done,
     output logic req_is_tx
 );
@@ -72,6 +71,14 @@ module swr_matcher_emit
   slot_t req_lock_slot;
   logic [1:0] req_lock_op;
   tag_t req_lock_tag;
+  logic [XCHG_SLOTS-1:0] tx_open;
+  logic [XCHG_SLOTS-1:0] rx_open;
+  slot_t open_first;
+  logic [XCHG_SLOTS-1:0] cand_tx_hot;
+  logic [XCHG_SLOTS-1:0] cand_rx_hot;
+  slot_t cand_slot;
+  logic cand_tx;
+  logic pick_valid;
 
   logic [SEQ_W-1:0] sent_count;
   logic [SEQ_W-1:0] accepted_count;
@@ -174,14 +181,40 @@ module swr_matcher_emit
     out_done[out_slot] = out_valid && out_ready;
   end
 
-  // Pick the next join request, TX before RX within a slot
+  // Choose the next join request, TX before RX within a slot
+  // The choice is registered and checked again against the claim a cycle later, so the
+  // priority search stays off the path into the slot states. The claim in flight is left
+  // out because its state only settles after the transfer.
   always_comb begin
-    slot_t index;
-    index = lowest(tx_want | rx_want);
-    pick_valid = !req_lock && |(tx_want | rx_want);
-    pick_slot = index;
-    pick_tx = tx_want[index];
+    tx_open = tx_want;
+    rx_open = rx_want;
+    if (req_lock) begin
+      tx_open[req_lock_slot] = tx_open[req_lock_slot] && !req_lock_tx;
+      rx_open[req_lock_slot] = rx_open[req_lock_slot] && req_lock_tx;
+    end
+    open_first = lowest(tx_open | rx_open);
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_tx_hot <= '0;
+      cand_rx_hot <= '0;
+      cand_slot   <= '0;
+      cand_tx     <= 1'b0;
+    end else begin
+      cand_tx_hot <= '0;
+      cand_rx_hot <= '0;
+      cand_tx_hot[open_first] <= tx_open[open_first];
+      cand_rx_hot[open_first] <= !tx_open[open_first] && rx_open[open_first];
+      cand_slot <= open_first;
+      cand_tx <= tx_open[open_first];
+    end
+  end
+
+  // Take the choice while its claim still waits
+  assign picked_tx  = (req_lock ? '0 : cand_tx_hot) & tx_want;
+  assign picked_rx  = (req_lock ? '0 : cand_rx_hot) & rx_want;
+  assign pick_valid = |(picked_tx | picked_rx);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,14 +227,14 @@ module swr_matcher_emit
       req_lock <= !req_ready;
     end else if (pick_valid) begin
       req_lock <= 1'b1;
-      req_lock_tx <= pick_tx;
-      req_lock_slot <= pick_slot;
-      if (pick_tx) begin
-        req_lock_tag <= slots[pick_slot].tx.tag;
-        req_lock_op  <= (slots[pick_slot].tx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_TX;
+      req_lock_tx <= cand_tx;
+      req_lock_slot <= cand_slot;
+      if (cand_tx) begin
+        req_lock_tag <= slots[cand_slot].tx.tag;
+        req_lock_op  <= (slots[cand_slot].tx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_TX;
       end else begin
-        req_lock_tag <= slots[pick_slot].rx.tag;
-        req_lock_op  <= (slots[pick_slot].rx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_RX;
+        req_lock_tag <= slots[cand_slot].rx.tag;
+        req_lock_op  <= (slots[cand_slot].rx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_RX;
       end
     end
   end

@@ -13,9 +13,6 @@ module swr_matcher_exec
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mslot_t [XCHG_SLOTS-1:0] slot_in,
     input mdata_t [XCHG_SLOTS-1:0] data_q,
-    input logic pick_valid,
-    input slot_t pick_slot,
-    input logic pick_tx,
     output mslot_t [XCHG_SLOTS-1:0] slot_out,
     output logic [XCHG_SLOTS-1:0] refresh,
     output logic [XCHG_SLOTS-1:0] fu_write,
@@ -46,6 +43,10 @@ module swr_matcher_exec
     logic   hit1;
     logic   accept;
     logic   lane_ok;
+    logic   lane_primary;
+    logic   primary_free;
+    logic   partner_free;
+    slot_t  partner;
 
     slot_out = slot_in;
     refresh = '0;
@@ -72,6 +73,10 @@ module swr_matcher_exec
     accept = 1'b0;
     lane = '0;
     lane_ok = 1'b0;
+    lane_primary = 1'b0;
+    primary_free = 1'b0;
+    partner_free = 1'b0;
+    partner = '0;
 
     if (valid) begin
       case (command.kind)
@@ -128,7 +133,7 @@ module swr_matcher_exec
               end else begin
                 slot_out[x].rx_seen   = 1'b0;
                 slot_out[x].rx.joined = 1'b0;
-                slot_out[x].rx.state  = cancel_claim(slot_out[x].rx.state, x, 1'b0);
+                slot_out[x].rx.state  = cancel_claim(slot_out[x].rx.state);
                 if (slot_q[x].retries_left != '0) begin
                   slot_out[x].xstate   = XS_RETRY;
                   slot_out[x].out_pend = 1'b1;
@@ -198,6 +203,8 @@ module swr_matcher_exec
             bump.no_burst = 1'b1;
           end else begin
             // Follow-up first, once
+            // A frame that brought a follow-up holds stage 2 for one cycle and opens its lane
+            // in phase 1, so the lane choice never waits on the follow-up match.
             if (command.fu_valid && !phase) begin
               hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
                   slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
@@ -215,10 +222,11 @@ module swr_matcher_exec
               end else begin
                 count_class(command.fu_token, entry.last);
               end
-            end
-
-            // Then the frame opens an exchange
-            if (command.event_kind == RXK_FRAME) begin
+              if (command.event_kind == RXK_FRAME) begin
+                stall = 1'b1;
+              end
+            end else if (command.event_kind == RXK_FRAME) begin
+              // Then the frame opens an exchange
               accept = b_ok && slot_q[primary].b_live && !slot_q[primary].b_closed &&
                   slot_q[primary].b_count < slot_q[primary].b_limit;
               if (!accept) begin
@@ -234,16 +242,12 @@ module swr_matcher_exec
                   entry.last = slot_q[entry.rslot0].token;
                   drop_reference(entry, entry.rslot0);
                 end
-                if (entry.rv0 && entry.rslot0 == primary) begin
-                  lane = slot_q[primary].partner;
-                end else if (entry.rv0) begin
-                  lane = primary;
-                end else if (slot_q[primary].xstate == XS_FREE) begin
-                  lane = primary;
-                end else begin
-                  lane = slot_q[primary].partner;
-                end
-                lane_ok = slot_q[lane].xstate == XS_FREE;
+                primary_free = slot_q[primary].xstate == XS_FREE;
+                partner = slot_q[primary].partner;
+                partner_free = slot_q[partner].xstate == XS_FREE;
+                lane_primary = entry.rv0 ? entry.rslot0 != primary : primary_free;
+                lane = lane_primary ? primary : partner;
+                lane_ok = lane_primary ? primary_free : partner_free;
                 if (!lane_ok) begin
                   stall = 1'b1;
                 end else begin
@@ -312,11 +316,10 @@ module swr_matcher_exec
   end
 
   // Void a claim that must go
-  function automatic claim_e cancel_claim(claim_e state, slot_t index, logic is_tx);
-    logic picked;
-    picked = pick_valid && pick_slot == index && pick_tx == is_tx;
+  // A claim picked this cycle already reads CL_OUT here, so it becomes a cancel.
+  function automatic claim_e cancel_claim(claim_e state);
     case (state)
-      CL_REQ:  return picked ? CL_CANCEL : CL_NONE;
+      CL_REQ:  return CL_NONE;
       CL_OUT:  return CL_CANCEL;
       default: return state;
     endcase
@@ -327,8 +330,8 @@ module swr_matcher_exec
     slot_out[index].xstate   = XS_END;
     slot_out[index].status   = status;
     slot_out[index].rec_pend = 1'b1;
-    slot_out[index].tx.state = cancel_claim(slot_out[index].tx.state, index, 1'b1);
-    slot_out[index].rx.state = cancel_claim(slot_out[index].rx.state, index, 1'b0);
+    slot_out[index].tx.state = cancel_claim(slot_out[index].tx.state);
+    slot_out[index].rx.state = cancel_claim(slot_out[index].rx.state);
     if (give_outcome && !slot_q[index].local_done) begin
       slot_out[index].out_pend = 1'b1;
       slot_out[index].out_kind = OUT_NEXT;
