@@ -67,6 +67,7 @@ module swr_refine_fit
     S_STORE,
     S_ROUND,
     S_LOCAL_START,
+    S_THRESH_HOLD,
     S_THRESH,
     S_THRESH_WAIT,
     S_SELECT,
@@ -163,15 +164,38 @@ module swr_refine_fit
   );
 
   // Strongest path held
+  logic [PATHS-1:0][POW_W-1:0] held_pw;
+  logic [PATHS-1:0] leads;
+  logic [POW_W-1:0] strongest_now;
   logic [POW_W-1:0] strongest;
 
+  // Compare every pair at once, so the maximum is one comparator deep
   always_comb begin
-    strongest = '0;
     for (int k = 0; k < PATHS; k++) begin
-      if (PIDX_W'(k) < held && pw[k] > strongest) begin
-        strongest = pw[k];
+      held_pw[k] = (PIDX_W'(k) < held) ? pw[k] : '0;
+    end
+    for (int i = 0; i < PATHS; i++) begin
+      leads[i] = 1'b1;
+      for (int j = 0; j < PATHS; j++) begin
+        if (j < i && held_pw[i] <= held_pw[j]) begin
+          leads[i] = 1'b0;
+        end
+        if (j > i && held_pw[i] < held_pw[j]) begin
+          leads[i] = 1'b0;
+        end
       end
     end
+    strongest_now = '0;
+    for (int k = 0; k < PATHS; k++) begin
+      strongest_now = strongest_now | ({POW_W{leads[k]}} & held_pw[k]);
+    end
+  end
+
+  // Register the maximum every cycle. The path list changes only in S_ROUND,
+  // so a round that writes a path and then goes to the threshold waits in
+  // S_THRESH_HOLD for the new maximum.
+  always_ff @(posedge clk) begin
+    strongest <= strongest_now;
   end
 
   // Points of a scan group or a local fit
@@ -252,6 +276,13 @@ module swr_refine_fit
   logic [PIDX_W-1:0] select_index;
   logic found;
 
+  // Form the parabola terms in every cycle, so the move test stays off their
+  // path. S_VERTEX uses them only after the last local evaluation.
+  always_ff @(posedge clk) begin
+    den <= DEN_W'({1'b0, eval_power[1], 1'b0}) - DEN_W'(eval_power[0]) - DEN_W'(eval_power[2]);
+    num <= DEN_W'(eval_power[2]) - DEN_W'(eval_power[0]);
+  end
+
   // Sequence the extraction
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -314,13 +345,10 @@ module swr_refine_fit
               moves <= moves + 1'b1;
               state <= S_LOCAL;
             end else begin
-              den <= DEN_W'({1'b0, eval_power[1], 1'b0}) - DEN_W'(eval_power[0]) -
-                  DEN_W'(eval_power[2]);
-              num <= DEN_W'(eval_power[2]) - DEN_W'(eval_power[0]);
               new_re <= eval_re[1];
               new_im <= eval_im[1];
               new_pw <= eval_power[1];
-              state <= S_VERTEX;
+              state  <= S_VERTEX;
             end
           end
         end
@@ -397,7 +425,7 @@ module swr_refine_fit
               current <= '0;
               state   <= S_LOCAL_START;
             end else if (held == NO_PATH) begin
-              state <= S_THRESH;
+              state <= S_THRESH_HOLD;
             end else begin
               scan_group <= '0;
               scan_power <= '0;
@@ -412,6 +440,9 @@ module swr_refine_fit
           fm <= (round_start < FM_LOW) ? FM_LOW : (round_start > FM_HIGH) ? FM_HIGH : round_start;
           moves <= '0;
           state <= S_LOCAL;
+        end
+        S_THRESH_HOLD: begin
+          state <= S_THRESH;
         end
         S_THRESH: begin
           state <= S_THRESH_WAIT;
