@@ -117,16 +117,23 @@ module swr_fp_detect
   logic [MULT_COUNT_W-1:0] mult_count;
   logic mult_busy;
   logic mult_done;
+  logic signed [MULT_A_W+1:0] mult_a1_in;
+  logic signed [MULT_A_W+1:0] mult_a3_in;
   logic signed [MULT_A_W+1:0] mult_addend;
 
-  always_comb begin
-    unique case (mult_b[MULT_B_W-1-:2])
-      2'd0: mult_addend = '0;
-      2'd1: mult_addend = mult_a1;
-      2'd2: mult_addend = mult_a1 <<< 1;
-      default: mult_addend = mult_a3;
+  function automatic logic signed [MULT_A_W+1:0] radix4_addend(
+      logic [1:0] digit, logic signed [MULT_A_W+1:0] times_one,
+      logic signed [MULT_A_W+1:0] times_three);
+    unique case (digit)
+      2'd0: return '0;
+      2'd1: return times_one;
+      2'd2: return times_one <<< 1;
+      default: return times_three;
     endcase
-  end
+  endfunction
+
+  assign mult_a1_in = (MULT_A_W + 2)'(mult_a_in);
+  assign mult_a3_in = mult_a1_in + (mult_a1_in <<< 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -141,15 +148,19 @@ module swr_fp_detect
     end
   end
 
+  // Select each addend a cycle before the step that adds it, so the digit
+  // decode stays off the accumulator path
   always_ff @(posedge clk) begin
     if (mult_start) begin
-      mult_a1  <= (MULT_A_W + 2)'(mult_a_in);
-      mult_a3  <= (MULT_A_W + 2)'(mult_a_in) + ((MULT_A_W + 2)'(mult_a_in) <<< 1);
-      mult_b   <= mult_b_in;
+      mult_a1 <= mult_a1_in;
+      mult_a3 <= mult_a3_in;
+      mult_b <= mult_b_in << 2;
+      mult_addend <= radix4_addend(mult_b_in[MULT_B_W-1-:2], mult_a1_in, mult_a3_in);
       mult_acc <= '0;
     end else if (mult_busy) begin
       mult_acc <= (mult_acc <<< 2) + MULT_P_W'(mult_addend);
-      mult_b   <= mult_b << 2;
+      mult_addend <= radix4_addend(mult_b[MULT_B_W-1-:2], mult_a1, mult_a3);
+      mult_b <= mult_b << 2;
     end
   end
 
