@@ -23,11 +23,14 @@ module swr_divider #(
   logic [COUNT_W-1:0] count;
   logic [AW-1:0] quotient;
   logic [BW:0] remainder;
+  logic [BW-1:0] rest;
   logic [BW-1:0] divisor;
   logic negate_quotient;
   logic negate_remainder;
   logic by_zero;
-  logic [BW:0] trial;
+  logic subtract;
+  logic [BW+1:0] addend;
+  logic [BW+1:0] trial;
 
   function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
     return (is_signed && value[AW-1]) ? -value : value;
@@ -38,9 +41,15 @@ module swr_divider #(
   endfunction
 
   assign port.req_ready = (state == ST_IDLE);
-  assign trial = {remainder[BW-1:0], quotient[AW-1]} - {1'b0, divisor};
 
-  // Restoring division, one quotient bit per cycle
+  // Add or subtract by the sign of the partial remainder
+  assign subtract = !remainder[BW];
+  assign addend = {2'b0, divisor} ^ {(BW + 2) {subtract}};
+  assign trial = {remainder, quotient[AW-1]} + addend + (BW + 2)'(subtract);
+
+  // Non-restoring division, one quotient bit per cycle. The sign of the new
+  // remainder is only stored, not used as a select, which keeps the adder
+  // alone on the path into the remainder.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -61,13 +70,8 @@ module swr_divider #(
           end
         end
         ST_DIVIDE: begin
-          if (!trial[BW]) begin
-            remainder <= trial;
-            quotient  <= {quotient[AW-2:0], 1'b1};
-          end else begin
-            remainder <= {remainder[BW-1:0], quotient[AW-1]};
-            quotient  <= {quotient[AW-2:0], 1'b0};
-          end
+          remainder <= trial[BW:0];
+          quotient <= {quotient[AW-2:0], !trial[BW]};
           count <= count - 1'b1;
           if (count == COUNT_W'(1)) begin
             state <= ST_SIGN;
@@ -79,13 +83,17 @@ module swr_divider #(
           end else if (negate_quotient) begin
             quotient <= -quotient;
           end
-          if (negate_remainder) begin
-            remainder <= -remainder;
-          end
+          rest  <= remainder[BW] ? remainder[BW-1:0] + divisor : remainder[BW-1:0];
           state <= ST_DONE;
         end
-        default: begin
+        ST_DONE: begin
+          if (negate_remainder) begin
+            rest <= -rest;
+          end
           port.rsp_valid <= 1'b1;
+          state <= ST_IDLE;
+        end
+        default: begin
           state <= ST_IDLE;
         end
       endcase
@@ -94,7 +102,7 @@ module swr_divider #(
 
   // Result stays on the port until the next request completes
   assign port.r0 = RW'(quotient);
-  assign port.r1 = RW'(remainder[BW-1:0]);
+  assign port.r1 = RW'(rest);
   assign port.rsp_err = by_zero;
 
 endmodule
