@@ -11,4 +11,3 @@ checkers/swr_matcher_chk.sv
 checkers/swr_refine_chk.sv
 checkers/swr_sched_chk.sv
 checkers/swr_timebase_chk.sv
-checkers/swr_rtt_avg_chk.sv

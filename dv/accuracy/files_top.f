@@ -1,3 +1,3 @@
 -F ../../rtl/swr_ftm_full.f
--F ../../rtl/sim.f
+-F ../../rtl/sim_full.f
 ../tests/top_full/tb_top_full.sv

@@ -1,3 +1,3 @@
 -F ../swr_ftm_full.f
 swr_ftm_lite.sv
--F ../sim.f
+-F ../sim_full.f

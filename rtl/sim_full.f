@@ -1,0 +1,2 @@
+-F sim.f
+checkers/swr_rtt_avg_chk.sv
