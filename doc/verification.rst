@@ -94,6 +94,52 @@ every record with the model. It takes about 20 minutes a top, so CI does not
 run it. ``make model`` runs the Murphi protocol models (``model/murphi``),
 also outside CI.
 
+Coverage
+--------
+
+``make coverage`` runs every cocotb testbench in ``dv/tests`` on Verilator
+with line, branch and user cover counters, merges the counters with
+``verilator_coverage`` and reports the figures of the RTL. The testbenches
+are the ones that ``make test`` runs on the simulator, unchanged. Each test
+is built and run by ``scripts/coverage_test.sh`` in ``build/coverage/<test>``
+from a random initial state of every register and memory, seeded by
+``SEED``. The figures count every file under ``rtl/`` except the exclusions
+in ``dv/coverage_waivers.txt``, each with its reason: the memory macro
+models in ``rtl/ram`` and the bound checkers in ``rtl/checkers``.
+
+The target is 90% of lines and 90% of branches over the whole RTL. A line
+is hit when a test executes its block or arm, and a branch when a test takes
+that arm of an ``if``, ``case`` or conditional operator. The target also
+fails on a missing tool, a test that leaves no counters, an RTL file with
+logic that no test elaborates, counter data that cannot be parsed, and a
+test that fails on Verilator without a line in ``dv/known_failures.txt``.
+Code inside a generate branch that no test elaborates has no counters. The
+last full run (``make coverage``, seed 1, without the AP-lite top test)
+gave 96.2% of lines (5498 of 5715) and 94.8% of branches (2999 of 3163).
+
+The functional cover points of the top are ``cover property`` statements in
+``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage
+build. Each drop cause, the measurement abort, a saturated tone, a wrapped
+credible first path, a result with no credible chain, valid, invalid and
+rejected results, requests of each role and with follow-up stamps, re-sends,
+host aborts, each matcher discard class, each exchange record status, a
+complete exchange whose local stamps straddle the 48-bit wrap in each role,
+valid and invalid burst summaries, result space running out, a ring error
+response and the interrupt each have a point. A point that no test hits
+fails the target unless ``dv/known_failures.txt`` lists it.
+
+Formal proofs
+-------------
+
+``make formal`` runs the default tasks of every SymbiYosys job under
+``formal/`` with its work folders in ``build/formal``. The scheduler's job
+(``formal/sched``) proves, at 4 sessions and 8 wheel slots, that no session
+is issued twice and that each due session is dispatched within a stated
+bound, each written as a one-expression assertion in a checker and also as
+concurrent SVA in the bound checker that every simulation runs. Its default
+task is a bounded check of depth 40. A task that fails, ends in an error or
+is still running after ``FORMAL_TIMEOUT`` seconds fails the target.
+
 Synthesis and layout
 --------------------
 
@@ -174,6 +220,12 @@ with its reason. Failing tests stay in the suite and are listed in
        proved only for first requests. The same property runs as a
        concurrent assertion in every simulation. The unbounded proof gave no
        verdict after 67 minutes.
+   * - Eight functional cover points are not hit by the top-level tests
+       (``make coverage``)
+     - Each is listed with its reason in ``dv/known_failures.txt``: drops for
+       a missing RX event, a backlog overflow and a size beyond the build, a
+       credible wrapped first path, time-step, timeout and invalid-summary
+       records, and a ring error response.
    * - Not tested at the top level: ring error and stray responses, the
        orderly ring stop, the time-step status ``XST_TB_STEP``, abort as
        opposed to delete, and abort of initiator bursts
