@@ -14,6 +14,12 @@ module swr_ifft_twiddle #(
     localparam int unsigned COEF_W      = ROM_VALUE_W + 1,
     localparam int unsigned PRODUCT_W   = W + COEF_W + 2,
     localparam int unsigned FRAC_BITS   = 15,
+    localparam int unsigned X_W         = W + 1,
+    localparam int unsigned Y_W         = COEF_W + 1,
+    localparam int unsigned X_LOW_W     = 10,
+    localparam int unsigned Y_LOW_W     = 9,
+    localparam int unsigned MID_W       = W + 5,
+    localparam int unsigned LOW_SHIFT   = X_LOW_W + Y_LOW_W,
     localparam int unsigned DEPTH       = 6,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
@@ -43,6 +49,22 @@ module swr_ifft_twiddle #(
   typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
+  // Partial products of the high and low parts of both operands
+  typedef logic signed [X_W-X_LOW_W+Y_W-Y_LOW_W-1:0] outer_high_t;
+  typedef logic [X_LOW_W+Y_LOW_W-1:0] outer_low_t;
+  typedef logic signed [MID_W-1:0] mid_t;
+  typedef logic signed [X_W-X_LOW_W+Y_W-Y_LOW_W:0] high_sum_t;
+  typedef logic [X_LOW_W+Y_LOW_W:0] low_sum_t;
+
+  localparam low_sum_t LOW_BIAS = low_sum_t'(1) << LOW_SHIFT;
+
+  typedef struct packed {
+    outer_high_t high;
+    outer_low_t  low;
+    mid_t        upper_lower;
+    mid_t        lower_upper;
+  } split_t;
+
   // Sample and side information, carried down the pipeline
   typedef struct packed {
     logic [POS_W-1:0] pos;
@@ -59,8 +81,8 @@ module swr_ifft_twiddle #(
   carry_t carry_in;
   carry_t carry[DEPTH];
   logic carry_valid[DEPTH];
-  word_t data_re[3];
-  word_t data_im[3];
+  word_t data_re[2];
+  word_t data_im[2];
 
   // Angle stage
   logic [1:0] angle_quadrant;
@@ -75,12 +97,13 @@ module swr_ifft_twiddle #(
   rom_value_t rom_direct;
   rom_value_t rom_mirror;
 
-  // Coefficient stage
+  // Coefficient and pre-add stage
+  typedef logic signed [COEF_W:0] pair_t;
   coef_t table_sin;
-  coef_t coef_cos;
-  coef_t coef_sin;
-
-  // Pre-add stage
+  pair_t pair_sum;
+  pair_t pair_difference;
+  pair_t pair_reverse;
+  pair_t pair_negative;
   logic signed [W:0] sum_x;
   logic signed [COEF_W:0] sin_minus_cos;
   logic signed [COEF_W:0] cos_plus_sin;
@@ -89,9 +112,19 @@ module swr_ifft_twiddle #(
   word_t im_hold;
 
   // Product and post-add stages
-  product_t product_1;
-  product_t product_2;
-  product_t product_3;
+  split_t product_1;
+  split_t product_2;
+  split_t product_3;
+  outer_high_t high_3_inverted;
+  mid_t cross_1;
+  mid_t cross_2;
+  mid_t cross_3;
+  high_sum_t high_re;
+  high_sum_t high_im;
+  low_sum_t low_re;
+  low_sum_t low_im;
+  mid_t cross_re;
+  mid_t cross_im;
   product_t full_re;
   product_t full_im;
 
@@ -144,7 +177,7 @@ module swr_ifft_twiddle #(
       end
       data_re[0] <= in_re_link[W-1:0];
       data_im[0] <= in_im_link[W-1:0];
-      for (int step = 1; step < 3; step++) begin
+      for (int step = 1; step < 2; step++) begin
         data_re[step] <= data_re[step-1];
         data_im[step] <= data_im[step-1];
       end
@@ -186,58 +219,102 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Map the quadrant onto cosine and sine
+  // Map the quadrant onto cosine and sine and pre-add the operands of the
+  // three-multiplier form in one step. Each quadrant's sums are formed
+  // directly from the table values, so no negation sits before an adder.
   assign table_sin = table_sin_zero ? coef_t'(0) : table_sin_raw;
+
+  assign pair_sum = pair_t'(table_cos) + pair_t'(table_sin);
+  assign pair_difference = pair_t'(table_sin) - pair_t'(table_cos);
+  assign pair_reverse = pair_t'(table_cos) - pair_t'(table_sin);
+  assign pair_negative = -pair_t'(table_cos) - pair_t'(table_sin);
 
   always_ff @(posedge clk) begin
     if (adv) begin
       unique case (table_quadrant)
         2'd0: begin
-          coef_cos <= table_cos;
-          coef_sin <= table_sin;
+          cos_hold <= table_cos;
+          sin_minus_cos <= pair_difference;
+          cos_plus_sin <= pair_sum;
         end
         2'd1: begin
-          coef_cos <= -table_sin;
-          coef_sin <= table_cos;
+          cos_hold <= -table_sin;
+          sin_minus_cos <= pair_sum;
+          cos_plus_sin <= pair_reverse;
         end
         2'd2: begin
-          coef_cos <= -table_cos;
-          coef_sin <= -table_sin;
+          cos_hold <= -table_cos;
+          sin_minus_cos <= pair_reverse;
+          cos_plus_sin <= pair_negative;
         end
         default: begin
-          coef_cos <= table_sin;
-          coef_sin <= -table_cos;
+          cos_hold <= table_sin;
+          sin_minus_cos <= pair_negative;
+          cos_plus_sin <= pair_difference;
         end
       endcase
+      sum_x   <= (W + 1)'(data_re[1]) + (W + 1)'(data_im[1]);
+      re_hold <= data_re[1];
+      im_hold <= data_im[1];
     end
   end
 
-  // Pre-add the operands of the three-multiplier form
+  // A full product misses the clock, so both operands are split and the four
+  // partial products are registered
+  function automatic split_t split_product(logic signed [X_W-1:0] x, logic signed [Y_W-1:0] y);
+    split_t parts;
+    logic signed [X_W-X_LOW_W-1:0] x_high;
+    logic [X_LOW_W-1:0] x_low;
+    logic signed [Y_W-Y_LOW_W-1:0] y_high;
+    logic [Y_LOW_W-1:0] y_low;
+    x_high = x[X_W-1:X_LOW_W];
+    x_low = x[X_LOW_W-1:0];
+    y_high = y[Y_W-1:Y_LOW_W];
+    y_low = y[Y_LOW_W-1:0];
+    parts.high = outer_high_t'(x_high) * outer_high_t'(y_high);
+    parts.low = outer_low_t'(x_low) * outer_low_t'(y_low);
+    parts.upper_lower = mid_t'(x_high) * mid_t'(signed'({1'b0, y_low}));
+    parts.lower_upper = mid_t'(signed'({1'b0, x_low})) * mid_t'(y_high);
+    return parts;
+  endfunction
+
+  // Multiply the parts
   always_ff @(posedge clk) begin
     if (adv) begin
-      sum_x <= (W + 1)'(data_re[2]) + (W + 1)'(data_im[2]);
-      sin_minus_cos <= (COEF_W + 1)'(coef_sin) - (COEF_W + 1)'(coef_cos);
-      cos_plus_sin <= (COEF_W + 1)'(coef_cos) + (COEF_W + 1)'(coef_sin);
-      cos_hold <= coef_cos;
-      re_hold <= data_re[2];
-      im_hold <= data_im[2];
+      product_1 <= split_product(sum_x, Y_W'(cos_hold));
+      product_2 <= split_product(X_W'(re_hold), sin_minus_cos);
+      product_3 <= split_product(X_W'(im_hold), cos_plus_sin);
     end
   end
 
-  // Multiply
+  // Sum the cross parts of each product
+  assign cross_1 = (product_1.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_1.lower_upper;
+  assign cross_2 = (product_2.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_2.lower_upper;
+  assign cross_3 = (product_3.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_3.lower_upper;
+
+  // Post-add the high, low and cross parts apart. The low difference is
+  // offset by 2^19 to keep it positive and the high one is one less to take
+  // the offset back, so that the join sees no sign extension of it.
+  assign high_3_inverted = ~product_3.high;
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      product_1 <= product_t'(cos_hold) * product_t'(sum_x);
-      product_2 <= product_t'(re_hold) * product_t'(sin_minus_cos);
-      product_3 <= product_t'(im_hold) * product_t'(cos_plus_sin);
+      high_re  <= high_sum_t'(product_1.high) + high_sum_t'(high_3_inverted);
+      high_im  <= high_sum_t'(product_1.high) + high_sum_t'(product_2.high);
+      low_re   <= (low_sum_t'(product_1.low) - low_sum_t'(product_3.low)) ^ LOW_BIAS;
+      low_im   <= low_sum_t'(product_1.low) + low_sum_t'(product_2.low);
+      cross_re <= cross_1 - cross_3;
+      cross_im <= cross_1 + cross_2;
     end
   end
 
-  // Post-add
+  // Join the parts
   always_ff @(posedge clk) begin
     if (adv) begin
-      full_re <= product_1 - product_3;
-      full_im <= product_1 + product_2;
+      full_re <= (product_t'(high_re) <<< LOW_SHIFT) + product_t'(low_re)
+          + (product_t'(cross_re) <<< Y_LOW_W);
+      full_im <= (product_t'(high_im) <<< LOW_SHIFT) + product_t'(low_im)
+          + (product_t'(cross_im) <<< Y_LOW_W);
     end
   end
 
