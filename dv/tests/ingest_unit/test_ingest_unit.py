@@ -588,3 +588,15 @@ async def one_beat_measurements(dut):
     bench.blocks.clear()
     await bench.run_measurement(0x40, 1, 2, 4000, toff=5, replay=False)
     await bench.release(0x40)
+
+
+@cocotb.test()
+async def long_taper(dut):
+    """A 2048-point map with every bin taken and a taper of 1024 tones."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    tone_map = model.ToneMap.from_bins(11, list(range(-1024, 1024)), (), 1024)
+    await bench.program_map(0, tone_map, 0)
+    await bench.run_measurement(0x61, 0, 1, 12000, toff=-300, replay=False)
+    await bench.release(0x61)
+    dut._log.info("2048 tones with a 1024-tone taper equal the model")
