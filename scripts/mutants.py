@@ -98,6 +98,8 @@ def draw(args):
     files = [os.path.join(ROOT, name) for name in args.files]
     control, data = candidates(files)
     wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    if args.kind:
+        wanted = {kind: (args.count if kind == args.kind else 0) for kind in wanted}
     next_id = max([int(row["id"]) for row in rows] + [int(args.first_id) - 1]) + 1
     for kind, pool in (("control", control), ("data", data)):
         for entry in shuffled(pool, f"{args.unit}-{kind}-{args.seed}"):
@@ -184,7 +186,7 @@ def run(args):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waived[ident] = reason
     outcome = {}
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_one, row, build): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -216,6 +218,7 @@ def main():
     draw_parser.add_argument("files", nargs="+", help="RTL files of the unit")
     draw_parser.add_argument("--count", type=int, default=3)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--kind", choices=["control", "data"], help="draw only this kind")
     draw_parser.add_argument("--first-id", default="1", help="lowest id to give, above every id ever used")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("unit", nargs="*")
