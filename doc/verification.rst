@@ -186,9 +186,9 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 206,890 standard cells against a target of under 80,000
+   * - AP-full has 209,812 standard cells against a target of under 80,000
        (``make synth``)
-     - The IFFT (59,000), the matcher (56,000), the host (17,000), the ingest
+     - The IFFT (64,000), the matcher (54,000), the host (17,000), the ingest
        (17,000) and the time base (15,000) are each far above the plan. Most
        of it is flops: the ASAP7 flop has an inverted output only, so each
        register bit costs about three cells, and the matcher keeps 16 slots
@@ -197,13 +197,17 @@ with its reason. Failing tests stay in the suite and are listed in
        (``make synth``)
      - The IFFT's 128-sample delay line sits in a half-used 128x64 macro and
        the scheduler uses 88 kbit against about 64 kbit planned.
-   * - Setup slack before layout is negative at 425 MHz in the matcher, the
-       refinement, the IFFT, the detector and the divider (``make synth``,
-       worst -176 ps in AP-full and -58 ps in AP-lite)
-     - The failing paths are known (timeout sweep, strongest-path compare,
-       twiddle multipliers, a multiplier addend, the divider subtract).
-       Layout of each unit alone met timing (``make pnr``), but layout of
-       the whole block has not been run.
+   * - Setup slack before layout is negative at 425 MHz (``make synth``,
+       worst -184 ps with 44 failing endpoints in AP-full, -141 ps with 88 in
+       AP-lite)
+     - One round of RTL fixes cleared the IFFT twiddle multipliers, the
+       matcher's timeout sweep and the refinement's strongest-path compare.
+       Still failing: the matcher's stage-2 decision, the refinement's
+       calibration product and parabola terms, the divider's sign bit, the
+       CIR squarer in AP-lite, the ingest's taper cosine and small paths in
+       the time base, host and averaging. Results moved by up to 100 ps
+       between runs of the same RTL. Layout of each unit alone met timing
+       (``make pnr``), but layout of the whole block has not been run.
    * - Layout of the whole block, the equivalence check of routed netlists and
        gate-level simulation have not been run
      - ``make pnr`` lays out each unit alone, the IFFT at 128 points and the
