@@ -230,6 +230,18 @@ with its reason. Failing tests stay in the suite and are listed in
        a missing RX event, a backlog overflow and a size beyond the build, a
        credible wrapped first path, time-step, timeout and invalid-summary
        records, and a ring error response.
+   * - Mutant 12 (IFFT block information register) survives its test
+       (``make mutants``)
+     - By reading, the register is used only in the cycle after a valid
+       normalizer input, so the fault looks equivalent at the ports. It has
+       not been proved with eqy, and both waivers are used (mutants 4
+       and 23).
+   * - The RAM wrappers have no bound checker of their own
+     - They are tested by ``common_ram`` and through every unit that uses
+       them.
+   * - No top-level channel has path powers that differ between chains
+     - The refinement's fit check against the detector's path is tested at
+       unit level only.
    * - Not tested at the top level: ring error and stray responses, the
        orderly ring stop, the time-step status ``XST_TB_STEP``, abort as
        opposed to delete, and abort of initiator bursts
