@@ -230,12 +230,13 @@ with its reason. Failing tests stay in the suite and are listed in
        a missing RX event, a backlog overflow and a size beyond the build, a
        credible wrapped first path, time-step, timeout and invalid-summary
        records, and a ring error response.
-   * - Mutant 12 (IFFT block information register) survives its test
-       (``make mutants``)
-     - By reading, the register is used only in the cycle after a valid
-       normalizer input, so the fault looks equivalent at the ports. It has
-       not been proved with eqy, and both waivers are used (mutants 4
-       and 23).
+   * - Mutants 12, 34, 37 and 38 survive their tests (``make mutants``)
+     - Mutant 12 (IFFT block information register) is used only in the cycle
+       after a valid normalizer input, so it looks equivalent, but it has not
+       been proved with eqy and both waivers are used (mutants 4 and 23).
+       Mutant 34 (matcher request order after reset), 37 (detector scan
+       flag after reset) and 38 (refinement fit start) need new directed
+       tests. The reasons are in ``dv/known_failures.txt``.
    * - The RAM wrappers have no bound checker of their own
      - They are tested by ``common_ram`` and through every unit that uses
        them.
