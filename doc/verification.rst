@@ -114,8 +114,8 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1, without the AP-lite top test)
-gave 96.2% of lines (5498 of 5715) and 94.8% of branches (2999 of 3163).
+last full run (``make coverage``, seed 1) gave 96.1% of lines (5183 of
+5391) and 96.0% of branches (2663 of 2773).
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage

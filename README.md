@@ -61,6 +61,7 @@ target that is missed.
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | 30,470 to 38,424 cycles on three channels | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
+| Line and branch coverage of the RTL by every test | 90% | 96.1% of lines, 96.0% of branches | `make coverage` |
 | Standard cells, AP-full | under 80,000 | 209,812 (missed) | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 368.0 kbit (missed) | `make synth` |
 | Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | -184 ps, 44 failing endpoints (missed) | `make synth` |
