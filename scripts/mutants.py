@@ -14,6 +14,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -37,6 +38,7 @@ OPERATORS = [
     (r" > ", " >= "),
 ]
 
+FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed|concurrent assertion failed")
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|count|ptr|pending|done|start)\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|assert|assume|cover|a_)")
 
@@ -133,6 +135,15 @@ def known_failures():
     return known
 
 
+def first_failure(sim_log):
+    """True once the simulator's log reports a failed test."""
+    try:
+        with open(sim_log, encoding="utf-8", errors="replace") as handle:
+            return any(FAILED_TEST.search(line) for line in handle)
+    except OSError:
+        return False
+
+
 def run_one(row, build):
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -154,12 +165,22 @@ def run_one(row, build):
     process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
-    try:
-        log, _ = process.communicate(timeout=900)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return "wall-clock timeout"
+    # Stop at the first failed test, which already catches the fault
+    sim_log = os.path.join(copy, "build", "test", row["test"], "sim.log")
+    deadline = time.monotonic() + 900
+    while True:
+        try:
+            log, _ = process.communicate(timeout=5)
+            break
+        except subprocess.TimeoutExpired:
+            if first_failure(sim_log):
+                os.killpg(process.pid, signal.SIGKILL)
+                process.communicate()
+                return "killed"
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.communicate()
+                return "wall-clock timeout"
     result = process
     results = os.path.join(copy, "build", "test", row["test"], "results.xml")
     if not os.path.exists(results):
