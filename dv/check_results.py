@@ -5,20 +5,25 @@ import sys
 import xml.etree.ElementTree as ET
 
 
+def read_known(path):
+    """Known failures by name, with their reasons, from a known-failure list."""
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("results", nargs="+")
     parser.add_argument("--sim-rc", type=int, default=0)
     parser.add_argument("--known", default=None, help="known-failure list")
     args = parser.parse_args()
-    known = {}
-    if args.known:
-        with open(args.known, encoding="utf-8") as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+    known = read_known(args.known) if args.known else {}
     passed = failed = known_failed = 0
     for path in args.results:
         try:

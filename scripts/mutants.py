@@ -17,6 +17,8 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from check_results import read_known  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
@@ -125,14 +127,7 @@ def draw(args):
 
 def known_failures():
     """Known failures by name, from the known-issues list of the tests."""
-    known = {}
-    with open(os.path.join(ROOT, "dv", "known_failures.txt"), encoding="utf-8") as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
+    return read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
 
 def first_failure(sim_log):
