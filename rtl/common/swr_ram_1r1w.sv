@@ -3,6 +3,8 @@
 module swr_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    // Place a register file macro even at 4,096 bits or less
+    parameter bit MACRO = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
@@ -15,9 +17,9 @@ module swr_ram_1r1w #(
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_LIMIT_BITS;
-  localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64 : 128;
-  localparam int unsigned TILE_WIDTH = 64;
+  localparam bit USE_FLOPS = !MACRO && ((DEPTH * WIDTH) <= FLOP_LIMIT_BITS);
+  localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -64,7 +66,19 @@ module swr_ram_1r1w #(
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (TILE_DEPTH == 64) begin : g_64x64
+        if (TILE_DEPTH == 32) begin : g_32x46
+          fakeregfile_32x46 u_tile (
+              .rclk     (clk),
+              .ren_in   (re && (read_row == ROW_W'(r))),
+              .raddr_in (TILE_AW'(raddr)),
+              .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (we && (write_row == ROW_W'(r))),
+              .waddr_in (TILE_AW'(waddr)),
+              .wdata_in (wide_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
               .rclk     (clk),
               .ren_in   (re && (read_row == ROW_W'(r))),

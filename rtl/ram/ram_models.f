@@ -5,3 +5,4 @@ fakeram7_256x32.sv
 fakeram7_128x64.sv
 fakeregfile_128x64.sv
 fakeregfile_64x64.sv
+fakeregfile_32x46.sv

@@ -12,7 +12,8 @@ module tb_common_ram (
     output logic [ 23:0] tile_rdata,
     output logic [ 63:0] wide_rdata,
     output logic [223:0] context_rdata,
-    output logic [ 39:0] regfile_rdata
+    output logic [ 39:0] regfile_rdata,
+    output logic [ 35:0] small_regfile_rdata
 );
 
   swr_ram_sp #(
@@ -74,6 +75,20 @@ module tb_common_ram (
       .we   (en && we),
       .waddr(addr[7:0]),
       .wdata(wdata[39:0])
+  );
+
+  swr_ram_1r1w #(
+      .DEPTH(32),
+      .WIDTH(36),
+      .MACRO(1'b1)
+  ) u_small_regfile (
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr[4:0]),
+      .rdata(small_regfile_rdata),
+      .we   (en && we),
+      .waddr(addr[4:0]),
+      .wdata(wdata[35:0])
   );
 
 endmodule

@@ -20,8 +20,10 @@ async def ram_random(dut):
     rng = random.Random(7)
     mems = {name: {} for name in SHAPES}
     regfile = {}
+    small = {}
     held = {name: None for name in SHAPES}
     held_regfile = None
+    held_small = None
     dut.en.value = 0
     dut.we.value = 0
     dut.re.value = 0
@@ -36,6 +38,9 @@ async def ram_random(dut):
         if held_regfile is not None:
             seen = int(dut.regfile_rdata.value)
             assert seen == held_regfile, f"regfile: read {seen:#x}, expected {held_regfile:#x}"
+        if held_small is not None:
+            seen = int(dut.small_regfile_rdata.value)
+            assert seen == held_small, f"small regfile: read {seen:#x}, expected {held_small:#x}"
         en = rng.random() < 0.8
         we = rng.random() < (0.7 if cycle < 2500 else 0.3)
         addr = rng.getrandbits(11)
@@ -59,7 +64,9 @@ async def ram_random(dut):
                 mems[name][index] = word
         if re:
             held_regfile = regfile.get(raddr)
+            held_small = small.get(raddr % 32)
         if en and we:
             regfile[addr % 256] = data & ((1 << 40) - 1)
+            small[addr % 32] = data & ((1 << 36) - 1)
     dut._log.info("%d read checks passed", checks)
     assert checks > 10000
