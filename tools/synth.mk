@@ -27,7 +27,8 @@ SYNTH_MACRO_LIBS := \
 	fakeram7_256x32.lib \
 	fakeram7_128x64.lib \
 	fakeregfile_128x64.lib \
-	fakeregfile_64x64.lib
+	fakeregfile_64x64.lib \
+	fakeregfile_32x46.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 
 # The platform's own dont-use list, so that layout sees the same cells

@@ -10,6 +10,7 @@ MACRO_KBIT_TARGET = 360
 PATHS_SHOWN = 20
 
 MACRO_RE = re.compile(r"^fake(?:ram7?|regfile)_(\d+)x(\d+)$")
+FLOP_RE = re.compile(r"^DFF\w*_ASAP7_\w+$")
 NUMBER = r"-?\d+(?:\.\d+)?"
 
 
@@ -95,7 +96,7 @@ def parse_cells(out):
             continue
         header = re.fullmatch(r"=== (.+) ===", text)
         if header:
-            current = {"cells": None, "macros": {}, "area": None}
+            current = {"cells": None, "macros": {}, "area": None, "flops": 0}
             modules[header.group(1)] = current
             continue
         if current is None:
@@ -111,6 +112,8 @@ def parse_cells(out):
         match = re.fullmatch(rf"(\d+)\s+({NUMBER})\s+(\S+)", text)
         if match:
             macro = MACRO_RE.match(match.group(3))
+            if FLOP_RE.match(match.group(3)):
+                current["flops"] += int(match.group(1))
             if macro:
                 name = match.group(3)
                 current["macros"][name] = current["macros"].get(name, 0) + int(match.group(1))
@@ -237,7 +240,8 @@ def summarize(out, top, units):
 
     # Cells and failing endpoints per unit
     lines.append("  cells per unit:")
-    lines.append(f"    {'unit':16s} {'std cells':>9s} {'macros':>6s} {'kbit':>6s} {'failing':>7s} {'worst ps':>8s}")
+    lines.append(f"    {'unit':16s} {'std cells':>9s} {'reg bits':>8s} {'macros':>6s} {'kbit':>6s} "
+                 f"{'failing':>7s} {'worst ps':>8s}")
     names = [unit for unit in units] + [top]
     counted = 0
     for name in names:
@@ -250,7 +254,8 @@ def summarize(out, top, units):
         key = name if name != top else "top"
         ends = [slack for end, slack, _ in failing if unit_of(end, units) == key]
         worst = f"{min(ends):.1f}" if ends else "-"
-        lines.append(f"    {name:16s} {cells:9d} {count:6d} {macro_bits(module['macros']) / 1024:6.1f} "
+        lines.append(f"    {name:16s} {cells:9d} {module['flops']:8d} {count:6d} "
+                     f"{macro_bits(module['macros']) / 1024:6.1f} "
                      f"{len(ends):7d} {worst:>8s}")
     if counted != whole["cells"]:
         fail(f"unit cells add up to {counted}, the design has {whole['cells']}")
