@@ -16,7 +16,9 @@ module swr_cir_power_chk
     input cir_summary_t               sum,
     input logic                       release_chain,
     input logic                       pwr_rd_en,
-    input logic                       bmax_rd_en
+    input logic                       bmax_rd_en,
+    input logic                       power_write,
+    input logic                       fine_en
 );
 
   default clocking cb @(posedge clk);
@@ -64,6 +66,10 @@ module swr_cir_power_chk
   a_peak_in_range :
   assert property (sum_valid |-> (sum.peak_idx >> sum.log2n) == '0);
 
+  // The fine port has the RAM only while no chain is stored or read
+  a_fine_alone :
+  assert property (fine_en |-> !power_write && !sum_valid);
+
   a_ready_after_release :
   assert property (release_chain && !abort |=> in_ready);
 
@@ -83,5 +89,7 @@ bind swr_cir_power swr_cir_power_chk u_swr_cir_power_chk (
     .sum          (rd.sum),
     .release_chain(rd.release_chain),
     .pwr_rd_en    (rd.pwr_rd_en),
-    .bmax_rd_en   (rd.bmax_rd_en)
+    .bmax_rd_en   (rd.bmax_rd_en),
+    .power_write  (s3_valid),
+    .fine_en      (fine.en)
 );

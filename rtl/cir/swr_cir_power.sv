@@ -9,7 +9,8 @@ module swr_cir_power
     input logic               abort,
     input cir_cfg_t           cfg,
           swr_cplx_if.dst     in,
-          swr_cir_rd_if.store rd
+          swr_cir_rd_if.store rd,
+          swr_fine_if.store   fine
 );
 
   localparam int unsigned SQ_W = 2 * CIR_W - 1;
@@ -20,6 +21,8 @@ module swr_cir_power
   localparam int unsigned BLOCK_W = $clog2(BLK_MAX_ENTRIES);
   localparam int unsigned BLOCK_SHIFT_W = 3;
   localparam logic [PWR_W-1:0] PWR_MAX = '1;
+  localparam int unsigned BANK_AW = IDX_W - 1;
+  localparam int unsigned FINE_HALF_W = CIR_W;
 
   typedef enum logic [1:0] {
     S_FILL,
@@ -87,10 +90,6 @@ module swr_cir_power
   logic                           sum_valid;
   cir_summary_t                   summary;
   logic         [      PWR_W-1:0] bmax_rd_data;
-  logic         [      PWR_W-1:0] ram_rdata;
-  logic                           ram_en;
-  logic                           ram_we;
-  logic         [      IDX_W-1:0] ram_addr;
   logic                           clear_chain;
 
   assign take = in.valid && ready_q;
@@ -318,24 +317,62 @@ module swr_cir_power
   assign rd.sum_valid = sum_valid;
   assign rd.sum = summary;
 
-  // Share the power RAM port
-  assign ram_we = s3_valid;
-  assign ram_en = s3_valid || (rd.pwr_rd_en && sum_valid);
-  assign ram_addr = s3_valid ? s3_idx : rd.pwr_rd_addr;
+  // Share the power RAM between the power writes, the detector and the fine port.
+  // The RAM is two banks by the index's low bit, so the fine port can reach one
+  // half of its word in each bank in the same cycle.
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [1:0][BANK_AW-1:0] bank_addr;
+  logic [1:0][PWR_W-1:0] bank_wdata;
+  logic [1:0][PWR_W-1:0] bank_rdata;
+  logic pwr_read;
+  logic pwr_bank_q;
 
-  swr_ram_sp #(
-      .DEPTH(1 << MAX_LOG2N),
-      .WIDTH(PWR_W)
-  ) u_pwr_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(s3_pwr),
-      .rdata(ram_rdata)
-  );
+  assign pwr_read = rd.pwr_rd_en && sum_valid;
 
-  assign rd.pwr_rd_data = ram_rdata;
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_en[bank] = 1'b0;
+      bank_we[bank] = 1'b0;
+      bank_addr[bank] = BANK_AW'(fine.addr);
+      bank_wdata[bank] = PWR_W'(fine.wdata[bank*FINE_HALF_W+:FINE_HALF_W]);
+      if (s3_valid) begin
+        bank_en[bank] = s3_idx[0] == 1'(bank);
+        bank_we[bank] = 1'b1;
+        bank_addr[bank] = s3_idx[IDX_W-1:1];
+        bank_wdata[bank] = s3_pwr;
+      end else if (pwr_read) begin
+        bank_en[bank] = rd.pwr_rd_addr[0] == 1'(bank);
+        bank_addr[bank] = rd.pwr_rd_addr[IDX_W-1:1];
+      end else if (fine.en) begin
+        bank_en[bank] = 1'b1;
+        bank_we[bank] = fine.we;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    swr_ram_sp #(
+        .DEPTH(1 << BANK_AW),
+        .WIDTH(PWR_W)
+    ) u_pwr_ram (
+        .clk  (clk),
+        .en   (bank_en[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (pwr_read) begin
+      pwr_bank_q <= rd.pwr_rd_addr[0];
+    end
+  end
+
+  assign rd.pwr_rd_data = bank_rdata[pwr_bank_q];
+  assign fine.rdata = {bank_rdata[1][FINE_HALF_W-1:0], bank_rdata[0][FINE_HALF_W-1:0]};
 
   // Read the block maxima
   always_ff @(posedge clk) begin

@@ -2,6 +2,7 @@ swr_arith_if.sv
 swr_cir_rd_if.sv
 swr_cmul_if.sv
 swr_cplx_if.sv
+swr_fine_if.sv
 swr_credit_if.sv
 swr_ftab_join_if.sv
 swr_ftab_meas_if.sv

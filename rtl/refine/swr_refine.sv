@@ -17,6 +17,7 @@ module swr_refine
            swr_cmul_if.user     cmul,
            swr_arith_if.client  div,
            swr_win_if.unit      pulse_win,
+           swr_fine_if.user     fine,
            swr_vr_if.src        result,
     output logic                path_release
 );
@@ -250,18 +251,12 @@ module swr_refine
       .div        (div)
   );
 
-  // Fine response RAM, written by the zoom and read by the fit
-  swr_ram_sp #(
-      .DEPTH(POINTS),
-      .WIDTH(FINE_W)
-  ) u_fine (
-      .clk  (clk),
-      .en   (capture_valid || fit_fine_rd),
-      .we   (capture_valid),
-      .addr (capture_valid ? capture_point : fit_fine_addr),
-      .wdata(capture_data),
-      .rdata(fine_rdata)
-  );
+  // Fine response in the power RAM, written by the zoom and read by the fit
+  assign fine.en = capture_valid || fit_fine_rd;
+  assign fine.we = capture_valid;
+  assign fine.addr = capture_valid ? capture_point : fit_fine_addr;
+  assign fine.wdata = capture_data;
+  assign fine_rdata = fine.rdata;
 
   // Pulse tables, shared by the fit and the host window
   typedef enum logic [2:0] {

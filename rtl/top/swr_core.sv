@@ -158,6 +158,10 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_fine_if fine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   swr_vr_if #(
       .T(fp_result_t)
   ) fp_result (
@@ -409,7 +413,8 @@ module swr_core
       .abort(meas_abort),
       .cfg  (cfg.cir),
       .in   (cir_in),
-      .rd   (cir_rd)
+      .rd   (cir_rd),
+      .fine (fine)
   );
 
   swr_fp_detect u_fp_detect (
@@ -436,6 +441,7 @@ module swr_core
       .cmul        (cmul),
       .div         (refine_div_client),
       .pulse_win   (pulse_win),
+      .fine        (fine),
       .result      (meas_result),
       .path_release()
   );

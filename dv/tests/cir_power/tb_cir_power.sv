@@ -103,13 +103,25 @@ module tb_cir_power
   assign store.bmax_rd_addr = bmax_rd_addr;
   assign bmax_rd_data = store.bmax_rd_data;
 
+  // The fine port stays idle here
+  swr_fine_if fine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign fine.en = 1'b0;
+  assign fine.we = 1'b0;
+  assign fine.addr = '0;
+  assign fine.wdata = '0;
+
   swr_cir_power u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .abort(abort),
       .cfg  (cfg),
       .in   (cir),
-      .rd   (store)
+      .rd   (store),
+      .fine (fine)
   );
 
 endmodule

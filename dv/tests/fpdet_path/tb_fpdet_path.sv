@@ -118,13 +118,25 @@ module tb_fpdet_path
   assign out_bexp = result.data.bexp;
   assign out_flags = result.data.flags;
 
+  // The fine port stays idle here
+  swr_fine_if fine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign fine.en = 1'b0;
+  assign fine.we = 1'b0;
+  assign fine.addr = '0;
+  assign fine.wdata = '0;
+
   swr_cir_power u_power (
       .clk  (clk),
       .rst_n(rst_n),
       .abort(abort),
       .cfg  (cir_cfg),
       .in   (cir),
-      .rd   (store)
+      .rd   (store),
+      .fine (fine)
   );
 
   swr_fp_detect u_detect (

@@ -235,6 +235,24 @@ module tb_refine_unit
   assign res_los_spacing = res.los_spacing;
   assign res_flags = res.flags;
 
+  // Stand-in for the power RAM's fine port
+  swr_fine_if fine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(128),
+      .WIDTH(2 * CIR_W)
+  ) u_fine (
+      .clk  (clk),
+      .en   (fine.en),
+      .we   (fine.we),
+      .addr (fine.addr),
+      .wdata(fine.wdata),
+      .rdata(fine.rdata)
+  );
+
   swr_refine u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -247,6 +265,7 @@ module tb_refine_unit
       .cmul        (cmul),
       .div         (div),
       .pulse_win   (pulse_win),
+      .fine        (fine),
       .result      (result),
       .path_release(path_release)
   );
