@@ -31,8 +31,12 @@ SYNTH_MACRO_LIBS := \
 	fakeregfile_32x46.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 
+# Clock gating by synthesis (SWR_CLOCK_GATING=1) frees the ICG cells
+SWR_CLOCK_GATING ?= 1
+export SWR_CLOCK_GATING
+
 # The platform's own dont-use list, so that layout sees the same cells
-SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* $(if $(filter 1,$(SWR_CLOCK_GATING)),,ICG*)
 
 # Unit modules kept as one level of hierarchy each
 SYNTH_UNITS := swr_timebase swr_ingest swr_ifft swr_cir_power swr_fp_detect \
@@ -90,13 +94,16 @@ PNR_DIR := $(BUILD)/pnr
 PNR_EXE ?= /usr/local/bin/laypnr
 PNR_CORES ?= $(shell nproc)
 
+# With clock gating the layout must keep and size the gates, which the platform bars
+PNR_DONT_USE := $(if $(filter 1,$(SWR_CLOCK_GATING)),DONT_USE_CELLS="$(SYNTH_DONT_USE)")
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # Synthesize the unit alone from the same constraints, then lay it out and check the finish report
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@out=$(CURDIR)/$(PNR_DIR)/$*; rm -rf $$out; mkdir -p $$out; \
+	@out=$(abspath $(PNR_DIR))/$*; rm -rf $$out; mkdir -p $$out; \
 	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; files=$$(echo $$files); \
 	echo "pnr $*: synthesis $(PNR_PARAMS_$*)"; \
 	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out $(SYNTH_SDC) \
@@ -106,7 +113,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	echo "pnr $*: layout"; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$* VERILOG_FILES=$$out/$*.v SYNTH_NETLIST_FILES=$$out/$*.v \
-	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) >$$out/flow.log 2>&1 \
+	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) $(PNR_DONT_USE) >$$out/flow.log 2>&1 \
 	  || { echo "pnr $*: flow failed, see $$out/flow.log"; tail -n 20 $$out/flow.log; exit 1; }; \
 	reports=$$out/flow/reports/asap7/$*/base; \
 	echo "pnr $*: layout in $$(( $$(date +%s) - start )) s"; \
@@ -117,3 +124,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	grep -q "^setup violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: setup violations"; exit 1; }; \
 	grep -q "^hold violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: hold violations"; exit 1; }; \
 	echo "pnr $*: passed"
+
+# Equivalence of a unit's synthesized and routed netlists with its RTL, after make pnr-UNIT
+.PHONY: $(addprefix eqcheck-,$(PNR_UNITS))
+
+$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
+	@out=$(abspath $(PNR_DIR))/$*; \
+	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
+	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; \
+	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
+	tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
+	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files

@@ -26,8 +26,19 @@ foreach param $params {
 read_rtl -top $top {*}$options {*}$sources
 read_sdc $sdc
 
+# Gate the clocks of registers that share an enable, and keep the hints for the proof
+set gating [expr {[info exists ::env(SWR_CLOCK_GATING)] && $::env(SWR_CLOCK_GATING) eq "1"}]
+if {$gating} {
+  set_clock_gating
+}
+
 # Synthesize and report
-synthesize
+if {$gating} {
+  synthesize -stages $out/stages
+  write_hints $out/hints
+} else {
+  synthesize
+}
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt

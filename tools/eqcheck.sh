@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Prove netlists of one top equal to its RTL with eqcheck
+# usage: eqcheck.sh TOP WORK_DIR "LIBS" HINTS_DIR NETLIST... -- SOURCES...
+# Each netlist is proved in its own job; the run fails unless every job exits 0.
+set -euo pipefail
+top=$1; work=$2; libs=$3; hints=$4
+shift 4
+netlists=()
+while [ $# -gt 0 ] && [ "$1" != "--" ]; do netlists+=("$1"); shift; done
+[ "${1:-}" = "--" ] || { echo "eqcheck $top: no source list"; exit 1; }
+shift
+[ ${#netlists[@]} -gt 0 ] || { echo "eqcheck $top: no netlist"; exit 1; }
+
+# The checker refuses inputs in its working folder and paths through links
+rm -rf "$work"; mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+cd "$work"
+
+# Write the reference, macros as boxes
+lib_args=(); lib_list=""
+for lib in $libs; do
+  lib_args+=(--lib "$lib")
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+echo "eqcheck $top: reference"
+gatesyn ref --top "$top" "${lib_args[@]}" -o in/ref.v --findings in/findings.txt "$@" >in/ref.log 2>&1 \
+  || { echo "eqcheck $top: reference failed, see $work/in/ref.log"; exit 1; }
+# Name what the reference leaves open; golden_x: free still holds the netlist to every value of an x
+if grep -Eq "^stop " in/findings.txt; then
+  echo "eqcheck $top: no reference written:"; grep -E "^stop " in/findings.txt; exit 1
+fi
+grep -Ev "^(wire|memory|module|file|box) " in/findings.txt | sed "s/^/eqcheck $top: finding: /" || true
+
+hint_line=""
+if [ -n "$hints" ]; then
+  cp -r "$hints" in/hints
+  hint_line="hints: ['in/hints']"
+fi
+
+status=0
+for netlist in "${netlists[@]}"; do
+  name=$(basename "$netlist" .v)
+  [ -f "$netlist" ] || { echo "eqcheck $top: missing netlist $netlist"; status=1; continue; }
+  cp "$netlist" "in/$name.v"
+  cat >"$name.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$name.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock_gates: as_enables
+clock: ['clk']
+budget_wall_s: ${EQCHECK_WALL_S:-1800}
+$hint_line
+JOB
+  echo "eqcheck $top: proving $name"
+  start=$(date +%s)
+  set +e
+  eqcheck --config "$name.yaml" >"$name.log" 2>&1
+  rc=$?
+  set -e
+  verdict=$(grep -o "Verdict: .*" "$name.log" | tail -n 1 | cut -c1-160)
+  echo "eqcheck $top: $name exit $rc in $(( $(date +%s) - start )) s: ${verdict:-no verdict}"
+  [ $rc -eq 0 ] || status=1
+done
+exit $status
