@@ -158,3 +158,17 @@ known-issues list in the verification guide says so.
      - The matcher copies stamp, epoch, CFO and quality into its slot when
        the join completes, and the frame-table entry is released then.
      - ``matcher_*`` late report after a tag wrap
+   * - At about three cells a register bit (flop, inverter and enable
+       multiplexer on ASAP7), 15,000 register bits and 45,000 cells of logic
+       come to 90,000 cells, above the 80,000-cell target, and the measured
+       logic alone was 91,500 cells.
+     - high
+     - Synthesis gates the clock of register banks that share an enable
+       with the library's ICG cell, which brings a bit to about two cells.
+       Every unit has a register-bit allocation beside its cell allocation.
+       Gating is counted only after a gated unit passed layout at both
+       corners and the equivalence check.
+     - ``make synth`` cells and register bits per unit; ``make
+       pnr-swr_fp_detect`` and ``make pnr-swr_host`` with gating at WC and
+       BC; ``make eqcheck-swr_fp_detect`` and ``make eqcheck-swr_host`` on
+       the gated synthesized and routed netlists

@@ -162,6 +162,19 @@ carry the top-level port delays, so paths between units are not timed by
 this run. Every unit reached GDS with no router DRC violation and no setup
 or hold violation, with a worst slow-corner slack of +65 ps (averaging).
 
+Synthesis gates the clock of register banks that share an enable with the
+library's ICG cell, in ``make synth`` and ``make pnr`` alike
+(``SWR_CLOCK_GATING=0`` turns it off). The ASAP7 platform of the layout flow
+bars these cells, so the gated runs allow them. Before the gated cell counts
+were relied on, two units were laid out gated and proved. ``make
+pnr-swr_fp_detect`` and ``make pnr-swr_host`` built the clock tree through
+the gates, routed with no DRC violation, and met setup and hold at WC and BC
+(worst slow-corner slack +199 ps and +150 ps). ``make eqcheck-swr_fp_detect``
+and ``make eqcheck-swr_host`` then proved the gated synthesized netlist and
+the routed netlist of each unit equal to its RTL, with the synthesis hints.
+The equivalence check holds the netlist to every value that an x of the RTL
+can take.
+
 Mutants
 -------
 
