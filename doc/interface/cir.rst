@@ -37,7 +37,10 @@ Ports
      - IFFT output of detection blocks, one sample per beat
    * - ``rd``
      - ``swr_cir_rd_if.store``
-     - chain summary, power RAM and block-maximum reads
+     - chain summary, super-block maxima, power RAM and block-maximum reads
+   * - ``fine``
+     - ``swr_fine_if.store``
+     - the refinement's fine response in the power RAM
 
 .. list-table:: ``swr_fp_detect``
    :header-rows: 1
@@ -59,7 +62,7 @@ Ports
      - RX latency calibration per chain and bandwidth
    * - ``rd``
      - ``swr_cir_rd_if.reader``
-     - chain summary, power RAM and block-maximum reads
+     - chain summary, super-block maxima, power RAM and block-maximum reads
    * - ``out``
      - ``swr_vr_if.src``, ``T = fp_result_t``
      - combined first path of the measurement, to the refinement
@@ -100,7 +103,11 @@ Peak
 Block maxima
    Entry ``j`` (0 to 63) of the block-maximum table holds the largest power
    among samples ``j*B`` to ``j*B + B - 1``. At N = 64 each entry is one
-   sample.
+   sample. The table is a register file, read one entry at a time.
+
+Super-block maxima
+   ``rd.super_max[k]`` (k = 0 to 7) is the largest of block maxima ``8k`` to
+   ``8k + 7``. All eight are visible at once.
 
 Noise floor
    The tail window starts at ``s = tail_start mod N`` (the low ``log2n``
@@ -121,7 +128,7 @@ Noise floor
    * - Field
      - Value
    * - ``tag``, ``bw``, ``chain``, ``last_chain``, ``log2n``, ``bexp``
-     - ``in.info`` of the chain's last beat
+     - ``in.info`` of the chain's first beat
    * - ``sat``, ``ovf``
      - OR of ``in.info.sat`` and ``in.info.ovf`` over the chain's beats
    * - ``peak_pwr``, ``peak_idx``
@@ -133,9 +140,10 @@ Store handshake
 ~~~~~~~~~~~~~~~
 
 ``rd.sum_valid`` rises after the chain's last power word is written, and
-``rd.sum`` then holds steady. The detector may read the power RAM and the
-block-maximum table while ``rd.sum_valid`` is high. Both reads return data
-in the cycle after the request and hold it until the next read. Reads at
+``rd.sum`` and ``rd.super_max`` then hold steady. The detector may read the
+power RAM and the block-maximum table while ``rd.sum_valid`` is high. Both
+reads return data in the cycle after the request and hold it until the next
+read. Reads at
 other times return undefined data. The detector ends the chain with a
 one-cycle ``rd.release_chain``, which clears ``rd.sum_valid`` in the next
 cycle.
@@ -147,12 +155,27 @@ while the IFFT is held. Because the power RAM has one port, writes and reads
 never meet: writes happen only while ``rd.sum_valid`` is low, and reads are
 honoured only while it is high. ``in.ready`` does not depend on ``in.valid``.
 
+Fine response port
+~~~~~~~~~~~~~~~~~~
+
+The refinement keeps its fine response in the power RAM through ``fine``.
+A word of 36 bits at address ``a`` (0 to 127) is split over the two banks of
+the RAM, which hold the even and the odd power indices. The low 18 bits go
+to even index ``2a`` and the high 18 bits to odd index ``2a + 1``. One access
+is made per cycle (``fine.en``, with ``fine.we`` for a write), and read data
+follows one cycle after the request. The refinement may use the port only
+after the detector has released the last chain of a measurement and before
+the measurement ends. Power writes and detector reads take precedence, and
+the checker asserts that ``fine.en`` is never high while a chain is stored or
+read. A fine write overwrites power words, which is harmless because the
+next chain rewrites every word before it is read.
+
 Detection per chain
 ~~~~~~~~~~~~~~~~~~~
 
 The detector takes a chain when ``rd.sum_valid`` is high and it has no
-result waiting on ``out``. It samples ``cfg`` and ``cal`` at that moment, so
-change them only between measurements. The factors have these formats.
+result waiting on ``out``. It reads ``cfg`` and ``cal`` while it works on the
+chain, so change them only between measurements. The factors have these formats.
 
 .. list-table:: ``det_cfg_t`` fields
    :header-rows: 1
@@ -308,10 +331,23 @@ Throughput
 ~~~~~~~~~~
 
 The power unit accepts one beat per cycle and writes a sample's power at
-the third clock edge after the beat is accepted. The detector spends, per
-chain, about 40 cycles on the threshold and delay products, one cycle per
-block in the window up to the crossing block, and one cycle per power word
-read. It reads words only from the window start or the crossing block
-onward, at most 2B + 18 of them, and makes no pass over the whole RAM. With
-a window of 256 samples at 2048 points, a single-path chain holds the IFFT
-for 61 cycles.
+the third clock edge after the beat is accepted.
+
+The detector finds the crossing without a pass over the block table. It
+forms the threshold with two products of 10 cycles each, then compares the
+eight super-block maxima with it at once and picks the first super-block in
+window order that reaches it. It reads that super-block's block maxima in
+window order, one a cycle, up to the first that reaches the threshold, and
+then reads power words from that block onward to the crossing and the local
+peak. Only a block that the window enters part way can reach the threshold
+with no sample of the window crossing. The search then goes on from the
+next block, so it reads the block maxima of at most two super-blocks and
+the words of at most two blocks and the 15 samples after the crossing
+(at most 2B + 18 words).
+
+The detector releases the chain (``rd.release_chain``) as soon as its last
+power word has been read, and forms the calibrated time and combines the
+chain while the next chain streams in. At 2048 points the IFFT is held for
+about 45 cycles per chain when the crossing lies in the peak's super-block,
+and for at most about 110 cycles in the worst case, wherever the crossing
+lies in the window.

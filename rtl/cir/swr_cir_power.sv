@@ -13,12 +13,16 @@ module swr_cir_power
           swr_fine_if.store   fine
 );
 
-  localparam int unsigned SQ_W = 2 * CIR_W - 1;
-  localparam int unsigned SUM_W = SQ_W + 1;
+  localparam int unsigned HALF_W = CIR_W / 2;
+  localparam int unsigned PART_W = 2 * HALF_W + 1;
+  localparam int unsigned SUM_W = 2 * CIR_W;
   localparam int unsigned PWR_SHIFT = 11;
   localparam int unsigned NOISE_FRAC_W = 4;
   localparam int unsigned NOISE_SUM_W = PWR_W + MAX_LOG2N;
+  localparam int unsigned NOISE_HIGH_W = NOISE_SUM_W - PWR_W;
   localparam int unsigned BLOCK_W = $clog2(BLK_MAX_ENTRIES);
+  localparam int unsigned SUPER_ENTRIES = 8;
+  localparam int unsigned SUPER_W = $clog2(SUPER_ENTRIES);
   localparam int unsigned BLOCK_SHIFT_W = 3;
   localparam logic [PWR_W-1:0] PWR_MAX = '1;
   localparam int unsigned BANK_AW = IDX_W - 1;
@@ -31,26 +35,34 @@ module swr_cir_power
     S_HOLD
   } state_e;
 
-  typedef struct packed {
-    tag_t tag;
-    bw_e bw;
-    logic [LOG2N_W-1:0] log2n;
-    chain_t chain;
-    logic last_chain;
-    logic sat;
-    logic ovf;
-    logic [BEXP_W-1:0] bexp;
-  } beat_info_t;
-
   state_e                         state;
   logic                           ready_q;
   logic                           take;
+  logic                           first_beat;
   logic                           chain_open;
   logic                           release_chain;
+  logic                           clear_chain;
+  logic                           sum_valid;
+  cir_summary_t                   summary;
+
+  // Summary fields
+  tag_t                           chain_tag;
+  bw_e                            chain_bw;
+  chain_t                         chain_id;
+  logic                           chain_last;
+  logic         [    LOG2N_W-1:0] chain_log2n;
+  logic         [     BEXP_W-1:0] chain_bexp;
+  logic                           sat_any;
+  logic                           ovf_any;
+  logic         [      PWR_W-1:0] peak_pwr;
+  logic         [      IDX_W-1:0] peak_idx;
+  logic         [      PWR_W-1:0] noise_pwr_q;
 
   // Chain settings, captured with the first beat
   logic         [      IDX_W-1:0] tail_start_q;
-  logic         [    LOG2N_W-1:0] tail_log2len_q;
+  logic         [    LOG2N_W-1:0] tail_log2_q;
+  logic         [      IDX_W-1:0] idx_mask;
+  logic         [BLOCK_SHIFT_W-1:0] block_shift;
 
   // Stage 1: accepted beat
   logic                           s1_valid;
@@ -58,42 +70,25 @@ module swr_cir_power
   logic signed  [      CIR_W-1:0] s1_im;
   logic         [      IDX_W-1:0] s1_idx;
   logic                           s1_last;
-  beat_info_t                     s1_info;
 
-  // Stage 2: squares
+  // Stage 2: partial squares
   logic                           s2_valid;
-  logic         [       SQ_W-1:0] s2_sq_re;
-  logic         [       SQ_W-1:0] s2_sq_im;
+  logic         [     PART_W-1:0] s2_high;
+  logic         [     PART_W-1:0] s2_cross;
+  logic         [     PART_W-1:0] s2_low;
   logic         [      IDX_W-1:0] s2_idx;
   logic                           s2_last;
-  beat_info_t                     s2_info;
-  logic                           s2_in_tail;
-  logic         [    BLOCK_W-1:0] s2_block;
 
   // Stage 3: rounded power
   logic                           s3_valid;
   logic         [      PWR_W-1:0] s3_pwr;
   logic         [      IDX_W-1:0] s3_idx;
   logic                           s3_last;
-  beat_info_t                     s3_info;
   logic                           s3_in_tail;
-  logic         [    BLOCK_W-1:0] s3_block;
-
-  // Chain accumulators
-  logic         [      PWR_W-1:0] peak_pwr;
-  logic         [      IDX_W-1:0] peak_idx;
-  logic         [NOISE_SUM_W-1:0] noise_sum;
-  logic                           sat_any;
-  logic                           ovf_any;
-  logic         [      PWR_W-1:0] block_max      [BLK_MAX_ENTRIES];
-
-  logic                           sum_valid;
-  cir_summary_t                   summary;
-  logic         [      PWR_W-1:0] bmax_rd_data;
-  logic                           clear_chain;
 
   assign take = in.valid && ready_q;
   assign in.ready = ready_q;
+  assign first_beat = take && !chain_open && !abort;
   assign release_chain = rd.release_chain && sum_valid;
   assign clear_chain = abort || release_chain;
 
@@ -137,153 +132,129 @@ module swr_cir_power
     end
   end
 
-  // Capture the tail window with the first beat
+  // Capture the chain's side information and tail window with the first beat
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_start_q   <= '0;
-      tail_log2len_q <= '0;
-    end else if (take && !chain_open) begin
-      tail_start_q   <= cfg.tail_start;
-      tail_log2len_q <= cfg.tail_log2len;
+    if (first_beat) begin
+      tail_start_q <= cfg.tail_start;
+      tail_log2_q <= (cfg.tail_log2len < in.info.log2n) ? cfg.tail_log2len : in.info.log2n;
+      chain_tag <= in.info.tag;
+      chain_bw <= in.info.bw;
+      chain_id <= in.info.chain;
+      chain_last <= in.info.last_chain;
+      chain_log2n <= in.info.log2n;
+      chain_bexp <= in.info.bexp;
     end
   end
+
+  // Collect the saturation flags of every beat
+  always_ff @(posedge clk) begin
+    if (take) begin
+      sat_any <= in.info.sat || (chain_open && sat_any);
+      ovf_any <= in.info.ovf || (chain_open && ovf_any);
+    end
+  end
+
+  assign idx_mask = IDX_W'((1 << chain_log2n) - 1);
+  assign block_shift = BLOCK_SHIFT_W'(chain_log2n - LOG2N_W'(MIN_LOG2N));
 
   // Register the beat
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      s1_re <= in.re;
-      s1_im <= in.im;
-      s1_idx <= in.idx;
-      s1_last <= in.last;
-      s1_info.tag <= in.info.tag;
-      s1_info.bw <= in.info.bw;
-      s1_info.log2n <= in.info.log2n;
-      s1_info.chain <= in.info.chain;
-      s1_info.last_chain <= in.info.last_chain;
-      s1_info.sat <= in.info.sat;
-      s1_info.ovf <= in.info.ovf;
-      s1_info.bexp <= in.info.bexp;
-    end
-  end
-
-  // Locate the sample in the tail window and the block table
-  logic [IDX_W-1:0] s1_mask;
-  logic [IDX_W-1:0] s1_tail_offset;
-  logic [LOG2N_W-1:0] s1_tail_log2;
-  logic [BLOCK_SHIFT_W-1:0] s1_block_shift;
-
-  assign s1_mask = IDX_W'((1 << s1_info.log2n) - 1);
-  assign s1_tail_offset = (s1_idx - tail_start_q) & s1_mask;
-  assign s1_tail_log2 = (tail_log2len_q < s1_info.log2n) ? tail_log2len_q : s1_info.log2n;
-  assign s1_block_shift = BLOCK_SHIFT_W'(s1_info.log2n - LOG2N_W'(MIN_LOG2N));
-
-  // Square both parts
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
       s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_sq_re <= SQ_W'(s1_re * s1_re);
-      s2_sq_im <= SQ_W'(s1_im * s1_im);
-      s2_idx <= s1_idx;
-      s2_last <= s1_last;
-      s2_info <= s1_info;
-      s2_in_tail <= (s1_tail_offset >> s1_tail_log2) == '0;
-      s2_block <= BLOCK_W'(s1_idx >> s1_block_shift);
-    end
-  end
-
-  // Round and saturate the power
-  logic [SUM_W-1:0] s2_sum;
-  logic [PWR_W-1:0] s2_pwr;
-
-  assign s2_sum = SUM_W'(s2_sq_re) + SUM_W'(s2_sq_im) + SUM_W'(1 << (PWR_SHIFT - 1));
-  assign s2_pwr = s2_sum[SUM_W-1] ? PWR_MAX : s2_sum[PWR_SHIFT+:PWR_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
       s3_valid <= 1'b0;
     end else begin
+      s1_valid <= take;
+      s2_valid <= s1_valid;
       s3_valid <= s2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_pwr <= s2_pwr;
-      s3_idx <= s2_idx;
-      s3_last <= s2_last;
-      s3_info <= s2_info;
-      s3_in_tail <= s2_in_tail;
-      s3_block <= s2_block;
+    s1_re   <= in.re;
+    s1_im   <= in.im;
+    s1_idx  <= in.idx;
+    s1_last <= in.last;
+  end
+
+  // Split each magnitude into halves so that no stage holds a full square
+  logic [CIR_W-1:0] s1_mag_re;
+  logic [CIR_W-1:0] s1_mag_im;
+  logic [HALF_W-1:0] re_high;
+  logic [HALF_W-1:0] re_low;
+  logic [HALF_W-1:0] im_high;
+  logic [HALF_W-1:0] im_low;
+
+  assign s1_mag_re = s1_re[CIR_W-1] ? CIR_W'(-s1_re) : CIR_W'(s1_re);
+  assign s1_mag_im = s1_im[CIR_W-1] ? CIR_W'(-s1_im) : CIR_W'(s1_im);
+  assign re_high = s1_mag_re[CIR_W-1-:HALF_W];
+  assign re_low = s1_mag_re[HALF_W-1:0];
+  assign im_high = s1_mag_im[CIR_W-1-:HALF_W];
+  assign im_low = s1_mag_im[HALF_W-1:0];
+
+  always_ff @(posedge clk) begin
+    s2_high <= PART_W'(re_high * re_high) + PART_W'(im_high * im_high);
+    s2_cross <= PART_W'(re_high * re_low) + PART_W'(im_high * im_low);
+    s2_low <= PART_W'(re_low * re_low) + PART_W'(im_low * im_low);
+    s2_idx <= s1_idx;
+    s2_last <= s1_last;
+  end
+
+  // Round and saturate the power
+  logic [SUM_W-1:0] s2_sum;
+  logic [PWR_W-1:0] s2_pwr;
+  logic [IDX_W-1:0] s2_tail_offset;
+
+  assign s2_sum = (SUM_W'(s2_high) << (2 * HALF_W)) + (SUM_W'(s2_cross) << (HALF_W + 1)) +
+      SUM_W'(s2_low) + SUM_W'(1 << (PWR_SHIFT - 1));
+  assign s2_pwr = s2_sum[SUM_W-1] ? PWR_MAX : s2_sum[PWR_SHIFT+:PWR_W];
+  assign s2_tail_offset = (s2_idx - tail_start_q) & idx_mask;
+
+  always_ff @(posedge clk) begin
+    s3_pwr <= s2_pwr;
+    s3_idx <= s2_idx;
+    s3_last <= s2_last;
+    s3_in_tail <= (s2_tail_offset >> tail_log2_q) == '0;
+  end
+
+  // Track the peak
+  always_ff @(posedge clk) begin
+    if (first_beat) begin
+      peak_pwr <= '0;
+      peak_idx <= '1;
+    end else if (s3_valid && (s3_pwr > peak_pwr || (s3_pwr == peak_pwr && s3_idx < peak_idx))) begin
+      peak_pwr <= s3_pwr;
+      peak_idx <= s3_idx;
     end
   end
 
-  // Update peak, noise sum and flags
+  // Sum the tail window with the carry taken one cycle later
+  logic [     PWR_W-1:0] noise_low;
+  logic                  noise_carry;
+  logic [NOISE_HIGH_W-1:0] noise_high;
+  logic [NOISE_SUM_W-1:0] noise_sum;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_chain) begin
-      peak_pwr  <= '0;
-      peak_idx  <= '1;
-      noise_sum <= '0;
-      sat_any   <= 1'b0;
-      ovf_any   <= 1'b0;
-    end else if (s3_valid) begin
-      if (s3_pwr > peak_pwr || (s3_pwr == peak_pwr && s3_idx < peak_idx)) begin
-        peak_pwr <= s3_pwr;
-        peak_idx <= s3_idx;
+    if (first_beat) begin
+      noise_low   <= '0;
+      noise_carry <= 1'b0;
+      noise_high  <= '0;
+    end else begin
+      noise_high  <= noise_high + NOISE_HIGH_W'(noise_carry);
+      noise_carry <= 1'b0;
+      if (s3_valid && s3_in_tail) begin
+        {noise_carry, noise_low} <= {1'b0, noise_low} + {1'b0, s3_pwr};
       end
-      if (s3_in_tail) begin
-        noise_sum <= noise_sum + NOISE_SUM_W'(s3_pwr);
-      end
-      sat_any <= sat_any || s3_info.sat;
-      ovf_any <= ovf_any || s3_info.ovf;
     end
   end
 
-  // Share one table read between the update and the detector. A valid bit
-  // per entry stands in for clearing 1,536 flops at every chain start.
-  logic [BLK_MAX_ENTRIES-1:0] block_valid;
-  logic [BLOCK_W-1:0] table_addr;
-  logic [PWR_W-1:0] table_word;
-
-  assign table_addr = sum_valid ? rd.bmax_rd_addr : s3_block;
-  assign table_word = block_valid[table_addr] ? block_max[table_addr] : '0;
-
-  // Update the block maxima
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear_chain) begin
-      block_valid <= '0;
-    end else if (s3_valid) begin
-      block_valid[s3_block] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_valid && (!block_valid[s3_block] || s3_pwr > table_word)) begin
-      block_max[s3_block] <= s3_pwr;
-    end
-  end
+  assign noise_sum = {noise_high + NOISE_HIGH_W'(noise_carry), noise_low};
 
   // Form the noise mean
-  logic [LOG2N_W-1:0] noise_log2;
   logic [NOISE_SUM_W+NOISE_FRAC_W-1:0] noise_scaled;
   logic [PWR_W-1:0] noise_pwr;
 
-  assign noise_log2 = (tail_log2len_q < summary.log2n) ? tail_log2len_q : summary.log2n;
-  assign noise_scaled = {noise_sum, NOISE_FRAC_W'(0)} >> noise_log2;
+  assign noise_scaled = {noise_sum, NOISE_FRAC_W'(0)} >> tail_log2_q;
   assign noise_pwr = (noise_scaled > (NOISE_SUM_W + NOISE_FRAC_W)'(PWR_MAX)) ?
       PWR_MAX : noise_scaled[PWR_W-1:0];
 
@@ -297,25 +268,91 @@ module swr_cir_power
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid && s3_last) begin
-      summary.tag <= s3_info.tag;
-      summary.bw <= s3_info.bw;
-      summary.chain <= s3_info.chain;
-      summary.last_chain <= s3_info.last_chain;
-      summary.log2n <= s3_info.log2n;
-      summary.bexp <= s3_info.bexp;
-    end
     if (state == S_FINISH) begin
-      summary.sat <= sat_any;
-      summary.ovf <= ovf_any;
-      summary.peak_pwr <= peak_pwr;
-      summary.peak_idx <= peak_idx;
-      summary.noise_pwr <= noise_pwr;
+      noise_pwr_q <= noise_pwr;
     end
+  end
+
+  always_comb begin
+    summary.tag = chain_tag;
+    summary.bw = chain_bw;
+    summary.chain = chain_id;
+    summary.last_chain = chain_last;
+    summary.log2n = chain_log2n;
+    summary.bexp = chain_bexp;
+    summary.sat = sat_any;
+    summary.ovf = ovf_any;
+    summary.peak_pwr = peak_pwr;
+    summary.peak_idx = peak_idx;
+    summary.noise_pwr = noise_pwr_q;
   end
 
   assign rd.sum_valid = sum_valid;
   assign rd.sum = summary;
+
+  // Update the super-block maxima
+  logic [SUPER_ENTRIES-1:0][PWR_W-1:0] super_max;
+  logic [BLOCK_W-1:0] s2_block;
+  logic [BLOCK_W-1:0] s3_block;
+  logic [SUPER_W-1:0] s3_super;
+
+  assign s2_block = BLOCK_W'(s2_idx >> block_shift);
+  assign s3_block = BLOCK_W'(s3_idx >> block_shift);
+  assign s3_super = s3_block[BLOCK_W-1-:SUPER_W];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SUPER_ENTRIES; entry++) begin
+      if (first_beat) begin
+        super_max[entry] <= '0;
+      end else if (s3_valid && s3_super == SUPER_W'(entry) && s3_pwr > super_max[entry]) begin
+        super_max[entry] <= s3_pwr;
+      end
+    end
+  end
+
+  assign rd.super_max = super_max;
+
+  // Update the block maxima, read at stage 2 and written at stage 3. A valid
+  // bit per entry stands in for clearing the table at every chain start, and
+  // the word written in the previous cycle bypasses a read of the same entry.
+  logic [BLK_MAX_ENTRIES-1:0] block_valid;
+  logic [PWR_W-1:0] bmax_rdata;
+  logic [PWR_W-1:0] block_prior;
+  logic [PWR_W-1:0] block_new;
+  logic [PWR_W-1:0] block_last;
+  logic block_bypass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || first_beat) begin
+      block_valid <= '0;
+    end else if (s3_valid) begin
+      block_valid[s3_block] <= 1'b1;
+    end
+  end
+
+  assign block_prior = block_bypass ? block_last : bmax_rdata;
+  assign block_new = (!block_valid[s3_block] || s3_pwr > block_prior) ? s3_pwr : block_prior;
+
+  always_ff @(posedge clk) begin
+    block_bypass <= s2_valid && s3_valid && (s2_block == s3_block);
+    block_last   <= block_new;
+  end
+
+  swr_ram_1r1w #(
+      .DEPTH(BLK_MAX_ENTRIES),
+      .WIDTH(PWR_W),
+      .MACRO(1'b1)
+  ) u_block_max (
+      .clk  (clk),
+      .re   (s2_valid || rd.bmax_rd_en),
+      .raddr(sum_valid ? rd.bmax_rd_addr : s2_block),
+      .rdata(bmax_rdata),
+      .we   (s3_valid),
+      .waddr(s3_block),
+      .wdata(block_new)
+  );
+
+  assign rd.bmax_rd_data = bmax_rdata;
 
   // Share the power RAM between the power writes, the detector and the fine port.
   // The RAM is two banks by the index's low bit, so the fine port can reach one
@@ -373,14 +410,5 @@ module swr_cir_power
 
   assign rd.pwr_rd_data = bank_rdata[pwr_bank_q];
   assign fine.rdata = {bank_rdata[1][FINE_HALF_W-1:0], bank_rdata[0][FINE_HALF_W-1:0]};
-
-  // Read the block maxima
-  always_ff @(posedge clk) begin
-    if (rd.bmax_rd_en) begin
-      bmax_rd_data <= table_word;
-    end
-  end
-
-  assign rd.bmax_rd_data = bmax_rd_data;
 
 endmodule

@@ -18,170 +18,168 @@ module swr_fp_detect
   localparam int unsigned POS_W = IDX_W + 1;
   localparam int unsigned DELAY_W = IDX_W + 2;
   localparam int unsigned BLOCK_W = $clog2(BLK_MAX_ENTRIES);
+  localparam int unsigned SUPER_ENTRIES = 8;
+  localparam int unsigned SUPER_W = $clog2(SUPER_ENTRIES);
+  localparam int unsigned PICK_W = SUPER_W + 1;
+  localparam int unsigned PICKS = SUPER_ENTRIES + 1;
+  localparam int unsigned EXT_W = BLOCK_W + 1;
+  localparam int unsigned SHIFT_W = 3;
   localparam int unsigned THRESH_W = PWR_W + 4;
   localparam int unsigned LOG_W = 8;
   localparam int unsigned TIME_W = 32;
   localparam int unsigned SNR_OFFSET = 32;
   localparam int unsigned LOCAL_SPAN = 16;
+  localparam int unsigned DIST_W = $clog2(LOCAL_SPAN);
 
-  // Sequential multiplier widths, two multiplier bits per step
+  // Booth multiplier widths, two multiplier bits per step
   localparam int unsigned MULT_A_W = PWR_W + 1;
   localparam int unsigned MULT_B_W = 16;
-  localparam int unsigned MULT_P_W = MULT_A_W + MULT_B_W + 2;
-  localparam int unsigned MULT_STEPS = MULT_B_W / 2;
+  localparam int unsigned MULT_ACC_W = MULT_A_W + 2;
+  localparam int unsigned MULT_LOW_W = MULT_B_W + 2;
+  localparam int unsigned MULT_P_W = MULT_ACC_W + MULT_LOW_W;
+  localparam int unsigned MULT_STEPS = MULT_LOW_W / 2;
   localparam int unsigned MULT_COUNT_W = $clog2(MULT_STEPS + 1);
 
   typedef enum logic [3:0] {
     S_IDLE,
     S_MUL_NOISE,
     S_MUL_PEAK,
-    S_SETUP,
-    S_SCAN,
+    S_PICK,
+    S_BLOCKS,
     S_READ,
-    S_LOG,
-    S_SNR,
+    S_DONE,
     S_MUL_TIME,
-    S_COMBINE,
-    S_RELEASE
+    S_COMBINE
   } state_e;
 
   state_e state;
-
-  logic [IDX_W:0] wrap_sum;
-  logic wrapped;
-  logic signed [DELAY_W-1:0] cross_delay;
-  logic signed [DELAY_W-1:0] peak_delay;
-  logic [LOG_W-1:0] log_fp;
-  logic [LOG_W-1:0] log_noise;
-  logic [LOG_W-1:0] log_peak;
-  logic [IDX_W-1:0] spacing;
-  logic [SNR_W-1:0] snr;
-  logic [LOS_W-1:0] los_ratio;
-
-  // Capture the chain summary and settings
-  cir_summary_t chain_sum;
-  det_cfg_t chain_cfg;
-  logic signed [CAL_W-1:0] chain_rx_cal;
-
   logic take;
-  cir_summary_t summary_in;
 
   assign take = (state == S_IDLE) && rd.sum_valid && !out.valid;
-  assign summary_in = rd.sum;
+
+  // Capture the chain's identity, which outlives the early release
+  tag_t chain_tag;
+  bw_e chain_bw;
+  chain_t chain_id;
+  logic chain_last;
+  logic [LOG2N_W-1:0] chain_log2n;
+  logic [BEXP_W-1:0] chain_bexp;
+  logic chain_sat;
+  logic chain_ovf;
 
   always_ff @(posedge clk) begin
     if (take) begin
-      chain_sum <= summary_in;
-      chain_cfg <= cfg;
-      chain_rx_cal <= cal.rx_cal[{summary_in.chain, summary_in.bw}];
+      chain_tag <= rd.sum.tag;
+      chain_bw <= rd.sum.bw;
+      chain_id <= rd.sum.chain;
+      chain_last <= rd.sum.last_chain;
+      chain_log2n <= rd.sum.log2n;
+      chain_bexp <= rd.sum.bexp;
+      chain_sat <= rd.sum.sat;
+      chain_ovf <= rd.sum.ovf;
     end
   end
 
   // Size the window and the blocks
-  logic [IDX_W-1:0] idx_mask;
   logic [POS_W-1:0] size;
-  logic [POS_W-1:0] window_len;
-  logic [POS_W-1:0] window_last;
-  logic [IDX_W-1:0] window_start;
-  logic [2:0] block_shift;
+  logic [IDX_W-1:0] idx_mask;
+  logic [SHIFT_W-1:0] block_shift;
   logic [IDX_W-1:0] block_mask;
-  logic [POS_W-1:0] block_size;
   logic [POS_W-1:0] window_clamped;
+  logic [IDX_W-1:0] window_last;
+  logic [IDX_W-1:0] window_start;
+  logic [IDX_W-1:0] start_offset;
+  logic [BLOCK_W-1:0] head_block;
+  logic [SUPER_W-1:0] head_low;
+  logic [EXT_W-1:0] block_count;
+  logic [PICK_W-1:0] last_slot;
 
-  assign size = POS_W'(1) << chain_sum.log2n;
+  assign size = POS_W'(1) << chain_log2n;
   assign idx_mask = IDX_W'(size - 1'b1);
-  assign window_clamped = (chain_cfg.window == '0) ? POS_W'(1) : POS_W'(chain_cfg.window);
-  assign block_shift = 3'(chain_sum.log2n - LOG2N_W'(MIN_LOG2N));
-  assign block_size = POS_W'(1) << block_shift;
-  assign block_mask = IDX_W'(block_size - 1'b1);
+  assign block_shift = SHIFT_W'(chain_log2n - LOG2N_W'(MIN_LOG2N));
+  assign block_mask = IDX_W'((POS_W'(1) << block_shift) - 1'b1);
+  assign window_clamped = (cfg.window == '0) ? POS_W'(1) : POS_W'(cfg.window);
+  assign start_offset = window_start & block_mask;
+  assign head_block = BLOCK_W'(window_start >> block_shift);
+  assign head_low = head_block[SUPER_W-1:0];
 
+  // Settle the window geometry over the threshold products, one step a cycle
   always_ff @(posedge clk) begin
     if (state == S_MUL_NOISE) begin
-      window_len <= (window_clamped < size) ? window_clamped : size;
+      window_last <= IDX_W'(((window_clamped < size) ? window_clamped : size) - 1'b1);
+      window_start <= (rd.sum.peak_idx - window_last) & idx_mask;
+    end
+    if (state == S_MUL_PEAK) begin
+      block_count <= EXT_W'((POS_W'(start_offset) + POS_W'(window_last)) >> block_shift) + 1'b1;
+      last_slot <= PICK_W'((EXT_W'(head_low) + block_count - 1'b1) >> SUPER_W);
     end
   end
 
-  assign window_last  = window_len - 1'b1;
-  assign window_start = (chain_sum.peak_idx - IDX_W'(window_last)) & idx_mask;
-
-  // Multiply two bits per step, most significant first. The three products
-  // per chain use this local unit rather than the shared multiplier, so the
-  // IFFT is never held while another unit owns it.
+  // Multiply by radix-4 Booth digits, least significant first
   logic mult_start;
   logic signed [MULT_A_W-1:0] mult_a_in;
   logic [MULT_B_W-1:0] mult_b_in;
-  logic signed [MULT_A_W+1:0] mult_a1;
-  logic signed [MULT_A_W+1:0] mult_a3;
-  logic [MULT_B_W-1:0] mult_b;
-  logic signed [MULT_P_W-1:0] mult_acc;
+  logic signed [MULT_A_W-1:0] mult_a;
+  logic signed [MULT_ACC_W-1:0] mult_acc;
+  logic [MULT_LOW_W-1:0] mult_low;
+  logic mult_prev;
   logic [MULT_COUNT_W-1:0] mult_count;
   logic mult_busy;
-  logic mult_done;
-  logic signed [MULT_A_W+1:0] mult_a1_in;
-  logic signed [MULT_A_W+1:0] mult_a3_in;
-  logic signed [MULT_A_W+1:0] mult_addend;
+  logic mult_ready;
+  logic signed [MULT_P_W-1:0] mult_result;
+  logic [2:0] booth_digit;
+  logic booth_negate;
+  logic signed [MULT_ACC_W-1:0] booth_multiple;
+  logic signed [MULT_ACC_W-1:0] booth_sum;
 
-  function automatic logic signed [MULT_A_W+1:0] radix4_addend(
-      logic [1:0] digit, logic signed [MULT_A_W+1:0] times_one,
-      logic signed [MULT_A_W+1:0] times_three);
-    unique case (digit)
-      2'd0: return '0;
-      2'd1: return times_one;
-      2'd2: return times_one <<< 1;
-      default: return times_three;
+  assign booth_digit = {mult_low[1:0], mult_prev};
+  assign booth_negate = booth_digit[2] && (booth_digit != 3'b111);
+
+  always_comb begin
+    unique case (booth_digit)
+      3'b001, 3'b010, 3'b101, 3'b110: booth_multiple = MULT_ACC_W'(mult_a);
+      3'b011, 3'b100: booth_multiple = MULT_ACC_W'(mult_a) <<< 1;
+      default: booth_multiple = '0;
     endcase
-  endfunction
+  end
 
-  assign mult_a1_in = (MULT_A_W + 2)'(mult_a_in);
-  assign mult_a3_in = mult_a1_in + (mult_a1_in <<< 1);
+  assign booth_sum = mult_acc + (booth_negate ? ~booth_multiple : booth_multiple) +
+      MULT_ACC_W'(booth_negate);
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       mult_busy  <= 1'b0;
+      mult_ready <= 1'b0;
       mult_count <= '0;
-    end else if (mult_start) begin
-      mult_busy  <= 1'b1;
-      mult_count <= MULT_COUNT_W'(MULT_STEPS);
-    end else if (mult_busy) begin
-      mult_count <= mult_count - 1'b1;
-      mult_busy  <= (mult_count != MULT_COUNT_W'(1));
+    end else begin
+      mult_ready <= mult_busy && (mult_count == MULT_COUNT_W'(1));
+      if (mult_start) begin
+        mult_busy  <= 1'b1;
+        mult_count <= MULT_COUNT_W'(MULT_STEPS);
+      end else if (mult_busy) begin
+        mult_busy  <= (mult_count != MULT_COUNT_W'(1));
+        mult_count <= mult_count - 1'b1;
+      end
     end
   end
 
-  // Select each addend a cycle before the step that adds it, so the digit
-  // decode stays off the accumulator path
   always_ff @(posedge clk) begin
     if (mult_start) begin
-      mult_a1 <= mult_a1_in;
-      mult_a3 <= mult_a3_in;
-      mult_b <= mult_b_in << 2;
-      mult_addend <= radix4_addend(mult_b_in[MULT_B_W-1-:2], mult_a1_in, mult_a3_in);
+      mult_a <= mult_a_in;
       mult_acc <= '0;
+      mult_low <= MULT_LOW_W'(mult_b_in);
+      mult_prev <= 1'b0;
     end else if (mult_busy) begin
-      mult_acc <= (mult_acc <<< 2) + MULT_P_W'(mult_addend);
-      mult_addend <= radix4_addend(mult_b[MULT_B_W-1-:2], mult_a1, mult_a3);
-      mult_b <= mult_b << 2;
+      mult_acc <= booth_sum >>> 2;
+      mult_low <= {booth_sum[1:0], mult_low[MULT_LOW_W-1:2]};
+      mult_prev <= mult_low[1];
     end
   end
 
-  assign mult_done = mult_busy && (mult_count == MULT_COUNT_W'(1));
+  assign mult_result = {mult_acc, mult_low};
 
-  // Form the threshold
-  logic [THRESH_W-1:0] noise_thresh;
-  logic [THRESH_W-1:0] thresh;
+  // Start each product as its state begins
   logic mult_started;
-  logic signed [MULT_P_W-1:0] mult_result;
-
-  // Flag the product one cycle after the last step
-  logic mult_ready;
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      mult_ready <= 1'b0;
-    end else begin
-      mult_ready <= mult_done;
-    end
-  end
-  assign mult_result = mult_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -193,6 +191,8 @@ module swr_fp_detect
     end
   end
 
+  logic signed [DELAY_W-1:0] cross_delay;
+
   always_comb begin
     mult_start = 1'b0;
     mult_a_in  = '0;
@@ -200,110 +200,140 @@ module swr_fp_detect
     unique case (state)
       S_MUL_NOISE: begin
         mult_start = !mult_started;
-        mult_a_in  = MULT_A_W'(chain_sum.noise_pwr);
-        mult_b_in  = chain_cfg.noise_k;
+        mult_a_in  = MULT_A_W'(rd.sum.noise_pwr);
+        mult_b_in  = cfg.noise_k;
       end
       S_MUL_PEAK: begin
         mult_start = !mult_started;
-        mult_a_in  = MULT_A_W'(chain_sum.peak_pwr);
-        mult_b_in  = chain_cfg.peak_f;
+        mult_a_in  = MULT_A_W'(rd.sum.peak_pwr);
+        mult_b_in  = cfg.peak_f;
       end
       S_MUL_TIME: begin
         mult_start = !mult_started;
         mult_a_in  = MULT_A_W'(cross_delay);
-        mult_b_in  = sample_period_ps(chain_sum.bw);
+        mult_b_in  = sample_period_ps(chain_bw);
       end
       default: ;
     endcase
   end
 
+  // Form the threshold
+  logic [THRESH_W-1:0] thresh;
+  logic [THRESH_W-1:0] peak_thresh;
+
+  assign peak_thresh = THRESH_W'(mult_result >>> 16);
+
   always_ff @(posedge clk) begin
     if (state == S_MUL_NOISE && mult_ready) begin
-      noise_thresh <= THRESH_W'(mult_result >>> 12);
+      thresh <= THRESH_W'(mult_result >>> 12);
     end
-    if (state == S_MUL_PEAK && mult_ready) begin
-      thresh <= (THRESH_W'(mult_result >>> 16) > noise_thresh) ? THRESH_W'(mult_result >>> 16) : noise_thresh;
+    if (state == S_MUL_PEAK && mult_ready && peak_thresh > thresh) begin
+      thresh <= peak_thresh;
     end
   end
 
-  // Walk the window one block segment at a time
-  logic [POS_W-1:0] scan_pos;
-  logic [IDX_W-1:0] scan_idx;
-  logic scan_issue;
-  logic [POS_W-1:0] scan_next_pos;
-  logic [IDX_W-1:0] scan_next_idx;
-  logic [BLOCK_W-1:0] scan_block;
-  logic scan_is_last;
+  // Compare one word with the threshold, either a block maximum or a sample
+  logic [PWR_W-1:0] compare_word;
+  logic compare_hit;
 
-  assign scan_next_pos = scan_pos + block_size - POS_W'(scan_idx & block_mask);
-  assign scan_next_idx = (scan_idx + IDX_W'(block_size) - (scan_idx & block_mask)) & idx_mask;
-  assign scan_is_last = (scan_next_pos >= window_len);
-  assign scan_block = BLOCK_W'(scan_idx >> block_shift);
+  assign compare_word = (state == S_BLOCKS) ? rd.bmax_rd_data : rd.pwr_rd_data;
+  assign compare_hit = {4'd0, compare_word} >= thresh;
 
-  // Test the block maximum of each segment
-  logic segment_valid;
-  logic [POS_W-1:0] segment_pos;
-  logic [IDX_W-1:0] segment_idx;
-  logic [POS_W-1:0] segment_next_pos;
-  logic [IDX_W-1:0] segment_next_idx;
-  logic segment_last;
-  logic segment_hit;
+  // Pick the first super-block at or after the cursor that reaches the
+  // threshold. Slots count super-blocks from the window's first one, and
+  // slot 8 is that super-block again when the window goes round the CIR.
+  logic [EXT_W-1:0] cursor;
+  logic [SUPER_ENTRIES-1:0] super_hit;
+  logic [PICKS-1:0] slot_hit;
+  logic [PICK_W-1:0] cursor_slot;
+  logic [PICK_W-1:0] pick_slot;
+  logic pick_any;
+  logic [EXT_W-1:0] pick_cursor;
 
-  assign segment_hit = segment_valid && ({4'd0, rd.bmax_rd_data} >= thresh);
+  assign cursor_slot = PICK_W'((EXT_W'(head_low) + cursor) >> SUPER_W);
 
-  // Read the hit segment word by word
-  logic [POS_W-1:0] read_end_pos;
-  logic read_end_last;
-  logic [POS_W-1:0] resume_pos;
-  logic [IDX_W-1:0] resume_idx;
+  always_comb begin
+    for (int entry = 0; entry < SUPER_ENTRIES; entry++) begin
+      super_hit[entry] = {4'd0, rd.super_max[entry]} >= thresh;
+    end
+    for (int index = 0; index < PICKS; index++) begin
+      slot_hit[index] = super_hit[SUPER_W'(head_block[BLOCK_W-1-:SUPER_W] + SUPER_W'(index))] &&
+          (PICK_W'(index) >= cursor_slot) && (PICK_W'(index) <= last_slot);
+    end
+    pick_any  = 1'b0;
+    pick_slot = '0;
+    for (int index = PICKS - 1; index >= 0; index--) begin
+      if (slot_hit[index]) begin
+        pick_any  = 1'b1;
+        pick_slot = PICK_W'(index);
+      end
+    end
+    pick_cursor = (pick_slot == cursor_slot) ? cursor :
+        EXT_W'({pick_slot, SUPER_W'(0)}) - EXT_W'(head_low);
+  end
+
+  // Read the block maxima of the picked super-block in window order
+  logic block_issue;
+  logic block_valid;
+  logic [EXT_W-1:0] block_ext;
+  logic [EXT_W-1:0] cursor_next;
+  logic block_more;
+  logic block_found;
+
+  assign cursor_next = cursor + 1'b1;
+  assign block_more = (SUPER_W'(EXT_W'(head_low) + cursor_next) != '0) &&
+      (cursor_next < block_count);
+  assign block_found = (state == S_BLOCKS) && block_valid && compare_hit;
+
+  assign rd.bmax_rd_en = (state == S_BLOCKS) && block_issue;
+  assign rd.bmax_rd_addr = head_block + BLOCK_W'(cursor);
+
+  // Read the samples of the hit block, then on to the local peak
+  logic [EXT_W-1:0] hit_ext;
+  logic [POS_W-1:0] hit_first;
   logic [POS_W-1:0] read_pos;
-  logic [IDX_W-1:0] read_idx;
   logic read_issue;
   logic word_valid;
   logic [POS_W-1:0] word_pos;
-  logic [IDX_W-1:0] word_idx;
+  logic word_block_end;
   logic [PWR_W-1:0] word_pwr;
-  logic word_cross;
 
-  assign word_pwr   = rd.pwr_rd_data;
-  assign word_cross = ({4'd0, word_pwr} >= thresh);
+  assign hit_first = (block_ext == '0) ? '0 :
+      (POS_W'(block_ext) << block_shift) - POS_W'(start_offset);
+  assign word_pwr = rd.pwr_rd_data;
 
   // Find the crossing and the local peak
   logic found;
+  logic have_path;
   logic [POS_W-1:0] cross_pos;
-  logic [IDX_W-1:0] cross_idx;
   logic [POS_W-1:0] candidate_pos;
   logic [PWR_W-1:0] candidate_pwr;
-  logic have_path;
-
   logic search_done;
   logic search_miss;
-  logic search_none;
   logic [POS_W-1:0] local_pos;
   logic [PWR_W-1:0] local_pwr;
 
   always_comb begin
     search_done = 1'b0;
     search_miss = 1'b0;
-    search_none = 1'b0;
     local_pos   = candidate_pos;
     local_pwr   = candidate_pwr;
     if (state == S_READ && word_valid) begin
       if (!found) begin
-        if (word_cross) begin
+        if (compare_hit) begin
           local_pos   = word_pos;
           local_pwr   = word_pwr;
-          search_done = (word_pos == window_last);
-        end else if (word_pos == read_end_pos) begin
-          search_miss = !read_end_last;
-          search_none = read_end_last;
+          search_done = (word_pos == POS_W'(window_last));
+        end else if (word_block_end || word_pos == POS_W'(window_last)) begin
+          search_miss = 1'b1;
         end
       end else if (word_pwr < candidate_pwr) begin
         search_done = 1'b1;
       end else begin
         local_pos = word_pos;
         local_pwr = word_pwr;
-        search_done = (word_pos == window_last) || (word_pos == cross_pos + POS_W'(LOCAL_SPAN - 1));
+        search_done = (word_pos == POS_W'(window_last)) ||
+            (word_pos == cross_pos + POS_W'(LOCAL_SPAN - 1));
       end
     end
   end
@@ -316,88 +346,73 @@ module swr_fp_detect
       unique case (state)
         S_IDLE: if (take) state <= S_MUL_NOISE;
         S_MUL_NOISE: if (mult_ready) state <= S_MUL_PEAK;
-        S_MUL_PEAK: if (mult_ready) state <= S_SETUP;
-        S_SETUP: state <= S_SCAN;
-        S_SCAN: begin
-          if (segment_hit) begin
+        S_MUL_PEAK: if (mult_ready) state <= S_PICK;
+        S_PICK: state <= (pick_any && cursor < block_count) ? S_BLOCKS : S_DONE;
+        S_BLOCKS: begin
+          if (block_found) begin
             state <= S_READ;
-          end else if (segment_valid && segment_last) begin
-            state <= S_LOG;
+          end else if (block_valid && !block_issue) begin
+            state <= S_PICK;
           end
         end
         S_READ: begin
-          if (search_done || search_none) begin
-            state <= S_LOG;
+          if (search_done) begin
+            state <= S_DONE;
           end else if (search_miss) begin
-            state <= S_SCAN;
+            state <= S_PICK;
           end
         end
-        S_LOG: state <= S_SNR;
-        S_SNR: state <= have_path ? S_MUL_TIME : S_COMBINE;
+        S_DONE: state <= S_MUL_TIME;
         S_MUL_TIME: if (mult_ready) state <= S_COMBINE;
-        S_COMBINE: state <= S_RELEASE;
-        S_RELEASE: state <= S_IDLE;
+        S_COMBINE: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
     end
   end
 
-  // Issue block-maximum reads, one segment per cycle
+  // Move the block cursor
+  always_ff @(posedge clk) begin
+    if (state == S_MUL_PEAK) begin
+      cursor <= '0;
+    end else if (state == S_PICK) begin
+      cursor <= pick_cursor;
+    end else if (state == S_BLOCKS && block_issue) begin
+      cursor <= cursor_next;
+    end else if (state == S_READ && search_miss) begin
+      cursor <= hit_ext + 1'b1;
+    end
+    if (state == S_BLOCKS && block_issue) begin
+      block_ext <= cursor;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      scan_issue <= 1'b0;
-      segment_valid <= 1'b0;
-    end else if (state == S_SETUP) begin
-      scan_issue <= 1'b1;
-      segment_valid <= 1'b0;
-    end else if (state == S_READ && search_miss) begin
-      scan_issue <= 1'b1;
-      segment_valid <= 1'b0;
-    end else if (state == S_SCAN && !segment_hit) begin
-      segment_valid <= scan_issue;
-      if (scan_issue && scan_is_last) begin
-        scan_issue <= 1'b0;
-      end
+      block_issue <= 1'b0;
+      block_valid <= 1'b0;
+    end else if (state == S_PICK) begin
+      block_issue <= 1'b1;
+      block_valid <= 1'b0;
+    end else if (state == S_BLOCKS && !block_found) begin
+      block_issue <= block_issue && block_more;
+      block_valid <= block_issue;
     end else begin
-      scan_issue <= 1'b0;
-      segment_valid <= 1'b0;
+      block_issue <= 1'b0;
+      block_valid <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state == S_SETUP) begin
-      scan_pos <= '0;
-      scan_idx <= window_start;
-    end else if (state == S_READ && search_miss) begin
-      scan_pos <= resume_pos;
-      scan_idx <= resume_idx;
-    end else if (state == S_SCAN && scan_issue) begin
-      scan_pos <= scan_next_pos;
-      scan_idx <= scan_next_idx;
-    end
-    if (state == S_SCAN && scan_issue) begin
-      segment_pos <= scan_pos;
-      segment_idx <= scan_idx;
-      segment_next_pos <= scan_next_pos;
-      segment_next_idx <= scan_next_idx;
-      segment_last <= scan_is_last;
-    end
-  end
-
-  assign rd.bmax_rd_en   = (state == S_SCAN) && scan_issue;
-  assign rd.bmax_rd_addr = scan_block;
-
-  // Issue power reads from the hit segment onward
+  // Issue power reads from the hit block onward
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       read_issue <= 1'b0;
       word_valid <= 1'b0;
-    end else if (state == S_SCAN && segment_hit) begin
+    end else if (block_found) begin
       read_issue <= 1'b1;
       word_valid <= 1'b0;
-    end else if (state == S_READ && !(search_done || search_miss || search_none)) begin
+    end else if (state == S_READ && !(search_done || search_miss)) begin
       word_valid <= read_issue;
-      if (read_issue && read_pos == window_last) begin
+      if (read_issue && read_pos == POS_W'(window_last)) begin
         read_issue <= 1'b0;
       end
     end else begin
@@ -407,25 +422,20 @@ module swr_fp_detect
   end
 
   always_ff @(posedge clk) begin
-    if (state == S_SCAN && segment_hit) begin
-      read_pos <= segment_pos;
-      read_idx <= segment_idx;
-      read_end_pos <= segment_last ? window_last : segment_next_pos - 1'b1;
-      read_end_last <= segment_last;
-      resume_pos <= segment_next_pos;
-      resume_idx <= segment_next_idx;
+    if (block_found) begin
+      hit_ext  <= block_ext;
+      read_pos <= hit_first;
     end else if (state == S_READ && read_issue) begin
       read_pos <= read_pos + 1'b1;
-      read_idx <= (read_idx + 1'b1) & idx_mask;
     end
     if (state == S_READ && read_issue) begin
       word_pos <= read_pos;
-      word_idx <= read_idx;
+      word_block_end <= (rd.pwr_rd_addr & block_mask) == block_mask;
     end
   end
 
   assign rd.pwr_rd_en   = (state == S_READ) && read_issue;
-  assign rd.pwr_rd_addr = read_idx;
+  assign rd.pwr_rd_addr = (window_start + IDX_W'(read_pos)) & idx_mask;
 
   // Track the crossing and the local peak
   always_ff @(posedge clk) begin
@@ -433,10 +443,9 @@ module swr_fp_detect
       found <= 1'b0;
       have_path <= 1'b0;
     end else if (state == S_READ && word_valid) begin
-      if (!found && word_cross) begin
+      if (!found && compare_hit) begin
         found <= 1'b1;
         cross_pos <= word_pos;
-        cross_idx <= word_idx;
       end
       have_path <= search_done;
       candidate_pos <= local_pos;
@@ -458,52 +467,104 @@ module swr_fp_detect
     return (value == '0) ? '0 : {msb, mantissa};
   endfunction
 
-  assign wrap_sum = {1'b0, cross_idx} + {1'b0, chain_cfg.precursor};
+  // Share one log unit between the noise floor, the peak and the first path,
+  // and keep the summary's two, which are gone once the chain is released
+  logic [PWR_W-1:0] log_in;
+  logic [LOG_W-1:0] log_out;
+  logic [LOG_W-1:0] log_noise;
+  logic [LOG_W-1:0] log_peak;
+
+  always_comb begin
+    unique case (state)
+      S_MUL_NOISE: log_in = rd.sum.noise_pwr;
+      S_MUL_PEAK: log_in = rd.sum.peak_pwr;
+      default: log_in = candidate_pwr;
+    endcase
+  end
+
+  assign log_out = log8(log_in);
 
   always_ff @(posedge clk) begin
-    if (state == S_LOG) begin
-      wrapped <= (wrap_sum >= (IDX_W + 1)'(size));
-      cross_delay <= (wrap_sum >= (IDX_W + 1)'(size)) ?
-          DELAY_W'(cross_idx) - DELAY_W'(size) : DELAY_W'(cross_idx);
-      peak_delay <= ((wrap_sum >= (IDX_W + 1)'(size)) ?
-          DELAY_W'(cross_idx) - DELAY_W'(size) : DELAY_W'(cross_idx)) +
-          DELAY_W'(candidate_pos - cross_pos);
-      log_fp <= log8(candidate_pwr);
-      log_noise <= log8(chain_sum.noise_pwr);
-      log_peak <= log8(chain_sum.peak_pwr);
-      spacing <= IDX_W'(window_last - candidate_pos);
+    if (state == S_MUL_NOISE) begin
+      log_noise <= log_out;
+    end
+    if (state == S_MUL_PEAK) begin
+      log_peak <= log_out;
     end
   end
 
-  // Clamp the SNR at zero
+  // Locate the first path in the CIR and release the chain
+  logic [IDX_W-1:0] cross_idx;
+  logic [IDX_W:0] wrap_sum;
+  logic wrap_now;
+  logic wrapped;
+  logic [DIST_W-1:0] local_dist;
+  logic [IDX_W-1:0] spacing;
+
+  assign cross_idx = (window_start + IDX_W'(cross_pos)) & idx_mask;
+  assign wrap_sum = {1'b0, cross_idx} + {1'b0, cfg.precursor};
+  assign wrap_now = wrap_sum >= (IDX_W + 1)'(size);
+
+  always_ff @(posedge clk) begin
+    if (state == S_DONE) begin
+      wrapped <= wrap_now;
+      cross_delay <= wrap_now ? DELAY_W'(cross_idx) - DELAY_W'(size) : DELAY_W'(cross_idx);
+      local_dist <= DIST_W'(candidate_pos - cross_pos);
+      spacing <= IDX_W'(POS_W'(window_last) - candidate_pos);
+    end
+  end
+
+  assign rd.release_chain = (state == S_DONE);
+
+  // Form the SNR and the line-of-sight ratio while the time product runs
+  logic [LOG_W-1:0] log_fp;
   logic [LOG_W:0] snr_sum;
+  logic [SNR_W-1:0] snr;
+  logic [LOS_W-1:0] los_ratio;
+  logic credible;
+
+  assign log_fp  = log_out;
   assign snr_sum = {1'b0, log_fp} + (LOG_W + 1)'(SNR_OFFSET);
 
   always_ff @(posedge clk) begin
-    if (state == S_SNR) begin
+    if (state == S_MUL_TIME) begin
       snr <= (snr_sum < {1'b0, log_noise}) ? '0 : SNR_W'(snr_sum - {1'b0, log_noise});
       los_ratio <= LOS_W'(log_peak - log_fp);
+      credible <= have_path && !chain_sat && !chain_ovf &&
+          ((snr_sum < {1'b0, log_noise}) ? '0 : SNR_W'(snr_sum - {1'b0, log_noise})) >= cfg.min_snr;
     end
   end
 
   // Combine chains by calibrated time
-  logic credible;
   logic signed [TIME_W-1:0] cal_time;
   logic best_valid;
   logic signed [TIME_W-1:0] best_time;
   logic any_sat;
   logic any_ovf;
+  logic take_best;
   fp_result_t best;
   fp_result_t result;
   logic out_valid;
 
-  assign credible = have_path && !chain_sum.sat && !chain_sum.ovf && (snr >= chain_cfg.min_snr);
+  logic earlier;
+  logic signed [CAL_W-1:0] chain_rx_cal;
 
   always_ff @(posedge clk) begin
-    if (state == S_MUL_TIME && mult_ready) begin
-      cal_time <= TIME_W'(mult_result) - TIME_W'(chain_rx_cal);
+    if (state == S_DONE) begin
+      chain_rx_cal <= cal.rx_cal[{chain_id, chain_bw}];
     end
   end
+
+  assign cal_time = TIME_W'(mult_result) - TIME_W'(chain_rx_cal);
+
+  // Compare as the product completes, so the update's wide enable starts at a flop
+  always_ff @(posedge clk) begin
+    if (state == S_MUL_TIME && mult_ready) begin
+      earlier <= !best_valid || cal_time < best_time;
+    end
+  end
+
+  assign take_best = (state == S_COMBINE) && credible && earlier;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -511,9 +572,9 @@ module swr_fp_detect
       any_sat <= 1'b0;
       any_ovf <= 1'b0;
     end else if (state == S_COMBINE) begin
-      any_sat <= any_sat || chain_sum.sat;
-      any_ovf <= any_ovf || chain_sum.ovf;
-      if (credible && (!best_valid || cal_time < best_time)) begin
+      any_sat <= any_sat || chain_sat;
+      any_ovf <= any_ovf || chain_ovf;
+      if (take_best) begin
         best_valid <= 1'b1;
       end
     end else if (out.valid && out.ready) begin
@@ -524,18 +585,18 @@ module swr_fp_detect
   end
 
   always_ff @(posedge clk) begin
-    if (state == S_COMBINE && credible && (!best_valid || cal_time < best_time)) begin
+    if (take_best) begin
       best_time <= cal_time;
       best <= '0;
       best.credible <= 1'b1;
-      best.chain <= chain_sum.chain;
+      best.chain <= chain_id;
       best.cross_idx <= cross_delay;
-      best.peak_idx <= peak_delay;
+      best.peak_idx <= cross_delay + DELAY_W'(local_dist);
       best.fp_pwr <= candidate_pwr;
       best.snr <= snr;
       best.los_ratio <= los_ratio;
       best.los_spacing <= spacing;
-      best.bexp <= chain_sum.bexp;
+      best.bexp <= chain_bexp;
       best.flags.wrapped <= wrapped;
     end
   end
@@ -543,9 +604,9 @@ module swr_fp_detect
   // Offer the result after the last chain
   always_comb begin
     result = best_valid ? best : '0;
-    result.tag = chain_sum.tag;
-    result.bw = chain_sum.bw;
-    result.log2n = chain_sum.log2n;
+    result.tag = chain_tag;
+    result.bw = chain_bw;
+    result.log2n = chain_log2n;
     result.credible = best_valid;
     result.flags.no_credible = !best_valid;
     result.flags.sat = any_sat;
@@ -555,7 +616,7 @@ module swr_fp_detect
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       out_valid <= 1'b0;
-    end else if (state == S_RELEASE && chain_sum.last_chain) begin
+    end else if (state == S_COMBINE && chain_last) begin
       out_valid <= 1'b1;
     end else if (out.ready) begin
       out_valid <= 1'b0;
@@ -567,6 +628,5 @@ module swr_fp_detect
   assign out.data = result;
 
   assign out.valid = out_valid;
-  assign rd.release_chain = (state == S_RELEASE);
 
 endmodule

@@ -28,6 +28,7 @@ class ChainSummary:
     noise_pwr: int
     power: list = field(repr=False, default_factory=list)
     block_max: list = field(repr=False, default_factory=list)
+    super_max: list = field(repr=False, default_factory=list)
 
 
 def summarize(samples, log2n, tail_start, tail_log2len, tag=0, bw=0, chain=0,
@@ -43,12 +44,13 @@ def summarize(samples, log2n, tail_start, tail_log2len, tag=0, bw=0, chain=0,
     peak_idx = power.index(peak_pwr)
     block = n // 64
     block_max = [max(power[j * block:(j + 1) * block]) for j in range(64)]
+    super_max = [max(block_max[j * 8:(j + 1) * 8]) for j in range(8)]
     start = int(tail_start) % n
     length_log2 = min(int(tail_log2len), log2n)
     total = sum(power[(start + m) % n] for m in range(1 << length_log2))
     noise_pwr = min(PWR_MAX, (total << 4) >> length_log2)
     return ChainSummary(tag, bw, chain, last_chain, log2n, bexp, bool(sat), bool(ovf),
-                        peak_pwr, peak_idx, noise_pwr, power, block_max)
+                        peak_pwr, peak_idx, noise_pwr, power, block_max, super_max)
 
 
 def log8(value):

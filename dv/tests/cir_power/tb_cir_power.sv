@@ -42,7 +42,8 @@ module tb_cir_power
     output logic        [  PWR_W-1:0] pwr_rd_data,
     input  logic                      bmax_rd_en,
     input  logic        [        5:0] bmax_rd_addr,
-    output logic        [  PWR_W-1:0] bmax_rd_data
+    output logic        [  PWR_W-1:0] bmax_rd_data,
+    output logic        [8*PWR_W-1:0] super_max
 );
 
   swr_cplx_if #(
@@ -102,6 +103,7 @@ module tb_cir_power
   assign store.bmax_rd_en = bmax_rd_en;
   assign store.bmax_rd_addr = bmax_rd_addr;
   assign bmax_rd_data = store.bmax_rd_data;
+  assign super_max = store.super_max;
 
   // The fine port stays idle here
   swr_fine_if fine (

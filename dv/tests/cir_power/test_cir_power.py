@@ -93,6 +93,12 @@ async def check_chain(dut, expected, tag, chain, last_chain, bexp, bw, release_d
             word = int(dut.pwr_rd_data.value)
             assert word == expected["pwr"][index], f"power[{index}] = {word}, expected {expected['pwr'][index]}"
 
+    # Compare the super-block maxima
+    packed = int(dut.super_max.value)
+    for entry in range(8):
+        word = (packed >> (24 * entry)) & 0xFFFFFF
+        assert word == expected["smax"][entry], f"super max {entry} = {word}, expected {expected['smax'][entry]}"
+
     # Read the block maxima
     for entry in range(64):
         dut.bmax_rd_en.value = 1
@@ -117,6 +123,7 @@ def summarize(re, im, log2n, tail_start, tail_log2len, sat=False, ovf=False):
     return {
         "pwr": summary.power,
         "bmax": summary.block_max,
+        "smax": summary.super_max,
         "peak_pwr": summary.peak_pwr,
         "peak_idx": summary.peak_idx,
         "noise_pwr": summary.noise_pwr,

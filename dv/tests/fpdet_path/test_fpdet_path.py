@@ -301,6 +301,24 @@ async def fpdet_stall_2048(dut):
 
 
 @cocotb.test()
+async def fpdet_stall_far_crossing(dut):
+    """Crossing about 54 blocks before the peak: the hold stays short and few maxima are read."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    log2n = 11
+    chains = [chain_of(bench, log2n, [(60.0, -4, 0.3 * number), (1800.0, 0, 1.0)], noise_rms=30.0)
+              for number in range(4)]
+    got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, window=1800), [0] * 16, bw=3)
+    holds = bench.chain_hold[-4:]
+    bmax_reads = bench.chain_bmax_reads[-4:]
+    dut._log.info("crossing %d, IFFT held %s cycles, %s block-maximum reads", got["cross_idx"], holds,
+                  bmax_reads)
+    assert got["credible"] == 1 and got["cross_idx"] < 64
+    assert max(holds[:3]) < 100
+    assert max(bmax_reads) <= 16
+
+
+@cocotb.test()
 async def fpdet_abort_and_reset(dut):
     """Abort and reset in mid-measurement drop it, and the next one is clean."""
     bench = Bench(dut, 28)
@@ -395,7 +413,8 @@ async def fpdet_partial_block_miss(dut):
     got, _ = await bench.measure(chains, log2n, cfg, [0] * 16)
     assert got["credible"] == 1 and got["cross_idx"] == 990 and got["peak_idx"] == 991
     reads = bench.chain_reads[-1]
-    dut._log.info("crossing %d after a missed partial block, %d power reads", got["cross_idx"], reads)
+    dut._log.info("crossing %d after a missed partial block, %d power reads, IFFT held %d cycles",
+                  got["cross_idx"], reads, bench.chain_hold[-1])
     assert reads > 32, "the partial first block was not read"
 
     # A window starting on the block boundary takes the early sample

@@ -30,6 +30,15 @@ THROUGHPUT_COUNT = 20
 LATENCY_SEEDS = (7000, 7001, 7002)
 THROUGHPUT_SEEDS = (7100, 7101, 7102, 7103)
 
+# A weak direct path early in the CIR and the peak 1740 samples later
+BACKLOG_SEEDS = (7200, 7201)
+BACKLOG_DEPTH = 512
+FAR_DIRECT = 60.0
+FAR_ECHO = 1800.0
+FAR_DIRECT_GAIN = 0.6
+FAR_WINDOW = 1800
+BLOCK = (1 << LOG2N) // 64
+
 
 def seed():
     return int(cocotb.RANDOM_SEED)
@@ -44,6 +53,18 @@ def multipath_channel(channel_seed):
     rng = np.random.default_rng(channel_seed)
     return channels.random_channel(rng, 1 << LOG2N, 160, CHAINS,
                                    bins=channels.default_tones(1 << LOG2N))
+
+
+def far_crossing_channel(channel_seed):
+    """Four chains whose crossing lies about 54 blocks before the peak"""
+    rng = np.random.default_rng(channel_seed)
+    profiles = []
+    for _ in range(CHAINS):
+        phases = rng.uniform(0.0, 2 * np.pi, 2)
+        profiles.append([channels.Path(FAR_DIRECT, complex(FAR_DIRECT_GAIN * np.exp(1j * phases[0]))),
+                         channels.Path(FAR_ECHO, complex(np.exp(1j * phases[1])))])
+    return channels.make_channel(profiles, n_fft=1 << LOG2N, bw_mhz=160,
+                                 bins=channels.default_tones(1 << LOG2N), rng=rng)
 
 
 class Probe:
@@ -263,4 +284,71 @@ async def top_perf_throughput(dut):
         f"{delta['MEAS_DONE']} valid results, model {expected_valid}"
     assert delta["MEAS_INVALID"] == THROUGHPUT_COUNT - expected_valid, \
         f"{delta['MEAS_INVALID']} invalid results, model {THROUGHPUT_COUNT - expected_valid}"
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_perf_backlog_far_crossing(dut):
+    """Backlog high-water mark at line rate with the crossing far from the peak"""
+    started = time.monotonic()
+    env = Env(dut, seed())
+    await env.start()
+    probe = Probe(env)
+    probe.start()
+    config = perf_config()
+    config.detector.window = FAR_WINDOW
+    await env.host.wait_sweep()
+    await program(env.host, config)
+
+    # check the geometry in the model before sending anything
+    model = exchtests.meas_config(config)
+    frames = []
+    for channel_seed in BACKLOG_SEEDS:
+        channel = far_crossing_channel(channel_seed)
+        beats = [channel.beats(c) for c in range(CHAINS)]
+        _, summaries, first = meas.detect(model, beats, 0, BW_160)
+        for summary, detection in zip(summaries, first.chains):
+            assert detection.found, f"channel {channel_seed}: chain {summary.chain} has no crossing"
+            gap = summary.peak_idx // BLOCK - (detection.cross_delay % (1 << LOG2N)) // BLOCK
+            env.log(f"channel {channel_seed}, chain {summary.chain}: peak {summary.peak_idx}, "
+                    f"crossing {detection.cross_delay}, {gap} blocks apart")
+            assert gap >= 48, f"crossing only {gap} blocks before the peak"
+        result = meas.measure(model, beats, 0, BW_160)
+        frames.append((channel_seed, channel, result.valid))
+
+    # send the measurements a period apart, chains back to back
+    tags = Tags(first=1)
+    sent = []
+    base = env.clock.now() + 100
+    for index, (channel_seed, channel, valid) in enumerate(frames):
+        tag = tags.take()
+        start = base + index * PERIOD
+        await env.clock.cycles(start - 20 - env.clock.now())
+        await env.phy.rx_event(tag, BW_160, 0, CHAINS, 0, 0, 0)
+        await env.phy.cfo(tag, channel.cfo_hz)
+        await env.clock.cycles(start - 1 - env.clock.now())
+        cocotb.start_soon(env.phy.measurement(tag, channel))
+        sent.append((tag, channel_seed, valid))
+        env.log(f"measurement {index + 1} of {len(frames)}: tag {tag}, channel {channel_seed}")
+
+    last_tag = sent[-1][0]
+    for _ in range(100):
+        if last_tag in probe.result:
+            break
+        await env.clock.cycles(1000)
+
+    # read the ingest's high-water mark through the hierarchy
+    high = int(dut.dut.u_core.u_ingest.backlog_high.value)
+    for tag, channel_seed, valid in sent:
+        assert tag in probe.result, f"tag {tag} (channel {channel_seed}): no result"
+        assert probe.beat_span(tag) == CHAINS * len(channels.default_tones(1 << LOG2N)), \
+            f"the chains of tag {tag} were not delivered back to back"
+        env.log(f"tag {tag} (channel {channel_seed}): {probe.latency(tag)} cycles, "
+                f"{'valid' if probe.result[tag][1] else 'invalid'}, "
+                f"model {'valid' if valid else 'invalid'}")
+        assert probe.result[tag][1] == int(valid), f"tag {tag}: result differs from the model"
+    env.log(f"backlog high-water mark {high} of {BACKLOG_DEPTH} entries, crossing about "
+            f"{int((FAR_ECHO - FAR_DIRECT) // BLOCK)} blocks before the peak; test took "
+            f"{time.monotonic() - started:.0f} s")
+    assert high < BACKLOG_DEPTH, f"backlog reached {high} of {BACKLOG_DEPTH}"
     env.check_ports()
