@@ -158,3 +158,16 @@ known-issues list in the verification guide says so.
      - The matcher copies stamp, epoch, CFO and quality into its slot when
        the join completes, and the frame-table entry is released then.
      - ``matcher_*`` late report after a tag wrap
+   * - With the block maxima in a register file, a search that walks the
+       table one entry a cycle from the window start lengthens the stall
+       between chains. At 2048 points with the peak in block 63 and the
+       crossing in block 60 it takes about 145 cycles, and the backlog
+       reaches about 510 of its 512 entries.
+     - medium
+     - Eight super-block maxima in flops are compared with the threshold
+       at once. Then the block maxima of the chosen super-block are read
+       from the register file, and the samples of one or two blocks from
+       the power RAM. The table is never walked.
+     - ``top_perf_backlog_far_crossing`` backlog high-water mark at line
+       rate, four chains at 2048 points, crossing 54 blocks before the
+       peak; ``fpdet_stall_far_crossing``

@@ -51,9 +51,10 @@ Test suites
        and random stalls, impulses and tones, saturation and overflow,
        abort, reset
    * - ``cir_power``, ``fpdet_path``
-     - 16
-     - power, noise window edge cases, block maxima, peak ties, the IFFT
-       stall, single and two-path CIRs, wrapped first paths, saturated and
+     - 17
+     - power, noise window edge cases, block and super-block maxima, peak
+       ties, the IFFT stall with the crossing near and far from the peak,
+       single and two-path CIRs, wrapped first paths, saturated and
        overflowed chains, undetectable paths, chain combining
    * - ``refine_unit``
      - 12
@@ -203,8 +204,7 @@ with its reason. Failing tests stay in the suite and are listed in
      - One round of RTL fixes cleared the IFFT twiddle multipliers, the
        matcher's timeout sweep and the refinement's strongest-path compare.
        Still failing: the matcher's stage-2 decision, the refinement's
-       calibration product and parabola terms, the divider's sign bit, the
-       CIR squarer in AP-lite, the ingest's taper cosine and small paths in
+       calibration product and parabola terms, the divider's sign bit, the ingest's taper cosine and small paths in
        the time base, host and averaging. Results moved by up to 100 ps
        between runs of the same RTL. Layout of each unit alone met timing
        (``make pnr``), but layout of the whole block has not been run.
