@@ -75,6 +75,11 @@ instantiates the fewest bits, and then the fewest macros. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
+The CIR power unit keeps its 64 block maxima in a 64x64 register file,
+placed as a macro although the table holds only 1,536 bits, and the eight
+super-block maxima above them in flops, because the detector compares all
+eight with its threshold in one cycle.
+
 Measurement path
 ----------------
 

@@ -169,5 +169,5 @@ known-issues list in the verification guide says so.
        from the register file, and the samples of one or two blocks from
        the power RAM. The table is never walked.
      - ``top_perf_backlog_far_crossing`` backlog high-water mark at line
-       rate, four chains at 2048 points, crossing 54 blocks before the
-       peak; ``fpdet_stall_far_crossing``
+       rate, four chains at 2048 points, crossing 16 blocks before the
+       peak and 46 after the window start; ``fpdet_stall_far_crossing``

@@ -348,6 +348,9 @@ the words of at most two blocks and the 15 samples after the crossing
 The detector releases the chain (``rd.release_chain``) as soon as its last
 power word has been read, and forms the calibrated time and combines the
 chain while the next chain streams in. At 2048 points the IFFT is held for
-about 45 cycles per chain when the crossing lies in the peak's super-block,
-and for at most about 110 cycles in the worst case, wherever the crossing
-lies in the window.
+43 cycles per chain with the crossing near the peak, and for 63 to 68
+cycles with the crossing 16 to 54 blocks before the peak and up to 46
+blocks after the window start (``make test-fpdet_path``). The bound is
+about 135 cycles, reached only when the window's partial first block reaches
+the threshold without a crossing and the crossing then lies at the end of a
+block in another super-block.

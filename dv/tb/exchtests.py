@@ -1,11 +1,14 @@
 """End-to-end exchange checks shared by both tops"""
 
+import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
 from swrmodel import rtt
+from swrmodel.timebase import FP_FRAC_W
 
 from . import regs, sessions
 from .config import BlockConfig, program, standard_map
@@ -22,13 +25,15 @@ def meas_config(config, map_index=0):
                            pulse=config.pulses[map_index])
 
 
-def predictor(config, bw, map_index=0):
+def predictor(config, bw, map_index=0, observe=None):
     """Frame-table answer of a measurement, from the model"""
     model = meas_config(config, map_index)
 
     def predict(channel, rx_event, t_base, epoch):
         beats = [channel.beats(c) for c in range(channel.chains)]
         result = meas.measure(model, beats, rx_event.toff, bw, rx_event.tag)
+        if observe is not None:
+            observe(channel, rx_event, result)
         if not result.valid:
             return ex.Stamp("MEAS_INVALID", 0, epoch, channel.cfo_hz, result.snr,
                             result.los_ratio, result.chain)
@@ -54,7 +59,7 @@ def exchange_config(log2n, tick=2000, taper=0):
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
                          collect_every=500, context=None, coarse=None, drain=False, taper=0,
-                         first_tag=1):
+                         first_tag=1, toff=None, observe=None):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n, tick=2000 << max(0, log2n - 6), taper=taper)
     env.host.ring_log2 = ring_log2
@@ -63,11 +68,13 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
     if channel_for is None:
         def channel_for(request):
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
-    peer = ResponderPeer(env, config, predictor(config, bw), channel_for, bw,
+    peer = ResponderPeer(env, config, predictor(config, bw, observe=observe), channel_for, bw,
                          seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
                          tags=Tags(first_tag))
     if coarse is not None:
         peer.coarse = coarse
+    if toff is not None:
+        peer.toff = toff
     peer.start()
     await env.host.start_ring()
     for session in session_ids:
@@ -188,13 +195,95 @@ async def undetectable_path(env):
             assert record.status == ex.XST["XST_INVALID"]
 
 
+# fp_result_t bits: flags.wrapped is bit 6 and credible bit 96
+FP_WRAPPED_BIT = 6
+FP_CREDIBLE_BIT = 96
+
+
+def watch_detector(env):
+    """Collect (credible, wrapped) of every result the detector hands over"""
+    handed = []
+
+    async def watch():
+        detector = env.dut.dut.u_core.u_fp_detect
+        while True:
+            await RisingEdge(detector.out_valid)
+            await ReadOnly()
+            value = int(detector.result.value)
+            handed.append(((value >> FP_CREDIBLE_BIT) & 1, (value >> FP_WRAPPED_BIT) & 1))
+
+    return cocotb.start_soon(watch()), handed
+
+
 async def wrapped_first_path(env):
     """A first path before the event wraps to the end of the CIR"""
     def channel_for(request):
         return channels.single_path(-1.5, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
                                     seed=request.token)
 
+    watcher, handed = watch_detector(env)
     await run_responders(env, [4], exchanges=2, channel_for=channel_for)
+    watcher.cancel()
+    env.log(f"detector results (credible, wrapped): {handed}")
+
+
+# Direct path and optional stronger echo, in samples at 80 MHz and 1024 points
+WRAPPED_CASES = ((-1.5, None), (-0.3, None), (-1.5, 2.5), (-0.3, 3.0))
+WRAPPED_DIRECT_GAIN = 0.7
+WRAPPED_TOLERANCE_NS = 0.5
+
+
+def wrapped_channel(case, chains, seed):
+    """A direct path before the event, alone or under a stronger echo after index 0"""
+    direct, echo = case
+    rng = np.random.default_rng(seed)
+    paths = []
+    for _ in range(chains):
+        phases = rng.uniform(0.0, 2 * np.pi, 2)
+        gain = WRAPPED_DIRECT_GAIN if echo is not None else 1.0
+        chain = [channels.Path(direct, complex(gain * np.exp(1j * phases[0])))]
+        if echo is not None:
+            chain.append(channels.Path(echo, complex(np.exp(1j * phases[1]))))
+        paths.append(chain)
+    return channels.make_channel(paths, n_fft=1024, bw_mhz=80, bins=channels.default_tones(1024),
+                                 snr_db=30.0, rng=rng)
+
+
+async def wrapped_first_path_accuracy(env):
+    """Negative delays wrapped to the end of the CIR give valid, accurate arrival times"""
+    chains = 4 if env.full else 2
+    seen = []
+
+    def channel_for(request):
+        case = WRAPPED_CASES[(request.token - 1) % len(WRAPPED_CASES)]
+        return wrapped_channel(case, chains, 3000 + request.token)
+
+    def observe(channel, rx_event, result):
+        seen.append((channel, rx_event, result))
+
+    watcher, handed = watch_detector(env)
+    # a small timing offset keeps the direct path before index 0
+    await run_responders(env, [6], exchanges=len(WRAPPED_CASES), log2n=10, bw=2, chains=chains,
+                         channel_for=channel_for, taper=160, limit=1000000, collect_every=2000,
+                         toff=(-20, 20), observe=observe)
+    watcher.cancel()
+    env.log(f"detector results (credible, wrapped): {handed}")
+    assert len(seen) == len(WRAPPED_CASES), f"{len(seen)} measurements predicted"
+    assert any(credible and wrapped for credible, wrapped in handed), \
+        "the detector handed over no credible wrapped first path"
+    ts_ns = channels.sample_period_ps(80) / 1000.0
+    wrapped = 0
+    for channel, rx_event, result in seen:
+        truth = channel.first_path_delay - rx_event.toff / 1024
+        echo = len(channel.paths[0]) > 1
+        assert result.valid, f"direct path {channel.first_path_delay} (echo {echo}): invalid result"
+        error_ns = (result.fp_pos / (1 << FP_FRAC_W) - truth) * ts_ns
+        wrapped += int(result.flags["wrapped"])
+        env.log(f"direct path {channel.first_path_delay}, echo {echo}, offset {rx_event.toff}: "
+                f"position {result.fp_pos}, error {error_ns:+.3f} ns, "
+                f"detector {'wrapped' if result.flags['wrapped'] else 'not wrapped'}")
+        assert abs(error_ns) <= WRAPPED_TOLERANCE_NS, f"error {error_ns:.3f} ns"
+    assert wrapped, "the model's detector found no credible wrapped first path"
 
 
 async def saturated_estimate(env):

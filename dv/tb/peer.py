@@ -56,6 +56,7 @@ class ResponderPeer:
         # one measurement in the path at a time, as a PHY with one peer at a time delivers
         self.path = Lock()
         self.coarse = (-40, 40)
+        self.toff = (-300, 300)
 
     def add_session(self, session, context):
         model = SessionModel(session, exchanges=context.exchanges,
@@ -161,7 +162,7 @@ class ResponderPeer:
         channel = self.channel_for(request)
         rx_tag = self.tags.take()
         coarse = rng.randrange(*self.coarse)
-        toff = rng.randrange(-300, 300)
+        toff = rng.randrange(*self.toff)
         rx_phase = rng.randrange(2352)
         rx_event = await env.phy.rx_event(rx_tag, self.bw, self.tone_map, channel.chains,
                                           coarse, toff, rx_phase)

@@ -14,6 +14,7 @@ module swr_cir_power_chk
     input logic         [LOG2N_W-1:0] in_log2n,
     input logic                       sum_valid,
     input cir_summary_t               sum,
+    input logic         [8*PWR_W-1:0] super_max,
     input logic                       release_chain,
     input logic                       pwr_rd_en,
     input logic                       bmax_rd_en,
@@ -60,6 +61,9 @@ module swr_cir_power_chk
   a_summary_stable :
   assert property (sum_valid && !release_chain && !abort |=> sum_valid && $stable(sum));
 
+  a_super_max_stable :
+  assert property (sum_valid && !release_chain && !abort |=> $stable(super_max));
+
   a_summary_clears :
   assert property (sum_valid && release_chain && !abort |=> !sum_valid);
 
@@ -87,6 +91,7 @@ bind swr_cir_power swr_cir_power_chk u_swr_cir_power_chk (
     .in_log2n     (in.info.log2n),
     .sum_valid    (rd.sum_valid),
     .sum          (rd.sum),
+    .super_max    (rd.super_max),
     .release_chain(rd.release_chain),
     .pwr_rd_en    (rd.pwr_rd_en),
     .bmax_rd_en   (rd.bmax_rd_en),

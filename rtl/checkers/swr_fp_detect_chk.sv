@@ -10,6 +10,7 @@ module swr_fp_detect_chk
     input logic       release_chain,
     input logic       pwr_rd_en,
     input logic       bmax_rd_en,
+    input logic [3:0] log2n,
     input logic       out_valid,
     input logic       out_ready,
     input fp_result_t out_data
@@ -17,7 +18,36 @@ module swr_fp_detect_chk
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_release_with_summary :
+  default disable iff (!rst_n);
+
+  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned BMAX_READ_LIMIT = 16;
+  localparam int unsigned LOCAL_READS = 18;
+
+  logic [COUNT_W-1:0] bmax_reads;
+  logic [COUNT_W-1:0] pwr_reads;
+
+  // Count the reads of the chain
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || release_chain) begin
+      bmax_reads <= '0;
+      pwr_reads  <= '0;
+    end else begin
+      bmax_reads <= bmax_reads + COUNT_W'(bmax_rd_en);
+      pwr_reads  <= pwr_reads + COUNT_W'(pwr_rd_en);
+    end
+  end
+
+  // The search reads the maxima of at most two super-blocks
+  a_bmax_reads_bounded :
+  assert property (bmax_reads <= COUNT_W'(BMAX_READ_LIMIT));
+
+  // and the words of at most two blocks and the local peak
+  a_pwr_reads_bounded :
+  assert property (sum_valid |->
+      pwr_reads <= (COUNT_W'(2) << (log2n - 4'd6)) + COUNT_W'(LOCAL_READS));
+
+  a_release_with_summary :
   assert property (release_chain |-> sum_valid);
 
   a_reads_with_summary :
@@ -56,6 +86,7 @@ bind swr_fp_detect swr_fp_detect_chk u_swr_fp_detect_chk (
     .release_chain(rd.release_chain),
     .pwr_rd_en    (rd.pwr_rd_en),
     .bmax_rd_en   (rd.bmax_rd_en),
+    .log2n        (rd.sum.log2n),
     .out_valid    (out.valid),
     .out_ready    (out.ready),
     .out_data     (out.data)

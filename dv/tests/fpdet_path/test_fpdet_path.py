@@ -302,20 +302,21 @@ async def fpdet_stall_2048(dut):
 
 @cocotb.test()
 async def fpdet_stall_far_crossing(dut):
-    """Crossing about 54 blocks before the peak: the hold stays short and few maxima are read."""
+    """Crossing far from the window start and the peak: the hold stays short, few maxima are read."""
     bench = Bench(dut, 31)
     await bench.start()
     log2n = 11
-    chains = [chain_of(bench, log2n, [(60.0, -4, 0.3 * number), (1800.0, 0, 1.0)], noise_rms=30.0)
-              for number in range(4)]
-    got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, window=1800), [0] * 16, bw=3)
-    holds = bench.chain_hold[-4:]
-    bmax_reads = bench.chain_bmax_reads[-4:]
-    dut._log.info("crossing %d, IFFT held %s cycles, %s block-maximum reads", got["cross_idx"], holds,
-                  bmax_reads)
-    assert got["credible"] == 1 and got["cross_idx"] < 64
-    assert max(holds[:3]) < 100
-    assert max(bmax_reads) <= 16
+    for direct, echo, window in ((60.0, 1800.0, 1800), (1500.0, 2010.0, 2000)):
+        chains = [chain_of(bench, log2n, [(direct, -4, 0.3 * number), (echo, 0, 1.0)], noise_rms=30.0)
+                  for number in range(4)]
+        got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, window=window), [0] * 16, bw=3)
+        holds = bench.chain_hold[-4:]
+        bmax_reads = bench.chain_bmax_reads[-4:]
+        dut._log.info("window %d: crossing %d, IFFT held %s cycles, %s block-maximum reads", window,
+                      got["cross_idx"], holds, bmax_reads)
+        assert got["credible"] == 1 and abs(got["cross_idx"] - direct) < 4
+        assert max(holds[:3]) < 100
+        assert max(bmax_reads) <= 16
 
 
 @cocotb.test()

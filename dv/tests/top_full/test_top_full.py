@@ -167,3 +167,11 @@ async def top_full_reset_during_exchanges(dut):
     await env.start()
     await exchtests.reset_during_exchanges(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_full_wrapped_first_path_accuracy(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.wrapped_first_path_accuracy(env)
+    env.check_ports()

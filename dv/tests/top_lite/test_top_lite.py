@@ -103,3 +103,11 @@ async def top_lite_reset_during_exchanges(dut):
     await env.start()
     await exchtests.reset_during_exchanges(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_wrapped_first_path_accuracy(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.wrapped_first_path_accuracy(env)
+    env.check_ports()

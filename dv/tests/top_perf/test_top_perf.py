@@ -30,13 +30,14 @@ THROUGHPUT_COUNT = 20
 LATENCY_SEEDS = (7000, 7001, 7002)
 THROUGHPUT_SEEDS = (7100, 7101, 7102, 7103)
 
-# A weak direct path early in the CIR and the peak 1740 samples later
+# The peak late in the CIR, the crossing 16 blocks before it and 46 blocks
+# after the window start, where a search walking the block table would begin
 BACKLOG_SEEDS = (7200, 7201)
 BACKLOG_DEPTH = 512
-FAR_DIRECT = 60.0
-FAR_ECHO = 1800.0
+FAR_DIRECT = 1500.0
+FAR_ECHO = 2010.0
 FAR_DIRECT_GAIN = 0.6
-FAR_WINDOW = 1800
+FAR_WINDOW = 2000
 BLOCK = (1 << LOG2N) // 64
 
 
@@ -56,7 +57,7 @@ def multipath_channel(channel_seed):
 
 
 def far_crossing_channel(channel_seed):
-    """Four chains whose crossing lies about 54 blocks before the peak"""
+    """Four chains with a weak direct path and a stronger echo late in the CIR"""
     rng = np.random.default_rng(channel_seed)
     profiles = []
     for _ in range(CHAINS):
@@ -309,10 +310,14 @@ async def top_perf_backlog_far_crossing(dut):
         _, summaries, first = meas.detect(model, beats, 0, BW_160)
         for summary, detection in zip(summaries, first.chains):
             assert detection.found, f"channel {channel_seed}: chain {summary.chain} has no crossing"
-            gap = summary.peak_idx // BLOCK - (detection.cross_delay % (1 << LOG2N)) // BLOCK
-            env.log(f"channel {channel_seed}, chain {summary.chain}: peak {summary.peak_idx}, "
-                    f"crossing {detection.cross_delay}, {gap} blocks apart")
-            assert gap >= 48, f"crossing only {gap} blocks before the peak"
+            start = (summary.peak_idx - FAR_WINDOW + 1) % (1 << LOG2N)
+            crossing = detection.cross_delay % (1 << LOG2N)
+            before_peak = summary.peak_idx // BLOCK - crossing // BLOCK
+            after_start = crossing // BLOCK - start // BLOCK
+            env.log(f"channel {channel_seed}, chain {summary.chain}: window start {start}, "
+                    f"crossing {crossing}, peak {summary.peak_idx}; the crossing is "
+                    f"{after_start} blocks after the start and {before_peak} before the peak")
+            assert before_peak >= 12 and after_start >= 40, "the crossing is not where planned"
         result = meas.measure(model, beats, 0, BW_160)
         frames.append((channel_seed, channel, result.valid))
 
@@ -347,8 +352,7 @@ async def top_perf_backlog_far_crossing(dut):
                 f"{'valid' if probe.result[tag][1] else 'invalid'}, "
                 f"model {'valid' if valid else 'invalid'}")
         assert probe.result[tag][1] == int(valid), f"tag {tag}: result differs from the model"
-    env.log(f"backlog high-water mark {high} of {BACKLOG_DEPTH} entries, crossing about "
-            f"{int((FAR_ECHO - FAR_DIRECT) // BLOCK)} blocks before the peak; test took "
+    env.log(f"backlog high-water mark {high} of {BACKLOG_DEPTH} entries; test took "
             f"{time.monotonic() - started:.0f} s")
     assert high < BACKLOG_DEPTH, f"backlog reached {high} of {BACKLOG_DEPTH}"
     env.check_ports()
