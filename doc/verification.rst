@@ -82,13 +82,19 @@ Test suites
        cases, ring and FIFO delivery with backpressure, error and stray
        responses, full ring, interrupt coalescing, reset in mid-burst
    * - ``top_full``, ``top_lite``
-     - 30
+     - 32
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
-       sessions, undetectable paths, wrapped first paths, saturated
+       sessions, undetectable paths, wrapped first paths (single and under
+       a stronger echo, within 0.5 ns of the true delay), saturated
        estimates, timestamp wrap, missing acknowledgments, backpressure on
        every port, delete in flight, full ring, accuracy channels, reset in
        traffic and in the first cycle after reset
+   * - ``top_perf``
+     - 3
+     - AP-full latency and throughput at 160 MHz with four chains at 2048
+       points, and the backlog high-water mark at line rate with the
+       crossing 46 blocks after the search window's start
 
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
@@ -229,7 +235,16 @@ with its reason. Failing tests stay in the suite and are listed in
      - Each is listed with its reason in ``dv/known_failures.txt``: drops for
        a missing RX event, a backlog overflow and a size beyond the build, a
        credible wrapped first path, time-step, timeout and invalid-summary
-       records, and a ring error response.
+       records, and a ring error response. The wrapped first-path tests
+       added since the last coverage run hand over credible wrapped results
+       on both tops, so that point is expected to be hit once ``make
+       coverage`` is run again.
+   * - With a search window as long as the CIR (64 samples at 64 points, as
+       the top-level exchange tests configure it), the window starts just
+       after the peak, so the crossing can fall on the peak's own trailing
+       edge
+     - ``top_full_wrapped_first_path`` gives credible results there, but
+       never a wrapped one. Configure a window shorter than the CIR.
    * - Mutants 12, 34, 37 and 38 survive their tests (``make mutants``)
      - Mutant 12 (IFFT block information register) is used only in the cycle
        after a valid normalizer input, so it looks equivalent, but it has not
