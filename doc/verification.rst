@@ -51,9 +51,10 @@ Test suites
        and random stalls, impulses and tones, saturation and overflow,
        abort, reset
    * - ``cir_power``, ``fpdet_path``
-     - 17
+     - 18
      - power, noise window edge cases, block and super-block maxima, peak
        ties, the IFFT stall with the crossing near and far from the peak,
+       spikes at block and super-block edges with windows up to the CIR,
        single and two-path CIRs, wrapped first paths, saturated and
        overflowed chains, undetectable paths, chain combining
    * - ``refine_unit``

@@ -21,7 +21,7 @@ module swr_fp_detect_chk
   default disable iff (!rst_n);
 
   localparam int unsigned COUNT_W = 12;
-  localparam int unsigned BMAX_READ_LIMIT = 16;
+  localparam int unsigned BMAX_READ_LIMIT = 17;
   localparam int unsigned LOCAL_READS = 18;
 
   logic [COUNT_W-1:0] bmax_reads;
@@ -38,7 +38,8 @@ module swr_fp_detect_chk
     end
   end
 
-  // The search reads the maxima of at most two super-blocks
+  // The search reads the maxima of at most two super-blocks, and one more
+  // when it passes over a partial first block
   a_bmax_reads_bounded :
   assert property (bmax_reads <= COUNT_W'(BMAX_READ_LIMIT));
 

@@ -427,6 +427,36 @@ async def fpdet_partial_block_miss(dut):
 
 
 @cocotb.test()
+async def fpdet_search_corners(dut):
+    """Spikes around block and super-block edges, windows up to the whole CIR, against the model."""
+    bench = Bench(dut, 32 + cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    for trial in range(40):
+        log2n = rng.choice([6, 7, 9, 11, 11])
+        n = 1 << log2n
+        block = n // 64
+        re = [rng.randrange(-60, 60) for _ in range(n)]
+        im = [rng.randrange(-60, 60) for _ in range(n)]
+        peak = rng.randrange(n)
+        re[peak] = 100000
+        # spikes just before and after block and super-block edges
+        for _ in range(rng.randint(1, 6)):
+            edge = rng.randrange(64) * block
+            if rng.random() < 0.5:
+                edge = rng.randrange(8) * 8 * block
+            index = (edge + rng.choice([-2, -1, 0, 1, block - 1])) % n
+            if index != peak:
+                re[index] = rng.randrange(20000, 90000)
+        window = min(2047, rng.choice([1, 2, block, 8 * block + 1, n - 1, n, 2047, rng.randrange(1, 2048)]))
+        cfg = tail_cfg(log2n, window=window, peak_f=rng.choice([655, 6554, 30000, 60000]),
+                       precursor=rng.choice([0, n // 4]), min_snr=0)
+        got, _ = await bench.measure([dict(re=re, im=im)], log2n, cfg, [0] * 16, tag=trial)
+    dut._log.info("40 spiky chains matched the model, at most %d power and %d block-maximum reads",
+                  max(bench.chain_reads[-40:]), max(bench.chain_bmax_reads[-40:]))
+
+
+@cocotb.test()
 async def fpdet_model_chain(dut):
     """Channels of the accuracy recipe through the ingest and IFFT models, at the study settings."""
     bench = Bench(dut, 31)
