@@ -143,10 +143,9 @@ Store handshake
 ``rd.sum`` and ``rd.super_max`` then hold steady. The detector may read the
 power RAM and the block-maximum table while ``rd.sum_valid`` is high. Both
 reads return data in the cycle after the request and hold it until the next
-read. Reads at
-other times return undefined data. The detector ends the chain with a
-one-cycle ``rd.release_chain``, which clears ``rd.sum_valid`` in the next
-cycle.
+read. Reads at other times return undefined data. The detector ends the
+chain with a one-cycle ``rd.release_chain``, which clears ``rd.sum_valid``
+in the next cycle.
 
 ``in.ready`` is low from the cycle after the chain's last beat is accepted
 until the cycle after ``rd.release_chain``, so the next chain's first sample
@@ -175,7 +174,8 @@ Detection per chain
 
 The detector takes a chain when ``rd.sum_valid`` is high and it has no
 result waiting on ``out``. It reads ``cfg`` and ``cal`` while it works on the
-chain, so change them only between measurements. The factors have these formats.
+chain, so change them only between measurements. The factors have these
+formats.
 
 .. list-table:: ``det_cfg_t`` fields
    :header-rows: 1
