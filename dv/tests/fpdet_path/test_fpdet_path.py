@@ -301,6 +301,25 @@ async def fpdet_stall_2048(dut):
 
 
 @cocotb.test()
+async def fpdet_stall_far_crossing(dut):
+    """Crossing far from the window start and the peak: the hold stays short, few maxima are read."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    log2n = 11
+    for direct, echo, window in ((60.0, 1800.0, 1800), (1500.0, 2010.0, 2000)):
+        chains = [chain_of(bench, log2n, [(direct, -4, 0.3 * number), (echo, 0, 1.0)], noise_rms=30.0)
+                  for number in range(4)]
+        got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, window=window), [0] * 16, bw=3)
+        holds = bench.chain_hold[-4:]
+        bmax_reads = bench.chain_bmax_reads[-4:]
+        dut._log.info("window %d: crossing %d, IFFT held %s cycles, %s block-maximum reads", window,
+                      got["cross_idx"], holds, bmax_reads)
+        assert got["credible"] == 1 and abs(got["cross_idx"] - direct) < 4
+        assert max(holds[:3]) < 100
+        assert max(bmax_reads) <= 16
+
+
+@cocotb.test()
 async def fpdet_abort_and_reset(dut):
     """Abort and reset in mid-measurement drop it, and the next one is clean."""
     bench = Bench(dut, 28)
@@ -395,7 +414,8 @@ async def fpdet_partial_block_miss(dut):
     got, _ = await bench.measure(chains, log2n, cfg, [0] * 16)
     assert got["credible"] == 1 and got["cross_idx"] == 990 and got["peak_idx"] == 991
     reads = bench.chain_reads[-1]
-    dut._log.info("crossing %d after a missed partial block, %d power reads", got["cross_idx"], reads)
+    dut._log.info("crossing %d after a missed partial block, %d power reads, IFFT held %d cycles",
+                  got["cross_idx"], reads, bench.chain_hold[-1])
     assert reads > 32, "the partial first block was not read"
 
     # A window starting on the block boundary takes the early sample
@@ -404,6 +424,36 @@ async def fpdet_partial_block_miss(dut):
     assert got["cross_idx"] == 899
     dut._log.info("window from the block start: crossing %d, %d power reads", got["cross_idx"],
                   bench.chain_reads[-1])
+
+
+@cocotb.test()
+async def fpdet_search_corners(dut):
+    """Spikes around block and super-block edges, windows up to the whole CIR, against the model."""
+    bench = Bench(dut, 32 + cocotb.RANDOM_SEED)
+    await bench.start()
+    rng = bench.rng
+    for trial in range(40):
+        log2n = rng.choice([6, 7, 9, 11, 11])
+        n = 1 << log2n
+        block = n // 64
+        re = [rng.randrange(-60, 60) for _ in range(n)]
+        im = [rng.randrange(-60, 60) for _ in range(n)]
+        peak = rng.randrange(n)
+        re[peak] = 100000
+        # spikes just before and after block and super-block edges
+        for _ in range(rng.randint(1, 6)):
+            edge = rng.randrange(64) * block
+            if rng.random() < 0.5:
+                edge = rng.randrange(8) * 8 * block
+            index = (edge + rng.choice([-2, -1, 0, 1, block - 1])) % n
+            if index != peak:
+                re[index] = rng.randrange(20000, 90000)
+        window = min(2047, rng.choice([1, 2, block, 8 * block + 1, n - 1, n, 2047, rng.randrange(1, 2048)]))
+        cfg = tail_cfg(log2n, window=window, peak_f=rng.choice([655, 6554, 30000, 60000]),
+                       precursor=rng.choice([0, n // 4]), min_snr=0)
+        got, _ = await bench.measure([dict(re=re, im=im)], log2n, cfg, [0] * 16, tag=trial)
+    dut._log.info("40 spiky chains matched the model, at most %d power and %d block-maximum reads",
+                  max(bench.chain_reads[-40:]), max(bench.chain_bmax_reads[-40:]))
 
 
 @cocotb.test()
