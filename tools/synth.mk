@@ -97,17 +97,43 @@ PNR_CORES ?= $(shell nproc)
 # With clock gating the layout must keep and size the gates, which the platform bars
 PNR_DONT_USE := $(if $(filter 1,$(SWR_CLOCK_GATING)),DONT_USE_CELLS="$(SYNTH_DONT_USE)")
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+PNR_BUILDS := swr_ftm_full swr_ftm_lite
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Libraries of each layout corner, as the layout flow reads them
+PNR_WC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=swr_ftm_lite print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+PNR_BC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=swr_ftm_lite print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-# Synthesize the unit alone from the same constraints, then lay it out and check the finish report
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+# pnr_corners(name, out): time the routed netlist with its parasitics at each corner
+define pnr_corners
+	base=$(2)/flow/results/asap7/$(1)/base; \
+	for corner in WC BC; do \
+	  libs="$(PNR_WC_LIBS)"; test $$corner = WC || libs="$(PNR_BC_LIBS)"; \
+	  SWR_LIBS="$$libs" SWR_NETLIST=$$base/6_final.v SWR_TOP=$(1) SWR_SDC=$(CURDIR)/$(SYNTH_SDC) \
+	    SWR_SPEF=$$base/6_final.spef SWR_CORNER=$$corner \
+	    sta -no_init -no_splash -exit syn/corner_slack.tcl >$(2)/corner_$$corner.txt 2>&1 \
+	    || echo "pnr $(1): corner $$corner timing failed, see $(2)/corner_$$corner.txt"; \
+	done
+endef
+
+# Source list and kept modules of each layout: a build is flat, a unit is kept whole
+pnr_files = rtl/$(if $(filter $(1),$(PNR_BUILDS)),$(1),swr_ftm_full).f
+pnr_units = $(if $(filter $(1),$(PNR_BUILDS)),,$(1))
+
+.PHONY: pnr pnr-units $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_BUILDS))
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesize from the same constraints, then lay out and check the finish report
+$(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	@out=$(abspath $(PNR_DIR))/$*; rm -rf $$out; mkdir -p $$out; \
-	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; files=$$(echo $$files); \
+	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files=$$(echo $$files); \
 	echo "pnr $*: synthesis $(PNR_PARAMS_$*)"; \
 	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out $(SYNTH_SDC) \
-	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$*" $(SYNTH_THREADS) "$(PNR_PARAMS_$*)" $$files \
+	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$(call pnr_units,$*)" $(SYNTH_THREADS) "$(PNR_PARAMS_$*)" $$files \
 	  >$$out/synth.log 2>&1 \
 	  || { echo "pnr $*: synthesis failed, see $$out/synth.log"; exit 1; }; \
 	echo "pnr $*: layout"; start=$$(date +%s); \
@@ -115,23 +141,46 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  DESIGN_NAME=$* VERILOG_FILES=$$out/$*.v SYNTH_NETLIST_FILES=$$out/$*.v \
 	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) $(PNR_DONT_USE) >$$out/flow.log 2>&1 \
 	  || { echo "pnr $*: flow failed, see $$out/flow.log"; tail -n 20 $$out/flow.log; exit 1; }; \
-	reports=$$out/flow/reports/asap7/$*/base; \
 	echo "pnr $*: layout in $$(( $$(date +%s) - start )) s"; \
-	grep -E "^(tns max|worst slack max|setup violation count|hold violation count|max slew violation count|max cap violation count)" \
-	  $$reports/6_finish.rpt | sed "s/^/pnr $*: /"; \
-	test -f $$out/flow/results/asap7/$*/base/6_final.gds || { echo "pnr $*: no GDS"; exit 1; }; \
-	test ! -s $$reports/5_route_drc.rpt || { echo "pnr $*: router DRC violations in $$reports/5_route_drc.rpt"; exit 1; }; \
-	grep -q "^setup violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: setup violations"; exit 1; }; \
-	grep -q "^hold violation count 0$$" $$reports/6_finish.rpt || { echo "pnr $*: hold violations"; exit 1; }; \
-	echo "pnr $*: passed"
+	$(call pnr_corners,$*,$$out); \
+	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Equivalence of a unit's synthesized and routed netlists with its RTL, after make pnr-UNIT
-.PHONY: $(addprefix eqcheck-,$(PNR_UNITS))
+# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME
+.PHONY: $(addprefix eqcheck-,$(PNR_BUILDS) $(PNR_UNITS))
 
-$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
+$(addprefix eqcheck-,$(PNR_BUILDS) $(PNR_UNITS)): eqcheck-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
 	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
-	files=$$($(FLIST) rtl/swr_ftm_full.f) || exit 1; \
+	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
 	tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
+
+# Time and summarize a finished layout again, after make pnr-NAME
+$(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
+	@out=$(abspath $(PNR_DIR))/$*; \
+	test -d $$out/flow || { echo "pnr $*: no layout in $$out"; exit 1; }; \
+	$(call pnr_corners,$*,$$out); \
+	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
+
+# Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
+# unknown state on the simulator, and the responder exchange on Verilator, which runs the
+# netlist far faster
+GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
+gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
+
+.PHONY: gate $(addprefix gate-,$(SYNTH_BUILDS))
+
+gate: $(addprefix gate-,$(SYNTH_BUILDS))
+
+$(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
+	@netlist=$(abspath $(SYNTH_DIR))/$*/$*.v; \
+	test -f $$netlist || { echo "gate $*: no netlist $$netlist, run make synth first"; exit 1; }; \
+	test -n "$(GATE_CELL_MODELS)" || { echo "gate $*: no cell models in $(FLOW_HOME)"; exit 1; }; \
+	status=0; \
+	COCOTB_TEST_FILTER=gate_reset_from_unknown $(SIM_COCOTB) $(BUILD)/gate/$*/reset $(call gate_bench,$*) \
+	  test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist $(GATE_CELL_MODELS) || status=1; \
+	scripts/gate_test.sh $(BUILD)/gate/$*/exchange $(call gate_bench,$*) $(call gate_files,$*) \
+	  $$netlist $(SEED) $(GATE_CELL_MODELS) || status=1; \
+	exit $$status
