@@ -1,0 +1,2 @@
+-F ../../rtl/ram/ram_models.f
+../tests/top_full/tb_top_full.sv
