@@ -25,10 +25,9 @@ module swr_ifft_chk
     input logic                     busy,
     input logic                     out_push,
     input logic                     out_room,
-    input logic                     block_push,
-    input logic                     block_ready,
-    input logic                     norm_in_valid,
-    input logic                     block_valid
+    input logic                     block_enter,
+    input logic        [         2:0] blocks_inside,
+    input logic                     norm_valid
 );
 
   localparam int unsigned MAX_N = 1 << LOG2N_MAX;
@@ -134,15 +133,16 @@ module swr_ifft_chk
   a_out_causal :
   assert property (disable iff (!rst_n) out_valid |-> in_blocks > out_blocks);
 
-  // Internal queues never overfill and the block information is there in time
+  // The output queue never overfills, and a block entry is reused only once its block has left
   a_out_queue_room :
   assert property (disable iff (!rst_n) out_push |-> out_room);
 
-  a_block_queue_room :
-  assert property (disable iff (!rst_n) block_push |-> block_ready);
+  a_block_entry_free :
+  assert property (disable iff (!rst_n) block_enter |-> blocks_inside < 3'd4);
 
-  a_block_info_present :
-  assert property (disable iff (!rst_n) norm_in_valid |-> block_valid);
+  // The normalizer never runs ahead of the output by a whole table
+  a_norm_seq_behind :
+  assert property (disable iff (!rst_n || abort) norm_valid |-> blocks_inside != '0);
 
   a_busy :
   assert property (disable iff (!rst_n) out_valid |-> busy);
@@ -172,8 +172,7 @@ bind swr_ifft swr_ifft_chk #(
     .busy         (busy),
     .out_push     (out_push),
     .out_room     (out_room),
-    .block_push   (block_push),
-    .block_ready  (block_ready),
-    .norm_in_valid(chain[0].valid),
-    .block_valid  (block_valid)
+    .block_enter  (take && first_beat),
+    .blocks_inside(blocks_inside),
+    .norm_valid   (chain[0].valid)
 );

@@ -43,11 +43,11 @@ module swr_ifft
 
   localparam int unsigned POS_W = LOG2N_MAX;
   localparam int unsigned L_W = LOG2N_W;
-  localparam int unsigned SEQ_W = 3;
-  localparam int unsigned MAX_BLOCKS = 1 << SEQ_W;
+  localparam int unsigned MAX_BLOCKS = 4;
+  localparam int unsigned SEQ_W = $clog2(MAX_BLOCKS);
   localparam int unsigned COUNT_W = SEQ_W + 1;
   localparam int unsigned WMAX = width_after(0);
-  localparam int unsigned EVENTS = 2 * LOG2N_MAX + 1;
+  localparam int unsigned EVENTS = LOG2N_MAX + 1;
   localparam int unsigned NUM_BOUNDS = 16;
   localparam int unsigned OUT_DEPTH = 2;
 
@@ -76,22 +76,15 @@ module swr_ifft
     logic valid;
     logic signed [WMAX-1:0] re;
     logic signed [WMAX-1:0] im;
-    logic [POS_W-1:0] pos;
-    logic [L_W-1:0] l;
-    logic [SEQ_W-1:0] seq;
+    logic sat;
   } link_t;
-
-  typedef struct packed {
-    blk_info_t  info;
-    logic [1:0] shift;
-  } block_t;
 
   typedef struct packed {
     logic signed [CIR_W-1:0] re;
     logic signed [CIR_W-1:0] im;
     logic [IDX_W-1:0] idx;
     logic last;
-    blk_info_t info;
+    logic ovf;
   } beat_t;
 
   // Pipeline step enable
@@ -113,7 +106,14 @@ module swr_ifft
   logic [1:0] peak_shift;
   logic [BEXP_W-1:0] peak_bexp;
   logic head_valid;
-  link_t head_link;
+  logic signed [TONE_W-1:0] head_re;
+  logic signed [TONE_W-1:0] head_im;
+
+  // Block tables, one entry per block inside
+  logic [MAX_BLOCKS-1:0][L_W-1:0] sizes;
+  logic [MAX_BLOCKS-1:0][1:0] shifts;
+  blk_info_t infos[MAX_BLOCKS];
+  blk_info_t block_info;
 
   // Stage chain
   link_t chain[LOG2N_MAX+1];
@@ -121,34 +121,23 @@ module swr_ifft
   logic [SEQ_W-1:0] ovf_seq[EVENTS];
   logic [MAX_BLOCKS-1:0] ovf_flags;
 
-  // Block information queue
-  block_t block_in;
-  block_t block_head;
-  logic block_push;
-  logic block_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // queue status is checked by the bound checker
-  logic block_valid;
-  logic block_ready;
-  logic [$clog2(MAX_BLOCKS + 1)-1:0] block_level;
-  logic out_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Output side
-  logic norm_in_last;
-  logic norm_valid;
   logic signed [CIR_W-1:0] norm_re;
   logic signed [CIR_W-1:0] norm_im;
   logic [POS_W-1:0] norm_idx;
   logic norm_last;
   logic [SEQ_W-1:0] norm_seq;
   logic norm_sat;
-  blk_info_t norm_info;
   beat_t beat_in;
   beat_t beat_out;
   logic out_fifo_valid;
   logic out_fifo_ready;
   logic out_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // queue room is checked by the bound checker
+  logic out_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(OUT_DEPTH + 1)-1:0] out_level;
+  logic [SEQ_W-1:0] out_seq;
   logic leave_last;
 
   // The beat count gives the position and the block end; the checker compares idx and last with it
@@ -194,8 +183,12 @@ module swr_ifft
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       blocks_inside <= '0;
+      out_seq <= '0;
     end else begin
       blocks_inside <= blocks_inside + COUNT_W'(take && first_beat) - COUNT_W'(leave_last);
+      if (leave_last) begin
+        out_seq <= out_seq + 1'b1;
+      end
     end
   end
 
@@ -221,29 +214,28 @@ module swr_ifft
   end
 
   always_comb begin
-    block_in = '{info: in.info, shift: peak_shift};
-    block_in.info.bexp = peak_bexp;
-    block_in.info.ovf = 1'b0;
-    block_in.info.log2n = beat_l;
+    block_info = in.info;
+    block_info.bexp = peak_bexp;
+    block_info.ovf = 1'b0;
+    block_info.log2n = beat_l;
   end
 
-  assign block_push = take && last_beat;
+  // Keep the size from the first beat and the rest of the information from
+  // the last, where the peak is valid
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sizes <= '0;
+    end else if (take && first_beat) begin
+      sizes[next_seq] <= in.info.log2n;
+    end
+  end
 
-  swr_fifo #(
-      .WIDTH($bits(block_t)),
-      .DEPTH(MAX_BLOCKS)
-  ) u_blocks (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (abort),
-      .in_valid (block_push),
-      .in_ready (block_ready),
-      .in_data  (block_in),
-      .out_valid(block_valid),
-      .out_ready(block_pop),
-      .out_data (block_head),
-      .level    (block_level)
-  );
+  always_ff @(posedge clk) begin
+    if (take && last_beat) begin
+      infos[beat_seq]  <= block_info;
+      shifts[beat_seq] <= peak_shift;
+    end
+  end
 
   // Input register
   always_ff @(posedge clk) begin
@@ -256,53 +248,48 @@ module swr_ifft
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      head_link <= '{
-          valid: 1'b1,
-          re: WMAX'(in.re),
-          im: WMAX'(in.im),
-          pos: in_count,
-          l: beat_l,
-          seq: beat_seq
-      };
+      head_re <= in.re;
+      head_im <= in.im;
     end
   end
 
   always_comb begin
-    chain[LOG2N_MAX] = head_link;
-    chain[LOG2N_MAX].valid = head_valid;
+    chain[LOG2N_MAX] = '{valid: head_valid, re: WMAX'(head_re), im: WMAX'(head_im), sat: 1'b0};
   end
 
   // Butterfly stages from the longest delay down, with a rotator after every even stage from 2
   for (genvar k = LOG2N_MAX - 1; k >= 0; k--) begin : g_stage
-    link_t stage_out;
+    logic stage_valid;
+    logic signed [WMAX-1:0] stage_re;
+    logic signed [WMAX-1:0] stage_im;
+    logic [POS_W-1:0] form_pos;
+    logic [L_W-1:0] form_l;
 
     swr_ifft_stage #(
-        .LOG2N_MAX(LOG2N_MAX),
-        .K        (k),
-        .W_IN     ((k == LOG2N_MAX - 1) ? TONE_W : width_after(k + 1)),
-        .W_OUT    (width_after(k)),
-        .HALVE    (halves(k)),
-        .WMAX     (WMAX),
-        .SEQ_W    (SEQ_W)
+        .LOG2N_MAX (LOG2N_MAX),
+        .K         (k),
+        .W_IN      ((k == LOG2N_MAX - 1) ? TONE_W : width_after(k + 1)),
+        .W_OUT     (width_after(k)),
+        .HALVE     (halves(k)),
+        .WMAX      (WMAX),
+        .MAX_BLOCKS(MAX_BLOCKS)
     ) u_stage (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (abort),
         .adv      (adv),
+        .sizes    (sizes),
         .in_valid (chain[k+1].valid),
         .in_re    (chain[k+1].re),
         .in_im    (chain[k+1].im),
-        .in_pos   (chain[k+1].pos),
-        .in_l     (chain[k+1].l),
-        .in_seq   (chain[k+1].seq),
-        .out_valid(stage_out.valid),
-        .out_re   (stage_out.re),
-        .out_im   (stage_out.im),
-        .out_pos  (stage_out.pos),
-        .out_l    (stage_out.l),
-        .out_seq  (stage_out.seq),
-        .ovf_event(ovf_event[2*k]),
-        .ovf_seq  (ovf_seq[2*k])
+        .in_sat   (chain[k+1].sat),
+        .out_valid(stage_valid),
+        .out_re   (stage_re),
+        .out_im   (stage_im),
+        .form_pos (form_pos),
+        .form_l   (form_l),
+        .ovf_event(ovf_event[k]),
+        .ovf_seq  (ovf_seq[k])
     );
 
     if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
@@ -310,74 +297,59 @@ module swr_ifft
           .LOG2N_MAX(LOG2N_MAX),
           .K        (k),
           .W        (width_after(k)),
-          .WMAX     (WMAX),
-          .SEQ_W    (SEQ_W)
+          .WMAX     (WMAX)
       ) u_twiddle (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (abort),
           .adv      (adv),
-          .in_valid (stage_out.valid),
-          .in_re    (stage_out.re),
-          .in_im    (stage_out.im),
-          .in_pos   (stage_out.pos),
-          .in_l     (stage_out.l),
-          .in_seq   (stage_out.seq),
+          .form_pos (form_pos),
+          .form_l   (form_l),
+          .in_valid (stage_valid),
+          .in_re    (stage_re),
+          .in_im    (stage_im),
           .out_valid(chain[k].valid),
           .out_re   (chain[k].re),
           .out_im   (chain[k].im),
-          .out_pos  (chain[k].pos),
-          .out_l    (chain[k].l),
-          .out_seq  (chain[k].seq),
-          .ovf_event(ovf_event[2*k+1]),
-          .ovf_seq  (ovf_seq[2*k+1])
+          .out_sat  (chain[k].sat)
       );
     end else begin : g_direct
-      assign chain[k] = stage_out;
-      assign ovf_event[2*k+1] = 1'b0;
-      assign ovf_seq[2*k+1] = '0;
+      /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position
+      logic [POS_W+L_W-1:0] unused_form;
+      assign unused_form = {form_pos, form_l};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign chain[k] = '{valid: stage_valid, re: stage_re, im: stage_im, sat: 1'b0};
     end
   end
 
-  // Normalize, reverse the index and attach the block information
+  // Normalize and reverse the index
   swr_ifft_norm #(
-      .LOG2N_MAX(LOG2N_MAX),
-      .W_IN     (WMAX),
-      .W_OUT    (CIR_W),
-      .SEQ_W    (SEQ_W)
+      .LOG2N_MAX (LOG2N_MAX),
+      .W_IN      (WMAX),
+      .W_OUT     (CIR_W),
+      .MAX_BLOCKS(MAX_BLOCKS)
   ) u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abort),
-      .adv      (adv),
-      .in_valid (chain[0].valid),
-      .in_re    (chain[0].re),
-      .in_im    (chain[0].im),
-      .in_pos   (chain[0].pos),
-      .in_l     (chain[0].l),
-      .in_seq   (chain[0].seq),
-      .shift    (block_head.shift),
-      .in_last  (norm_in_last),
-      .out_valid(norm_valid),
-      .out_re   (norm_re),
-      .out_im   (norm_im),
-      .out_idx  (norm_idx),
-      .out_last (norm_last),
-      .out_seq  (norm_seq),
-      .out_sat  (norm_sat),
-      .ovf_event(ovf_event[EVENTS-1]),
-      .ovf_seq  (ovf_seq[EVENTS-1])
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (abort),
+      .adv     (adv),
+      .sizes   (sizes),
+      .shifts  (shifts),
+      .in_valid(chain[0].valid),
+      .in_re   (chain[0].re),
+      .in_im   (chain[0].im),
+      .out_re  (norm_re),
+      .out_im  (norm_im),
+      .out_idx (norm_idx),
+      .out_last(norm_last),
+      .out_seq (norm_seq),
+      .out_sat (norm_sat)
   );
 
-  assign block_pop = adv && norm_in_last;
+  assign ovf_event[EVENTS-1] = adv && norm_sat;
+  assign ovf_seq[EVENTS-1] = norm_seq;
 
-  always_ff @(posedge clk) begin
-    if (adv && chain[0].valid) begin
-      norm_info <= block_head.info;
-    end
-  end
-
-  // Keep a sticky overflow flag per block in flight
+  // Keep a sticky overflow flag per block inside
   always_ff @(posedge clk) begin
     if (take && first_beat) begin
       ovf_flags[next_seq] <= 1'b0;
@@ -389,16 +361,13 @@ module swr_ifft
     end
   end
 
-  always_comb begin
-    beat_in = '{
-        re: norm_re,
-        im: norm_im,
-        idx: IDX_W'(norm_idx),
-        last: norm_last,
-        info: norm_info
-    };
-    beat_in.info.ovf = ovf_flags[norm_seq] || norm_sat;
-  end
+  assign beat_in = '{
+      re: norm_re,
+      im: norm_im,
+      idx: IDX_W'(norm_idx),
+      last: norm_last,
+      ovf: ovf_flags[norm_seq] || norm_sat
+  };
 
   // Output queue; the pipeline steps only while it is sure of room
   swr_fifo #(
@@ -419,7 +388,7 @@ module swr_ifft
 
   // Register the step enable so that its large fan-out starts at a flop. It is
   // high when the queue keeps a free entry after this cycle's push and pop.
-  assign out_push = adv && norm_valid;
+  assign out_push = adv && chain[0].valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -429,12 +398,17 @@ module swr_ifft
     end
   end
 
+  // Attach the block information at the output
   assign out_fifo_ready = out.ready && !abort;
   assign out.valid = out_fifo_valid && !abort;
   assign out.re = beat_out.re;
   assign out.im = beat_out.im;
   assign out.idx = beat_out.idx;
   assign out.last = beat_out.last;
-  assign out.info = beat_out.info;
+
+  always_comb begin
+    out.info = infos[out_seq];
+    out.info.ovf = beat_out.ovf;
+  end
 
 endmodule

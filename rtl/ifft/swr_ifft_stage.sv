@@ -1,37 +1,36 @@
 // IFFT butterfly stage
 
 module swr_ifft_stage #(
-    parameter  int unsigned LOG2N_MAX = 11,
-    parameter  int unsigned K         = 0,
-    parameter  int unsigned W_IN      = 16,
-    parameter  int unsigned W_OUT     = 16,
-    parameter  bit          HALVE     = 1'b1,
-    parameter  int unsigned WMAX      = 20,
-    parameter  int unsigned SEQ_W     = 3,
-    localparam int unsigned POS_W     = LOG2N_MAX,
-    localparam int unsigned L_W       = swr_pkg::LOG2N_W,
-    localparam int unsigned DELAY     = 1 << K,
-    localparam int unsigned HOLD_W    = W_IN + 1,
-    localparam int unsigned PEND_W    = K + 2
+    parameter  int unsigned LOG2N_MAX  = 11,
+    parameter  int unsigned K          = 0,
+    parameter  int unsigned W_IN       = 16,
+    parameter  int unsigned W_OUT      = 16,
+    parameter  bit          HALVE      = 1'b1,
+    parameter  int unsigned WMAX       = 20,
+    parameter  int unsigned MAX_BLOCKS = 4,
+    localparam int unsigned SEQ_W      = $clog2(MAX_BLOCKS),
+    localparam int unsigned POS_W      = LOG2N_MAX,
+    localparam int unsigned L_W        = swr_pkg::LOG2N_W,
+    localparam int unsigned DELAY      = 1 << K,
+    localparam int unsigned LINE_W     = 2 * W_OUT,
+    localparam int unsigned HOLD_W     = W_IN + 2
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic                    adv,
-    input  logic                    in_valid,
-    input  logic signed [ WMAX-1:0] in_re,
-    input  logic signed [ WMAX-1:0] in_im,
-    input  logic        [POS_W-1:0] in_pos,
-    input  logic        [  L_W-1:0] in_l,
-    input  logic        [SEQ_W-1:0] in_seq,
-    output logic                    out_valid,
-    output logic signed [ WMAX-1:0] out_re,
-    output logic signed [ WMAX-1:0] out_im,
-    output logic        [POS_W-1:0] out_pos,
-    output logic        [  L_W-1:0] out_l,
-    output logic        [SEQ_W-1:0] out_seq,
-    output logic                    ovf_event,
-    output logic        [SEQ_W-1:0] ovf_seq
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 clear,
+    input  logic                                 adv,
+    input  logic [MAX_BLOCKS-1:0][      L_W-1:0] sizes,
+    input  logic                                 in_valid,
+    input  logic signed          [     WMAX-1:0] in_re,
+    input  logic signed          [     WMAX-1:0] in_im,
+    input  logic                                 in_sat,
+    output logic                                 out_valid,
+    output logic signed          [     WMAX-1:0] out_re,
+    output logic signed          [     WMAX-1:0] out_im,
+    output logic                 [    POS_W-1:0] form_pos,
+    output logic                 [      L_W-1:0] form_l,
+    output logic                                 ovf_event,
+    output logic                 [    SEQ_W-1:0] ovf_seq
 );
 
   typedef logic signed [HOLD_W-1:0] hold_t;
@@ -41,99 +40,73 @@ module swr_ifft_stage #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
+  logic [LINE_W-1:0] line_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [W_IN-1:0] in_re_word;
-  logic signed [W_IN-1:0] in_im_word;
-  hold_t b_re;
-  hold_t b_im;
+  logic signed [W_IN-1:0] x_re;
+  logic signed [W_IN-1:0] x_im;
+  logic signed [W_IN-1:0] a_re;
+  logic signed [W_IN-1:0] a_im;
+
+  // Position counters of the input and output sides
+  logic [POS_W-1:0] in_pos;
+  logic [SEQ_W-1:0] in_seq;
+  logic [L_W-1:0] in_l;
+  logic [POS_W-1:0] out_pos;
+  logic [SEQ_W-1:0] out_seq;
+  logic [L_W-1:0] out_l;
 
   // Step decode
-  logic active;
+  logic in_active;
+  logic out_active;
   logic first;
   logic rotate;
-  logic group_end;
   logic do_fill;
   logic do_butterfly;
   logic do_pass;
   logic do_drain;
-  logic do_pop;
+  logic form;
   logic [1:0] shift;
 
-  // Pending differences of the last group
-  logic [PEND_W-1:0] pend_count;
-  logic [POS_W-1:0] pend_pos;
-  logic [L_W-1:0] pend_l;
-  logic [SEQ_W-1:0] pend_seq;
+  // Butterfly results
+  word_t sum_re;
+  word_t sum_im;
+  word_t diff_re;
+  word_t diff_im;
+  logic sum_sat;
+  logic diff_sat;
 
-  // Delay line head, with the two write stages as bypass
-  logic store_nonempty;
-  /* verilator lint_off UNUSEDSIGNAL */  // RAM line head status is checked by the bound checker
-  logic store_head_valid;
+  // Delay line
+  logic line_push;
+  logic line_pop;
+  logic [LINE_W-1:0] line_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the RAM line's head status is checked by the bound checker
+  logic line_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2*W_OUT-1:0] store_head;
-  logic store_push;
-  logic store_pop;
-  hold_t head_re;
-  hold_t head_im;
-  logic [1:0] head_shift;
-  logic cancel_r2;
-  logic cancel_r1;
 
-  // Butterfly
-  hold_t sum_re;
-  hold_t sum_im;
-  hold_t diff_re;
-  hold_t diff_im;
-
-  // First register: unrounded output and push values
-  logic r1_out_valid;
-  hold_t r1_out_re;
-  hold_t r1_out_im;
-  logic [1:0] r1_out_shift;
-  logic [POS_W-1:0] r1_out_pos;
-  logic [L_W-1:0] r1_out_l;
-  logic [SEQ_W-1:0] r1_out_seq;
-  logic r1_push_valid;
-  hold_t r1_push_re;
-  hold_t r1_push_im;
-  logic [1:0] r1_push_shift;
-  logic [SEQ_W-1:0] r1_push_seq;
-
-  // Second register: rounded and saturated
-  logic r2_out_valid;
-  word_t r2_out_re;
-  word_t r2_out_im;
-  logic [POS_W-1:0] r2_out_pos;
-  logic [L_W-1:0] r2_out_l;
-  logic [SEQ_W-1:0] r2_out_seq;
-  logic r2_push_valid;
-  word_t r2_push_re;
-  word_t r2_push_im;
-
-  word_t out_round_re;
-  word_t out_round_im;
-  word_t push_round_re;
-  word_t push_round_im;
-  logic out_sat;
-  logic push_sat;
-
-  // Round half to even by 0, 1 or 2 bits
-  function automatic hold_t round_even(hold_t value, logic [1:0] bits);
-    hold_t quotient;
-    logic  up;
-    quotient = value >>> bits;
-    unique case (bits)
-      2'd1: up = value[0] && value[1];
-      2'd2: up = value[1] && (value[0] || value[2]);
-      default: up = 1'b0;
-    endcase
-    return quotient + hold_t'(up);
+  function automatic logic [POS_W-1:0] last_of(logic [L_W-1:0] l);
+    return POS_W'((32'd1 << l) - 32'd1);
   endfunction
 
-  // Clip to the output word and flag a change
-  function automatic word_t clip(hold_t value, output logic clipped);
+  // Add or subtract, then round half to even by the step's shift and clip.
+  // The rounding increment comes from the low bits alone, so that one adder
+  // forms the rounded value.
+  function automatic word_t butterfly(hold_t p, hold_t q, logic subtract, logic [1:0] bits,
+                                      output logic clipped);
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 never decides the rounding
+    logic [2:0] low;
+    /* verilator lint_on UNUSEDSIGNAL */
+    hold_t increment;
+    hold_t value;
     hold_t top;
     hold_t bottom;
+    low = subtract ? p[2:0] - q[2:0] : p[2:0] + q[2:0];
+    unique case (bits)
+      2'd1: increment = hold_t'(low[1]);
+      2'd2: increment = hold_t'(1) + hold_t'(low[2]);
+      default: increment = '0;
+    endcase
+    value = (subtract ? p - q : p + q) + increment;
+    value = value >>> bits;
     top = hold_t'({1'b0, {(W_OUT - 1) {1'b1}}});
     bottom = -top - hold_t'(1);
     clipped = (value > top) || (value < bottom);
@@ -147,18 +120,28 @@ module swr_ifft_stage #(
 
   assign in_re_link = in_re;
   assign in_im_link = in_im;
-  assign in_re_word = in_re_link[W_IN-1:0];
-  assign in_im_word = in_im_link[W_IN-1:0];
+  assign x_re = in_re_link[W_IN-1:0];
+  assign x_im = in_im_link[W_IN-1:0];
 
-  // Decode the step from the input position and size
-  assign active = in_valid && (in_l > L_W'(K));
+  // Butterfly partners are input samples, so they fit the input width
+  assign a_re = line_head[W_IN-1:0];
+  assign a_im = line_head[W_OUT+W_IN-1:W_OUT];
+
+  // Look up the sizes of the blocks at both sides
+  assign in_l = sizes[in_seq];
+  assign out_l = sizes[out_seq];
+
+  // Decode the step. Outputs leave in position order, so the output side
+  // drains the differences of a group by itself while its position is in
+  // the second half of the group.
+  assign in_active = (in_l > L_W'(K));
+  assign out_active = (out_l > L_W'(K));
   assign first = (in_l == L_W'(K + 1));
-  assign group_end = (in_pos[K:0] == '1);
-  assign do_drain = (pend_count != '0);
-  assign do_fill = active && !in_pos[K];
-  assign do_butterfly = active && in_pos[K];
-  assign do_pass = in_valid && !active;
-  assign do_pop = do_drain || do_butterfly;
+  assign do_fill = in_valid && in_active && !in_pos[K];
+  assign do_butterfly = in_valid && in_active && in_pos[K];
+  assign do_pass = in_valid && !in_active;
+  assign do_drain = out_active && out_pos[K];
+  assign form = do_drain || do_butterfly || do_pass;
   assign shift = 2'(HALVE) + 2'(first);
 
   if ((K % 2 == 0) && (K + 1 < LOG2N_MAX)) begin : g_rotate
@@ -167,227 +150,198 @@ module swr_ifft_stage #(
     assign rotate = 1'b0;
   end
 
-  // Multiply the second operand by j where the stage pair asks for it
-  assign b_re = rotate ? -hold_t'(in_im_word) : hold_t'(in_re_word);
-  assign b_im = rotate ? hold_t'(in_re_word) : hold_t'(in_im_word);
+  // Count both sides through every block
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_pos  <= '0;
+      in_seq  <= '0;
+      out_pos <= '0;
+      out_seq <= '0;
+    end else if (adv) begin
+      if (in_valid) begin
+        if (in_pos == last_of(in_l)) begin
+          in_pos <= '0;
+          in_seq <= in_seq + 1'b1;
+        end else begin
+          in_pos <= in_pos + 1'b1;
+        end
+      end
+      if (form) begin
+        if (out_pos == last_of(out_l)) begin
+          out_pos <= '0;
+          out_seq <= out_seq + 1'b1;
+        end else begin
+          out_pos <= out_pos + 1'b1;
+        end
+      end
+    end
+  end
 
-  // Pick the oldest entry: storage, then the second and first registers.
-  // Entries reach the line two steps after they are formed, so the lines of
-  // one and two samples take their partner straight from these registers.
-  assign cancel_r2 = adv && do_pop && !store_nonempty && r2_push_valid;
-  assign cancel_r1 = adv && do_pop && !store_nonempty && !r2_push_valid;
-  assign store_pop = adv && do_pop && store_nonempty;
-  assign store_push = adv && r2_push_valid && !cancel_r2;
+  assign form_pos = out_pos;
+  assign form_l   = out_l;
 
+  // Form the sum and difference; j b swaps the parts and the first stage
+  // turns the difference round
   always_comb begin
-    if (store_nonempty) begin
-      head_re = hold_t'($signed(store_head[W_OUT-1:0]));
-      head_im = hold_t'($signed(store_head[2*W_OUT-1:W_OUT]));
-      head_shift = 2'd0;
-    end else if (r2_push_valid) begin
-      head_re = hold_t'(r2_push_re);
-      head_im = hold_t'(r2_push_im);
-      head_shift = 2'd0;
+    hold_t p_re;
+    hold_t p_im;
+    hold_t q_re;
+    hold_t q_im;
+    logic clip_sum_re;
+    logic clip_sum_im;
+    logic clip_diff_re;
+    logic clip_diff_im;
+    p_re = hold_t'(a_re);
+    p_im = hold_t'(a_im);
+    q_re = rotate ? hold_t'(x_im) : hold_t'(x_re);
+    q_im = rotate ? hold_t'(x_re) : hold_t'(x_im);
+    sum_re = butterfly(p_re, q_re, rotate, shift, clip_sum_re);
+    sum_im = butterfly(p_im, q_im, 1'b0, shift, clip_sum_im);
+    if (first) begin
+      diff_re = butterfly(q_re, p_re, 1'b1, shift, clip_diff_re);
+      diff_im = butterfly(q_im, p_im, 1'b1, shift, clip_diff_im);
     end else begin
-      head_re = r1_push_re;
-      head_im = r1_push_im;
-      head_shift = r1_push_shift;
+      diff_re = butterfly(p_re, q_re, !rotate, shift, clip_diff_re);
+      diff_im = butterfly(p_im, q_im, 1'b1, shift, clip_diff_im);
     end
+    sum_sat  = clip_sum_re || clip_sum_im;
+    diff_sat = clip_diff_re || clip_diff_im;
   end
 
-  // Form the sum and difference; the first stage swaps the difference
-  assign sum_re  = head_re + b_re;
-  assign sum_im  = head_im + b_im;
-  assign diff_re = first ? b_re - head_re : head_re - b_re;
-  assign diff_im = first ? b_im - head_im : head_im - b_im;
-
-  // Track the differences waiting to leave
+  // Output register
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      pend_count <= '0;
+      out_valid <= 1'b0;
     end else if (adv) begin
-      if (do_drain) begin
-        pend_count <= pend_count - 1'b1;
-      end else if (do_butterfly && group_end) begin
-        pend_count <= PEND_W'(DELAY);
-      end
+      out_valid <= form;
     end
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
       if (do_drain) begin
-        pend_pos <= pend_pos + 1'b1;
-      end else if (do_butterfly && group_end) begin
-        pend_pos <= in_pos - POS_W'(DELAY - 1);
-        pend_l   <= in_l;
-        pend_seq <= in_seq;
-      end
-    end
-  end
-
-  // Load the first register
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      r1_out_valid  <= 1'b0;
-      r1_push_valid <= 1'b0;
-    end else if (adv) begin
-      r1_out_valid  <= do_drain || do_butterfly || do_pass;
-      r1_push_valid <= do_fill || do_butterfly;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      if (do_drain) begin
-        r1_out_re <= head_re;
-        r1_out_im <= head_im;
-        r1_out_shift <= head_shift;
-        r1_out_pos <= pend_pos;
-        r1_out_l <= pend_l;
-        r1_out_seq <= pend_seq;
+        out_re <= WMAX'($signed(line_head[W_OUT-1:0]));
+        out_im <= WMAX'($signed(line_head[LINE_W-1:W_OUT]));
       end else if (do_butterfly) begin
-        r1_out_re <= sum_re;
-        r1_out_im <= sum_im;
-        r1_out_shift <= shift;
-        r1_out_pos <= in_pos - POS_W'(DELAY);
-        r1_out_l <= in_l;
-        r1_out_seq <= in_seq;
+        out_re <= WMAX'(sum_re);
+        out_im <= WMAX'(sum_im);
       end else begin
-        r1_out_re <= hold_t'(in_re_word);
-        r1_out_im <= hold_t'(in_im_word);
-        r1_out_shift <= 2'd0;
-        r1_out_pos <= in_pos;
-        r1_out_l <= in_l;
-        r1_out_seq <= in_seq;
-      end
-      if (do_butterfly) begin
-        r1_push_re <= diff_re;
-        r1_push_im <= diff_im;
-        r1_push_shift <= shift;
-      end else begin
-        r1_push_re <= hold_t'(in_re_word);
-        r1_push_im <= hold_t'(in_im_word);
-        r1_push_shift <= 2'd0;
-      end
-      r1_push_seq <= in_seq;
-    end
-  end
-
-  // Round and saturate into the second register
-  always_comb begin
-    logic clip_re;
-    logic clip_im;
-    logic clip_push_re;
-    logic clip_push_im;
-    out_round_re = clip(round_even(r1_out_re, r1_out_shift), clip_re);
-    out_round_im = clip(round_even(r1_out_im, r1_out_shift), clip_im);
-    push_round_re = clip(round_even(r1_push_re, r1_push_shift), clip_push_re);
-    push_round_im = clip(round_even(r1_push_im, r1_push_shift), clip_push_im);
-    out_sat = r1_out_valid && (clip_re || clip_im);
-    push_sat = r1_push_valid && (clip_push_re || clip_push_im);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      r2_out_valid  <= 1'b0;
-      r2_push_valid <= 1'b0;
-    end else begin
-      if (adv) begin
-        r2_out_valid  <= r1_out_valid;
-        r2_push_valid <= r1_push_valid && !cancel_r1;
+        out_re <= WMAX'(x_re);
+        out_im <= WMAX'(x_im);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      r2_out_re  <= out_round_re;
-      r2_out_im  <= out_round_im;
-      r2_out_pos <= r1_out_pos;
-      r2_out_l   <= r1_out_l;
-      r2_out_seq <= r1_out_seq;
-      r2_push_re <= push_round_re;
-      r2_push_im <= push_round_im;
-    end
-  end
+  // Report a saturation here or in the rotator before, against the input block
+  assign ovf_event = adv && in_valid && (in_sat || (do_butterfly && (sum_sat || diff_sat)));
+  assign ovf_seq   = in_seq;
 
-  // Report a saturation in the step that stores it
-  assign ovf_event = adv && (out_sat || push_sat);
-  assign ovf_seq   = out_sat ? r1_out_seq : r1_push_seq;
+  // Delay line: the input half of a group goes in, its differences follow
+  assign line_push = adv && (do_fill || do_butterfly);
+  assign line_pop = adv && (do_butterfly || do_drain);
+  assign line_data = do_butterfly ? {diff_im, diff_re} : {W_OUT'(x_im), W_OUT'(x_re)};
 
-  // Delay line storage. The 128-sample line is given a RAM of twice its size,
-  // because at 4,096 bits it would otherwise be built from about 12,000 cells.
   if (DELAY >= 128) begin : g_ram_line
+    // Long lines on a one-port RAM. The 128-sample line is given a RAM of
+    // twice its size, because at 4,096 bits it would otherwise be built
+    // from flops.
+    /* verilator lint_off UNUSEDSIGNAL */  // a pop always finds the head, see the checker
+    logic nonempty;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     swr_ifft_dline #(
         .DEPTH    (DELAY),
-        .WIDTH    (2 * W_OUT),
+        .WIDTH    (LINE_W),
         .RAM_WORDS((DELAY == 128) ? DELAY : DELAY / 2)
     ) u_line (
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear),
-        .push      (store_push),
-        .push_data ({r2_push_im, r2_push_re}),
-        .pop       (store_pop),
-        .head_valid(store_head_valid),
-        .head_data (store_head),
-        .nonempty  (store_nonempty)
+        .push      (line_push),
+        .push_data (line_data),
+        .pop       (line_pop),
+        .head_valid(line_ready),
+        .head_data (line_head),
+        .nonempty  (nonempty)
     );
-  end else if (DELAY == 1) begin : g_single_line
-    logic held;
-    logic [2*W_OUT-1:0] held_word;
+  end else if (DELAY >= 16) begin : g_file_line
+    // Lines of 16 to 64 samples in a register file. The read runs one step
+    // ahead at the entry after any pop, so the head is always on the read
+    // port. An entry is popped at least DELAY steps after it was written.
+    logic [K-1:0] write_addr;
+    logic [K-1:0] read_addr;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
-        held <= 1'b0;
-      end else if (store_push) begin
-        held <= 1'b1;
-      end else if (store_pop) begin
-        held <= 1'b0;
+        write_addr <= '0;
+        read_addr  <= '0;
+      end else begin
+        if (line_push) begin
+          write_addr <= write_addr + 1'b1;
+        end
+        if (line_pop) begin
+          read_addr <= read_addr + 1'b1;
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (store_push) begin
-        held_word <= {r2_push_im, r2_push_re};
-      end
-    end
-
-    assign store_head_valid = held;
-    assign store_head = held_word;
-    assign store_nonempty = held;
-  end else begin : g_flop_line
-    /* verilator lint_off UNUSEDSIGNAL */  // the line never holds more than its delay
-    logic fifo_in_ready;
-    logic [$clog2(DELAY + 1)-1:0] fifo_level;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    swr_fifo #(
-        .WIDTH(2 * W_OUT),
-        .DEPTH(DELAY)
+    swr_ram_1r1w #(
+        .DEPTH(DELAY),
+        .WIDTH(LINE_W),
+        .MACRO(1'b1)
     ) u_line (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (clear),
-        .in_valid (store_push),
-        .in_ready (fifo_in_ready),
-        .in_data  ({r2_push_im, r2_push_re}),
-        .out_valid(store_head_valid),
-        .out_ready(store_pop),
-        .out_data (store_head),
-        .level    (fifo_level)
+        .clk  (clk),
+        .re   (adv),
+        .raddr(read_addr + K'(line_pop)),
+        .rdata(line_head),
+        .we   (line_push),
+        .waddr(write_addr),
+        .wdata(line_data)
     );
 
-    assign store_nonempty = store_head_valid;
-  end
+    assign line_ready = 1'b1;
+  end else begin : g_shift_line
+    // Short lines shift towards the head on a pop, and a push lands behind
+    // the last entry
+    localparam int unsigned LEVEL_W = $clog2(DELAY + 1);
 
-  // Present the output at the link width
-  assign out_valid = r2_out_valid;
-  assign out_re = WMAX'(r2_out_re);
-  assign out_im = WMAX'(r2_out_im);
-  assign out_pos = r2_out_pos;
-  assign out_l = r2_out_l;
-  assign out_seq = r2_out_seq;
+    logic [LINE_W-1:0] slot[DELAY];
+    logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] tail;
+
+    assign tail = level - LEVEL_W'(line_pop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        level <= '0;
+      end else begin
+        level <= level + LEVEL_W'(line_push) - LEVEL_W'(line_pop);
+      end
+    end
+
+    for (genvar i = 0; i < DELAY; i++) begin : g_slot
+      logic write_here;
+      assign write_here = line_push && (tail == LEVEL_W'(i));
+
+      if (i + 1 < DELAY) begin : g_shift
+        always_ff @(posedge clk) begin
+          if (write_here) begin
+            slot[i] <= line_data;
+          end else if (line_pop) begin
+            slot[i] <= slot[i+1];
+          end
+        end
+      end else begin : g_end
+        always_ff @(posedge clk) begin
+          if (write_here) begin
+            slot[i] <= line_data;
+          end
+        end
+      end
+    end
+
+    assign line_head  = slot[0];
+    assign line_ready = (level != '0);
+  end
 
 endmodule

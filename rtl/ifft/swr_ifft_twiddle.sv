@@ -5,22 +5,20 @@ module swr_ifft_twiddle #(
     parameter  int unsigned K           = 2,
     parameter  int unsigned W           = 16,
     parameter  int unsigned WMAX        = 20,
-    parameter  int unsigned SEQ_W       = 3,
     localparam int unsigned POS_W       = LOG2N_MAX,
     localparam int unsigned L_W         = swr_pkg::LOG2N_W,
     localparam int unsigned ANGLE_W     = LOG2N_MAX,
     localparam int unsigned ROM_W       = LOG2N_MAX - 2,
     localparam int unsigned ROM_VALUE_W = 16,
     localparam int unsigned COEF_W      = ROM_VALUE_W + 1,
-    localparam int unsigned PRODUCT_W   = W + COEF_W + 2,
-    localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned X_W         = W + 1,
     localparam int unsigned Y_W         = COEF_W + 1,
-    localparam int unsigned X_LOW_W     = 10,
     localparam int unsigned Y_LOW_W     = 9,
-    localparam int unsigned MID_W       = W + 5,
-    localparam int unsigned LOW_SHIFT   = X_LOW_W + Y_LOW_W,
-    localparam int unsigned DEPTH       = 6,
+    localparam int unsigned Y_HIGH_W    = Y_W - Y_LOW_W,
+    localparam int unsigned HIGH_W      = X_W + Y_HIGH_W + 1,
+    localparam int unsigned LOW_W       = X_W + Y_LOW_W + 2,
+    localparam int unsigned FULL_W      = X_W + Y_W + 2,
+    localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
 ) (
@@ -28,163 +26,91 @@ module swr_ifft_twiddle #(
     input  logic                    rst_n,
     input  logic                    clear,
     input  logic                    adv,
+    input  logic        [POS_W-1:0] form_pos,
+    input  logic        [  L_W-1:0] form_l,
     input  logic                    in_valid,
     input  logic signed [ WMAX-1:0] in_re,
     input  logic signed [ WMAX-1:0] in_im,
-    input  logic        [POS_W-1:0] in_pos,
-    input  logic        [  L_W-1:0] in_l,
-    input  logic        [SEQ_W-1:0] in_seq,
     output logic                    out_valid,
     output logic signed [ WMAX-1:0] out_re,
     output logic signed [ WMAX-1:0] out_im,
-    output logic        [POS_W-1:0] out_pos,
-    output logic        [  L_W-1:0] out_l,
-    output logic        [SEQ_W-1:0] out_seq,
-    output logic                    ovf_event,
-    output logic        [SEQ_W-1:0] ovf_seq
+    output logic                    out_sat
 );
 
   typedef logic signed [W-1:0] word_t;
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [Y_W-1:0] pair_t;
   typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-
-  // Partial products of the high and low parts of both operands
-  typedef logic signed [X_W-X_LOW_W+Y_W-Y_LOW_W-1:0] outer_high_t;
-  typedef logic [X_LOW_W+Y_LOW_W-1:0] outer_low_t;
-  typedef logic signed [MID_W-1:0] mid_t;
-  typedef logic signed [X_W-X_LOW_W+Y_W-Y_LOW_W:0] high_sum_t;
-  typedef logic [X_LOW_W+Y_LOW_W:0] low_sum_t;
-
-  localparam low_sum_t LOW_BIAS = low_sum_t'(1) << LOW_SHIFT;
-
-  typedef struct packed {
-    outer_high_t high;
-    outer_low_t  low;
-    mid_t        upper_lower;
-    mid_t        lower_upper;
-  } split_t;
-
-  // Sample and side information, carried down the pipeline
-  typedef struct packed {
-    logic [POS_W-1:0] pos;
-    logic [L_W-1:0]   l;
-    logic [SEQ_W-1:0] seq;
-  } carry_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [FULL_W-1:0] full_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Angle of the sample in the stage's output register
   logic [ANGLE_W-1:0] angle;
-  carry_t carry_in;
-  carry_t carry[DEPTH];
-  logic carry_valid[DEPTH];
-  word_t data_re[2];
-  word_t data_im[2];
-
-  // Angle stage
   logic [1:0] angle_quadrant;
   logic [ROM_W-1:0] angle_index;
   logic [ROM_W-1:0] angle_mirror;
 
-  // Table stage
-  coef_t table_cos;
-  coef_t table_sin_raw;
-  logic [1:0] table_quadrant;
-  logic table_sin_zero;
+  // Coefficients and pre-added operands
   rom_value_t rom_direct;
   rom_value_t rom_mirror;
-
-  // Coefficient and pre-add stage
-  typedef logic signed [COEF_W:0] pair_t;
+  coef_t table_cos;
   coef_t table_sin;
   pair_t pair_sum;
   pair_t pair_difference;
   pair_t pair_reverse;
   pair_t pair_negative;
-  logic signed [W:0] sum_x;
-  logic signed [COEF_W:0] sin_minus_cos;
-  logic signed [COEF_W:0] cos_plus_sin;
+  logic coef_valid;
   coef_t cos_hold;
+  pair_t sin_minus_cos;
+  pair_t cos_plus_sin;
+  logic signed [X_W-1:0] sum_x;
   word_t re_hold;
   word_t im_hold;
 
-  // Product and post-add stages
-  split_t product_1;
-  split_t product_2;
-  split_t product_3;
-  outer_high_t high_3_inverted;
-  mid_t cross_1;
-  mid_t cross_2;
-  mid_t cross_3;
-  high_sum_t high_re;
-  high_sum_t high_im;
-  low_sum_t low_re;
-  low_sum_t low_im;
-  mid_t cross_re;
-  mid_t cross_im;
-  product_t full_re;
-  product_t full_im;
-
+  // Partial products, joined after the register
+  logic part_valid;
+  high_t re_high_next;
+  high_t im_high_next;
+  low_t re_low_next;
+  low_t im_low_next;
+  high_t re_high;
+  high_t im_high;
+  low_t re_low;
+  low_t im_low;
+  full_t full_re;
+  full_t full_im;
   word_t round_re;
   word_t round_im;
-  logic round_sat;
+  logic clip_re;
+  logic clip_im;
 
   assign in_re_link = in_re;
   assign in_im_link = in_im;
 
-  // Compute the angle index from the position and size
+  // Compute the angle index from the position and size of the sample formed
   always_comb begin
     logic [POS_W-1:0] low;
     logic [1:0] factor;
     logic [POS_W+1:0] product;
-    low = in_pos & POS_W'((1 << K) - 1);
-    factor = {in_pos[K], in_pos[(K+1)%POS_W]};
+    low = form_pos & POS_W'((1 << K) - 1);
+    factor = {form_pos[K], form_pos[(K+1)%POS_W]};
     product = (POS_W + 2)'(low) * (POS_W + 2)'(factor);
     angle = '0;
-    if (in_l == L_W'(K + 1)) begin
-      if (in_pos[K]) begin
+    if (form_l == L_W'(K + 1)) begin
+      if (form_pos[K]) begin
         angle = ANGLE_W'(low << SOLO_SHIFT);
       end
-    end else if (in_l > L_W'(K + 1)) begin
+    end else if (form_l > L_W'(K + 1)) begin
       angle = ANGLE_W'(product << PAIR_SHIFT);
     end
   end
 
-  assign carry_in = '{pos: in_pos, l: in_l, seq: in_seq};
-
-  // Advance the carried sample
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int step = 0; step < DEPTH; step++) begin
-        carry_valid[step] <= 1'b0;
-      end
-    end else if (adv) begin
-      carry_valid[0] <= in_valid;
-      for (int step = 1; step < DEPTH; step++) begin
-        carry_valid[step] <= carry_valid[step-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      carry[0] <= carry_in;
-      for (int step = 1; step < DEPTH; step++) begin
-        carry[step] <= carry[step-1];
-      end
-      data_re[0] <= in_re_link[W-1:0];
-      data_im[0] <= in_im_link[W-1:0];
-      for (int step = 1; step < 2; step++) begin
-        data_re[step] <= data_re[step-1];
-        data_im[step] <= data_im[step-1];
-      end
-    end
-  end
-
-  // Split the angle into quadrant and table index
   always_ff @(posedge clk) begin
     if (adv) begin
       angle_quadrant <= angle[ANGLE_W-1-:2];
@@ -210,28 +136,28 @@ module swr_ifft_twiddle #(
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      table_cos <= (angle_index == '0 && angle_quadrant == 2'd0) ? coef_t'(32768) : coef_t'(rom_direct);
-      table_sin_raw <= coef_t'(rom_mirror);
-      table_sin_zero <= (angle_index == '0);
-      table_quadrant <= angle_quadrant;
-    end
-  end
+  assign table_cos = (angle_index == '0 && angle_quadrant == 2'd0) ? coef_t'(32768) : coef_t'(rom_direct);
+  assign table_sin = (angle_index == '0) ? coef_t'(0) : coef_t'(rom_mirror);
 
   // Map the quadrant onto cosine and sine and pre-add the operands of the
-  // three-multiplier form in one step. Each quadrant's sums are formed
-  // directly from the table values, so no negation sits before an adder.
-  assign table_sin = table_sin_zero ? coef_t'(0) : table_sin_raw;
-
+  // three-multiplier form. Each quadrant's sums are formed directly from the
+  // table values, so no negation sits before an adder.
   assign pair_sum = pair_t'(table_cos) + pair_t'(table_sin);
   assign pair_difference = pair_t'(table_sin) - pair_t'(table_cos);
   assign pair_reverse = pair_t'(table_cos) - pair_t'(table_sin);
   assign pair_negative = -pair_t'(table_cos) - pair_t'(table_sin);
 
   always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      coef_valid <= 1'b0;
+    end else if (adv) begin
+      coef_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (adv) begin
-      unique case (table_quadrant)
+      unique case (angle_quadrant)
         2'd0: begin
           cos_hold <= table_cos;
           sin_minus_cos <= pair_difference;
@@ -253,84 +179,70 @@ module swr_ifft_twiddle #(
           cos_plus_sin <= pair_difference;
         end
       endcase
-      sum_x   <= (W + 1)'(data_re[1]) + (W + 1)'(data_im[1]);
-      re_hold <= data_re[1];
-      im_hold <= data_im[1];
+      sum_x   <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
+      re_hold <= in_re_link[W-1:0];
+      im_hold <= in_im_link[W-1:0];
     end
   end
 
-  // A full product misses the clock, so both operands are split and the four
-  // partial products are registered
-  function automatic split_t split_product(logic signed [X_W-1:0] x, logic signed [Y_W-1:0] y);
-    split_t parts;
-    logic signed [X_W-X_LOW_W-1:0] x_high;
-    logic [X_LOW_W-1:0] x_low;
-    logic signed [Y_W-Y_LOW_W-1:0] y_high;
-    logic [Y_LOW_W-1:0] y_low;
-    x_high = x[X_W-1:X_LOW_W];
-    x_low = x[X_LOW_W-1:0];
-    y_high = y[Y_W-1:Y_LOW_W];
-    y_low = y[Y_LOW_W-1:0];
-    parts.high = outer_high_t'(x_high) * outer_high_t'(y_high);
-    parts.low = outer_low_t'(x_low) * outer_low_t'(y_low);
-    parts.upper_lower = mid_t'(x_high) * mid_t'(signed'({1'b0, y_low}));
-    parts.lower_upper = mid_t'(signed'({1'b0, x_low})) * mid_t'(y_high);
-    return parts;
-  endfunction
-
-  // Multiply the parts
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      product_1 <= split_product(sum_x, Y_W'(cos_hold));
-      product_2 <= split_product(X_W'(re_hold), sin_minus_cos);
-      product_3 <= split_product(X_W'(im_hold), cos_plus_sin);
-    end
+  // A full product misses the clock, so the coefficients are split into a
+  // high and a low part. The products k1 = c (re + im), k2 = re (s - c) and
+  // k3 = im (c + s) are post-added part by part: re' = k1 - k3, im' = k1 + k2.
+  always_comb begin
+    logic signed [Y_HIGH_W-1:0] cos_high;
+    logic signed [Y_HIGH_W-1:0] smc_high;
+    logic signed [Y_HIGH_W-1:0] cps_high;
+    logic signed [Y_LOW_W:0] cos_low;
+    logic signed [Y_LOW_W:0] smc_low;
+    logic signed [Y_LOW_W:0] cps_low;
+    high_t k1_high;
+    low_t k1_low;
+    cos_high = Y_HIGH_W'(pair_t'(cos_hold) >>> Y_LOW_W);
+    smc_high = sin_minus_cos[Y_W-1:Y_LOW_W];
+    cps_high = cos_plus_sin[Y_W-1:Y_LOW_W];
+    cos_low = {1'b0, cos_hold[Y_LOW_W-1:0]};
+    smc_low = {1'b0, sin_minus_cos[Y_LOW_W-1:0]};
+    cps_low = {1'b0, cos_plus_sin[Y_LOW_W-1:0]};
+    k1_high = high_t'(sum_x) * high_t'(cos_high);
+    k1_low = low_t'(sum_x) * low_t'(cos_low);
+    re_high_next = k1_high - high_t'(im_hold) * high_t'(cps_high);
+    im_high_next = k1_high + high_t'(re_hold) * high_t'(smc_high);
+    re_low_next = k1_low - low_t'(im_hold) * low_t'(cps_low);
+    im_low_next = k1_low + low_t'(re_hold) * low_t'(smc_low);
   end
-
-  // Sum the cross parts of each product
-  assign cross_1 = (product_1.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_1.lower_upper;
-  assign cross_2 = (product_2.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_2.lower_upper;
-  assign cross_3 = (product_3.upper_lower <<< (X_LOW_W - Y_LOW_W)) + product_3.lower_upper;
-
-  // Post-add the high, low and cross parts apart. The low difference is
-  // offset by 2^19 to keep it positive and the high one is one less to take
-  // the offset back, so that the join sees no sign extension of it.
-  assign high_3_inverted = ~product_3.high;
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      high_re  <= high_sum_t'(product_1.high) + high_sum_t'(high_3_inverted);
-      high_im  <= high_sum_t'(product_1.high) + high_sum_t'(product_2.high);
-      low_re   <= (low_sum_t'(product_1.low) - low_sum_t'(product_3.low)) ^ LOW_BIAS;
-      low_im   <= low_sum_t'(product_1.low) + low_sum_t'(product_2.low);
-      cross_re <= cross_1 - cross_3;
-      cross_im <= cross_1 + cross_2;
+      re_high <= re_high_next;
+      im_high <= im_high_next;
+      re_low  <= re_low_next;
+      im_low  <= im_low_next;
     end
   end
 
-  // Join the parts
   always_ff @(posedge clk) begin
-    if (adv) begin
-      full_re <= (product_t'(high_re) <<< LOW_SHIFT) + product_t'(low_re)
-          + (product_t'(cross_re) <<< Y_LOW_W);
-      full_im <= (product_t'(high_im) <<< LOW_SHIFT) + product_t'(low_im)
-          + (product_t'(cross_im) <<< Y_LOW_W);
+    if (!rst_n || clear) begin
+      part_valid <= 1'b0;
+    end else if (adv) begin
+      part_valid <= coef_valid;
     end
   end
 
-  // Round half to even by 15 bits and saturate
-  function automatic word_t round_clip(product_t value, output logic clipped);
-    product_t quotient;
-    logic [FRAC_BITS-1:0] rest;
-    logic up;
-    product_t top;
-    product_t bottom;
+  // Join the parts with the rounding offset. A tie leaves all fraction bits
+  // zero after the offset, and then the quotient is made even.
+  assign full_re = (full_t'(re_high) <<< Y_LOW_W) + full_t'(re_low) + (full_t'(1) <<< (FRAC_BITS - 1));
+  assign full_im = (full_t'(im_high) <<< Y_LOW_W) + full_t'(im_low) + (full_t'(1) <<< (FRAC_BITS - 1));
+
+  function automatic word_t round_clip(full_t value, output logic clipped);
+    full_t quotient;
+    full_t top;
+    full_t bottom;
     quotient = value >>> FRAC_BITS;
-    rest = value[FRAC_BITS-1:0];
-    up = rest[FRAC_BITS-1] && ((rest[FRAC_BITS-2:0] != '0) || quotient[0]);
-    quotient = quotient + product_t'(up);
-    top = product_t'({1'b0, {(W - 1) {1'b1}}});
-    bottom = -top - product_t'(1);
+    if (value[FRAC_BITS-1:0] == '0) begin
+      quotient[0] = 1'b0;
+    end
+    top = full_t'({1'b0, {(W - 1) {1'b1}}});
+    bottom = -top - full_t'(1);
     clipped = (quotient > top) || (quotient < bottom);
     if (quotient > top) begin
       return word_t'(top);
@@ -341,11 +253,8 @@ module swr_ifft_twiddle #(
   endfunction
 
   always_comb begin
-    logic clip_re;
-    logic clip_im;
-    round_re  = round_clip(full_re, clip_re);
-    round_im  = round_clip(full_im, clip_im);
-    round_sat = carry_valid[DEPTH-1] && (clip_re || clip_im);
+    round_re = round_clip(full_re, clip_re);
+    round_im = round_clip(full_im, clip_im);
   end
 
   // Output register
@@ -353,7 +262,7 @@ module swr_ifft_twiddle #(
     if (!rst_n || clear) begin
       out_valid <= 1'b0;
     end else if (adv) begin
-      out_valid <= carry_valid[DEPTH-1];
+      out_valid <= part_valid;
     end
   end
 
@@ -361,13 +270,8 @@ module swr_ifft_twiddle #(
     if (adv) begin
       out_re  <= WMAX'(round_re);
       out_im  <= WMAX'(round_im);
-      out_pos <= carry[DEPTH-1].pos;
-      out_l   <= carry[DEPTH-1].l;
-      out_seq <= carry[DEPTH-1].seq;
+      out_sat <= part_valid && (clip_re || clip_im);
     end
   end
-
-  assign ovf_event = adv && round_sat;
-  assign ovf_seq   = carry[DEPTH-1].seq;
 
 endmodule
