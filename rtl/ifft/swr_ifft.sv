@@ -111,6 +111,7 @@ module swr_ifft
 
   // Block tables, one entry per block inside
   logic [MAX_BLOCKS-1:0][L_W-1:0] sizes;
+  logic [MAX_BLOCKS-1:0][L_W-1:0] sizes_next;
   logic [MAX_BLOCKS-1:0][1:0] shifts;
   blk_info_t infos[MAX_BLOCKS];
   blk_info_t block_info;
@@ -119,6 +120,8 @@ module swr_ifft
   link_t chain[LOG2N_MAX+1];
   logic [EVENTS-1:0] ovf_event;
   logic [SEQ_W-1:0] ovf_seq[EVENTS];
+  logic [EVENTS-1:0] ovf_event_q;
+  logic [SEQ_W-1:0] ovf_seq_q[EVENTS];
   logic [MAX_BLOCKS-1:0] ovf_flags;
 
   // Output side
@@ -222,11 +225,18 @@ module swr_ifft
 
   // Keep the size from the first beat and the rest of the information from
   // the last, where the peak is valid
+  always_comb begin
+    sizes_next = sizes;
+    if (take && first_beat) begin
+      sizes_next[next_seq] = in.info.log2n;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sizes <= '0;
-    end else if (take && first_beat) begin
-      sizes[next_seq] <= in.info.log2n;
+    end else begin
+      sizes <= sizes_next;
     end
   end
 
@@ -278,7 +288,7 @@ module swr_ifft
         .rst_n    (rst_n),
         .clear    (abort),
         .adv      (adv),
-        .sizes    (sizes),
+        .sizes_next(sizes_next),
         .in_valid (chain[k+1].valid),
         .in_re    (chain[k+1].re),
         .in_im    (chain[k+1].im),
@@ -349,14 +359,29 @@ module swr_ifft
   assign ovf_event[EVENTS-1] = adv && norm_sat;
   assign ovf_seq[EVENTS-1] = norm_seq;
 
-  // Keep a sticky overflow flag per block inside
+  // Keep a sticky overflow flag per block inside. The events are registered
+  // first for timing. An event of the stages lands before the block's last
+  // beat reaches the normalizer, and the normalizer's own events of this and
+  // the last beat are added to the beat directly.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ovf_event_q <= '0;
+    end else begin
+      ovf_event_q <= ovf_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ovf_seq_q <= ovf_seq;
+  end
+
   always_ff @(posedge clk) begin
     if (take && first_beat) begin
       ovf_flags[next_seq] <= 1'b0;
     end
     for (int source = 0; source < EVENTS; source++) begin
-      if (ovf_event[source]) begin
-        ovf_flags[ovf_seq[source]] <= 1'b1;
+      if (ovf_event_q[source]) begin
+        ovf_flags[ovf_seq_q[source]] <= 1'b1;
       end
     end
   end
@@ -366,7 +391,8 @@ module swr_ifft
       im: norm_im,
       idx: IDX_W'(norm_idx),
       last: norm_last,
-      ovf: ovf_flags[norm_seq] || norm_sat
+      ovf: ovf_flags[norm_seq] || norm_sat ||
+          (ovf_event_q[EVENTS-1] && ovf_seq_q[EVENTS-1] == norm_seq)
   };
 
   // Output queue; the pipeline steps only while it is sure of room

@@ -1,14 +1,12 @@
 // IFFT delay line on a one-port RAM
 
 module swr_ifft_dline #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned RAM_WORDS = DEPTH / 2,
-    localparam int unsigned WORDS = DEPTH / 2,
-    localparam int unsigned ADDR_W = $clog2(WORDS),
-    localparam int unsigned RAM_AW = $clog2(RAM_WORDS),
-    localparam int unsigned HEAD_N = 4,
-    localparam int unsigned HCOUNT_W = 3
+    parameter  int unsigned DEPTH     = 256,
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned RAM_WORDS = DEPTH / 2,
+    localparam int unsigned WORDS     = DEPTH / 2,
+    localparam int unsigned ADDR_W    = $clog2(WORDS),
+    localparam int unsigned RAM_AW    = $clog2(RAM_WORDS)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -22,28 +20,29 @@ module swr_ifft_dline #(
 );
 
   logic [WIDTH-1:0] pair_low;
-  logic pair_low_valid;
-  logic [2*WIDTH-1:0] write_word;
-  logic write_valid;
+  logic pair_valid;
   logic [ADDR_W-1:0] write_addr;
   logic [ADDR_W-1:0] read_addr;
   logic [ADDR_W:0] stored_words;
-  logic read_pending;
-  logic [WIDTH-1:0] head[HEAD_N];
-  logic [HCOUNT_W-1:0] head_count;
-  logic [HCOUNT_W-1:0] head_left;
-  logic [HCOUNT_W:0] head_room;
   logic do_write;
   logic do_read;
   logic ram_en;
   logic [RAM_AW-1:0] ram_addr;
   logic [2*WIDTH-1:0] ram_rdata;
 
-  // Choose the RAM access: a finished pair first, then a prefetch
-  assign head_left = head_count - HCOUNT_W'(pop);
-  assign head_room = {1'b0, head_left} + (read_pending ? (HCOUNT_W + 1)'(2) : '0) + (HCOUNT_W + 1)'(2);
-  assign do_write = write_valid;
-  assign do_read = !write_valid && (stored_words != '0) && (head_room <= (HCOUNT_W + 1)'(HEAD_N));
+  // Head: a spare sample ahead of the word on the read port
+  logic [WIDTH-1:0] spare;
+  logic spare_valid;
+  logic [1:0] word_left;
+  logic [1:0] after_pop;
+  logic [WIDTH-1:0] word_next;
+
+  // Write a pair as its second sample arrives; a read takes the other cycles.
+  // Pairs complete at most every other cycle, and the spare lets a read wait
+  // one cycle, so a steady pop never finds the head empty.
+  assign do_write = push && pair_valid;
+  assign after_pop = 2'(spare_valid) + word_left - 2'(pop);
+  assign do_read = !do_write && (stored_words != '0) && (after_pop <= 2'd1);
   assign ram_en = do_write || do_read;
   assign ram_addr = RAM_AW'(do_write ? write_addr : read_addr);
 
@@ -55,73 +54,68 @@ module swr_ifft_dline #(
       .en   (ram_en),
       .we   (do_write),
       .addr (ram_addr),
-      .wdata(write_word),
+      .wdata({push_data, pair_low}),
       .rdata(ram_rdata)
   );
 
-  // Pair up pushed entries into RAM words
+  always_ff @(posedge clk) begin
+    if (push && !pair_valid) begin
+      pair_low <= push_data;
+    end
+  end
+
+  // Advance the pair, the addresses and the stored word count
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      pair_low_valid <= 1'b0;
-      write_valid <= 1'b0;
+      pair_valid <= 1'b0;
       write_addr <= '0;
+      read_addr <= '0;
+      stored_words <= '0;
     end else begin
       if (push) begin
-        pair_low_valid <= !pair_low_valid;
-      end
-      if (push && pair_low_valid) begin
-        write_valid <= 1'b1;
-      end else if (do_write) begin
-        write_valid <= 1'b0;
+        pair_valid <= !pair_valid;
       end
       if (do_write) begin
         write_addr <= (write_addr == ADDR_W'(WORDS - 1)) ? '0 : write_addr + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && !pair_low_valid) begin
-      pair_low <= push_data;
-    end
-    if (push && pair_low_valid) begin
-      write_word <= {push_data, pair_low};
-    end
-  end
-
-  // Prefetch words into the head buffer
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      read_addr <= '0;
-      stored_words <= '0;
-      read_pending <= 1'b0;
-      head_count <= '0;
-    end else begin
       if (do_read) begin
         read_addr <= (read_addr == ADDR_W'(WORDS - 1)) ? '0 : read_addr + 1'b1;
       end
       stored_words <= stored_words + (ADDR_W + 1)'(do_write) - (ADDR_W + 1)'(do_read);
-      read_pending <= do_read;
-      head_count   <= head_left + (read_pending ? HCOUNT_W'(2) : '0);
     end
   end
 
-  // Shift the head buffer on a pop and append a word that was read
+  // Take the head from the spare, else from the word, low half first
+  assign word_next = (word_left == 2'd2) ? ram_rdata[WIDTH-1:0] : ram_rdata[2*WIDTH-1:WIDTH];
+  assign head_valid = spare_valid || (word_left != '0);
+  assign head_data = spare_valid ? spare : word_next;
+
+  // Consume the head on a pop; before a read, park what is left of the word
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < HEAD_N; slot++) begin
-      if (read_pending && HCOUNT_W'(slot) == head_left) begin
-        head[slot] <= ram_rdata[WIDTH-1:0];
-      end else if (read_pending && HCOUNT_W'(slot) == head_left + 1'b1) begin
-        head[slot] <= ram_rdata[2*WIDTH-1:WIDTH];
-      end else if (pop && slot < HEAD_N - 1) begin
-        head[slot] <= head[(slot+1)%HEAD_N];
+    if (!rst_n || clear) begin
+      spare_valid <= 1'b0;
+      word_left <= '0;
+    end else begin
+      if (do_read) begin
+        spare_valid <= (after_pop == 2'd1);
+        word_left <= 2'd2;
+      end else begin
+        if (pop && spare_valid) begin
+          spare_valid <= 1'b0;
+        end else if (pop) begin
+          word_left <= word_left - 1'b1;
+        end
       end
     end
   end
 
-  assign head_valid = (head_count != '0);
-  assign head_data = head[0];
-  assign nonempty = pair_low_valid || write_valid || (stored_words != '0) || read_pending ||
-      (head_count != '0);
+  // A parked sample is always the high half, because the low half leaves first
+  always_ff @(posedge clk) begin
+    if (do_read && (pop || !spare_valid)) begin
+      spare <= ram_rdata[2*WIDTH-1:WIDTH];
+    end
+  end
+
+  assign nonempty = pair_valid || (stored_words != '0) || head_valid;
 
 endmodule

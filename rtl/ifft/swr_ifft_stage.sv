@@ -13,13 +13,16 @@ module swr_ifft_stage #(
     localparam int unsigned L_W        = swr_pkg::LOG2N_W,
     localparam int unsigned DELAY      = 1 << K,
     localparam int unsigned LINE_W     = 2 * W_OUT,
-    localparam int unsigned HOLD_W     = W_IN + 2
+    localparam int unsigned HOLD_W     = W_IN + 2,
+    // Every block uses the stages below its smallest size, and none starts there
+    localparam bit          USED       = K < swr_pkg::MIN_LOG2N,
+    localparam bit          CAN_FIRST  = K + 1 >= swr_pkg::MIN_LOG2N
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 clear,
     input  logic                                 adv,
-    input  logic [MAX_BLOCKS-1:0][      L_W-1:0] sizes,
+    input  logic [MAX_BLOCKS-1:0][      L_W-1:0] sizes_next,
     input  logic                                 in_valid,
     input  logic signed          [     WMAX-1:0] in_re,
     input  logic signed          [     WMAX-1:0] in_im,
@@ -50,10 +53,18 @@ module swr_ifft_stage #(
   // Position counters of the input and output sides
   logic [POS_W-1:0] in_pos;
   logic [SEQ_W-1:0] in_seq;
+  logic [SEQ_W-1:0] in_seq_next;
+  logic [SEQ_W-1:0] in_seq_load;
+  logic [L_W-1:0] in_size;
   logic [L_W-1:0] in_l;
+  logic in_end;
   logic [POS_W-1:0] out_pos;
   logic [SEQ_W-1:0] out_seq;
+  logic [SEQ_W-1:0] out_seq_next;
+  logic [SEQ_W-1:0] out_seq_load;
+  logic [L_W-1:0] out_size;
   logic [L_W-1:0] out_l;
+  logic out_end;
 
   // Step decode
   logic in_active;
@@ -127,16 +138,9 @@ module swr_ifft_stage #(
   assign a_re = line_head[W_IN-1:0];
   assign a_im = line_head[W_OUT+W_IN-1:W_OUT];
 
-  // Look up the sizes of the blocks at both sides
-  assign in_l = sizes[in_seq];
-  assign out_l = sizes[out_seq];
-
   // Decode the step. Outputs leave in position order, so the output side
   // drains the differences of a group by itself while its position is in
   // the second half of the group.
-  assign in_active = (in_l > L_W'(K));
-  assign out_active = (out_l > L_W'(K));
-  assign first = (in_l == L_W'(K + 1));
   assign do_fill = in_valid && in_active && !in_pos[K];
   assign do_butterfly = in_valid && in_active && in_pos[K];
   assign do_pass = in_valid && !in_active;
@@ -151,30 +155,40 @@ module swr_ifft_stage #(
   end
 
   // Count both sides through every block
+  assign in_end = (in_pos == last_of(in_l));
+  assign out_end = (out_pos == last_of(out_l));
+  assign in_seq_next = in_seq + SEQ_W'(adv && in_valid && in_end);
+  assign out_seq_next = out_seq + SEQ_W'(adv && form && out_end);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       in_pos  <= '0;
-      in_seq  <= '0;
       out_pos <= '0;
-      out_seq <= '0;
     end else if (adv) begin
       if (in_valid) begin
-        if (in_pos == last_of(in_l)) begin
-          in_pos <= '0;
-          in_seq <= in_seq + 1'b1;
-        end else begin
-          in_pos <= in_pos + 1'b1;
-        end
+        in_pos <= in_end ? '0 : in_pos + 1'b1;
       end
       if (form) begin
-        if (out_pos == last_of(out_l)) begin
-          out_pos <= '0;
-          out_seq <= out_seq + 1'b1;
-        end else begin
-          out_pos <= out_pos + 1'b1;
-        end
+        out_pos <= out_end ? '0 : out_pos + 1'b1;
       end
     end
+  end
+
+  // Look up the block sizes one step ahead, so that the decode starts at flops.
+  // The table's entry for a block is written before its first sample gets here.
+  assign in_seq_load = (!rst_n || clear) ? '0 : in_seq_next;
+  assign out_seq_load = (!rst_n || clear) ? '0 : out_seq_next;
+  assign in_size = sizes_next[in_seq_load];
+  assign out_size = sizes_next[out_seq_load];
+
+  always_ff @(posedge clk) begin
+    in_seq <= in_seq_load;
+    out_seq <= out_seq_load;
+    in_l <= in_size;
+    out_l <= out_size;
+    in_active <= USED || (in_size > L_W'(K));
+    first <= CAN_FIRST && (in_size == L_W'(K + 1));
+    out_active <= USED || (out_size > L_W'(K));
   end
 
   assign form_pos = out_pos;

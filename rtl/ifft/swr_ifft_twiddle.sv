@@ -15,9 +15,9 @@ module swr_ifft_twiddle #(
     localparam int unsigned Y_W         = COEF_W + 1,
     localparam int unsigned Y_LOW_W     = 9,
     localparam int unsigned Y_HIGH_W    = Y_W - Y_LOW_W,
-    localparam int unsigned HIGH_W      = X_W + Y_HIGH_W + 1,
-    localparam int unsigned LOW_W       = X_W + Y_LOW_W + 2,
-    localparam int unsigned FULL_W      = X_W + Y_W + 2,
+    localparam int unsigned HIGH_W      = X_W + Y_HIGH_W,
+    localparam int unsigned LOW_W       = X_W + Y_LOW_W + 1,
+    localparam int unsigned FULL_W      = W + 17,
     localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
@@ -50,7 +50,7 @@ module swr_ifft_twiddle #(
   logic signed [WMAX-1:0] in_im_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Angle of the sample in the stage's output register
+  // Angle of the sample being formed in the stage
   logic [ANGLE_W-1:0] angle;
   logic [1:0] angle_quadrant;
   logic [ROM_W-1:0] angle_index;
@@ -75,14 +75,18 @@ module swr_ifft_twiddle #(
 
   // Partial products, joined after the register
   logic part_valid;
-  high_t re_high_next;
-  high_t im_high_next;
-  low_t re_low_next;
-  low_t im_low_next;
-  high_t re_high;
-  high_t im_high;
-  low_t re_low;
-  low_t im_low;
+  high_t k1_high_next;
+  high_t k2_high_next;
+  high_t k3_high_next;
+  low_t k1_low_next;
+  low_t k2_low_next;
+  low_t k3_low_next;
+  high_t k1_high;
+  high_t k2_high;
+  high_t k3_high;
+  low_t k1_low;
+  low_t k2_low;
+  low_t k3_low;
   full_t full_re;
   full_t full_im;
   word_t round_re;
@@ -102,7 +106,9 @@ module swr_ifft_twiddle #(
     factor = {form_pos[K], form_pos[(K+1)%POS_W]};
     product = (POS_W + 2)'(low) * (POS_W + 2)'(factor);
     angle = '0;
-    if (form_l == L_W'(K + 1)) begin
+    if (K + 1 < swr_pkg::MIN_LOG2N) begin
+      angle = ANGLE_W'(product << PAIR_SHIFT);
+    end else if (form_l == L_W'(K + 1)) begin
       if (form_pos[K]) begin
         angle = ANGLE_W'(low << SOLO_SHIFT);
       end
@@ -111,15 +117,11 @@ module swr_ifft_twiddle #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      angle_quadrant <= angle[ANGLE_W-1-:2];
-      angle_index <= angle[ROM_W-1:0];
-      angle_mirror <= ROM_W'(0) - angle[ROM_W-1:0];
-    end
-  end
+  assign angle_index  = angle[ROM_W-1:0];
+  assign angle_mirror = ROM_W'(0) - angle[ROM_W-1:0];
 
-  // Read the quarter-wave table at the index and its mirror
+  // Read the quarter-wave table at the index and its mirror, in the step
+  // that forms the sample
   swr_ifft_rom #(
       .LOG2N_MAX(LOG2N_MAX)
   ) u_rom_direct (
@@ -136,8 +138,13 @@ module swr_ifft_twiddle #(
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
-  assign table_cos = (angle_index == '0 && angle_quadrant == 2'd0) ? coef_t'(32768) : coef_t'(rom_direct);
-  assign table_sin = (angle_index == '0) ? coef_t'(0) : coef_t'(rom_mirror);
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      angle_quadrant <= angle[ANGLE_W-1-:2];
+      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_direct);
+      table_sin <= (angle_index == '0) ? coef_t'(0) : coef_t'(rom_mirror);
+    end
+  end
 
   // Map the quadrant onto cosine and sine and pre-add the operands of the
   // three-multiplier form. Each quadrant's sums are formed directly from the
@@ -186,8 +193,9 @@ module swr_ifft_twiddle #(
   end
 
   // A full product misses the clock, so the coefficients are split into a
-  // high and a low part. The products k1 = c (re + im), k2 = re (s - c) and
-  // k3 = im (c + s) are post-added part by part: re' = k1 - k3, im' = k1 + k2.
+  // high and a low part of 9 bits and the six partial products are
+  // registered. The rounding offset of 2^14 rides on the low part of k1. They
+  // are post-added into re' = k1 - k3 and im' = k1 + k2 with the join.
   always_comb begin
     logic signed [Y_HIGH_W-1:0] cos_high;
     logic signed [Y_HIGH_W-1:0] smc_high;
@@ -195,28 +203,28 @@ module swr_ifft_twiddle #(
     logic signed [Y_LOW_W:0] cos_low;
     logic signed [Y_LOW_W:0] smc_low;
     logic signed [Y_LOW_W:0] cps_low;
-    high_t k1_high;
-    low_t k1_low;
     cos_high = Y_HIGH_W'(pair_t'(cos_hold) >>> Y_LOW_W);
     smc_high = sin_minus_cos[Y_W-1:Y_LOW_W];
     cps_high = cos_plus_sin[Y_W-1:Y_LOW_W];
     cos_low = {1'b0, cos_hold[Y_LOW_W-1:0]};
     smc_low = {1'b0, sin_minus_cos[Y_LOW_W-1:0]};
     cps_low = {1'b0, cos_plus_sin[Y_LOW_W-1:0]};
-    k1_high = high_t'(sum_x) * high_t'(cos_high);
-    k1_low = low_t'(sum_x) * low_t'(cos_low);
-    re_high_next = k1_high - high_t'(im_hold) * high_t'(cps_high);
-    im_high_next = k1_high + high_t'(re_hold) * high_t'(smc_high);
-    re_low_next = k1_low - low_t'(im_hold) * low_t'(cps_low);
-    im_low_next = k1_low + low_t'(re_hold) * low_t'(smc_low);
+    k1_high_next = high_t'(sum_x) * high_t'(cos_high);
+    k2_high_next = high_t'(re_hold) * high_t'(smc_high);
+    k3_high_next = high_t'(im_hold) * high_t'(cps_high);
+    k1_low_next = low_t'(sum_x) * low_t'(cos_low) + (low_t'(1) <<< (FRAC_BITS - 1));
+    k2_low_next = low_t'(re_hold) * low_t'(smc_low);
+    k3_low_next = low_t'(im_hold) * low_t'(cps_low);
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      re_high <= re_high_next;
-      im_high <= im_high_next;
-      re_low  <= re_low_next;
-      im_low  <= im_low_next;
+      k1_high <= k1_high_next;
+      k2_high <= k2_high_next;
+      k3_high <= k3_high_next;
+      k1_low  <= k1_low_next;
+      k2_low  <= k2_low_next;
+      k3_low  <= k3_low_next;
     end
   end
 
@@ -228,28 +236,29 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Join the parts with the rounding offset. A tie leaves all fraction bits
-  // zero after the offset, and then the quotient is made even.
-  assign full_re = (full_t'(re_high) <<< Y_LOW_W) + full_t'(re_low) + (full_t'(1) <<< (FRAC_BITS - 1));
-  assign full_im = (full_t'(im_high) <<< Y_LOW_W) + full_t'(im_low) + (full_t'(1) <<< (FRAC_BITS - 1));
+  // Join the parts; the low part of k1 carries the rounding offset. A tie leaves all fraction bits
+  // zero after the offset, and then the quotient is made even. The rotated
+  // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
+  // 2^(W+17), which keeps the carry chain short.
+  assign full_re = ((full_t'(k1_high) - full_t'(k3_high)) <<< Y_LOW_W) + full_t'(k1_low) - full_t'(k3_low);
+  assign full_im = ((full_t'(k1_high) + full_t'(k2_high)) <<< Y_LOW_W) + full_t'(k1_low) + full_t'(k2_low);
 
+  // Clip where the bits above the word are not all sign. Making a tie even
+  // never moves a quotient across the limits.
   function automatic word_t round_clip(full_t value, output logic clipped);
-    full_t quotient;
-    full_t top;
-    full_t bottom;
-    quotient = value >>> FRAC_BITS;
+    localparam int unsigned TOP_W = FULL_W - FRAC_BITS - W + 1;
+    logic [TOP_W-1:0] top_bits;
+    word_t quotient;
+    top_bits = value[FULL_W-1:FRAC_BITS+W-1];
+    quotient = value[FRAC_BITS+W-1:FRAC_BITS];
     if (value[FRAC_BITS-1:0] == '0) begin
       quotient[0] = 1'b0;
     end
-    top = full_t'({1'b0, {(W - 1) {1'b1}}});
-    bottom = -top - full_t'(1);
-    clipped = (quotient > top) || (quotient < bottom);
-    if (quotient > top) begin
-      return word_t'(top);
-    end else if (quotient < bottom) begin
-      return word_t'(bottom);
+    clipped = (top_bits != '0) && (top_bits != '1);
+    if (clipped) begin
+      quotient = value[FULL_W-1] ? word_t'({1'b1, {(W - 1) {1'b0}}}) : word_t'({1'b0, {(W - 1) {1'b1}}});
     end
-    return word_t'(quotient);
+    return quotient;
   endfunction
 
   always_comb begin
