@@ -36,26 +36,21 @@ module swr_ifft_norm #(
   logic clip_re;
   logic clip_im;
 
-  // Round half to even by the block's shift, then saturate
+  // Round half to even by the block's shift, then saturate. The increment
+  // comes from the bits below the quotient and its lowest bit.
   function automatic word_t scale(wide_t value, logic [1:0] bits, output logic clipped);
-    wide_t quotient;
-    wide_t rest;
-    wide_t half;
-    logic  up;
-    wide_t top;
-    wide_t bottom;
-    quotient = value >>> bits;
-    rest = value - (quotient <<< bits);
-    half = (bits == 2'd0) ? wide_t'(0) : wide_t'(1) <<< (bits - 2'd1);
-    up = (bits != 2'd0) && ((rest > half) || ((rest == half) && quotient[0]));
-    quotient = quotient + wide_t'(up);
-    top = wide_t'({1'b0, {(W_OUT - 1) {1'b1}}});
-    bottom = -top - wide_t'(1);
-    clipped = (quotient > top) || (quotient < bottom);
-    if (quotient > top) begin
-      return word_t'(top);
-    end else if (quotient < bottom) begin
-      return word_t'(bottom);
+    logic signed [W_IN:0] increment;
+    logic signed [W_IN:0] quotient;
+    unique case (bits)
+      2'd1: increment = (W_IN + 1)'(value[1]);
+      2'd2: increment = (W_IN + 1)'(1) + (W_IN + 1)'(value[2]);
+      2'd3: increment = (W_IN + 1)'(3) + (W_IN + 1)'(value[3]);
+      default: increment = '0;
+    endcase
+    quotient = ((W_IN + 1)'(value) + increment) >>> bits;
+    clipped = (quotient[W_IN:W_OUT-1] != '0) && (quotient[W_IN:W_OUT-1] != '1);
+    if (clipped) begin
+      return quotient[W_IN] ? word_t'({1'b1, {(W_OUT - 1) {1'b0}}}) : word_t'({1'b0, {(W_OUT - 1) {1'b1}}});
     end
     return word_t'(quotient);
   endfunction

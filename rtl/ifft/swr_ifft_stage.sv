@@ -108,8 +108,6 @@ module swr_ifft_stage #(
     /* verilator lint_on UNUSEDSIGNAL */
     hold_t increment;
     hold_t value;
-    hold_t top;
-    hold_t bottom;
     low = subtract ? p[2:0] - q[2:0] : p[2:0] + q[2:0];
     unique case (bits)
       2'd1: increment = hold_t'(low[1]);
@@ -118,13 +116,9 @@ module swr_ifft_stage #(
     endcase
     value = (subtract ? p - q : p + q) + increment;
     value = value >>> bits;
-    top = hold_t'({1'b0, {(W_OUT - 1) {1'b1}}});
-    bottom = -top - hold_t'(1);
-    clipped = (value > top) || (value < bottom);
-    if (value > top) begin
-      return word_t'(top);
-    end else if (value < bottom) begin
-      return word_t'(bottom);
+    clipped = (value[HOLD_W-1:W_OUT-1] != '0) && (value[HOLD_W-1:W_OUT-1] != '1);
+    if (clipped) begin
+      return value[HOLD_W-1] ? word_t'({1'b1, {(W_OUT - 1) {1'b0}}}) : word_t'({1'b0, {(W_OUT - 1) {1'b1}}});
     end
     return word_t'(value);
   endfunction

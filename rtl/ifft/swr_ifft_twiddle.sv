@@ -45,6 +45,10 @@ module swr_ifft_twiddle #(
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [FULL_W-1:0] full_t;
 
+  typedef logic signed [LOW_W:0] low_sum_t;
+
+  localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
@@ -87,8 +91,17 @@ module swr_ifft_twiddle #(
   low_t k1_low;
   low_t k2_low;
   low_t k3_low;
+  high_t high_re;
+  high_t high_im;
+  low_sum_t low_re;
+  low_sum_t low_im;
   full_t full_re;
   full_t full_im;
+  typedef logic signed [W+1:0] guard_t;
+  guard_t quotient_re;
+  guard_t quotient_im;
+  logic tie_re;
+  logic tie_im;
   word_t round_re;
   word_t round_im;
   logic clip_re;
@@ -194,8 +207,8 @@ module swr_ifft_twiddle #(
 
   // A full product misses the clock, so the coefficients are split into a
   // high and a low part of 9 bits and the six partial products are
-  // registered. The rounding offset of 2^14 rides on the low part of k1. They
-  // are post-added into re' = k1 - k3 and im' = k1 + k2 with the join.
+  // registered. They are post-added into re' = k1 - k3 and im' = k1 + k2
+  // part by part, and the parts are joined.
   always_comb begin
     logic signed [Y_HIGH_W-1:0] cos_high;
     logic signed [Y_HIGH_W-1:0] smc_high;
@@ -209,12 +222,12 @@ module swr_ifft_twiddle #(
     cos_low = {1'b0, cos_hold[Y_LOW_W-1:0]};
     smc_low = {1'b0, sin_minus_cos[Y_LOW_W-1:0]};
     cps_low = {1'b0, cos_plus_sin[Y_LOW_W-1:0]};
-    k1_high_next = high_t'(sum_x) * high_t'(cos_high);
-    k2_high_next = high_t'(re_hold) * high_t'(smc_high);
-    k3_high_next = high_t'(im_hold) * high_t'(cps_high);
-    k1_low_next = low_t'(sum_x) * low_t'(cos_low) + (low_t'(1) <<< (FRAC_BITS - 1));
-    k2_low_next = low_t'(re_hold) * low_t'(smc_low);
-    k3_low_next = low_t'(im_hold) * low_t'(cps_low);
+    k1_high_next = high_t'(cos_high) * high_t'(sum_x);
+    k2_high_next = high_t'(smc_high) * high_t'(re_hold);
+    k3_high_next = high_t'(cps_high) * high_t'(im_hold);
+    k1_low_next = low_t'(cos_low) * low_t'(sum_x);
+    k2_low_next = low_t'(smc_low) * low_t'(re_hold);
+    k3_low_next = low_t'(cps_low) * low_t'(im_hold);
   end
 
   always_ff @(posedge clk) begin
@@ -236,37 +249,20 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Join the parts; the low part of k1 carries the rounding offset. A tie leaves all fraction bits
+  // Join the parts with the rounding offset. A tie leaves all fraction bits
   // zero after the offset, and then the quotient is made even. The rotated
   // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
   // 2^(W+17), which keeps the carry chain short.
-  assign full_re = ((full_t'(k1_high) - full_t'(k3_high)) <<< Y_LOW_W) + full_t'(k1_low) - full_t'(k3_low);
-  assign full_im = ((full_t'(k1_high) + full_t'(k2_high)) <<< Y_LOW_W) + full_t'(k1_low) + full_t'(k2_low);
+  assign high_re = k1_high - k3_high;
+  assign high_im = k1_high + k2_high;
+  assign low_re = low_sum_t'(k1_low) - low_sum_t'(k3_low) + low_sum_t'(ROUND_OFFSET);
+  assign low_im = low_sum_t'(k1_low) + low_sum_t'(k2_low) + low_sum_t'(ROUND_OFFSET);
+  assign full_re = (full_t'(high_re) <<< Y_LOW_W) + full_t'(low_re);
+  assign full_im = (full_t'(high_im) <<< Y_LOW_W) + full_t'(low_im);
 
-  // Clip where the bits above the word are not all sign. Making a tie even
-  // never moves a quotient across the limits.
-  function automatic word_t round_clip(full_t value, output logic clipped);
-    localparam int unsigned TOP_W = FULL_W - FRAC_BITS - W + 1;
-    logic [TOP_W-1:0] top_bits;
-    word_t quotient;
-    top_bits = value[FULL_W-1:FRAC_BITS+W-1];
-    quotient = value[FRAC_BITS+W-1:FRAC_BITS];
-    if (value[FRAC_BITS-1:0] == '0) begin
-      quotient[0] = 1'b0;
-    end
-    clipped = (top_bits != '0) && (top_bits != '1);
-    if (clipped) begin
-      quotient = value[FULL_W-1] ? word_t'({1'b1, {(W - 1) {1'b0}}}) : word_t'({1'b0, {(W - 1) {1'b1}}});
-    end
-    return quotient;
-  endfunction
-
-  always_comb begin
-    round_re = round_clip(full_re, clip_re);
-    round_im = round_clip(full_im, clip_im);
-  end
-
-  // Output register
+  // Register the quotient with two guard bits and the tie flag. Making a tie
+  // even and clipping follow the register, because the join's carry chain
+  // leaves no time for them; a tie never moves a quotient across the limits.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       out_valid <= 1'b0;
@@ -277,10 +273,31 @@ module swr_ifft_twiddle #(
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      out_re  <= WMAX'(round_re);
-      out_im  <= WMAX'(round_im);
-      out_sat <= part_valid && (clip_re || clip_im);
+      quotient_re <= full_re[FULL_W-1:FRAC_BITS];
+      quotient_im <= full_im[FULL_W-1:FRAC_BITS];
+      tie_re <= (full_re[FRAC_BITS-1:0] == '0);
+      tie_im <= (full_im[FRAC_BITS-1:0] == '0);
     end
   end
+
+  function automatic word_t round_clip(guard_t quotient, logic tie, output logic clipped);
+    word_t value;
+    value = word_t'(quotient);
+    value[0] = value[0] && !tie;
+    clipped = (quotient[W+1:W-1] != '0) && (quotient[W+1:W-1] != '1);
+    if (clipped) begin
+      value = quotient[W+1] ? word_t'({1'b1, {(W - 1) {1'b0}}}) : word_t'({1'b0, {(W - 1) {1'b1}}});
+    end
+    return value;
+  endfunction
+
+  always_comb begin
+    round_re = round_clip(quotient_re, tie_re, clip_re);
+    round_im = round_clip(quotient_im, tie_im, clip_im);
+  end
+
+  assign out_re  = WMAX'(round_re);
+  assign out_im  = WMAX'(round_im);
+  assign out_sat = out_valid && (clip_re || clip_im);
 
 endmodule
