@@ -75,6 +75,63 @@ instantiates the fewest bits, and then the fewest macros. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
+IFFT
+----
+
+The IFFT is one pipeline of eleven butterfly stages, from the stage with
+the 1,024-sample delay line down to the stage with one sample, with a
+rotator after every even stage from 2 and the output normalizer at the end.
+Every stage keeps its own input and output position counters and its own
+block sequence numbers. It looks up the size of the block in a four-entry
+table written at the block's first beat, so a sample travels with nothing
+but its two parts and a valid bit. The rest of the block's information, its
+output shift and its overflow flag wait in tables of the same four entries
+and are attached at the output.
+
+A stage forms its sum or difference, rounds and clips it in one step, with
+one register behind it. The first half of each group goes into the delay
+line, the differences follow, and the output side drains them on its own,
+so a stage needs no input to push out the end of a block. The lines are
+placed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Storage
+     - Reason
+   * - 1,024 and 512 samples
+     - one-port RAM of 64-bit words, two and one 256x64 macros
+     - A word holds two samples, so one write and one read every other
+       cycle fit one port. A spare sample beside the read word lets a read
+       wait a cycle for a write.
+   * - 256 samples
+     - one-port RAM, one 128x64 macro
+     - The same as above.
+   * - 128 samples
+     - one-port RAM, one 128x64 macro, half used
+     - The wrapper would build 64 words of 64 bits from flops.
+   * - 64, 32 and 16 samples
+     - register files, 64x64 and two 32x46
+     - They give one read and one write a cycle. The read runs one step
+       ahead at the entry after any pop, and an entry leaves at least 16
+       steps after it was written.
+   * - 8, 4, 2 and 1 samples
+     - flops
+     - A register file for these 15 entries of 36 to 40 bits would be a
+       fourth macro, beyond the IFFT's macro allocation of 71 kbit. The
+       entries shift towards the head, so the lines need no read
+       multiplexer.
+
+The rotators use the three-multiplier form. A full 20 by 18 bit product does
+not fit the clock, so each coefficient is split into two 9-bit parts and the
+six partial products are registered. The rotator reads the quarter-wave
+table in the step that forms the sample, pre-adds the coefficients and the
+data in the next, multiplies in the third, and joins the parts in the
+fourth. Rounding and clipping of the result follow its register, ahead of
+the next stage. These product registers and the short lines are the IFFT's
+largest flop arrays.
+
 Measurement path
 ----------------
 

@@ -158,3 +158,22 @@ known-issues list in the verification guide says so.
      - The matcher copies stamp, epoch, CFO and quality into its slot when
        the join completes, and the frame-table entry is released then.
      - ``matcher_*`` late report after a tag wrap
+   * - The IFFT cannot fit 28,000 cells. Its 15 real multipliers, twiddle
+       table and adders are about 26,900 cells of logic, and the flops the
+       plan keeps (lines of 16 samples and less, one register per
+       butterfly, product registers) add about 1,900 bits.
+     - medium
+     - The allocation is raised to 31,000 cells, 2,600 register bits and
+       71 kbit, and other units are cut to keep the total at 77,100. The
+       lines of 64, 32 and 16 samples are in register files, the shorter
+       lines shift in flops, every stage counts its own positions, and a
+       butterfly has one register. The measured IFFT misses the cells by
+       about 500 and the register bits by about 1,100, because a full
+       twiddle product misses the clock and its six partial products are
+       registered. Constant shift-add multipliers were not built. The
+       rotator after stage 2 sees seven coefficient pairs, and a count of
+       their shift-add terms came to about as many adder bits as its three
+       multipliers, so the change was not tried in synthesis.
+     - ``make synth``: 31,498 cells, 3,741 register bits and 70.9 kbit in
+       AP-full; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
+       78.6 dB at 64 points

@@ -205,7 +205,9 @@ with its reason. Failing tests stay in the suite and are listed in
        Still failing: the matcher's stage-2 decision, the refinement's
        calibration product and parabola terms, the divider's sign bit, the
        CIR squarer in AP-lite, the ingest's taper cosine and small paths in
-       the time base, host and averaging. Results moved by up to 100 ps
+       the time base, host and averaging. The reworked IFFT fails on the low
+       partial product of its rotator after stage 2 (4 endpoints, -142 ps)
+       and, in AP-lite, also on the head of its one-port delay lines. Results moved by up to 100 ps
        between runs of the same RTL. Layout of each unit alone met timing
        (``make pnr``), but layout of the whole block has not been run.
    * - Layout of the whole block, the equivalence check of routed netlists and

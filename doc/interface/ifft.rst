@@ -288,10 +288,12 @@ for another.
 Blocks of one size stream at one beat per cycle. A block that is smaller
 than the block accepted before it waits at its first beat until the IFFT is
 empty. This only costs time when the size falls, which in the engine happens
-between measurements, when the path is idle anyway. At most eight blocks are
-inside at once, and a ninth waits at its first beat. When neither side
-stalls, the last output beat of a block leaves ``N + 59`` cycles after its
-last input beat (123 cycles at 64 points, 2107 at 2048 points).
+between measurements, when the path is idle anyway. At most four blocks are
+inside at once, and a fifth waits at its first beat. Blocks of one size never
+reach that limit, because a block has left before the third block after it
+starts. When neither side stalls, the last output beat of a block leaves
+``N + 27`` cycles after its last input beat (91 cycles at 64 points, 2075 at
+2048 points).
 
 Abort and reset
 ~~~~~~~~~~~~~~~
