@@ -46,6 +46,7 @@ module swr_ifft_twiddle #(
   typedef logic signed [FULL_W-1:0] full_t;
 
   typedef logic signed [LOW_W:0] low_sum_t;
+  typedef logic signed [W+1:0] guard_t;
 
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
 
@@ -97,7 +98,6 @@ module swr_ifft_twiddle #(
   low_sum_t low_im;
   full_t full_re;
   full_t full_im;
-  typedef logic signed [W+1:0] guard_t;
   guard_t quotient_re;
   guard_t quotient_im;
   logic tie_re;
