@@ -75,6 +75,13 @@ instantiates the fewest bits, and then the fewest macros. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
+The host interface keeps its configuration in flops, because the units read
+every field at once. That includes the calibration table (512 bits) and the
+eight tone-map descriptors (328 bits). The records that the ring writer holds
+until their write responses sit in a 32x46 register file, six words a record,
+and the last word of a beat is sent straight from the register file's read
+port.
+
 Measurement path
 ----------------
 

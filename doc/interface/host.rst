@@ -598,7 +598,10 @@ The matcher sends exchange records (``xchg_rec_t``) and, in AP-full, the
 averaging unit sends burst summaries (``summary_rec_t``), each 256 bits on a
 valid/ready port. The host interface accepts at most one record per cycle,
 and alternates between the two ports when both are valid. The order of
-acceptance is the order in which you receive records. In the cycle an
+acceptance is the order in which you receive records. In AP-full the
+ring buffer takes a record one 46-bit word per cycle while the record waits
+at its port, and the record is accepted with its sixth word, so the host
+interface accepts at most one record every six cycles there. In the cycle an
 exchange record is accepted, ``xrec_done_valid`` pulses with the record's
 session and token on ``xrec_done_session`` and ``xrec_done_token``. The
 averaging unit counts an exchange as ended only on this pulse, so a burst

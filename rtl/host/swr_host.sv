@@ -157,10 +157,10 @@ module swr_host
   // Window engine
   win_state_e win_state_q;
   logic win_write_q;
-  win_target_e win_target_q;
-  win_op_e win_op_q;
-  logic [WIN_AW-1:0] win_addr_q;
-  logic [DATA_W-1:0] win_wdata_q;
+  win_target_e win_target;
+  win_op_e win_op;
+  logic [WIN_AW-1:0] win_addr;
+  logic [DATA_W-1:0] win_wdata;
 
   logic win_busy;
   logic win_ack;
@@ -321,35 +321,27 @@ module swr_host
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_write) begin
-      win_target_q <= wsel.target;
-      win_op_q     <= wsel.op;
-      win_addr_q   <= wsel.addr;
-      win_wdata_q  <= w_data_q;
-    end else if (start_read) begin
-      win_target_q <= rsel.target;
-      win_op_q     <= rsel.op;
-      win_addr_q   <= rsel.addr;
-      win_wdata_q  <= '0;
-    end
-  end
+  // The holding registers keep the access until it completes, so the request is decoded from them
+  assign win_target = win_write_q ? wsel.target : rsel.target;
+  assign win_op = win_write_q ? wsel.op : rsel.op;
+  assign win_addr = win_write_q ? wsel.addr : rsel.addr;
+  assign win_wdata = win_write_q ? w_data_q : '0;
 
-  assign tone_win.req = win_state_q == WIN_REQ && win_target_q == TGT_TONE;
-  assign pulse_win.req = win_state_q == WIN_REQ && win_target_q == TGT_PULSE;
-  assign sess_win.req = win_state_q == WIN_REQ && win_target_q == TGT_SESSION;
-  assign tone_win.op = win_op_q;
-  assign pulse_win.op = win_op_q;
-  assign sess_win.op = win_op_q;
-  assign tone_win.addr = win_addr_q;
-  assign pulse_win.addr = win_addr_q;
-  assign sess_win.addr = win_addr_q;
-  assign tone_win.wdata = win_wdata_q;
-  assign pulse_win.wdata = win_wdata_q;
-  assign sess_win.wdata = win_wdata_q;
+  assign tone_win.req = win_state_q == WIN_REQ && win_target == TGT_TONE;
+  assign pulse_win.req = win_state_q == WIN_REQ && win_target == TGT_PULSE;
+  assign sess_win.req = win_state_q == WIN_REQ && win_target == TGT_SESSION;
+  assign tone_win.op = win_op;
+  assign pulse_win.op = win_op;
+  assign sess_win.op = win_op;
+  assign tone_win.addr = win_addr;
+  assign pulse_win.addr = win_addr;
+  assign sess_win.addr = win_addr;
+  assign tone_win.wdata = win_wdata;
+  assign pulse_win.wdata = win_wdata;
+  assign sess_win.wdata = win_wdata;
 
   always_comb begin
-    unique case (win_target_q)
+    unique case (win_target)
       TGT_PULSE: begin
         win_ack   = pulse_win.ack;
         win_err   = pulse_win.err;
@@ -369,14 +361,18 @@ module swr_host
   end
 
   // Records and result space
-  logic store_ready;
+  logic offer_valid;
+  logic store_copy;
+  logic store_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // AP-full checks it in the bound checker only
   logic rec_push;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [REC_W-1:0] rec_data;
   logic acc_exchange;
   logic acc_summary;
   logic delivered;
-  logic [COUNT_W-1:0] capacity;
-  logic [COUNT_W-1:0] occupied;
+  logic [COUNT_W-1:0] room;
+  logic [COUNT_W-1:0] store_held;
   logic [COUNT_W-1:0] reserved;
   logic [CREDIT_W-1:0] space;
   logic [15:0] res_held;
@@ -394,7 +390,9 @@ module swr_host
       .srec_valid       (srec.valid),
       .srec_ready       (srec.ready),
       .srec_data        (srec.data),
-      .store_ready      (store_ready),
+      .offer_valid      (offer_valid),
+      .store_copy       (store_copy),
+      .store_take       (store_take),
       .rec_push         (rec_push),
       .rec_data         (rec_data),
       .acc_exchange     (acc_exchange),
@@ -402,8 +400,8 @@ module swr_host
       .xrec_done_valid  (xrec_done_valid),
       .xrec_done_session(xrec_done_session),
       .xrec_done_token  (xrec_done_token),
-      .capacity         (capacity),
-      .occupied         (occupied),
+      .room             (room),
+      .held             (store_held),
       .reserve_valid    (credit.reserve_valid),
       .reserve_count    (credit.reserve_count),
       .unreserve_valid  (credit.unreserve_valid),
@@ -443,16 +441,17 @@ module swr_host
   if (HAS_RING) begin : g_ring
     localparam int unsigned HELD_W = $clog2(RING_BURSTS) + 1;
     logic [  HELD_W-1:0] held;
-    logic [RING_IDX_W:0] ring_occupancy;
+    logic [RING_IDX_W-1:0] ring_room;
 
     swr_host_ring #(
         .BURSTS(RING_BURSTS)
     ) u_ring (
         .clk          (clk),
         .rst_n        (rst_n),
-        .push         (rec_push),
-        .push_data    (rec_data),
-        .push_ready   (store_ready),
+        .offer        (offer_valid),
+        .offer_data   (rec_data),
+        .copy         (store_copy),
+        .take         (store_take),
         .held         (held),
         .enable       (ring_enable),
         .base         (ring_base),
@@ -464,7 +463,7 @@ module swr_host
         .index_value  (ring_index_value),
         .error_clear  (ring_error_clear),
         .wr_index     (ring_wr_index),
-        .occupancy    (ring_occupancy),
+        .room         (ring_room),
         .error        (ring_error),
         .idle         (ring_idle),
         .last_bresp   (ring_bresp),
@@ -490,8 +489,9 @@ module swr_host
         .m_axi_bready (m_axi_bready)
     );
 
-    assign capacity = (ring_enable && !ring_error) ? COUNT_W'((17'd1 << ring_log2) - 17'd1) : '0;
-    assign occupied = COUNT_W'(ring_occupancy) + COUNT_W'(held);
+    // Ring size minus one minus the ring occupancy, while the ring runs
+    assign room = (ring_enable && !ring_error) ? COUNT_W'(ring_room) : '0;
+    assign store_held = COUNT_W'(held);
     assign res_held = 16'(held);
     assign fifo_records = '0;
     assign fifo_word = '0;
@@ -502,6 +502,11 @@ module swr_host
     localparam int unsigned HELD_W = $clog2(FIFO_RECORDS + 1);
     logic [HELD_W-1:0] held;
     logic [HELD_W-1:0] records;
+    logic push_ready;
+
+    // The FIFO stages a whole record in the cycle it is taken
+    assign store_take = offer_valid && push_ready;
+    assign store_copy = store_take;
 
     swr_host_fifo #(
         .RECORDS(FIFO_RECORDS)
@@ -510,7 +515,7 @@ module swr_host
         .rst_n     (rst_n),
         .push      (rec_push),
         .push_data (rec_data),
-        .push_ready(store_ready),
+        .push_ready(push_ready),
         .held      (held),
         .delivered (delivered),
         .pop       (fifo_pop),
@@ -520,8 +525,8 @@ module swr_host
         .out_data  (fifo_data)
     );
 
-    assign capacity = COUNT_W'(FIFO_RECORDS);
-    assign occupied = COUNT_W'(held);
+    assign room = COUNT_W'(FIFO_RECORDS);
+    assign store_held = COUNT_W'(held);
     assign res_held = 16'(held);
     assign fifo_records = 16'(records);
     assign ring_wr_index = '0;

@@ -19,7 +19,9 @@ module swr_host_records
     input  logic [REC_W-1:0] srec_data,
 
     // Merged records to the store
-    input  logic                 store_ready,
+    output logic                 offer_valid,
+    input  logic                 store_copy,
+    input  logic                 store_take,
     output logic                 rec_push,
     output logic     [REC_W-1:0] rec_data,
     output logic                 acc_exchange,
@@ -29,8 +31,8 @@ module swr_host_records
     output token_t               xrec_done_token,
 
     // Result space
-    input  logic [ COUNT_W-1:0] capacity,
-    input  logic [ COUNT_W-1:0] occupied,
+    input  logic [ COUNT_W-1:0] room,
+    input  logic [ COUNT_W-1:0] held,
     input  logic                reserve_valid,
     input  logic [         5:0] reserve_count,
     input  logic                unreserve_valid,
@@ -43,6 +45,9 @@ module swr_host_records
 
   logic summary_valid;
   logic prefer_exchange_q;
+  logic lock_q;
+  logic lock_exchange_q;
+  logic choose_exchange;
   /* verilator lint_off UNUSEDSIGNAL */
   xchg_rec_t xrec;  // only session and token are passed on
   /* verilator lint_on UNUSEDSIGNAL */
@@ -50,21 +55,35 @@ module swr_host_records
   assign summary_valid = HAS_AVG && srec_valid;
   assign xrec = xchg_rec_t'(xrec_data);
 
-  // Alternate between the ports when both offer a record
-  assign xrec_ready = rst_n && store_ready && (!summary_valid || prefer_exchange_q);
-  assign srec_ready = rst_n && HAS_AVG && store_ready && (!xrec_valid || !prefer_exchange_q);
+  // Alternate between the ports when both offer a record, and keep the choice
+  // while the store copies a record over several cycles
+  assign choose_exchange = lock_q ? lock_exchange_q :
+      (xrec_valid && (!summary_valid || prefer_exchange_q));
+  assign offer_valid = rst_n && (choose_exchange ? xrec_valid : summary_valid);
+  assign xrec_ready = store_take && choose_exchange;
+  assign srec_ready = HAS_AVG && store_take && !choose_exchange;
   assign acc_exchange = xrec_valid && xrec_ready;
   assign acc_summary = summary_valid && srec_ready;
   assign rec_push = acc_exchange || acc_summary;
-  assign rec_data = acc_exchange ? xrec_data : srec_data;
+  assign rec_data = choose_exchange ? xrec_data : srec_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_exchange_q <= 1'b1;
-    end else if (acc_exchange) begin
-      prefer_exchange_q <= 1'b0;
-    end else if (acc_summary) begin
-      prefer_exchange_q <= 1'b1;
+      lock_q <= 1'b0;
+      lock_exchange_q <= 1'b0;
+    end else begin
+      if (acc_exchange) begin
+        prefer_exchange_q <= 1'b0;
+      end else if (acc_summary) begin
+        prefer_exchange_q <= 1'b1;
+      end
+      if (store_take) begin
+        lock_q <= 1'b0;
+      end else if (store_copy) begin
+        lock_q <= 1'b1;
+        lock_exchange_q <= choose_exchange;
+      end
     end
   end
 
@@ -73,20 +92,19 @@ module swr_host_records
   assign xrec_done_session = xrec.session;
   assign xrec_done_token   = xrec.token;
 
-  // Reservations, never below zero
+  // Reservations, never below zero. The scheduler's reservation arrives late, so both sums are formed.
+  logic signed [SUM_W-1:0] reserved_base;
   logic signed [SUM_W-1:0] reserved_next;
 
   always_comb begin
-    reserved_next = SUM_W'(reserved);
-    if (reserve_valid) begin
-      reserved_next = reserved_next + SUM_W'(reserve_count);
-    end
+    reserved_base = SUM_W'(reserved);
     if (unreserve_valid) begin
-      reserved_next = reserved_next - SUM_W'(unreserve_count);
+      reserved_base = reserved_base - SUM_W'(unreserve_count);
     end
     if (rec_push) begin
-      reserved_next = reserved_next - SUM_W'(1);
+      reserved_base = reserved_base - SUM_W'(1);
     end
+    reserved_next = reserve_valid ? reserved_base + SUM_W'(reserve_count) : reserved_base;
   end
 
   always_ff @(posedge clk) begin
@@ -102,7 +120,7 @@ module swr_host_records
   // Space left for new reservations
   logic signed [SUM_W-1:0] free;
 
-  assign free = SUM_W'(capacity) - SUM_W'(occupied) - SUM_W'(reserved);
+  assign free = SUM_W'(room) - SUM_W'(held) - SUM_W'(reserved);
 
   always_comb begin
     if (!rst_n || free <= 0) begin

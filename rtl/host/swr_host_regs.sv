@@ -257,7 +257,7 @@ module swr_host_regs
   logic [31:0] incr_frac_q;
   logic [31:0] phase_trim_q;
   logic phase_stb_q;
-  ts_t load_value_q;
+  logic [15:0] load_hi_q;
   logic load_stb_q;
   logic [4:0] ring_log2_q;
   logic [15:0] time_hi_q;
@@ -288,7 +288,7 @@ module swr_host_regs
   always_comb begin
     write_kind = W_NONE;
     wr_err = 1'b0;
-    merged = (plain_q[wsel.index] & ~byte_mask) | (wr_data & byte_mask);
+    merged = wr_data;
     if (wsel.hit) begin
       write_kind = W_PLAIN;
       if ((wsel.index == P_IDX_W'(P_RING_BASE_LO) || wsel.index == P_IDX_W'(P_RING_BASE_HI)) &&
@@ -333,13 +333,17 @@ module swr_host_regs
     end
   end
 
-  // Plain registers
+  // Plain registers, one enable per byte, so that no old value is read back for a write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       plain_q <= PLAIN_RESET;
     end else begin
-      if (write_kind == W_PLAIN) begin
-        plain_q[wsel.index] <= merged & PLAIN_MASK[wsel.index];
+      for (int unsigned index = 0; index < P_NUM; index++) begin
+        for (int unsigned lane = 0; lane < 4; lane++) begin
+          if (write_kind == W_PLAIN && wsel.index == P_IDX_W'(index) && wr_strb[lane]) begin
+            plain_q[index][lane*8+:8] <= wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8];
+          end
+        end
       end
       if (write_kind == W_RING_SIZE) begin
         plain_q[P_RING_RD_INDEX] <= '0;
@@ -354,7 +358,7 @@ module swr_host_regs
       incr_frac_q  <= TB_INCR_FRAC_RESET;
       phase_trim_q <= '0;
       phase_stb_q  <= 1'b0;
-      load_value_q <= '0;
+      load_hi_q    <= '0;
       load_stb_q   <= 1'b0;
     end else begin
       phase_stb_q <= (write_kind == W_PHASE_TRIM);
@@ -367,7 +371,7 @@ module swr_host_regs
         phase_trim_q <= wr_data;
       end
       if (write_kind == W_LOAD_HI) begin
-        load_value_q <= {wr_data[15:0], plain_q[P_TB_LOAD_LO]};
+        load_hi_q <= wr_data[15:0];
       end
     end
   end
@@ -542,7 +546,7 @@ module swr_host_regs
         REG_IRQ_STATUS: rd_data = 32'(irq_status_q);
         REG_TB_INCR_INT: rd_data = 32'(incr_int_q);
         REG_TB_PHASE_TRIM: rd_data = phase_trim_q;
-        REG_TB_LOAD_HI: rd_data = 32'(load_value_q[47:32]);
+        REG_TB_LOAD_HI: rd_data = 32'(load_hi_q);
         REG_RES_STATUS: begin
           if (HAS_RING) begin
             rd_data[15:0] = res_held;
@@ -591,7 +595,8 @@ module swr_host_regs
     cfg.tb.phase_trim_stb = phase_stb_q;
     cfg.tb.phase_trim_ps = phase_trim_q;
     cfg.tb.load_stb = load_stb_q;
-    cfg.tb.load_value = load_value_q;
+    // TB_LOAD_LO cannot change between a TB_LOAD_HI write and its strobe, so it is not copied
+    cfg.tb.load_value = {load_hi_q, plain_q[P_TB_LOAD_LO]};
     for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
       cfg.cal.tx_cal[entry] = plain_q[P_TX_CAL+entry][CAL_W-1:0];
       cfg.cal.rx_cal[entry] = plain_q[P_RX_CAL+entry][CAL_W-1:0];

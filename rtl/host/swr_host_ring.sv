@@ -11,10 +11,11 @@ module swr_host_ring
     input logic clk,
     input logic rst_n,
 
-    // Records in
-    input  logic             push,
-    input  logic [REC_W-1:0] push_data,
-    output logic             push_ready,
+    // Records in, copied word by word while the offer is held
+    input  logic             offer,
+    input  logic [REC_W-1:0] offer_data,
+    output logic             copy,
+    output logic             take,
     output logic [PTR_W-1:0] held,
 
     // Control
@@ -30,7 +31,7 @@ module swr_host_ring
 
     // Status
     output logic [RING_IDX_W-1:0] wr_index,
-    output logic [  RING_IDX_W:0] occupancy,
+    output logic [RING_IDX_W-1:0] room,
     output logic                  error,
     output logic                  idle,
     output logic [           1:0] last_bresp,
@@ -61,7 +62,23 @@ module swr_host_ring
   localparam int unsigned ENTRY_W = PTR_W - 1;
   localparam int unsigned SLOT_SHIFT = $clog2(REC_W / 8);
 
-  logic [REC_W-1:0] buffer_q[BURSTS];
+  // Records sit in a register file, three words a beat and eight rows an entry
+  localparam int unsigned WORD_W = 46;
+  localparam int unsigned BEAT_WORDS = (BEAT_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned REC_WORDS = 2 * BEAT_WORDS;
+  localparam int unsigned LAST_W = BEAT_W - (BEAT_WORDS - 1) * WORD_W;
+  localparam int unsigned HELD_W = BEAT_W - LAST_W;
+  localparam int unsigned WORD_IDX_W = $clog2(REC_WORDS);
+  localparam int unsigned ROW_W = ENTRY_W + WORD_IDX_W;
+
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+
+  typedef enum logic [1:0] {
+    BEAT_IDLE,
+    BEAT_FETCH,
+    BEAT_SEND
+  } beat_state_e;
+
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] issue_q;
   logic [PTR_W-1:0] tail_q;
@@ -73,12 +90,13 @@ module swr_host_ring
   logic idle_q;
   logic [1:0] last_bresp_q;
   logic awvalid_q;
-  logic wvalid_q;
   logic wlast_q;
-  logic [BEAT_W-1:0] wdata_q;
-  logic [63:0] awaddr_q;
   logic [3:0] awcache_q;
   logic [2:0] awprot_q;
+  word_idx_t copy_word_q;
+  beat_state_e beat_state_q;
+  word_idx_t fetch_word_q;
+  logic [HELD_W-1:0] beat_q;
 
   logic [RING_IDX_W-1:0] mask;
   logic [63:0] base_mask;
@@ -90,14 +108,17 @@ module swr_host_ring
   logic b_fire;
   logic b_okay;
   logic bursting;
+  logic fetch;
+  logic fetch_last;
+  logic [WORD_W-1:0] copy_data;
+  logic [WORD_W-1:0] read_data;
 
   assign mask = RING_IDX_W'((17'd1 << log2_size) - 17'd1);
   assign base_mask = (64'd1 << (log2_size + 5'(SLOT_SHIFT))) - 64'd1;
   assign next_slot = (issue_slot_q + 1'b1) & mask;
   assign slot_free = next_slot != rd_index;
-  assign bursting = awvalid_q || wvalid_q;
+  assign bursting = awvalid_q || beat_state_q != BEAT_IDLE;
   assign held = tail_q - head_q;
-  assign push_ready = rst_n && held != PTR_W'(BURSTS);
   assign start = !bursting && enable && !error_q && issue_q != tail_q &&
       inflight_q != PTR_W'(BURSTS) && slot_free;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
@@ -110,12 +131,46 @@ module swr_host_ring
   assign idle = !bursting && inflight_q == '0;
   assign idle_event = idle && !idle_q && !enable;
 
-  // Keep each record until its response, so that a failed burst can be sent again
-  always_ff @(posedge clk) begin
-    if (push) begin
-      buffer_q[tail_q[ENTRY_W-1:0]] <= push_data;
+  // Copy the offered record one word a cycle, and take it with its last word
+  assign copy = rst_n && offer && held != PTR_W'(BURSTS);
+  assign take = copy && copy_word_q == word_idx_t'(REC_WORDS - 1);
+
+  always_comb begin
+    copy_data = '0;
+    for (int unsigned word = 0; word < REC_WORDS; word++) begin
+      if (copy_word_q == word_idx_t'(word)) begin
+        copy_data = offer_data[(word/BEAT_WORDS)*BEAT_W+(word%BEAT_WORDS)*WORD_W+:WORD_W];
+        if (word % BEAT_WORDS == BEAT_WORDS - 1) begin
+          copy_data = WORD_W'(offer_data[(word/BEAT_WORDS)*BEAT_W+HELD_W+:LAST_W]);
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_word_q <= '0;
+    end else if (take) begin
+      copy_word_q <= '0;
+    end else if (copy) begin
+      copy_word_q <= copy_word_q + 1'b1;
+    end
+  end
+
+  // Keep each record until its response, so that a failed burst can be sent again
+  swr_ram_1r1w #(
+      .DEPTH(BURSTS * (1 << WORD_IDX_W)),
+      .WIDTH(WORD_W),
+      .MACRO(1'b1)
+  ) u_records (
+      .clk  (clk),
+      .re   (fetch),
+      .raddr({burst_entry_q, fetch_word_q}),
+      .rdata(read_data),
+      .we   (copy),
+      .waddr(ROW_W'({tail_q[ENTRY_W-1:0], copy_word_q})),
+      .wdata(copy_data)
+  );
 
   // Pointers and ring indices
   always_ff @(posedge clk) begin
@@ -126,7 +181,7 @@ module swr_host_ring
       wr_index_q   <= '0;
       issue_slot_q <= '0;
     end else begin
-      if (push) begin
+      if (take) begin
         tail_q <= tail_q + 1'b1;
       end
       if (delivered) begin
@@ -134,7 +189,9 @@ module swr_host_ring
         wr_index_q <= (wr_index_q + 1'b1) & mask;
       end
       if (start) begin
-        issue_q      <= issue_q + 1'b1;
+        issue_q <= issue_q + 1'b1;
+      end
+      if (aw_fire) begin
         issue_slot_q <= next_slot;
       end
       if (index_load) begin
@@ -167,56 +224,94 @@ module swr_host_ring
     end
   end
 
-  // Present one burst on the address and data channels
+  // Address channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       awvalid_q <= 1'b0;
-      wvalid_q  <= 1'b0;
-      wlast_q   <= 1'b0;
     end else if (start) begin
       awvalid_q <= 1'b1;
-      wvalid_q  <= 1'b1;
-      wlast_q   <= 1'b0;
-    end else begin
-      if (aw_fire) begin
-        awvalid_q <= 1'b0;
-      end
-      if (w_fire) begin
-        wlast_q <= 1'b1;
-        if (wlast_q) begin
-          wvalid_q <= 1'b0;
-        end
-      end
+    end else if (aw_fire) begin
+      awvalid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
       burst_entry_q <= issue_q[ENTRY_W-1:0];
-      awaddr_q <= (base & ~base_mask) | (64'(issue_slot_q) << SLOT_SHIFT);
       awcache_q <= cache;
       awprot_q <= prot;
-      wdata_q <= buffer_q[issue_q[ENTRY_W-1:0]][BEAT_W-1:0];
-    end else if (w_fire && !wlast_q) begin
-      wdata_q <= buffer_q[burst_entry_q][REC_W-1:BEAT_W];
     end
   end
 
-  assign m_axi_awaddr = awaddr_q;
+  // Fetch the words of a beat and offer it once the last word is on the read port.
+  // The read port holds its word while the beat waits, so that word needs no register.
+  assign fetch = beat_state_q == BEAT_FETCH;
+  assign fetch_last = fetch && (fetch_word_q == word_idx_t'(BEAT_WORDS - 1) ||
+                                fetch_word_q == word_idx_t'(REC_WORDS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_state_q <= BEAT_IDLE;
+      fetch_word_q <= '0;
+      wlast_q      <= 1'b0;
+    end else begin
+      unique case (beat_state_q)
+        BEAT_IDLE: begin
+          if (start) begin
+            beat_state_q <= BEAT_FETCH;
+            fetch_word_q <= '0;
+            wlast_q      <= 1'b0;
+          end
+        end
+        BEAT_FETCH: begin
+          fetch_word_q <= fetch_word_q + 1'b1;
+          if (fetch_last) begin
+            beat_state_q <= BEAT_SEND;
+          end
+        end
+        BEAT_SEND: begin
+          if (w_fire) begin
+            beat_state_q <= wlast_q ? BEAT_IDLE : BEAT_FETCH;
+            wlast_q      <= 1'b1;
+          end
+        end
+        default: beat_state_q <= BEAT_IDLE;
+      endcase
+    end
+  end
+
+  // Capture the earlier words of the beat as they arrive
+  word_idx_t capture_word;
+
+  assign capture_word = fetch_word_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (fetch && fetch_word_q != '0 && fetch_word_q != word_idx_t'(BEAT_WORDS)) begin
+      for (int unsigned part = 0; part < BEAT_WORDS - 1; part++) begin
+        if (capture_word == word_idx_t'(part) ||
+            capture_word == word_idx_t'(part + BEAT_WORDS)) begin
+          beat_q[part*WORD_W+:WORD_W] <= read_data;
+        end
+      end
+    end
+  end
+
+  assign m_axi_awaddr = (base & ~base_mask) | (64'(issue_slot_q) << SLOT_SHIFT);
   assign m_axi_awlen = 8'd1;
   assign m_axi_awsize = 3'($clog2(BEAT_W / 8));
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = awcache_q;
   assign m_axi_awprot = awprot_q;
   assign m_axi_awvalid = awvalid_q;
-  assign m_axi_wdata = wdata_q;
+  assign m_axi_wdata = {read_data[LAST_W-1:0], beat_q};
   assign m_axi_wstrb = '1;
   assign m_axi_wlast = wlast_q;
-  assign m_axi_wvalid = wvalid_q;
+  assign m_axi_wvalid = beat_state_q == BEAT_SEND;
   assign m_axi_bready = rst_n;
 
   assign wr_index = wr_index_q;
-  assign occupancy = {1'b0, (wr_index_q - rd_index) & mask};
+  // Free slots: size minus one minus (wr_index - rd_index), all modulo the size
+  assign room = (rd_index - wr_index_q - 1'b1) & mask;
   assign error = error_q;
   assign last_bresp = last_bresp_q;
 

@@ -5,6 +5,7 @@
 ../../../rtl/if/swr_vr_if.sv
 ../../../rtl/if/swr_credit_if.sv
 ../../../rtl/common/swr_ram_sp.sv
+../../../rtl/common/swr_ram_1r1w.sv
 ../../../rtl/common/swr_fifo_ram.sv
 -F ../../../rtl/ram/ram_models.f
 -F ../../../rtl/host/host.f
