@@ -144,7 +144,7 @@ module swr_sched_formal
   // Count cycles in which the dispatch queue could move but does not
   always_ff @(posedge clk) begin
     if (!rst_n || !u_sched.disp_out_valid || u_sched.disp_pop || mac_fire || out_valid ||
-        win_req || !req_ready || u_sched.mcred_q < 2) begin
+        win_req || !req_ready || u_sched.mcred < 2) begin
       wait_q <= '0;
     end else if (wait_q != '1) begin
       wait_q <= wait_q + 1'b1;

@@ -92,9 +92,12 @@ module swr_host_records
   assign xrec_done_session = xrec.session;
   assign xrec_done_token   = xrec.token;
 
-  // Reservations, never below zero. The scheduler's reservation arrives late, so both sums are formed.
+  // Reservations, never below zero. The scheduler's reservation arrives late in the cycle, so
+  // both outcomes are formed and clamped before it selects one.
   logic signed [SUM_W-1:0] reserved_base;
-  logic signed [SUM_W-1:0] reserved_next;
+  logic signed [SUM_W-1:0] reserved_sum;
+  logic [COUNT_W-1:0] reserved_keep;
+  logic [COUNT_W-1:0] reserved_add;
 
   always_comb begin
     reserved_base = SUM_W'(reserved);
@@ -104,16 +107,16 @@ module swr_host_records
     if (rec_push) begin
       reserved_base = reserved_base - SUM_W'(1);
     end
-    reserved_next = reserve_valid ? reserved_base + SUM_W'(reserve_count) : reserved_base;
+    reserved_sum  = reserved_base + SUM_W'(reserve_count);
+    reserved_keep = (reserved_base < 0) ? '0 : COUNT_W'(reserved_base);
+    reserved_add  = (reserved_sum < 0) ? '0 : COUNT_W'(reserved_sum);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved <= '0;
-    end else if (reserved_next < 0) begin
-      reserved <= '0;
     end else begin
-      reserved <= COUNT_W'(reserved_next);
+      reserved <= reserve_valid ? reserved_add : reserved_keep;
     end
   end
 

@@ -34,9 +34,14 @@ module swr_sched
   localparam int unsigned CLOSE_DEPTH = XCHG_SLOTS / 2;
   localparam int unsigned TICK_CNT_W = $bits(cfg.tick_cycles);
 
-  // Session and wheel words fill whole 32-bit columns of their macros
+  // The configuration fills the session and follow-up words up to whole 32-bit columns,
+  // and only the rest of it needs a RAM of its own
+  localparam int unsigned CFG_W = $bits(sess_cfg_t);
   localparam int unsigned CTX_RAW_W = $bits(sess_state_t) + TICK_W + 3 * SESS_AW + 2;
-  localparam int unsigned CTX_PAD_W = ((CTX_RAW_W + 31) / 32) * 32 - CTX_RAW_W;
+  localparam int unsigned CTX_CFG_W = ((CTX_RAW_W + 31) / 32) * 32 - CTX_RAW_W;
+  localparam int unsigned FU_STAMP_W = 2 * TS_W + TOKEN_W + 1;
+  localparam int unsigned FU_CFG_W = $bits(sess_fu_t) - FU_STAMP_W;
+  localparam int unsigned CFG_RAM_W = CFG_W - CTX_CFG_W - FU_CFG_W;
   localparam int unsigned WHEEL_RAW_W = 2 * SESS_AW + 2;
   localparam int unsigned WHEEL_PAD_W = ((WHEEL_RAW_W + 31) / 32) * 32 - WHEEL_RAW_W;
 
@@ -48,15 +53,24 @@ module swr_sched
     sess_idx_t ptr;
   } link_t;
 
-  // Session word: state, wheel links and the dispatch queue link
+  // Session word: state, wheel links, the dispatch queue link and configuration bits
   typedef struct packed {
-    logic [CTX_PAD_W-1:0] spare;
+    logic [CTX_CFG_W-1:0] cfg;
     sess_idx_t            qnext;
     tick_t                due;
     link_t                prev;
     link_t                next;
     sess_state_t          st;
   } ctx_t;
+
+  // Follow-up word: stamps and configuration bits
+  typedef struct packed {
+    logic [FU_CFG_W-1:0] cfg;
+    ts_t                 t4;
+    ts_t                 t1;
+    logic                valid;
+    token_t              token;
+  } fu_word_t;
 
   // Wheel slot: a list appended at its tail, so a slot keeps start order
   typedef struct packed {
@@ -85,16 +99,9 @@ module swr_sched
     SQ_WALK_NEXT = 5'd16
   } seq_e;
 
-  typedef enum logic [1:0] {
-    OP_OUT  = 2'd0,
-    OP_HOST = 2'd1,
-    OP_LOAD = 2'd2,
-    OP_WALK = 2'd3
-  } op_e;
-
   // Sequencer registers
   seq_e seq_q;
-  op_e op_q;
+  sched_op_e op_q;
   sess_idx_t op_sess_q;
   ctx_t ax_q;
   wheel_slot_t wh_q;
@@ -116,21 +123,14 @@ module swr_sched
   logic [PENDING_W-1:0] pending_q;
 
   // Queue head
-  logic hd_valid_q;
-  logic hd_offered_q;
-  logic commit_q;
-  sess_idx_t hd_sess_q;
-  mac_req_t hd_req_q;
+  logic hd_valid;
+  logic commit;
+  sess_idx_t hd_sess;
+  mac_req_t hd_req;
   ctx_t hd_ctx_q;
-  logic hd_retry_q;
-  logic [1:0] hd_need_slots_q;
-  logic [COUNT_W-1:0] hd_need_space_q;
-  logic [15:0] hd_burst_seq_q;
-  logic [COUNT_W-1:0] hd_exchanges_q;
-  logic [AVG_SLOT_W-1:0] hd_avg_slot_q;
-  logic [RETRY_W-1:0] hd_retries_q;
-  gen_t hd_gen_q;
-  logic [MCREDIT_W-1:0] mcred_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
+  logic [MCREDIT_W-1:0] mcred;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Host window
   logic win_ack_q;
@@ -152,8 +152,10 @@ module swr_sched
   wheel_idx_t wheel_addr;
   ctx_t ctx_wdata, ctx_rd;
   sess_state_t st_rd;
-  sess_cfg_t cfg_wdata, cfg_rd;
-  sess_fu_t fu_wdata, fu_rd;
+  logic [CFG_RAM_W-1:0] cfg_wdata, cfg_ram_rd;
+  sess_cfg_t cfg_rd;
+  fu_word_t fu_wdata, fu_rd;
+  sess_fu_t fu_view;
   wheel_slot_t wheel_wdata, wheel_rd;
 
   // Queues
@@ -178,7 +180,7 @@ module swr_sched
   logic dec_ack, dec_err, dec_abort, dec_load;
   logic [31:0] dec_rdata;
   logic walk_due;
-  logic mac_fire, reserve_fire, credits_ok, tick;
+  logic tick;
   wheel_slot_t wh_unl;
 
   // Host request fields
@@ -188,18 +190,9 @@ module swr_sched
   sess_action_e win_action;
   logic host_blocked;
 
-  // Context arithmetic
-  tick_t elapsed;
-  tick_t spacing_delta;
-  tick_t period_delta;
-  tick_t deadline_delta;
-  logic duration_hit;
-  logic burst_over;
   logic is_init;
-  logic [COUNT_W-1:0] count_inc;
-  logic [COUNT_W:0] exch_left;
 
-  swr_ram_sp #(
+  swr_sched_ram #(
       .DEPTH(NUM_SESSIONS),
       .WIDTH($bits(ctx_t))
   ) u_ctx_ram (
@@ -211,21 +204,21 @@ module swr_sched
       .rdata(ctx_rd)
   );
 
-  swr_ram_sp #(
+  swr_sched_ram #(
       .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(sess_cfg_t))
+      .WIDTH(CFG_RAM_W)
   ) u_cfg_ram (
       .clk  (clk),
       .en   (cfg_en),
       .we   (cfg_we),
       .addr (cfg_addr),
       .wdata(cfg_wdata),
-      .rdata(cfg_rd)
+      .rdata(cfg_ram_rd)
   );
 
-  swr_ram_sp #(
+  swr_sched_ram #(
       .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(sess_fu_t))
+      .WIDTH($bits(fu_word_t))
   ) u_fu_ram (
       .clk  (clk),
       .en   (fu_en),
@@ -235,7 +228,7 @@ module swr_sched
       .rdata(fu_rd)
   );
 
-  swr_ram_sp #(
+  swr_sched_ram #(
       .DEPTH(WHEEL_SLOTS),
       .WIDTH($bits(wheel_slot_t))
   ) u_wheel_ram (
@@ -269,6 +262,10 @@ module swr_sched
   assign xchg.close_session = close_out;
   assign st_rd = ctx_rd.st;
 
+  // Gather the configuration and the window view of the stamps
+  assign cfg_rd = sess_cfg_t'({cfg_ram_rd, fu_rd.cfg, ctx_rd.cfg});
+  assign fu_view = '{t4: fu_rd.t4, t1: fu_rd.t1, spare: '0, valid: fu_rd.valid, token: fu_rd.token};
+
   // Decode the host request
   assign win_session = win.addr[WORD_SEL_W+:SESSION_W];
   assign win_word = win.addr[WORD_SEL_W-1:0];
@@ -279,255 +276,66 @@ module swr_sched
   // matcher never sees a close or an open of an older generation after
   // the abort.
   assign host_blocked = (win.op == WIN_ACTION) &&
-      ((hd_valid_q && (hd_sess_q == sess_idx_t'(win_session))) || xchg.close_valid);
+      ((hd_valid && (hd_sess == sess_idx_t'(win_session))) || xchg.close_valid);
 
   // Pick the next sequencer operation
   assign disp_out_valid = !q_empty_q;
-  assign do_commit = (seq_q == SQ_IDLE) && commit_q;
-  assign take_out = (seq_q == SQ_IDLE) && !commit_q && xchg.out_valid;
-  assign take_host = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && win.req &&
+  assign do_commit = (seq_q == SQ_IDLE) && commit;
+  assign take_out = (seq_q == SQ_IDLE) && !commit && xchg.out_valid;
+  assign take_host = (seq_q == SQ_IDLE) && !commit && !xchg.out_valid && win.req &&
       !win_ack_q && !abort_wait_q && !host_blocked;
-  assign take_load = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && !take_host &&
-      disp_out_valid && !hd_valid_q && cfg.enable;
-  assign take_walk = (seq_q == SQ_IDLE) && !commit_q && !xchg.out_valid && !take_host &&
+  assign take_load = (seq_q == SQ_IDLE) && !commit && !xchg.out_valid && !take_host &&
+      disp_out_valid && !hd_valid && cfg.enable;
+  assign take_walk = (seq_q == SQ_IDLE) && !commit && !xchg.out_valid && !take_host &&
       !take_load && (pending_q != '0);
 
-  // Context arithmetic for the session being decided
-  assign is_init = HAS_INITIATOR && (cfg_rd.role == ROLE_INITIATOR);
-  assign elapsed = now_q - st_rd.burst_start;
-  assign spacing_delta = (cfg_rd.min_spacing == '0) ? tick_t'(1) : tick_t'(cfg_rd.min_spacing);
-  assign period_delta = (elapsed >= cfg_rd.burst_period) ? tick_t'(1) :
-      cfg_rd.burst_period - elapsed;
-  assign duration_hit = (cfg_rd.burst_duration != '0) &&
-      (elapsed >= tick_t'(cfg_rd.burst_duration));
-  assign deadline_delta = tick_t'(cfg_rd.burst_duration) - elapsed;
-  assign burst_over = (cfg_rd.num_bursts != '0) && (st_rd.burst_seq >= 16'(cfg_rd.num_bursts));
-  assign count_inc = (st_rd.count == '1) ? st_rd.count : st_rd.count + 1'b1;
-  assign exch_left = {1'b0, cfg_rd.exchanges} - {1'b0, st_rd.count};
+  // Decide one operation on the context just read
+  swr_sched_decide #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_decide (
+      .active         (seq_q == SQ_DEC),
+      .op             (op_q),
+      .now            (now_q),
+      .st_rd          (st_rd),
+      .cfg_rd         (cfg_rd),
+      .fu_view        (fu_view),
+      .walk_due       (walk_due),
+      .out_gen        (xchg.out_gen),
+      .out_kind       (xchg.out_kind),
+      .win_op         (win.op),
+      .win_word       (win_word),
+      .win_sess_ok    (win_sess_ok),
+      .win_action     (win_action),
+      .win_wdata      (win.wdata),
+      .avg_claim_ready(avg_claim_ready),
+      .avg_claim_slot (avg_claim_slot),
+      .is_init        (is_init),
+      .st_new         (st_new),
+      .cfg_new        (cfg_new),
+      .dec_unlink     (dec_unlink),
+      .dec_link       (dec_link),
+      .dec_link_delta (dec_link_delta),
+      .dec_push_disp  (dec_push_disp),
+      .dec_push_close (dec_push_close),
+      .dec_out_ready  (dec_out_ready),
+      .dec_claim      (dec_claim),
+      .dec_free       (dec_free),
+      .dec_unres      (dec_unres),
+      .dec_unres_count(dec_unres_count),
+      .dec_ack        (dec_ack),
+      .dec_err        (dec_err),
+      .dec_abort      (dec_abort),
+      .dec_load       (dec_load),
+      .dec_rdata      (dec_rdata)
+  );
+
   assign walk_due = (ctx_rd.due == now_q);
-
-  // Decide one operation on a context
-  always_comb begin
-    st_new = st_rd;
-    cfg_new = cfg_rd;
-    dec_unlink = 1'b0;
-    dec_link = 1'b0;
-    dec_link_delta = tick_t'(1);
-    dec_push_disp = 1'b0;
-    dec_push_close = 1'b0;
-    dec_out_ready = 1'b0;
-    dec_claim = 1'b0;
-    dec_free = 1'b0;
-    dec_unres = 1'b0;
-    dec_unres_count = '0;
-    dec_ack = 1'b0;
-    dec_err = 1'b0;
-    dec_abort = 1'b0;
-    dec_load = 1'b0;
-    dec_rdata = '0;
-
-    if (seq_q == SQ_DEC) begin
-      unique case (op_q)
-
-        // Outcome from the matcher
-        OP_OUT: begin
-          dec_out_ready = 1'b1;
-          if (xchg.out_gen == st_rd.gen) begin
-            if (xchg.out_kind == OUT_RETRY && st_rd.state == SS_FLIGHT) begin
-              st_new.retries_left = (st_rd.retries_left == '0) ? '0 : st_rd.retries_left - 1'b1;
-              st_new.retry = 1'b1;
-              st_new.state = SS_WAIT;
-              st_new.linked = 1'b1;
-              dec_link = 1'b1;
-              dec_link_delta = spacing_delta;
-            end else if (xchg.out_kind == OUT_NEXT && !is_init && st_rd.state == SS_FLIGHT) begin
-              st_new.count = count_inc;
-              st_new.retry = 1'b0;
-              st_new.retries_left = cfg_rd.retry_limit;
-              if (count_inc >= cfg_rd.exchanges || duration_hit) begin
-                st_new.count = '0;
-                if (burst_over) begin
-                  st_new.state  = SS_IDLE;
-                  st_new.linked = 1'b0;
-                end else begin
-                  st_new.state = SS_WAIT;
-                  st_new.linked = 1'b1;
-                  dec_link = 1'b1;
-                  dec_link_delta = period_delta;
-                end
-              end else begin
-                st_new.state = SS_WAIT;
-                st_new.linked = 1'b1;
-                dec_link = 1'b1;
-                dec_link_delta = spacing_delta;
-              end
-            end else if (xchg.out_kind == OUT_NEXT && is_init &&
-                         (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE)) begin
-              st_new.count = count_inc;
-              st_new.retry = 1'b0;
-              st_new.retries_left = cfg_rd.retry_limit;
-              if (count_inc >= cfg_rd.exchanges || duration_hit) begin
-                st_new.state = SS_CLOSE;
-                st_new.linked = 1'b0;
-                dec_unlink = st_rd.linked;
-                dec_push_close = 1'b1;
-              end else begin
-                st_new.state = SS_LIVE;
-                if (!st_rd.linked && cfg_rd.burst_duration != '0) begin
-                  st_new.linked = 1'b1;
-                  dec_link = 1'b1;
-                  dec_link_delta = deadline_delta;
-                end
-              end
-            end else if (xchg.out_kind == OUT_NEXT && is_init && st_rd.state == SS_CLOSE) begin
-              st_new.count = count_inc;
-            end else if (xchg.out_kind == OUT_BURST_END && is_init &&
-                         (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
-                          st_rd.state == SS_CLOSE)) begin
-              dec_unlink = st_rd.linked;
-              dec_unres = !exch_left[COUNT_W] && (exch_left != '0);
-              dec_unres_count = exch_left[COUNT_W-1:0];
-              st_new.count = '0;
-              st_new.retry = 1'b0;
-              st_new.retries_left = cfg_rd.retry_limit;
-              if (burst_over) begin
-                st_new.state  = SS_IDLE;
-                st_new.linked = 1'b0;
-              end else begin
-                st_new.state = SS_WAIT;
-                st_new.linked = 1'b1;
-                dec_link = 1'b1;
-                dec_link_delta = period_delta;
-              end
-            end
-          end
-        end
-
-        // Host window request
-        OP_HOST: begin
-          dec_ack = 1'b1;
-          if (!win_sess_ok) begin
-            dec_err = 1'b1;
-          end else begin
-            unique case (win.op)
-              WIN_READ: begin
-                unique case (win_word)
-                  3'd0: dec_rdata = cfg_rd[31:0];
-                  3'd1: dec_rdata = cfg_rd[63:32];
-                  3'd2: dec_rdata = st_rd[31:0];
-                  3'd3: dec_rdata = st_rd[63:32];
-                  3'd4: dec_rdata = fu_rd[31:0];
-                  3'd5: dec_rdata = fu_rd[63:32];
-                  3'd6: dec_rdata = fu_rd[95:64];
-                  default: dec_rdata = fu_rd[127:96];
-                endcase
-              end
-              WIN_WRITE: begin
-                if (win_word < 3'd2 && (st_rd.state == SS_FREE || st_rd.state == SS_IDLE)) begin
-                  if (win_word == 3'd0) begin
-                    cfg_new[31:0] = win.wdata;
-                  end else begin
-                    cfg_new[63:32] = win.wdata;
-                  end
-                  st_new.state = SS_IDLE;
-                end else begin
-                  dec_err = 1'b1;
-                end
-              end
-              WIN_ACTION: begin
-                unique case (win_action)
-                  ACT_START: begin
-                    if (st_rd.state == SS_IDLE &&
-                        (HAS_INITIATOR || cfg_rd.role == ROLE_RESPONDER)) begin
-                      st_new.state = SS_WAIT;
-                      st_new.linked = 1'b1;
-                      st_new.count = '0;
-                      st_new.burst_seq = '0;
-                      st_new.retry = 1'b0;
-                      st_new.retries_left = cfg_rd.retry_limit;
-                      dec_link = 1'b1;
-                      dec_link_delta = (cfg_rd.asap || cfg_rd.burst_period == '0) ?
-                          tick_t'(1) : cfg_rd.burst_period;
-                    end else begin
-                      dec_err = 1'b1;
-                    end
-                  end
-                  ACT_ABORT, ACT_DELETE: begin
-                    dec_ack = 1'b0;
-                    dec_abort = 1'b1;
-                    dec_unlink = st_rd.linked;
-                    st_new.gen = st_rd.gen + 1'b1;
-                    st_new.linked = 1'b0;
-                    st_new.retry = 1'b0;
-                    st_new.count = '0;
-                    st_new.state = (win_action == ACT_DELETE || st_rd.state == SS_FREE) ?
-                        SS_FREE : SS_IDLE;
-                    dec_free = is_init && st_rd.state == SS_QUEUED && st_rd.count == '0 &&
-                        !st_rd.retry;
-                    if (is_init && (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
-                                    st_rd.state == SS_CLOSE)) begin
-                      dec_unres = !exch_left[COUNT_W] && (exch_left > 7'd1);
-                      dec_unres_count = exch_left[COUNT_W-1:0] - 1'b1;
-                    end
-                  end
-                  default: dec_err = 1'b1;
-                endcase
-              end
-              default: dec_err = 1'b1;
-            endcase
-          end
-        end
-
-        // Queue head: drop an aborted entry or load the request
-        OP_LOAD: begin
-          if (st_rd.state != SS_QUEUED) begin
-            st_new.queued = 1'b0;
-          end else begin
-            dec_load = 1'b1;
-          end
-        end
-
-        // Wheel walk: handle a due session
-        OP_WALK: begin
-          if (walk_due) begin
-            dec_unlink = 1'b1;
-            st_new.linked = 1'b0;
-            if (st_rd.state == SS_WAIT) begin
-              if (st_rd.queued) begin
-                st_new.linked = 1'b1;
-                dec_link = 1'b1;
-              end else if (is_init && st_rd.count == '0 && !st_rd.retry) begin
-                dec_claim = 1'b1;
-                if (avg_claim_ready) begin
-                  st_new.avg_slot = avg_claim_slot;
-                  st_new.state = SS_QUEUED;
-                  st_new.queued = 1'b1;
-                  dec_push_disp = 1'b1;
-                end else begin
-                  st_new.linked = 1'b1;
-                  dec_link = 1'b1;
-                end
-              end else begin
-                st_new.state  = SS_QUEUED;
-                st_new.queued = 1'b1;
-                dec_push_disp = 1'b1;
-              end
-            end else if (st_rd.state == SS_LIVE) begin
-              st_new.state   = SS_CLOSE;
-              dec_push_close = 1'b1;
-            end
-          end
-        end
-
-        default: ;
-      endcase
-    end
-  end
 
   // Session word after the decision
   always_comb begin
     ax_new = ctx_rd;
     ax_new.st = st_new;
+    ax_new.cfg = cfg_new[CTX_CFG_W-1:0];
   end
 
   // Sequencer next state
@@ -604,7 +412,7 @@ module swr_sched
     cfg_en = 1'b0;
     cfg_we = 1'b0;
     cfg_addr = op_sess_q;
-    cfg_wdata = cfg_new;
+    cfg_wdata = cfg_new[CFG_W-1-:CFG_RAM_W];
     fu_en = 1'b0;
     fu_we = 1'b0;
     fu_addr = op_sess_q;
@@ -644,7 +452,7 @@ module swr_sched
         if (do_commit) begin
           ctx_en = 1'b1;
           ctx_we = 1'b1;
-          ctx_addr = hd_sess_q;
+          ctx_addr = hd_sess;
           ctx_wdata = hd_ctx_q;
         end else if (take_out) begin
           read_ctx  = 1'b1;
@@ -665,21 +473,22 @@ module swr_sched
       SQ_DEC: begin
         cfg_en = (op_q == OP_HOST) && (win.op == WIN_WRITE) && !dec_err;
         cfg_we = 1'b1;
+        fu_en = cfg_en;
+        fu_we = 1'b1;
+        fu_wdata.cfg = cfg_new[CTX_CFG_W+:FU_CFG_W];
         if (op_q == OP_OUT && !is_init && xchg.out_gen == st_rd.gen &&
             xchg.out_kind == OUT_NEXT && st_rd.state == SS_FLIGHT) begin
           fu_en = 1'b1;
-          fu_we = 1'b1;
-          fu_wdata = '{
-              t4: xchg.out_fu_t4,
-              t1: xchg.out_fu_t1,
-              spare: '0,
-              valid: xchg.out_fu_valid,
-              token: xchg.out_token
-          };
+          fu_wdata.t4 = xchg.out_fu_t4;
+          fu_wdata.t1 = xchg.out_fu_t1;
+          fu_wdata.valid = xchg.out_fu_valid;
+          fu_wdata.token = xchg.out_token;
         end else if (dec_abort) begin
           fu_en = 1'b1;
-          fu_we = 1'b1;
-          fu_wdata = '0;
+          fu_wdata.t4 = '0;
+          fu_wdata.t1 = '0;
+          fu_wdata.valid = 1'b0;
+          fu_wdata.token = '0;
         end
         if (op_q == OP_WALK && !walk_due) begin
           read_ctx  = ctx_rd.next.valid;
@@ -931,88 +740,56 @@ module swr_sched
   assign xchg.out_ready = dec_out_ready;
   assign avg_claim_valid = dec_claim;
 
-  // Credits at the queue head
-  assign credits_ok = (mcred_q >= MCREDIT_W'(hd_need_slots_q)) &&
-      (32'(credit.space) >= 32'(hd_need_space_q));
-  assign reserve_fire = hd_valid_q && !hd_offered_q && !commit_q && credits_ok;
-  assign mac_fire = mac_req.valid && mac_req.ready;
+  // Queue head: credits, the request and the exchange it opens
+  swr_sched_head u_head (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load             (dec_load),
+      .load_session     (session_t'(op_sess_q)),
+      .st_rd            (st_rd),
+      .cfg_rd           (cfg_rd),
+      .fu_view          (fu_view),
+      .is_init          (is_init),
+      .commit_done      (do_commit),
+      .busy             (hd_valid),
+      .commit           (commit),
+      .mcred            (mcred),
+      .slot_credit_valid(xchg.credit_valid),
+      .slot_credit_count(xchg.credit_count),
+      .space            (credit.space),
+      .reserve_valid    (credit.reserve_valid),
+      .reserve_count    (credit.reserve_count),
+      .req_valid        (mac_req.valid),
+      .req_ready        (mac_req.ready),
+      .req_data         (hd_req),
+      .open_valid       (xchg.open_valid),
+      .open_gen         (xchg.open_gen),
+      .open_retry       (xchg.open_retry),
+      .open_retries_left(xchg.open_retries_left),
+      .open_burst_seq   (xchg.open_burst_seq),
+      .open_exchanges   (xchg.open_exchanges),
+      .open_avg_slot    (xchg.open_avg_slot)
+  );
 
-  assign mac_req.valid = hd_offered_q;
-  assign mac_req.data = hd_req_q;
-  assign credit.reserve_valid = reserve_fire && (hd_need_space_q != '0);
-  assign credit.reserve_count = hd_need_space_q;
+  assign mac_req.data = hd_req;
+  assign hd_sess = sess_idx_t'(hd_req.session);
+  assign xchg.open_session = hd_req.session;
+  assign xchg.open_token = hd_req.token;
+  assign xchg.open_role = hd_req.role;
   assign credit.unreserve_valid = unres_q;
   assign credit.unreserve_count = unres_count_q;
 
-  // Open the exchange in the cycle the MAC takes the request
-  assign xchg.open_valid = mac_fire;
-  assign xchg.open_session = hd_req_q.session;
-  assign xchg.open_gen = hd_gen_q;
-  assign xchg.open_token = hd_req_q.token;
-  assign xchg.open_role = hd_req_q.role;
-  assign xchg.open_retry = hd_retry_q;
-  assign xchg.open_retries_left = hd_retries_q;
-  assign xchg.open_burst_seq = hd_burst_seq_q;
-  assign xchg.open_exchanges = hd_exchanges_q;
-  assign xchg.open_avg_slot = hd_avg_slot_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hd_valid_q <= 1'b0;
-      hd_offered_q <= 1'b0;
-      commit_q <= 1'b0;
-      mcred_q <= MCREDIT_W'(XCHG_SLOTS);
-    end else begin
-      mcred_q <= mcred_q + (xchg.credit_valid ? MCREDIT_W'(xchg.credit_count) : '0) -
-          (reserve_fire ? MCREDIT_W'(hd_need_slots_q) : '0);
-      if (dec_load) begin
-        hd_valid_q <= 1'b1;
-      end
-      if (reserve_fire) begin
-        hd_offered_q <= 1'b1;
-      end
-      if (mac_fire) begin
-        hd_offered_q <= 1'b0;
-        commit_q <= 1'b1;
-      end
-      if (do_commit) begin
-        commit_q   <= 1'b0;
-        hd_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Build the request and the committed context
+  // Build the committed context
   always_ff @(posedge clk) begin
     if (dec_load) begin
-      hd_sess_q <= op_sess_q;
-      hd_gen_q <= st_rd.gen;
-      hd_retry_q <= st_rd.retry;
-      hd_retries_q <= st_rd.retries_left;
-      hd_need_slots_q <= st_rd.retry ? 2'd0 : (is_init ? 2'd2 : 2'd1);
-      hd_need_space_q <= st_rd.retry ? '0 : (is_init ? cfg_rd.exchanges + 1'b1 : COUNT_W'(1));
-      hd_exchanges_q <= is_init ? cfg_rd.exchanges : '0;
-      hd_avg_slot_q <= is_init ? st_rd.avg_slot : '0;
-      hd_req_q <= '{
-          session: session_t'(op_sess_q),
-          token: next_token(st_rd.token),
-          role: is_init ? ROLE_INITIATOR : ROLE_RESPONDER,
-          format: cfg_rd.format,
-          fu_valid: !is_init && fu_rd.valid,
-          fu_token: fu_rd.token,
-          fu_t1: fu_rd.t1,
-          fu_t4: fu_rd.t4
-      };
       hd_ctx_q <= ctx_rd;
       hd_ctx_q.st.state <= SS_FLIGHT;
       hd_ctx_q.st.queued <= 1'b0;
       hd_ctx_q.st.retry <= 1'b0;
       hd_ctx_q.st.token <= next_token(st_rd.token);
-      hd_burst_seq_q <= st_rd.burst_seq;
       if (st_rd.count == '0 && !st_rd.retry) begin
         hd_ctx_q.st.burst_seq <= st_rd.burst_seq + 1'b1;
         hd_ctx_q.st.burst_start <= now_q;
-        hd_burst_seq_q <= st_rd.burst_seq + 1'b1;
       end
     end
   end

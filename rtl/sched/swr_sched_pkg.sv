@@ -24,6 +24,14 @@ package swr_sched_pkg;
     SS_CLOSE  = 3'd6
   } sess_state_e;
 
+  // Sequencer operations
+  typedef enum logic [1:0] {
+    OP_OUT  = 2'd0,
+    OP_HOST = 2'd1,
+    OP_LOAD = 2'd2,
+    OP_WALK = 2'd3
+  } sched_op_e;
+
   // Window actions
   typedef enum logic [1:0] {
     ACT_NONE   = 2'd0,
