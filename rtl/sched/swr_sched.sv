@@ -96,7 +96,8 @@ module swr_sched
     SQ_ENQ_W     = 5'd13,
     SQ_X_WR      = 5'd14,
     SQ_WALK_HD   = 5'd15,
-    SQ_WALK_NEXT = 5'd16
+    SQ_WALK_NEXT = 5'd16,
+    SQ_COMMIT    = 5'd17
   } seq_e;
 
   // Sequencer registers
@@ -109,7 +110,6 @@ module swr_sched
   link_t walk_next_q;
   logic need_link_q;
   logic need_enq_q;
-  tick_t link_due_q;
   logic [SWEEP_W-1:0] sweep_idx_q;
 
   // Dispatch queue, linked through the session words
@@ -127,7 +127,8 @@ module swr_sched
   logic commit;
   sess_idx_t hd_sess;
   mac_req_t hd_req;
-  ctx_t hd_ctx_q;
+  tick_t hd_start_q;
+  ctx_t commit_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
   logic [MCREDIT_W-1:0] mcred;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -168,7 +169,7 @@ module swr_sched
 
   // Decisions
   seq_e seq_d;
-  logic take_out, take_host, take_load, take_walk, do_commit;
+  logic take_out, take_host, take_load, take_walk, commit_read;
   logic dec_unlink, dec_link;
   tick_t dec_link_delta;
   sess_state_t st_new;
@@ -280,7 +281,7 @@ module swr_sched
 
   // Pick the next sequencer operation
   assign disp_out_valid = !q_empty_q;
-  assign do_commit = (seq_q == SQ_IDLE) && commit;
+  assign commit_read = (seq_q == SQ_IDLE) && commit;
   assign take_out = (seq_q == SQ_IDLE) && !commit && xchg.out_valid;
   assign take_host = (seq_q == SQ_IDLE) && !commit && !xchg.out_valid && win.req &&
       !win_ack_q && !abort_wait_q && !host_blocked;
@@ -348,7 +349,9 @@ module swr_sched
         end
       end
       SQ_IDLE: begin
-        if (take_out || take_host || take_load) begin
+        if (commit_read) begin
+          seq_d = SQ_COMMIT;
+        end else if (take_out || take_host || take_load) begin
           seq_d = SQ_DEC;
         end else if (take_walk) begin
           seq_d = SQ_WALK_HD;
@@ -387,6 +390,7 @@ module swr_sched
       SQ_X_WR: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
       SQ_WALK_HD: seq_d = wheel_rd.head.valid ? SQ_DEC : SQ_IDLE;
       SQ_WALK_NEXT: seq_d = walk_next_q.valid ? SQ_DEC : SQ_IDLE;
+      SQ_COMMIT: seq_d = SQ_IDLE;
       default: seq_d = SQ_IDLE;
     endcase
   end
@@ -447,13 +451,11 @@ module swr_sched
         wheel_wdata = '0;
       end
 
-      // Commit the request the MAC took, or start an operation
+      // Read the context of the request the MAC took, or start an operation
       SQ_IDLE: begin
-        if (do_commit) begin
-          ctx_en = 1'b1;
-          ctx_we = 1'b1;
-          ctx_addr = hd_sess;
-          ctx_wdata = hd_ctx_q;
+        if (commit_read) begin
+          read_ctx  = 1'b1;
+          read_sess = hd_sess;
         end else if (take_out) begin
           read_ctx  = 1'b1;
           read_sess = sess_idx_t'(xchg.out_session);
@@ -546,7 +548,7 @@ module swr_sched
       // Link at the tail of the due slot
       SQ_LNK_H: begin
         wheel_en   = 1'b1;
-        wheel_addr = wheel_idx_t'(link_due_q);
+        wheel_addr = wheel_idx_t'(ax_q.due);
       end
 
       SQ_LNK_T: begin
@@ -565,7 +567,7 @@ module swr_sched
       SQ_LNK_HW: begin
         wheel_en = 1'b1;
         wheel_we = 1'b1;
-        wheel_addr = wheel_idx_t'(link_due_q);
+        wheel_addr = wheel_idx_t'(ax_q.due);
         wheel_wdata.tail = '{valid: 1'b1, ptr: op_sess_q};
         wheel_wdata.head = wh_q.head.valid ? wh_q.head : '{valid: 1'b1, ptr: op_sess_q};
       end
@@ -600,6 +602,14 @@ module swr_sched
         read_sess = walk_next_q.ptr;
       end
 
+      // Commit the request
+      SQ_COMMIT: begin
+        ctx_en = 1'b1;
+        ctx_we = 1'b1;
+        ctx_addr = hd_sess;
+        ctx_wdata = commit_ctx;
+      end
+
       default: ;
     endcase
 
@@ -626,7 +636,6 @@ module swr_sched
       walk_next_q <= '0;
       need_link_q <= 1'b0;
       need_enq_q <= 1'b0;
-      link_due_q <= '0;
       sweep_idx_q <= '0;
     end else begin
       seq_q <= seq_d;
@@ -654,7 +663,6 @@ module swr_sched
       if (seq_q == SQ_DEC) begin
         need_link_q <= dec_link;
         need_enq_q  <= dec_push_disp;
-        link_due_q  <= now_q + dec_link_delta;
         walk_next_q <= ctx_rd.next;
         if (op_q == OP_WALK && !walk_due) begin
           op_sess_q <= ctx_rd.next.ptr;
@@ -667,6 +675,9 @@ module swr_sched
   always_ff @(posedge clk) begin
     if (seq_q == SQ_DEC) begin
       ax_q <= ax_new;
+      if (dec_link) begin
+        ax_q.due <= now_q + dec_link_delta;
+      end
       unl_slot_q <= wheel_idx_t'(ctx_rd.due);
     end
     if (seq_q == SQ_UNL_P) begin
@@ -682,8 +693,10 @@ module swr_sched
     if (seq_q == SQ_LNK_HW) begin
       ax_q.prev <= wh_q.tail;
       ax_q.next <= '0;
-      ax_q.due  <= link_due_q;
     end
+
+    // Write the wheel's spare columns as zero
+    wh_q.spare <= '0;
   end
 
   // Dispatch queue pointers
@@ -750,7 +763,7 @@ module swr_sched
       .cfg_rd           (cfg_rd),
       .fu_view          (fu_view),
       .is_init          (is_init),
-      .commit_done      (do_commit),
+      .commit_done      (seq_q == SQ_COMMIT),
       .busy             (hd_valid),
       .commit           (commit),
       .mcred            (mcred),
@@ -779,19 +792,22 @@ module swr_sched
   assign credit.unreserve_valid = unres_q;
   assign credit.unreserve_count = unres_count_q;
 
-  // Build the committed context
+  // Commit the request into the context read again. Nothing else writes a loaded session's
+  // context, so only the burst start needs keeping from the load.
   always_ff @(posedge clk) begin
     if (dec_load) begin
-      hd_ctx_q <= ctx_rd;
-      hd_ctx_q.st.state <= SS_FLIGHT;
-      hd_ctx_q.st.queued <= 1'b0;
-      hd_ctx_q.st.retry <= 1'b0;
-      hd_ctx_q.st.token <= next_token(st_rd.token);
-      if (st_rd.count == '0 && !st_rd.retry) begin
-        hd_ctx_q.st.burst_seq <= st_rd.burst_seq + 1'b1;
-        hd_ctx_q.st.burst_start <= now_q;
-      end
+      hd_start_q <= (st_rd.count == '0 && !st_rd.retry) ? now_q : st_rd.burst_start;
     end
+  end
+
+  always_comb begin
+    commit_ctx = ctx_rd;
+    commit_ctx.st.state = SS_FLIGHT;
+    commit_ctx.st.queued = 1'b0;
+    commit_ctx.st.retry = 1'b0;
+    commit_ctx.st.token = hd_req.token;
+    commit_ctx.st.burst_seq = xchg.open_burst_seq;
+    commit_ctx.st.burst_start = hd_start_q;
   end
 
   // Host window answers
