@@ -196,7 +196,8 @@ with its reason. Failing tests stay in the suite and are listed in
    * - AP-full instantiates 368.0 kbit of SRAM macros against under 360 kbit
        (``make synth``)
      - The IFFT's 128-sample delay line sits in a half-used 128x64 macro and
-       the scheduler uses 88 kbit against about 64 kbit planned.
+       the scheduler uses 80 kbit against about 64 kbit planned, because a
+       session holds 274 bits and a row of the planned macros 224.
    * - Setup slack before layout is negative at 425 MHz (``make synth``,
        worst -184 ps with 44 failing endpoints in AP-full, -141 ps with 88 in
        AP-lite)
