@@ -637,8 +637,9 @@ AP-lite result FIFO
 
 The FIFO holds 32 records of eight words. Word k of a record is bits
 [32k+31:32k], so word 0 begins with the record type. A record enters the
-FIFO one word per cycle, so the host interface accepts at most one record
-every nine cycles in AP-lite.
+FIFO one word per cycle while it waits at its port, and it is accepted with
+its eighth word, so the host interface accepts at most one record every
+eight cycles in AP-lite.
 
 .. list-table::
    :header-rows: 1

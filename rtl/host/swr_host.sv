@@ -502,20 +502,16 @@ module swr_host
     localparam int unsigned HELD_W = $clog2(FIFO_RECORDS + 1);
     logic [HELD_W-1:0] held;
     logic [HELD_W-1:0] records;
-    logic push_ready;
-
-    // The FIFO stages a whole record in the cycle it is taken
-    assign store_take = offer_valid && push_ready;
-    assign store_copy = store_take;
 
     swr_host_fifo #(
         .RECORDS(FIFO_RECORDS)
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push      (rec_push),
-        .push_data (rec_data),
-        .push_ready(push_ready),
+        .offer     (offer_valid),
+        .offer_data(rec_data),
+        .copy      (store_copy),
+        .take      (store_take),
         .held      (held),
         .delivered (delivered),
         .pop       (fifo_pop),

@@ -11,10 +11,11 @@ module swr_host_fifo
     input logic clk,
     input logic rst_n,
 
-    // Records in
-    input  logic              push,
-    input  logic [ REC_W-1:0] push_data,
-    output logic              push_ready,
+    // Records in, copied word by word while the offer is held
+    input  logic              offer,
+    input  logic [ REC_W-1:0] offer_data,
+    output logic              copy,
+    output logic              take,
     output logic [HELD_W-1:0] held,
     output logic              delivered,
 
@@ -29,28 +30,29 @@ module swr_host_fifo
   localparam int unsigned WORDS = RECORDS * WORDS_PER_RECORD;
   localparam int unsigned LEVEL_W = $clog2(WORDS + 8);
 
-  logic stage_valid_q;
-  logic [REC_W-1:0] stage_data_q;
-  logic [WORD_IDX_W-1:0] stage_word_q;
   logic [HELD_W-1:0] held_q;
   logic [HELD_W-1:0] records_q;
+  logic [WORD_IDX_W-1:0] copy_word_q;
   logic [WORD_IDX_W-1:0] read_word_q;
+  logic word_valid;
   logic fifo_in_ready;
-  logic word_push;
-  logic last_push;
   logic last_pop;
+  logic [31:0] word_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LEVEL_W-1:0] fifo_level;  // whole records are counted here instead
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign push_ready = rst_n && !stage_valid_q && held_q != HELD_W'(RECORDS);
-  assign word_push = stage_valid_q && fifo_in_ready;
-  assign last_push = word_push && stage_word_q == '1;
+  // Copy the offered record one word a cycle while a whole record fits, and take it with its
+  // last word
+  assign word_valid = rst_n && offer && held_q != HELD_W'(RECORDS);
+  assign copy = word_valid && fifo_in_ready;
+  assign take = copy && copy_word_q == '1;
   assign last_pop = pop && read_word_q == '1;
-  assign delivered = last_push;
+  assign delivered = take;
   assign held = held_q;
   assign records = records_q;
   assign word_index = read_word_q;
+  assign word_data = offer_data[copy_word_q*32+:32];
 
   swr_fifo_ram #(
       .WIDTH(32),
@@ -59,48 +61,28 @@ module swr_host_fifo
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (stage_valid_q),
+      .in_valid (word_valid),
       .in_ready (fifo_in_ready),
-      .in_data  (stage_data_q[31:0]),
+      .in_data  (word_data),
       .out_valid(out_valid),
       .out_ready(pop),
       .out_data (out_data),
       .level    (fifo_level)
   );
 
-  // Stage one record and feed it out word by word
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-      stage_word_q  <= '0;
-    end else if (push) begin
-      stage_valid_q <= 1'b1;
-      stage_word_q  <= '0;
-    end else if (word_push) begin
-      stage_word_q <= stage_word_q + 1'b1;
-      if (last_push) begin
-        stage_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      stage_data_q <= push_data;
-    end else if (word_push) begin
-      stage_data_q <= stage_data_q >> 32;
-    end
-  end
-
-  // Count held, whole and partly read records
+  // Count whole and partly read records
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q      <= '0;
       records_q   <= '0;
+      copy_word_q <= '0;
       read_word_q <= '0;
     end else begin
-      held_q <= held_q + HELD_W'(push) - HELD_W'(last_pop);
-      records_q <= records_q + HELD_W'(last_push) - HELD_W'(last_pop);
+      held_q <= held_q + HELD_W'(take) - HELD_W'(last_pop);
+      records_q <= records_q + HELD_W'(take) - HELD_W'(last_pop);
+      if (copy) begin
+        copy_word_q <= copy_word_q + 1'b1;
+      end
       if (pop) begin
         read_word_q <= read_word_q + 1'b1;
       end

@@ -136,7 +136,8 @@ module swr_sched
   // Host window
   logic win_ack_q;
   logic win_err_q;
-  logic [31:0] win_rdata_q;
+  logic win_read_q;
+  logic [31:0] win_word_data;
   logic abort_wait_q;
   logic abort_valid_q;
   session_t abort_sess_q;
@@ -179,7 +180,6 @@ module swr_sched
   logic dec_unres;
   logic [COUNT_W-1:0] dec_unres_count;
   logic dec_ack, dec_err, dec_abort, dec_load;
-  logic [31:0] dec_rdata;
   logic walk_due;
   logic tick;
   wheel_slot_t wh_unl;
@@ -299,7 +299,6 @@ module swr_sched
       .now            (now_q),
       .st_rd          (st_rd),
       .cfg_rd         (cfg_rd),
-      .fu_view        (fu_view),
       .walk_due       (walk_due),
       .out_gen        (xchg.out_gen),
       .out_kind       (xchg.out_kind),
@@ -326,8 +325,7 @@ module swr_sched
       .dec_ack        (dec_ack),
       .dec_err        (dec_err),
       .dec_abort      (dec_abort),
-      .dec_load       (dec_load),
-      .dec_rdata      (dec_rdata)
+      .dec_load       (dec_load)
   );
 
   assign walk_due = (ctx_rd.due == now_q);
@@ -813,23 +811,38 @@ module swr_sched
   // Host window answers
   assign win.ack   = win_ack_q;
   assign win.err   = win_err_q;
-  assign win.rdata = win_rdata_q;
+  assign win.rdata = win_read_q ? win_word_data : '0;
+
+  // Read the window word from the RAM outputs, which hold the session until the next read
+  always_comb begin
+    unique case (win_word)
+      3'd0: win_word_data = cfg_rd[31:0];
+      3'd1: win_word_data = cfg_rd[63:32];
+      3'd2: win_word_data = st_rd[31:0];
+      3'd3: win_word_data = st_rd[63:32];
+      3'd4: win_word_data = fu_view[31:0];
+      3'd5: win_word_data = fu_view[63:32];
+      3'd6: win_word_data = fu_view[95:64];
+      default: win_word_data = fu_view[127:96];
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       win_ack_q <= 1'b0;
       win_err_q <= 1'b0;
-      win_rdata_q <= '0;
+      win_read_q <= 1'b0;
       abort_wait_q <= 1'b0;
       abort_valid_q <= 1'b0;
       abort_sess_q <= '0;
     end else begin
       win_ack_q <= 1'b0;
       win_err_q <= 1'b0;
+      win_read_q <= 1'b0;
       if (dec_ack) begin
-        win_ack_q   <= 1'b1;
-        win_err_q   <= dec_err;
-        win_rdata_q <= dec_rdata;
+        win_ack_q  <= 1'b1;
+        win_err_q  <= dec_err;
+        win_read_q <= !dec_err && win.op == WIN_READ;
       end
       if (dec_abort) begin
         abort_wait_q  <= 1'b1;
@@ -840,7 +853,6 @@ module swr_sched
         abort_valid_q <= 1'b0;
         abort_wait_q <= 1'b0;
         win_ack_q <= 1'b1;
-        win_rdata_q <= '0;
       end
     end
   end

@@ -12,7 +12,6 @@ module swr_sched_decide
     input tick_t                          now,
     input sess_state_t                    st_rd,
     input sess_cfg_t                      cfg_rd,
-    input sess_fu_t                       fu_view,
     input logic                           walk_due,
     input gen_t                           out_gen,
     input outcome_e                       out_kind,
@@ -41,8 +40,7 @@ module swr_sched_decide
     output logic                          dec_ack,
     output logic                          dec_err,
     output logic                          dec_abort,
-    output logic                          dec_load,
-    output logic       [          31:0]   dec_rdata
+    output logic                          dec_load
 );
 
   tick_t elapsed;
@@ -85,7 +83,6 @@ module swr_sched_decide
     dec_err = 1'b0;
     dec_abort = 1'b0;
     dec_load = 1'b0;
-    dec_rdata = '0;
 
     if (active) begin
       unique case (op)
@@ -171,18 +168,7 @@ module swr_sched_decide
             dec_err = 1'b1;
           end else begin
             unique case (win_op)
-              WIN_READ: begin
-                unique case (win_word)
-                  3'd0: dec_rdata = cfg_rd[31:0];
-                  3'd1: dec_rdata = cfg_rd[63:32];
-                  3'd2: dec_rdata = st_rd[31:0];
-                  3'd3: dec_rdata = st_rd[63:32];
-                  3'd4: dec_rdata = fu_view[31:0];
-                  3'd5: dec_rdata = fu_view[63:32];
-                  3'd6: dec_rdata = fu_view[95:64];
-                  default: dec_rdata = fu_view[127:96];
-                endcase
-              end
+              WIN_READ: ;
               WIN_WRITE: begin
                 if (win_word < 3'd2 && (st_rd.state == SS_FREE || st_rd.state == SS_IDLE)) begin
                   if (win_word == 3'd0) begin
