@@ -440,7 +440,7 @@ module swr_host
 
   if (HAS_RING) begin : g_ring
     localparam int unsigned HELD_W = $clog2(RING_BURSTS) + 1;
-    logic [  HELD_W-1:0] held;
+    logic [HELD_W-1:0] held;
     logic [RING_IDX_W-1:0] ring_room;
 
     swr_host_ring #(

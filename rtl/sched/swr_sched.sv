@@ -265,7 +265,13 @@ module swr_sched
 
   // Gather the configuration and the window view of the stamps
   assign cfg_rd = sess_cfg_t'({cfg_ram_rd, fu_rd.cfg, ctx_rd.cfg});
-  assign fu_view = '{t4: fu_rd.t4, t1: fu_rd.t1, spare: '0, valid: fu_rd.valid, token: fu_rd.token};
+  assign fu_view = '{
+          t4: fu_rd.t4,
+          t1: fu_rd.t1,
+          spare: '0,
+          valid: fu_rd.valid,
+          token: fu_rd.token
+      };
 
   // Decode the host request
   assign win_session = win.addr[WORD_SEL_W+:SESSION_W];
@@ -836,8 +842,8 @@ module swr_sched
       abort_valid_q <= 1'b0;
       abort_sess_q <= '0;
     end else begin
-      win_ack_q <= 1'b0;
-      win_err_q <= 1'b0;
+      win_ack_q  <= 1'b0;
+      win_err_q  <= 1'b0;
       win_read_q <= 1'b0;
       if (dec_ack) begin
         win_ack_q  <= 1'b1;

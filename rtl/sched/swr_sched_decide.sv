@@ -7,40 +7,40 @@ module swr_sched_decide
     parameter bit HAS_INITIATOR = 1
 ) (
     // Operation and the context just read
-    input logic                           active,
-    input sched_op_e                      op,
-    input tick_t                          now,
-    input sess_state_t                    st_rd,
-    input sess_cfg_t                      cfg_rd,
-    input logic                           walk_due,
-    input gen_t                           out_gen,
-    input outcome_e                       out_kind,
-    input win_op_e                        win_op,
-    input logic        [WORD_SEL_W-1:0]   win_word,
-    input logic                           win_sess_ok,
-    input sess_action_e                   win_action,
-    input logic        [          31:0]   win_wdata,
-    input logic                           avg_claim_ready,
-    input logic        [AVG_SLOT_W-1:0]   avg_claim_slot,
+    input logic                          active,
+    input sched_op_e                     op,
+    input tick_t                         now,
+    input sess_state_t                   st_rd,
+    input sess_cfg_t                     cfg_rd,
+    input logic                          walk_due,
+    input gen_t                          out_gen,
+    input outcome_e                      out_kind,
+    input win_op_e                       win_op,
+    input logic         [WORD_SEL_W-1:0] win_word,
+    input logic                          win_sess_ok,
+    input sess_action_e                  win_action,
+    input logic         [          31:0] win_wdata,
+    input logic                          avg_claim_ready,
+    input logic         [AVG_SLOT_W-1:0] avg_claim_slot,
 
     // Decision
-    output logic                          is_init,
-    output sess_state_t                   st_new,
-    output sess_cfg_t                     cfg_new,
-    output logic                          dec_unlink,
-    output logic                          dec_link,
-    output tick_t                         dec_link_delta,
-    output logic                          dec_push_disp,
-    output logic                          dec_push_close,
-    output logic                          dec_out_ready,
-    output logic                          dec_claim,
-    output logic                          dec_free,
-    output logic                          dec_unres,
-    output logic       [   COUNT_W-1:0]   dec_unres_count,
-    output logic                          dec_ack,
-    output logic                          dec_err,
-    output logic                          dec_abort,
-    output logic                          dec_load
+    output logic                      is_init,
+    output sess_state_t               st_new,
+    output sess_cfg_t                 cfg_new,
+    output logic                      dec_unlink,
+    output logic                      dec_link,
+    output tick_t                     dec_link_delta,
+    output logic                      dec_push_disp,
+    output logic                      dec_push_close,
+    output logic                      dec_out_ready,
+    output logic                      dec_claim,
+    output logic                      dec_free,
+    output logic                      dec_unres,
+    output logic        [COUNT_W-1:0] dec_unres_count,
+    output logic                      dec_ack,
+    output logic                      dec_err,
+    output logic                      dec_abort,
+    output logic                      dec_load
 );
 
   tick_t elapsed;
@@ -220,7 +220,7 @@ module swr_sched_decide
                   default: dec_err = 1'b1;
                 endcase
               end
-              default: dec_err = 1'b1;
+              default:  dec_err = 1'b1;
             endcase
           end
         end

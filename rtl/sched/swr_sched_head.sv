@@ -10,17 +10,17 @@ module swr_sched_head
     input logic rst_n,
 
     // Load from the session just read, and the commit of its context
-    input logic        load,
-    input session_t    load_session,
+    input  logic        load,
+    input  session_t    load_session,
     /* verilator lint_off UNUSEDSIGNAL */  // the request takes only some fields
-    input sess_state_t st_rd,
-    input sess_cfg_t   cfg_rd,
-    input sess_fu_t    fu_view,
+    input  sess_state_t st_rd,
+    input  sess_cfg_t   cfg_rd,
+    input  sess_fu_t    fu_view,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        is_init,
-    input logic        commit_done,
-    output logic       busy,
-    output logic       commit,
+    input  logic        is_init,
+    input  logic        commit_done,
+    output logic        busy,
+    output logic        commit,
 
     // Matcher slot credits and result space
     output logic [MCREDIT_W-1:0] mcred,
@@ -31,16 +31,16 @@ module swr_sched_head
     output logic [          5:0] reserve_count,
 
     // Send request and the exchange it opens
-    output logic                    req_valid,
-    input  logic                    req_ready,
-    output mac_req_t                req_data,
-    output logic                    open_valid,
-    output gen_t                    open_gen,
-    output logic                    open_retry,
-    output logic [   RETRY_W-1:0]   open_retries_left,
-    output logic [          15:0]   open_burst_seq,
-    output logic [   COUNT_W-1:0]   open_exchanges,
-    output logic [AVG_SLOT_W-1:0]   open_avg_slot
+    output logic                      req_valid,
+    input  logic                      req_ready,
+    output mac_req_t                  req_data,
+    output logic                      open_valid,
+    output gen_t                      open_gen,
+    output logic                      open_retry,
+    output logic     [   RETRY_W-1:0] open_retries_left,
+    output logic     [          15:0] open_burst_seq,
+    output logic     [   COUNT_W-1:0] open_exchanges,
+    output logic     [AVG_SLOT_W-1:0] open_avg_slot
 );
 
   logic valid_q;
@@ -85,10 +85,10 @@ module swr_sched_head
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
+      valid_q   <= 1'b0;
       offered_q <= 1'b0;
-      commit_q <= 1'b0;
-      mcred_q <= MCREDIT_W'(XCHG_SLOTS);
+      commit_q  <= 1'b0;
+      mcred_q   <= MCREDIT_W'(XCHG_SLOTS);
     end else begin
       mcred_q <= mcred_q + (slot_credit_valid ? MCREDIT_W'(slot_credit_count) : '0) -
           (reserve_fire ? MCREDIT_W'(need_slots_q) : '0);
