@@ -88,10 +88,10 @@ the follow-up word (stamps and 23 configuration bits, 128 bits) and the last
 19 configuration bits, which take a 256x32 macro. The wheel slots take another
 256x32 macro, so AP-full uses 80 kbit. A session holds 274 bits of its own
 (232 that the session window shows, 42 of wheel and queue links), more than
-the 224 bits of a 256x32, 256x64 and 256x128 row, so 64 kbit
-would need fewer bits per session. The 64 sessions of AP-lite sit in 64x64
-register files, which hold 64 words and instantiate half the bits of the
-128-word one-port macros.
+the 224 bits of a 256x32, 256x64 and 256x128 row, so 64 kbit would need
+fewer bits per session. The 64 sessions of AP-lite sit in 64x64 register
+files, which hold 64 words and instantiate half the bits of the 128-word
+one-port macros.
 
 Measurement path
 ----------------
