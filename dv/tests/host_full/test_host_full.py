@@ -315,6 +315,31 @@ async def test_ring_delivery(dut):
 
 
 @cocotb.test()
+async def test_ring_offer_during_copy(dut):
+    """A summary offered while an exchange record is being copied waits for it, both intact"""
+    host = await start(dut)
+    rng = random.Random(env.seed())
+    log2_size = 3
+    await arm_ring(host, log2_size)
+    reader = RingReader(host, log2_size)
+    await host.reserve(2)
+    exchange = make_record(env.REC_EXCHANGE, 7, 9, rng)
+    summary = make_record(env.REC_SUMMARY, 7, 0, rng)
+    host.xrec.send(exchange)
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    host.srec.send(summary)
+    for _ in range(200):
+        await ClockCycles(dut.clk, 10)
+        await reader.drain()
+        if len(reader.records) == 2:
+            break
+    assert host.accepted == [exchange, summary], "the summary was taken before the exchange"
+    assert reader.records == [exchange, summary], "a record was corrupted in the ring"
+    dut._log.info("summary offered during a copy waited, both records intact")
+
+
+@cocotb.test()
 async def test_ring_full_pauses(dut):
     """Space runs out with the ring full and reserved, and no record is dropped"""
     host = await start(dut)
