@@ -598,7 +598,10 @@ The matcher sends exchange records (``xchg_rec_t``) and, in AP-full, the
 averaging unit sends burst summaries (``summary_rec_t``), each 256 bits on a
 valid/ready port. The host interface accepts at most one record per cycle,
 and alternates between the two ports when both are valid. The order of
-acceptance is the order in which you receive records. In the cycle an
+acceptance is the order in which you receive records. In AP-full the
+ring buffer takes a record one 46-bit word per cycle while the record waits
+at its port, and the record is accepted with its sixth word, so the host
+interface accepts at most one record every six cycles there. In the cycle an
 exchange record is accepted, ``xrec_done_valid`` pulses with the record's
 session and token on ``xrec_done_session`` and ``xrec_done_token``. The
 averaging unit counts an exchange as ended only on this pulse, so a burst
@@ -634,8 +637,9 @@ AP-lite result FIFO
 
 The FIFO holds 32 records of eight words. Word k of a record is bits
 [32k+31:32k], so word 0 begins with the record type. A record enters the
-FIFO one word per cycle, so the host interface accepts at most one record
-every nine cycles in AP-lite.
+FIFO one word per cycle while it waits at its port, and it is accepted with
+its eighth word, so the host interface accepts at most one record every
+eight cycles in AP-lite.
 
 .. list-table::
    :header-rows: 1
