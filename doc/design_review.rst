@@ -158,3 +158,16 @@ known-issues list in the verification guide says so.
      - The matcher copies stamp, epoch, CFO and quality into its slot when
        the join completes, and the frame-table entry is released then.
      - ``matcher_*`` late report after a tag wrap
+   * - With the values sorted by insertion in the burst slot's RAM, the
+       last report completes a burst's last exchange and the close starts in
+       the next cycle while that value is still in the multiplier and the
+       insertion. The summary counts three values of four, and the freed
+       slot can take the late value for another session.
+     - high
+     - The close follows the burst's values on the same in-order path,
+       behind its last value, so it starts only after that value has been
+       inserted. The slot is freed only after its summary record has been
+       accepted.
+     - ``rtt_unit`` burst whose last report arrives last, with a new burst
+       claiming the freed slot at once, against the model; sixteen
+       exchanges back to back

@@ -71,10 +71,12 @@ Test suites
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset
    * - ``rtt_unit``
-     - 13
+     - 15
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
        distance, bursts of 0 to 32 values at several trim fractions, eight
-       bursts and a ninth refused, abort, backpressure, reset
+       bursts and a ninth refused, abort, backpressure, reset, a burst closed
+       behind a last value that moves every entry with its slot claimed
+       again at once, sixteen exchanges back to back
    * - ``host_full``, ``host_lite``
      - 23
      - registers and access types, coherent time read, windows, SLVERR

@@ -5,13 +5,14 @@ The averaging unit (``swr_rtt_avg``, AP-full only) turns the initiator
 exchanges of a burst into one summary record. It owns eight burst slots.
 The scheduler claims a slot before it starts an initiator burst, the matcher
 hands over every ended exchange of the burst, and the unit computes each
-exchange's round-trip time with the clock-ratio correction and stores it in
-the burst's slot. When the burst ends, the stored values are sorted, a
+exchange's round-trip time with the clock-ratio correction and inserts it
+into the burst's slot, which keeps its values sorted. When the burst ends, a
 programmable fraction is trimmed from each end, and the mean, minimum and
 variance of the rest go to the host as a ``REC_SUMMARY`` record.
 
 The values are 24-bit words in one 256-word one-port RAM (a 256 x 32
-macro), 32 words per slot (slot s uses words 32 x s to 32 x s + 31). The
+macro), 32 words per slot (slot s uses words 32 x s to 32 x s + 31). A slot
+holding n values keeps them in its words 0 to n - 1 in ascending order. The
 products go through a sequential multiplier owned by the unit, and the two
 divisions of each summary through the divider that the unit shares with the
 refinement.
@@ -78,8 +79,11 @@ Both counters wrap at 2^32 and are cleared by reset.
 
 The carrier reciprocal covers carriers from 2.15 GHz upwards. For channel
 36 at 5.18 GHz it is 1,780,573,752, and for channel 1 at 2.412 GHz it is
-3,823,951,922. The unit samples ``carrier_recip`` when it accepts an
-exchange, and ``trim_frac`` when a burst close starts.
+3,823,951,922. The unit reads ``carrier_recip`` when the RTT engine asks
+for an exchange's first product (three cycles after the transfer, or later
+while the close engine holds the multiplier), and ``trim_frac`` in the cycle
+after a burst close starts. Change either only while no exchange and no
+close is in progress.
 
 Slot claims and bursts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -131,10 +135,14 @@ next cycle.
 Exchanges
 ^^^^^^^^^
 
-``xchg_in.ready`` is high while the RTT engine is idle, so the unit takes
-one exchange at a time. The exchange names its burst by ``session`` and
-``avg_slot``. What happens to it depends on that slot, sampled in the cycle
-of the transfer.
+The RTT engine takes one exchange at a time. When it is idle and
+``xchg_in.valid`` is high, it takes the peer interval t4 - t1 and raises
+``xchg_in.ready`` in the next cycle, so a transfer takes at least two
+cycles. The source must therefore hold the exchange steady from the cycle
+that ``xchg_in.valid`` rises until the transfer, as the valid/ready rule
+requires. The exchange names its burst by ``session`` and ``avg_slot``.
+What happens to it depends on that slot, sampled in the cycle of the
+transfer.
 
 .. list-table::
    :header-rows: 1
@@ -150,12 +158,20 @@ of the transfer.
    * - any other state, or another session
      - counted in ``cnt_orphans`` and dropped
 
-When its RTT is ready (about 100 cycles later) the value is written to word
-``n_stored`` of the slot and ``n_stored`` rises by one. An RTT outside the
-stored range given below, or one that finds 32 values already stored, is
-not written and counts in ``n_dropped``. Either way ``n_exchanges`` rises by
-one. ``n_exchanges`` therefore always equals ``n_stored + n_dropped``, and
-each saturates at 63.
+When its RTT is ready (about 100 cycles later) and the insertion is free,
+the value is handed to the insertion and ``n_stored`` rises by one. An RTT
+outside the stored range given below, or one that finds 32 values already
+stored, is not stored and counts in ``n_dropped``. ``n_exchanges`` is
+``n_stored + n_dropped`` saturated at 63, and ``n_dropped`` saturates at 63
+too.
+
+The insertion walks down the slot from word n - 1. It reads a word, and if
+that value is larger than the new one it writes it one word up and goes on
+with the word below. Otherwise it writes the new value above the word read
+and stops, and it writes the new value to word 0 when every stored value is
+larger. A value placed after k moves takes 2 k + 2 cycles, at most 64 with
+31 moves, while the RTT engine already computes the next exchange. Equal
+values keep their order of arrival.
 
 RTT arithmetic
 ^^^^^^^^^^^^^^
@@ -198,11 +214,13 @@ Burst close
 ~~~~~~~~~~~
 
 Slots that are closed wait for the one close engine, which takes them in
-round-robin order. It starts on a slot only when the RTT engine holds no
-exchange of that slot, so the last RTT of a burst is always stored before
-the close reads it. The close engine loads the n = ``n_stored`` values into
-a 32-entry insertion sorter, one value per cycle, and then works on the
-sorted values v(0) <= v(1) <= ... <= v(n-1).
+round-robin order. It starts on a slot only when neither the RTT engine nor
+the insertion holds a value of that slot. Because the matcher ends a burst
+only after every exchange of it has been transferred, the close therefore
+follows the burst's last value through the same in-order path and starts
+only after that value has been inserted. The close engine reads the sorted
+values v(0) <= v(1) <= ... <= v(n-1) of the n = ``n_stored`` values from the
+slot's words, v(T) first and then one value per product.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +310,10 @@ Ordering
 
 The matcher sends an exchange to the unit only after the host has accepted
 its record, and gives ``OUT_BURST_END`` only after every exchange of the
-burst has retired. Because the close waits for the RTT engine as above, a
-burst summary always follows every exchange record of its burst. Summaries
+burst has retired. Because the close waits for the RTT engine and the
+insertion as above, a burst summary always follows every exchange record of
+its burst, and a slot is free again only after its summary has been
+accepted, so no value can land in a slot that another burst has claimed. Summaries
 of different bursts leave in the order their closes start.
 
 Abort
@@ -323,20 +343,23 @@ stored as usual and counts in ``n_stored``.
 Timing
 ~~~~~~
 
-The RTT engine takes 106 cycles per exchange while the multiplier is free,
-most of it in the two multiplications. From ``OUT_BURST_END`` to the summary,
-the close of a burst of n stored values with m used takes at most
-n + 60 m + 230 cycles when the divider and the host do not hold it up
-(1,915 cycles for 32 values and 325 for 2 in the unit test). The engines
-share the multiplier through a round-robin arbiter inside the unit. The RAM
-port serves the RTT write first, and the close engine's read waits a cycle
-when both want it.
+The RTT engine takes 107 cycles per exchange while the multiplier is free,
+most of it in the two multiplications, and the insertion never holds it up
+for longer than that. From ``OUT_BURST_END`` to the summary, the close of a
+burst of n stored values with m used takes at most n + 60 m + 230 cycles
+when the divider and the host do not hold it up (1,889 cycles for 32
+values and 269 for 2 in the unit test). The engines share the
+multiplier. The RTT engine goes first when both ask, and in the cycle that
+an answer arrives only the engine that owns it may ask, so the RTT engine
+chains its second product and the close engine reads its answer over two
+cycles. The RAM port serves the insertion first, and the close engine's read
+waits while an insertion runs.
 
 Reset
 ~~~~~
 
-Reset clears every slot to free, the counters, the drain count, both
-engines and the sorter. Stored values and bursts in progress are forgotten
+Reset clears every slot to free, the counters, the drain count, the RTT
+engine, the insertion and the close engine. Stored values and bursts in progress are forgotten
 and give no summary. The RAM contents are not reset and are not read before
 they are written again. While ``rst_n`` is low, ``avg_claim_ready``,
 ``xchg_in.ready`` and ``summary.valid`` are low. From the first cycle after

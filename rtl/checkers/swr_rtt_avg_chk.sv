@@ -1,6 +1,8 @@
 // Averaging unit checker
 
-module swr_rtt_avg_chk (
+module swr_rtt_avg_chk
+  import swr_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -15,10 +17,19 @@ module swr_rtt_avg_chk (
     input logic [7:0] drain_mask,
     input logic [7:0] claimed_mask,
 
-    input logic xin_ready,
-    input logic calc_busy,
-    input logic store,
-    input logic close_rd_grant,
+    input logic         xin_valid,
+    input logic         xin_ready,
+    input avg_xchg_t    xin_data,
+    input logic         calc_busy,
+    input logic [2:0]   calc_slot,
+    input logic         chain_request,
+    input logic         mult_req_ready,
+    input logic         insert_busy,
+    input logic [2:0]   insert_slot,
+    input logic         insert_ram_en,
+    input logic         close_rd_grant,
+    input logic         close_start,
+    input logic [2:0]   close_pick,
 
     input logic         sum_valid,
     input logic         sum_ready,
@@ -57,9 +68,22 @@ module swr_rtt_avg_chk (
   a_busy_not_ready :
   assert property (calc_busy |-> !xin_ready);
 
-  // Never give the RAM port to the RTT write and the close read together
+  // Expect the exchange held steady from the cycle its peer interval is taken
+  a_exchange_held :
+  assert property (xin_valid && !xin_ready |=> xin_valid && $stable(xin_data));
+
+  // Take the second RTT product in the cycle the first returns
+  a_chain_taken :
+  assert property (chain_request |-> mult_req_ready);
+
+  // Never give the RAM port to the insertion and the close read together
   a_ram_one_access :
-  assert property (!(store && close_rd_grant));
+  assert property (!(insert_ram_en && close_rd_grant));
+
+  // Close a burst only behind its last value
+  a_close_behind_values :
+  assert property (close_start |-> !(calc_busy && calc_slot == close_pick) &&
+      !(insert_busy && insert_slot == close_pick));
 
   // Hold the summary until it is taken
   a_summary_hold :
@@ -97,10 +121,19 @@ bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
     .free_mask      (free_mask),
     .drain_mask     (drain_mask),
     .claimed_mask   (claimed_mask),
+    .xin_valid      (xchg_in.valid),
     .xin_ready      (xchg_in.ready),
+    .xin_data       (xchg_in.data),
     .calc_busy      (calc_busy),
-    .store          (store),
+    .calc_slot      (calc_slot),
+    .chain_request  (calc_mult.req_valid && calc_mult.rsp_valid),
+    .mult_req_ready (calc_mult.req_ready),
+    .insert_busy    (insert_busy),
+    .insert_slot    (insert_slot),
+    .insert_ram_en  (insert_ram_en),
     .close_rd_grant (close_rd_grant),
+    .close_start    (close_start),
+    .close_pick     (close_pick),
     .sum_valid      (summary.valid),
     .sum_ready      (summary.ready),
     .sum_data       (summary.data),

@@ -28,8 +28,9 @@ module swr_divider #(
   logic negate_quotient;
   logic negate_remainder;
   logic by_zero;
-  logic subtract;
-  logic [BW+1:0] addend;
+  logic [BW+1:0] shifted;
+  logic [BW+1:0] trial_add;
+  logic [BW+1:0] trial_sub;
   logic [BW+1:0] trial;
 
   function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
@@ -42,14 +43,15 @@ module swr_divider #(
 
   assign port.req_ready = (state == ST_IDLE);
 
-  // Add or subtract by the sign of the partial remainder
-  assign subtract = !remainder[BW];
-  assign addend = {2'b0, divisor} ^ {(BW + 2) {subtract}};
-  assign trial = {remainder, quotient[AW-1]} + addend + (BW + 2)'(subtract);
+  // Add and subtract at once, then pick by the sign of the partial remainder.
+  // The sign selects after the adders instead of steering their operand, so its
+  // fan-out is off the carry path.
+  assign shifted = {remainder, quotient[AW-1]};
+  assign trial_add = shifted + {2'b0, divisor};
+  assign trial_sub = shifted - {2'b0, divisor};
+  assign trial = remainder[BW] ? trial_add : trial_sub;
 
-  // Non-restoring division, one quotient bit per cycle. The sign of the new
-  // remainder is only stored, not used as a select, which keeps the adder
-  // alone on the path into the remainder.
+  // Non-restoring division, one quotient bit per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;

@@ -52,7 +52,6 @@ module swr_rtt_avg
     session_t session;
     gen_t gen;
     logic [15:0] burst_seq;
-    logic [COUNT_W-1:0] exchanges;
     logic [COUNT_W-1:0] stored;
     logic [COUNT_W-1:0] dropped;
   } burst_slot_t;
@@ -127,17 +126,14 @@ module swr_rtt_avg
 
   // Take exchanges from the matcher
   avg_xchg_t incoming;
-  logic calc_busy;
-  logic calc_done;
-  logic signed [RTT_W-1:0] calc_rtt;
-  logic calc_in_range;
+  logic calc_ready;
   logic take;
   logic known;
   logic compute;
   logic [SLOT_IDX_W-1:0] calc_slot;
 
   assign incoming = xchg_in.data;
-  assign xchg_in.ready = rst_n && !calc_busy;
+  assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
   assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
       slot_q[incoming.avg_slot].session == incoming.session;
@@ -149,7 +145,8 @@ module swr_rtt_avg
     end
   end
 
-  // Share the multiplier between the RTT and close engines
+  // Share the multiplier. The owner of an answer alone may ask in the answer's cycle, so the
+  // RTT engine chains its second product and the close engine reads its answer for two cycles.
   swr_arith_if #(
       .AW(MULT_AW),
       .BW(MULT_BW),
@@ -167,41 +164,105 @@ module swr_rtt_avg
       .rst_n(rst_n)
   );
 
-  swr_arith_arb u_mult_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client0(calc_mult),
-      .client1(close_mult),
-      .server (mult)
-  );
+  logic mult_owner_calc;
+  logic pick_calc;
+  logic pick_close;
+
+  assign pick_calc = calc_mult.req_valid && !(mult.rsp_valid && !mult_owner_calc);
+  assign pick_close = close_mult.req_valid && !pick_calc && !(mult.rsp_valid && mult_owner_calc);
+
+  assign mult.req_valid = pick_calc || pick_close;
+  assign mult.req_signed = pick_calc ? calc_mult.req_signed : close_mult.req_signed;
+  assign mult.a = pick_calc ? calc_mult.a : close_mult.a;
+  assign mult.b = pick_calc ? calc_mult.b : close_mult.b;
+
+  assign calc_mult.req_ready = pick_calc && mult.req_ready;
+  assign calc_mult.rsp_valid = mult.rsp_valid && mult_owner_calc;
+  assign calc_mult.r0 = mult.r0;
+  assign calc_mult.r1 = mult.r1;
+  assign calc_mult.rsp_err = mult.rsp_err;
+  assign close_mult.req_ready = pick_close && mult.req_ready;
+  assign close_mult.rsp_valid = mult.rsp_valid && !mult_owner_calc;
+  assign close_mult.r0 = mult.r0;
+  assign close_mult.r1 = mult.r1;
+  assign close_mult.rsp_err = mult.rsp_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mult_owner_calc <= 1'b0;
+    end else if (mult.req_valid && mult.req_ready) begin
+      mult_owner_calc <= pick_calc;
+    end
+  end
+
+  // Compute each RTT
+  logic calc_busy;
+  logic calc_done;
+  logic calc_accept;
+  logic signed [RTT_W-1:0] calc_rtt;
+  logic calc_in_range;
 
   swr_rtt_calc #(
       .MULT_AW(MULT_AW),
       .MULT_BW(MULT_BW),
       .RTT_W  (RTT_W)
   ) u_calc (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (compute),
-      .t1      (incoming.t1),
-      .t2      (incoming.t2),
-      .t3      (incoming.t3),
-      .t4      (incoming.t4),
-      .cfo_hz  (incoming.cfo_hz),
-      .recip   (cfg.carrier_recip),
-      .busy    (calc_busy),
-      .done    (calc_done),
-      .rtt     (calc_rtt),
-      .in_range(calc_in_range),
-      .mult    (calc_mult)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .offer_valid(xchg_in.valid),
+      .t1         (incoming.t1),
+      .t2         (incoming.t2),
+      .t3         (incoming.t3),
+      .t4         (incoming.t4),
+      .cfo_hz     (incoming.cfo_hz),
+      .recip      (cfg.carrier_recip),
+      .ready      (calc_ready),
+      .start      (compute),
+      .busy       (calc_busy),
+      .done       (calc_done),
+      .accept     (calc_accept),
+      .rtt        (calc_rtt),
+      .in_range   (calc_in_range),
+      .mult       (calc_mult)
   );
 
   // Store the RTT, or count it as dropped
   logic store;
+  logic insert_busy;
+  logic [SLOT_IDX_W-1:0] insert_slot;
 
   assign store = calc_done && calc_in_range && slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
+  assign calc_accept = calc_done && !(store && insert_busy);
 
-  // Close bursts
+  // Insert the value into the slot's sorted entries
+  logic insert_start;
+  logic insert_ram_en;
+  logic insert_ram_we;
+  logic [INDEX_W-1:0] insert_index;
+  logic signed [RTT_W-1:0] insert_wdata;
+  logic signed [RTT_W-1:0] ram_rdata;
+
+  assign insert_start = store && calc_accept;
+
+  swr_rtt_insert #(
+      .RTT_W(RTT_W)
+  ) u_insert (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (insert_start),
+      .start_slot (calc_slot),
+      .start_count(slot_q[calc_slot].stored[INDEX_W-1:0]),
+      .start_value(calc_rtt),
+      .busy       (insert_busy),
+      .slot       (insert_slot),
+      .ram_en     (insert_ram_en),
+      .ram_we     (insert_ram_we),
+      .ram_index  (insert_index),
+      .ram_wdata  (insert_wdata),
+      .ram_rdata  (ram_rdata)
+  );
+
+  // Close bursts once neither engine holds one of their values
   logic close_start;
   logic close_busy;
   logic close_done;
@@ -211,13 +272,14 @@ module swr_rtt_avg
   logic close_rd_req;
   logic [INDEX_W-1:0] close_rd_index;
   logic close_rd_grant;
-  logic signed [RTT_W-1:0] ram_rdata;
 
-  // Hold back a slot while the RTT engine still has one of its exchanges
   always_comb begin
     close_ready_mask = wait_mask;
     if (calc_busy) begin
       close_ready_mask[calc_slot] = 1'b0;
+    end
+    if (insert_busy) begin
+      close_ready_mask[insert_slot] = 1'b0;
     end
   end
 
@@ -244,41 +306,42 @@ module swr_rtt_avg
       .DIV_BW (DIV_BW),
       .RTT_W  (RTT_W)
   ) u_close (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .trim_frac      (cfg.trim_frac),
-      .start          (close_start),
-      .start_slot     (close_pick),
-      .start_aborted  (slot_q[close_pick].aborted),
-      .start_session  (slot_q[close_pick].session),
-      .start_burst_seq(slot_q[close_pick].burst_seq),
-      .start_exchanges(slot_q[close_pick].exchanges),
-      .start_dropped  (slot_q[close_pick].dropped),
-      .start_stored   (slot_q[close_pick].stored),
-      .busy           (close_busy),
-      .slot           (close_slot),
-      .done           (close_done),
-      .rd_req         (close_rd_req),
-      .rd_index       (close_rd_index),
-      .rd_grant       (close_rd_grant),
-      .rd_data        (ram_rdata),
-      .mult           (close_mult),
-      .div            (div),
-      .summary        (summary)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .trim_frac (cfg.trim_frac),
+      .start     (close_start),
+      .start_slot(close_pick),
+      .busy      (close_busy),
+      .slot      (close_slot),
+      .done      (close_done),
+      .aborted   (slot_q[close_slot].aborted),
+      .session   (slot_q[close_slot].session),
+      .burst_seq (slot_q[close_slot].burst_seq),
+      .stored    (slot_q[close_slot].stored),
+      .dropped   (slot_q[close_slot].dropped),
+      .rd_req    (close_rd_req),
+      .rd_index  (close_rd_index),
+      .rd_grant  (close_rd_grant),
+      .rd_data   (ram_rdata),
+      .mult      (close_mult),
+      .div       (div),
+      .summary   (summary)
   );
 
-  // Keep the values in one RAM, the RTT write ahead of the close read
+  // Keep the values in one RAM, the insertion ahead of the close read
   logic ram_en;
+  logic ram_we;
   logic [SLOT_IDX_W+INDEX_W-1:0] ram_addr;
   logic [RAM_W-1:0] ram_wdata;
   /* verilator lint_off UNUSEDSIGNAL */  // values fill the low bits of the macro word
   logic [RAM_W-1:0] ram_rdata_raw;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign close_rd_grant = close_rd_req && !store;
-  assign ram_en = store || close_rd_req;
-  assign ram_addr = store ? {calc_slot, slot_q[calc_slot].stored[INDEX_W-1:0]} : {close_slot, close_rd_index};
-  assign ram_wdata = RAM_W'(calc_rtt);
+  assign close_rd_grant = close_rd_req && !insert_busy;
+  assign ram_en = insert_ram_en || close_rd_grant;
+  assign ram_we = insert_busy && insert_ram_we;
+  assign ram_addr = insert_busy ? {insert_slot, insert_index} : {close_slot, close_rd_index};
+  assign ram_wdata = RAM_W'(insert_wdata);
   assign ram_rdata = ram_rdata_raw[RTT_W-1:0];
 
   swr_ram_sp #(
@@ -287,7 +350,7 @@ module swr_rtt_avg
   ) u_values (
       .clk  (clk),
       .en   (ram_en),
-      .we   (store),
+      .we   (ram_we),
       .addr (ram_addr),
       .wdata(ram_wdata),
       .rdata(ram_rdata_raw)
@@ -334,12 +397,10 @@ module swr_rtt_avg
 
     // Count exchanges that leave no value
     if (take && known && !compute) begin
-      slot_d[incoming.avg_slot].exchanges = bump(slot_q[incoming.avg_slot].exchanges);
-      slot_d[incoming.avg_slot].dropped   = bump(slot_q[incoming.avg_slot].dropped);
+      slot_d[incoming.avg_slot].dropped = bump(slot_q[incoming.avg_slot].dropped);
     end
 
-    if (calc_done) begin
-      slot_d[calc_slot].exchanges = bump(slot_q[calc_slot].exchanges);
+    if (calc_accept) begin
       if (store) begin
         slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
       end else begin

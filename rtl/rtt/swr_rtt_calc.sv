@@ -10,61 +10,103 @@ module swr_rtt_calc
     input logic clk,
     input logic rst_n,
 
-    input logic                    start,
-    input ts_t                     t1,
-    input ts_t                     t2,
-    input ts_t                     t3,
-    input ts_t                     t4,
-    input logic signed [CFO_W-1:0] cfo_hz,
-    input logic        [     31:0] recip,
+    // Exchange offered by the matcher, taken while ready is high
+    input  logic                    offer_valid,
+    input  ts_t                     t1,
+    input  ts_t                     t2,
+    input  ts_t                     t3,
+    input  ts_t                     t4,
+    input  logic signed [CFO_W-1:0] cfo_hz,
+    input  logic        [     31:0] recip,
+    output logic                    ready,
+    input  logic                    start,
 
+    // Result, held until accepted
     output logic                    busy,
     output logic                    done,
+    input  logic                    accept,
     output logic signed [RTT_W-1:0] rtt,
     output logic                    in_range,
 
     swr_arith_if.client mult
 );
 
-  // Name the interval, correction and result widths
-  localparam int unsigned SPAN_W = TS_W + 1;
-  localparam int unsigned CORR_W = 2 * MULT_AW - 63;
-  localparam int unsigned RESULT_W = CORR_W + 1;
+  // Name the interval and product bit positions
+  localparam int unsigned SPAN_W = TS_W + 2;
+  localparam int unsigned PRODUCT_TOP = MULT_AW + MULT_BW - 1;
+  localparam int unsigned SIGN_BIT = PRODUCT_TOP - MULT_AW;
+  localparam int unsigned CORR_LSB = 63 - MULT_AW;
   localparam int unsigned ROUND_BIT = 62 - MULT_AW;
+  localparam int unsigned CORR_W = SIGN_BIT - CORR_LSB + 1;
+  localparam int unsigned LOW_W = SPAN_W / 2;
+  localparam int unsigned HIGH_W = SPAN_W - LOW_W;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
-    ST_DIFF,
+    ST_TAKE,
+    ST_SPAN_LOW,
+    ST_SPAN_HIGH,
     ST_RATIO_REQ,
     ST_RATIO_WAIT,
-    ST_CORR_REQ,
     ST_CORR_WAIT,
-    ST_SUM,
+    ST_CORR_HIGH,
     ST_DONE
   } state_e;
 
   state_e state;
-  ts_t stamp1;
-  ts_t stamp2;
-  ts_t stamp3;
-  ts_t stamp4;
-  logic signed [TS_W-1:0] peer;
-  logic signed [TS_W-1:0] local_turn;
   logic signed [SPAN_W-1:0] span;
-  logic [MULT_AW-1:0] mult_a;
-  logic [MULT_BW-1:0] mult_b;
+  logic signed [TS_W-1:0] local_turn;
+  logic signed [CFO_W-1:0] cfo;
+  logic signed [TS_W-1:0] peer_now;
+  logic signed [TS_W-1:0] local_now;
   logic signed [CORR_W-1:0] correction;
   logic round_up;
-  logic signed [RESULT_W-1:0] result;
+  logic [SPAN_W-1:0] operand;
+  logic carry_in;
+  logic carry;
+  logic [LOW_W:0] low_sum;
 
-  assign busy = (state != ST_IDLE);
+  assign ready = rst_n && (state == ST_TAKE);
+  assign busy = (state != ST_IDLE) && (state != ST_TAKE);
   assign done = (state == ST_DONE);
 
-  // Drive the multiplier from registers
-  assign mult.req_valid = (state == ST_RATIO_REQ) || (state == ST_CORR_REQ);
+  // Take both intervals modulo 2^48, the peer's a cycle before the transfer
+  assign peer_now = t4 - t1;
+  assign local_now = t3 - t2;
+
+  // Bits 103:63 of the second product, whose sign is bit 103 because abs(L x K) < 2^102
+  assign correction = mult.r1[SIGN_BIT:CORR_LSB];
+  assign round_up = mult.r1[ROUND_BIT];
+
+  // Subtract L, then C and its rounding bit, from the span in two halves with the carry between
+  // them, which keeps each add short. The product holds through the second half.
+  always_comb begin
+    if (state == ST_SPAN_LOW || state == ST_SPAN_HIGH) begin
+      operand  = ~SPAN_W'(local_turn);
+      carry_in = 1'b1;
+    end else begin
+      operand  = ~SPAN_W'(correction);
+      carry_in = !round_up;
+    end
+  end
+
+  assign low_sum = {1'b0, span[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+
+  // Ask for K, then for L x K in the cycle that K returns
+  always_comb begin
+    mult.req_valid = 1'b0;
+    mult.a = MULT_AW'(cfo);
+    mult.b = MULT_BW'({1'b0, recip});
+    if (state == ST_RATIO_REQ) begin
+      mult.req_valid = 1'b1;
+    end
+    if (state == ST_RATIO_WAIT) begin
+      mult.req_valid = mult.rsp_valid;
+      mult.a = mult.r0;
+      mult.b = MULT_BW'(local_turn);
+    end
+  end
   assign mult.req_signed = 1'b1;
-  assign mult.a = mult_a;
-  assign mult.b = mult_b;
 
   // Sequence one exchange
   always_ff @(posedge clk) begin
@@ -73,11 +115,17 @@ module swr_rtt_calc
     end else begin
       case (state)
         ST_IDLE: begin
-          if (start) begin
-            state <= ST_DIFF;
+          if (offer_valid) begin
+            state <= ST_TAKE;
           end
         end
-        ST_DIFF: begin
+        ST_TAKE: begin
+          state <= start ? ST_SPAN_LOW : ST_IDLE;
+        end
+        ST_SPAN_LOW: begin
+          state <= ST_SPAN_HIGH;
+        end
+        ST_SPAN_HIGH: begin
           state <= ST_RATIO_REQ;
         end
         ST_RATIO_REQ: begin
@@ -87,68 +135,53 @@ module swr_rtt_calc
         end
         ST_RATIO_WAIT: begin
           if (mult.rsp_valid) begin
-            state <= ST_CORR_REQ;
-          end
-        end
-        ST_CORR_REQ: begin
-          if (mult.req_ready) begin
             state <= ST_CORR_WAIT;
           end
         end
         ST_CORR_WAIT: begin
           if (mult.rsp_valid) begin
-            state <= ST_SUM;
+            state <= ST_CORR_HIGH;
           end
         end
-        ST_SUM: begin
+        ST_CORR_HIGH: begin
           state <= ST_DONE;
         end
         default: begin
-          state <= ST_IDLE;
+          if (accept) begin
+            state <= ST_IDLE;
+          end
         end
       endcase
     end
   end
 
-  // Compute the intervals, the ratio and the sum
+  // Form R = P - L - C in one register
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) begin
-      stamp1 <= t1;
-      stamp2 <= t2;
-      stamp3 <= t3;
-      stamp4 <= t4;
-      mult_a <= MULT_AW'(cfo_hz);
-      mult_b <= MULT_BW'({1'b0, recip});
-    end
-
-    // Take both intervals modulo 2^48
-    if (state == ST_DIFF) begin
-      peer <= stamp4 - stamp1;
-      local_turn <= stamp3 - stamp2;
-    end
-
-    if (state == ST_RATIO_REQ) begin
-      span <= SPAN_W'(peer) - SPAN_W'(local_turn);
-    end
-
-    // Multiply the local interval by the clock ratio next
-    if (state == ST_RATIO_WAIT && mult.rsp_valid) begin
-      mult_a <= mult.r0;
-      mult_b <= MULT_BW'(local_turn);
-    end
-
-    // Keep product bits 111:63 and round on bit 62
-    if (state == ST_CORR_WAIT && mult.rsp_valid) begin
-      correction <= mult.r1[MULT_AW-1:ROUND_BIT+1];
-      round_up   <= mult.r1[ROUND_BIT];
-    end
-
-    if (state == ST_SUM) begin
-      result <= RESULT_W'(span) - RESULT_W'(correction) - RESULT_W'({1'b0, round_up});
-    end
+    case (state)
+      ST_IDLE: begin
+        span <= SPAN_W'(peer_now);
+      end
+      ST_TAKE: begin
+        local_turn <= local_now;
+        cfo <= cfo_hz;
+      end
+      ST_SPAN_LOW: begin
+        {carry, span[LOW_W-1:0]} <= low_sum;
+      end
+      ST_CORR_WAIT: begin
+        if (mult.rsp_valid) begin
+          {carry, span[LOW_W-1:0]} <= low_sum;
+        end
+      end
+      ST_SPAN_HIGH, ST_CORR_HIGH: begin
+        span[SPAN_W-1:LOW_W] <= span[SPAN_W-1:LOW_W] + operand[SPAN_W-1:LOW_W] + HIGH_W'(carry);
+      end
+      default: begin
+      end
+    endcase
   end
 
-  assign rtt = result[RTT_W-1:0];
-  assign in_range = (result[RESULT_W-1:RTT_W-1] == '0) || (result[RESULT_W-1:RTT_W-1] == '1);
+  assign rtt = span[RTT_W-1:0];
+  assign in_range = (span[SPAN_W-1:RTT_W-1] == '0) || (span[SPAN_W-1:RTT_W-1] == '1);
 
 endmodule

@@ -1,4 +1,4 @@
-// Burst close: sort, trim, mean, minimum and variance
+// Burst close: trim, mean, minimum and variance of the sorted values
 
 module swr_rtt_close
   import swr_pkg::*;
@@ -17,21 +17,20 @@ module swr_rtt_close
 
     input logic [7:0] trim_frac,
 
-    // Burst handed over by the slot table
-    input logic                      start,
-    input logic     [SLOT_IDX_W-1:0] start_slot,
-    input logic                      start_aborted,
-    input session_t                  start_session,
-    input logic     [          15:0] start_burst_seq,
-    input logic     [   COUNT_W-1:0] start_exchanges,
-    input logic     [   COUNT_W-1:0] start_dropped,
-    input logic     [   COUNT_W-1:0] start_stored,
-
+    input  logic                  start,
+    input  logic [SLOT_IDX_W-1:0] start_slot,
     output logic                  busy,
     output logic [SLOT_IDX_W-1:0] slot,
     output logic                  done,
 
-    // Slot RAM reads, granted when no RTT is written
+    // Fields of the slot being closed, steady while it closes
+    input logic                 aborted,
+    input session_t             session,
+    input logic     [     15:0] burst_seq,
+    input logic     [COUNT_W-1:0] stored,
+    input logic     [COUNT_W-1:0] dropped,
+
+    // Slot RAM reads, granted while no insertion runs
     output logic                      rd_req,
     output logic        [INDEX_W-1:0] rd_index,
     input  logic                      rd_grant,
@@ -45,199 +44,148 @@ module swr_rtt_close
   // Name the accumulator widths
   localparam int unsigned SUM_W = RTT_W + INDEX_W + 1;
   localparam int unsigned DEV_SUM_W = RTT_W + INDEX_W;
-  localparam int unsigned SQ_SUM_W = 2 * RTT_W + INDEX_W + 1;
-  localparam int unsigned WIDE_W = 60;
+  localparam int unsigned ACC_W = 2 * DEV_SUM_W;
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
   localparam int unsigned VAR_W = 48;
   localparam int unsigned MEAN_W = 40;
   localparam int unsigned MEAN_FRAC_W = 8;
+  localparam int unsigned TRIM_W = INDEX_W;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
-    ST_LOAD,
     ST_TRIM,
     ST_CHECK,
-    ST_SKIP,
-    ST_FIRST,
-    ST_TAKE,
-    ST_SQ_REQ,
-    ST_SQ_WAIT,
-    ST_NQ_PREP,
-    ST_NQ_REQ,
-    ST_NQ_WAIT,
-    ST_SS_REQ,
-    ST_SS_WAIT,
-    ST_SPREAD,
-    ST_VAR_PREP,
+    ST_READ,
+    ST_FETCH,
+    ST_MULT_REQ,
+    ST_MULT_LOW,
+    ST_MULT_HIGH,
     ST_VAR_REQ,
-    ST_VAR_WAIT,
     ST_MEAN_PREP,
+    ST_VAR_WAIT,
     ST_MEAN_REQ,
     ST_MEAN_WAIT,
     ST_EMIT
   } state_e;
 
+  // Products on the multiplier, in this order
+  typedef enum logic [1:0] {
+    OP_SQUARE,
+    OP_SCALE,
+    OP_SUM_SQUARE
+  } op_e;
+
   state_e state;
-  summary_status_e status;
-  session_t session;
-  logic [15:0] burst_seq;
-  logic [COUNT_W-1:0] exchanges;
-  logic [COUNT_W-1:0] dropped;
-  logic [COUNT_W-1:0] stored;
+  op_e op;
+  logic [TRIM_W-1:0] trim;
   logic [COUNT_W-1:0] used;
-  logic [COUNT_W-1:0] trim;
-  logic [COUNT_W-1:0] issued;
-  logic [COUNT_W-1:0] inserted;
-  logic [COUNT_W-1:0] skip;
-  logic [COUNT_W-1:0] taken;
-  logic fetch_pending;
+  logic [INDEX_W-1:0] index;
+  logic valid;
+  logic saturated_q;
+  logic carry;
 
   logic signed [RTT_W-1:0] minimum;
+  logic [RTT_W-1:0] deviation;
   logic signed [SUM_W-1:0] sum;
   logic [DEV_SUM_W-1:0] dev_sum;
-  logic [SQ_SUM_W-1:0] sq_sum;
-  logic [WIDE_W-1:0] spread;
-  logic [WIDE_W-1:0] sum_squared;
-  logic [2*COUNT_W-1:0] used_squared;
-  logic too_wide;
-  logic [VAR_W-1:0] variance;
-  logic signed [MEAN_W-1:0] mean;
+  logic [ACC_W-1:0] acc;
 
-  // Hold the operands while a request waits
-  logic [MULT_AW-1:0] mult_a;
-  logic [MULT_BW-1:0] mult_b;
-  logic [DIV_AW-1:0] div_a;
-  logic [DIV_BW-1:0] div_b;
-  logic div_signed;
-
-  // Sort the burst
-  logic sort_clear;
-  logic sort_insert;
-  logic sort_pop;
-  logic signed [RTT_W-1:0] head;
-
-  swr_rtt_sorter #(
-      .DEPTH(AVG_DEPTH),
-      .WIDTH(RTT_W)
-  ) u_sorter (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (sort_clear),
-      .insert(sort_insert),
-      .value (rd_data),
-      .pop   (sort_pop),
-      .head  (head)
-  );
-
-  // Derive the trim count and the values left from n x trim_frac / 256
+  // Derive the trim and the values left from n x trim_frac / 256
   /* verilator lint_off UNUSEDSIGNAL */  // the low byte is the fraction that the floor drops
   logic [COUNT_W+7:0] trim_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [COUNT_W+1:0] left;
-  /* verilator lint_off UNUSEDSIGNAL */  // the top bit is 0 because the values come out sorted
-  logic [RTT_W:0] head_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [DIV_AW-1:0] scaled_sum;
+  logic [INDEX_W-1:0] last_index;
+  logic first;
+  logic saturated;
 
   assign trim_product = stored * trim_frac;
   assign left = $signed({2'b00, stored}) - $signed({1'b0, trim, 1'b0});
-  assign head_offset = (RTT_W + 1)'(head) - (RTT_W + 1)'(minimum);
-  assign scaled_sum = DIV_AW'(sum) <<< MEAN_FRAC_W;
+  assign last_index = INDEX_W'(stored - 1'b1) - trim;
+  assign first = (index == trim);
+  assign saturated = (acc[ACC_W-1:VAR_W] != '0);
+
+  // Take each product into the accumulator in two halves, with the carry between them
+  /* verilator lint_off UNUSEDSIGNAL */  // the products used are under 2^58
+  logic [2*MULT_AW-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ACC_W-1:0] operand;
+  logic subtract;
+  logic [LOW_W:0] low_sum;
+
+  assign product = {mult.r1, mult.r0};
+  assign subtract = (op == OP_SUM_SQUARE);
+  assign operand = product[ACC_W-1:0] ^ {ACC_W{subtract}};
+  assign low_sum = {1'b0, acc[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(subtract);
+
+  // Bias the sum by m/2 away from zero for the rounded mean
+  logic signed [SUM_W+MEAN_FRAC_W-1:0] scaled_sum;
+  logic signed [SUM_W+MEAN_FRAC_W-1:0] half_used;
+
+  assign scaled_sum = {sum, MEAN_FRAC_W'(0)};
+  assign half_used = (SUM_W + MEAN_FRAC_W)'(used[COUNT_W-1:1]);
 
   assign busy = (state != ST_IDLE);
-  assign rd_req = (state == ST_LOAD) && (issued != stored);
-  assign rd_index = issued[INDEX_W-1:0];
-  assign sort_clear = (state == ST_IDLE) && start;
-  assign sort_insert = fetch_pending;
-  assign sort_pop = (state == ST_SKIP && skip != '0) || (state == ST_TAKE);
+  assign rd_req = (state == ST_READ);
+  assign rd_index = index;
 
   // Step through the close
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      fetch_pending <= 1'b0;
     end else begin
-      fetch_pending <= rd_req && rd_grant;
       case (state)
         ST_IDLE: begin
           if (start) begin
-            state <= start_aborted ? ST_EMIT : ST_LOAD;
-          end
-        end
-        ST_LOAD: begin
-          if (inserted == stored) begin
             state <= ST_TRIM;
           end
         end
         ST_TRIM: begin
-          state <= ST_CHECK;
+          state <= aborted ? ST_EMIT : ST_CHECK;
         end
         ST_CHECK: begin
-          state <= (left < 2) ? ST_EMIT : ST_SKIP;
+          state <= (left < 2) ? ST_EMIT : ST_READ;
         end
-        ST_SKIP: begin
-          if (skip == '0) begin
-            state <= ST_FIRST;
+        ST_READ: begin
+          if (rd_grant) begin
+            state <= ST_FETCH;
           end
         end
-        ST_FIRST: begin
-          state <= ST_TAKE;
+        ST_FETCH: begin
+          state <= first ? ST_READ : ST_MULT_REQ;
         end
-        ST_TAKE: begin
-          state <= ST_SQ_REQ;
-        end
-        ST_SQ_REQ: begin
+        ST_MULT_REQ: begin
           if (mult.req_ready) begin
-            state <= ST_SQ_WAIT;
+            state <= ST_MULT_LOW;
           end
         end
-        ST_SQ_WAIT: begin
+        ST_MULT_LOW: begin
           if (mult.rsp_valid) begin
-            state <= (taken == used) ? ST_NQ_PREP : ST_TAKE;
+            state <= ST_MULT_HIGH;
           end
         end
-        ST_NQ_PREP: begin
-          state <= ST_NQ_REQ;
-        end
-        ST_NQ_REQ: begin
-          if (mult.req_ready) begin
-            state <= ST_NQ_WAIT;
+        ST_MULT_HIGH: begin
+          if (op == OP_SUM_SQUARE) begin
+            state <= ST_VAR_REQ;
+          end else if (op == OP_SQUARE && index != last_index) begin
+            state <= ST_READ;
+          end else begin
+            state <= ST_MULT_REQ;
           end
-        end
-        ST_NQ_WAIT: begin
-          if (mult.rsp_valid) begin
-            state <= ST_SS_REQ;
-          end
-        end
-        ST_SS_REQ: begin
-          if (mult.req_ready) begin
-            state <= ST_SS_WAIT;
-          end
-        end
-        ST_SS_WAIT: begin
-          if (mult.rsp_valid) begin
-            state <= ST_SPREAD;
-          end
-        end
-        ST_SPREAD: begin
-          state <= ST_VAR_PREP;
-        end
-        ST_VAR_PREP: begin
-          state <= ST_VAR_REQ;
         end
         ST_VAR_REQ: begin
-          if (too_wide) begin
-            state <= ST_MEAN_PREP;
-          end else if (div.req_ready) begin
-            state <= ST_VAR_WAIT;
-          end
-        end
-        ST_VAR_WAIT: begin
-          if (div.rsp_valid) begin
+          if (saturated || div.req_ready) begin
             state <= ST_MEAN_PREP;
           end
         end
         ST_MEAN_PREP: begin
-          state <= ST_MEAN_REQ;
+          state <= ST_VAR_WAIT;
+        end
+        ST_VAR_WAIT: begin
+          if (saturated_q || div.rsp_valid) begin
+            state <= ST_MEAN_REQ;
+          end
         end
         ST_MEAN_REQ: begin
           if (div.req_ready) begin
@@ -263,117 +211,83 @@ module swr_rtt_close
     case (state)
       ST_IDLE: begin
         if (start) begin
-          slot <= start_slot;
-          session <= start_session;
-          burst_seq <= start_burst_seq;
-          exchanges <= start_exchanges;
-          dropped <= start_dropped;
-          stored <= start_stored;
-          issued <= '0;
-          inserted <= '0;
-          used <= '0;
-          status <= start_aborted ? SST_ABORTED : SST_INVALID;
-          mean <= '0;
-          minimum <= '0;
-          variance <= '0;
-        end
-      end
-      ST_LOAD: begin
-        if (rd_req && rd_grant) begin
-          issued <= issued + 1'b1;
-        end
-        if (fetch_pending) begin
-          inserted <= inserted + 1'b1;
+          slot  <= start_slot;
+          valid <= 1'b0;
+          used  <= '0;
         end
       end
       ST_TRIM: begin
-        trim <= trim_product[COUNT_W+7:8];
+        trim <= trim_product[TRIM_W+7:8];
       end
       ST_CHECK: begin
-        used <= (left < 0) ? '0 : COUNT_W'(left);
-        skip <= trim;
-      end
-      ST_SKIP: begin
-        if (skip != '0) begin
-          skip <= skip - 1'b1;
-        end
-      end
-      ST_FIRST: begin
-        minimum <= head;
-        sum <= '0;
-        dev_sum <= '0;
-        sq_sum <= '0;
-        taken <= '0;
-        used_squared <= used * used;
+        used  <= (left < 0) ? '0 : COUNT_W'(left);
+        index <= trim;
       end
 
-      // Square the deviation from the minimum
-      ST_TAKE: begin
-        sum <= sum + SUM_W'(head);
-        dev_sum <= dev_sum + DEV_SUM_W'(head_offset[RTT_W-1:0]);
-        mult_a <= MULT_AW'(head_offset[RTT_W-1:0]);
-        mult_b <= MULT_BW'(head_offset[RTT_W-1:0]);
-        taken <= taken + 1'b1;
-      end
-      ST_SQ_WAIT: begin
-        if (mult.rsp_valid) begin
-          sq_sum <= sq_sum + SQ_SUM_W'(mult.r0);
+      // Keep the first value as the minimum, square the deviation of the others
+      ST_FETCH: begin
+        if (first) begin
+          minimum <= rd_data;
+          sum <= SUM_W'(rd_data);
+          dev_sum <= '0;
+          acc <= '0;
+          op <= OP_SQUARE;
+          index <= index + 1'b1;
+        end else begin
+          sum <= sum + SUM_W'(rd_data);
+          deviation <= RTT_W'(rd_data - minimum);
         end
       end
-
-      // Form m x sum of squares, then the squared sum
-      ST_NQ_PREP: begin
-        mult_a <= MULT_AW'(sq_sum);
-        mult_b <= MULT_BW'(used);
-      end
-      ST_NQ_WAIT: begin
-        if (mult.rsp_valid) begin
-          spread <= WIDE_W'({mult.r1, mult.r0});
-          mult_a <= MULT_AW'(dev_sum);
-          mult_b <= MULT_BW'(dev_sum);
+      ST_MULT_REQ: begin
+        if (mult.req_ready) begin
+          if (op == OP_SQUARE) begin
+            dev_sum <= dev_sum + DEV_SUM_W'(deviation);
+          end
+          if (op == OP_SCALE) begin
+            acc <= '0;
+          end
         end
       end
-      ST_SS_WAIT: begin
+      ST_MULT_LOW: begin
         if (mult.rsp_valid) begin
-          sum_squared <= WIDE_W'({mult.r1, mult.r0});
+          {carry, acc[LOW_W-1:0]} <= low_sum;
+        end
+      end
+      ST_MULT_HIGH: begin
+        acc[ACC_W-1:LOW_W] <= acc[ACC_W-1:LOW_W] + operand[ACC_W-1:LOW_W] + HIGH_W'(carry);
+        if (op == OP_SQUARE && index != last_index) begin
+          index <= index + 1'b1;
+        end else if (op == OP_SQUARE) begin
+          op <= OP_SCALE;
+        end else begin
+          op <= OP_SUM_SQUARE;
         end
       end
 
-      // Divide the spread by m^2 unless it saturates
-      ST_SPREAD: begin
-        spread <= spread - sum_squared;
-      end
-      ST_VAR_PREP: begin
-        div_a <= spread[DIV_AW-1:0];
-        div_b <= DIV_BW'(used_squared);
-        div_signed <= 1'b0;
-        too_wide <= (spread[WIDE_W-1:VAR_W] != '0);
-      end
+      // Divide m x sum of squares minus the squared sum by m^2 unless it saturates
       ST_VAR_REQ: begin
-        if (too_wide) begin
-          variance <= '1;
-        end
+        saturated_q <= saturated;
       end
-      ST_VAR_WAIT: begin
-        if (div.rsp_valid) begin
-          variance <= VAR_W'(div.r0);
-        end
-      end
-
-      // Round the mean half away from zero by biasing the dividend
       ST_MEAN_PREP: begin
         if (sum < 0) begin
-          div_a <= scaled_sum - DIV_AW'(used[COUNT_W-1:1]);
+          acc <= ACC_W'(scaled_sum - half_used);
         end else begin
-          div_a <= scaled_sum + DIV_AW'(used[COUNT_W-1:1]);
+          acc <= ACC_W'(scaled_sum + half_used);
         end
-        div_b <= DIV_BW'(used);
-        div_signed <= 1'b1;
+      end
+
+      // Keep the variance in the sum registers, which are free once the dividend is formed
+      ST_VAR_WAIT: begin
+        if (saturated_q) begin
+          {dev_sum, sum} <= (DEV_SUM_W + SUM_W)'({VAR_W{1'b1}});
+        end else if (div.rsp_valid) begin
+          {dev_sum, sum} <= (DEV_SUM_W + SUM_W)'(div.r0[VAR_W-1:0]);
+        end
       end
       ST_MEAN_WAIT: begin
         if (div.rsp_valid) begin
-          mean   <= div.r0[MEAN_W-1:0];
-          status <= SST_VALID;
+          acc   <= ACC_W'(div.r0);
+          valid <= 1'b1;
         end
       end
       default: begin
@@ -381,32 +295,52 @@ module swr_rtt_close
     endcase
   end
 
-  // Request the shared units
-  assign mult.req_valid = (state == ST_SQ_REQ) || (state == ST_NQ_REQ) || (state == ST_SS_REQ);
+  // Request the multiplier
+  always_comb begin
+    mult.req_valid = (state == ST_MULT_REQ);
+    mult.a = MULT_AW'(deviation);
+    mult.b = MULT_BW'(deviation);
+    if (op == OP_SCALE) begin
+      mult.a = MULT_AW'(acc);
+      mult.b = MULT_BW'(used);
+    end else if (op == OP_SUM_SQUARE) begin
+      mult.a = MULT_AW'(dev_sum);
+      mult.b = MULT_BW'(dev_sum);
+    end
+  end
   assign mult.req_signed = 1'b0;
-  assign mult.a = mult_a;
-  assign mult.b = mult_b;
 
-  assign div.req_valid = (state == ST_VAR_REQ && !too_wide) || (state == ST_MEAN_REQ);
-  assign div.req_signed = div_signed;
-  assign div.a = div_a;
-  assign div.b = div_b;
+  // Request the divider, the variance unsigned and the mean signed
+  assign div.req_valid = (state == ST_VAR_REQ && !saturated) || (state == ST_MEAN_REQ);
+  assign div.req_signed = (state == ST_MEAN_REQ);
+  assign div.a = acc[DIV_AW-1:0];
+  logic [2*COUNT_W-1:0] used_squared;
+
+  assign used_squared = used * used;
+  assign div.b = (state == ST_MEAN_REQ) ? DIV_BW'(used) : DIV_BW'(used_squared);
 
   // Build the summary record
   summary_rec_t record;
+  logic [COUNT_W:0] exchanges;
+  logic [VAR_W-1:0] variance;
+
+  assign exchanges = {1'b0, stored} + {1'b0, dropped};
+  assign variance = VAR_W'({dev_sum, sum});
 
   always_comb begin
     record = '0;
     record.rtype = REC_SUMMARY;
-    record.status = status;
+    record.status = aborted ? SST_ABORTED : (valid ? SST_VALID : SST_INVALID);
     record.session = session;
-    record.n_exchanges = exchanges;
+    record.n_exchanges = exchanges[COUNT_W] ? '1 : exchanges[COUNT_W-1:0];
     record.n_dropped = dropped;
     record.n_stored = stored;
-    record.n_used = (status == SST_ABORTED) ? '0 : used;
-    record.rtt_mean = (status == SST_VALID) ? mean : '0;
-    record.rtt_min = (status == SST_VALID) ? 32'(minimum) : '0;
-    record.variance = (status == SST_VALID) ? variance : '0;
+    record.n_used = aborted ? '0 : used;
+    if (valid) begin
+      record.rtt_mean = acc[MEAN_W-1:0];
+      record.rtt_min = 32'(minimum);
+      record.variance = variance;
+    end
     record.burst_seq = burst_seq;
   end
 

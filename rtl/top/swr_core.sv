@@ -506,28 +506,28 @@ module swr_core
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
 
-  // RTT and burst averaging, sharing the refinement's divider
+  // RTT and burst averaging, sharing the refinement's divider in AP-full
   logic [31:0] cnt_avg_bursts;
   logic [31:0] cnt_avg_orphans;
 
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) avg_div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  swr_arith_arb u_div_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client0(refine_div_client),
-      .client1(avg_div),
-      .server (refine_div)
-  );
-
   if (HAS_AVG) begin : g_avg
+    swr_arith_if #(
+        .AW(48),
+        .BW(32),
+        .RW(48)
+    ) avg_div (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    swr_arith_arb u_div_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .client0(refine_div_client),
+        .client1(avg_div),
+        .server (refine_div)
+    );
+
     swr_arith_if #(
         .AW(56),
         .BW(48),
@@ -577,12 +577,19 @@ module swr_core
     assign avg_xchg.ready = 1'b1;
     assign summary_rec.valid = 1'b0;
     assign summary_rec.data = '0;
-    assign avg_div.req_valid = 1'b0;
-    assign avg_div.req_signed = 1'b0;
-    assign avg_div.a = '0;
-    assign avg_div.b = '0;
     assign cnt_avg_bursts = '0;
     assign cnt_avg_orphans = '0;
+
+    // Connect the refinement straight to the divider
+    assign refine_div.req_valid = refine_div_client.req_valid;
+    assign refine_div.req_signed = refine_div_client.req_signed;
+    assign refine_div.a = refine_div_client.a;
+    assign refine_div.b = refine_div_client.b;
+    assign refine_div_client.req_ready = refine_div.req_ready;
+    assign refine_div_client.rsp_valid = refine_div.rsp_valid;
+    assign refine_div_client.r0 = refine_div.r0;
+    assign refine_div_client.r1 = refine_div.r1;
+    assign refine_div_client.rsp_err = refine_div.rsp_err;
   end
 
   // Unit counters for the host

@@ -639,3 +639,98 @@ async def test_failed_burst_request(dut):
     record = env.summaries[0]
     assert record["status"] == rtt_ref.SST_INVALID and record["n_exchanges"] == 0
     env.log.info("failed request freed its slot, an empty burst gave %s", short(record))
+
+
+def check_against_model(record, exchanges, trim_frac, recip, session, seq):
+    """Every summary field against the verifier's model fed the same exchanges"""
+    burst = model_rtt.Burst(session, seq, trim_frac=trim_frac, recip=recip)
+    for exchange in exchanges:
+        burst.exchange(*exchange.t, exchange.cfo, stamps_valid=bool(exchange.stamps_valid))
+    for key, value in burst.summary().items():
+        assert record[key] == value, f"{key}: {record[key]} != model {value} in {short(record)}"
+
+
+@cocotb.test()
+async def test_last_report_last_and_slot_reuse(dut):
+    """The burst end follows a last value that needs every move, and the freed slot is claimed at once."""
+    rng = random.Random(cocotb.RANDOM_SEED + 71)
+    carrier = 5.18e9
+    recip = rtt_ref.recip_for(carrier)
+    trim_frac = 32
+    env = await setup(dut, trim_frac=trim_frac, recip=recip)
+    for round_index in range(3):
+        session = 90 + round_index
+        count = [32, 12, 2][round_index]
+        slot = await start_burst(env, session, seq=round_index + 1)
+
+        # Send rising values, then a last one below all of them
+        exchanges = []
+        for k in range(count - 1):
+            exchanges.append(plain(session, slot, 100000 + 1000 * k + rng.randrange(1000)))
+        last = random_exchange(rng, session, slot, recip, carrier)
+        while expected_rtt(last, recip) >= 100000:
+            last = random_exchange(rng, session, slot, recip, carrier)
+        exchanges.append(last)
+        for exchange in exchanges:
+            env.send(exchange)
+
+        # The matcher ends the burst right behind the last transfer
+        await env.wait_for(lambda: last.taken_cycle is not None, 100000, "last exchange taken")
+        await env.burst_end(session, credit_delay=1)
+        assert int(dut.xin_ready.value) == 0, "RTT engine finished before the burst end"
+        await env.wait_summaries(2 * round_index + 1)
+        closed = env.summaries[-1]
+        freed_cycle = closed["cycle"]
+        values = [expected_rtt(e, recip) for e in exchanges]
+        check_summary(env, closed, values, session, round_index + 1)
+        check_against_model(closed, exchanges, trim_frac, recip, session, round_index + 1)
+
+        # Claim the slot in the cycle after the summary and fill it for another session
+        ready, again = await env.claim()
+        assert ready and again == slot, f"slot {slot} not offered again, got {again}"
+        assert env.cycle - freed_cycle <= 3, f"claim {env.cycle - freed_cycle} cycles after the free"
+        other = 150 + round_index
+        await env.open(other, again, seq=10 + round_index)
+        await env.outcome(other, OUT_NEXT)
+        fresh = [random_exchange(rng, other, again, recip, carrier) for _ in range(3)]
+        for exchange in fresh:
+            env.send(exchange)
+        await env.drain_exchanges()
+        await env.burst_end(other)
+        await env.wait_summaries(2 * round_index + 2)
+        record = find(env, other, 10 + round_index)
+        fresh_values = [expected_rtt(e, recip) for e in fresh]
+        check_summary(env, record, fresh_values, other, 10 + round_index)
+        check_against_model(record, fresh, trim_frac, recip, other, 10 + round_index)
+        env.log.info("burst of %d closed behind its last value, slot %d reused: %s", count, slot,
+                     short(record))
+
+
+@cocotb.test()
+async def test_sixteen_back_to_back(dut):
+    """Sixteen exchanges complete back to back in an order that moves entries on every insertion."""
+    rng = random.Random(cocotb.RANDOM_SEED + 79)
+    carrier = 2.412e9
+    recip = rtt_ref.recip_for(carrier)
+    trim_frac = 51
+    env = await setup(dut, trim_frac=trim_frac, recip=recip, other_load=0.3)
+    for round_index in range(2):
+        session = 170 + round_index
+        slot = await start_burst(env, session, seq=round_index + 1)
+        exchanges = [random_exchange(rng, session, slot, recip, carrier) for _ in range(16)]
+        exchanges.sort(key=lambda e: -expected_rtt(e, recip) if round_index == 0 else
+                       rng.random())
+        for exchange in exchanges:
+            env.send(exchange)
+        await env.drain_exchanges()
+        gaps = [b.taken_cycle - a.taken_cycle for a, b in zip(exchanges, exchanges[1:])]
+        env.log.info("round %d: %d to %d cycles between exchanges", round_index, min(gaps),
+                     max(gaps))
+        assert max(gaps) <= 115, "the insertion held up the RTT engine"
+        await env.burst_end(session)
+        await env.wait_summaries(round_index + 1)
+        values = [expected_rtt(e, recip) for e in exchanges]
+        record = env.summaries[-1]
+        check_summary(env, record, values, session, round_index + 1)
+        check_against_model(record, exchanges, trim_frac, recip, session, round_index + 1)
+        env.log.info("sixteen exchanges matched the model: %s", short(record))
