@@ -29,8 +29,8 @@ module swr_divider #(
   logic negate_remainder;
   logic by_zero;
   logic [BW+1:0] shifted;
-  logic [BW+1:0] trial_add;
-  logic [BW+1:0] trial_sub;
+  (* keep *) logic [BW+1:0] trial_add;
+  (* keep *) logic [BW+1:0] trial_sub;
   logic [BW+1:0] trial;
 
   function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
@@ -44,8 +44,8 @@ module swr_divider #(
   assign port.req_ready = (state == ST_IDLE);
 
   // Add and subtract at once, then pick by the sign of the partial remainder.
-  // The sign selects after the adders instead of steering their operand, so its
-  // fan-out is off the carry path.
+  // Both sums are kept apart so that synthesis does not fold the sign back into
+  // one adder's operand, which puts its fan-out in front of the carry path.
   assign shifted = {remainder, quotient[AW-1]};
   assign trial_add = shifted + {2'b0, divisor};
   assign trial_sub = shifted - {2'b0, divisor};

@@ -16,6 +16,7 @@ module swr_mult_seq #(
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_MAGNITUDE,
     ST_MULTIPLY,
     ST_NEGATE_LOW,
     ST_NEGATE_HIGH,
@@ -27,21 +28,17 @@ module swr_mult_seq #(
   logic [AW-1:0] multiplicand;
   logic [PW-1:0] product;
   logic negate;
+  logic negate_a;
+  logic negate_b;
   logic carry;
   logic [AW:0] partial;
-
-  function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
-    return (is_signed && value[AW-1]) ? -value : value;
-  endfunction
-
-  function automatic logic [BW-1:0] magnitude_b(logic [BW-1:0] value, logic is_signed);
-    return (is_signed && value[BW-1]) ? -value : value;
-  endfunction
 
   assign port.req_ready = (state == ST_IDLE);
   assign partial = {1'b0, product[PW-1:BW]} + (product[0] ? {1'b0, multiplicand} : '0);
 
-  // Shift-add over the multiplier bits, then negate in two halves
+  // Take the operands as they come and their magnitudes in the next cycle, which
+  // keeps the negations off the clients' request paths. Then shift-add over the
+  // multiplier bits and negate the product in two halves.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -51,12 +48,23 @@ module swr_mult_seq #(
       case (state)
         ST_IDLE: begin
           if (port.req_valid) begin
-            multiplicand <= magnitude_a(port.a, port.req_signed);
-            product <= {{AW{1'b0}}, magnitude_b(port.b, port.req_signed)};
+            multiplicand <= port.a;
+            product <= {{AW{1'b0}}, port.b};
             negate <= port.req_signed && (port.a[AW-1] ^ port.b[BW-1]);
+            negate_a <= port.req_signed && port.a[AW-1];
+            negate_b <= port.req_signed && port.b[BW-1];
             count <= COUNT_W'(BW);
-            state <= ST_MULTIPLY;
+            state <= ST_MAGNITUDE;
           end
+        end
+        ST_MAGNITUDE: begin
+          if (negate_a) begin
+            multiplicand <= -multiplicand;
+          end
+          if (negate_b) begin
+            product[BW-1:0] <= -product[BW-1:0];
+          end
+          state <= ST_MULTIPLY;
         end
         ST_MULTIPLY: begin
           product <= {partial, product[BW-1:1]};

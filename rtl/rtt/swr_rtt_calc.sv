@@ -40,9 +40,11 @@ module swr_rtt_calc
   localparam int unsigned CORR_W = SIGN_BIT - CORR_LSB + 1;
   localparam int unsigned LOW_W = SPAN_W / 2;
   localparam int unsigned HIGH_W = SPAN_W - LOW_W;
+  localparam int unsigned STAMP_HIGH_W = TS_W - LOW_W;
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_HOLD,
     ST_TAKE,
     ST_SPAN_LOW,
     ST_SPAN_HIGH,
@@ -57,40 +59,44 @@ module swr_rtt_calc
   logic signed [SPAN_W-1:0] span;
   logic signed [TS_W-1:0] local_turn;
   logic signed [CFO_W-1:0] cfo;
-  logic signed [TS_W-1:0] peer_now;
-  logic signed [TS_W-1:0] local_now;
+  logic [LOW_W:0] peer_low;
+  logic signed [STAMP_HIGH_W-1:0] peer_high;
+  logic [LOW_W:0] local_low;
+  logic [STAMP_HIGH_W-1:0] local_high;
   logic signed [CORR_W-1:0] correction;
   logic round_up;
-  logic [SPAN_W-1:0] operand;
-  logic carry_in;
-  logic carry;
-  logic [LOW_W:0] low_sum;
+  logic [SPAN_W-1:0] subtrahend;
+  logic round_in;
+  logic borrow;
+  logic [LOW_W:0] low_diff;
 
   assign ready = rst_n && (state == ST_TAKE);
   assign busy = (state != ST_IDLE) && (state != ST_TAKE);
   assign done = (state == ST_DONE);
 
-  // Take both intervals modulo 2^48, the peer's a cycle before the transfer
-  assign peer_now = t4 - t1;
-  assign local_now = t3 - t2;
+  // Take both intervals modulo 2^48 in halves over the cycles before the transfer
+  assign peer_low = {1'b0, t4[LOW_W-1:0]} - {1'b0, t1[LOW_W-1:0]};
+  assign peer_high = t4[TS_W-1:LOW_W] - t1[TS_W-1:LOW_W] - STAMP_HIGH_W'(borrow);
+  assign local_low = {1'b0, t3[LOW_W-1:0]} - {1'b0, t2[LOW_W-1:0]};
+  assign local_high = t3[TS_W-1:LOW_W] - t2[TS_W-1:LOW_W] - STAMP_HIGH_W'(borrow);
 
   // Bits 103:63 of the second product, whose sign is bit 103 because abs(L x K) < 2^102
   assign correction = mult.r1[SIGN_BIT:CORR_LSB];
   assign round_up = mult.r1[ROUND_BIT];
 
-  // Subtract L, then C and its rounding bit, from the span in two halves with the carry between
-  // them, which keeps each add short. The product holds through the second half.
+  // Subtract L, then C and its rounding bit, from the span in two halves with the borrow between
+  // them, which keeps each subtraction short. The product holds through the second half.
   always_comb begin
     if (state == ST_SPAN_LOW || state == ST_SPAN_HIGH) begin
-      operand  = ~SPAN_W'(local_turn);
-      carry_in = 1'b1;
+      subtrahend = SPAN_W'(local_turn);
+      round_in   = 1'b0;
     end else begin
-      operand  = ~SPAN_W'(correction);
-      carry_in = !round_up;
+      subtrahend = SPAN_W'(correction);
+      round_in   = round_up;
     end
   end
 
-  assign low_sum = {1'b0, span[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+  assign low_diff = {1'b0, span[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]} - (LOW_W + 1)'(round_in);
 
   // Ask for K, then for L x K in the cycle that K returns
   always_comb begin
@@ -116,8 +122,11 @@ module swr_rtt_calc
       case (state)
         ST_IDLE: begin
           if (offer_valid) begin
-            state <= ST_TAKE;
+            state <= ST_HOLD;
           end
+        end
+        ST_HOLD: begin
+          state <= ST_TAKE;
         end
         ST_TAKE: begin
           state <= start ? ST_SPAN_LOW : ST_IDLE;
@@ -159,22 +168,26 @@ module swr_rtt_calc
   always_ff @(posedge clk) begin
     case (state)
       ST_IDLE: begin
-        span <= SPAN_W'(peer_now);
+        {borrow, span[LOW_W-1:0]} <= peer_low;
+      end
+      ST_HOLD: begin
+        span[SPAN_W-1:LOW_W] <= HIGH_W'(peer_high);
+        {borrow, local_turn[LOW_W-1:0]} <= local_low;
       end
       ST_TAKE: begin
-        local_turn <= local_now;
+        local_turn[TS_W-1:LOW_W] <= local_high;
         cfo <= cfo_hz;
       end
       ST_SPAN_LOW: begin
-        {carry, span[LOW_W-1:0]} <= low_sum;
+        {borrow, span[LOW_W-1:0]} <= low_diff;
       end
       ST_CORR_WAIT: begin
         if (mult.rsp_valid) begin
-          {carry, span[LOW_W-1:0]} <= low_sum;
+          {borrow, span[LOW_W-1:0]} <= low_diff;
         end
       end
       ST_SPAN_HIGH, ST_CORR_HIGH: begin
-        span[SPAN_W-1:LOW_W] <= span[SPAN_W-1:LOW_W] + operand[SPAN_W-1:LOW_W] + HIGH_W'(carry);
+        span[SPAN_W-1:LOW_W] <= span[SPAN_W-1:LOW_W] - subtrahend[SPAN_W-1:LOW_W] - HIGH_W'(borrow);
       end
       default: begin
       end

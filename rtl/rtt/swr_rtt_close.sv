@@ -61,6 +61,7 @@ module swr_rtt_close
     ST_MULT_REQ,
     ST_MULT_LOW,
     ST_MULT_HIGH,
+    ST_VAR_CHECK,
     ST_VAR_REQ,
     ST_MEAN_PREP,
     ST_VAR_WAIT,
@@ -84,6 +85,8 @@ module swr_rtt_close
   logic valid;
   logic saturated_q;
   logic carry;
+  logic divide_signed;
+  logic [2*COUNT_W-1:0] divisor;
 
   logic signed [RTT_W-1:0] minimum;
   logic [RTT_W-1:0] deviation;
@@ -99,25 +102,32 @@ module swr_rtt_close
   logic [INDEX_W-1:0] last_index;
   logic first;
   logic saturated;
+  logic [2*COUNT_W-1:0] used_squared;
 
   assign trim_product = stored * trim_frac;
   assign left = $signed({2'b00, stored}) - $signed({1'b0, trim, 1'b0});
   assign last_index = INDEX_W'(stored - 1'b1) - trim;
   assign first = (index == trim);
   assign saturated = (acc[ACC_W-1:VAR_W] != '0);
+  assign used_squared = used * used;
 
-  // Take each product into the accumulator in two halves, with the carry between them
+  // Add or subtract each product in two halves, with the carry or borrow between them
   /* verilator lint_off UNUSEDSIGNAL */  // the products used are under 2^58
   logic [2*MULT_AW-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ACC_W-1:0] operand;
   logic subtract;
   logic [LOW_W:0] low_sum;
+  logic [HIGH_W-1:0] high_sum;
 
   assign product = {mult.r1, mult.r0};
+  assign operand = product[ACC_W-1:0];
   assign subtract = (op == OP_SUM_SQUARE);
-  assign operand = product[ACC_W-1:0] ^ {ACC_W{subtract}};
-  assign low_sum = {1'b0, acc[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(subtract);
+  assign low_sum = subtract ? {1'b0, acc[LOW_W-1:0]} - {1'b0, operand[LOW_W-1:0]} :
+      {1'b0, acc[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]};
+  assign high_sum = subtract ?
+      acc[ACC_W-1:LOW_W] - operand[ACC_W-1:LOW_W] - HIGH_W'(carry) :
+      acc[ACC_W-1:LOW_W] + operand[ACC_W-1:LOW_W] + HIGH_W'(carry);
 
   // Bias the sum by m/2 away from zero for the rounded mean
   logic signed [SUM_W+MEAN_FRAC_W-1:0] scaled_sum;
@@ -167,15 +177,18 @@ module swr_rtt_close
         end
         ST_MULT_HIGH: begin
           if (op == OP_SUM_SQUARE) begin
-            state <= ST_VAR_REQ;
+            state <= ST_VAR_CHECK;
           end else if (op == OP_SQUARE && index != last_index) begin
             state <= ST_READ;
           end else begin
             state <= ST_MULT_REQ;
           end
         end
+        ST_VAR_CHECK: begin
+          state <= ST_VAR_REQ;
+        end
         ST_VAR_REQ: begin
-          if (saturated || div.req_ready) begin
+          if (saturated_q || div.req_ready) begin
             state <= ST_MEAN_PREP;
           end
         end
@@ -209,11 +222,16 @@ module swr_rtt_close
   // Accumulate and divide
   always_ff @(posedge clk) begin
     case (state)
+      // Clear the statistics, which an invalid or aborted summary reports as 0
       ST_IDLE: begin
         if (start) begin
-          slot  <= start_slot;
+          slot <= start_slot;
           valid <= 1'b0;
-          used  <= '0;
+          used <= '0;
+          minimum <= '0;
+          sum <= '0;
+          dev_sum <= '0;
+          acc <= '0;
         end
       end
       ST_TRIM: begin
@@ -226,15 +244,12 @@ module swr_rtt_close
 
       // Keep the first value as the minimum, square the deviation of the others
       ST_FETCH: begin
+        sum <= sum + SUM_W'(rd_data);
         if (first) begin
           minimum <= rd_data;
-          sum <= SUM_W'(rd_data);
-          dev_sum <= '0;
-          acc <= '0;
           op <= OP_SQUARE;
           index <= index + 1'b1;
         end else begin
-          sum <= sum + SUM_W'(rd_data);
           deviation <= RTT_W'(rd_data - minimum);
         end
       end
@@ -254,7 +269,7 @@ module swr_rtt_close
         end
       end
       ST_MULT_HIGH: begin
-        acc[ACC_W-1:LOW_W] <= acc[ACC_W-1:LOW_W] + operand[ACC_W-1:LOW_W] + HIGH_W'(carry);
+        acc[ACC_W-1:LOW_W] <= high_sum;
         if (op == OP_SQUARE && index != last_index) begin
           index <= index + 1'b1;
         end else if (op == OP_SQUARE) begin
@@ -265,10 +280,14 @@ module swr_rtt_close
       end
 
       // Divide m x sum of squares minus the squared sum by m^2 unless it saturates
-      ST_VAR_REQ: begin
+      ST_VAR_CHECK: begin
         saturated_q <= saturated;
+        divide_signed <= 1'b0;
+        divisor <= used_squared;
       end
       ST_MEAN_PREP: begin
+        divide_signed <= 1'b1;
+        divisor <= (2 * COUNT_W)'(used);
         if (sum < 0) begin
           acc <= ACC_W'(scaled_sum - half_used);
         end else begin
@@ -295,29 +314,27 @@ module swr_rtt_close
     endcase
   end
 
-  // Request the multiplier
+  // Request the multiplier, a square or m x sum of squares
+  logic [DEV_SUM_W-1:0] root;
+
+  assign root = (op == OP_SUM_SQUARE) ? dev_sum : DEV_SUM_W'(deviation);
+
   always_comb begin
     mult.req_valid = (state == ST_MULT_REQ);
-    mult.a = MULT_AW'(deviation);
-    mult.b = MULT_BW'(deviation);
+    mult.a = MULT_AW'(root);
+    mult.b = MULT_BW'(root);
     if (op == OP_SCALE) begin
       mult.a = MULT_AW'(acc);
       mult.b = MULT_BW'(used);
-    end else if (op == OP_SUM_SQUARE) begin
-      mult.a = MULT_AW'(dev_sum);
-      mult.b = MULT_BW'(dev_sum);
     end
   end
   assign mult.req_signed = 1'b0;
 
-  // Request the divider, the variance unsigned and the mean signed
-  assign div.req_valid = (state == ST_VAR_REQ && !saturated) || (state == ST_MEAN_REQ);
-  assign div.req_signed = (state == ST_MEAN_REQ);
+  // Request the divider from registers, the variance unsigned and the mean signed
+  assign div.req_valid = (state == ST_VAR_REQ && !saturated_q) || (state == ST_MEAN_REQ);
+  assign div.req_signed = divide_signed;
   assign div.a = acc[DIV_AW-1:0];
-  logic [2*COUNT_W-1:0] used_squared;
-
-  assign used_squared = used * used;
-  assign div.b = (state == ST_MEAN_REQ) ? DIV_BW'(used) : DIV_BW'(used_squared);
+  assign div.b = DIV_BW'(divisor);
 
   // Build the summary record
   summary_rec_t record;
@@ -336,11 +353,9 @@ module swr_rtt_close
     record.n_dropped = dropped;
     record.n_stored = stored;
     record.n_used = aborted ? '0 : used;
-    if (valid) begin
-      record.rtt_mean = acc[MEAN_W-1:0];
-      record.rtt_min = 32'(minimum);
-      record.variance = variance;
-    end
+    record.rtt_mean = acc[MEAN_W-1:0];
+    record.rtt_min = 32'(minimum);
+    record.variance = variance;
     record.burst_seq = burst_seq;
   end
 

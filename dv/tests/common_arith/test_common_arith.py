@@ -38,11 +38,14 @@ async def reset(dut):
     dut.rst_n.value = 1
 
 
-async def divider_client(dut, port, rng, count, results):
-    for _ in range(count):
-        is_signed = rng.random() < 0.5
-        a = rng.getrandbits(rng.choice([8, 20, 48]))
-        b = rng.getrandbits(rng.choice([4, 16, 32])) if rng.random() > 0.05 else 0
+async def divider_client(dut, port, rng, count, results, cases=None):
+    for index in range(count if cases is None else len(cases)):
+        if cases is not None:
+            a, b, is_signed = cases[index]
+        else:
+            is_signed = rng.random() < 0.5
+            a = rng.getrandbits(rng.choice([8, 20, 48]))
+            b = rng.getrandbits(rng.choice([4, 16, 32])) if rng.random() > 0.05 else 0
         await FallingEdge(dut.clk)
         getattr(dut, f"{port}_valid").value = 1
         getattr(dut, f"{port}_signed").value = int(is_signed)
@@ -77,6 +80,20 @@ async def divider_shared(dut):
     await first
     await second
     dut._log.info("divisions checked: %s", results)
+
+
+@cocotb.test()
+async def divider_signed_edges(dut):
+    """Signed operands at the edges: most negative, -1, and low halves of zero."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await reset(dut)
+    cases = []
+    for a in (-(1 << 24), -(1 << 47), -(3 << 30), -1, (1 << 47) - 1, -(1 << 24) - 1):
+        for b in (-(1 << 16), -(1 << 31), -(5 << 16), -1, 7, (1 << 31) - 1):
+            cases.append((a & MASK48, b & 0xFFFFFFFF, True))
+    results = {"div0": 0}
+    await divider_client(dut, "div0", None, 0, results, cases)
+    dut._log.info("%d signed edge divisions checked", results["div0"])
 
 
 @cocotb.test()
