@@ -205,9 +205,8 @@ with its reason. Failing tests stay in the suite and are listed in
      - One round of RTL fixes cleared the IFFT twiddle multipliers, the
        matcher's timeout sweep and the refinement's strongest-path compare.
        Still failing: the matcher's stage-2 decision, the refinement's
-       calibration product and parabola terms, the divider's sign bit, the
-       CIR squarer in AP-lite, the ingest's taper cosine and small paths in
-       the time base, host and averaging. Results moved by up to 100 ps
+       calibration product and parabola terms, the CIR squarer in AP-lite,
+       the ingest's taper cosine and small paths in the time base and host. Results moved by up to 100 ps
        between runs of the same RTL. Layout of each unit alone met timing
        (``make pnr``), but layout of the whole block has not been run.
    * - Layout of the whole block, the equivalence check of routed netlists and

@@ -136,11 +136,11 @@ Exchanges
 ^^^^^^^^^
 
 The RTT engine takes one exchange at a time. When it is idle and
-``xchg_in.valid`` is high, it takes the peer interval t4 - t1 and raises
-``xchg_in.ready`` in the next cycle, so a transfer takes at least two
-cycles. The source must therefore hold the exchange steady from the cycle
-that ``xchg_in.valid`` rises until the transfer, as the valid/ready rule
-requires. The exchange names its burst by ``session`` and ``avg_slot``.
+``xchg_in.valid`` is high, it forms the intervals t4 - t1 and t3 - t2 over
+the next cycles and raises ``xchg_in.ready`` two cycles later, so a
+transfer takes at least three cycles. The source must therefore hold the
+exchange steady from the cycle that ``xchg_in.valid`` rises until the
+transfer, as the valid/ready rule requires. The exchange names its burst by ``session`` and ``avg_slot``.
 What happens to it depends on that slot, sampled in the cycle of the
 transfer.
 
@@ -343,12 +343,13 @@ stored as usual and counts in ``n_stored``.
 Timing
 ~~~~~~
 
-The RTT engine takes 107 cycles per exchange while the multiplier is free,
-most of it in the two multiplications, and the insertion never holds it up
-for longer than that. From ``OUT_BURST_END`` to the summary, the close of a
+The RTT engine takes 110 cycles per exchange while the multiplier is free,
+and up to 114 when its products are negative, most of it in the two
+multiplications. The insertion of one value takes less than that, so it
+never holds the engine up. From ``OUT_BURST_END`` to the summary, the close of a
 burst of n stored values with m used takes at most n + 60 m + 230 cycles
-when the divider and the host do not hold it up (1,889 cycles for 32
-values and 269 for 2 in the unit test). The engines share the
+when the divider and the host do not hold it up (1,923 cycles for 32
+values and 273 for 2 in the unit test). The engines share the
 multiplier. The RTT engine goes first when both ask, and in the cycle that
 an answer arrives only the engine that owns it may ask, so the RTT engine
 chains its second product and the close engine reads its answer over two

@@ -21,6 +21,8 @@ module swr_rtt_avg_chk
     input logic         xin_ready,
     input avg_xchg_t    xin_data,
     input logic         calc_busy,
+    input logic         xin_take,
+    input logic         calc_accept,
     input logic [2:0]   calc_slot,
     input logic         chain_request,
     input logic         mult_req_ready,
@@ -67,6 +69,10 @@ module swr_rtt_avg_chk
   // Take one exchange at a time
   a_busy_not_ready :
   assert property (calc_busy |-> !xin_ready);
+
+  // Never count a transfer and a finished RTT in one cycle, as they share one counter update
+  a_one_count_source :
+  assert property (!(xin_take && calc_accept));
 
   // Expect the exchange held steady from the cycle its peer interval is taken
   a_exchange_held :
@@ -125,6 +131,8 @@ bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
     .xin_ready      (xchg_in.ready),
     .xin_data       (xchg_in.data),
     .calc_busy      (calc_busy),
+    .xin_take       (take),
+    .calc_accept    (calc_accept),
     .calc_slot      (calc_slot),
     .chain_request  (calc_mult.req_valid && calc_mult.rsp_valid),
     .mult_req_ready (calc_mult.req_ready),

@@ -244,6 +244,13 @@ module swr_rtt_avg
 
   assign insert_start = store && calc_accept;
 
+  // Drop at the transfer or when the RTT is ready, never both in one cycle
+  logic drop;
+  logic [SLOT_IDX_W-1:0] drop_slot;
+
+  assign drop = (take && known && !compute) || (calc_accept && !store);
+  assign drop_slot = calc_accept ? calc_slot : incoming.avg_slot;
+
   swr_rtt_insert #(
       .RTT_W(RTT_W)
   ) u_insert (
@@ -395,17 +402,12 @@ module swr_rtt_avg
       end
     end
 
-    // Count exchanges that leave no value
-    if (take && known && !compute) begin
-      slot_d[incoming.avg_slot].dropped = bump(slot_q[incoming.avg_slot].dropped);
+    // Count stored values, and exchanges that leave no value
+    if (store && calc_accept) begin
+      slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
     end
-
-    if (calc_accept) begin
-      if (store) begin
-        slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
-      end else begin
-        slot_d[calc_slot].dropped = bump(slot_q[calc_slot].dropped);
-      end
+    if (drop) begin
+      slot_d[drop_slot].dropped = bump(slot_q[drop_slot].dropped);
     end
 
     if (close_start) begin
