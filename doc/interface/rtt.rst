@@ -137,12 +137,12 @@ Exchanges
 
 The RTT engine takes one exchange at a time. When it is idle and
 ``xchg_in.valid`` is high, it forms the intervals t4 - t1 and t3 - t2 over
-the next cycles and raises ``xchg_in.ready`` two cycles later, so a
-transfer takes at least three cycles. The source must therefore hold the
-exchange steady from the cycle that ``xchg_in.valid`` rises until the
-transfer, as the valid/ready rule requires. The exchange names its burst by ``session`` and ``avg_slot``.
-What happens to it depends on that slot, sampled in the cycle of the
-transfer.
+the next cycles and raises ``xchg_in.ready`` two cycles later, so a transfer
+takes at least three cycles. The source must therefore hold the exchange
+steady from the cycle that ``xchg_in.valid`` rises until the transfer, as
+the valid/ready rule requires. The exchange names its burst by ``session``
+and ``avg_slot``. What happens to it depends on that slot, sampled in the
+cycle of the transfer.
 
 .. list-table::
    :header-rows: 1
@@ -313,8 +313,8 @@ its record, and gives ``OUT_BURST_END`` only after every exchange of the
 burst has retired. Because the close waits for the RTT engine and the
 insertion as above, a burst summary always follows every exchange record of
 its burst, and a slot is free again only after its summary has been
-accepted, so no value can land in a slot that another burst has claimed. Summaries
-of different bursts leave in the order their closes start.
+accepted, so no value can land in a slot that another burst has claimed.
+Summaries of different bursts leave in the order their closes start.
 
 Abort
 ~~~~~
@@ -346,22 +346,22 @@ Timing
 The RTT engine takes 110 cycles per exchange while the multiplier is free,
 and up to 114 when its products are negative, most of it in the two
 multiplications. The insertion of one value takes less than that, so it
-never holds the engine up. From ``OUT_BURST_END`` to the summary, the close of a
-burst of n stored values with m used takes at most n + 60 m + 230 cycles
-when the divider and the host do not hold it up (1,923 cycles for 32
-values and 273 for 2 in the unit test). The engines share the
-multiplier. The RTT engine goes first when both ask, and in the cycle that
-an answer arrives only the engine that owns it may ask, so the RTT engine
-chains its second product and the close engine reads its answer over two
-cycles. The RAM port serves the insertion first, and the close engine's read
-waits while an insertion runs.
+never holds the engine up. From ``OUT_BURST_END`` to the summary, the close
+of a burst of n stored values with m used takes at most n + 60 m + 230
+cycles when the divider and the host do not hold it up (1,923 cycles for 32
+values and 273 for 2 in the unit test). The engines share the multiplier.
+The RTT engine goes first when both ask, and in the cycle that an answer
+arrives only the engine that owns it may ask, so the RTT engine chains its
+second product and the close engine reads its answer over two cycles. The
+RAM port serves the insertion first, and the close engine's read waits while
+an insertion runs.
 
 Reset
 ~~~~~
 
 Reset clears every slot to free, the counters, the drain count, the RTT
-engine, the insertion and the close engine. Stored values and bursts in progress are forgotten
-and give no summary. The RAM contents are not reset and are not read before
-they are written again. While ``rst_n`` is low, ``avg_claim_ready``,
-``xchg_in.ready`` and ``summary.valid`` are low. From the first cycle after
-reset a claim is accepted.
+engine, the insertion and the close engine. Stored values and bursts in
+progress are forgotten and give no summary. The RAM contents are not reset
+and are not read before they are written again. While ``rst_n`` is low,
+``avg_claim_ready``, ``xchg_in.ready`` and ``summary.valid`` are low. From
+the first cycle after reset a claim is accepted.
