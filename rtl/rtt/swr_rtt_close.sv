@@ -24,9 +24,9 @@ module swr_rtt_close
     output logic                  done,
 
     // Fields of the slot being closed, steady while it closes
-    input logic                 aborted,
-    input session_t             session,
-    input logic     [     15:0] burst_seq,
+    input logic                   aborted,
+    input session_t               session,
+    input logic     [       15:0] burst_seq,
     input logic     [COUNT_W-1:0] stored,
     input logic     [COUNT_W-1:0] dropped,
 
@@ -342,7 +342,7 @@ module swr_rtt_close
   logic [VAR_W-1:0] variance;
 
   assign exchanges = {1'b0, stored} + {1'b0, dropped};
-  assign variance = VAR_W'({dev_sum, sum});
+  assign variance  = VAR_W'({dev_sum, sum});
 
   always_comb begin
     record = '0;

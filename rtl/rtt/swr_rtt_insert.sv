@@ -39,7 +39,7 @@ module swr_rtt_insert
   logic signed [RTT_W-1:0] value;
   logic larger;
 
-  assign busy = (state != ST_IDLE);
+  assign busy   = (state != ST_IDLE);
   assign larger = ram_rdata > value;
 
   // Read an entry, then write it one place up or put the value above it
