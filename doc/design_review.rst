@@ -204,3 +204,16 @@ known-issues list in the verification guide says so.
      - ``make synth``: 31,498 cells, 3,741 register bits and 70.9 kbit in
        AP-full; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
        78.6 dB at 64 points
+   * - With the values sorted by insertion in the burst slot's RAM, the
+       last report completes a burst's last exchange and the close starts in
+       the next cycle while that value is still in the multiplier and the
+       insertion. The summary counts three values of four, and the freed
+       slot can take the late value for another session.
+     - high
+     - The close follows the burst's values on the same in-order path,
+       behind its last value, so it starts only after that value has been
+       inserted. The slot is freed only after its summary record has been
+       accepted.
+     - ``rtt_unit`` burst whose last report arrives last, with a new burst
+       claiming the freed slot at once, against the model; sixteen
+       exchanges back to back

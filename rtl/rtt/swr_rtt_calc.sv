@@ -10,61 +10,109 @@ module swr_rtt_calc
     input logic clk,
     input logic rst_n,
 
-    input logic                    start,
-    input ts_t                     t1,
-    input ts_t                     t2,
-    input ts_t                     t3,
-    input ts_t                     t4,
-    input logic signed [CFO_W-1:0] cfo_hz,
-    input logic        [     31:0] recip,
+    // Exchange offered by the matcher, taken while ready is high
+    input  logic                    offer_valid,
+    input  ts_t                     t1,
+    input  ts_t                     t2,
+    input  ts_t                     t3,
+    input  ts_t                     t4,
+    input  logic signed [CFO_W-1:0] cfo_hz,
+    input  logic        [     31:0] recip,
+    output logic                    ready,
+    input  logic                    start,
 
+    // Result, held until accepted
     output logic                    busy,
     output logic                    done,
+    input  logic                    accept,
     output logic signed [RTT_W-1:0] rtt,
     output logic                    in_range,
 
     swr_arith_if.client mult
 );
 
-  // Name the interval, correction and result widths
-  localparam int unsigned SPAN_W = TS_W + 1;
-  localparam int unsigned CORR_W = 2 * MULT_AW - 63;
-  localparam int unsigned RESULT_W = CORR_W + 1;
+  // Name the interval and product bit positions
+  localparam int unsigned SPAN_W = TS_W + 2;
+  localparam int unsigned PRODUCT_TOP = MULT_AW + MULT_BW - 1;
+  localparam int unsigned SIGN_BIT = PRODUCT_TOP - MULT_AW;
+  localparam int unsigned CORR_LSB = 63 - MULT_AW;
   localparam int unsigned ROUND_BIT = 62 - MULT_AW;
+  localparam int unsigned CORR_W = SIGN_BIT - CORR_LSB + 1;
+  localparam int unsigned LOW_W = SPAN_W / 2;
+  localparam int unsigned HIGH_W = SPAN_W - LOW_W;
+  localparam int unsigned STAMP_HIGH_W = TS_W - LOW_W;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
-    ST_DIFF,
+    ST_HOLD,
+    ST_TAKE,
+    ST_SPAN_LOW,
+    ST_SPAN_HIGH,
     ST_RATIO_REQ,
     ST_RATIO_WAIT,
-    ST_CORR_REQ,
     ST_CORR_WAIT,
-    ST_SUM,
+    ST_CORR_HIGH,
     ST_DONE
   } state_e;
 
   state_e state;
-  ts_t stamp1;
-  ts_t stamp2;
-  ts_t stamp3;
-  ts_t stamp4;
-  logic signed [TS_W-1:0] peer;
-  logic signed [TS_W-1:0] local_turn;
   logic signed [SPAN_W-1:0] span;
-  logic [MULT_AW-1:0] mult_a;
-  logic [MULT_BW-1:0] mult_b;
+  logic signed [TS_W-1:0] local_turn;
+  logic signed [CFO_W-1:0] cfo;
+  logic [LOW_W:0] peer_low;
+  logic signed [STAMP_HIGH_W-1:0] peer_high;
+  logic [LOW_W:0] local_low;
+  logic [STAMP_HIGH_W-1:0] local_high;
   logic signed [CORR_W-1:0] correction;
   logic round_up;
-  logic signed [RESULT_W-1:0] result;
+  logic [SPAN_W-1:0] subtrahend;
+  logic round_in;
+  logic borrow;
+  logic [LOW_W:0] low_diff;
 
-  assign busy = (state != ST_IDLE);
+  assign ready = rst_n && (state == ST_TAKE);
+  assign busy = (state != ST_IDLE) && (state != ST_TAKE);
   assign done = (state == ST_DONE);
 
-  // Drive the multiplier from registers
-  assign mult.req_valid = (state == ST_RATIO_REQ) || (state == ST_CORR_REQ);
+  // Take both intervals modulo 2^48 in halves over the cycles before the transfer
+  assign peer_low = {1'b0, t4[LOW_W-1:0]} - {1'b0, t1[LOW_W-1:0]};
+  assign peer_high = t4[TS_W-1:LOW_W] - t1[TS_W-1:LOW_W] - STAMP_HIGH_W'(borrow);
+  assign local_low = {1'b0, t3[LOW_W-1:0]} - {1'b0, t2[LOW_W-1:0]};
+  assign local_high = t3[TS_W-1:LOW_W] - t2[TS_W-1:LOW_W] - STAMP_HIGH_W'(borrow);
+
+  // Bits 103:63 of the second product, whose sign is bit 103 because abs(L x K) < 2^102
+  assign correction = mult.r1[SIGN_BIT:CORR_LSB];
+  assign round_up = mult.r1[ROUND_BIT];
+
+  // Subtract L, then C and its rounding bit, from the span in two halves with the borrow between
+  // them, which keeps each subtraction short. The product holds through the second half.
+  always_comb begin
+    if (state == ST_SPAN_LOW || state == ST_SPAN_HIGH) begin
+      subtrahend = SPAN_W'(local_turn);
+      round_in   = 1'b0;
+    end else begin
+      subtrahend = SPAN_W'(correction);
+      round_in   = round_up;
+    end
+  end
+
+  assign low_diff = {1'b0, span[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]} - (LOW_W + 1)'(round_in);
+
+  // Ask for K, then for L x K in the cycle that K returns
+  always_comb begin
+    mult.req_valid = 1'b0;
+    mult.a = MULT_AW'(cfo);
+    mult.b = MULT_BW'({1'b0, recip});
+    if (state == ST_RATIO_REQ) begin
+      mult.req_valid = 1'b1;
+    end
+    if (state == ST_RATIO_WAIT) begin
+      mult.req_valid = mult.rsp_valid;
+      mult.a = mult.r0;
+      mult.b = MULT_BW'(local_turn);
+    end
+  end
   assign mult.req_signed = 1'b1;
-  assign mult.a = mult_a;
-  assign mult.b = mult_b;
 
   // Sequence one exchange
   always_ff @(posedge clk) begin
@@ -73,11 +121,20 @@ module swr_rtt_calc
     end else begin
       case (state)
         ST_IDLE: begin
-          if (start) begin
-            state <= ST_DIFF;
+          if (offer_valid) begin
+            state <= ST_HOLD;
           end
         end
-        ST_DIFF: begin
+        ST_HOLD: begin
+          state <= ST_TAKE;
+        end
+        ST_TAKE: begin
+          state <= start ? ST_SPAN_LOW : ST_IDLE;
+        end
+        ST_SPAN_LOW: begin
+          state <= ST_SPAN_HIGH;
+        end
+        ST_SPAN_HIGH: begin
           state <= ST_RATIO_REQ;
         end
         ST_RATIO_REQ: begin
@@ -87,68 +144,57 @@ module swr_rtt_calc
         end
         ST_RATIO_WAIT: begin
           if (mult.rsp_valid) begin
-            state <= ST_CORR_REQ;
-          end
-        end
-        ST_CORR_REQ: begin
-          if (mult.req_ready) begin
             state <= ST_CORR_WAIT;
           end
         end
         ST_CORR_WAIT: begin
           if (mult.rsp_valid) begin
-            state <= ST_SUM;
+            state <= ST_CORR_HIGH;
           end
         end
-        ST_SUM: begin
+        ST_CORR_HIGH: begin
           state <= ST_DONE;
         end
         default: begin
-          state <= ST_IDLE;
+          if (accept) begin
+            state <= ST_IDLE;
+          end
         end
       endcase
     end
   end
 
-  // Compute the intervals, the ratio and the sum
+  // Form R = P - L - C in one register
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) begin
-      stamp1 <= t1;
-      stamp2 <= t2;
-      stamp3 <= t3;
-      stamp4 <= t4;
-      mult_a <= MULT_AW'(cfo_hz);
-      mult_b <= MULT_BW'({1'b0, recip});
-    end
-
-    // Take both intervals modulo 2^48
-    if (state == ST_DIFF) begin
-      peer <= stamp4 - stamp1;
-      local_turn <= stamp3 - stamp2;
-    end
-
-    if (state == ST_RATIO_REQ) begin
-      span <= SPAN_W'(peer) - SPAN_W'(local_turn);
-    end
-
-    // Multiply the local interval by the clock ratio next
-    if (state == ST_RATIO_WAIT && mult.rsp_valid) begin
-      mult_a <= mult.r0;
-      mult_b <= MULT_BW'(local_turn);
-    end
-
-    // Keep product bits 111:63 and round on bit 62
-    if (state == ST_CORR_WAIT && mult.rsp_valid) begin
-      correction <= mult.r1[MULT_AW-1:ROUND_BIT+1];
-      round_up   <= mult.r1[ROUND_BIT];
-    end
-
-    if (state == ST_SUM) begin
-      result <= RESULT_W'(span) - RESULT_W'(correction) - RESULT_W'({1'b0, round_up});
-    end
+    case (state)
+      ST_IDLE: begin
+        {borrow, span[LOW_W-1:0]} <= peer_low;
+      end
+      ST_HOLD: begin
+        span[SPAN_W-1:LOW_W] <= HIGH_W'(peer_high);
+        {borrow, local_turn[LOW_W-1:0]} <= local_low;
+      end
+      ST_TAKE: begin
+        local_turn[TS_W-1:LOW_W] <= local_high;
+        cfo <= cfo_hz;
+      end
+      ST_SPAN_LOW: begin
+        {borrow, span[LOW_W-1:0]} <= low_diff;
+      end
+      ST_CORR_WAIT: begin
+        if (mult.rsp_valid) begin
+          {borrow, span[LOW_W-1:0]} <= low_diff;
+        end
+      end
+      ST_SPAN_HIGH, ST_CORR_HIGH: begin
+        span[SPAN_W-1:LOW_W] <= span[SPAN_W-1:LOW_W] - subtrahend[SPAN_W-1:LOW_W] - HIGH_W'(borrow);
+      end
+      default: begin
+      end
+    endcase
   end
 
-  assign rtt = result[RTT_W-1:0];
-  assign in_range = (result[RESULT_W-1:RTT_W-1] == '0) || (result[RESULT_W-1:RTT_W-1] == '1);
+  assign rtt = span[RTT_W-1:0];
+  assign in_range = (span[SPAN_W-1:RTT_W-1] == '0) || (span[SPAN_W-1:RTT_W-1] == '1);
 
 endmodule
