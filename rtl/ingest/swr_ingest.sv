@@ -51,7 +51,6 @@ module swr_ingest
   localparam int unsigned ANGLE_W = 24;
   localparam int unsigned OP_W = 18;
   localparam int unsigned PROD_W = 2 * OP_W + 1;
-  localparam int unsigned BIN_TAG_W = IDX_W + 1;
 
   logic flush;
   logic walk_busy;
@@ -166,8 +165,6 @@ module swr_ingest
   logic [ANGLE_W-1:0] iss_phase;
   logic iss_flat;
   logic [ANGLE_W-1:0] iss_theta;
-  logic [IDX_W-1:0] iss_bin;
-  logic iss_last;
   logic rec_rd_en;
   logic [IDX_W-1:0] rec_rd_addr;
   logic [2*REC_SMP_W-1:0] rec_rd_data;
@@ -208,8 +205,6 @@ module swr_ingest
       .iss_phase       (iss_phase),
       .iss_flat        (iss_flat),
       .iss_theta       (iss_theta),
-      .iss_bin         (iss_bin),
-      .iss_last        (iss_last),
       .rec_rd_en       (rec_rd_en),
       .rec_rd_addr     (rec_rd_addr),
       .block_start     (block_start),
@@ -233,7 +228,6 @@ module swr_ingest
   logic signed [OP_W-1:0] mul_a_im;
   logic signed [OP_W-1:0] mul_b_re;
   logic signed [OP_W-1:0] mul_b_im;
-  logic [BIN_TAG_W-1:0] mul_tag;
   logic [TONE_W-1:0] input_peak;
 
   swr_ingest_coef u_coef (
@@ -249,27 +243,21 @@ module swr_ingest
       .iss_phase  (iss_phase),
       .iss_flat   (iss_flat),
       .iss_theta  (iss_theta),
-      .iss_bin    (iss_bin),
-      .iss_last   (iss_last),
       .rec_data   (rec_rd_data),
       .mul_valid  (mul_valid),
       .mul_a_re   (mul_a_re),
       .mul_a_im   (mul_a_im),
       .mul_b_re   (mul_b_re),
       .mul_b_im   (mul_b_im),
-      .mul_tag    (mul_tag),
       .input_peak (input_peak)
   );
 
   // Complex multiplier, lent during the fit
   logic prod_valid;
-  logic [BIN_TAG_W-1:0] prod_tag;
   logic signed [PROD_W-1:0] prod_re;
   logic signed [PROD_W-1:0] prod_im;
 
-  swr_ingest_cmul #(
-      .TAG_W(BIN_TAG_W)
-  ) u_cmul (
+  swr_ingest_cmul u_cmul (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
@@ -279,9 +267,7 @@ module swr_ingest
       .own_a_im     (mul_a_im),
       .own_b_re     (mul_b_re),
       .own_b_im     (mul_b_im),
-      .own_tag      (mul_tag),
       .own_out_valid(prod_valid),
-      .own_out_tag  (prod_tag),
       .prod_re      (prod_re),
       .prod_im      (prod_im),
       .lend         (cmul)
@@ -297,7 +283,6 @@ module swr_ingest
       .prod_valid   (prod_valid),
       .prod_re      (prod_re),
       .prod_im      (prod_im),
-      .prod_tag     (prod_tag),
       .block_start  (block_start),
       .block_info   (block_info),
       .blk_sat_valid(blk_sat_valid),

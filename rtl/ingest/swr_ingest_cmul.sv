@@ -1,7 +1,6 @@
 // Complex multiplier shared with the fit
 
 module swr_ingest_cmul #(
-    parameter  int unsigned TAG_W  = 16,
     localparam int unsigned OP_W   = 18,
     localparam int unsigned PROD_W = 2 * OP_W + 1
 ) (
@@ -15,10 +14,8 @@ module swr_ingest_cmul #(
     input logic signed [ OP_W-1:0] own_a_im,
     input logic signed [ OP_W-1:0] own_b_re,
     input logic signed [ OP_W-1:0] own_b_im,
-    input logic        [TAG_W-1:0] own_tag,
 
     output logic                     own_out_valid,
-    output logic        [ TAG_W-1:0] own_out_tag,
     output logic signed [PROD_W-1:0] prod_re,
     output logic signed [PROD_W-1:0] prod_im,
 
@@ -29,7 +26,6 @@ module swr_ingest_cmul #(
 
   logic [2:0] valid_pipe;
   logic [2:0] lent_pipe;
-  logic [TAG_W-1:0] tag_pipe[3];
   localparam int unsigned LOW_W = OP_W / 2;
   localparam int unsigned HIGH_W = OP_W - LOW_W;
   localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
@@ -77,12 +73,6 @@ module swr_ingest_cmul #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    tag_pipe[0] <= own_tag;
-    tag_pipe[1] <= tag_pipe[0];
-    tag_pipe[2] <= tag_pipe[1];
-  end
-
   // Select the operands
   always_ff @(posedge clk) begin
     a_re <= grant ? lend.a_re : own_a_re;
@@ -106,7 +96,6 @@ module swr_ingest_cmul #(
   end
 
   assign own_out_valid = valid_pipe[2] && !lent_pipe[2];
-  assign own_out_tag = tag_pipe[2];
   assign lend.grant = grant;
   assign lend.out_valid = valid_pipe[2] && lent_pipe[2];
   assign lend.p_re = prod_re;

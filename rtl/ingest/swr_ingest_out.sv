@@ -4,7 +4,6 @@ module swr_ingest_out
   import swr_pkg::*;
 #(
     localparam int unsigned PROD_W = 37,
-    localparam int unsigned BIN_TAG_W = IDX_W + 1,
     localparam int unsigned ENERGY_W = 36,
     localparam int unsigned RECORD_W = 2 * REC_SMP_W
 ) (
@@ -13,11 +12,10 @@ module swr_ingest_out
     input logic flush,
     input logic hold,
 
-    input logic                        iss_valid,
-    input logic                        prod_valid,
-    input logic signed [   PROD_W-1:0] prod_re,
-    input logic signed [   PROD_W-1:0] prod_im,
-    input logic        [BIN_TAG_W-1:0] prod_tag,
+    input logic                     iss_valid,
+    input logic                     prod_valid,
+    input logic signed [PROD_W-1:0] prod_re,
+    input logic signed [PROD_W-1:0] prod_im,
 
     input logic                   block_start,
     input blk_info_t              block_info,
@@ -44,16 +42,21 @@ module swr_ingest_out
     output logic                  chain_sat
 );
 
-  localparam int unsigned FIFO_DEPTH = 16;
+  // A bin is issued, then spends nine cycles in the coefficient stages, the
+  // multiplier and the rounding stage before it can leave; ten entries keep
+  // one bin per cycle moving while the IFFT takes them
+  localparam int unsigned FIFO_DEPTH = 10;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WIDE_W = PROD_W - 15;
   localparam int unsigned SQ_W = 2 * REC_SMP_W;
-  localparam int unsigned FIFO_W = 2 * TONE_W + 1;
+  localparam int unsigned FIFO_W = 2 * TONE_W;
   localparam logic signed [TONE_W-1:0] SAMPLE_MAX = TONE_W'(32767);
   localparam logic signed [REC_SMP_W-1:0] RECORD_MAX = REC_SMP_W'(2047);
 
   logic record_mode;
+  logic [IDX_W-1:0] last_index;
   assign record_mode = !block_info.zoom;
+  assign last_index  = IDX_W'((1 << block_info.log2n) - 1);
 
   // Round the product to 16 bits, clipping symmetrically
   function automatic logic [TONE_W:0] round_sample(logic signed [PROD_W-1:0] value);
@@ -88,8 +91,6 @@ module swr_ingest_out
   logic signed [TONE_W-1:0] y_re1;
   logic signed [TONE_W-1:0] y_im1;
   logic clip1;
-  logic [IDX_W-1:0] bin1;
-  logic last1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -103,8 +104,19 @@ module swr_ingest_out
     y_re1 <= rounded_re[TONE_W-1:0];
     y_im1 <= rounded_im[TONE_W-1:0];
     clip1 <= rounded_re[TONE_W] || rounded_im[TONE_W];
-    bin1  <= prod_tag[IDX_W-1:0];
-    last1 <= prod_tag[IDX_W];
+  end
+
+  // Count the block's samples, they arrive in bin order
+  logic [IDX_W-1:0] bin1;
+  logic last1;
+  assign last1 = (bin1 == last_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || block_start) begin
+      bin1 <= '0;
+    end else if (valid1) begin
+      bin1 <= bin1 + 1'b1;
+    end
   end
 
   // Write the record of the current chain
@@ -146,6 +158,7 @@ module swr_ingest_out
   logic [FIFO_W-1:0] fifo_data;
   logic head_last;
   logic out_fire;
+  logic [IDX_W-1:0] out_index;
 
   swr_fifo #(
       .WIDTH(FIFO_W),
@@ -156,14 +169,14 @@ module swr_ingest_out
       .flush    (flush),
       .in_valid (valid1),
       .in_ready (fifo_in_ready),
-      .in_data  ({last1, y_re1, y_im1}),
+      .in_data  ({y_re1, y_im1}),
       .out_valid(fifo_valid),
       .out_ready(out.ready && !hold),
       .out_data (fifo_data),
       .level    (fifo_level)
   );
 
-  assign head_last = fifo_data[FIFO_W-1];
+  assign head_last = (out_index == last_index);
   assign out.valid = fifo_valid && !hold && !(head_last && !blk_sat_valid);
   assign out.re = fifo_data[2*TONE_W-1:TONE_W];
   assign out.im = fifo_data[TONE_W-1:0];
@@ -172,7 +185,6 @@ module swr_ingest_out
 
   // Count samples in flight against the FIFO space
   logic [CREDIT_W-1:0] in_flight;
-  logic [IDX_W-1:0] out_index;
   logic [TONE_W-1:0] peak;
   logic clip_seen;
 

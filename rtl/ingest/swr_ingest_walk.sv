@@ -37,8 +37,6 @@ module swr_ingest_walk
     output logic [ANGLE_W-1:0] iss_phase,
     output logic               iss_flat,
     output logic [ANGLE_W-1:0] iss_theta,
-    output logic [  IDX_W-1:0] iss_bin,
-    output logic               iss_last,
     output logic               rec_rd_en,
     output logic [  IDX_W-1:0] rec_rd_addr,
 
@@ -199,8 +197,6 @@ module swr_ingest_walk
   assign iss_flat = zoom_issue || (taper == '0) ||
       ((taken >= COUNT_W'(taper)) && (taken < tail_start));
   assign iss_theta = theta;
-  assign iss_bin = bin;
-  assign iss_last = last_bin;
   assign rec_rd_en = zoom_issue;
   assign rec_rd_addr = bin;
 
@@ -421,27 +417,21 @@ module swr_ingest_walk
     end
   end
 
-  // Describe the block for the output stage
-  always_ff @(posedge clk) begin
-    if (state == ST_START) begin
-      block_info            <= '0;
-      block_info.tag        <= tag;
-      block_info.bw         <= bw;
-      block_info.tone_map   <= tone_map;
-      block_info.log2n      <= log2n;
-      block_info.chain      <= chain;
-      block_info.last_chain <= (chain == chains_m1);
-    end else if (state == ST_ZOOM_START) begin
-      block_info            <= '0;
-      block_info.tag        <= tag;
-      block_info.bw         <= bw;
-      block_info.tone_map   <= tone_map;
-      block_info.log2n      <= log2n;
-      block_info.chain      <= best_chain;
-      block_info.zoom       <= 1'b1;
-      block_info.zoom_pass  <= zoom_pass;
-      block_info.last_chain <= 1'b1;
-    end
+  // Describe the block for the output stage, fields change only between blocks
+  logic zoom;
+  assign zoom = (state == ST_ZOOM_IDLE) || (state == ST_ZOOM_START) ||
+      (state == ST_ZOOM_WALK) || (state == ST_ZOOM_WAIT) || (state == ST_FIT);
+
+  always_comb begin
+    block_info            = '0;
+    block_info.tag        = tag;
+    block_info.bw         = bw;
+    block_info.tone_map   = tone_map;
+    block_info.log2n      = log2n;
+    block_info.chain      = zoom ? best_chain : chain;
+    block_info.zoom       = zoom;
+    block_info.zoom_pass  = zoom ? zoom_pass : '0;
+    block_info.last_chain = zoom || (chain == chains_m1);
   end
 
 endmodule
