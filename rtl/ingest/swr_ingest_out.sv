@@ -240,8 +240,7 @@ module swr_ingest_out
   logic [1:0] energy_last;
   logic signed [REC_SMP_W-1:0] rec_re2;
   logic signed [REC_SMP_W-1:0] rec_im2;
-  logic [SQ_W-1:0] square_re3;
-  logic [SQ_W-1:0] square_im3;
+  logic [SQ_W:0] square_sum3;
   logic [ENERGY_W-1:0] energy;
   logic energy_done;
   logic decided;
@@ -258,8 +257,7 @@ module swr_ingest_out
     energy_last <= {energy_last[0], last1};
     rec_re2     <= rec_re1;
     rec_im2     <= rec_im1;
-    square_re3  <= SQ_W'(rec_re2 * rec_re2);
-    square_im3  <= SQ_W'(rec_im2 * rec_im2);
+    square_sum3 <= (SQ_W + 1)'(SQ_W'(rec_re2 * rec_re2)) + (SQ_W + 1)'(SQ_W'(rec_im2 * rec_im2));
   end
 
   always_ff @(posedge clk) begin
@@ -267,7 +265,7 @@ module swr_ingest_out
       energy      <= '0;
       energy_done <= 1'b0;
     end else if (energy_valid[1]) begin
-      energy <= energy + ENERGY_W'(square_re3) + ENERGY_W'(square_im3);
+      energy <= energy + ENERGY_W'(square_sum3);
       if (energy_last[1]) begin
         energy_done <= 1'b1;
       end

@@ -99,7 +99,6 @@ module swr_ingest_walk
   logic [ANGLE_W-1:0] psi;
   logic [ANGLE_W-1:0] psi_step;
   logic [ANGLE_W-1:0] theta;
-  logic [ANGLE_W-1:0] theta_saved;
   logic [STEP_W-1:0] taper_step;
   logic [IDX_W-1:0] div_rem;
   logic [4:0] div_count;
@@ -394,7 +393,6 @@ module swr_ingest_walk
       psi         <= ANGLE_W'(0) - (toff_wide << 13);
       psi_step    <= toff_wide << (4'd14 - log2n);
       theta       <= ANGLE_W'(taper_step);
-      theta_saved <= '0;
     end else if (state == ST_ZOOM_START) begin
       psi      <= zoom_wide << 20;
       psi_step <= ANGLE_W'(0) - (zoom_wide << (5'd21 - 5'(log2n)));
@@ -402,17 +400,13 @@ module swr_ingest_walk
       psi <= psi + psi_step;
     end
 
-    // Move the taper angle by two steps per beat taken
+    // Move the taper angle by two steps per beat taken; it rests on the last
+    // rising angle through the flat tones, which is where the falling edge starts
     if (walk_issue && needs_beat && (taper != '0)) begin
       if (taken_next < COUNT_W'(taper)) begin
         theta <= theta + ANGLE_W'({taper_step, 1'b0});
-      end else if (taken_next == tail_start) begin
-        theta <= (taken_next == COUNT_W'(taper)) ? theta : theta_saved;
-      end else if (taken_next > tail_start) begin
+      end else if (taken >= tail_start) begin
         theta <= theta - ANGLE_W'({taper_step, 1'b0});
-      end
-      if (taken_next == COUNT_W'(taper)) begin
-        theta_saved <= theta;
       end
     end
   end
