@@ -99,6 +99,8 @@ module swr_ingest_walk
   logic [ANGLE_W-1:0] psi;
   logic [ANGLE_W-1:0] psi_step;
   logic [ANGLE_W-1:0] theta;
+  logic taper_rise;
+  logic taper_fall;
   logic [STEP_W-1:0] taper_step;
   logic [IDX_W-1:0] div_rem;
   logic [4:0] div_count;
@@ -393,6 +395,8 @@ module swr_ingest_walk
       psi         <= ANGLE_W'(0) - (toff_wide << 13);
       psi_step    <= toff_wide << (4'd14 - log2n);
       theta       <= ANGLE_W'(taper_step);
+      taper_rise  <= (COUNT_W'(taper) > COUNT_W'(1));
+      taper_fall  <= (tail_start == '0);
     end else if (state == ST_ZOOM_START) begin
       psi      <= zoom_wide << 20;
       psi_step <= ANGLE_W'(0) - (zoom_wide << (5'd21 - 5'(log2n)));
@@ -401,11 +405,15 @@ module swr_ingest_walk
     end
 
     // Move the taper angle by two steps per beat taken; it rests on the last
-    // rising angle through the flat tones, which is where the falling edge starts
-    if (walk_issue && needs_beat && (taper != '0)) begin
-      if (taken_next < COUNT_W'(taper)) begin
+    // rising angle through the flat tones, which is where the falling edge
+    // starts. The edge flags are set a beat ahead to keep the compares off
+    // the angle's path.
+    if (walk_issue && needs_beat) begin
+      taper_rise <= (taken_next + 1'b1 < COUNT_W'(taper));
+      taper_fall <= (taken_next >= tail_start);
+      if (taper_rise) begin
         theta <= theta + ANGLE_W'({taper_step, 1'b0});
-      end else if (taken >= tail_start) begin
+      end else if (taper_fall) begin
         theta <= theta - ANGLE_W'({taper_step, 1'b0});
       end
     end
