@@ -15,6 +15,8 @@ module swr_ingest_chk
     input logic             abort,
     input logic             backlog_push,
     input logic             backlog_ready,
+    input logic             backlog_valid,
+    input logic      [ 9:0] backlog_level,
     input logic             side_push,
     input logic             side_ready,
     input logic             fifo_push,
@@ -53,6 +55,12 @@ module swr_ingest_chk
 
   a_output_fifo_push :
   assert property (fifo_push |-> fifo_ready);
+
+  a_backlog_bound :
+  assert property (backlog_level <= 10'd517);
+
+  a_backlog_valid_level :
+  assert property (backlog_valid |-> backlog_level != '0);
 
   a_mark_queue_bound :
   assert property (mark_level <= 3'd4);
@@ -95,6 +103,8 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .abort        (abort),
     .backlog_push (backlog_push),
     .backlog_ready(backlog_ready),
+    .backlog_valid(backlog_valid),
+    .backlog_level(backlog_level),
     .side_push    (side_push),
     .side_ready   (side_ready),
     .fifo_push    (u_out.valid1),
