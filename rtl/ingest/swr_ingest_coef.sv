@@ -51,34 +51,46 @@ module swr_ingest_coef
   logic [7:0] coarse0;
   logic [8:0] fine_high0;
   logic [FINE_W-1:0] fine0;
-  logic [ROM_W-1:0] sin_base0;
-  logic [ROM_W-1:0] cos_base0;
   assign coarse0 = iss_phase[ANGLE_W-3-:8];
   assign fine_high0 = iss_phase[13:5];
   assign fine0 = FINE_W'({fine_high0, 1'b0}) + FINE_W'(fine_high0) + FINE_W'(fine_high0 >> 3) +
       FINE_W'(fine_high0 >> 6);
 
-  swr_ingest_sine_rom u_sin_rom (
-      .index(9'(coarse0)),
-      .value(sin_base0)
+  // Fold the coarse index into the first octant, past it the tables swap roles
+  logic [7:0] octant0;
+  logic [ROM_W-1:0] octant_sine0;
+  logic [ROM_W-1:0] octant_cosine0;
+  logic [ROM_W-1:0] sin_base0;
+  logic [ROM_W-1:0] cos_base0;
+  assign octant0 = coarse0[7] ? -coarse0 : coarse0;
+
+  swr_ingest_sine_rom u_phase_rom (
+      .index (octant0),
+      .sine  (octant_sine0),
+      .cosine(octant_cosine0)
   );
 
-  swr_ingest_sine_rom u_cos_rom (
-      .index(9'd256 - 9'(coarse0)),
-      .value(cos_base0)
-  );
+  assign sin_base0 = coarse0[7] ? octant_cosine0 : octant_sine0;
+  assign cos_base0 = coarse0[7] ? octant_sine0 : octant_cosine0;
 
   // Look up the coarse cosine of the taper angle, its sign is applied a stage later
   logic [1:0] taper_quadrant0;
   logic [7:0] taper_coarse0;
+  logic [7:0] taper_octant0;
+  logic [ROM_W-1:0] taper_sine0;
+  logic [ROM_W-1:0] taper_cosine0;
   logic [ROM_W-1:0] taper_rom0;
   assign taper_quadrant0 = iss_theta[ANGLE_W-1-:2];
-  assign taper_coarse0   = iss_theta[ANGLE_W-3-:8];
+  assign taper_coarse0 = iss_theta[ANGLE_W-3-:8];
+  assign taper_octant0 = taper_coarse0[7] ? -taper_coarse0 : taper_coarse0;
 
   swr_ingest_sine_rom u_taper_rom (
-      .index(taper_quadrant0[0] ? 9'(taper_coarse0) : 9'd256 - 9'(taper_coarse0)),
-      .value(taper_rom0)
+      .index (taper_octant0),
+      .sine  (taper_sine0),
+      .cosine(taper_cosine0)
   );
+
+  assign taper_rom0 = (taper_quadrant0[0] == taper_coarse0[7]) ? taper_cosine0 : taper_sine0;
 
   // Stage 1: table values and the operand
   logic zero1;
