@@ -100,10 +100,16 @@ module swr_ingest_admit
   logic [GAP_W-1:0] gap;
   logic chain_sat;
 
-  // Check every descriptor a cycle ahead, so admission only selects a flag
+  // Check the descriptors ahead of use, two maps per cycle, so admission only
+  // selects a flag
+  localparam int unsigned CHECKERS = 2;
+  localparam int unsigned ROUNDS = NUM_TONE_MAPS / CHECKERS;
+  localparam int unsigned ROUND_W = $clog2(ROUNDS);
+
   tone_map_cfg_t desc;
   logic [NUM_TONE_MAPS-1:0] map_bad_q;
   logic [NUM_TONE_MAPS-1:0] map_big_q;
+  logic [ROUND_W-1:0] check_round;
   logic map_bad;
   logic size_bad;
 
@@ -120,12 +126,16 @@ module swr_ingest_admit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      map_bad_q <= '1;
-      map_big_q <= '1;
+      check_round <= '0;
+      map_bad_q   <= '1;
+      map_big_q   <= '1;
     end else begin
-      for (int m = 0; m < NUM_TONE_MAPS; m++) begin
-        map_bad_q[m] <= descriptor_bad(cfg.map[m]);
-        map_big_q[m] <= (cfg.map[m].log2n > LOG2N_W'(LOG2N_MAX));
+      check_round <= check_round + 1'b1;
+      for (int half = 0; half < CHECKERS; half++) begin
+        map_bad_q[half*ROUNDS+int'(check_round)] <=
+            descriptor_bad(cfg.map[half*ROUNDS+int'(check_round)]);
+        map_big_q[half*ROUNDS+int'(check_round)] <=
+            (cfg.map[half*ROUNDS+int'(check_round)].log2n > LOG2N_W'(LOG2N_MAX));
       end
     end
   end
