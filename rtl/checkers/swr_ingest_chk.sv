@@ -25,7 +25,7 @@ module swr_ingest_chk
     input logic             iss_valid,
     input logic             busy,
     input logic             admit,
-    input logic      [ 2:0] mark_level,
+    input logic      [ 1:0] mark_level,
     input logic             pass_done,
     input logic             chain_valid
 );
@@ -63,7 +63,7 @@ module swr_ingest_chk
   assert property (backlog_valid |-> backlog_level != '0);
 
   a_mark_queue_bound :
-  assert property (mark_level <= 3'd4);
+  assert property (mark_level <= 2'd2);
 
   // Ownership of the multiplier and the path
   a_lend_when_idle :

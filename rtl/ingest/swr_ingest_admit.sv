@@ -46,7 +46,7 @@ module swr_ingest_admit
   localparam int unsigned GAP_W = 16;
   localparam int unsigned SIZE_W = 16;
   localparam int unsigned CODE_SPACE = 8192;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 2;
 
   // Drop counter index per cause
   localparam int unsigned CNT_BUSY = 0;
@@ -384,12 +384,15 @@ module swr_ingest_admit
   end
 
   // Queue the marks, up to two per cycle
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+
   mark_t queue[QUEUE_DEPTH];
-  logic [1:0] queue_head;
-  logic [2:0] queue_level;
+  logic [QUEUE_PTR_W-1:0] queue_head;
+  logic [QUEUE_LEVEL_W-1:0] queue_level;
   logic queue_pop;
   logic [1:0] mark_count;
-  logic [2:0] queue_free;
+  logic [QUEUE_LEVEL_W-1:0] queue_free;
   logic [1:0] mark_taken;
   mark_t first_mark;
   mark_t second_mark;
@@ -399,8 +402,8 @@ module swr_ingest_admit
     mark_count  = 2'(mark_a_valid) + 2'(mark_b_valid);
     first_mark  = mark_a_valid ? mark_a : mark_b;
     second_mark = mark_b;
-    queue_free  = 3'(QUEUE_DEPTH) - queue_level + 3'(queue_pop);
-    mark_taken  = (3'(mark_count) <= queue_free) ? mark_count : queue_free[1:0];
+    queue_free  = QUEUE_LEVEL_W'(QUEUE_DEPTH) - queue_level + QUEUE_LEVEL_W'(queue_pop);
+    mark_taken  = (QUEUE_LEVEL_W'(mark_count) <= queue_free) ? mark_count : 2'(queue_free);
   end
 
   always_ff @(posedge clk) begin
@@ -409,20 +412,20 @@ module swr_ingest_admit
       queue_level   <= '0;
       cnt_mark_lost <= '0;
     end else begin
-      queue_head    <= queue_head + 2'(queue_pop);
-      queue_level   <= queue_level - 3'(queue_pop) + 3'(mark_taken);
+      queue_head    <= queue_head + QUEUE_PTR_W'(queue_pop);
+      queue_level   <= queue_level - QUEUE_LEVEL_W'(queue_pop) + QUEUE_LEVEL_W'(mark_taken);
       cnt_mark_lost <= cnt_mark_lost + COUNTER_W'(mark_count - mark_taken);
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [1:0] tail;
-    tail = queue_head + queue_level[1:0];
+    logic [QUEUE_PTR_W-1:0] tail;
+    tail = queue_head + QUEUE_PTR_W'(queue_level);
     if (mark_taken != '0) begin
       queue[tail] <= first_mark;
     end
     if (mark_taken == 2'd2) begin
-      queue[tail+2'd1] <= second_mark;
+      queue[tail+1'b1] <= second_mark;
     end
   end
 
