@@ -182,8 +182,10 @@ this order of priority:
      - admitted, ``MEAS_PENDING``
 
 The map, bandwidth, chain count and timing offset come from the lookup.
-The descriptor checks are registered a cycle ahead of use, so a descriptor
-must be stable for two cycles before the first beat that uses it.
+The descriptor checks are made ahead of use, two maps per cycle in turn
+(maps 0 and 4, then 1 and 5, and so on), so a descriptor must be stable for
+five cycles before the first beat that uses it. The same holds for the first
+five cycles after reset, in which every map reads as not valid.
 Every beat of a dropped measurement is consumed and discarded, its entry is
 marked with the status, and the counter of the cause increments. A dropped
 measurement stays open until a beat with another tag, the ``tone_last`` of
@@ -219,17 +221,23 @@ dropped with ``MEAS_DROP_BUSY``. ``path_release`` also empties the path,
 without a pulse or a mark. Beats of a released measurement that still arrive
 are then taken as a new measurement and miss the lookup.
 
-Marks leave through a queue of four entries, one per cycle on ``ftab``. Two
-marks are produced in one cycle only on an abandonment by tag change. A
-long run of one-beat measurements with changing tags can fill the queue, and
-a mark that finds it full is lost and counted in ``cnt_mark_lost``.
+Marks leave through a queue of two entries, one per cycle on ``ftab``. Two
+marks are produced in one cycle only on an abandonment by tag change, and
+the beat after it produces at most one, so two entries keep every mark of
+measurements of two beats or more. A long run of one-beat measurements with
+changing tags can fill the queue, and a mark that finds it full is lost and
+counted in ``cnt_mark_lost``.
 
 Backlog
 ~~~~~~~
 
-Admitted beats enter a backlog FIFO of at least 512 beats (the RAM-backed
-FIFO, 519 beats with its buffers), so the path behind it may stall. The
-walk takes beats from it as the codes require.
+Admitted beats enter a backlog FIFO of 517 beats, so the path behind it may
+stall. The walk takes beats from it as the codes require. The FIFO keeps
+pairs of beats in a 256 x 64 one-port RAM, so the port serves one push and
+one pop per cycle. Three beats wait in flops for their pair to be written,
+and the RAM's read data, which holds between reads, is the head pair. A
+beat that finds the FIFO empty goes straight from the write entries to the
+walk.
 
 Walk and coefficients
 ~~~~~~~~~~~~~~~~~~~~~
@@ -347,9 +355,16 @@ Throughput
 
 The walk emits one sample per cycle while the backlog has the beats it
 needs and the IFFT takes them. Between chains it waits until the previous
-chain has left the datapath and the best chain is chosen, about 20 cycles.
+chain has left the datapath and the best chain is chosen, about 16 cycles.
 At line rate the backlog grows by the zero-filled bins of each chain and by
 these gaps.
+
+Samples reach ``out`` through a FIFO of ten entries in flops. A bin spends
+nine cycles between its issue by the walk and the FIFO's output (four
+coefficient stages, three multiplier stages and a rounding stage), and the
+walk issues a bin only while fewer than ten are in flight. Ten entries are
+therefore the fewest that keep one sample per cycle moving, and they hold
+every sample in flight when the IFFT stalls.
 
 Reset
 ~~~~~
