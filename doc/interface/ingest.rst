@@ -359,12 +359,14 @@ chain has left the datapath and the best chain is chosen, about 16 cycles.
 At line rate the backlog grows by the zero-filled bins of each chain and by
 these gaps.
 
-Samples reach ``out`` through a FIFO of ten entries in flops. A bin spends
-nine cycles between its issue by the walk and the FIFO's output (four
-coefficient stages, three multiplier stages and a rounding stage), and the
-walk issues a bin only while fewer than ten are in flight. Ten entries are
-therefore the fewest that keep one sample per cycle moving, and they hold
-every sample in flight when the IFFT stalls.
+Samples reach ``out`` through a FIFO of nine entries in flops. A bin spends
+eight cycles between its issue by the walk and the FIFO's output (four
+coefficient stages, three multiplier stages, and the rounding as it enters
+the FIFO), and the walk issues a bin only while fewer than nine are in
+flight. Nine entries are therefore the fewest that keep one sample per cycle
+moving, and they hold every sample in flight when the IFFT stalls. The last
+beat of a block waits one cycle after its own sample entered the FIFO, so
+that ``sat`` and ``peak`` include it.
 
 Reset
 ~~~~~

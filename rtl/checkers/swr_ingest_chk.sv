@@ -107,7 +107,7 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .backlog_level(backlog_level),
     .side_push    (side_push),
     .side_ready   (side_ready),
-    .fifo_push    (u_out.valid1),
+    .fifo_push    (u_out.prod_valid),
     .fifo_ready   (u_out.fifo_in_ready),
     .grant        (grant),
     .iss_valid    (iss_valid),

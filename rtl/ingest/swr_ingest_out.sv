@@ -42,10 +42,10 @@ module swr_ingest_out
     output logic                  chain_sat
 );
 
-  // A bin is issued, then spends nine cycles in the coefficient stages, the
-  // multiplier and the rounding stage before it can leave; ten entries keep
-  // one bin per cycle moving while the IFFT takes them
-  localparam int unsigned FIFO_DEPTH = 10;
+  // A bin is issued, then spends eight cycles in the coefficient stages, the
+  // multiplier and the rounding before it can leave; nine entries keep one
+  // bin per cycle moving while the IFFT takes them
+  localparam int unsigned FIFO_DEPTH = 9;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WIDE_W = PROD_W - 15;
   localparam int unsigned SQ_W = 2 * REC_SMP_W;
@@ -167,17 +167,18 @@ module swr_ingest_out
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (valid1),
+      .in_valid (prod_valid),
       .in_ready (fifo_in_ready),
-      .in_data  ({y_re1, y_im1}),
+      .in_data  ({rounded_re[TONE_W-1:0], rounded_im[TONE_W-1:0]}),
       .out_valid(fifo_valid),
-      .out_ready(out.ready && !hold),
+      .out_ready(out_fire),
       .out_data (fifo_data),
       .level    (fifo_level)
   );
 
   assign head_last = (out_index == last_index);
-  assign out.valid = fifo_valid && !hold && !(head_last && !blk_sat_valid);
+  // The last beat also waits for its own sample to reach the peak and clip flags
+  assign out.valid = fifo_valid && !hold && !(head_last && (!blk_sat_valid || valid1));
   assign out.re = fifo_data[2*TONE_W-1:TONE_W];
   assign out.im = fifo_data[TONE_W-1:0];
   assign out.last = head_last;
