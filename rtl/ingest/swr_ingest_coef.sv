@@ -35,6 +35,7 @@ module swr_ingest_coef
   localparam int unsigned FINE_W = 11;
   localparam int unsigned PART_W = 20;
   localparam int unsigned WPROD_W = 2 * OP_W;
+  localparam int unsigned WEIGHT_W = OP_W - 1;
   localparam logic signed [OP_W-1:0] UNITY = OP_W'(65536);
 
   logic [4:1] valid;
@@ -153,13 +154,13 @@ module swr_ingest_coef
     end
   end
 
-  // Form the window weight from the taper cosine
-  logic signed [OP_W:0] weight_sum1;
-  logic signed [OP_W-1:0] weight1;
+  // Form the window weight from the taper cosine, 0 to 65536
+  logic [OP_W:0] weight_sum1;
+  logic [WEIGHT_W-1:0] weight1;
   always_comb begin
     weight_sum1 = taper_negative1 ? (OP_W + 1)'(UNITY) + (OP_W + 1)'(taper_rom1) :
         (OP_W + 1)'(UNITY) - (OP_W + 1)'(taper_rom1);
-    weight1 = flat1 ? UNITY : OP_W'(weight_sum1 >>> 1);
+    weight1 = flat1 ? WEIGHT_W'(UNITY) : WEIGHT_W'(weight_sum1 >> 1);
   end
 
   // Stage 2: fine products
@@ -170,7 +171,7 @@ module swr_ingest_coef
   logic [ROM_W-1:0] cos_base2;
   logic [PART_W-1:0] sin_part2;
   logic [PART_W-1:0] cos_part2;
-  logic signed [OP_W-1:0] weight2;
+  logic [WEIGHT_W-1:0] weight2;
 
   always_ff @(posedge clk) begin
     x_re2     <= x_re1;
@@ -223,7 +224,7 @@ module swr_ingest_coef
   logic signed [TONE_W-1:0] x_im3;
   logic signed [OP_W-1:0] cos_psi3;
   logic signed [OP_W-1:0] sin_psi3;
-  logic signed [OP_W-1:0] weight3;
+  logic [WEIGHT_W-1:0] weight3;
 
   always_ff @(posedge clk) begin
     x_re3    <= x_re2;
@@ -242,18 +243,21 @@ module swr_ingest_coef
 
   logic signed [TONE_W-1:0] x_re4;
   logic signed [TONE_W-1:0] x_im4;
+  logic signed [OP_W-1:0] weight_factor3;
   logic signed [HIGH_PART_W-1:0] weighted_re_high4;
   logic signed [LOW_PART_W-1:0] weighted_re_low4;
   logic signed [HIGH_PART_W-1:0] weighted_im_high4;
   logic signed [LOW_PART_W-1:0] weighted_im_low4;
 
+  assign weight_factor3 = {1'b0, weight3};
+
   always_ff @(posedge clk) begin
     x_re4             <= x_re3;
     x_im4             <= x_im3;
-    weighted_re_high4 <= HIGH_PART_W'(weight3) * HIGH_PART_W'($signed(cos_psi3[OP_W-1:LOW_W]));
-    weighted_re_low4  <= LOW_PART_W'(weight3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
-    weighted_im_high4 <= HIGH_PART_W'(weight3) * HIGH_PART_W'($signed(sin_psi3[OP_W-1:LOW_W]));
-    weighted_im_low4  <= LOW_PART_W'(weight3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
+    weighted_re_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(cos_psi3[OP_W-1:LOW_W]));
+    weighted_re_low4  <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
+    weighted_im_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(sin_psi3[OP_W-1:LOW_W]));
+    weighted_im_low4  <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
   end
 
   // Join the halves and round the coefficient, whose products stay below
