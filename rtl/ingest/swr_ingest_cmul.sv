@@ -22,19 +22,22 @@ module swr_ingest_cmul #(
     swr_cmul_if.owner lend
 );
 
-  localparam int unsigned PART_W = 2 * OP_W;
-
-  logic [2:0] valid_pipe;
-  logic [2:0] lent_pipe;
   localparam int unsigned LOW_W = OP_W / 2;
   localparam int unsigned HIGH_W = OP_W - LOW_W;
   localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
   localparam int unsigned HIGH_PART_W = OP_W + HIGH_W;
+  localparam int unsigned UPPER_W = LOW_PART_W - LOW_W;
+  localparam int unsigned LOWER_W = LOW_W + 2;
 
+  // One product split on the second operand: x y_high, and x y_low cut into
+  // the bits above and below the split
   typedef struct packed {
     logic signed [HIGH_PART_W-1:0] high;
-    logic signed [LOW_PART_W-1:0]  low;
+    logic signed [UPPER_W-1:0]     upper;
   } split_t;
+
+  logic [2:0] valid_pipe;
+  logic [2:0] lent_pipe;
 
   logic signed [OP_W-1:0] a_re;
   logic signed [OP_W-1:0] a_im;
@@ -44,22 +47,19 @@ module swr_ingest_cmul #(
   split_t im_im_split;
   split_t re_im_split;
   split_t im_re_split;
+  logic signed [LOWER_W-1:0] lower_re;
+  logic signed [LOWER_W-1:0] lower_im;
 
   // An 18 x 18 product does not fit one cycle, so each is split on the second
   // operand into two 18 x 9 products that are added in the next stage
-  function automatic split_t split_product(logic signed [OP_W-1:0] x, logic signed [OP_W-1:0] y);
-    split_t parts;
-    logic signed [LOW_W:0] y_low;
-    logic signed [HIGH_W-1:0] y_high;
-    y_low = {1'b0, y[LOW_W-1:0]};
-    y_high = y[OP_W-1:LOW_W];
-    parts.high = HIGH_PART_W'(x) * HIGH_PART_W'(y_high);
-    parts.low = LOW_PART_W'(x) * LOW_PART_W'(y_low);
-    return parts;
+  function automatic logic signed [HIGH_PART_W-1:0] high_product(logic signed [OP_W-1:0] x,
+                                                                 logic [HIGH_W-1:0] y_high);
+    return HIGH_PART_W'(x) * HIGH_PART_W'($signed(y_high));
   endfunction
 
-  function automatic logic signed [PART_W-1:0] join_product(split_t parts);
-    return (PART_W'(parts.high) <<< LOW_W) + PART_W'(parts.low);
+  function automatic logic signed [LOW_PART_W-1:0] low_product(logic signed [OP_W-1:0] x,
+                                                               logic [LOW_W-1:0] y_low);
+    return LOW_PART_W'(x) * LOW_PART_W'({1'b0, y_low});
   endfunction
 
   // Track valid and owner through the three stages
@@ -81,18 +81,35 @@ module swr_ingest_cmul #(
     b_im <= grant ? lend.b_im : own_b_im;
   end
 
-  // Form the split products
+  // Form the split products, and add their lowest bits here, where the
+  // multipliers give them early, so the next stage's carry chain starts at
+  // the split
+  logic signed [LOW_PART_W-1:0] re_re_low;
+  logic signed [LOW_PART_W-1:0] im_im_low;
+  logic signed [LOW_PART_W-1:0] re_im_low;
+  logic signed [LOW_PART_W-1:0] im_re_low;
+  assign re_re_low = low_product(a_re, b_re[LOW_W-1:0]);
+  assign im_im_low = low_product(a_im, b_im[LOW_W-1:0]);
+  assign re_im_low = low_product(a_re, b_im[LOW_W-1:0]);
+  assign im_re_low = low_product(a_im, b_re[LOW_W-1:0]);
+
   always_ff @(posedge clk) begin
-    re_re_split <= split_product(a_re, b_re);
-    im_im_split <= split_product(a_im, b_im);
-    re_im_split <= split_product(a_re, b_im);
-    im_re_split <= split_product(a_im, b_re);
+    re_re_split <= '{high: high_product(a_re, b_re[OP_W-1:LOW_W]), upper: re_re_low[LOW_PART_W-1:LOW_W]};
+    im_im_split <= '{high: high_product(a_im, b_im[OP_W-1:LOW_W]), upper: im_im_low[LOW_PART_W-1:LOW_W]};
+    re_im_split <= '{high: high_product(a_re, b_im[OP_W-1:LOW_W]), upper: re_im_low[LOW_PART_W-1:LOW_W]};
+    im_re_split <= '{high: high_product(a_im, b_re[OP_W-1:LOW_W]), upper: im_re_low[LOW_PART_W-1:LOW_W]};
+    lower_re <= LOWER_W'(re_re_low[LOW_W-1:0]) - LOWER_W'(im_im_low[LOW_W-1:0]);
+    lower_im <= LOWER_W'(re_im_low[LOW_W-1:0]) + LOWER_W'(im_re_low[LOW_W-1:0]);
   end
 
-  // Add the four halves of each output
+  // Add the parts above the split, then the low sum
+  function automatic logic signed [PROD_W-1:0] upper_sum(split_t parts);
+    return PROD_W'(parts.high) + PROD_W'(parts.upper);
+  endfunction
+
   always_ff @(posedge clk) begin
-    prod_re <= PROD_W'(join_product(re_re_split)) - PROD_W'(join_product(im_im_split));
-    prod_im <= PROD_W'(join_product(re_im_split)) + PROD_W'(join_product(im_re_split));
+    prod_re <= ((upper_sum(re_re_split) - upper_sum(im_im_split)) <<< LOW_W) + PROD_W'(lower_re);
+    prod_im <= ((upper_sum(re_im_split) + upper_sum(im_re_split)) <<< LOW_W) + PROD_W'(lower_im);
   end
 
   assign own_out_valid = valid_pipe[2] && !lent_pipe[2];
