@@ -48,7 +48,8 @@ module swr_ingest_out
   localparam int unsigned FIFO_DEPTH = 9;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WIDE_W = PROD_W - 15;
-  localparam int unsigned SQ_W = 2 * REC_SMP_W;
+  localparam int unsigned MAG_W = REC_SMP_W - 1;
+  localparam int unsigned SQ_W = 2 * MAG_W;
   localparam int unsigned FIFO_W = 2 * TONE_W;
   localparam logic signed [TONE_W-1:0] SAMPLE_MAX = TONE_W'(32767);
   localparam logic signed [REC_SMP_W-1:0] RECORD_MAX = REC_SMP_W'(2047);
@@ -80,6 +81,11 @@ module swr_ingest_out
       return -RECORD_MAX;
     end
     return REC_SMP_W'(scaled);
+  endfunction
+
+  // Square magnitudes, the record is clipped to 2047
+  function automatic logic [MAG_W-1:0] magnitude(logic [REC_SMP_W-1:0] value);
+    return MAG_W'(value[REC_SMP_W-1] ? -value : value);
   endfunction
 
   logic [TONE_W:0] rounded_re;
@@ -239,8 +245,8 @@ module swr_ingest_out
   // Sum the chain energy of the record
   logic [1:0] energy_valid;
   logic [1:0] energy_last;
-  logic signed [REC_SMP_W-1:0] rec_re2;
-  logic signed [REC_SMP_W-1:0] rec_im2;
+  logic [MAG_W-1:0] mag_re2;
+  logic [MAG_W-1:0] mag_im2;
   logic [SQ_W:0] square_sum3;
   logic [ENERGY_W-1:0] energy;
   logic energy_done;
@@ -256,9 +262,9 @@ module swr_ingest_out
 
   always_ff @(posedge clk) begin
     energy_last <= {energy_last[0], last1};
-    rec_re2     <= rec_re1;
-    rec_im2     <= rec_im1;
-    square_sum3 <= (SQ_W + 1)'(SQ_W'(rec_re2 * rec_re2)) + (SQ_W + 1)'(SQ_W'(rec_im2 * rec_im2));
+    mag_re2     <= magnitude(rec_re1);
+    mag_im2     <= magnitude(rec_im1);
+    square_sum3 <= (SQ_W + 1)'(SQ_W'(mag_re2 * mag_re2)) + (SQ_W + 1)'(SQ_W'(mag_im2 * mag_im2));
   end
 
   always_ff @(posedge clk) begin
