@@ -132,8 +132,9 @@ module swr_ingest_admit
     end else begin
       check_round <= check_round + 1'b1;
       for (int half = 0; half < CHECKERS; half++) begin
-        map_bad_q[half*ROUNDS+int'(check_round)] <=
-            descriptor_bad(cfg.map[half*ROUNDS+int'(check_round)]);
+        map_bad_q[half*ROUNDS+int'(check_round)] <= descriptor_bad(
+            cfg.map[half*ROUNDS+int'(check_round)]
+        );
         map_big_q[half*ROUNDS+int'(check_round)] <=
             (cfg.map[half*ROUNDS+int'(check_round)].log2n > LOG2N_W'(LOG2N_MAX));
       end

@@ -17,7 +17,7 @@ module swr_ingest_backlog #(
     output logic               out_valid,
     input  logic               out_ready,
     output logic [  WIDTH-1:0] out_data,
-    output logic [  LEVEL_W-1:0] level
+    output logic [LEVEL_W-1:0] level
 );
 
   // Entries go to the RAM in pairs, so one port keeps up with a push and a pop
@@ -46,15 +46,14 @@ module swr_ingest_backlog #(
 
   // Decide the port use; a read follows the pop of the head pair's last entry
   always_comb begin
-    ram_empty  = (ram_pairs == '0);
-    ram_full   = (ram_pairs == PAIR_CNT_W'(PAIRS));
-    bypass     = ram_empty && (head_count == '0);
+    ram_empty = (ram_pairs == '0);
+    ram_full = (ram_pairs == PAIR_CNT_W'(PAIRS));
+    bypass = ram_empty && (head_count == '0);
     must_write = (write_count == 2'd3) && !ram_full;
     do_read    = !must_write && !ram_empty &&
         ((head_count == '0) || ((head_count == 2'd1) && out_ready));
-    do_write   = must_write ||
-        (!bypass && !do_read && (write_count >= 2'd2) && !ram_full);
-    taken      = do_write ? 2'd2 : 2'(bypass && pop);
+    do_write = must_write || (!bypass && !do_read && (write_count >= 2'd2) && !ram_full);
+    taken = do_write ? 2'd2 : 2'(bypass && pop);
   end
 
   assign in_ready = !((write_count == 2'd3) && ram_full);

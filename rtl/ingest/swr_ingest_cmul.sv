@@ -9,11 +9,11 @@ module swr_ingest_cmul #(
     input logic flush,
     input logic grant,
 
-    input logic                    own_valid,
-    input logic signed [ OP_W-1:0] own_a_re,
-    input logic signed [ OP_W-1:0] own_a_im,
-    input logic signed [ OP_W-1:0] own_b_re,
-    input logic signed [ OP_W-1:0] own_b_im,
+    input logic                   own_valid,
+    input logic signed [OP_W-1:0] own_a_re,
+    input logic signed [OP_W-1:0] own_a_im,
+    input logic signed [OP_W-1:0] own_b_re,
+    input logic signed [OP_W-1:0] own_b_im,
 
     output logic                     own_out_valid,
     output logic signed [PROD_W-1:0] prod_re,
@@ -94,10 +94,22 @@ module swr_ingest_cmul #(
   assign im_re_low = low_product(a_im, b_re[LOW_W-1:0]);
 
   always_ff @(posedge clk) begin
-    re_re_split <= '{high: high_product(a_re, b_re[OP_W-1:LOW_W]), upper: re_re_low[LOW_PART_W-1:LOW_W]};
-    im_im_split <= '{high: high_product(a_im, b_im[OP_W-1:LOW_W]), upper: im_im_low[LOW_PART_W-1:LOW_W]};
-    re_im_split <= '{high: high_product(a_re, b_im[OP_W-1:LOW_W]), upper: re_im_low[LOW_PART_W-1:LOW_W]};
-    im_re_split <= '{high: high_product(a_im, b_re[OP_W-1:LOW_W]), upper: im_re_low[LOW_PART_W-1:LOW_W]};
+    re_re_split <= '{
+        high: high_product(a_re, b_re[OP_W-1:LOW_W]),
+        upper: re_re_low[LOW_PART_W-1:LOW_W]
+    };
+    im_im_split <= '{
+        high: high_product(a_im, b_im[OP_W-1:LOW_W]),
+        upper: im_im_low[LOW_PART_W-1:LOW_W]
+    };
+    re_im_split <= '{
+        high: high_product(a_re, b_im[OP_W-1:LOW_W]),
+        upper: re_im_low[LOW_PART_W-1:LOW_W]
+    };
+    im_re_split <= '{
+        high: high_product(a_im, b_re[OP_W-1:LOW_W]),
+        upper: im_re_low[LOW_PART_W-1:LOW_W]
+    };
     lower_re <= LOWER_W'(re_re_low[LOW_W-1:0]) - LOWER_W'(im_im_low[LOW_W-1:0]);
     lower_im <= LOWER_W'(re_im_low[LOW_W-1:0]) + LOWER_W'(im_re_low[LOW_W-1:0]);
   end

@@ -23,11 +23,11 @@ module swr_ingest_coef
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [       23:0] rec_data,
 
-    output logic                    mul_valid,
-    output logic signed [ OP_W-1:0] mul_a_re,
-    output logic signed [ OP_W-1:0] mul_a_im,
-    output logic signed [ OP_W-1:0] mul_b_re,
-    output logic signed [ OP_W-1:0] mul_b_im,
+    output logic                     mul_valid,
+    output logic signed [  OP_W-1:0] mul_a_re,
+    output logic signed [  OP_W-1:0] mul_a_im,
+    output logic signed [  OP_W-1:0] mul_b_re,
+    output logic signed [  OP_W-1:0] mul_b_im,
     output logic        [TONE_W-1:0] input_peak
 );
 
@@ -82,8 +82,8 @@ module swr_ingest_coef
   logic [ROM_W-1:0] taper_cosine0;
   logic [ROM_W-1:0] taper_rom0;
   assign taper_quadrant0 = iss_theta[ANGLE_W-1-:2];
-  assign taper_coarse0 = iss_theta[ANGLE_W-3-:8];
-  assign taper_octant0 = taper_coarse0[7] ? -taper_coarse0 : taper_coarse0;
+  assign taper_coarse0   = iss_theta[ANGLE_W-3-:8];
+  assign taper_octant0   = taper_coarse0[7] ? -taper_coarse0 : taper_coarse0;
 
   swr_ingest_sine_rom u_taper_rom (
       .index (taper_octant0),
@@ -252,12 +252,16 @@ module swr_ingest_coef
   assign weight_factor3 = {1'b0, weight3};
 
   always_ff @(posedge clk) begin
-    x_re4             <= x_re3;
-    x_im4             <= x_im3;
-    weighted_re_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(cos_psi3[OP_W-1:LOW_W]));
-    weighted_re_low4  <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
-    weighted_im_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(sin_psi3[OP_W-1:LOW_W]));
-    weighted_im_low4  <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
+    x_re4 <= x_re3;
+    x_im4 <= x_im3;
+    weighted_re_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
+        cos_psi3[OP_W-1:LOW_W]
+    ));
+    weighted_re_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
+    weighted_im_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
+        sin_psi3[OP_W-1:LOW_W]
+    ));
+    weighted_im_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
   end
 
   // Join the halves and round the coefficient, whose products stay below
@@ -272,9 +276,9 @@ module swr_ingest_coef
                       WPROD_W'(32768)) >>> 16;
 
   assign mul_valid = valid[4];
-  assign mul_a_re  = OP_W'(x_re4);
-  assign mul_a_im  = OP_W'(x_im4);
-  assign mul_b_re  = OP_W'(round_re4);
-  assign mul_b_im  = OP_W'(round_im4);
+  assign mul_a_re = OP_W'(x_re4);
+  assign mul_a_im = OP_W'(x_im4);
+  assign mul_b_re = OP_W'(round_re4);
+  assign mul_b_im = OP_W'(round_im4);
 
 endmodule

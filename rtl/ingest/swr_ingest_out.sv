@@ -3,7 +3,7 @@
 module swr_ingest_out
   import swr_pkg::*;
 #(
-    localparam int unsigned PROD_W = 37,
+    localparam int unsigned PROD_W   = 37,
     localparam int unsigned ENERGY_W = 36,
     localparam int unsigned RECORD_W = 2 * REC_SMP_W
 ) (

@@ -392,11 +392,11 @@ module swr_ingest_walk
   // Advance the phase accumulators
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
-      psi         <= ANGLE_W'(0) - (toff_wide << 13);
-      psi_step    <= toff_wide << (4'd14 - log2n);
-      theta       <= ANGLE_W'(taper_step);
-      taper_rise  <= (COUNT_W'(taper) > COUNT_W'(1));
-      taper_fall  <= (tail_start == '0);
+      psi        <= ANGLE_W'(0) - (toff_wide << 13);
+      psi_step   <= toff_wide << (4'd14 - log2n);
+      theta      <= ANGLE_W'(taper_step);
+      taper_rise <= (COUNT_W'(taper) > COUNT_W'(1));
+      taper_fall <= (tail_start == '0);
     end else if (state == ST_ZOOM_START) begin
       psi      <= zoom_wide << 20;
       psi_step <= ANGLE_W'(0) - (zoom_wide << (5'd21 - 5'(log2n)));
