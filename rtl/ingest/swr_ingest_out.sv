@@ -3,8 +3,7 @@
 module swr_ingest_out
   import swr_pkg::*;
 #(
-    localparam int unsigned PROD_W = 37,
-    localparam int unsigned BIN_TAG_W = IDX_W + 1,
+    localparam int unsigned PROD_W   = 37,
     localparam int unsigned ENERGY_W = 36,
     localparam int unsigned RECORD_W = 2 * REC_SMP_W
 ) (
@@ -13,11 +12,10 @@ module swr_ingest_out
     input logic flush,
     input logic hold,
 
-    input logic                        iss_valid,
-    input logic                        prod_valid,
-    input logic signed [   PROD_W-1:0] prod_re,
-    input logic signed [   PROD_W-1:0] prod_im,
-    input logic        [BIN_TAG_W-1:0] prod_tag,
+    input logic                     iss_valid,
+    input logic                     prod_valid,
+    input logic signed [PROD_W-1:0] prod_re,
+    input logic signed [PROD_W-1:0] prod_im,
 
     input logic                   block_start,
     input blk_info_t              block_info,
@@ -44,16 +42,22 @@ module swr_ingest_out
     output logic                  chain_sat
 );
 
-  localparam int unsigned FIFO_DEPTH = 16;
+  // A bin is issued, then spends eight cycles in the coefficient stages, the
+  // multiplier and the rounding before it can leave; nine entries keep one
+  // bin per cycle moving while the IFFT takes them
+  localparam int unsigned FIFO_DEPTH = 9;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WIDE_W = PROD_W - 15;
-  localparam int unsigned SQ_W = 2 * REC_SMP_W;
-  localparam int unsigned FIFO_W = 2 * TONE_W + 1;
+  localparam int unsigned MAG_W = REC_SMP_W - 1;
+  localparam int unsigned SQ_W = 2 * MAG_W;
+  localparam int unsigned FIFO_W = 2 * TONE_W;
   localparam logic signed [TONE_W-1:0] SAMPLE_MAX = TONE_W'(32767);
   localparam logic signed [REC_SMP_W-1:0] RECORD_MAX = REC_SMP_W'(2047);
 
   logic record_mode;
+  logic [IDX_W-1:0] last_index;
   assign record_mode = !block_info.zoom;
+  assign last_index  = IDX_W'((1 << block_info.log2n) - 1);
 
   // Round the product to 16 bits, clipping symmetrically
   function automatic logic [TONE_W:0] round_sample(logic signed [PROD_W-1:0] value);
@@ -79,6 +83,11 @@ module swr_ingest_out
     return REC_SMP_W'(scaled);
   endfunction
 
+  // Square magnitudes, the record is clipped to 2047
+  function automatic logic [MAG_W-1:0] magnitude(logic [REC_SMP_W-1:0] value);
+    return MAG_W'(value[REC_SMP_W-1] ? -value : value);
+  endfunction
+
   logic [TONE_W:0] rounded_re;
   logic [TONE_W:0] rounded_im;
   assign rounded_re = round_sample(prod_re);
@@ -88,8 +97,6 @@ module swr_ingest_out
   logic signed [TONE_W-1:0] y_re1;
   logic signed [TONE_W-1:0] y_im1;
   logic clip1;
-  logic [IDX_W-1:0] bin1;
-  logic last1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -103,8 +110,19 @@ module swr_ingest_out
     y_re1 <= rounded_re[TONE_W-1:0];
     y_im1 <= rounded_im[TONE_W-1:0];
     clip1 <= rounded_re[TONE_W] || rounded_im[TONE_W];
-    bin1  <= prod_tag[IDX_W-1:0];
-    last1 <= prod_tag[IDX_W];
+  end
+
+  // Count the block's samples, they arrive in bin order
+  logic [IDX_W-1:0] bin1;
+  logic last1;
+  assign last1 = (bin1 == last_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || block_start) begin
+      bin1 <= '0;
+    end else if (valid1) begin
+      bin1 <= bin1 + 1'b1;
+    end
   end
 
   // Write the record of the current chain
@@ -146,6 +164,7 @@ module swr_ingest_out
   logic [FIFO_W-1:0] fifo_data;
   logic head_last;
   logic out_fire;
+  logic [IDX_W-1:0] out_index;
 
   swr_fifo #(
       .WIDTH(FIFO_W),
@@ -154,17 +173,18 @@ module swr_ingest_out
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (valid1),
+      .in_valid (prod_valid),
       .in_ready (fifo_in_ready),
-      .in_data  ({last1, y_re1, y_im1}),
+      .in_data  ({rounded_re[TONE_W-1:0], rounded_im[TONE_W-1:0]}),
       .out_valid(fifo_valid),
-      .out_ready(out.ready && !hold),
+      .out_ready(out_fire),
       .out_data (fifo_data),
       .level    (fifo_level)
   );
 
-  assign head_last = fifo_data[FIFO_W-1];
-  assign out.valid = fifo_valid && !hold && !(head_last && !blk_sat_valid);
+  assign head_last = (out_index == last_index);
+  // The last beat also waits for its own sample to reach the peak and clip flags
+  assign out.valid = fifo_valid && !hold && !(head_last && (!blk_sat_valid || valid1));
   assign out.re = fifo_data[2*TONE_W-1:TONE_W];
   assign out.im = fifo_data[TONE_W-1:0];
   assign out.last = head_last;
@@ -172,7 +192,6 @@ module swr_ingest_out
 
   // Count samples in flight against the FIFO space
   logic [CREDIT_W-1:0] in_flight;
-  logic [IDX_W-1:0] out_index;
   logic [TONE_W-1:0] peak;
   logic clip_seen;
 
@@ -226,10 +245,9 @@ module swr_ingest_out
   // Sum the chain energy of the record
   logic [1:0] energy_valid;
   logic [1:0] energy_last;
-  logic signed [REC_SMP_W-1:0] rec_re2;
-  logic signed [REC_SMP_W-1:0] rec_im2;
-  logic [SQ_W-1:0] square_re3;
-  logic [SQ_W-1:0] square_im3;
+  logic [MAG_W-1:0] mag_re2;
+  logic [MAG_W-1:0] mag_im2;
+  logic [SQ_W:0] square_sum3;
   logic [ENERGY_W-1:0] energy;
   logic energy_done;
   logic decided;
@@ -244,10 +262,9 @@ module swr_ingest_out
 
   always_ff @(posedge clk) begin
     energy_last <= {energy_last[0], last1};
-    rec_re2     <= rec_re1;
-    rec_im2     <= rec_im1;
-    square_re3  <= SQ_W'(rec_re2 * rec_re2);
-    square_im3  <= SQ_W'(rec_im2 * rec_im2);
+    mag_re2     <= magnitude(rec_re1);
+    mag_im2     <= magnitude(rec_im1);
+    square_sum3 <= (SQ_W + 1)'(SQ_W'(mag_re2 * mag_re2)) + (SQ_W + 1)'(SQ_W'(mag_im2 * mag_im2));
   end
 
   always_ff @(posedge clk) begin
@@ -255,7 +272,7 @@ module swr_ingest_out
       energy      <= '0;
       energy_done <= 1'b0;
     end else if (energy_valid[1]) begin
-      energy <= energy + ENERGY_W'(square_re3) + ENERGY_W'(square_im3);
+      energy <= energy + ENERGY_W'(square_sum3);
       if (energy_last[1]) begin
         energy_done <= 1'b1;
       end

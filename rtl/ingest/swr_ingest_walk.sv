@@ -37,8 +37,6 @@ module swr_ingest_walk
     output logic [ANGLE_W-1:0] iss_phase,
     output logic               iss_flat,
     output logic [ANGLE_W-1:0] iss_theta,
-    output logic [  IDX_W-1:0] iss_bin,
-    output logic               iss_last,
     output logic               rec_rd_en,
     output logic [  IDX_W-1:0] rec_rd_addr,
 
@@ -101,7 +99,8 @@ module swr_ingest_walk
   logic [ANGLE_W-1:0] psi;
   logic [ANGLE_W-1:0] psi_step;
   logic [ANGLE_W-1:0] theta;
-  logic [ANGLE_W-1:0] theta_saved;
+  logic taper_rise;
+  logic taper_fall;
   logic [STEP_W-1:0] taper_step;
   logic [IDX_W-1:0] div_rem;
   logic [4:0] div_count;
@@ -199,8 +198,6 @@ module swr_ingest_walk
   assign iss_flat = zoom_issue || (taper == '0) ||
       ((taken >= COUNT_W'(taper)) && (taken < tail_start));
   assign iss_theta = theta;
-  assign iss_bin = bin;
-  assign iss_last = last_bin;
   assign rec_rd_en = zoom_issue;
   assign rec_rd_addr = bin;
 
@@ -395,10 +392,11 @@ module swr_ingest_walk
   // Advance the phase accumulators
   always_ff @(posedge clk) begin
     if (state == ST_START) begin
-      psi         <= ANGLE_W'(0) - (toff_wide << 13);
-      psi_step    <= toff_wide << (4'd14 - log2n);
-      theta       <= ANGLE_W'(taper_step);
-      theta_saved <= '0;
+      psi        <= ANGLE_W'(0) - (toff_wide << 13);
+      psi_step   <= toff_wide << (4'd14 - log2n);
+      theta      <= ANGLE_W'(taper_step);
+      taper_rise <= (COUNT_W'(taper) > COUNT_W'(1));
+      taper_fall <= (tail_start == '0);
     end else if (state == ST_ZOOM_START) begin
       psi      <= zoom_wide << 20;
       psi_step <= ANGLE_W'(0) - (zoom_wide << (5'd21 - 5'(log2n)));
@@ -406,42 +404,36 @@ module swr_ingest_walk
       psi <= psi + psi_step;
     end
 
-    // Move the taper angle by two steps per beat taken
-    if (walk_issue && needs_beat && (taper != '0)) begin
-      if (taken_next < COUNT_W'(taper)) begin
+    // Move the taper angle by two steps per beat taken; it rests on the last
+    // rising angle through the flat tones, which is where the falling edge
+    // starts. The edge flags are set a beat ahead to keep the compares off
+    // the angle's path.
+    if (walk_issue && needs_beat) begin
+      taper_rise <= (taken_next + 1'b1 < COUNT_W'(taper));
+      taper_fall <= (taken_next >= tail_start);
+      if (taper_rise) begin
         theta <= theta + ANGLE_W'({taper_step, 1'b0});
-      end else if (taken_next == tail_start) begin
-        theta <= (taken_next == COUNT_W'(taper)) ? theta : theta_saved;
-      end else if (taken_next > tail_start) begin
+      end else if (taper_fall) begin
         theta <= theta - ANGLE_W'({taper_step, 1'b0});
-      end
-      if (taken_next == COUNT_W'(taper)) begin
-        theta_saved <= theta;
       end
     end
   end
 
-  // Describe the block for the output stage
-  always_ff @(posedge clk) begin
-    if (state == ST_START) begin
-      block_info            <= '0;
-      block_info.tag        <= tag;
-      block_info.bw         <= bw;
-      block_info.tone_map   <= tone_map;
-      block_info.log2n      <= log2n;
-      block_info.chain      <= chain;
-      block_info.last_chain <= (chain == chains_m1);
-    end else if (state == ST_ZOOM_START) begin
-      block_info            <= '0;
-      block_info.tag        <= tag;
-      block_info.bw         <= bw;
-      block_info.tone_map   <= tone_map;
-      block_info.log2n      <= log2n;
-      block_info.chain      <= best_chain;
-      block_info.zoom       <= 1'b1;
-      block_info.zoom_pass  <= zoom_pass;
-      block_info.last_chain <= 1'b1;
-    end
+  // Describe the block for the output stage, fields change only between blocks
+  logic zoom;
+  assign zoom = (state == ST_ZOOM_IDLE) || (state == ST_ZOOM_START) ||
+      (state == ST_ZOOM_WALK) || (state == ST_ZOOM_WAIT) || (state == ST_FIT);
+
+  always_comb begin
+    block_info            = '0;
+    block_info.tag        = tag;
+    block_info.bw         = bw;
+    block_info.tone_map   = tone_map;
+    block_info.log2n      = log2n;
+    block_info.chain      = zoom ? best_chain : chain;
+    block_info.zoom       = zoom;
+    block_info.zoom_pass  = zoom ? zoom_pass : '0;
+    block_info.last_chain = zoom || (chain == chains_m1);
   end
 
 endmodule
