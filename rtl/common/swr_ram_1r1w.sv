@@ -18,7 +18,12 @@ module swr_ram_1r1w #(
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam bit USE_FLOPS = !MACRO && ((DEPTH * WIDTH) <= FLOP_LIMIT_BITS);
-  localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Pick the register file that instantiates the fewest bits, the larger one on a tie
+  localparam int unsigned BITS_32 = ((DEPTH + 31) / 32) * 32 * ((WIDTH + 45) / 46) * 46;
+  localparam int unsigned BITS_64 = ((DEPTH + 63) / 64) * 64 * ((WIDTH + 63) / 64) * 64;
+  localparam int unsigned BITS_128 = ((DEPTH + 127) / 128) * 128 * ((WIDTH + 63) / 64) * 64;
+  localparam int unsigned TILE_DEPTH = ((BITS_128 <= BITS_64) && (BITS_128 <= BITS_32)) ? 128 :
+      (BITS_64 <= BITS_32) ? 64 : 32;
   localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
   localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;

@@ -6,3 +6,4 @@ fakeram7_128x64.sv
 fakeregfile_128x64.sv
 fakeregfile_64x64.sv
 fakeregfile_32x46.sv
+fakeram_64x20.sv

@@ -12,6 +12,7 @@ module tb_common_ram (
     output logic [ 23:0] tile_rdata,
     output logic [ 63:0] wide_rdata,
     output logic [223:0] context_rdata,
+    output logic [ 17:0] narrow_rdata,
     output logic [ 39:0] regfile_rdata,
     output logic [ 35:0] small_regfile_rdata
 );
@@ -62,6 +63,18 @@ module tb_common_ram (
       .addr (addr[7:0]),
       .wdata(wdata),
       .rdata(context_rdata)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(256),
+      .WIDTH(18)
+  ) u_narrow (
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr[7:0]),
+      .wdata(wdata[17:0]),
+      .rdata(narrow_rdata)
   );
 
   swr_ram_1r1w #(
