@@ -15,9 +15,19 @@ module swr_timebase_chk
     input logic      [FTAB_ENTRIES-1:0] live,
     input logic      [FTAB_ENTRIES-1:0] claimed,
     input logic                         lookup_hit,
+    input logic                         evt_valid,
     input logic                         result_valid,
     input logic                         result_ready,
+    input meas_result_t                 result_data,
+    input logic                         result_busy,
     input logic                         path_release,
+    input logic                         ram_we,
+    input logic                         time_write,
+    input logic                         info_pending,
+    input logic                         info_write,
+    input logic                         result_write_req,
+    input logic                         result_write_grant,
+    input logic                         result_done,
     input logic                         trim2_stb,
     input logic                         load2_stb,
     input epoch_t                       epoch
@@ -37,23 +47,48 @@ module swr_timebase_chk
   a_one_answer_source :
   assert property (!(load_miss && load_pick));
 
+  a_answer_register_free :
+  assert property (load_pick |-> !rsp_valid);
+
   // Frame table invariants
   a_claim_needs_live :
   assert property ((claimed & ~live) == '0);
 
+  // Timing events at the least spacing, so no buffered write is lost
+  a_event_spacing :
+  assert property (evt_valid |=> !evt_valid);
+
+  a_info_word_written :
+  assert property (info_pending |-> info_write);
+
+  a_time_word_written :
+  assert property (time_write |-> ram_we);
+
+  a_result_write_yields :
+  assert property (result_write_grant |-> !time_write && !info_write);
+
+  // A result waits for the PHY writes to end, never longer
+  a_result_write_progress :
+  assert property (result_write_req && !time_write && !info_write |-> result_write_grant);
+
   // Results and path release
-  // Sample the reset with the ready, so a reset released on the clock edge does not race
-  a_result_ready :
-  assert property (rst_n |-> result_ready);
+  a_result_ready_when_idle :
+  assert property (!result_busy |-> result_ready);
+
+  a_result_hold :
+  assert property (result_valid && !result_ready |=> result_valid && $stable(result_data));
 
   a_release_follows_result :
   assert property (path_release |-> $past(result_valid && result_ready));
+
+  a_one_result_end :
+  assert property (result_done |-> result_busy);
 
   // Epoch steps only on a trim or a load
   a_epoch_steps :
   assert property ((epoch != $past(epoch)) |-> $past(trim2_stb || load2_stb));
 
-  // Coverage of the answer paths
+  // Coverage of the answer paths and the write port
   c_deferred_answer :
   cover property (load_pick && !$past(load_pick));
 
@@ -63,25 +98,41 @@ module swr_timebase_chk
   c_lookup_hit :
   cover property (lookup_hit);
 
+  c_result_write_waits :
+  cover property (result_write_req && !result_write_grant);
+
+  c_events_at_least_spacing :
+  cover property (evt_valid ##2 evt_valid);
+
 endmodule
 
 bind swr_timebase swr_timebase_chk u_swr_timebase_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rsp_valid   (matcher.rsp_valid),
-    .rsp_ready   (matcher.rsp_ready),
-    .rsp         (matcher.rsp),
-    .req_ready   (matcher.req_ready),
-    .miss_valid  (u_ftab.miss_valid),
-    .load_miss   (u_ftab.load_miss),
-    .load_pick   (u_ftab.load_pick),
-    .live        (u_ftab.live),
-    .claimed     (u_ftab.claimed),
-    .lookup_hit  (meas.lookup_hit),
-    .result_valid(result.valid),
-    .result_ready(result.ready),
-    .path_release(path_release),
-    .trim2_stb   (u_counter.trim2_stb),
-    .load2_stb   (u_counter.load2_stb),
-    .epoch       (epoch_now)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rsp_valid         (matcher.rsp_valid),
+    .rsp_ready         (matcher.rsp_ready),
+    .rsp               (matcher.rsp),
+    .req_ready         (matcher.req_ready),
+    .miss_valid        (u_ftab.miss_valid),
+    .load_miss         (u_ftab.load_miss),
+    .load_pick         (u_ftab.load_pick),
+    .live              (u_ftab.live),
+    .claimed           (u_ftab.claimed),
+    .lookup_hit        (meas.lookup_hit),
+    .evt_valid         (phy_evt_valid),
+    .result_valid      (result.valid),
+    .result_ready      (result.ready),
+    .result_data       (result.data),
+    .result_busy       (u_toa.busy),
+    .path_release      (path_release),
+    .ram_we            (u_ftab.ram_we),
+    .time_write        (u_ftab.time_write),
+    .info_pending      (u_ftab.info_pending),
+    .info_write        (u_ftab.info_write),
+    .result_write_req  (u_ftab.result_write_req),
+    .result_write_grant(u_ftab.result_write_grant),
+    .result_done       (u_ftab.result_done),
+    .trim2_stb         (u_counter.trim2_stb),
+    .load2_stb         (u_counter.load2_stb),
+    .epoch             (epoch_now)
 );

@@ -36,13 +36,27 @@ module swr_timebase
   logic cfo_wr_valid;
   phy_cfo_t cfo_wr;
   logic result_fire;
-  meas_result_t result_data;
-  ts_t snap_time;
-  logic signed [COARSE_W-1:0] snap_coarse;
-  bw_e snap_bw;
-  logic toa_valid;
-  meas_result_t toa_result;
-  ts_t toa_value;
+  tag_t result_tag;
+  logic result_match;
+  bw_e result_bw;
+  logic read_req;
+  logic read_time;
+  logic read_grant;
+  ts_t read_stamp;
+  logic signed [COARSE_W-1:0] read_coarse;
+  epoch_t read_epoch;
+  logic write_req;
+  logic write_quality;
+  logic write_grant;
+  ts_t write_toa;
+  epoch_t write_epoch;
+  chain_t write_chain;
+  fp_flags_t write_flags;
+  logic [SNR_W-1:0] write_snr;
+  logic [LOS_W-1:0] write_los;
+  logic result_done;
+  logic result_done_valid;
+  logic result_written;
 
   swr_timebase_counter u_counter (
       .clk      (clk),
@@ -70,10 +84,8 @@ module swr_timebase
       .cfo_wr      (cfo_wr)
   );
 
-  // Accept results outside reset
-  assign result.ready = rst_n;
-  assign result_fire  = result.valid && result.ready;
-  assign result_data  = result.data;
+  // Release the path in the cycle after a result is taken
+  assign result_fire = result.valid && result.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,42 +96,72 @@ module swr_timebase
   end
 
   swr_timebase_toa u_toa (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rx_cal    (cal.rx_cal),
-      .in_valid  (result_fire),
-      .in_result (result_data),
-      .in_base   (snap_time),
-      .in_coarse (snap_coarse),
-      .in_bw     (snap_bw),
-      .out_valid (toa_valid),
-      .out_result(toa_result),
-      .out_toa   (toa_value)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rx_cal       (cal.rx_cal),
+      .in_valid     (result.valid),
+      .in_ready     (result.ready),
+      .in_result    (result.data),
+      .held_tag     (result_tag),
+      .entry_match  (result_match),
+      .entry_bw     (result_bw),
+      .read_req     (read_req),
+      .read_time    (read_time),
+      .read_grant   (read_grant),
+      .read_stamp   (read_stamp),
+      .read_coarse  (read_coarse),
+      .read_epoch   (read_epoch),
+      .write_req    (write_req),
+      .write_quality(write_quality),
+      .write_grant  (write_grant),
+      .write_toa    (write_toa),
+      .write_epoch  (write_epoch),
+      .write_chain  (write_chain),
+      .write_flags  (write_flags),
+      .write_snr    (write_snr),
+      .write_los    (write_los),
+      .done         (result_done),
+      .done_valid   (result_done_valid),
+      .done_written (result_written)
   );
 
   swr_timebase_ftab u_ftab (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (alloc_valid),
-      .alloc_evt       (alloc_evt),
-      .alloc_time      (alloc_time),
-      .alloc_epoch     (alloc_epoch),
-      .cfo_valid       (cfo_wr_valid),
-      .cfo             (cfo_wr),
-      .result_valid    (toa_valid),
-      .result          (toa_result),
-      .result_toa      (toa_value),
-      .snap_index      (result_data.tag[FTAB_IDX_W-1:0]),
-      .snap_time       (snap_time),
-      .snap_coarse     (snap_coarse),
-      .snap_bw         (snap_bw),
-      .meas            (meas),
-      .matcher         (matcher),
-      .cnt_meas_done   (cnt_meas_done),
-      .cnt_meas_invalid(cnt_meas_invalid),
-      .cnt_evict       (cnt_evict),
-      .cnt_claim_lost  (cnt_claim_lost),
-      .cnt_orphan      (cnt_orphan)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_valid         (alloc_valid),
+      .alloc_evt           (alloc_evt),
+      .alloc_time          (alloc_time),
+      .alloc_epoch         (alloc_epoch),
+      .cfo_valid           (cfo_wr_valid),
+      .cfo                 (cfo_wr),
+      .result_tag          (result_tag),
+      .result_match        (result_match),
+      .result_bw           (result_bw),
+      .result_read_req     (read_req),
+      .result_read_time    (read_time),
+      .result_read_grant   (read_grant),
+      .read_stamp          (read_stamp),
+      .read_coarse         (read_coarse),
+      .read_epoch          (read_epoch),
+      .result_write_req    (write_req),
+      .result_write_quality(write_quality),
+      .result_write_grant  (write_grant),
+      .write_toa           (write_toa),
+      .write_epoch         (write_epoch),
+      .write_chain         (write_chain),
+      .write_flags         (write_flags),
+      .write_snr           (write_snr),
+      .write_los           (write_los),
+      .result_done         (result_done),
+      .result_done_valid   (result_done_valid),
+      .result_written      (result_written),
+      .meas                (meas),
+      .matcher             (matcher),
+      .cnt_meas_done       (cnt_meas_done),
+      .cnt_meas_invalid    (cnt_meas_invalid),
+      .cnt_evict           (cnt_evict),
+      .cnt_claim_lost      (cnt_claim_lost),
+      .cnt_orphan          (cnt_orphan)
   );
 
 endmodule

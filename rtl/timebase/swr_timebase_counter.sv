@@ -14,19 +14,20 @@ module swr_timebase_counter
   localparam int unsigned WHOLE_W = 16;
   localparam int unsigned STEP_W = WHOLE_W + TS_FRAC_W;
   localparam int unsigned TRIM_W = 32;
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = TS_W - LOW_W;
 
   logic [STEP_W-1:0] step;
   logic trim1_stb;
-  logic [TRIM_W-1:0] trim1_ps;
   logic load1_stb;
-  ts_t load1_value;
   ts_t addend;
   logic trim2_stb;
   logic load2_stb;
-  ts_t load2_value;
   logic [TS_FRAC_W-1:0] frac;
   logic carry;
-  ts_t whole;
+  logic [LOW_W-1:0] whole_low;
+  logic low_carry;
+  logic [HIGH_W-1:0] whole_high;
   epoch_t epoch;
 
   // Sum the increment and the rate trim
@@ -37,42 +38,44 @@ module swr_timebase_counter
   // Form the whole-part addend with a pending phase trim
   ts_t addend_next;
   assign addend_next = TS_W'(step[STEP_W-1:TS_FRAC_W]) +
-      (trim1_stb ? {{(TS_W - TRIM_W) {trim1_ps[TRIM_W-1]}}, trim1_ps} : '0);
+      (trim1_stb ? {{(TS_W - TRIM_W) {cfg.phase_trim_ps[TRIM_W-1]}}, cfg.phase_trim_ps} : '0);
 
-  // Advance the fraction and the whole part, the carry one cycle apart
+  // Advance the fraction and the whole part, the carry one cycle apart.
+  // The whole part is added in two halves. The high half takes the low
+  // half's carry one cycle late and the output adds it back, so time_now
+  // stays exact while no add spans all 48 bits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step        <= '0;
-      trim1_stb   <= 1'b0;
-      trim1_ps    <= '0;
-      load1_stb   <= 1'b0;
-      load1_value <= '0;
-      addend      <= '0;
-      trim2_stb   <= 1'b0;
-      load2_stb   <= 1'b0;
-      load2_value <= '0;
-      frac        <= '0;
-      carry       <= 1'b0;
-      whole       <= '0;
-      epoch       <= '0;
+      step       <= '0;
+      trim1_stb  <= 1'b0;
+      load1_stb  <= 1'b0;
+      addend     <= '0;
+      trim2_stb  <= 1'b0;
+      load2_stb  <= 1'b0;
+      frac       <= '0;
+      carry      <= 1'b0;
+      whole_low  <= '0;
+      low_carry  <= 1'b0;
+      whole_high <= '0;
+      epoch      <= '0;
     end else begin
-      step        <= step_next;
-      trim1_stb   <= cfg.phase_trim_stb;
-      trim1_ps    <= cfg.phase_trim_ps;
-      load1_stb   <= cfg.load_stb;
-      load1_value <= cfg.load_value;
-      addend      <= addend_next;
-      trim2_stb   <= trim1_stb;
-      load2_stb   <= load1_stb;
-      load2_value <= load1_value;
+      step      <= step_next;
+      trim1_stb <= cfg.phase_trim_stb;
+      load1_stb <= cfg.load_stb;
+      addend    <= addend_next;
+      trim2_stb <= trim1_stb;
+      load2_stb <= load1_stb;
 
       if (load2_stb) begin
-        frac  <= '0;
-        carry <= 1'b0;
-        whole <= load2_value;
+        frac       <= '0;
+        carry      <= 1'b0;
+        whole_low  <= cfg.load_value[LOW_W-1:0];
+        low_carry  <= 1'b0;
+        whole_high <= cfg.load_value[TS_W-1:LOW_W];
       end else begin
         {carry, frac} <= {1'b0, frac} + {1'b0, step[TS_FRAC_W-1:0]};
-        whole <= whole + addend + TS_W'(carry);
+        {low_carry, whole_low} <= {1'b0, whole_low} + {1'b0, addend[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+        whole_high <= whole_high + addend[TS_W-1:LOW_W] + HIGH_W'(low_carry);
       end
 
       if (load2_stb || trim2_stb) begin
@@ -81,7 +84,7 @@ module swr_timebase_counter
     end
   end
 
-  assign time_now  = whole;
+  assign time_now  = {whole_high + HIGH_W'(low_carry), whole_low};
   assign epoch_now = epoch;
 
 endmodule

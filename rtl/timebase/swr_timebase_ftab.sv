@@ -16,16 +16,30 @@ module swr_timebase_ftab
     input logic     cfo_valid,
     input phy_cfo_t cfo,
 
-    input logic         result_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the position is already in the arrival time
-    input meas_result_t result,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input ts_t          result_toa,
+    input  tag_t result_tag,
+    output logic result_match,
+    output bw_e  result_bw,
 
-    input  logic        [FTAB_IDX_W-1:0] snap_index,
-    output ts_t                          snap_time,
-    output logic signed [  COARSE_W-1:0] snap_coarse,
-    output bw_e                          snap_bw,
+    input  logic                       result_read_req,
+    input  logic                       result_read_time,
+    output logic                       result_read_grant,
+    output ts_t                        read_stamp,
+    output logic signed [COARSE_W-1:0] read_coarse,
+    output epoch_t                     read_epoch,
+
+    input  logic             result_write_req,
+    input  logic             result_write_quality,
+    output logic             result_write_grant,
+    input  ts_t              write_toa,
+    input  epoch_t           write_epoch,
+    input  chain_t           write_chain,
+    input  fp_flags_t        write_flags,
+    input  logic [SNR_W-1:0] write_snr,
+    input  logic [LOS_W-1:0] write_los,
+
+    input logic result_done,
+    input logic result_done_valid,
+    input logic result_written,
 
     swr_ftab_meas_if.ftab meas,
     swr_ftab_join_if.ftab matcher,
@@ -39,40 +53,74 @@ module swr_timebase_ftab
 
   localparam int unsigned N = FTAB_ENTRIES;
   localparam int unsigned IW = FTAB_IDX_W;
+  localparam int unsigned WORDS = 4;
+  localparam int unsigned WORD_SEL_W = $clog2(WORDS);
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned ADDR_W = IW + WORD_SEL_W;
 
   // Join operations, as coded in the join interface
   localparam logic [1:0] OP_CLAIM_RX = 2'd0;
   localparam logic [1:0] OP_CLAIM_TX = 2'd1;
   localparam logic [1:0] OP_CANCEL = 2'd2;
 
+  // Register file words of an entry
+  localparam logic [WORD_SEL_W-1:0] WORD_TIME = 2'd0;
+  localparam logic [WORD_SEL_W-1:0] WORD_INFO = 2'd1;
+  localparam logic [WORD_SEL_W-1:0] WORD_TOA = 2'd2;
+
+  typedef struct packed {
+    logic signed [COARSE_W-1:0] coarse;
+    ts_t stamp;
+  } time_word_t;
+
+  typedef struct packed {
+    logic [WORD_W-EPOCH_W-CHAIN_W-$bits(fp_flags_t)-1:0] spare;
+    fp_flags_t flags;
+    chain_t chain;
+    epoch_t epoch;
+  } info_word_t;
+
+  typedef struct packed {
+    logic [LOS_W-1:0] los_ratio;
+    logic [SNR_W-1:0] snr;
+    ts_t toa;
+  } toa_word_t;
+
+  typedef enum logic [1:0] {
+    F_IDLE,
+    F_INFO,
+    F_STAMP,
+    F_LOAD
+  } fetch_e;
+
   // Control state per entry
   logic [N-1:0] live;
   logic [N-1:0] claimed;
   meas_status_e status[N];
 
-  // Frame data per entry
+  // Fields kept in flops: the lookup answers from them in the cycle it is asked
   tag_t tag[N];
   evt_kind_e kind[N];
   bw_e bw[N];
   logic [MAP_W-1:0] tone_map[N];
   logic [CHAIN_W-1:0] chain_field[N];
-  logic signed [COARSE_W-1:0] coarse[N];
   logic signed [TOFF_W-1:0] toff[N];
-  ts_t stamp_time[N];
-  epoch_t epoch[N];
   logic signed [CFO_W-1:0] cfo_hz[N];
   slot_t slot[N];
-  logic [SNR_W-1:0] snr[N];
-  logic [LOS_W-1:0] los_ratio[N];
-  fp_flags_t flags[N];
-  chain_t result_chain[N];
 
-  // Answer and miss registers
+  // Answer, miss and fetch registers
   logic rsp_valid;
   join_rsp_t rsp;
   logic miss_valid;
   slot_t miss_slot;
   tag_t miss_tag;
+  fetch_e fetch_state;
+  logic [IW-1:0] fetch_index;
+
+  // Info word of the last timing event, written in the cycle after its time word
+  logic info_pending;
+  logic [IW-1:0] info_index;
+  epoch_t info_epoch;
 
   function automatic logic is_drop(meas_status_e value);
     return value inside {MEAS_DROP_BUSY, MEAS_DROP_NOEVT, MEAS_DROP_MAP, MEAS_DROP_SIZE,
@@ -81,6 +129,10 @@ module swr_timebase_ftab
 
   function automatic logic is_final(meas_status_e value);
     return is_drop(value) || value inside {MEAS_TX, MEAS_DONE, MEAS_INVALID};
+  endfunction
+
+  function automatic logic has_result(meas_status_e value);
+    return value inside {MEAS_DONE, MEAS_INVALID};
   endfunction
 
   // Answer the admission lookup from the flops
@@ -95,10 +147,12 @@ module swr_timebase_ftab
   assign meas.lookup_chains_m1 = lookup_hit ? chain_field[lookup_index] : '0;
   assign meas.lookup_toff = lookup_hit ? toff[lookup_index] : '0;
 
-  // Read the entry a result refers to
-  assign snap_time = stamp_time[snap_index];
-  assign snap_coarse = coarse[snap_index];
-  assign snap_bw = bw[snap_index];
+  // Qualify the result against its entry
+  logic [IW-1:0] result_index;
+  assign result_index = result_tag[IW-1:0];
+  assign result_match = live[result_index] && (tag[result_index] == result_tag) &&
+      (kind[result_index] == EVT_RX) && (status[result_index] == MEAS_PENDING);
+  assign result_bw = bw[result_index];
 
   // Decode the join request
   logic [IW-1:0] join_index;
@@ -107,13 +161,16 @@ module swr_timebase_ftab
   logic claim_hit;
   logic join_fire;
   logic cancel_hit;
+  logic fetch_busy;
+  assign fetch_busy = (fetch_state != F_IDLE);
   assign join_index = matcher.req_tag[IW-1:0];
   assign join_match = live[join_index] && (tag[join_index] == matcher.req_tag);
   assign join_claim = (matcher.req_op == OP_CLAIM_RX) || (matcher.req_op == OP_CLAIM_TX);
   assign claim_hit = join_claim && join_match && !claimed[join_index] &&
       ((matcher.req_op == OP_CLAIM_TX) == (kind[join_index] == EVT_TX));
   assign cancel_hit = (matcher.req_op == OP_CANCEL) && join_match &&
-      claimed[join_index] && (slot[join_index] == matcher.req_slot);
+      claimed[join_index] && (slot[join_index] == matcher.req_slot) &&
+      !(fetch_busy && (fetch_index == join_index));
   assign matcher.req_ready = rst_n && !miss_valid;
   assign join_fire = matcher.req_valid && matcher.req_ready;
 
@@ -121,9 +178,6 @@ module swr_timebase_ftab
   logic [N-1:0] due;
   logic pick_any;
   logic [IW-1:0] pick_index;
-  logic rsp_free;
-  logic load_miss;
-  logic load_pick;
 
   always_comb begin
     pick_any   = 1'b0;
@@ -139,34 +193,177 @@ module swr_timebase_ftab
     end
   end
 
-  assign rsp_free  = !rsp_valid || matcher.rsp_ready;
-  assign load_miss = rsp_free && miss_valid;
-  assign load_pick = rsp_free && !miss_valid && pick_any;
+  // Place the writes of the last timing event ahead of the result's writes
+  logic [IW-1:0] alloc_index;
+  logic time_write;
+  logic info_write;
+  assign alloc_index = alloc_evt.tag[IW-1:0];
+  assign time_write = alloc_valid;
+  assign info_write = info_pending && !time_write;
+  assign result_write_grant = result_write_req && !time_write && !info_write;
 
-  // Build the answer of the picked entry
-  join_rsp_t pick_rsp;
-  always_comb begin
-    meas_status_e pick_status;
-    pick_status        = status[pick_index];
-    pick_rsp           = '0;
-    pick_rsp.slot      = slot[pick_index];
-    pick_rsp.tag       = tag[pick_index];
-    pick_rsp.status    = pick_status;
-    pick_rsp.stamp     = (pick_status inside {MEAS_TX, MEAS_DONE}) ? stamp_time[pick_index] : '0;
-    pick_rsp.epoch     = epoch[pick_index];
-    pick_rsp.cfo_hz    = cfo_hz[pick_index];
-    pick_rsp.snr       = snr[pick_index];
-    pick_rsp.los_ratio = los_ratio[pick_index];
-    pick_rsp.flags     = flags[pick_index];
-    pick_rsp.chain     = result_chain[pick_index];
-  end
-
-  // Hold the answer and the miss answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid  <= 1'b0;
-      miss_valid <= 1'b0;
+      info_pending <= 1'b0;
     end else begin
+      info_pending <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      info_index <= alloc_index;
+      info_epoch <= alloc_epoch;
+    end
+  end
+
+  logic ram_we;
+  logic [ADDR_W-1:0] ram_waddr;
+  logic [WORD_W-1:0] ram_wdata;
+  info_word_t event_info;
+  info_word_t result_info;
+  toa_word_t result_toa;
+
+  assign event_info = '{spare: '0, flags: '0, chain: '0, epoch: info_epoch};
+  assign result_info = '{spare: '0, flags: write_flags, chain: write_chain, epoch: write_epoch};
+  assign result_toa = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
+
+  always_comb begin
+    ram_we = time_write || info_write || result_write_grant;
+    if (time_write) begin
+      ram_waddr = {alloc_index, WORD_TIME};
+      ram_wdata = {alloc_evt.coarse, alloc_time};
+    end else if (info_write) begin
+      ram_waddr = {info_index, WORD_INFO};
+      ram_wdata = event_info;
+    end else begin
+      ram_waddr = {result_index, result_write_quality ? WORD_INFO : WORD_TOA};
+      ram_wdata = result_write_quality ? WORD_W'(result_info) : WORD_W'(result_toa);
+    end
+  end
+
+  // Hold a read back while a buffered write to its entry has not retired
+  function automatic logic read_blocked(logic [IW-1:0] index, logic [WORD_SEL_W-1:0] word,
+                                        logic alloc_now, logic [IW-1:0] alloc_at,
+                                        logic info_now, logic [IW-1:0] info_at);
+    return (alloc_now && (alloc_at == index)) ||
+        (info_now && (info_at == index) && (word == WORD_INFO));
+  endfunction
+
+  // Read for the answer first, then for the result
+  logic fetch_read_req;
+  logic [IW-1:0] fetch_read_index;
+  logic [WORD_SEL_W-1:0] fetch_read_word;
+  logic fetch_read_grant;
+  logic [WORD_SEL_W-1:0] result_read_word;
+  logic ram_re;
+  logic [ADDR_W-1:0] ram_raddr;
+  logic [WORD_W-1:0] ram_rdata;
+
+  assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
+  assign fetch_read_grant = fetch_read_req && !read_blocked(
+      fetch_read_index, fetch_read_word, alloc_valid, alloc_index, info_pending, info_index
+  );
+  assign result_read_grant = result_read_req && !fetch_read_grant && !read_blocked(
+      result_index, result_read_word, alloc_valid, alloc_index, info_pending, info_index
+  );
+  assign ram_re = fetch_read_grant || result_read_grant;
+  assign ram_raddr = fetch_read_grant ? {fetch_read_index, fetch_read_word} :
+      {result_index, result_read_word};
+
+  swr_ram_1r1w #(
+      .DEPTH(N * WORDS),
+      .WIDTH(WORD_W),
+      .MACRO(1'b1)
+  ) u_words (
+      .clk  (clk),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
+  );
+
+  time_word_t read_time_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // the spare bits are never read
+  info_word_t read_info_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  toa_word_t read_toa_word;
+  assign read_time_word = ram_rdata;
+  assign read_info_word = ram_rdata;
+  assign read_toa_word = ram_rdata;
+  assign read_stamp = read_time_word.stamp;
+  assign read_coarse = read_time_word.coarse;
+  assign read_epoch = read_info_word.epoch;
+
+  // Fetch the words of the picked entry, then load the answer
+  logic rsp_free;
+  logic load_miss;
+  logic fetch_start;
+  logic load_pick;
+  logic fetch_abort;
+  meas_status_e fetch_status;
+  logic fetch_stamp;
+
+  assign rsp_free = !rsp_valid || matcher.rsp_ready;
+  assign load_miss = rsp_free && miss_valid && !fetch_busy;
+  assign fetch_start = (fetch_state == F_IDLE) && rsp_free && !miss_valid && pick_any &&
+      !(alloc_valid && (alloc_index == pick_index));
+  assign load_pick = (fetch_state == F_LOAD);
+  assign fetch_abort = alloc_valid && (alloc_index == fetch_index) &&
+      ((fetch_state == F_INFO) || (fetch_state == F_STAMP));
+  assign fetch_status = status[fetch_index];
+  assign fetch_stamp = (fetch_status == MEAS_TX) || has_result(fetch_status);
+
+  always_comb begin
+    fetch_read_req   = 1'b0;
+    fetch_read_index = fetch_index;
+    fetch_read_word  = (fetch_status == MEAS_TX) ? WORD_TIME : WORD_TOA;
+    unique case (fetch_state)
+      F_IDLE: begin
+        fetch_read_req   = fetch_start;
+        fetch_read_index = pick_index;
+        fetch_read_word  = WORD_INFO;
+      end
+      F_INFO: fetch_read_req = fetch_stamp && !fetch_abort;
+      F_STAMP: fetch_read_req = !fetch_abort;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_state <= F_IDLE;
+      rsp_valid   <= 1'b0;
+      miss_valid  <= 1'b0;
+    end else begin
+      unique case (fetch_state)
+        F_IDLE: begin
+          if (fetch_read_grant) begin
+            fetch_state <= F_INFO;
+          end
+        end
+        F_INFO: begin
+          if (fetch_abort) begin
+            fetch_state <= F_IDLE;
+          end else if (!fetch_stamp || fetch_read_grant) begin
+            fetch_state <= F_LOAD;
+          end else begin
+            fetch_state <= F_STAMP;
+          end
+        end
+        F_STAMP: begin
+          if (fetch_abort) begin
+            fetch_state <= F_IDLE;
+          end else if (fetch_read_grant) begin
+            fetch_state <= F_LOAD;
+          end
+        end
+        F_LOAD: fetch_state <= F_IDLE;
+        default: fetch_state <= F_IDLE;
+      endcase
+
       if (load_miss || load_pick) begin
         rsp_valid <= 1'b1;
       end else if (matcher.rsp_ready) begin
@@ -181,31 +378,55 @@ module swr_timebase_ftab
   end
 
   always_ff @(posedge clk) begin
+    if (fetch_state == F_IDLE) begin
+      fetch_index <= pick_index;
+    end
     if (join_fire && join_claim && !claim_hit) begin
       miss_slot <= matcher.req_slot;
       miss_tag  <= matcher.req_tag;
     end
+
+    // Fill the answer while it is not shown, then complete it
     if (load_miss) begin
       rsp        <= '0;
       rsp.slot   <= miss_slot;
       rsp.tag    <= miss_tag;
       rsp.status <= MEAS_NONE;
+    end else if (fetch_state == F_INFO) begin
+      rsp.epoch <= read_info_word.epoch;
+      if (has_result(fetch_status)) begin
+        rsp.chain <= read_info_word.chain;
+        rsp.flags <= read_info_word.flags;
+      end else begin
+        rsp.chain <= (fetch_status == MEAS_TX) ? chain_field[fetch_index] : '0;
+        rsp.flags <= '0;
+      end
     end else if (load_pick) begin
-      rsp <= pick_rsp;
+      rsp.slot   <= slot[fetch_index];
+      rsp.tag    <= tag[fetch_index];
+      rsp.status <= fetch_status;
+      rsp.cfo_hz <= cfo_hz[fetch_index];
+      if (fetch_status == MEAS_TX) begin
+        rsp.stamp <= read_time_word.stamp;
+      end else if (fetch_status == MEAS_DONE) begin
+        rsp.stamp <= read_toa_word.toa;
+      end else begin
+        rsp.stamp <= '0;
+      end
+      rsp.snr       <= has_result(fetch_status) ? read_toa_word.snr : '0;
+      rsp.los_ratio <= has_result(fetch_status) ? read_toa_word.los_ratio : '0;
     end
   end
 
   assign matcher.rsp_valid = rsp_valid;
   assign matcher.rsp = rsp;
 
-  // Qualify the writes against their entries
+  // Qualify the marks and CFO values against their entries
   logic [IW-1:0] mark_index;
   logic mark_match;
   logic [IW-1:0] cfo_index;
   logic cfo_match;
-  logic [IW-1:0] result_index;
-  logic result_match;
-  logic [IW-1:0] alloc_index;
+  logic cfo_merge;
   logic alloc_over_live;
 
   assign mark_index = meas.mark_tag[IW-1:0];
@@ -214,13 +435,10 @@ module swr_timebase_ftab
   assign cfo_index = cfo.tag[IW-1:0];
   assign cfo_match = cfo_valid && live[cfo_index] && (tag[cfo_index] == cfo.tag) &&
       (kind[cfo_index] == EVT_RX);
-  assign result_index = result.tag[IW-1:0];
-  assign result_match = result_valid && live[result_index] &&
-      (tag[result_index] == result.tag) && (kind[result_index] == EVT_RX) &&
-      (status[result_index] == MEAS_PENDING);
-  assign alloc_index = alloc_evt.tag[IW-1:0];
+  assign cfo_merge = cfo_valid && alloc_valid && (alloc_evt.tag == cfo.tag) &&
+      (alloc_evt.kind == EVT_RX);
   assign alloc_over_live = alloc_valid && live[alloc_index] &&
-      !(load_pick && (pick_index == alloc_index));
+      !(load_pick && (fetch_index == alloc_index));
 
   // Update the control state, allocation last so that it overrides
   always_ff @(posedge clk) begin
@@ -249,11 +467,11 @@ module swr_timebase_ftab
           end
         end
 
-        if (result_match && (result_index == IW'(entry))) begin
-          status[entry] <= result.valid ? MEAS_DONE : MEAS_INVALID;
+        if (result_written && (result_index == IW'(entry))) begin
+          status[entry] <= result_done_valid ? MEAS_DONE : MEAS_INVALID;
         end
 
-        if (load_pick && (pick_index == IW'(entry))) begin
+        if (load_pick && (fetch_index == IW'(entry))) begin
           live[entry]    <= 1'b0;
           claimed[entry] <= 1'b0;
         end
@@ -267,7 +485,7 @@ module swr_timebase_ftab
     end
   end
 
-  // Update the frame data
+  // Update the fields kept in flops
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       if (join_fire && (join_index == IW'(entry)) && claim_hit) begin
@@ -278,31 +496,14 @@ module swr_timebase_ftab
         cfo_hz[entry] <= cfo.cfo_hz;
       end
 
-      if (result_match && (result_index == IW'(entry))) begin
-        if (result.valid) begin
-          stamp_time[entry] <= result_toa;
-        end
-        snr[entry]          <= result.snr;
-        los_ratio[entry]    <= result.los_ratio;
-        flags[entry]        <= result.flags;
-        result_chain[entry] <= result.chain;
-      end
-
       if (alloc_valid && (alloc_index == IW'(entry))) begin
-        tag[entry]          <= alloc_evt.tag;
-        kind[entry]         <= alloc_evt.kind;
-        bw[entry]           <= alloc_evt.bw;
-        tone_map[entry]     <= alloc_evt.tone_map;
-        chain_field[entry]  <= alloc_evt.chain_field;
-        coarse[entry]       <= alloc_evt.coarse;
-        toff[entry]         <= alloc_evt.toff;
-        stamp_time[entry]   <= alloc_time;
-        epoch[entry]        <= alloc_epoch;
-        cfo_hz[entry]       <= '0;
-        snr[entry]          <= '0;
-        los_ratio[entry]    <= '0;
-        flags[entry]        <= '0;
-        result_chain[entry] <= (alloc_evt.kind == EVT_TX) ? alloc_evt.chain_field : '0;
+        tag[entry]         <= alloc_evt.tag;
+        kind[entry]        <= alloc_evt.kind;
+        bw[entry]          <= alloc_evt.bw;
+        tone_map[entry]    <= alloc_evt.tone_map;
+        chain_field[entry] <= alloc_evt.chain_field;
+        toff[entry]        <= alloc_evt.toff;
+        cfo_hz[entry]      <= cfo_merge ? cfo.cfo_hz : '0;
       end
     end
   end
@@ -316,10 +517,10 @@ module swr_timebase_ftab
       cnt_claim_lost   <= '0;
       cnt_orphan       <= '0;
     end else begin
-      if (result_valid && result.valid) begin
+      if (result_done && result_done_valid) begin
         cnt_meas_done <= cnt_meas_done + 1'b1;
       end
-      if (result_valid && !result.valid) begin
+      if (result_done && !result_done_valid) begin
         cnt_meas_invalid <= cnt_meas_invalid + 1'b1;
       end
       if (alloc_over_live && !claimed[alloc_index]) begin
@@ -328,7 +529,8 @@ module swr_timebase_ftab
       if (alloc_over_live && claimed[alloc_index]) begin
         cnt_claim_lost <= cnt_claim_lost + 1'b1;
       end
-      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match) + 32'(result_valid && !result_match);
+      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match && !cfo_merge) +
+          32'(result_done && !result_written);
     end
   end
 

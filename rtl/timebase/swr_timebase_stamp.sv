@@ -21,69 +21,75 @@ module swr_timebase_stamp
     output phy_cfo_t                              cfo_wr
 );
 
-  localparam int unsigned CFO_DELAY = 3;
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
 
-  logic stage1_valid;
-  phy_evt_t stage1_evt;
-  ts_t stage1_time;
-  epoch_t stage1_epoch;
-  logic stage2_valid;
-  phy_evt_t stage2_evt;
-  ts_t stage2_base;
-  epoch_t stage2_epoch;
-  logic [CFO_DELAY-1:0] cfo_pipe_valid;
-  phy_cfo_t cfo_pipe[CFO_DELAY];
+  // Event fields kept past the stamp, the phase is in the time
+  typedef struct packed {
+    evt_kind_e kind;
+    tag_t tag;
+    bw_e bw;
+    logic [MAP_W-1:0] tone_map;
+    logic [CHAIN_W-1:0] chain_field;
+    logic signed [COARSE_W-1:0] coarse;
+    logic signed [TOFF_W-1:0] toff;
+  } evt_fields_t;
 
-  // Stamp the event and add the sub-cycle phase
+  logic stage_valid;
+  evt_fields_t stage_evt;
+  ts_t stage_base;
+  epoch_t stage_epoch;
+  logic cfo_stage_valid;
+  phy_cfo_t cfo_stage;
+
+  // Stamp the event with the sub-cycle phase added
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage1_valid <= 1'b0;
-      stage2_valid <= 1'b0;
+      stage_valid     <= 1'b0;
+      cfo_stage_valid <= 1'b0;
     end else begin
-      stage1_valid <= evt_valid;
-      stage2_valid <= stage1_valid;
+      stage_valid     <= evt_valid;
+      cfo_stage_valid <= cfo_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage1_evt   <= evt;
-    stage1_time  <= time_now;
-    stage1_epoch <= epoch_now;
-    stage2_evt   <= stage1_evt;
-    stage2_base  <= stage1_time + TS_W'(stage1_evt.phase);
-    stage2_epoch <= stage1_epoch;
+    stage_evt       <= '{
+        kind: evt.kind,
+        tag: evt.tag,
+        bw: evt.bw,
+        tone_map: evt.tone_map,
+        chain_field: evt.chain_field,
+        coarse: evt.coarse,
+        toff: evt.toff
+    };
+    stage_base      <= time_now + TS_W'(evt.phase);
+    stage_epoch     <= epoch_now;
+    cfo_stage       <= cfo;
   end
 
   // Add the TX calibration for a departure
   logic [CAL_IDX_W-1:0] tx_index;
   logic signed [CAL_W-1:0] tx_latency;
-  assign tx_index = {stage2_evt.chain_field, stage2_evt.bw};
+  assign tx_index = {stage_evt.chain_field, stage_evt.bw};
   assign tx_latency = tx_cal[tx_index];
 
-  assign alloc_valid = stage2_valid;
-  assign alloc_evt = stage2_evt;
-  assign alloc_epoch = stage2_epoch;
-  assign alloc_time = (stage2_evt.kind == EVT_TX) ?
-      stage2_base + {{(TS_W - CAL_W) {tx_latency[CAL_W-1]}}, tx_latency} : stage2_base;
+  assign alloc_valid = stage_valid;
+  assign alloc_evt = '{
+          kind: stage_evt.kind,
+          tag: stage_evt.tag,
+          bw: stage_evt.bw,
+          tone_map: stage_evt.tone_map,
+          chain_field: stage_evt.chain_field,
+          coarse: stage_evt.coarse,
+          toff: stage_evt.toff,
+          phase: '0
+      };
+  assign alloc_epoch = stage_epoch;
+  assign alloc_time = (stage_evt.kind == EVT_TX) ?
+      stage_base + {{(TS_W - CAL_W) {tx_latency[CAL_W-1]}}, tx_latency} : stage_base;
 
-  // Delay the CFO one cycle past the allocation of its entry
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfo_pipe_valid <= '0;
-    end else begin
-      cfo_pipe_valid <= {cfo_pipe_valid[CFO_DELAY-2:0], cfo_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cfo_pipe[0] <= cfo;
-    for (int stage = 1; stage < CFO_DELAY; stage++) begin
-      cfo_pipe[stage] <= cfo_pipe[stage-1];
-    end
-  end
-
-  assign cfo_wr_valid = cfo_pipe_valid[CFO_DELAY-1];
-  assign cfo_wr = cfo_pipe[CFO_DELAY-1];
+  // The CFO meets the allocation of its entry at the same edge
+  assign cfo_wr_valid = cfo_stage_valid;
+  assign cfo_wr = cfo_stage;
 
 endmodule

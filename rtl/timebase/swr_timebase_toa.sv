@@ -4,106 +4,182 @@ module swr_timebase_toa
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic         [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal,
-    input  logic                                      in_valid,
-    input  meas_result_t                              in_result,
-    input  ts_t                                       in_base,
-    input  logic signed  [   COARSE_W-1:0]            in_coarse,
-    input  bw_e                                       in_bw,
-    output logic                                      out_valid,
-    output meas_result_t                              out_result,
-    output ts_t                                       out_toa
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic         [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal,
+
+    input  logic         in_valid,
+    output logic         in_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the spacing is not kept in the frame table
+    input  meas_result_t in_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output tag_t held_tag,
+    input  logic entry_match,
+    input  bw_e  entry_bw,
+
+    output logic                        read_req,
+    output logic                        read_time,
+    input  logic                        read_grant,
+    input  ts_t                         read_stamp,
+    input  logic signed [COARSE_W-1:0]  read_coarse,
+    input  epoch_t                      read_epoch,
+
+    output logic               write_req,
+    output logic               write_quality,
+    input  logic               write_grant,
+    output ts_t                write_toa,
+    output epoch_t             write_epoch,
+    output chain_t             write_chain,
+    output fp_flags_t          write_flags,
+    output logic [SNR_W-1:0]   write_snr,
+    output logic [LOS_W-1:0]   write_los,
+
+    output logic done,
+    output logic done_valid,
+    output logic done_written
 );
 
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned POS_W = COARSE_W + FP_FRAC_W + 1;
   localparam int unsigned PROD_W = POS_W + 13;
-  localparam int unsigned DELAY_W = PROD_W - 6;
-  localparam int unsigned STAGES = 5;
 
-  logic [STAGES-1:0] valid_pipe;
-  meas_result_t result_pipe[STAGES];
-  bw_e bw_pipe[STAGES];
+  typedef enum logic [3:0] {
+    T_IDLE,
+    T_EPOCH_READ,
+    T_EPOCH,
+    T_TIME_READ,
+    T_TIME,
+    T_MUL25,
+    T_MUL125,
+    T_ROUND,
+    T_ADD,
+    T_WRITE_TOA,
+    T_WRITE_QUALITY
+  } state_e;
 
-  ts_t stage1_base;
-  logic signed [COARSE_W-1:0] stage1_coarse;
-  logic signed [POS_W-1:0] stage2_pos;
-  ts_t stage2_base;
-  logic signed [PROD_W-1:0] stage3_high;
-  logic signed [PROD_W-1:0] stage3_mid;
-  logic signed [PROD_W-1:0] stage3_low;
-  ts_t stage3_base;
-  logic signed [PROD_W-1:0] stage4_product;
-  ts_t stage4_base;
-  logic signed [DELAY_W-1:0] stage5_delay;
-  ts_t stage5_base;
+  // Result fields held while the arrival time is formed
+  typedef struct packed {
+    tag_t tag;
+    logic valid;
+    chain_t chain;
+    logic [SNR_W-1:0] snr;
+    logic [LOS_W-1:0] los_ratio;
+    fp_flags_t flags;
+  } held_t;
 
-  // Move valid, result and bandwidth along
+  state_e state;
+  held_t held;
+  epoch_t epoch;
+  logic signed [PROD_W-1:0] acc;
+  ts_t base;
+
+  logic busy;
+  assign busy = (state != T_IDLE);
+  assign in_ready = rst_n && !busy;
+  assign held_tag = held.tag;
+
+  // Request the port for the step at hand
+  assign read_req = (state == T_EPOCH_READ) || (state == T_EPOCH) || (state == T_TIME_READ);
+  assign read_time = (state != T_EPOCH_READ);
+  assign write_req = entry_match && ((state == T_WRITE_TOA) || (state == T_WRITE_QUALITY));
+  assign write_quality = (state == T_WRITE_QUALITY);
+
+  // End on the last write, or early when the entry no longer waits for the result
+  logic ending;
+  assign ending = ((state == T_WRITE_QUALITY) && (!entry_match || write_grant)) ||
+      ((state == T_WRITE_TOA) && !entry_match);
+  assign done = ending;
+  assign done_valid = held.valid;
+  assign done_written = (state == T_WRITE_QUALITY) && entry_match && write_grant;
+
+  // Step through one result
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe <= '0;
+      state <= T_IDLE;
     end else begin
-      valid_pipe <= {valid_pipe[STAGES-2:0], in_valid};
+      unique case (state)
+        T_IDLE: begin
+          if (in_valid) begin
+            state <= T_EPOCH_READ;
+          end
+        end
+        T_EPOCH_READ: begin
+          if (read_grant) begin
+            state <= T_EPOCH;
+          end
+        end
+        T_EPOCH: state <= read_grant ? T_TIME : T_TIME_READ;
+        T_TIME_READ: begin
+          if (read_grant) begin
+            state <= T_TIME;
+          end
+        end
+        T_TIME: state <= T_MUL25;
+        T_MUL25: state <= T_MUL125;
+        T_MUL125: state <= T_ROUND;
+        T_ROUND: state <= T_ADD;
+        T_ADD: state <= T_WRITE_TOA;
+        T_WRITE_TOA: begin
+          if (!entry_match) begin
+            state <= T_IDLE;
+          end else if (write_grant) begin
+            state <= T_WRITE_QUALITY;
+          end
+        end
+        T_WRITE_QUALITY: begin
+          if (ending) begin
+            state <= T_IDLE;
+          end
+        end
+        default: state <= T_IDLE;
+      endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    result_pipe[0] <= in_result;
-    bw_pipe[0]     <= in_bw;
-    for (int stage = 1; stage < STAGES; stage++) begin
-      result_pipe[stage] <= result_pipe[stage-1];
-      bw_pipe[stage]     <= bw_pipe[stage-1];
-    end
-  end
-
-  // Capture the entry's base time and coarse index
-  always_ff @(posedge clk) begin
-    stage1_base   <= in_base;
-    stage1_coarse <= in_coarse;
-  end
-
-  // Join coarse index and fraction, subtract the RX calibration
+  // Look up the RX calibration of the result's chain and the event's bandwidth
   logic [CAL_IDX_W-1:0] rx_index;
   logic signed [CAL_W-1:0] rx_latency;
-  assign rx_index   = {result_pipe[0].chain, bw_pipe[0]};
+  assign rx_index   = {held.chain, entry_bw};
   assign rx_latency = rx_cal[rx_index];
 
-  always_ff @(posedge clk) begin
-    stage2_pos  <= (POS_W'(stage1_coarse) <<< FP_FRAC_W) + POS_W'(result_pipe[0].fp_pos);
-    stage2_base <= stage1_base - {{(TS_W - CAL_W) {rx_latency[CAL_W-1]}}, rx_latency};
-  end
-
-  // Multiply by 3125 as 2048 + 1024, 32 + 16 and 4 + 1
-  logic signed [PROD_W-1:0] pos_wide;
-  assign pos_wide = PROD_W'(stage2_pos);
-
-  always_ff @(posedge clk) begin
-    stage3_high <= (pos_wide <<< 11) + (pos_wide <<< 10);
-    stage3_mid  <= (pos_wide <<< 5) + (pos_wide <<< 4);
-    stage3_low  <= (pos_wide <<< 2) + pos_wide;
-    stage3_base <= stage2_base;
-  end
-
-  always_ff @(posedge clk) begin
-    stage4_product <= stage3_high + stage3_mid + stage3_low;
-    stage4_base    <= stage3_base;
-  end
-
-  // Scale by Ts / 1024 with rounding half up
+  // Form D = round(x x 3125 / 2^(6+bw)) as x x 25 x 125, then add it to the base
   logic [3:0] shift;
-  logic signed [PROD_W-1:0] rounded;
-  assign shift   = 4'd6 + 4'(bw_pipe[3]);
-  assign rounded = stage4_product + (PROD_W'(1) <<< (shift - 4'd1));
+  logic signed [POS_W-1:0] position;
+  assign shift = 4'd6 + 4'(entry_bw);
+  assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(acc);
 
   always_ff @(posedge clk) begin
-    stage5_delay <= DELAY_W'(rounded >>> shift);
-    stage5_base  <= stage4_base;
+    unique case (state)
+      T_IDLE: begin
+        held <= '{
+            tag: in_result.tag,
+            valid: in_result.valid,
+            chain: in_result.chain,
+            snr: in_result.snr,
+            los_ratio: in_result.los_ratio,
+            flags: in_result.flags
+        };
+        acc <= PROD_W'(in_result.fp_pos);
+      end
+      T_EPOCH: epoch <= read_epoch;
+      T_TIME: begin
+        acc  <= PROD_W'(position);
+        base <= read_stamp - {{(TS_W - CAL_W) {rx_latency[CAL_W-1]}}, rx_latency};
+      end
+      T_MUL25: acc <= (acc <<< 4) + (acc <<< 3) + acc;
+      T_MUL125: acc <= (acc <<< 7) - (acc <<< 2) + acc;
+      T_ROUND: acc <= (acc + (PROD_W'(1) <<< (shift - 4'd1))) >>> shift;
+      T_ADD: base <= base + TS_W'(acc);
+      default: ;
+    endcase
   end
 
-  assign out_valid  = valid_pipe[STAGES-1];
-  assign out_result = result_pipe[STAGES-1];
-  assign out_toa    = stage5_base + TS_W'(stage5_delay);
+  assign write_toa   = base;
+  assign write_epoch = epoch;
+  assign write_chain = held.chain;
+  assign write_flags = held.flags;
+  assign write_snr   = held.snr;
+  assign write_los   = held.los_ratio;
 
 endmodule

@@ -1,5 +1,7 @@
 -F ../../../rtl/pkg/pkg.f
 -F ../../../rtl/if/if.f
+-F ../../../rtl/ram/ram_models.f
+-F ../../../rtl/common/common.f
 -F ../../../rtl/timebase/timebase.f
 ../../../rtl/checkers/swr_timebase_chk.sv
 tb_timebase_unit.sv

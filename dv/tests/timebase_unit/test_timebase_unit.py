@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from swrmodel import timebase as tbmodel
 
 M32 = (1 << 32) - 1
 M48 = (1 << 48) - 1
@@ -26,18 +27,22 @@ def sext(value, bits):
 
 
 class CounterModel:
-    """Register-level model of the counter, updated once per rising edge."""
+    """Register-level model of the counter, updated once per rising edge.
+
+    The trim value is taken one cycle after its strobe and the load value two
+    cycles after, from the configuration seen at that edge.
+    """
 
     def __init__(self):
         self.reset()
 
     def reset(self):
         self.step = 0
-        self.trim1 = (0, 0)
-        self.load1 = (0, 0)
+        self.trim1 = 0
+        self.load1 = 0
         self.addend = 0
         self.trim2 = 0
-        self.load2 = (0, 0)
+        self.load2 = 0
         self.frac = 0
         self.carry = 0
         self.time = 0
@@ -45,19 +50,19 @@ class CounterModel:
 
     def edge(self, cfg):
         step = (((cfg["incr_int"] << 32) | cfg["incr_frac"]) + sext(cfg["rate_trim"], 32)) & M48
-        addend = ((self.step >> 32) + (sext(self.trim1[1], 32) if self.trim1[0] else 0)) & M48
-        if self.load2[0]:
-            frac, carry, time = 0, 0, self.load2[1]
+        addend = ((self.step >> 32) + (sext(cfg["phase_trim_ps"], 32) if self.trim1 else 0)) & M48
+        if self.load2:
+            frac, carry, time = 0, 0, cfg["load_value"]
         else:
             total = self.frac + (self.step & M32)
             frac, carry = total & M32, total >> 32
             time = (self.time + self.addend + self.carry) & M48
-        if self.load2[0] or self.trim2:
+        if self.load2 or self.trim2:
             self.epoch = (self.epoch + 1) & 15
-        self.trim2 = self.trim1[0]
+        self.trim2 = self.trim1
         self.load2 = self.load1
-        self.trim1 = (cfg["phase_trim_stb"], cfg["phase_trim_ps"])
-        self.load1 = (cfg["load_stb"], cfg["load_value"])
+        self.trim1 = cfg["phase_trim_stb"]
+        self.load1 = cfg["load_stb"]
         self.step, self.addend = step, addend
         self.frac, self.carry, self.time = frac, carry, time
 
@@ -177,7 +182,8 @@ class Env:
         epoch = self.model.epoch
         if kind == EVT_TX:
             stamp = (stamp + self.tx_cal[4 * chain + bw]) & M48
-        await self.step()
+        # Keep the least spacing of timing events
+        await self.step(2)
         return stamp, epoch
 
     async def cfo(self, tag, value):
@@ -206,7 +212,7 @@ class Env:
                 return
         raise AssertionError(f"join request for tag {tag:#x} not taken")
 
-    async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
+    def set_result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
         dut = self.dut
         dut.res_valid.value = 1
         dut.res_tag.value = tag
@@ -216,7 +222,16 @@ class Env:
         dut.res_snr.value = snr
         dut.res_los.value = los
         dut.res_flags.value = flags
-        await self.step()
+
+    async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
+        """Present a result and hold it until the time base takes it."""
+        for _ in range(50):
+            self.set_result(tag, ok, chain, fp_pos, snr, los, flags)
+            ready = int(self.dut.res_ready.value)
+            await self.step()
+            if ready:
+                return
+        raise AssertionError(f"result for tag {tag:#x} not taken")
 
     def lookup(self, tag):
         self.dut.lookup_tag.value = tag
@@ -526,3 +541,123 @@ async def answer_backpressure(dut):
     assert got == [(0x61, 1, MEAS_TX), (0x62, 2, MEAS_NONE)], got
     assert env.taken == 2
     dut._log.info("answers in order under backpressure: %s", got)
+
+
+@cocotb.test()
+async def same_cycle_writes_and_least_spacing(dut):
+    """Event, CFO, result and ToD in one cycle, then events at the least spacing, all kept."""
+    env = Env(dut, 18)
+    rng = env.rng
+    env.tx_cal = [rng.randrange(-30000, 30000) for _ in range(16)]
+    env.rx_cal = [rng.randrange(-30000, 30000) for _ in range(16)]
+    await env.start()
+    env.cfg["load_stb"] = 1
+    env.cfg["load_value"] = M48 - 30000
+    env.apply_cfg()
+    await env.step(5)
+    table = tbmodel.FrameTable()
+    ftab = dut.u_dut.u_ftab
+
+    def present_event(kind, tag, bw, tone_map=0, chain=0, coarse=0, toff=0, phase=0):
+        dut.evt_valid.value = 1
+        dut.evt_kind.value = kind
+        dut.evt_tag.value = tag
+        dut.evt_bw.value = bw
+        dut.evt_map.value = tone_map
+        dut.evt_chain.value = chain
+        dut.evt_coarse.value = coarse & 0xFFFF
+        dut.evt_toff.value = toff & 0xFFFF
+        dut.evt_phase.value = phase
+        if kind == EVT_TX:
+            stamp = tbmodel.tod(env.model.time, phase, env.tx_cal[4 * chain + bw])
+        else:
+            stamp = tbmodel.ts_add(env.model.time, phase)
+        table.event(kind, tag, stamp, env.model.epoch, bw=bw, tone_map=tone_map,
+                    chain_field=chain, coarse=coarse, toff=toff)
+
+    def present_cfo(tag, value):
+        dut.cfo_valid.value = 1
+        dut.cfo_tag.value = tag
+        dut.cfo_hz.value = value & 0xFFFFFF
+        table.cfo(tag, value)
+
+    # Measure frame 0x30, claim it early so the answer waits for the result
+    first = 0x30
+    present_event(EVT_RX, first, 2, tone_map=3, chain=3, coarse=-321, toff=45, phase=777)
+    await env.step()
+    await env.step(2)
+    await env.mark(first, MEAS_PENDING)
+    table.lookup(first).status = "MEAS_PENDING"
+    await env.request(CLAIM_RX, first, 7)
+    fp_pos, chain = rng.randrange(-(1 << 22), 1 << 22), 2
+    entry = table.lookup(first)
+    expected_toa = tbmodel.toa(entry.stamp, 0, entry.coarse, fp_pos, entry.bw,
+                               env.rx_cal[4 * chain + entry.bw])
+
+    # One cycle: a TX event (its ToD), a CFO for the measured frame and its result
+    tags = [0x41 + index for index in range(14)]
+    kinds = [EVT_TX if index % 3 == 0 else EVT_RX for index in range(len(tags))]
+    assert int(dut.res_ready.value) == 1, "the result must be taken at once"
+    present_event(kinds[0], tags[0], 3, chain=1, phase=rng.randrange(2352))
+    present_cfo(first, -123456)
+    env.set_result(first, 1, chain=chain, fp_pos=fp_pos, snr=31, los=17, flags=0x21)
+    await env.step()
+    dut._log.info("event, CFO, result and ToD presented in one cycle")
+
+    # Timing events two cycles apart, with CFO values in the event and between events
+    held_back = 0
+    for index in range(1, len(tags)):
+        for gap in (1, 0):
+            if gap == 0:
+                present_event(kinds[index], tags[index], rng.randrange(4),
+                              tone_map=rng.randrange(8), chain=rng.randrange(4),
+                              coarse=rng.randrange(-3000, 3000), toff=rng.randrange(-900, 900),
+                              phase=rng.randrange(2352))
+                if kinds[index] == EVT_RX and index % 2 == 0:
+                    present_cfo(tags[index], rng.randrange(-(1 << 23), 1 << 23))
+            elif kinds[index - 1] == EVT_RX:
+                present_cfo(tags[index - 1], rng.randrange(-(1 << 23), 1 << 23))
+            held_back += int(ftab.result_write_req.value) and not int(ftab.result_write_grant.value)
+            await env.step()
+    dut._log.info("%d events two cycles apart, result writes held back for %d cycles",
+                  len(tags), held_back)
+    assert held_back > 0, "the result's writes must have waited for the events"
+    assert not env.answers, "the measured frame was answered while its writes waited"
+
+    # The measured frame completes with the CFO of its own cycle
+    answer = await env.take_answer(30)
+    assert (answer["tag"], answer["slot"], answer["status"]) == (first, 7, MEAS_DONE), answer
+    assert answer["stamp"] == expected_toa, f"ToA {answer['stamp']:#x}, model {expected_toa:#x}"
+    assert answer["cfo"] == table.lookup(first).cfo_hz, answer
+    assert answer["epoch"] == entry.epoch and answer["chain"] == chain, answer
+    assert (answer["snr"], answer["los"], answer["flags"]) == (31, 17, 0x21), answer
+    table.release(first)
+
+    # Every event of the run kept its fields, time, epoch and CFO
+    for slot, tag in enumerate(tags):
+        entry = table.lookup(tag)
+        if entry.kind == EVT_RX:
+            env.lookup(tag)
+            await env.step()
+            assert int(dut.lookup_hit.value) == 1, f"lookup of {tag:#x} missed"
+            got = (int(dut.lookup_bw.value), int(dut.lookup_map.value),
+                   int(dut.lookup_chains_m1.value), sext(int(dut.lookup_toff.value), 16))
+            assert got == (entry.bw, entry.tone_map, entry.chain_field, entry.toff), (tag, got)
+            await env.mark(tag, MEAS_DROP_BUSY)
+            await env.request(CLAIM_RX, tag, slot)
+            answer = await env.take_answer()
+            assert answer["status"] == MEAS_DROP_BUSY and answer["stamp"] == 0, answer
+        else:
+            await env.request(CLAIM_TX, tag, slot)
+            answer = await env.take_answer()
+            assert answer["status"] == MEAS_TX, answer
+            assert answer["stamp"] == entry.stamp, (
+                f"ToD of {tag:#x} {answer['stamp']:#x}, model {entry.stamp:#x}")
+            assert answer["chain"] == entry.chain_field, answer
+        assert (answer["tag"], answer["slot"]) == (tag, slot), answer
+        assert answer["epoch"] == entry.epoch, answer
+        assert answer["cfo"] == entry.cfo_hz, f"CFO of {tag:#x}: {answer}, model {entry.cfo_hz}"
+        table.release(tag)
+    assert int(dut.cnt_orphan.value) == 0 and int(dut.cnt_evict.value) == 0
+    assert int(dut.cnt_meas_done.value) == 1
+    dut._log.info("all %d events of the run and the measured frame matched the model", len(tags))
