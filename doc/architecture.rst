@@ -94,3 +94,26 @@ The matcher joins the MAC's TX-done and RX events with the frame table's
 departure and arrival times, in either order, and ends every exchange with
 exactly one record. Records go to the host in the order the host accepts
 them, and a burst summary follows every exchange record of its burst.
+
+Frame table
+-----------
+
+The time base keeps a frame table of 16 entries, one per low four bits of
+the frame tag, so that PHY results and MAC events about one frame can meet
+in either order. The wide fields of an entry (event time or ToD, coarse
+index, epoch, ToA and the result's quality fields) are in a 64x64 register
+file, four words an entry. Tags, valid bits, join state, the CFO and the
+measurement status are in flops, because the CFO, the marks and the claims
+can all change an entry in the cycle in which a timing event writes the
+register file. The fields that the admission lookup returns (bandwidth,
+tone map, chain count and timing offset, 23 bits an entry) are in flops as
+well, because the ingest needs them in the cycle of a measurement's first
+beat and the tone stream cannot wait for a read.
+
+The PHY cannot be stalled, so its writes come first on the register file's
+one write port. A timing event writes its time word in the next cycle and
+its epoch in the cycle after, and these two pending words are the PHY's
+write buffer. Timing events must therefore be at least two cycles apart.
+The result's two writes take the free cycles. A read waits while a buffered
+write to its entry has not retired, so the matcher is answered only from
+written words.

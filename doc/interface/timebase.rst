@@ -100,35 +100,46 @@ the register width.
      - 48
      - ``{incr_int, incr_frac} + sext(rate_trim)``
    * - ``T1`` (trim stage)
-     - 1 + 32
-     - ``phase_trim_stb``, ``phase_trim_ps``
+     - 1
+     - ``phase_trim_stb``
    * - ``L1`` (load stage)
-     - 1 + 48
-     - ``load_stb``, ``load_value``
+     - 1
+     - ``load_stb``
    * - ``A`` (whole addend)
      - 48
-     - ``S[47:32] + (T1 strobe ? sext(T1 value) : 0)``
+     - ``S[47:32] + (T1 ? sext(phase_trim_ps) : 0)``
    * - ``T2``, ``L2``
-     - 1, 1 + 48
-     - ``T1`` strobe, ``L1``
+     - 1, 1
+     - ``T1``, ``L1``
    * - ``F`` (fraction), ``C`` (carry)
      - 32, 1
-     - ``{C, F} = F + S[31:0]``, or 0 and 0 when the ``L2`` strobe is set
+     - ``{C, F} = F + S[31:0]``, or 0 and 0 when ``L2`` is set
    * - ``I`` (time)
      - 48
-     - ``L2`` value when the ``L2`` strobe is set, else ``I + A + C``
+     - ``load_value`` when ``L2`` is set, else ``I + A + C``
    * - ``E`` (epoch)
      - ``EPOCH_W``
-     - ``E + 1`` when the ``T2`` or ``L2`` strobe is set, else ``E``
+     - ``E + 1`` when ``T2`` or ``L2`` is set, else ``E``
 
 ``time_now`` is ``I`` and ``epoch_now`` is ``E``. The visible time therefore
-trails the exact sum of the increments by less than 2 ps. A phase
-trim presented in cycle n moves ``I`` by the trim at the edge that ends
-cycle n+2, and the epoch steps at that edge. A load presented in cycle n
-sets ``I`` to the load value, clears the fraction and steps the epoch at the
-edge that ends cycle n+2 as well. When a trim and a load are presented in the same cycle, the load
-wins and the epoch steps once. Reset clears every register above, so the
-time starts from zero with a zero step.
+trails the exact sum of the increments by less than 2 ps. A phase trim
+presented in cycle n moves ``I`` by the trim at the edge that ends cycle n+2,
+and the epoch steps at that edge. A load presented in cycle n sets ``I`` to
+the load value, clears the fraction and steps the epoch at the edge that
+ends cycle n+2 as well. When a trim and a load are presented in the same
+cycle, the load wins and the epoch steps once. Reset clears every register
+above, so the time starts from zero with a zero step.
+
+The strobes are staged, and the values are not. ``phase_trim_ps`` is taken
+in cycle n+1 and ``load_value`` in cycle n+2, so both must hold their value
+from the strobe's cycle through that cycle. The host drives them from
+registers that change only on the next write of the same register, so they
+hold.
+
+``A`` is kept in 33 bits and sign extended, which gives the same sums. ``I``
+is kept as a low half of 24 bits and a high half that takes the low half's
+carry one cycle late, and ``time_now`` adds that carry back, so the time
+shown is ``I`` in every cycle.
 
 Timing events
 ~~~~~~~~~~~~~
@@ -137,17 +148,25 @@ A timing event presented in cycle n is stamped with ``I`` and ``E`` of cycle
 n. Its base time is ``t_base = I + phase`` (modulo 2^48), where ``phase`` is
 the event's sub-cycle phase in ps. For a TX event the time of departure is
 ``ToD = t_base + tx_cal[4 x chain + bw]`` with ``chain`` the event's chain
-field. Calibration values are signed and sign extended. The frame table
-entry of the event is written at the edge that ends cycle n+2 and is
-visible from cycle n+3. The ingest's lookup and the matcher's claims for a
-frame must therefore come at least three cycles after its timing event.
+field and ``tx_cal`` as seen in cycle n+1. Calibration values are signed
+and sign extended.
+
+The event allocates its frame-table entry at the edge that ends cycle n, so
+the entry is visible to lookups, marks and claims from cycle n+1. Its time
+word is written at the edge that ends cycle n+1 and its epoch at the edge
+that ends cycle n+2 (see the storage below).
+
+**Least spacing.** Two timing events must be at least two cycles apart. An
+event in cycle n+1 after one in cycle n would write its time word at the
+same edge as the epoch of the first, and one of the two would be lost. The
+checker asserts the spacing.
 
 The frame table
 ~~~~~~~~~~~~~~~
 
-The table has ``FTAB_ENTRIES`` (16) entries in flops. A frame with tag ``t``
-uses entry ``t[3:0]``, and the entry matches a request only when its full
-8-bit tag equals the request's tag. A timing event allocates its entry and
+The table has ``FTAB_ENTRIES`` (16) entries. A frame with tag ``t`` uses
+entry ``t[3:0]``, and the entry matches a request only when its full 8-bit
+tag equals the request's tag. A timing event allocates its entry and
 overwrites everything the previous frame of that index left, including a
 claim. If the previous frame was still live, ``cnt_evict`` counts it when it
 was unclaimed and ``cnt_claim_lost`` when it was claimed. The claiming
@@ -166,8 +185,8 @@ matcher slot gets no answer and ends by its own timeout.
      - timing event
      - the event's fields
    * - time
-     - timing event, result
-     - ``t_base`` for RX, replaced by the ToA; the ToD for TX
+     - timing event
+     - ``t_base`` for RX, the ToD for TX
    * - epoch
      - timing event
      - ``E`` when the event was stamped
@@ -177,15 +196,46 @@ matcher slot gets no answer and ends by its own timeout.
    * - status
      - timing event, marks, result
      - ``meas_status_e``, ``MEAS_NONE`` for RX and ``MEAS_TX`` for TX at allocation
-   * - SNR, LOS ratio, flags, chain
+   * - ToA, SNR, LOS ratio, flags, chain
      - result
-     - copied from the result (for TX the chain is the event's chain field)
+     - the arrival time and the result's quality fields
    * - claimed, slot
      - matcher
      - claim and the matcher slot that holds it
 
+**Storage.** Live, tag, kind, status, claim, slot, CFO and the fields that
+the lookup returns (bw, tone map, chain field, toff) are in flops. The other
+fields are in a 64x64 register file with one read and one write port, four
+words per entry, of which three are used.
+
+.. list-table:: Register file words of entry ``e`` (address ``4e + w``)
+   :header-rows: 1
+
+   * - Word ``w``
+     - Bits
+     - Written by
+   * - 0, time
+     - [47:0] ``t_base`` or ToD, [63:48] coarse
+     - timing event
+   * - 1, info
+     - [3:0] epoch, [5:4] result chain, [13:6] flags
+     - timing event (epoch, rest zero), then the result
+   * - 2, arrival
+     - [47:0] ToA, [55:48] SNR, [63:56] LOS ratio
+     - result
+
+The write port serves, in this order, the time word of the event stamped in
+the cycle before, the info word of the event stamped two cycles before, and
+the result's two words. These two pending words of the last timing event
+form the write buffer of the PHY side, which never waits. The result's
+writes yield to them and go in the first cycle that neither takes, so a run
+of events at the least spacing holds the result's writes back until the run
+ends. A read of an entry waits while the entry is being allocated or while
+one of its buffered words has not retired, so a join is answered, and an
+arrival time formed, only from written words.
+
 **CFO.** A CFO value presented in cycle n is written at the edge that ends
-cycle n+3 into a live RX entry with the same tag. It may arrive in the same
+cycle n+1 into a live RX entry with the same tag. It may arrive in the same
 cycle as its RX event or later. A CFO value that finds no such entry is
 dropped and counted in ``cnt_orphan``.
 
@@ -207,14 +257,24 @@ the entry as it was before the mark.
 Arrival time
 ~~~~~~~~~~~~
 
-``result.ready`` is high in every cycle outside reset. A result accepted in
-cycle n reads the entry ``result.tag[3:0]`` in cycle n, pulses
-``path_release`` in cycle n+1, and writes the entry at the edge that ends
-cycle n+5. The write happens only if the entry is then a live RX entry with
-the result's tag and status ``MEAS_PENDING``. Otherwise the result is
-dropped and counted in ``cnt_orphan``. A result with ``valid`` clear sets
-the status to ``MEAS_INVALID`` and copies the quality fields. A valid result
-sets ``MEAS_DONE``, the quality fields and the time to
+The time base takes one result at a time. ``result.ready`` is high outside
+reset while no result is being processed, so a result presented to an idle
+time base is accepted in the cycle it is presented. ``path_release`` pulses
+in the cycle after the acceptance. The time base then reads the entry's
+info and time words, forms the arrival time over nine cycles, and writes
+the arrival word and the info word. At each of the two writes, the entry
+must still be a live RX entry with the result's tag and status
+``MEAS_PENDING``. Otherwise the result is dropped there and counted in
+``cnt_orphan``. The status is set at the edge of the second write, and the
+result is counted in ``cnt_meas_done`` or ``cnt_meas_invalid`` at the same
+edge, or at the edge at which it is dropped. When neither PHY writes nor
+answer reads come between, a result accepted in cycle n sets the status at
+the edge that ends cycle n+13, and ``result.ready`` is high again from cycle
+n+14.
+
+A result with ``valid`` clear sets the status to ``MEAS_INVALID`` and copies
+the quality fields. A valid result sets ``MEAS_DONE``, the quality fields
+and the arrival time
 
 ``ToA = t_base + D - rx_cal[4 x chain + bw]`` (modulo 2^48)
 
@@ -227,8 +287,8 @@ where ``chain`` is the result's chain, ``bw`` the event's bandwidth, and
 
 Because ``Ts = 50000 / 2^bw`` ps and ``50000 = 3125 x 16``, ``D`` is
 ``x x Ts / 1024`` rounded to the nearest picosecond, with halves rounded up.
-The product by 3125 is formed from shifted copies of ``x`` (2048 + 1024 + 32
-+ 16 + 4 + 1).
+The product by 3125 is formed as ``x x 5^5``, five steps of ``4x + x``.
+``rx_cal`` is read in the cycle the time word arrives.
 
 Joins
 ~~~~~
@@ -246,10 +306,10 @@ register.
      - Outcome
    * - ``JOIN_CLAIM_TX``
      - live TX entry with the tag, unclaimed
-     - claimed, answered at once with ``MEAS_TX`` and the ToD
+     - claimed, answered with ``MEAS_TX`` and the ToD
    * - ``JOIN_CLAIM_RX``
      - live RX entry with the tag, unclaimed, status final
-     - claimed, answered at once
+     - claimed, answered
    * - ``JOIN_CLAIM_RX``
      - live RX entry with the tag, unclaimed, ``MEAS_NONE`` or ``MEAS_PENDING``
      - claimed, answered when the result or a drop mark arrives
@@ -257,7 +317,8 @@ register.
      - anything else (not live, other tag, other kind, already claimed)
      - miss answer, entry unchanged
    * - ``JOIN_CANCEL``
-     - live entry with the tag, claimed by ``req_slot``
+     - live entry with the tag, claimed by ``req_slot``, its answer not
+       being fetched
      - claim dropped, the entry stays live and may be claimed again
    * - ``JOIN_CANCEL``
      - anything else
@@ -266,17 +327,23 @@ register.
 A final status is ``MEAS_DONE``, ``MEAS_INVALID`` or any ``MEAS_DROP_*``.
 An answer (``join_rsp_t``) carries the claiming slot, the tag, the status,
 the epoch, the CFO, the quality fields and the chain. Its stamp is the ToD
-for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero otherwise. A miss
-answer carries the request's slot and tag, status ``MEAS_NONE`` and zeros
-elsewhere.
+for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero otherwise. The quality
+fields are those of the result for ``MEAS_DONE`` and ``MEAS_INVALID`` and
+zero otherwise, and the chain is the event's chain field for ``MEAS_TX``.
+A miss answer carries the request's slot and tag, status ``MEAS_NONE`` and
+zeros elsewhere.
 
 Answers leave through one answer register, which is held until
-``rsp_ready``. When it is free, it loads a waiting miss answer first, and
-otherwise the claimed entry with a final status and the lowest index. The
-entry is released at the edge at which its answer is loaded, so later
-lookups and claims of that tag miss. An answer is presented two cycles after
-its claim at the earliest. A cancel that arrives after the answer was loaded
-does not withdraw it.
+``rsp_ready``. When the register is free and no answer is being fetched, a
+waiting miss answer is loaded first. Otherwise the claimed entry with a
+final status and the lowest index is picked, and its info word and then its
+time or arrival word are read from the register file. The answer is loaded
+in the cycle after the last read, and the entry is released at that edge,
+so later lookups and claims of that tag miss. An answer is presented four
+cycles after its claim at the earliest. A timing event that reallocates the
+entry while its answer is being fetched ends the fetch, and the claim is
+counted as lost. A cancel does not withdraw an answer that is being fetched
+or was loaded.
 
 When several things change one entry at the same edge, an allocation by a
 timing event overrides all others. Of the rest, a release by the answer
@@ -286,7 +353,9 @@ combinations cannot change the same entry at one edge.
 Reset
 ~~~~~
 
-Reset frees every entry, empties the answer and miss registers, clears the
-result pipeline and the counters, and sets the time, fraction, step and
-epoch to zero. A result or join request is not accepted during reset, and
-timing events, CFO values and marks presented during reset are ignored.
+Reset frees every entry, empties the answer and miss registers, ends any
+fetch and any result in progress, clears the counters, and sets the time,
+fraction, step and epoch to zero. The register file is not cleared, and no
+word of it is used before its entry is allocated again. A result or join request
+is not accepted during reset, and timing events, CFO values and marks
+presented during reset are ignored.

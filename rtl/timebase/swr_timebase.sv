@@ -29,10 +29,11 @@ module swr_timebase
     output logic [31:0] cnt_orphan
 );
 
-  logic alloc_valid;
-  phy_evt_t alloc_evt;
-  ts_t alloc_time;
-  epoch_t alloc_epoch;
+  logic stamp_valid;
+  logic [FTAB_IDX_W-1:0] stamp_index;
+  logic signed [COARSE_W-1:0] stamp_coarse;
+  ts_t stamp_time;
+  epoch_t stamp_epoch;
   logic cfo_wr_valid;
   phy_cfo_t cfo_wr;
   logic result_fire;
@@ -76,10 +77,11 @@ module swr_timebase
       .evt         (phy_evt),
       .cfo_valid   (phy_cfo_valid),
       .cfo         (phy_cfo),
-      .alloc_valid (alloc_valid),
-      .alloc_evt   (alloc_evt),
-      .alloc_time  (alloc_time),
-      .alloc_epoch (alloc_epoch),
+      .stamp_valid (stamp_valid),
+      .stamp_index (stamp_index),
+      .stamp_coarse(stamp_coarse),
+      .stamp_time  (stamp_time),
+      .stamp_epoch (stamp_epoch),
       .cfo_wr_valid(cfo_wr_valid),
       .cfo_wr      (cfo_wr)
   );
@@ -128,10 +130,13 @@ module swr_timebase
   swr_timebase_ftab u_ftab (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .alloc_valid         (alloc_valid),
-      .alloc_evt           (alloc_evt),
-      .alloc_time          (alloc_time),
-      .alloc_epoch         (alloc_epoch),
+      .alloc_valid         (phy_evt_valid),
+      .alloc_evt           (phy_evt),
+      .stamp_valid         (stamp_valid),
+      .stamp_index         (stamp_index),
+      .stamp_coarse        (stamp_coarse),
+      .stamp_time          (stamp_time),
+      .stamp_epoch         (stamp_epoch),
       .cfo_valid           (cfo_wr_valid),
       .cfo                 (cfo_wr),
       .result_tag          (result_tag),

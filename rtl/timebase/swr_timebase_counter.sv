@@ -16,11 +16,12 @@ module swr_timebase_counter
   localparam int unsigned TRIM_W = 32;
   localparam int unsigned LOW_W = 24;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
+  localparam int unsigned ADDEND_W = TRIM_W + 1;
 
   logic [STEP_W-1:0] step;
   logic trim1_stb;
   logic load1_stb;
-  ts_t addend;
+  logic signed [ADDEND_W-1:0] addend;
   logic trim2_stb;
   logic load2_stb;
   logic [TS_FRAC_W-1:0] frac;
@@ -35,10 +36,12 @@ module swr_timebase_counter
   assign step_next = {cfg.incr_int, cfg.incr_frac} +
       {{(STEP_W - TS_FRAC_W) {cfg.rate_trim[TS_FRAC_W-1]}}, cfg.rate_trim};
 
-  // Form the whole-part addend with a pending phase trim
-  ts_t addend_next;
-  assign addend_next = TS_W'(step[STEP_W-1:TS_FRAC_W]) +
-      (trim1_stb ? {{(TS_W - TRIM_W) {cfg.phase_trim_ps[TRIM_W-1]}}, cfg.phase_trim_ps} : '0);
+  // Form the whole-part addend with a pending phase trim, kept signed in 33 bits
+  logic signed [ADDEND_W-1:0] addend_next;
+  ts_t addend_wide;
+  assign addend_next = ADDEND_W'({1'b0, step[STEP_W-1:TS_FRAC_W]}) +
+      (trim1_stb ? ADDEND_W'(cfg.phase_trim_ps) : '0);
+  assign addend_wide = TS_W'(addend);
 
   // Advance the fraction and the whole part, the carry one cycle apart.
   // The whole part is added in two halves. The high half takes the low
@@ -74,8 +77,9 @@ module swr_timebase_counter
         whole_high <= cfg.load_value[TS_W-1:LOW_W];
       end else begin
         {carry, frac} <= {1'b0, frac} + {1'b0, step[TS_FRAC_W-1:0]};
-        {low_carry, whole_low} <= {1'b0, whole_low} + {1'b0, addend[LOW_W-1:0]} + (LOW_W + 1)'(carry);
-        whole_high <= whole_high + addend[TS_W-1:LOW_W] + HIGH_W'(low_carry);
+        {low_carry, whole_low} <= {1'b0, whole_low} + {1'b0, addend_wide[LOW_W-1:0]} +
+            (LOW_W + 1)'(carry);
+        whole_high <= whole_high + addend_wide[TS_W-1:LOW_W] + HIGH_W'(low_carry);
       end
 
       if (load2_stb || trim2_stb) begin

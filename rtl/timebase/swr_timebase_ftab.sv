@@ -2,16 +2,22 @@
 
 module swr_timebase_ftab
   import swr_pkg::*;
-(
+#(
+    localparam int unsigned IW = FTAB_IDX_W
+) (
     input logic clk,
     input logic rst_n,
 
     input logic     alloc_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the phase is already in the time
+    /* verilator lint_off UNUSEDSIGNAL */  // the phase and the time fields go to the stamp
     input phy_evt_t alloc_evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input ts_t      alloc_time,
-    input epoch_t   alloc_epoch,
+
+    input logic                       stamp_valid,
+    input logic        [    IW-1:0]   stamp_index,
+    input logic signed [COARSE_W-1:0] stamp_coarse,
+    input ts_t                        stamp_time,
+    input epoch_t                     stamp_epoch,
 
     input logic     cfo_valid,
     input phy_cfo_t cfo,
@@ -52,7 +58,6 @@ module swr_timebase_ftab
 );
 
   localparam int unsigned N = FTAB_ENTRIES;
-  localparam int unsigned IW = FTAB_IDX_W;
   localparam int unsigned WORDS = 4;
   localparam int unsigned WORD_SEL_W = $clog2(WORDS);
   localparam int unsigned WORD_W = 64;
@@ -198,7 +203,7 @@ module swr_timebase_ftab
   logic time_write;
   logic info_write;
   assign alloc_index = alloc_evt.tag[IW-1:0];
-  assign time_write = alloc_valid;
+  assign time_write = stamp_valid;
   assign info_write = info_pending && !time_write;
   assign result_write_grant = result_write_req && !time_write && !info_write;
 
@@ -206,14 +211,14 @@ module swr_timebase_ftab
     if (!rst_n) begin
       info_pending <= 1'b0;
     end else begin
-      info_pending <= alloc_valid;
+      info_pending <= stamp_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      info_index <= alloc_index;
-      info_epoch <= alloc_epoch;
+    if (stamp_valid) begin
+      info_index <= stamp_index;
+      info_epoch <= stamp_epoch;
     end
   end
 
@@ -231,8 +236,8 @@ module swr_timebase_ftab
   always_comb begin
     ram_we = time_write || info_write || result_write_grant;
     if (time_write) begin
-      ram_waddr = {alloc_index, WORD_TIME};
-      ram_wdata = {alloc_evt.coarse, alloc_time};
+      ram_waddr = {stamp_index, WORD_TIME};
+      ram_wdata = {stamp_coarse, stamp_time};
     end else if (info_write) begin
       ram_waddr = {info_index, WORD_INFO};
       ram_wdata = event_info;
@@ -242,11 +247,12 @@ module swr_timebase_ftab
     end
   end
 
-  // Hold a read back while a buffered write to its entry has not retired
+  // Hold a read back while its entry is allocated or a write to it has not retired
   function automatic logic read_blocked(logic [IW-1:0] index, logic [WORD_SEL_W-1:0] word,
                                         logic alloc_now, logic [IW-1:0] alloc_at,
+                                        logic time_now, logic [IW-1:0] time_at,
                                         logic info_now, logic [IW-1:0] info_at);
-    return (alloc_now && (alloc_at == index)) ||
+    return (alloc_now && (alloc_at == index)) || (time_now && (time_at == index)) ||
         (info_now && (info_at == index) && (word == WORD_INFO));
   endfunction
 
@@ -262,10 +268,24 @@ module swr_timebase_ftab
 
   assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
   assign fetch_read_grant = fetch_read_req && !read_blocked(
-      fetch_read_index, fetch_read_word, alloc_valid, alloc_index, info_pending, info_index
+      fetch_read_index,
+      fetch_read_word,
+      alloc_valid,
+      alloc_index,
+      stamp_valid,
+      stamp_index,
+      info_pending,
+      info_index
   );
   assign result_read_grant = result_read_req && !fetch_read_grant && !read_blocked(
-      result_index, result_read_word, alloc_valid, alloc_index, info_pending, info_index
+      result_index,
+      result_read_word,
+      alloc_valid,
+      alloc_index,
+      stamp_valid,
+      stamp_index,
+      info_pending,
+      info_index
   );
   assign ram_re = fetch_read_grant || result_read_grant;
   assign ram_raddr = fetch_read_grant ? {fetch_read_index, fetch_read_word} :
@@ -426,7 +446,6 @@ module swr_timebase_ftab
   logic mark_match;
   logic [IW-1:0] cfo_index;
   logic cfo_match;
-  logic cfo_merge;
   logic alloc_over_live;
 
   assign mark_index = meas.mark_tag[IW-1:0];
@@ -435,8 +454,6 @@ module swr_timebase_ftab
   assign cfo_index = cfo.tag[IW-1:0];
   assign cfo_match = cfo_valid && live[cfo_index] && (tag[cfo_index] == cfo.tag) &&
       (kind[cfo_index] == EVT_RX);
-  assign cfo_merge = cfo_valid && alloc_valid && (alloc_evt.tag == cfo.tag) &&
-      (alloc_evt.kind == EVT_RX);
   assign alloc_over_live = alloc_valid && live[alloc_index] &&
       !(load_pick && (fetch_index == alloc_index));
 
@@ -503,7 +520,7 @@ module swr_timebase_ftab
         tone_map[entry]    <= alloc_evt.tone_map;
         chain_field[entry] <= alloc_evt.chain_field;
         toff[entry]        <= alloc_evt.toff;
-        cfo_hz[entry]      <= cfo_merge ? cfo.cfo_hz : '0;
+        cfo_hz[entry]      <= '0;
       end
     end
   end
@@ -529,7 +546,7 @@ module swr_timebase_ftab
       if (alloc_over_live && claimed[alloc_index]) begin
         cnt_claim_lost <= cnt_claim_lost + 1'b1;
       end
-      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match && !cfo_merge) +
+      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match) +
           32'(result_done && !result_written);
     end
   end

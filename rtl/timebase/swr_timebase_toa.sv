@@ -50,9 +50,13 @@ module swr_timebase_toa
     T_EPOCH,
     T_TIME_READ,
     T_TIME,
-    T_MUL25,
-    T_MUL125,
+    T_MUL1,
+    T_MUL2,
+    T_MUL3,
+    T_MUL4,
+    T_MUL5,
     T_ROUND,
+    T_SHIFT,
     T_ADD,
     T_WRITE_TOA,
     T_WRITE_QUALITY
@@ -115,10 +119,14 @@ module swr_timebase_toa
             state <= T_TIME;
           end
         end
-        T_TIME: state <= T_MUL25;
-        T_MUL25: state <= T_MUL125;
-        T_MUL125: state <= T_ROUND;
-        T_ROUND: state <= T_ADD;
+        T_TIME: state <= T_MUL1;
+        T_MUL1: state <= T_MUL2;
+        T_MUL2: state <= T_MUL3;
+        T_MUL3: state <= T_MUL4;
+        T_MUL4: state <= T_MUL5;
+        T_MUL5: state <= T_ROUND;
+        T_ROUND: state <= T_SHIFT;
+        T_SHIFT: state <= T_ADD;
         T_ADD: state <= T_WRITE_TOA;
         T_WRITE_TOA: begin
           if (!entry_match) begin
@@ -143,7 +151,7 @@ module swr_timebase_toa
   assign rx_index   = {held.chain, entry_bw};
   assign rx_latency = rx_cal[rx_index];
 
-  // Form D = round(x x 3125 / 2^(6+bw)) as x x 25 x 125, then add it to the base
+  // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, then add it to the base
   logic [3:0] shift;
   logic signed [POS_W-1:0] position;
   assign shift = 4'd6 + 4'(entry_bw);
@@ -167,9 +175,9 @@ module swr_timebase_toa
         acc  <= PROD_W'(position);
         base <= read_stamp - {{(TS_W - CAL_W) {rx_latency[CAL_W-1]}}, rx_latency};
       end
-      T_MUL25: acc <= (acc <<< 4) + (acc <<< 3) + acc;
-      T_MUL125: acc <= (acc <<< 7) - (acc <<< 2) + acc;
-      T_ROUND: acc <= (acc + (PROD_W'(1) <<< (shift - 4'd1))) >>> shift;
+      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= (acc <<< 2) + acc;
+      T_ROUND: acc <= acc + (PROD_W'(1) <<< (shift - 4'd1));
+      T_SHIFT: acc <= acc >>> shift;
       T_ADD: base <= base + TS_W'(acc);
       default: ;
     endcase
