@@ -158,3 +158,15 @@ known-issues list in the verification guide says so.
      - The matcher copies stamp, epoch, CFO and quality into its slot when
        the join completes, and the frame-table entry is released then.
      - ``matcher_*`` late report after a tag wrap
+   * - A TX timing event and the CFO of another frame arrive in the same
+       cycle, and the frame table has one write port. One write is lost, and
+       the entry keeps the CFO of the frame that used it sixteen frames
+       before.
+     - high
+     - The CFO and the status are in flops. The register file's write port
+       serves the PHY's two pending words of the last timing event first,
+       and the result's writes yield to them. Timing events are at least two
+       cycles apart, and a read waits for a buffered write to its entry, so
+       a join is answered only from written words.
+     - ``timebase_unit`` event, CFO, result and ToD in one cycle, then
+       events at the least spacing (``same_cycle_writes_and_least_spacing``)

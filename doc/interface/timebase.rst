@@ -261,8 +261,10 @@ The time base takes one result at a time. ``result.ready`` is high outside
 reset while no result is being processed, so a result presented to an idle
 time base is accepted in the cycle it is presented. ``path_release`` pulses
 in the cycle after the acceptance. The time base then reads the entry's
-info and time words, forms the arrival time over nine cycles, and writes
-the arrival word and the info word. At each of the two writes, the entry
+info and time words and forms ``D - rx_cal`` over nine cycles. It reads
+the time word again and writes the arrival word in the next cycle, reading
+again whenever the PHY's writes take that cycle, and then writes the info
+word. At each of the two writes, the entry
 must still be a live RX entry with the result's tag and status
 ``MEAS_PENDING``. Otherwise the result is dropped there and counted in
 ``cnt_orphan``. The status is set at the edge of the second write, and the
@@ -288,7 +290,8 @@ where ``chain`` is the result's chain, ``bw`` the event's bandwidth, and
 Because ``Ts = 50000 / 2^bw`` ps and ``50000 = 3125 x 16``, ``D`` is
 ``x x Ts / 1024`` rounded to the nearest picosecond, with halves rounded up.
 The product by 3125 is formed as ``x x 5^5``, five steps of ``4x + x``.
-``rx_cal`` is read in the cycle the time word arrives.
+``rx_cal`` is read in the last cycle of the nine, and ``D - rx_cal`` is
+added to the time word as it is written.
 
 Joins
 ~~~~~

@@ -72,8 +72,9 @@ module swr_timebase_chk
   assert property (result_write_req && !time_write && !info_write |-> result_write_grant);
 
   // Results and path release
+  // Sample the reset with the ready, so a reset released on the clock edge does not race
   a_result_ready_when_idle :
-  assert property (!result_busy |-> result_ready);
+  assert property (rst_n && !result_busy |-> result_ready);
 
   a_result_hold :
   assert property (result_valid && !result_ready |=> result_valid && $stable(result_data));

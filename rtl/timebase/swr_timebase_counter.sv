@@ -33,8 +33,15 @@ module swr_timebase_counter
 
   // Sum the increment and the rate trim
   logic [STEP_W-1:0] step_next;
-  assign step_next = {cfg.incr_int, cfg.incr_frac} +
-      {{(STEP_W - TS_FRAC_W) {cfg.rate_trim[TS_FRAC_W-1]}}, cfg.rate_trim};
+
+  swr_timebase_csadd #(
+      .WIDTH(STEP_W),
+      .SPLIT(STEP_W / 2)
+  ) u_step_add (
+      .a  ({cfg.incr_int, cfg.incr_frac}),
+      .b  ({{(STEP_W - TS_FRAC_W) {cfg.rate_trim[TS_FRAC_W-1]}}, cfg.rate_trim}),
+      .sum(step_next)
+  );
 
   // Form the whole-part addend with a pending phase trim, kept signed in 33 bits
   logic signed [ADDEND_W-1:0] addend_next;

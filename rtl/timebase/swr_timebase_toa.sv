@@ -57,7 +57,8 @@ module swr_timebase_toa
     T_MUL5,
     T_ROUND,
     T_SHIFT,
-    T_ADD,
+    T_CAL,
+    T_FINAL_READ,
     T_WRITE_TOA,
     T_WRITE_QUALITY
   } state_e;
@@ -75,8 +76,8 @@ module swr_timebase_toa
   state_e state;
   held_t held;
   epoch_t epoch;
+  bw_e bw;
   logic signed [PROD_W-1:0] acc;
-  ts_t base;
 
   logic busy;
   assign busy = (state != T_IDLE);
@@ -84,7 +85,8 @@ module swr_timebase_toa
   assign held_tag = held.tag;
 
   // Request the port for the step at hand
-  assign read_req = (state == T_EPOCH_READ) || (state == T_EPOCH) || (state == T_TIME_READ);
+  assign read_req = (state == T_EPOCH_READ) || (state == T_EPOCH) || (state == T_TIME_READ) ||
+      (state == T_CAL) || (state == T_FINAL_READ);
   assign read_time = (state != T_EPOCH_READ);
   assign write_req = entry_match && ((state == T_WRITE_TOA) || (state == T_WRITE_QUALITY));
   assign write_quality = (state == T_WRITE_QUALITY);
@@ -126,13 +128,20 @@ module swr_timebase_toa
         T_MUL4: state <= T_MUL5;
         T_MUL5: state <= T_ROUND;
         T_ROUND: state <= T_SHIFT;
-        T_SHIFT: state <= T_ADD;
-        T_ADD: state <= T_WRITE_TOA;
+        T_SHIFT: state <= T_CAL;
+        T_CAL: state <= read_grant ? T_WRITE_TOA : T_FINAL_READ;
+        T_FINAL_READ: begin
+          if (read_grant) begin
+            state <= T_WRITE_TOA;
+          end
+        end
         T_WRITE_TOA: begin
           if (!entry_match) begin
             state <= T_IDLE;
           end else if (write_grant) begin
             state <= T_WRITE_QUALITY;
+          end else begin
+            state <= T_FINAL_READ;
           end
         end
         T_WRITE_QUALITY: begin
@@ -148,14 +157,36 @@ module swr_timebase_toa
   // Look up the RX calibration of the result's chain and the event's bandwidth
   logic [CAL_IDX_W-1:0] rx_index;
   logic signed [CAL_W-1:0] rx_latency;
-  assign rx_index   = {held.chain, entry_bw};
+  assign rx_index   = {held.chain, bw};
   assign rx_latency = rx_cal[rx_index];
 
-  // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, then add it to the base
+  // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, less the calibration
   logic [3:0] shift;
   logic signed [POS_W-1:0] position;
-  assign shift = 4'd6 + 4'(entry_bw);
+  assign shift = 4'd6 + 4'(bw);
   assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(acc);
+
+  logic [PROD_W-1:0] times5;
+  logic [PROD_W-1:0] less_cal;
+
+  swr_timebase_csadd #(
+      .WIDTH(PROD_W),
+      .SPLIT(PROD_W / 2)
+  ) u_times5 (
+      .a  (acc),
+      .b  (acc <<< 2),
+      .sum(times5)
+  );
+
+  // Subtract as the complement of the complement plus the calibration
+  swr_timebase_csadd #(
+      .WIDTH(PROD_W),
+      .SPLIT(PROD_W / 2)
+  ) u_less_cal (
+      .a  (~acc),
+      .b  (PROD_W'(rx_latency)),
+      .sum(less_cal)
+  );
 
   always_ff @(posedge clk) begin
     unique case (state)
@@ -170,20 +201,31 @@ module swr_timebase_toa
         };
         acc <= PROD_W'(in_result.fp_pos);
       end
-      T_EPOCH: epoch <= read_epoch;
-      T_TIME: begin
-        acc  <= PROD_W'(position);
-        base <= read_stamp - {{(TS_W - CAL_W) {rx_latency[CAL_W-1]}}, rx_latency};
+      T_EPOCH: begin
+        epoch <= read_epoch;
+        bw    <= entry_bw;
       end
-      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= (acc <<< 2) + acc;
+      T_TIME: acc <= PROD_W'(position);
+      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= times5;
       T_ROUND: acc <= acc + (PROD_W'(1) <<< (shift - 4'd1));
       T_SHIFT: acc <= acc >>> shift;
-      T_ADD: base <= base + TS_W'(acc);
+      T_CAL: acc <= ~less_cal;
       default: ;
     endcase
   end
 
-  assign write_toa   = base;
+  // Add the delay less the calibration to the time word, read again so that
+  // no base is held. The write must go in the cycle after that read, or the
+  // word is read again.
+  swr_timebase_csadd #(
+      .WIDTH(TS_W),
+      .SPLIT(TS_W / 2)
+  ) u_toa_add (
+      .a  (read_stamp),
+      .b  (TS_W'(acc)),
+      .sum(write_toa)
+  );
+
   assign write_epoch = epoch;
   assign write_chain = held.chain;
   assign write_flags = held.flags;

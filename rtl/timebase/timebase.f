@@ -1,3 +1,4 @@
+swr_timebase_csadd.sv
 swr_timebase_counter.sv
 swr_timebase_stamp.sv
 swr_timebase_toa.sv
