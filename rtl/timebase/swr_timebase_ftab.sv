@@ -14,7 +14,7 @@ module swr_timebase_ftab
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                       stamp_valid,
-    input logic        [    IW-1:0]   stamp_index,
+    input logic        [      IW-1:0] stamp_index,
     input logic signed [COARSE_W-1:0] stamp_coarse,
     input ts_t                        stamp_time,
     input epoch_t                     stamp_epoch,
@@ -33,15 +33,15 @@ module swr_timebase_ftab
     output logic signed [COARSE_W-1:0] read_coarse,
     output epoch_t                     read_epoch,
 
-    input  logic             result_write_req,
-    input  logic             result_write_quality,
-    output logic             result_write_grant,
-    input  ts_t              write_toa,
-    input  epoch_t           write_epoch,
-    input  chain_t           write_chain,
-    input  fp_flags_t        write_flags,
-    input  logic [SNR_W-1:0] write_snr,
-    input  logic [LOS_W-1:0] write_los,
+    input  logic                  result_write_req,
+    input  logic                  result_write_quality,
+    output logic                  result_write_grant,
+    input  ts_t                   write_toa,
+    input  epoch_t                write_epoch,
+    input  chain_t                write_chain,
+    input  fp_flags_t             write_flags,
+    input  logic      [SNR_W-1:0] write_snr,
+    input  logic      [LOS_W-1:0] write_los,
 
     input logic result_done,
     input logic result_done_valid,
@@ -229,9 +229,9 @@ module swr_timebase_ftab
   info_word_t result_info;
   toa_word_t result_toa;
 
-  assign event_info = '{spare: '0, flags: '0, chain: '0, epoch: info_epoch};
+  assign event_info  = '{spare: '0, flags: '0, chain: '0, epoch: info_epoch};
   assign result_info = '{spare: '0, flags: write_flags, chain: write_chain, epoch: write_epoch};
-  assign result_toa = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
+  assign result_toa  = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
 
   always_comb begin
     ram_we = time_write || info_write || result_write_grant;
@@ -248,10 +248,9 @@ module swr_timebase_ftab
   end
 
   // Hold a read back while its entry is allocated or a write to it has not retired
-  function automatic logic read_blocked(logic [IW-1:0] index, logic [WORD_SEL_W-1:0] word,
-                                        logic alloc_now, logic [IW-1:0] alloc_at,
-                                        logic time_now, logic [IW-1:0] time_at,
-                                        logic info_now, logic [IW-1:0] info_at);
+  function automatic logic read_blocked(
+      logic [IW-1:0] index, logic [WORD_SEL_W-1:0] word, logic alloc_now, logic [IW-1:0] alloc_at,
+      logic time_now, logic [IW-1:0] time_at, logic info_now, logic [IW-1:0] info_at);
     return (alloc_now && (alloc_at == index)) || (time_now && (time_at == index)) ||
         (info_now && (info_at == index) && (word == WORD_INFO));
   endfunction
@@ -309,7 +308,7 @@ module swr_timebase_ftab
   /* verilator lint_off UNUSEDSIGNAL */  // the spare bits are never read
   info_word_t read_info_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  toa_word_t read_toa_word;
+  toa_word_t  read_toa_word;
   assign read_time_word = ram_rdata;
   assign read_info_word = ram_rdata;
   assign read_toa_word = ram_rdata;
@@ -346,7 +345,7 @@ module swr_timebase_ftab
         fetch_read_index = pick_index;
         fetch_read_word  = WORD_INFO;
       end
-      F_INFO: fetch_read_req = fetch_stamp && !fetch_abort;
+      F_INFO:  fetch_read_req = fetch_stamp && !fetch_abort;
       F_STAMP: fetch_read_req = !fetch_abort;
       default: ;
     endcase
@@ -380,7 +379,7 @@ module swr_timebase_ftab
             fetch_state <= F_LOAD;
           end
         end
-        F_LOAD: fetch_state <= F_IDLE;
+        F_LOAD:  fetch_state <= F_IDLE;
         default: fetch_state <= F_IDLE;
       endcase
 
@@ -546,8 +545,7 @@ module swr_timebase_ftab
       if (alloc_over_live && claimed[alloc_index]) begin
         cnt_claim_lost <= cnt_claim_lost + 1'b1;
       end
-      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match) +
-          32'(result_done && !result_written);
+      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match) + 32'(result_done && !result_written);
     end
   end
 

@@ -4,24 +4,24 @@ module swr_timebase_stamp
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic         [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal,
-    input  ts_t                                       time_now,
-    input  epoch_t                                    epoch_now,
-    input  logic                                      evt_valid,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic        [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal,
+    input  ts_t                                      time_now,
+    input  epoch_t                                   epoch_now,
+    input  logic                                     evt_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the lookup fields go to the frame table
-    input  phy_evt_t                                  evt,
+    input  phy_evt_t                                 evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      cfo_valid,
-    input  phy_cfo_t                                  cfo,
-    output logic                                      stamp_valid,
-    output logic         [   FTAB_IDX_W-1:0]          stamp_index,
-    output logic signed  [     COARSE_W-1:0]          stamp_coarse,
-    output ts_t                                       stamp_time,
-    output epoch_t                                    stamp_epoch,
-    output logic                                      cfo_wr_valid,
-    output phy_cfo_t                                  cfo_wr
+    input  logic                                     cfo_valid,
+    input  phy_cfo_t                                 cfo,
+    output logic                                     stamp_valid,
+    output logic        [ FTAB_IDX_W-1:0]            stamp_index,
+    output logic signed [   COARSE_W-1:0]            stamp_coarse,
+    output ts_t                                      stamp_time,
+    output epoch_t                                   stamp_epoch,
+    output logic                                     cfo_wr_valid,
+    output phy_cfo_t                                 cfo_wr
 );
 
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);

@@ -4,9 +4,9 @@ module swr_timebase_toa
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic         [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal,
 
     input  logic         in_valid,
     output logic         in_ready,
@@ -18,22 +18,22 @@ module swr_timebase_toa
     input  logic entry_match,
     input  bw_e  entry_bw,
 
-    output logic                        read_req,
-    output logic                        read_time,
-    input  logic                        read_grant,
-    input  ts_t                         read_stamp,
-    input  logic signed [COARSE_W-1:0]  read_coarse,
-    input  epoch_t                      read_epoch,
+    output logic                       read_req,
+    output logic                       read_time,
+    input  logic                       read_grant,
+    input  ts_t                        read_stamp,
+    input  logic signed [COARSE_W-1:0] read_coarse,
+    input  epoch_t                     read_epoch,
 
-    output logic               write_req,
-    output logic               write_quality,
-    input  logic               write_grant,
-    output ts_t                write_toa,
-    output epoch_t             write_epoch,
-    output chain_t             write_chain,
-    output fp_flags_t          write_flags,
-    output logic [SNR_W-1:0]   write_snr,
-    output logic [LOS_W-1:0]   write_los,
+    output logic                  write_req,
+    output logic                  write_quality,
+    input  logic                  write_grant,
+    output ts_t                   write_toa,
+    output epoch_t                write_epoch,
+    output chain_t                write_chain,
+    output fp_flags_t             write_flags,
+    output logic      [SNR_W-1:0] write_snr,
+    output logic      [LOS_W-1:0] write_los,
 
     output logic done,
     output logic done_valid,
@@ -121,15 +121,15 @@ module swr_timebase_toa
             state <= T_TIME;
           end
         end
-        T_TIME: state <= T_MUL1;
-        T_MUL1: state <= T_MUL2;
-        T_MUL2: state <= T_MUL3;
-        T_MUL3: state <= T_MUL4;
-        T_MUL4: state <= T_MUL5;
-        T_MUL5: state <= T_ROUND;
+        T_TIME:  state <= T_MUL1;
+        T_MUL1:  state <= T_MUL2;
+        T_MUL2:  state <= T_MUL3;
+        T_MUL3:  state <= T_MUL4;
+        T_MUL4:  state <= T_MUL5;
+        T_MUL5:  state <= T_ROUND;
         T_ROUND: state <= T_SHIFT;
         T_SHIFT: state <= T_CAL;
-        T_CAL: state <= read_grant ? T_WRITE_TOA : T_FINAL_READ;
+        T_CAL:   state <= read_grant ? T_WRITE_TOA : T_FINAL_READ;
         T_FINAL_READ: begin
           if (read_grant) begin
             state <= T_WRITE_TOA;
