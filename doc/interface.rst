@@ -84,7 +84,7 @@ AP-lite top has no ``m_axi_*`` ports.
    * - ``phy_evt_valid``
      - in
      - 1
-     - timing event strobe
+     - timing event strobe, at least two cycles apart
    * - ``phy_evt_kind``
      - in
      - 1
