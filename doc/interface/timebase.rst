@@ -78,7 +78,8 @@ Ports
      - 32
      - CFO values and results that found no matching entry
 
-Every counter wraps at 2^32 and is cleared by reset.
+Every counter steps one cycle after the edge at which its event happens,
+wraps at 2^32 and is cleared by reset.
 
 Counter
 ~~~~~~~
@@ -148,7 +149,7 @@ A timing event presented in cycle n is stamped with ``I`` and ``E`` of cycle
 n. Its base time is ``t_base = I + phase`` (modulo 2^48), where ``phase`` is
 the event's sub-cycle phase in ps. For a TX event the time of departure is
 ``ToD = t_base + tx_cal[4 x chain + bw]`` with ``chain`` the event's chain
-field and ``tx_cal`` as seen in cycle n+1. Calibration values are signed
+field and ``tx_cal`` as seen in cycle n. Calibration values are signed
 and sign extended.
 
 The event allocates its frame-table entry at the edge that ends cycle n, so
@@ -235,7 +236,8 @@ one of its buffered words has not retired, so a join is answered, and an
 arrival time formed, only from written words.
 
 **CFO.** A CFO value presented in cycle n is written at the edge that ends
-cycle n+1 into a live RX entry with the same tag. It may arrive in the same
+cycle n into a live RX entry with the same tag, or into the entry that an RX
+event with the same tag allocates at that edge. It may arrive in the same
 cycle as its RX event or later. A CFO value that finds no such entry is
 dropped and counted in ``cnt_orphan``.
 
@@ -261,18 +263,17 @@ The time base takes one result at a time. ``result.ready`` is high outside
 reset while no result is being processed, so a result presented to an idle
 time base is accepted in the cycle it is presented. ``path_release`` pulses
 in the cycle after the acceptance. The time base then reads the entry's
-info and time words and forms ``D - rx_cal`` over nine cycles. It reads
-the time word again and writes the arrival word in the next cycle, reading
-again whenever the PHY's writes take that cycle, and then writes the info
-word. At each of the two writes, the entry
-must still be a live RX entry with the result's tag and status
-``MEAS_PENDING``. Otherwise the result is dropped there and counted in
-``cnt_orphan``. The status is set at the edge of the second write, and the
-result is counted in ``cnt_meas_done`` or ``cnt_meas_invalid`` at the same
-edge, or at the edge at which it is dropped. When neither PHY writes nor
+info and time words and forms ``D - rx_cal`` over nine cycles. It reads the
+time word again, adds it over two cycles, and then writes the arrival word
+and the info word, each in the first cycle that the PHY's writes leave free.
+At each of the two writes, the entry must still be a live RX entry with the
+result's tag and status ``MEAS_PENDING``. Otherwise the result is dropped
+there and counted in ``cnt_orphan``. The status is set at the edge of the second write, and the
+result is counted in ``cnt_meas_done`` or ``cnt_meas_invalid`` for that
+edge, or for the edge at which it is dropped. When neither PHY writes nor
 answer reads come between, a result accepted in cycle n sets the status at
-the edge that ends cycle n+13, and ``result.ready`` is high again from cycle
-n+14.
+the edge that ends cycle n+15, and ``result.ready`` is high again from cycle
+n+16.
 
 A result with ``valid`` clear sets the status to ``MEAS_INVALID`` and copies
 the quality fields. A valid result sets ``MEAS_DONE``, the quality fields
@@ -289,9 +290,9 @@ where ``chain`` is the result's chain, ``bw`` the event's bandwidth, and
 
 Because ``Ts = 50000 / 2^bw`` ps and ``50000 = 3125 x 16``, ``D`` is
 ``x x Ts / 1024`` rounded to the nearest picosecond, with halves rounded up.
-The product by 3125 is formed as ``x x 5^5``, five steps of ``4x + x``.
-``rx_cal`` is read in the last cycle of the nine, and ``D - rx_cal`` is
-added to the time word as it is written.
+The product by 3125 is formed as ``x x 5^5``, five steps of ``4x + x``, and
+the rounding as ``floor((floor(y / 2^(5+bw)) + 1) / 2)``, which is equal.
+``rx_cal`` is read in the last cycle of the nine.
 
 Joins
 ~~~~~

@@ -34,14 +34,13 @@ module swr_timebase
   logic signed [COARSE_W-1:0] stamp_coarse;
   ts_t stamp_time;
   epoch_t stamp_epoch;
-  logic cfo_wr_valid;
-  phy_cfo_t cfo_wr;
   logic result_fire;
   tag_t result_tag;
   logic result_match;
   bw_e result_bw;
   logic read_req;
   logic read_time;
+  logic read_hold;
   logic read_grant;
   ts_t read_stamp;
   logic signed [COARSE_W-1:0] read_coarse;
@@ -75,15 +74,11 @@ module swr_timebase
       .epoch_now   (epoch_now),
       .evt_valid   (phy_evt_valid),
       .evt         (phy_evt),
-      .cfo_valid   (phy_cfo_valid),
-      .cfo         (phy_cfo),
       .stamp_valid (stamp_valid),
       .stamp_index (stamp_index),
       .stamp_coarse(stamp_coarse),
       .stamp_time  (stamp_time),
-      .stamp_epoch (stamp_epoch),
-      .cfo_wr_valid(cfo_wr_valid),
-      .cfo_wr      (cfo_wr)
+      .stamp_epoch (stamp_epoch)
   );
 
   // Release the path in the cycle after a result is taken
@@ -109,6 +104,7 @@ module swr_timebase
       .entry_bw     (result_bw),
       .read_req     (read_req),
       .read_time    (read_time),
+      .read_hold    (read_hold),
       .read_grant   (read_grant),
       .read_stamp   (read_stamp),
       .read_coarse  (read_coarse),
@@ -137,13 +133,14 @@ module swr_timebase
       .stamp_coarse        (stamp_coarse),
       .stamp_time          (stamp_time),
       .stamp_epoch         (stamp_epoch),
-      .cfo_valid           (cfo_wr_valid),
-      .cfo                 (cfo_wr),
+      .cfo_valid           (phy_cfo_valid),
+      .cfo                 (phy_cfo),
       .result_tag          (result_tag),
       .result_match        (result_match),
       .result_bw           (result_bw),
       .result_read_req     (read_req),
       .result_read_time    (read_time),
+      .result_read_hold    (read_hold),
       .result_read_grant   (read_grant),
       .read_stamp          (read_stamp),
       .read_coarse         (read_coarse),

@@ -12,13 +12,15 @@ module swr_timebase_counter
 );
 
   localparam int unsigned WHOLE_W = 16;
-  localparam int unsigned STEP_W = WHOLE_W + TS_FRAC_W;
   localparam int unsigned TRIM_W = 32;
   localparam int unsigned LOW_W = 24;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
   localparam int unsigned ADDEND_W = TRIM_W + 1;
 
-  logic [STEP_W-1:0] step;
+  logic [TS_FRAC_W-1:0] step_frac;
+  logic step_carry;
+  logic [WHOLE_W-1:0] step_whole_carry0;
+  logic [WHOLE_W-1:0] step_whole_carry1;
   logic trim1_stb;
   logic load1_stb;
   logic signed [ADDEND_W-1:0] addend;
@@ -31,22 +33,22 @@ module swr_timebase_counter
   logic [HIGH_W-1:0] whole_high;
   epoch_t epoch;
 
-  // Sum the increment and the rate trim
-  logic [STEP_W-1:0] step_next;
-
-  swr_timebase_csadd #(
-      .WIDTH(STEP_W),
-      .SPLIT(STEP_W / 2)
-  ) u_step_add (
-      .a  ({cfg.incr_int, cfg.incr_frac}),
-      .b  ({{(STEP_W - TS_FRAC_W) {cfg.rate_trim[TS_FRAC_W-1]}}, cfg.rate_trim}),
-      .sum(step_next)
-  );
+  // Sum the increment and the rate trim. The step's whole part is kept for
+  // either carry of the fraction, with the carry beside it, and the addend
+  // picks one, so the fraction's carry chain ends in a flop.
+  logic [TS_FRAC_W:0] frac_sum;
+  logic [WHOLE_W-1:0] whole_carry0_next;
+  logic [WHOLE_W-1:0] whole_carry1_next;
+  logic trim_negative;
+  assign trim_negative = cfg.rate_trim[TS_FRAC_W-1];
+  assign frac_sum = {1'b0, cfg.incr_frac} + {1'b0, cfg.rate_trim};
+  assign whole_carry0_next = trim_negative ? cfg.incr_int - 1'b1 : cfg.incr_int;
+  assign whole_carry1_next = trim_negative ? cfg.incr_int : cfg.incr_int + 1'b1;
 
   // Form the whole-part addend with a pending phase trim, kept signed in 33 bits
   logic signed [ADDEND_W-1:0] addend_next;
   ts_t addend_wide;
-  assign addend_next = ADDEND_W'({1'b0, step[STEP_W-1:TS_FRAC_W]}) +
+  assign addend_next = ADDEND_W'({1'b0, step_carry ? step_whole_carry1 : step_whole_carry0}) +
       (trim1_stb ? ADDEND_W'(cfg.phase_trim_ps) : '0);
   assign addend_wide = TS_W'(addend);
 
@@ -56,25 +58,31 @@ module swr_timebase_counter
   // stays exact while no add spans all 48 bits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step       <= '0;
-      trim1_stb  <= 1'b0;
-      load1_stb  <= 1'b0;
-      addend     <= '0;
-      trim2_stb  <= 1'b0;
-      load2_stb  <= 1'b0;
-      frac       <= '0;
-      carry      <= 1'b0;
-      whole_low  <= '0;
-      low_carry  <= 1'b0;
-      whole_high <= '0;
-      epoch      <= '0;
+      step_frac         <= '0;
+      step_carry        <= 1'b0;
+      step_whole_carry0 <= '0;
+      step_whole_carry1 <= '0;
+      trim1_stb         <= 1'b0;
+      load1_stb         <= 1'b0;
+      addend            <= '0;
+      trim2_stb         <= 1'b0;
+      load2_stb         <= 1'b0;
+      frac              <= '0;
+      carry             <= 1'b0;
+      whole_low         <= '0;
+      low_carry         <= 1'b0;
+      whole_high        <= '0;
+      epoch             <= '0;
     end else begin
-      step      <= step_next;
-      trim1_stb <= cfg.phase_trim_stb;
-      load1_stb <= cfg.load_stb;
-      addend    <= addend_next;
-      trim2_stb <= trim1_stb;
-      load2_stb <= load1_stb;
+      step_frac         <= frac_sum[TS_FRAC_W-1:0];
+      step_carry        <= frac_sum[TS_FRAC_W];
+      step_whole_carry0 <= whole_carry0_next;
+      step_whole_carry1 <= whole_carry1_next;
+      trim1_stb         <= cfg.phase_trim_stb;
+      load1_stb         <= cfg.load_stb;
+      addend            <= addend_next;
+      trim2_stb         <= trim1_stb;
+      load2_stb         <= load1_stb;
 
       if (load2_stb) begin
         frac       <= '0;
@@ -83,7 +91,7 @@ module swr_timebase_counter
         low_carry  <= 1'b0;
         whole_high <= cfg.load_value[TS_W-1:LOW_W];
       end else begin
-        {carry, frac} <= {1'b0, frac} + {1'b0, step[TS_FRAC_W-1:0]};
+        {carry, frac} <= {1'b0, frac} + {1'b0, step_frac};
         {low_carry, whole_low} <= {1'b0, whole_low} + {1'b0, addend_wide[LOW_W-1:0]} +
             (LOW_W + 1)'(carry);
         whole_high <= whole_high + addend_wide[TS_W-1:LOW_W] + HIGH_W'(low_carry);

@@ -28,6 +28,7 @@ module swr_timebase_ftab
 
     input  logic                       result_read_req,
     input  logic                       result_read_time,
+    input  logic                       result_read_hold,
     output logic                       result_read_grant,
     output ts_t                        read_stamp,
     output logic signed [COARSE_W-1:0] read_coarse,
@@ -255,7 +256,8 @@ module swr_timebase_ftab
         (info_now && (info_at == index) && (word == WORD_INFO));
   endfunction
 
-  // Read for the answer first, then for the result
+  // Read for the answer first, then for the result, and leave the read data
+  // alone while the result adds it in two halves
   logic fetch_read_req;
   logic [IW-1:0] fetch_read_index;
   logic [WORD_SEL_W-1:0] fetch_read_word;
@@ -266,7 +268,7 @@ module swr_timebase_ftab
   logic [WORD_W-1:0] ram_rdata;
 
   assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
-  assign fetch_read_grant = fetch_read_req && !read_blocked(
+  assign fetch_read_grant = fetch_read_req && !result_read_hold && !read_blocked(
       fetch_read_index,
       fetch_read_word,
       alloc_valid,
@@ -445,6 +447,7 @@ module swr_timebase_ftab
   logic mark_match;
   logic [IW-1:0] cfo_index;
   logic cfo_match;
+  logic cfo_merge;
   logic alloc_over_live;
 
   assign mark_index = meas.mark_tag[IW-1:0];
@@ -453,6 +456,8 @@ module swr_timebase_ftab
   assign cfo_index = cfo.tag[IW-1:0];
   assign cfo_match = cfo_valid && live[cfo_index] && (tag[cfo_index] == cfo.tag) &&
       (kind[cfo_index] == EVT_RX);
+  assign cfo_merge = cfo_valid && alloc_valid && (alloc_evt.tag == cfo.tag) &&
+      (alloc_evt.kind == EVT_RX);
   assign alloc_over_live = alloc_valid && live[alloc_index] &&
       !(load_pick && (fetch_index == alloc_index));
 
@@ -519,33 +524,42 @@ module swr_timebase_ftab
         tone_map[entry]    <= alloc_evt.tone_map;
         chain_field[entry] <= alloc_evt.chain_field;
         toff[entry]        <= alloc_evt.toff;
-        cfo_hz[entry]      <= '0;
+        cfo_hz[entry]      <= cfo_merge ? cfo.cfo_hz : '0;
       end
     end
   end
 
-  // Count outcomes
+  // Count outcomes one cycle after they happen
+  logic count_done;
+  logic count_invalid;
+  logic count_evict;
+  logic count_lost;
+  logic [1:0] count_orphan;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      count_done       <= 1'b0;
+      count_invalid    <= 1'b0;
+      count_evict      <= 1'b0;
+      count_lost       <= 1'b0;
+      count_orphan     <= '0;
       cnt_meas_done    <= '0;
       cnt_meas_invalid <= '0;
       cnt_evict        <= '0;
       cnt_claim_lost   <= '0;
       cnt_orphan       <= '0;
     end else begin
-      if (result_done && result_done_valid) begin
-        cnt_meas_done <= cnt_meas_done + 1'b1;
-      end
-      if (result_done && !result_done_valid) begin
-        cnt_meas_invalid <= cnt_meas_invalid + 1'b1;
-      end
-      if (alloc_over_live && !claimed[alloc_index]) begin
-        cnt_evict <= cnt_evict + 1'b1;
-      end
-      if (alloc_over_live && claimed[alloc_index]) begin
-        cnt_claim_lost <= cnt_claim_lost + 1'b1;
-      end
-      cnt_orphan <= cnt_orphan + 32'(cfo_valid && !cfo_match) + 32'(result_done && !result_written);
+      count_done <= result_done && result_done_valid;
+      count_invalid <= result_done && !result_done_valid;
+      count_evict <= alloc_over_live && !claimed[alloc_index];
+      count_lost <= alloc_over_live && claimed[alloc_index];
+      count_orphan <= 2'(cfo_valid && !cfo_match && !cfo_merge) +
+          2'(result_done && !result_written);
+      cnt_meas_done <= cnt_meas_done + 32'(count_done);
+      cnt_meas_invalid <= cnt_meas_invalid + 32'(count_invalid);
+      cnt_evict <= cnt_evict + 32'(count_evict);
+      cnt_claim_lost <= cnt_claim_lost + 32'(count_lost);
+      cnt_orphan <= cnt_orphan + 32'(count_orphan);
     end
   end
 

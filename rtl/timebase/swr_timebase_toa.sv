@@ -20,6 +20,7 @@ module swr_timebase_toa
 
     output logic                       read_req,
     output logic                       read_time,
+    output logic                       read_hold,
     input  logic                       read_grant,
     input  ts_t                        read_stamp,
     input  logic signed [COARSE_W-1:0] read_coarse,
@@ -43,8 +44,10 @@ module swr_timebase_toa
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned POS_W = COARSE_W + FP_FRAC_W + 1;
   localparam int unsigned PROD_W = POS_W + 13;
+  localparam int unsigned LOW_W = TS_W / 2;
+  localparam int unsigned HIGH_W = TS_W - LOW_W;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     T_IDLE,
     T_EPOCH_READ,
     T_EPOCH,
@@ -59,6 +62,8 @@ module swr_timebase_toa
     T_SHIFT,
     T_CAL,
     T_FINAL_READ,
+    T_SUM_LOW,
+    T_SUM_HIGH,
     T_WRITE_TOA,
     T_WRITE_QUALITY
   } state_e;
@@ -77,7 +82,8 @@ module swr_timebase_toa
   held_t held;
   epoch_t epoch;
   bw_e bw;
-  logic signed [PROD_W-1:0] acc;
+  ts_t acc;
+  logic sum_carry;
 
   logic busy;
   assign busy = (state != T_IDLE);
@@ -88,6 +94,7 @@ module swr_timebase_toa
   assign read_req = (state == T_EPOCH_READ) || (state == T_EPOCH) || (state == T_TIME_READ) ||
       (state == T_CAL) || (state == T_FINAL_READ);
   assign read_time = (state != T_EPOCH_READ);
+  assign read_hold = (state == T_SUM_LOW);
   assign write_req = entry_match && ((state == T_WRITE_TOA) || (state == T_WRITE_QUALITY));
   assign write_quality = (state == T_WRITE_QUALITY);
 
@@ -121,27 +128,27 @@ module swr_timebase_toa
             state <= T_TIME;
           end
         end
-        T_TIME:  state <= T_MUL1;
-        T_MUL1:  state <= T_MUL2;
-        T_MUL2:  state <= T_MUL3;
-        T_MUL3:  state <= T_MUL4;
-        T_MUL4:  state <= T_MUL5;
-        T_MUL5:  state <= T_ROUND;
+        T_TIME: state <= T_MUL1;
+        T_MUL1: state <= T_MUL2;
+        T_MUL2: state <= T_MUL3;
+        T_MUL3: state <= T_MUL4;
+        T_MUL4: state <= T_MUL5;
+        T_MUL5: state <= T_ROUND;
         T_ROUND: state <= T_SHIFT;
         T_SHIFT: state <= T_CAL;
-        T_CAL:   state <= read_grant ? T_WRITE_TOA : T_FINAL_READ;
+        T_CAL: state <= read_grant ? T_SUM_LOW : T_FINAL_READ;
         T_FINAL_READ: begin
           if (read_grant) begin
-            state <= T_WRITE_TOA;
+            state <= T_SUM_LOW;
           end
         end
+        T_SUM_LOW: state <= T_SUM_HIGH;
+        T_SUM_HIGH: state <= T_WRITE_TOA;
         T_WRITE_TOA: begin
           if (!entry_match) begin
             state <= T_IDLE;
           end else if (write_grant) begin
             state <= T_WRITE_QUALITY;
-          end else begin
-            state <= T_FINAL_READ;
           end
         end
         T_WRITE_QUALITY: begin
@@ -160,21 +167,28 @@ module swr_timebase_toa
   assign rx_index   = {held.chain, bw};
   assign rx_latency = rx_cal[rx_index];
 
-  // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, less the calibration
+  // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, then rounded as
+  // floor((floor(y / 2^(5+bw)) + 1) / 2), which is the same, less the calibration
   logic [3:0] shift;
+  logic signed [PROD_W-1:0] product;
   logic signed [POS_W-1:0] position;
   assign shift = 4'd6 + 4'(bw);
-  assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(acc);
+  assign product = acc[PROD_W-1:0];
+  assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(product);
 
   logic [PROD_W-1:0] times5;
   logic [PROD_W-1:0] less_cal;
+  logic signed [PROD_W-1:0] scaled;
+  logic signed [PROD_W-1:0] rounded;
+  assign scaled  = product >>> (shift - 4'd1);
+  assign rounded = (product + PROD_W'(1)) >>> 1;
 
   swr_timebase_csadd #(
       .WIDTH(PROD_W),
       .SPLIT(PROD_W / 2)
   ) u_times5 (
-      .a  (acc),
-      .b  (acc <<< 2),
+      .a  (product),
+      .b  (product <<< 2),
       .sum(times5)
   );
 
@@ -183,10 +197,16 @@ module swr_timebase_toa
       .WIDTH(PROD_W),
       .SPLIT(PROD_W / 2)
   ) u_less_cal (
-      .a  (~acc),
+      .a  (~product),
       .b  (PROD_W'(rx_latency)),
       .sum(less_cal)
   );
+
+  // Add D - rx_cal to the time word in two halves while the read data holds
+  logic [LOW_W:0] sum_low;
+  logic [HIGH_W-1:0] sum_high;
+  assign sum_low  = {1'b0, read_stamp[LOW_W-1:0]} + {1'b0, acc[LOW_W-1:0]};
+  assign sum_high = read_stamp[TS_W-1:LOW_W] + acc[TS_W-1:LOW_W] + HIGH_W'(sum_carry);
 
   always_ff @(posedge clk) begin
     unique case (state)
@@ -199,33 +219,24 @@ module swr_timebase_toa
             los_ratio: in_result.los_ratio,
             flags: in_result.flags
         };
-        acc <= PROD_W'(in_result.fp_pos);
+        acc <= TS_W'(in_result.fp_pos);
       end
       T_EPOCH: begin
         epoch <= read_epoch;
         bw    <= entry_bw;
       end
-      T_TIME: acc <= PROD_W'(position);
-      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= times5;
-      T_ROUND: acc <= acc + (PROD_W'(1) <<< (shift - 4'd1));
-      T_SHIFT: acc <= acc >>> shift;
-      T_CAL: acc <= ~less_cal;
+      T_TIME: acc <= TS_W'(position);
+      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= TS_W'($signed(times5));
+      T_ROUND: acc <= TS_W'(scaled);
+      T_SHIFT: acc <= TS_W'(rounded);
+      T_CAL: acc <= TS_W'($signed(~less_cal));
+      T_SUM_LOW: {sum_carry, acc[LOW_W-1:0]} <= sum_low;
+      T_SUM_HIGH: acc[TS_W-1:LOW_W] <= sum_high;
       default: ;
     endcase
   end
 
-  // Add the delay less the calibration to the time word, read again so that
-  // no base is held. The write must go in the cycle after that read, or the
-  // word is read again.
-  swr_timebase_csadd #(
-      .WIDTH(TS_W),
-      .SPLIT(TS_W / 2)
-  ) u_toa_add (
-      .a  (read_stamp),
-      .b  (TS_W'(acc)),
-      .sum(write_toa)
-  );
-
+  assign write_toa   = acc;
   assign write_epoch = epoch;
   assign write_chain = held.chain;
   assign write_flags = held.flags;

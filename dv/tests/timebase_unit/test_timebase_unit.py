@@ -374,12 +374,12 @@ async def toa_join_orders(dut):
         fp_pos = rng.randrange(-(1 << 22), 1 << 22)
         releases = env.releases
         await env.result(tag, ok, chain=chain, fp_pos=fp_pos, snr=index, los=2 * index, flags=0x40)
-        # Without PHY writes the result is ready again 14 cycles after its acceptance
+        # Without PHY writes the result is ready again 16 cycles after its acceptance
         busy = 1
         while not int(dut.res_ready.value):
             busy += 1
             await env.step()
-        assert busy == 14, f"result took {busy} cycles"
+        assert busy == 16, f"result took {busy} cycles"
         assert env.releases == releases + 1, "path_release must pulse once"
         if not early:
             await env.request(CLAIM_RX, tag, index % 16)
