@@ -111,8 +111,8 @@ well, because the ingest needs them in the cycle of a measurement's first
 beat and the tone stream cannot wait for a read.
 
 The PHY cannot be stalled, so its writes come first on the register file's
-one write port. A timing event writes its time word in the next cycle and
-its epoch in the cycle after, and these two pending words are the PHY's
+one write port. A timing event writes its epoch in the next cycle and its
+time word in the cycle after, and these two pending words are the PHY's
 write buffer. Timing events must therefore be at least two cycles apart.
 The result's two writes take the free cycles. A read waits while a buffered
 write to its entry has not retired, so the matcher is answered only from

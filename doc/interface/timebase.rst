@@ -153,13 +153,13 @@ field and ``tx_cal`` as seen in cycle n. Calibration values are signed
 and sign extended.
 
 The event allocates its frame-table entry at the edge that ends cycle n, so
-the entry is visible to lookups, marks and claims from cycle n+1. Its time
-word is written at the edge that ends cycle n+1 and its epoch at the edge
-that ends cycle n+2 (see the storage below).
+the entry is visible to lookups, marks and claims from cycle n+1. Its epoch
+is written to the register file at the edge that ends cycle n+1 and its time
+word at the edge that ends cycle n+2 (see the storage below).
 
 **Least spacing.** Two timing events must be at least two cycles apart. An
-event in cycle n+1 after one in cycle n would write its time word at the
-same edge as the epoch of the first, and one of the two would be lost. The
+event in cycle n+1 after one in cycle n would write its epoch at the same
+edge as the time word of the first, and one of the two would be lost. The
 checker asserts the spacing.
 
 The frame table
@@ -225,9 +225,9 @@ words per entry, of which three are used.
      - [47:0] ToA, [55:48] SNR, [63:56] LOS ratio
      - result
 
-The write port serves, in this order, the time word of the event stamped in
-the cycle before, the info word of the event stamped two cycles before, and
-the result's two words. These two pending words of the last timing event
+The write port serves, in this order, the time word of the event presented
+two cycles before, the info word of the event presented in the cycle before,
+and the result's two words. These two pending words of the last timing event
 form the write buffer of the PHY side, which never waits. The result's
 writes yield to them and go in the first cycle that neither takes, so a run
 of events at the least spacing holds the result's writes back until the run

@@ -23,7 +23,7 @@ module swr_timebase_chk
     input logic                            path_release,
     input logic                            ram_we,
     input logic                            time_write,
-    input logic                            info_pending,
+    input logic                            stamp_valid,
     input logic                            info_write,
     input logic                            result_write_req,
     input logic                            result_write_grant,
@@ -59,7 +59,7 @@ module swr_timebase_chk
   assert property (evt_valid |=> !evt_valid);
 
   a_info_word_written :
-  assert property (info_pending |-> info_write);
+  assert property (stamp_valid |-> info_write);
 
   a_time_word_written :
   assert property (time_write |-> ram_we);
@@ -128,7 +128,7 @@ bind swr_timebase swr_timebase_chk u_swr_timebase_chk (
     .path_release      (path_release),
     .ram_we            (u_ftab.ram_we),
     .time_write        (u_ftab.time_write),
-    .info_pending      (u_ftab.info_pending),
+    .stamp_valid       (u_ftab.stamp_valid),
     .info_write        (u_ftab.info_write),
     .result_write_req  (u_ftab.result_write_req),
     .result_write_grant(u_ftab.result_write_grant),

@@ -31,9 +31,11 @@ module swr_timebase
 
   logic stamp_valid;
   logic [FTAB_IDX_W-1:0] stamp_index;
-  logic signed [COARSE_W-1:0] stamp_coarse;
-  ts_t stamp_time;
   epoch_t stamp_epoch;
+  logic word_valid;
+  logic [FTAB_IDX_W-1:0] word_index;
+  logic signed [COARSE_W-1:0] word_coarse;
+  ts_t word_time;
   logic result_fire;
   tag_t result_tag;
   logic result_match;
@@ -67,18 +69,20 @@ module swr_timebase
   );
 
   swr_timebase_stamp u_stamp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tx_cal      (cal.tx_cal),
-      .time_now    (time_now),
-      .epoch_now   (epoch_now),
-      .evt_valid   (phy_evt_valid),
-      .evt         (phy_evt),
-      .stamp_valid (stamp_valid),
-      .stamp_index (stamp_index),
-      .stamp_coarse(stamp_coarse),
-      .stamp_time  (stamp_time),
-      .stamp_epoch (stamp_epoch)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tx_cal     (cal.tx_cal),
+      .time_now   (time_now),
+      .epoch_now  (epoch_now),
+      .evt_valid  (phy_evt_valid),
+      .evt        (phy_evt),
+      .stamp_valid(stamp_valid),
+      .stamp_index(stamp_index),
+      .stamp_epoch(stamp_epoch),
+      .word_valid (word_valid),
+      .word_index (word_index),
+      .word_coarse(word_coarse),
+      .word_time  (word_time)
   );
 
   // Release the path in the cycle after a result is taken
@@ -130,9 +134,11 @@ module swr_timebase
       .alloc_evt           (phy_evt),
       .stamp_valid         (stamp_valid),
       .stamp_index         (stamp_index),
-      .stamp_coarse        (stamp_coarse),
-      .stamp_time          (stamp_time),
       .stamp_epoch         (stamp_epoch),
+      .word_valid          (word_valid),
+      .word_index          (word_index),
+      .word_coarse         (word_coarse),
+      .word_time           (word_time),
       .cfo_valid           (phy_cfo_valid),
       .cfo                 (phy_cfo),
       .result_tag          (result_tag),

@@ -13,11 +13,14 @@ module swr_timebase_ftab
     input phy_evt_t alloc_evt,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic                       stamp_valid,
-    input logic        [      IW-1:0] stamp_index,
-    input logic signed [COARSE_W-1:0] stamp_coarse,
-    input ts_t                        stamp_time,
-    input epoch_t                     stamp_epoch,
+    input logic            stamp_valid,
+    input logic   [IW-1:0] stamp_index,
+    input epoch_t          stamp_epoch,
+
+    input logic                       word_valid,
+    input logic        [      IW-1:0] word_index,
+    input logic signed [COARSE_W-1:0] word_coarse,
+    input ts_t                        word_time,
 
     input logic     cfo_valid,
     input phy_cfo_t cfo,
@@ -123,10 +126,6 @@ module swr_timebase_ftab
   fetch_e fetch_state;
   logic [IW-1:0] fetch_index;
 
-  // Info word of the last timing event, written in the cycle after its time word
-  logic info_pending;
-  logic [IW-1:0] info_index;
-  epoch_t info_epoch;
 
   function automatic logic is_drop(meas_status_e value);
     return value inside {MEAS_DROP_BUSY, MEAS_DROP_NOEVT, MEAS_DROP_MAP, MEAS_DROP_SIZE,
@@ -204,24 +203,9 @@ module swr_timebase_ftab
   logic time_write;
   logic info_write;
   assign alloc_index = alloc_evt.tag[IW-1:0];
-  assign time_write = stamp_valid;
-  assign info_write = info_pending && !time_write;
+  assign time_write = word_valid;
+  assign info_write = stamp_valid && !time_write;
   assign result_write_grant = result_write_req && !time_write && !info_write;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      info_pending <= 1'b0;
-    end else begin
-      info_pending <= stamp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stamp_valid) begin
-      info_index <= stamp_index;
-      info_epoch <= stamp_epoch;
-    end
-  end
 
   logic ram_we;
   logic [ADDR_W-1:0] ram_waddr;
@@ -230,17 +214,17 @@ module swr_timebase_ftab
   info_word_t result_info;
   toa_word_t result_toa;
 
-  assign event_info  = '{spare: '0, flags: '0, chain: '0, epoch: info_epoch};
+  assign event_info  = '{spare: '0, flags: '0, chain: '0, epoch: stamp_epoch};
   assign result_info = '{spare: '0, flags: write_flags, chain: write_chain, epoch: write_epoch};
   assign result_toa  = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
 
   always_comb begin
     ram_we = time_write || info_write || result_write_grant;
     if (time_write) begin
-      ram_waddr = {stamp_index, WORD_TIME};
-      ram_wdata = {stamp_coarse, stamp_time};
+      ram_waddr = {word_index, WORD_TIME};
+      ram_wdata = {word_coarse, word_time};
     end else if (info_write) begin
-      ram_waddr = {info_index, WORD_INFO};
+      ram_waddr = {stamp_index, WORD_INFO};
       ram_wdata = event_info;
     end else begin
       ram_waddr = {result_index, result_write_quality ? WORD_INFO : WORD_TOA};
@@ -248,12 +232,12 @@ module swr_timebase_ftab
     end
   end
 
-  // Hold a read back while its entry is allocated or a write to it has not retired
+  // Hold a read back while its entry is allocated or one of its words is not written yet
   function automatic logic read_blocked(
-      logic [IW-1:0] index, logic [WORD_SEL_W-1:0] word, logic alloc_now, logic [IW-1:0] alloc_at,
-      logic time_now, logic [IW-1:0] time_at, logic info_now, logic [IW-1:0] info_at);
-    return (alloc_now && (alloc_at == index)) || (time_now && (time_at == index)) ||
-        (info_now && (info_at == index) && (word == WORD_INFO));
+      logic [IW-1:0] index, logic alloc_now, logic [IW-1:0] alloc_at, logic stamp_now,
+      logic [IW-1:0] stamp_at, logic word_now, logic [IW-1:0] word_at);
+    return (alloc_now && (alloc_at == index)) || (stamp_now && (stamp_at == index)) ||
+        (word_now && (word_at == index));
   endfunction
 
   // Read for the answer first, then for the result, and leave the read data
@@ -269,24 +253,10 @@ module swr_timebase_ftab
 
   assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
   assign fetch_read_grant = fetch_read_req && !result_read_hold && !read_blocked(
-      fetch_read_index,
-      fetch_read_word,
-      alloc_valid,
-      alloc_index,
-      stamp_valid,
-      stamp_index,
-      info_pending,
-      info_index
+      fetch_read_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
   assign result_read_grant = result_read_req && !fetch_read_grant && !read_blocked(
-      result_index,
-      result_read_word,
-      alloc_valid,
-      alloc_index,
-      stamp_valid,
-      stamp_index,
-      info_pending,
-      info_index
+      result_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
   assign ram_re = fetch_read_grant || result_read_grant;
   assign ram_raddr = fetch_read_grant ? {fetch_read_index, fetch_read_word} :

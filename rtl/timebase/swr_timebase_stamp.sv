@@ -15,14 +15,17 @@ module swr_timebase_stamp
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                     stamp_valid,
     output logic        [ FTAB_IDX_W-1:0]            stamp_index,
-    output logic signed [   COARSE_W-1:0]            stamp_coarse,
-    output ts_t                                      stamp_time,
-    output epoch_t                                   stamp_epoch
+    output epoch_t                                   stamp_epoch,
+    output logic                                     word_valid,
+    output logic        [ FTAB_IDX_W-1:0]            word_index,
+    output logic signed [   COARSE_W-1:0]            word_coarse,
+    output ts_t                                      word_time
 );
 
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned LOW_W = 24;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
+  localparam int unsigned STEP_W = 3;
 
   logic stage_valid;
   logic [FTAB_IDX_W-1:0] stage_index;
@@ -55,48 +58,38 @@ module swr_timebase_stamp
     stage_epoch <= epoch_now;
   end
 
-  // Finish the time word. The low half takes the calibration, and the high
-  // half is picked from its neighbours by the two carries less the sign, so
-  // no add runs across all 48 bits before the register file.
+  // Add the calibration to the low half, and move the high half by both
+  // carries less the calibration's sign a cycle later, so no add spans all
+  // 48 bits in one cycle
   logic [LOW_W:0] low_sum;
-  logic cal_negative;
-  logic [HIGH_W-1:0] high_down;
-  logic [HIGH_W-1:0] high_up;
-  logic [HIGH_W-1:0] high_up2;
-  logic [HIGH_W-1:0] high_carry0;
-  logic [HIGH_W-1:0] high_carry1;
-  logic [HIGH_W-1:0] high_sum;
+  logic signed [STEP_W-1:0] high_step;
+  logic [LOW_W-1:0] word_low;
+  logic [HIGH_W-1:0] word_high;
+  logic signed [STEP_W-1:0] word_step;
   assign low_sum = {1'b0, stage_low} + {1'b0, LOW_W'(stage_tx_cal)};
-  assign cal_negative = stage_tx_cal[CAL_W-1];
-  assign high_down = stage_high - 1'b1;
-  assign high_up = stage_high + 1'b1;
-  assign high_up2 = stage_high + HIGH_W'(2);
+  assign high_step = STEP_W'(stage_carry) + STEP_W'(low_sum[LOW_W]) -
+      STEP_W'(stage_tx_cal[CAL_W-1]);
 
-  always_comb begin
-    unique case ({
-      stage_carry, cal_negative
-    })
-      2'b01: begin
-        high_carry0 = high_down;
-        high_carry1 = stage_high;
-      end
-      2'b10: begin
-        high_carry0 = high_up;
-        high_carry1 = high_up2;
-      end
-      default: begin
-        high_carry0 = stage_high;
-        high_carry1 = high_up;
-      end
-    endcase
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+    end else begin
+      word_valid <= stage_valid;
+    end
   end
 
-  assign high_sum = low_sum[LOW_W] ? high_carry1 : high_carry0;
+  always_ff @(posedge clk) begin
+    word_index  <= stage_index;
+    word_coarse <= stage_coarse;
+    word_low    <= low_sum[LOW_W-1:0];
+    word_high   <= stage_high;
+    word_step   <= high_step;
+  end
+
+  assign word_time   = {word_high + HIGH_W'(word_step), word_low};
 
   assign stamp_valid = stage_valid;
   assign stamp_index = stage_index;
-  assign stamp_coarse = stage_coarse;
   assign stamp_epoch = stage_epoch;
-  assign stamp_time = {high_sum, low_sum[LOW_W-1:0]};
 
 endmodule
