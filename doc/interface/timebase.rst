@@ -137,10 +137,13 @@ from the strobe's cycle through that cycle. The host drives them from
 registers that change only on the next write of the same register, so they
 hold.
 
-``A`` is kept in 33 bits and sign extended, which gives the same sums. ``I``
-is kept as a low half of 24 bits and a high half that takes the low half's
-carry one cycle late, and ``time_now`` adds that carry back, so the time
-shown is ``I`` in every cycle.
+Three registers are kept in another form that gives the same values. ``S``
+is kept as its fraction, the carry out of the fraction, and the whole part
+for either carry, and ``A`` takes the whole part that the carry picks. ``A``
+is kept in 33 bits and sign extended. ``I`` is kept as a low half of 24 bits
+and a high half that takes the low half's carry one cycle late, and
+``time_now`` adds that carry back, so the time shown is ``I`` in every
+cycle.
 
 Timing events
 ~~~~~~~~~~~~~

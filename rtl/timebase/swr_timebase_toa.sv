@@ -44,6 +44,7 @@ module swr_timebase_toa
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned POS_W = COARSE_W + FP_FRAC_W + 1;
   localparam int unsigned PROD_W = POS_W + 13;
+  localparam int unsigned DELAY_W = PROD_W - 4;
   localparam int unsigned LOW_W = TS_W / 2;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
 
@@ -177,7 +178,7 @@ module swr_timebase_toa
   assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(product);
 
   logic [PROD_W-1:0] times5;
-  logic [PROD_W-1:0] less_cal;
+  logic [DELAY_W-1:0] less_cal;
   logic signed [PROD_W-1:0] scaled;
   logic signed [PROD_W-1:0] rounded;
   assign scaled  = product >>> (shift - 4'd1);
@@ -192,13 +193,14 @@ module swr_timebase_toa
       .sum(times5)
   );
 
-  // Subtract as the complement of the complement plus the calibration
+  // Subtract as the complement of the complement plus the calibration, on the
+  // 36 bits that hold D and D - rx_cal
   swr_timebase_csadd #(
-      .WIDTH(PROD_W),
-      .SPLIT(PROD_W / 2)
+      .WIDTH(DELAY_W),
+      .SPLIT(DELAY_W / 2)
   ) u_less_cal (
-      .a  (~product),
-      .b  (PROD_W'(rx_latency)),
+      .a  (~product[DELAY_W-1:0]),
+      .b  (DELAY_W'(rx_latency)),
       .sum(less_cal)
   );
 
