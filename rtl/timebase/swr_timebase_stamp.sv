@@ -4,86 +4,92 @@ module swr_timebase_stamp
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic     [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal,
-    input  ts_t                                   time_now,
-    input  epoch_t                                epoch_now,
-    input  logic                                  evt_valid,
-    input  phy_evt_t                              evt,
-    input  logic                                  cfo_valid,
-    input  phy_cfo_t                              cfo,
-    output logic                                  alloc_valid,
-    output phy_evt_t                              alloc_evt,
-    output ts_t                                   alloc_time,
-    output epoch_t                                alloc_epoch,
-    output logic                                  cfo_wr_valid,
-    output phy_cfo_t                              cfo_wr
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic        [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal,
+    input  ts_t                                      time_now,
+    input  epoch_t                                   epoch_now,
+    input  logic                                     evt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the lookup fields go to the frame table
+    input  phy_evt_t                                 evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     stamp_valid,
+    output logic        [ FTAB_IDX_W-1:0]            stamp_index,
+    output epoch_t                                   stamp_epoch,
+    output logic                                     word_valid,
+    output logic        [ FTAB_IDX_W-1:0]            word_index,
+    output logic signed [   COARSE_W-1:0]            word_coarse,
+    output ts_t                                      word_time
 );
 
-  localparam int unsigned CFO_DELAY = 3;
   localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = TS_W - LOW_W;
+  localparam int unsigned STEP_W = 3;
 
-  logic stage1_valid;
-  phy_evt_t stage1_evt;
-  ts_t stage1_time;
-  epoch_t stage1_epoch;
-  logic stage2_valid;
-  phy_evt_t stage2_evt;
-  ts_t stage2_base;
-  epoch_t stage2_epoch;
-  logic [CFO_DELAY-1:0] cfo_pipe_valid;
-  phy_cfo_t cfo_pipe[CFO_DELAY];
+  logic stage_valid;
+  logic [FTAB_IDX_W-1:0] stage_index;
+  logic signed [CAL_W-1:0] stage_tx_cal;
+  logic signed [COARSE_W-1:0] stage_coarse;
+  logic [LOW_W-1:0] stage_low;
+  logic stage_carry;
+  logic [HIGH_W-1:0] stage_high;
+  epoch_t stage_epoch;
 
-  // Stamp the event and add the sub-cycle phase
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage1_valid <= 1'b0;
-      stage2_valid <= 1'b0;
-    end else begin
-      stage1_valid <= evt_valid;
-      stage2_valid <= stage1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage1_evt   <= evt;
-    stage1_time  <= time_now;
-    stage1_epoch <= epoch_now;
-    stage2_evt   <= stage1_evt;
-    stage2_base  <= stage1_time + TS_W'(stage1_evt.phase);
-    stage2_epoch <= stage1_epoch;
-  end
-
-  // Add the TX calibration for a departure
+  // Look up the TX calibration of the event's chain and bandwidth, zero for RX
   logic [CAL_IDX_W-1:0] tx_index;
-  logic signed [CAL_W-1:0] tx_latency;
-  assign tx_index = {stage2_evt.chain_field, stage2_evt.bw};
-  assign tx_latency = tx_cal[tx_index];
+  assign tx_index = {evt.chain_field, evt.bw};
 
-  assign alloc_valid = stage2_valid;
-  assign alloc_evt = stage2_evt;
-  assign alloc_epoch = stage2_epoch;
-  assign alloc_time = (stage2_evt.kind == EVT_TX) ?
-      stage2_base + {{(TS_W - CAL_W) {tx_latency[CAL_W-1]}}, tx_latency} : stage2_base;
-
-  // Delay the CFO one cycle past the allocation of its entry
+  // Stamp the event and add the sub-cycle phase to the low half
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfo_pipe_valid <= '0;
+      stage_valid <= 1'b0;
     end else begin
-      cfo_pipe_valid <= {cfo_pipe_valid[CFO_DELAY-2:0], cfo_valid};
+      stage_valid <= evt_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    cfo_pipe[0] <= cfo;
-    for (int stage = 1; stage < CFO_DELAY; stage++) begin
-      cfo_pipe[stage] <= cfo_pipe[stage-1];
+    stage_index <= evt.tag[FTAB_IDX_W-1:0];
+    stage_tx_cal <= (evt.kind == EVT_TX) ? tx_cal[tx_index] : '0;
+    stage_coarse <= evt.coarse;
+    {stage_carry, stage_low} <= {1'b0, time_now[LOW_W-1:0]} + (LOW_W + 1)'(evt.phase);
+    stage_high <= time_now[TS_W-1:LOW_W];
+    stage_epoch <= epoch_now;
+  end
+
+  // Add the calibration to the low half, and move the high half by both
+  // carries less the calibration's sign a cycle later, so no add spans all
+  // 48 bits in one cycle
+  logic [LOW_W:0] low_sum;
+  logic signed [STEP_W-1:0] high_step;
+  logic [LOW_W-1:0] word_low;
+  logic [HIGH_W-1:0] word_high;
+  logic signed [STEP_W-1:0] word_step;
+  assign low_sum = {1'b0, stage_low} + {1'b0, LOW_W'(stage_tx_cal)};
+  assign high_step = STEP_W'(stage_carry) + STEP_W'(low_sum[LOW_W]) -
+      STEP_W'(stage_tx_cal[CAL_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+    end else begin
+      word_valid <= stage_valid;
     end
   end
 
-  assign cfo_wr_valid = cfo_pipe_valid[CFO_DELAY-1];
-  assign cfo_wr = cfo_pipe[CFO_DELAY-1];
+  always_ff @(posedge clk) begin
+    word_index  <= stage_index;
+    word_coarse <= stage_coarse;
+    word_low    <= low_sum[LOW_W-1:0];
+    word_high   <= stage_high;
+    word_step   <= high_step;
+  end
+
+  assign word_time   = {word_high + HIGH_W'(word_step), word_low};
+
+  assign stamp_valid = stage_valid;
+  assign stamp_index = stage_index;
+  assign stamp_epoch = stage_epoch;
 
 endmodule
