@@ -13,7 +13,9 @@ module swr_ram_1r1w #(
     output logic [WIDTH-1:0] rdata,
     input  logic             we,
     input  logic [   AW-1:0] waddr,
-    input  logic [WIDTH-1:0] wdata
+    input  logic [WIDTH-1:0] wdata,
+    // Bits to write, all of them unless connected
+    input  logic [WIDTH-1:0] wmask = '1
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
@@ -36,7 +38,7 @@ module swr_ram_1r1w #(
         rdata <= mem[raddr];
       end
       if (we) begin
-        mem[waddr] <= wdata;
+        mem[waddr] <= (mem[waddr] & ~wmask) | (wdata & wmask);
       end
     end
 
@@ -46,6 +48,7 @@ module swr_ram_1r1w #(
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] last_read_row;
     logic [PAD_WIDTH-1:0] wide_wdata;
+    logic [PAD_WIDTH-1:0] wide_wmask;
     logic [ROWS-1:0][PAD_WIDTH-1:0] row_rdata;
 
     if (ROWS > 1) begin : g_rows
@@ -56,6 +59,7 @@ module swr_ram_1r1w #(
       assign write_row = '0;
     end
     assign wide_wdata = PAD_WIDTH'(wdata);
+    assign wide_wmask = PAD_WIDTH'(wmask);
 
     // Remember which row the last read came from
     always_ff @(posedge clk) begin
@@ -76,7 +80,7 @@ module swr_ram_1r1w #(
               .wen_in   (we && (write_row == ROW_W'(r))),
               .waddr_in (TILE_AW'(waddr)),
               .wdata_in (wide_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wide_wmask[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
@@ -88,7 +92,7 @@ module swr_ram_1r1w #(
               .wen_in   (we && (write_row == ROW_W'(r))),
               .waddr_in (TILE_AW'(waddr)),
               .wdata_in (wide_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wide_wmask[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_tile (
@@ -100,7 +104,7 @@ module swr_ram_1r1w #(
               .wen_in   (we && (write_row == ROW_W'(r))),
               .waddr_in (TILE_AW'(waddr)),
               .wdata_in (wide_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wide_wmask[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end
