@@ -47,13 +47,9 @@ module swr_matcher
 
   mslot_t [XCHG_SLOTS-1:0] slot_q;
   mslot_t [XCHG_SLOTS-1:0] slot_d;
-  mdata_t [XCHG_SLOTS-1:0] data_q;
-  logic [XCHG_SLOTS-1:0][TIMER_W-1:0] start_q;
-  logic [XCHG_SLOTS-1:0] tx_write;
-  logic [XCHG_SLOTS-1:0] rx_write;
-  logic [XCHG_SLOTS-1:0] fu_write;
-  logic [XCHG_SLOTS-1:0] refresh_exec;
+  logic [XCHG_SLOTS-1:0][STAMP_W-1:0] start_q;
   logic [XCHG_SLOTS-1:0] refresh;
+  logic [STAMP_W-1:0] refresh_stamp;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
   logic [TIMER_W-1:0] now;
@@ -61,8 +57,14 @@ module swr_matcher
   logic sweep_live_q;
   slot_t sweep_slot_q;
   xstate_e sweep_state_q;
-  logic [TIMER_W-1:0] sweep_start_q;
-  logic [TIMER_W-1:0] sweep_age;
+  logic [STAMP_W-1:0] sweep_start_q;
+  logic [STAMP_W-1:0] sweep_age;
+  logic [SHIFT_W-1:0] xchg_shift;
+  logic [SHIFT_W-1:0] report_shift;
+  logic [STAMP_W-1:0] xchg_tick;
+  logic [STAMP_W-1:0] report_tick;
+  logic [STAMP_W-1:0] xchg_limit;
+  logic [STAMP_W-1:0] report_limit;
   logic expire_q;
   slot_t expire_slot_q;
   xstate_e expire_state_q;
@@ -102,20 +104,55 @@ module swr_matcher
   entry_t r1_entry;
   entry_t r1_word;
   logic r2_valid;
-  logic r2_phase;
+  logic [1:0] r2_phase;
   cmd_t r2_cmd;
   entry_t r2_entry;
   entry_t s2_entry;
   logic s2_stall;
+  logic [1:0] s2_next_phase;
+  logic s2_write;
+  slot_t s2_target;
+  mslot_t s2_slot;
+  logic s2_refresh;
+  logic s2_eval;
+  logic s2_fu;
   logic s2_done;
   logic s2_abort_done;
   logic s2_close_done;
   bump_t bump;
   logic answer_unmatched;
   mslot_t [XCHG_SLOTS-1:0] slot_pre;
-  mslot_t [XCHG_SLOTS-1:0] slot_exec;
   logic [XCHG_SLOTS-1:0] eval_pre;
-  logic [XCHG_SLOTS-1:0] eval_exec;
+
+  // Join answers, an RX answer writing its two words in two cycles
+  logic rsp_take;
+  logic rsp_hold;
+  logic rsp_second;
+  logic tx_join;
+  logic rx_join;
+  logic rx_first;
+
+  // Follow-up stamps from issue until written
+  logic fu_busy;
+  logic rx_blocked;
+  logic [1:0] fu_state;
+  slot_t fu_slot;
+  ts_t fu_ta;
+  ts_t fu_tb;
+  logic follow_step;
+
+  // Slot data port
+  logic data_re;
+  logic [DATA_AW-1:0] data_raddr;
+  logic [DATA_W-1:0] data_rdata;
+  logic data_we;
+  logic [DATA_AW-1:0] data_waddr;
+  logic [DATA_W-1:0] data_wdata;
+  logic [DATA_W-1:0] data_wmask;
+  logic data_we_q;
+  logic [DATA_AW-1:0] data_waddr_q;
+  logic [DATA_W-1:0] data_wdata_q;
+  logic [DATA_W-1:0] data_wmask_q;
 
   // RAM port
   logic ram_en;
@@ -251,8 +288,11 @@ module swr_matcher
     internal = open_head_valid || (xchg.abort_valid && !abort_busy) ||
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
-    rx.ready = can_issue && !internal && !(|eval_q) && (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || !favor_rx);
+    rx_blocked = fu_busy && rx_event.fu_valid;
+    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked &&
+        (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) &&
+        (!rx.valid || rx_blocked || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
@@ -287,8 +327,6 @@ module swr_matcher
       issue_cmd.event_kind = rx_event.kind;
       issue_cmd.fu_valid = rx_event.fu_valid;
       issue_cmd.fu_token = rx_event.fu_token;
-      issue_cmd.fu_ta = rx_event.fu_ta;
-      issue_cmd.fu_tb = rx_event.fu_tb;
     end else begin
       issue_cmd.kind = CMD_TXD;
       issue_cmd.session = txd_event.session;
@@ -370,7 +408,7 @@ module swr_matcher
       r1_valid <= 1'b0;
       r1_fresh <= 1'b0;
       r2_valid <= 1'b0;
-      r2_phase <= 1'b0;
+      r2_phase <= '0;
     end else begin
       if (issue) begin
         r1_valid <= 1'b1;
@@ -381,10 +419,10 @@ module swr_matcher
         r1_fresh <= 1'b0;
       end
       if (r2_valid && s2_stall) begin
-        r2_phase <= 1'b1;
+        r2_phase <= s2_next_phase;
       end else begin
         r2_valid <= r1_valid;
-        r2_phase <= 1'b0;
+        r2_phase <= '0;
       end
     end
   end
@@ -401,6 +439,31 @@ module swr_matcher
       r2_entry <= r1_word;
     end
   end
+
+  // Scale each timeout to a coarse tick that keeps it under 128 ticks
+  // A mark then lands between the timeout and one tick plus a sweep round after it.
+  function automatic logic [SHIFT_W-1:0] coarse_shift(logic [TIMER_W-1:0] timeout);
+    logic [SHIFT_W-1:0] shift;
+    shift = '0;
+    for (int i = STAMP_W - 1; i < TIMER_W; i++) begin
+      if (timeout[i]) begin
+        shift = SHIFT_W'(i - (STAMP_W - 2));
+      end
+    end
+    return shift;
+  endfunction
+
+  function automatic logic [STAMP_W-1:0] coarse_limit(logic [TIMER_W-1:0] timeout,
+                                                      logic [SHIFT_W-1:0] shift);
+    return STAMP_W'(timeout >> shift) + ((shift != '0) ? STAMP_W'(2) : '0);
+  endfunction
+
+  assign xchg_shift = coarse_shift(cfg.xchg_timeout);
+  assign report_shift = coarse_shift(cfg.report_timeout);
+  assign xchg_tick = STAMP_W'(now >> xchg_shift);
+  assign report_tick = STAMP_W'(now >> report_shift);
+  assign xchg_limit = coarse_limit(cfg.xchg_timeout, xchg_shift);
+  assign report_limit = coarse_limit(cfg.report_timeout, report_shift);
 
   // Sweep one slot for timeouts
   // The slot read, the age compare and the mark take a cycle each. A slot stamped, moved
@@ -422,16 +485,47 @@ module swr_matcher
       sweep_state_q <= slot_q[sweep_slot].xstate;
       sweep_start_q <= start_q[sweep_slot];
       expire_q <= sweep_live_q && !refresh[sweep_slot_q] &&
-          (sweep_age >= ((sweep_state_q == XS_WAIT) ? cfg.xchg_timeout : cfg.report_timeout));
+          (sweep_age >= ((sweep_state_q == XS_WAIT) ? xchg_limit : report_limit));
       expire_slot_q <= sweep_slot_q;
       expire_state_q <= sweep_state_q;
     end
   end
 
-  assign sweep_age = now - sweep_start_q;
+  assign sweep_age = ((sweep_state_q == XS_WAIT) ? xchg_tick : report_tick) - sweep_start_q;
 
   assign expire_live = expire_q && slot_q[expire_slot_q].busy &&
       !slot_q[expire_slot_q].expired && slot_q[expire_slot_q].xstate == expire_state_q;
+
+  // Find what a join answer writes
+  // An RX answer holds rsp_ready low for one cycle to write its second word, and every
+  // answer waits while a follow-up is written, because the data words have one write port.
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
+    mslot_t answered;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic tx_hit;
+    answered = slot_q[rsp.slot];
+    tx_hit = (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL) &&
+        answered.tx.tag == rsp.tag;
+    tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
+    rx_join = !tx_hit && answered.rx.state == CL_OUT && answered.rx.tag == rsp.tag &&
+        answered.xstate != XS_END;
+  end
+
+  assign rsp_hold = fu_state != 2'd0;
+  assign rx_first = ftab.rsp_valid && rx_join && !rsp_second && !rsp_hold;
+  assign rsp_take = ftab.rsp_valid && !rsp_hold && !rx_first;
+  assign ftab.rsp_ready = rst_n && !rsp_hold && !rx_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_second <= 1'b0;
+    end else if (rx_first) begin
+      rsp_second <= 1'b1;
+    end else if (rsp_take) begin
+      rsp_second <= 1'b0;
+    end
+  end
 
   // Slot updates ahead of stage 2
   always_comb begin
@@ -442,8 +536,6 @@ module swr_matcher
     /* verilator lint_on UNUSEDSIGNAL */
 
     slot_pre = slot_q;
-    tx_write = '0;
-    rx_write = '0;
     eval_pre = '0;
     locked_tx = 1'b0;
     locked_rx = 1'b0;
@@ -472,9 +564,9 @@ module swr_matcher
       end
     end
 
-    // Take join answers
+    // Take join answers, keeping the epoch of the first join to compare at the second
     target = slot_q[rsp.slot];
-    if (ftab.rsp_valid) begin
+    if (rsp_take) begin
       locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
       locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
           picked_rx[rsp.slot];
@@ -483,10 +575,15 @@ module swr_matcher
         if (target.tx.state == CL_OUT || !locked_tx) begin
           slot_pre[rsp.slot].tx.state = CL_NONE;
         end
-        if (target.tx.state == CL_OUT && target.xstate != XS_END) begin
+        if (tx_join) begin
           slot_pre[rsp.slot].tx.joined = 1'b1;
           slot_pre[rsp.slot].tx.ok = rsp.status == MEAS_TX;
-          tx_write[rsp.slot] = 1'b1;
+          if (target.rx.joined) begin
+            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
+          end else begin
+            slot_pre[rsp.slot].epoch = rsp.epoch;
+            slot_pre[rsp.slot].step  = 1'b0;
+          end
           eval_pre[rsp.slot] = 1'b1;
         end
       end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
@@ -494,10 +591,16 @@ module swr_matcher
         if (target.rx.state == CL_OUT || !locked_rx) begin
           slot_pre[rsp.slot].rx.state = CL_NONE;
         end
-        if (target.rx.state == CL_OUT && target.xstate != XS_END) begin
+        if (rx_join) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
           slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
-          rx_write[rsp.slot] = 1'b1;
+          slot_pre[rsp.slot].chain = rsp.chain;
+          if (target.tx.joined) begin
+            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
+          end else begin
+            slot_pre[rsp.slot].epoch = rsp.epoch;
+            slot_pre[rsp.slot].step  = 1'b0;
+          end
           eval_pre[rsp.slot] = 1'b1;
         end
       end else begin
@@ -533,26 +636,34 @@ module swr_matcher
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
-      .data_q    (data_q),
-      .slot_out  (slot_exec),
-      .refresh   (refresh_exec),
-      .fu_write  (fu_write),
+      .write     (s2_write),
+      .target    (s2_target),
+      .slot_out  (s2_slot),
+      .refresh   (s2_refresh),
+      .eval_set  (s2_eval),
+      .fu_write  (s2_fu),
       .entry_out (s2_entry),
-      .eval_set  (eval_exec),
       .bump      (bump),
       .stall     (s2_stall),
+      .next_phase(s2_next_phase),
       .abort_done(s2_abort_done),
       .close_done(s2_close_done)
   );
 
   // Slot updates after stage 2
   always_comb begin
-    slot_d = slot_exec;
+    slot_d = slot_pre;
     eval_d = eval_q;
+    if (s2_write) begin
+      slot_d[s2_target] = s2_slot;
+    end
     if (take_eval) begin
       eval_d[eval_pick] = 1'b0;
     end
-    eval_d = eval_d | eval_pre | eval_exec;
+    eval_d = eval_d | eval_pre;
+    if (s2_eval) begin
+      eval_d[s2_target] = 1'b1;
+    end
 
     // Retire one finished slot
     for (int i = 0; i < XCHG_SLOTS; i++) begin
@@ -627,36 +738,123 @@ module swr_matcher
 
   // Stamp a slot opened or moved this cycle
   always_comb begin
-    refresh = refresh_exec;
+    refresh = '0;
+    refresh_stamp = xchg_tick;
+    if (s2_refresh) begin
+      refresh[s2_target] = 1'b1;
+    end
+    // Only a slot check stamps a slot into the report state
+    if (r2_cmd.kind == CMD_EVAL) begin
+      refresh_stamp = report_tick;
+    end
     if (open_push && !xchg.open_retry) begin
       refresh[alloc_first] = 1'b1;
     end
   end
 
-  // Write stamps and timers, which need no reset
+  // Open and stage 2 never stamp one slot in the same cycle, because an open takes a free slot
   always_ff @(posedge clk) begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (refresh[i]) begin
-        start_q[i] <= now;
-      end
-      if (tx_write[i]) begin
-        data_q[i].tx_stamp <= rsp.stamp;
-        data_q[i].tx_epoch <= rsp.epoch;
-      end
-      if (rx_write[i]) begin
-        data_q[i].rx_stamp <= rsp.stamp;
-        data_q[i].rx_epoch <= rsp.epoch;
-        data_q[i].snr <= rsp.snr;
-        data_q[i].los <= rsp.los_ratio;
-        data_q[i].chain <= rsp.chain;
-        data_q[i].cfo <= rsp.cfo_hz;
-      end
-      if (fu_write[i]) begin
-        data_q[i].fu_ta <= r2_cmd.fu_ta;
-        data_q[i].fu_tb <= r2_cmd.fu_tb;
+        start_q[i] <= (open_push && !xchg.open_retry && alloc_first == SLOT_W'(i)) ?
+            xchg_tick : refresh_stamp;
       end
     end
   end
+
+  // Hold follow-up stamps from issue until stage 2 has placed them
+  assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fu_busy  <= 1'b0;
+      fu_state <= 2'd0;
+    end else begin
+      if (take_rx && rx_event.fu_valid) begin
+        fu_busy <= 1'b1;
+      end else if ((follow_step && !s2_fu) || fu_state == 2'd2) begin
+        fu_busy <= 1'b0;
+      end
+      if (follow_step && s2_fu) begin
+        fu_state <= 2'd1;
+      end else if (fu_state == 2'd1) begin
+        fu_state <= 2'd2;
+      end else begin
+        fu_state <= 2'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rx && rx_event.fu_valid) begin
+      fu_ta <= rx_event.fu_ta;
+      fu_tb <= rx_event.fu_tb;
+    end
+    if (follow_step && s2_fu) begin
+      fu_slot <= s2_target;
+    end
+  end
+
+  // Write the data words: follow-up first, then the join answer
+  always_comb begin
+    data_we = 1'b0;
+    data_waddr = {rsp.slot, WORD_TX};
+    data_wdata = DATA_W'(rsp.stamp);
+    data_wmask = '1;
+    if (fu_state == 2'd1) begin
+      data_we = 1'b1;
+      data_waddr = {fu_slot, WORD_FU_LOW};
+      data_wdata = {fu_tb[FU_SPLIT-1:0], fu_ta};
+    end else if (fu_state == 2'd2) begin
+      data_we = 1'b1;
+      data_waddr = {fu_slot, WORD_FU_HIGH};
+      data_wdata = DATA_W'(fu_tb[TS_W-1:FU_SPLIT]);
+      data_wmask = DATA_W'({(TS_W - FU_SPLIT) {1'b1}});
+    end else if (rsp_take && tx_join) begin
+      data_we = 1'b1;
+    end else if (rx_first) begin
+      data_we = 1'b1;
+      data_waddr = {rsp.slot, WORD_RX};
+      data_wdata = {rsp.los_ratio, rsp.snr, rsp.stamp};
+    end else if (rsp_take && rx_join) begin
+      data_we = 1'b1;
+      data_waddr = {rsp.slot, WORD_FU_HIGH};
+      data_wdata = DATA_W'({rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
+      data_wmask = DATA_W'({{CFO_W{1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
+    end
+  end
+
+  // Register the write, because the macro's inputs need most of the cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_we_q <= 1'b0;
+    end else begin
+      data_we_q <= data_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_we) begin
+      data_waddr_q <= data_waddr;
+      data_wdata_q <= data_wdata;
+      data_wmask_q <= data_wmask;
+    end
+  end
+
+  swr_ram_1r1w #(
+      .DEPTH(XCHG_SLOTS * DATA_WORDS),
+      .WIDTH(DATA_W),
+      .MACRO(1'b1)
+  ) u_data (
+      .clk  (clk),
+      .re   (data_re),
+      .raddr(data_raddr),
+      .rdata(data_rdata),
+      .we   (data_we_q),
+      .waddr(data_waddr_q),
+      .wdata(data_wdata_q),
+      .wmask(data_wmask_q)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -702,7 +900,12 @@ module swr_matcher
       .clk         (clk),
       .rst_n       (rst_n),
       .slots       (slot_q),
-      .datas       (data_q),
+      .data_hold   (fu_state != 2'd0 || data_we_q),
+      .data_written(data_we_q),
+      .data_written_slot(data_waddr_q[DATA_AW-1:2]),
+      .data_re     (data_re),
+      .data_raddr  (data_raddr),
+      .data_rdata  (data_rdata),
       .rec_valid   (rec.valid),
       .rec_ready   (rec.ready),
       .rec_data    (rec_record),
@@ -735,7 +938,6 @@ module swr_matcher
   );
 
   assign ftab.req_op = join_op_t'(req_op);
-  assign ftab.rsp_ready = rst_n;
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 

@@ -9,7 +9,14 @@ module swr_matcher_emit
     input logic clk,
     input logic rst_n,
     input mslot_t [XCHG_SLOTS-1:0] slots,
-    input mdata_t [XCHG_SLOTS-1:0] datas,
+
+    // Data word reads, held off while a follow-up is being written
+    input logic data_hold,
+    input logic data_written,
+    input slot_t data_written_slot,
+    output logic data_re,
+    output logic [DATA_AW-1:0] data_raddr,
+    input logic [DATA_W-1:0] data_rdata,
 
     // Records and the host's acceptance
     output logic rec_valid,
@@ -62,8 +69,22 @@ module swr_matcher_emit
 
   logic xfer_lock;
   logic xfer_avg;
+  logic xfer_sent;
   slot_t xfer_slot;
   xchg_rec_t xfer_record;
+  logic choose;
+  logic choose_avg;
+  slot_t choose_slot;
+  logic reuse;
+  logic [2:0] read_next;
+  logic capture_valid;
+  logic [1:0] capture_word;
+  logic words_full;
+  slot_t words_slot;
+  logic staged;
+  logic xfer_release;
+  logic [DATA_WORDS-2:0][DATA_W-1:0] words;
+  logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
   logic out_lock;
   slot_t out_slot;
   logic req_lock;
@@ -104,32 +125,56 @@ module swr_matcher_emit
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       rec_want[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
       avg_want[i] = slots[i].busy && slots[i].avg_pend;
-      out_want[i] = slots[i].busy && slots[i].out_pend;
+      out_want[i] = slots[i].busy && slots[i].out_pend &&
+          (!slots[i].out_fu || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
       tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
       rx_want[i]  = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
     end
   end
 
   // Lock one slot per port until its transfer. Records and averaging
-  // transfers share one read of the stamps, and averaging goes first.
+  // transfers share one staged read of the data words, and averaging goes first.
+  // The first word is read in the cycle of the choice, and a transfer of the slot whose
+  // words are still staged reads nothing. The staged words stay while an outcome still
+  // needs the slot's stamps.
+  assign xfer_release = xfer_sent && !(slots[xfer_slot].out_pend && slots[xfer_slot].out_fu);
+
+  always_comb begin
+    choose = 1'b0;
+    choose_avg = 1'b0;
+    choose_slot = lowest(rec_want);
+    if (!xfer_lock && !data_hold) begin
+      if (HAS_INITIATOR && |avg_want) begin
+        choose = 1'b1;
+        choose_avg = 1'b1;
+        choose_slot = lowest(avg_want);
+      end else if (|rec_want) begin
+        choose = 1'b1;
+      end
+    end
+    reuse = words_full && words_slot == choose_slot;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       xfer_lock <= 1'b0;
       xfer_avg  <= 1'b0;
+      xfer_sent <= 1'b0;
       xfer_slot <= '0;
       out_lock  <= 1'b0;
       out_slot  <= '0;
     end else begin
       if (xfer_lock) begin
-        xfer_lock <= xfer_avg ? !avg_ready : !rec_ready;
-      end else if (HAS_INITIATOR && |avg_want) begin
+        if (xfer_release) begin
+          xfer_lock <= 1'b0;
+          xfer_sent <= 1'b0;
+        end else if ((avg_valid && avg_ready) || (rec_valid && rec_ready)) begin
+          xfer_sent <= 1'b1;
+        end
+      end else if (choose) begin
         xfer_lock <= 1'b1;
-        xfer_avg  <= 1'b1;
-        xfer_slot <= lowest(avg_want);
-      end else if (|rec_want) begin
-        xfer_lock <= 1'b1;
-        xfer_avg  <= 1'b0;
-        xfer_slot <= lowest(rec_want);
+        xfer_avg  <= choose_avg;
+        xfer_slot <= choose_slot;
       end
       if (out_lock) begin
         out_lock <= !out_ready;
@@ -140,11 +185,61 @@ module swr_matcher_emit
     end
   end
 
+  // Read the four data words, the last one left in the RAM's output register
+  always_comb begin
+    data_re = 1'b0;
+    data_raddr = {xfer_slot, read_next[1:0]};
+    if (xfer_lock) begin
+      data_re = !read_next[2];
+    end else if (choose && !reuse) begin
+      data_re = 1'b1;
+      data_raddr = {choose_slot, WORD_TX};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_next <= '0;
+      capture_valid <= 1'b0;
+      capture_word <= '0;
+      words_full <= 1'b0;
+      words_slot <= '0;
+    end else begin
+      capture_valid <= data_re;
+      capture_word <= data_raddr[1:0];
+      if (xfer_lock) begin
+        read_next <= read_next + 3'(data_re);
+      end else if (choose) begin
+        read_next <= reuse ? 3'd4 : 3'd1;
+      end
+      if (data_re && data_raddr[1:0] == WORD_TX) begin
+        words_full <= 1'b0;
+        words_slot <= data_raddr[DATA_AW-1:2];
+      end else if (data_re && data_raddr[1:0] == WORD_FU_HIGH) begin
+        words_full <= 1'b1;
+      end else if (data_written && data_written_slot == words_slot) begin
+        words_full <= 1'b0;
+      end
+    end
+  end
+
+  assign staged = xfer_lock && read_next[2];
+
+  always_ff @(posedge clk) begin
+    if (capture_valid && capture_word != WORD_FU_HIGH) begin
+      words[capture_word] <= data_rdata;
+    end
+  end
+
+  always_comb begin
+    staged_words = {data_rdata, words};
+  end
+
   // Present records and averaging transfers
-  assign xfer_record = build_record(slots[xfer_slot], datas[xfer_slot]);
-  assign rec_valid = rst_n && xfer_lock && !xfer_avg;
+  assign xfer_record = build_record(slots[xfer_slot], staged_words);
+  assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
-  assign avg_valid = rst_n && xfer_lock && xfer_avg;
+  assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
   always_comb begin
     avg_data = '0;
     avg_data.session = slots[xfer_slot].session;
@@ -154,7 +249,7 @@ module swr_matcher_emit
     avg_data.t2 = xfer_record.t2;
     avg_data.t3 = xfer_record.t3;
     avg_data.t4 = xfer_record.t4;
-    avg_data.cfo_hz = slots[xfer_slot].rx.joined ? datas[xfer_slot].cfo : '0;
+    avg_data.cfo_hz = slots[xfer_slot].rx.joined ? staged_cfo(staged_words) : '0;
   end
   always_comb begin
     rec_done = '0;
@@ -175,8 +270,8 @@ module swr_matcher_emit
     out_token = slot.finish ? slot.b_token : slot.token;
     out_kind = slot.out_kind;
     out_fu_valid = slot.out_fu;
-    out_fu_t1 = slot.out_fu ? datas[out_slot].tx_stamp : '0;
-    out_fu_t4 = slot.out_fu ? datas[out_slot].rx_stamp : '0;
+    out_fu_t1 = slot.out_fu ? staged_words[WORD_TX][TS_W-1:0] : '0;
+    out_fu_t4 = slot.out_fu ? staged_words[WORD_RX][TS_W-1:0] : '0;
     out_done = '0;
     out_done[out_slot] = out_valid && out_ready;
   end

@@ -7,103 +7,192 @@ module swr_matcher_exec
     parameter bit HAS_INITIATOR = 1
 ) (
     input logic valid,
-    input logic phase,
+    input logic [1:0] phase,
     input cmd_t command_in,
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mslot_t [XCHG_SLOTS-1:0] slot_in,
-    input mdata_t [XCHG_SLOTS-1:0] data_q,
-    output mslot_t [XCHG_SLOTS-1:0] slot_out,
-    output logic [XCHG_SLOTS-1:0] refresh,
-    output logic [XCHG_SLOTS-1:0] fu_write,
+    output logic write,
+    output slot_t target,
+    output mslot_t slot_out,
+    output logic refresh,
+    output logic eval_set,
+    output logic fu_write,
     output entry_t entry_out,
-    output logic [XCHG_SLOTS-1:0] eval_set,
     output bump_t bump,
     output logic stall,
+    output logic [1:0] next_phase,
     output logic abort_done,
     output logic close_done
 );
 
+  // Steps of a peer frame and of an abort, one slot each
+  localparam logic [1:0] STEP_FOLLOW = 2'd0;
+  localparam logic [1:0] STEP_DROP = 2'd1;
+  localparam logic [1:0] STEP_OPEN = 2'd2;
+  localparam logic [1:0] STEP_BURST = 2'd3;
+  localparam logic [1:0] STEP_EXCHANGE = 2'd0;
+  localparam logic [1:0] STEP_LANE0 = 2'd1;
+  localparam logic [1:0] STEP_LANE1 = 2'd2;
+
+  entry_t entry;
+  cmd_t command;
+  slot_t x;
+  slot_t r0;
+  slot_t r1;
+  slot_t primary;
+  logic x_ok;
+  logic r0_ok;
+  logic r1_ok;
+  logic b_ok;
+  slot_t pick;
+  logic pick_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the decision fields are read
+  mslot_t current;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mslot_t next;
+  entry_t word;
+
+  assign entry = entry_in;
+  assign command = command_in;
+  assign x = entry.xslot;
+  assign r0 = entry.rslot0;
+  assign r1 = entry.rslot1;
+  assign primary = entry.bslot;
+  assign x_ok = entry.xv && slot_q[x].busy && slot_q[x].session == command.session;
+  assign r0_ok = entry.rv0 && slot_q[r0].busy && slot_q[r0].session == command.session;
+  assign r1_ok = entry.rv1 && slot_q[r1].busy && slot_q[r1].session == command.session;
+  assign b_ok = entry.bv && slot_q[primary].busy && slot_q[primary].primary &&
+      slot_q[primary].session == command.session;
+
+  // Choose the one slot this step may write
+  always_comb begin
+    logic hit0;
+    pick = x;
+    pick_write = 1'b0;
+    hit0 = 1'b0;
+    if (valid) begin
+      case (command.kind)
+        CMD_OPEN: begin
+          pick = x;
+          pick_write = command.retry;
+        end
+        CMD_TXD: begin
+          if (command.event_kind[0] == TXK_FRAME) begin
+            pick = x;
+            pick_write = 1'b1;
+          end else begin
+            hit0 = r0_ok && slot_q[r0].xstate == XS_WAIT && slot_q[r0].token == command.token &&
+                !slot_q[r0].txd_seen;
+            pick = hit0 ? r0 : r1;
+            if (!hit0 && !(r1_ok && slot_q[r1].xstate == XS_WAIT &&
+                           slot_q[r1].token == command.token && !slot_q[r1].txd_seen)) begin
+              pick = primary;
+            end
+            pick_write = HAS_INITIATOR;
+          end
+        end
+        CMD_RX: begin
+          pick = x;
+          pick_write = 1'b1;
+          if (command.event_kind != RXK_RESPONSE) begin
+            pick_write = HAS_INITIATOR;
+            if (command.fu_valid && phase == STEP_FOLLOW) begin
+              hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
+                  slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
+              pick = hit0 ? r0 : r1;
+            end else if (phase == STEP_BURST) begin
+              pick = primary;
+            end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
+              pick = r0;
+            end else begin
+              pick = lane_of(entry.rv0, entry.rslot0, primary);
+            end
+          end
+        end
+        CMD_EVAL: begin
+          pick = command.slot;
+          pick_write = 1'b1;
+        end
+        CMD_ABORT: begin
+          case (phase)
+            STEP_EXCHANGE: pick = x;
+            STEP_LANE0: pick = r0;
+            STEP_LANE1: pick = r1;
+            default: pick = primary;
+          endcase
+          pick_write = 1'b1;
+        end
+        CMD_CLOSE: begin
+          pick = primary;
+          pick_write = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Lane a new exchange takes: the one no open exchange uses
+  function automatic slot_t lane_of(logic older_valid, slot_t older, slot_t burst);
+    logic primary_free;
+    primary_free = slot_q[burst].xstate == XS_FREE;
+    if (older_valid ? older != burst : primary_free) begin
+      return burst;
+    end
+    return slot_q[burst].partner;
+  endfunction
+
+  assign current = slot_q[pick];
+
   // Decide one command against the registered slots
   always_comb begin
-    entry_t entry;
-    /* verilator lint_off UNUSEDSIGNAL */  // follow-up stamps are written by the caller
-    cmd_t   command;
-    /* verilator lint_on UNUSEDSIGNAL */
-    slot_t  x;
-    slot_t  r0;
-    slot_t  r1;
-    slot_t  primary;
-    slot_t  lane;
-    logic   x_ok;
-    logic   r0_ok;
-    logic   r1_ok;
-    logic   b_ok;
-    logic   hit0;
-    logic   hit1;
-    logic   accept;
-    logic   lane_ok;
-    logic   lane_primary;
-    logic   primary_free;
-    logic   partner_free;
-    slot_t  partner;
+    logic hit0;
+    logic hit1;
+    logic accept;
+    logic lane_ok;
 
-    slot_out = slot_in;
-    refresh = '0;
-    fu_write = '0;
-    eval_set = '0;
+    next = slot_in[pick];
+    refresh = 1'b0;
+    fu_write = 1'b0;
+    eval_set = 1'b0;
     bump = '0;
     stall = 1'b0;
+    next_phase = phase;
     abort_done = 1'b0;
     close_done = 1'b0;
-    entry = entry_in;
-    command = command_in;
-
-    x = entry.xslot;
-    r0 = entry.rslot0;
-    r1 = entry.rslot1;
-    primary = entry.bslot;
-    x_ok = entry.xv && slot_q[x].busy && slot_q[x].session == command.session;
-    r0_ok = entry.rv0 && slot_q[r0].busy && slot_q[r0].session == command.session;
-    r1_ok = entry.rv1 && slot_q[r1].busy && slot_q[r1].session == command.session;
-    b_ok = entry.bv && slot_q[primary].busy && slot_q[primary].primary &&
-        slot_q[primary].session == command.session;
+    word = entry;
     hit0 = 1'b0;
     hit1 = 1'b0;
     accept = 1'b0;
-    lane = '0;
     lane_ok = 1'b0;
-    lane_primary = 1'b0;
-    primary_free = 1'b0;
-    partner_free = 1'b0;
-    partner = '0;
 
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
           if (!command.retry) begin
-            if (entry.xv) begin
+            if (word.xv) begin
               bump.protocol = 1'b1;
             end
-            entry.xv = 1'b1;
-            entry.xslot = command.slot;
+            word.xv = 1'b1;
+            word.xslot = command.slot;
             if (command.burst) begin
-              entry.bv = 1'b1;
-              entry.bslot = command.slot;
+              word.bv = 1'b1;
+              word.bslot = command.slot;
             end
-          end else if (x_ok && slot_q[x].xstate == XS_RETRY) begin
-            slot_out[x].xstate = XS_WAIT;
-            slot_out[x].token = command.token;
-            slot_out[x].retries_left = command.retries_left;
-            slot_out[x].retries = slot_q[x].retries + 1'b1;
-            slot_out[x].txd_seen = 1'b0;
-            slot_out[x].rx_seen = 1'b0;
-            slot_out[x].tx.joined = 1'b0;
-            slot_out[x].rx.joined = 1'b0;
-            refresh[x] = 1'b1;
-            slot_out[x].expired = 1'b0;
-            if (slot_q[x].request) begin
-              slot_out[x].b_token = command.token;
+          end else if (x_ok && current.xstate == XS_RETRY) begin
+            next.xstate = XS_WAIT;
+            next.token = command.token;
+            next.retries_left = command.retries_left;
+            next.retries = current.retries + 1'b1;
+            next.txd_seen = 1'b0;
+            next.rx_seen = 1'b0;
+            next.tx.joined = 1'b0;
+            next.rx.joined = 1'b0;
+            refresh = 1'b1;
+            next.expired = 1'b0;
+            if (current.request) begin
+              next.b_token = command.token;
             end
           end else begin
             bump.protocol = 1'b1;
@@ -112,44 +201,44 @@ module swr_matcher_exec
 
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
-            if (x_ok && slot_q[x].xstate == XS_WAIT && slot_q[x].token == command.token &&
-                !slot_q[x].txd_seen) begin
-              refresh[x] = 1'b1;
-              slot_out[x].expired = 1'b0;
+            if (x_ok && current.xstate == XS_WAIT && current.token == command.token &&
+                !current.txd_seen) begin
+              refresh = 1'b1;
+              next.expired = 1'b0;
               if (command.status == TXS_ACKED) begin
-                slot_out[x].txd_seen = 1'b1;
-                if (slot_q[x].request) begin
-                  slot_out[x].xstate = XS_FREE;
-                  slot_out[x].request = 1'b0;
-                  slot_out[x].b_live = 1'b1;
-                  entry.xv = 1'b0;
-                  eval_set[x] = 1'b1;
+                next.txd_seen = 1'b1;
+                if (current.request) begin
+                  next.xstate = XS_FREE;
+                  next.request = 1'b0;
+                  next.b_live = 1'b1;
+                  word.xv = 1'b0;
+                  eval_set = 1'b1;
                 end else begin
-                  slot_out[x].tx.state = CL_REQ;
-                  slot_out[x].tx.tag   = command.tag;
+                  next.tx.state = CL_REQ;
+                  next.tx.tag   = command.tag;
                 end
               end else if (command.status == TXS_SENT) begin
                 bump.protocol = 1'b1;
               end else begin
-                slot_out[x].rx_seen   = 1'b0;
-                slot_out[x].rx.joined = 1'b0;
-                slot_out[x].rx.state  = cancel_claim(slot_out[x].rx.state);
-                if (slot_q[x].retries_left != '0) begin
-                  slot_out[x].xstate   = XS_RETRY;
-                  slot_out[x].out_pend = 1'b1;
-                  slot_out[x].out_kind = OUT_RETRY;
-                  slot_out[x].out_fu   = 1'b0;
+                next.rx_seen   = 1'b0;
+                next.rx.joined = 1'b0;
+                next.rx.state  = cancel_claim(next.rx.state);
+                if (current.retries_left != '0) begin
+                  next.xstate   = XS_RETRY;
+                  next.out_pend = 1'b1;
+                  next.out_kind = OUT_RETRY;
+                  next.out_fu   = 1'b0;
                 end else begin
-                  end_slot(x, XST_FAILED, !slot_q[x].request);
-                  if (slot_q[x].request) begin
-                    slot_out[x].b_closed = 1'b1;
+                  end_slot(XST_FAILED, !current.request);
+                  if (current.request) begin
+                    next.b_closed = 1'b1;
                   end
-                  entry.xv   = 1'b0;
-                  entry.last = slot_q[x].token;
+                  word.xv   = 1'b0;
+                  word.last = current.token;
                 end
               end
             end else begin
-              count_class(command.token, x_ok ? slot_q[x].token : entry.last);
+              count_class(command.token, x_ok ? slot_q[x].token : word.last);
             end
           end else if (HAS_INITIATOR) begin
             hit0 = r0_ok && slot_q[r0].xstate == XS_WAIT && slot_q[r0].token == command.token &&
@@ -157,30 +246,29 @@ module swr_matcher_exec
             hit1 = r1_ok && slot_q[r1].xstate == XS_WAIT && slot_q[r1].token == command.token &&
                 !slot_q[r1].txd_seen;
             if (hit0 || hit1) begin
-              lane = hit0 ? r0 : r1;
-              refresh[lane] = 1'b1;
-              slot_out[lane].expired = 1'b0;
+              refresh = 1'b1;
+              next.expired = 1'b0;
               if (command.status == TXS_SENT) begin
-                slot_out[lane].txd_seen = 1'b1;
-                slot_out[lane].tx.state = CL_REQ;
-                slot_out[lane].tx.tag   = command.tag;
+                next.txd_seen = 1'b1;
+                next.tx.state = CL_REQ;
+                next.tx.tag   = command.tag;
               end else begin
-                end_slot(lane, XST_FAILED, 1'b1);
-                drop_reference(entry, lane);
-                entry.last = slot_q[lane].token;
+                end_slot(XST_FAILED, 1'b1);
+                drop_reference(pick);
+                word.last = current.token;
               end
-            end else if (b_ok && command.status == TXS_SENT && slot_q[primary].b_live &&
-                         !slot_q[primary].b_closed &&
-                         (slot_q[primary].b_count == '0 ||
+            end else if (b_ok && command.status == TXS_SENT && current.b_live &&
+                         !current.b_closed &&
+                         (current.b_count == '0 ||
                           classify(
-                    command.token, slot_q[primary].b_newest
+                    command.token, current.b_newest
                 ) == TC_NEWER)) begin
               // Keep an acknowledgment that overtook its frame until the frame opens
-              slot_out[primary].b_ack_valid = 1'b1;
-              slot_out[primary].b_ack_token = command.token;
-              slot_out[primary].b_ack_tag   = command.tag;
+              next.b_ack_valid = 1'b1;
+              next.b_ack_token = command.token;
+              next.b_ack_tag   = command.tag;
             end else begin
-              count_class(command.token, entry.last);
+              count_class(command.token, word.last);
             end
           end else begin
             bump.protocol = 1'b1;
@@ -189,84 +277,88 @@ module swr_matcher_exec
 
         CMD_RX: begin
           if (command.event_kind == RXK_RESPONSE) begin
-            if (x_ok && slot_q[x].xstate == XS_WAIT && slot_q[x].role == ROLE_RESPONDER &&
-                slot_q[x].token == command.token && !slot_q[x].rx_seen) begin
-              slot_out[x].rx_seen = 1'b1;
-              slot_out[x].rx.state = CL_REQ;
-              slot_out[x].rx.tag = command.tag;
-              refresh[x] = 1'b1;
-              slot_out[x].expired = 1'b0;
+            if (x_ok && current.xstate == XS_WAIT && current.role == ROLE_RESPONDER &&
+                current.token == command.token && !current.rx_seen) begin
+              next.rx_seen = 1'b1;
+              next.rx.state = CL_REQ;
+              next.rx.tag = command.tag;
+              refresh = 1'b1;
+              next.expired = 1'b0;
             end else begin
-              count_class(command.token, x_ok ? slot_q[x].token : entry.last);
+              count_class(command.token, x_ok ? slot_q[x].token : word.last);
             end
           end else if (!HAS_INITIATOR) begin
             bump.no_burst = 1'b1;
-          end else begin
+          end else if (command.fu_valid && phase == STEP_FOLLOW) begin
             // Follow-up first, once
-            // A frame that brought a follow-up holds stage 2 for one cycle and opens its lane
-            // in phase 1, so the lane choice never waits on the follow-up match.
-            if (command.fu_valid && !phase) begin
-              hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
-                  slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
-              hit1 = r1_ok && (slot_q[r1].xstate == XS_WAIT || slot_q[r1].xstate == XS_REPORT) &&
-                  slot_q[r1].token == command.fu_token && !slot_q[r1].report_seen;
-              if (hit0 || hit1) begin
-                lane = hit0 ? r0 : r1;
-                slot_out[lane].report_seen = 1'b1;
-                fu_write[lane] = 1'b1;
-                if (slot_q[lane].xstate == XS_REPORT) begin
-                  end_slot(lane, XST_COMPLETE, 1'b0);
-                  drop_reference(entry, lane);
-                  entry.last = slot_q[lane].token;
-                end
-              end else begin
-                count_class(command.fu_token, entry.last);
+            hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
+                slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
+            hit1 = r1_ok && (slot_q[r1].xstate == XS_WAIT || slot_q[r1].xstate == XS_REPORT) &&
+                slot_q[r1].token == command.fu_token && !slot_q[r1].report_seen;
+            if (hit0 || hit1) begin
+              next.report_seen = 1'b1;
+              fu_write = 1'b1;
+              if (current.xstate == XS_REPORT) begin
+                end_slot(XST_COMPLETE, 1'b0);
+                drop_reference(pick);
+                word.last = current.token;
               end
-              if (command.event_kind == RXK_FRAME) begin
-                stall = 1'b1;
-              end
-            end else if (command.event_kind == RXK_FRAME) begin
-              // Then the frame opens an exchange
-              accept = b_ok && slot_q[primary].b_live && !slot_q[primary].b_closed &&
-                  slot_q[primary].b_count < slot_q[primary].b_limit;
-              if (!accept) begin
-                bump.no_burst = 1'b1;
-              end else if ((slot_q[primary].b_count != '0 &&
-                            command.token == slot_q[primary].b_newest) ||
-                           (entry.rv0 && slot_q[entry.rslot0].token == command.token) ||
-                           (entry.rv1 && slot_q[entry.rslot1].token == command.token)) begin
-                bump.duplicate = 1'b1;
-              end else begin
-                if (entry.rv0 && entry.rv1) begin
-                  end_slot(entry.rslot0, XST_NO_REPORT, 1'b1);
-                  entry.last = slot_q[entry.rslot0].token;
-                  drop_reference(entry, entry.rslot0);
+            end else begin
+              count_class(command.fu_token, word.last);
+            end
+            if (command.event_kind == RXK_FRAME) begin
+              stall = 1'b1;
+              next_phase = STEP_DROP;
+            end
+          end else if (command.event_kind == RXK_FRAME && phase == STEP_BURST) begin
+            // Count the frame in the burst after its lane opened
+            next.b_ack_valid = 1'b0;
+            next.b_count = current.b_count + 1'b1;
+            next.b_newest = command.token;
+          end else if (command.event_kind == RXK_FRAME) begin
+            // Then the frame opens an exchange
+            accept = b_ok && slot_q[primary].b_live && !slot_q[primary].b_closed &&
+                slot_q[primary].b_count < slot_q[primary].b_limit;
+            if (!accept) begin
+              bump.no_burst = 1'b1;
+            end else if ((slot_q[primary].b_count != '0 &&
+                          command.token == slot_q[primary].b_newest) ||
+                         (word.rv0 && slot_q[word.rslot0].token == command.token) ||
+                         (word.rv1 && slot_q[word.rslot1].token == command.token)) begin
+              bump.duplicate = 1'b1;
+            end else if (word.rv0 && word.rv1 && phase != STEP_OPEN) begin
+              // End the older open exchange first
+              end_slot(XST_NO_REPORT, 1'b1);
+              word.last = current.token;
+              drop_reference(pick);
+              stall = 1'b1;
+              next_phase = STEP_OPEN;
+            end else begin
+              lane_ok = current.xstate == XS_FREE;
+              stall = 1'b1;
+              next_phase = STEP_OPEN;
+              if (lane_ok) begin
+                open_lane(command.token, command.tag);
+                if (slot_q[primary].b_ack_valid &&
+                    slot_q[primary].b_ack_token == command.token) begin
+                  next.txd_seen = 1'b1;
+                  next.tx.state = CL_REQ;
+                  next.tx.tag   = slot_q[primary].b_ack_tag;
                 end
-                primary_free = slot_q[primary].xstate == XS_FREE;
-                partner = slot_q[primary].partner;
-                partner_free = slot_q[partner].xstate == XS_FREE;
-                lane_primary = entry.rv0 ? entry.rslot0 != primary : primary_free;
-                lane = lane_primary ? primary : partner;
-                lane_ok = lane_primary ? primary_free : partner_free;
-                if (!lane_ok) begin
-                  stall = 1'b1;
+                if (word.rv0) begin
+                  word.rv1 = 1'b1;
+                  word.rslot1 = pick;
                 end else begin
-                  open_lane(lane, primary, command.token, command.tag);
-                  slot_out[primary].b_ack_valid = 1'b0;
-                  if (slot_q[primary].b_ack_valid && slot_q[primary].b_ack_token == command.token) begin
-                    slot_out[lane].txd_seen = 1'b1;
-                    slot_out[lane].tx.state = CL_REQ;
-                    slot_out[lane].tx.tag   = slot_q[primary].b_ack_tag;
-                  end
-                  if (entry.rv0) begin
-                    entry.rv1 = 1'b1;
-                    entry.rslot1 = lane;
-                  end else begin
-                    entry.rv0 = 1'b1;
-                    entry.rslot0 = lane;
-                  end
-                  slot_out[primary].b_count  = slot_q[primary].b_count + 1'b1;
-                  slot_out[primary].b_newest = command.token;
+                  word.rv0 = 1'b1;
+                  word.rslot0 = pick;
+                end
+                if (pick == primary) begin
+                  next.b_ack_valid = 1'b0;
+                  next.b_count = current.b_count + 1'b1;
+                  next.b_newest = command.token;
+                  stall = 1'b0;
+                end else begin
+                  next_phase = STEP_BURST;
                 end
               end
             end
@@ -274,37 +366,53 @@ module swr_matcher_exec
         end
 
         CMD_EVAL: begin
-          if (slot_q[command.slot].busy && slot_q[command.slot].session == command.session) begin
-            evaluate(entry, command.slot);
+          if (current.busy && current.session == command.session) begin
+            evaluate();
           end
         end
 
         CMD_ABORT: begin
-          abort_done = 1'b1;
-          if (x_ok) begin
-            abort_slot(x);
-          end
-          if (r0_ok) begin
-            abort_slot(r0);
-          end
-          if (r1_ok) begin
-            abort_slot(r1);
-          end
-          if (b_ok) begin
-            slot_out[primary].b_closed = 1'b1;
-            slot_out[primary].b_aborted = 1'b1;
-            eval_set[primary] = 1'b1;
-          end
-          entry.xv  = 1'b0;
-          entry.rv0 = 1'b0;
-          entry.rv1 = 1'b0;
+          stall = 1'b1;
+          next_phase = phase + 1'b1;
+          case (phase)
+            STEP_EXCHANGE: begin
+              if (x_ok) begin
+                abort_slot();
+              end
+              word.xv = 1'b0;
+            end
+            STEP_LANE0: begin
+              if (r0_ok) begin
+                abort_slot();
+              end
+              word.rv0 = 1'b0;
+            end
+            STEP_LANE1: begin
+              if (r1_ok) begin
+                abort_slot();
+              end
+              word.rv1 = 1'b0;
+            end
+            default: begin
+              stall = 1'b0;
+              abort_done = 1'b1;
+              if (b_ok) begin
+                next.b_closed = 1'b1;
+                next.b_aborted = 1'b1;
+                eval_set = 1'b1;
+              end
+              word.xv  = 1'b0;
+              word.rv0 = 1'b0;
+              word.rv1 = 1'b0;
+            end
+          endcase
         end
 
         CMD_CLOSE: begin
           close_done = 1'b1;
           if (b_ok) begin
-            slot_out[primary].b_closed = 1'b1;
-            eval_set[primary] = 1'b1;
+            next.b_closed = 1'b1;
+            eval_set = 1'b1;
           end
         end
 
@@ -312,8 +420,12 @@ module swr_matcher_exec
         end
       endcase
     end
-    entry_out = entry;
+    entry_out = word;
   end
+
+  assign write = pick_write;
+  assign target = pick;
+  assign slot_out = next;
 
   // Void a claim that must go
   // A claim picked this cycle already reads CL_OUT here, so it becomes a cancel.
@@ -325,36 +437,36 @@ module swr_matcher_exec
     endcase
   endfunction
 
-  // Move a slot to the end state
-  function automatic void end_slot(slot_t index, xchg_status_e status, logic give_outcome);
-    slot_out[index].xstate   = XS_END;
-    slot_out[index].status   = status;
-    slot_out[index].rec_pend = 1'b1;
-    slot_out[index].tx.state = cancel_claim(slot_out[index].tx.state);
-    slot_out[index].rx.state = cancel_claim(slot_out[index].rx.state);
-    if (give_outcome && !slot_q[index].local_done) begin
-      slot_out[index].out_pend = 1'b1;
-      slot_out[index].out_kind = OUT_NEXT;
-      slot_out[index].out_fu   = slot_q[index].role == ROLE_RESPONDER && status == XST_COMPLETE;
+  // Move the target slot to the end state
+  function automatic void end_slot(xchg_status_e status, logic give_outcome);
+    next.xstate   = XS_END;
+    next.status   = status;
+    next.rec_pend = 1'b1;
+    next.tx.state = cancel_claim(next.tx.state);
+    next.rx.state = cancel_claim(next.rx.state);
+    if (give_outcome && !current.local_done) begin
+      next.out_pend = 1'b1;
+      next.out_kind = OUT_NEXT;
+      next.out_fu   = current.role == ROLE_RESPONDER && status == XST_COMPLETE;
     end
   endfunction
 
-  function automatic void abort_slot(slot_t index);
-    if (slot_q[index].xstate != XS_END && slot_q[index].xstate != XS_FREE) begin
-      end_slot(index, XST_ABORTED, 1'b0);
-      if (slot_q[index].request) begin
-        slot_out[index].b_closed = 1'b1;
+  function automatic void abort_slot();
+    if (current.xstate != XS_END && current.xstate != XS_FREE) begin
+      end_slot(XST_ABORTED, 1'b0);
+      if (current.request) begin
+        next.b_closed = 1'b1;
       end
     end
   endfunction
 
-  function automatic void drop_reference(inout entry_t entry, input slot_t index);
-    if (entry.rv0 && entry.rslot0 == index) begin
-      entry.rv0 = entry.rv1;
-      entry.rslot0 = entry.rslot1;
-      entry.rv1 = 1'b0;
-    end else if (entry.rv1 && entry.rslot1 == index) begin
-      entry.rv1 = 1'b0;
+  function automatic void drop_reference(slot_t index);
+    if (word.rv0 && word.rslot0 == index) begin
+      word.rv0 = word.rv1;
+      word.rslot0 = word.rslot1;
+      word.rv1 = 1'b0;
+    end else if (word.rv1 && word.rslot1 == index) begin
+      word.rv1 = 1'b0;
     end
   endfunction
 
@@ -368,82 +480,77 @@ module swr_matcher_exec
     endcase
   endfunction
 
-  function automatic void open_lane(slot_t index, slot_t primary, token_t token, tag_t tag);
-    slot_out[index].xstate = XS_WAIT;
-    slot_out[index].request = 1'b0;
-    slot_out[index].role = ROLE_INITIATOR;
-    slot_out[index].token = token;
-    slot_out[index].gen = slot_q[primary].gen;
-    slot_out[index].burst_seq = slot_q[primary].burst_seq;
-    slot_out[index].retries = '0;
-    slot_out[index].txd_seen = 1'b0;
-    slot_out[index].rx_seen = 1'b1;
-    slot_out[index].report_seen = 1'b0;
-    slot_out[index].local_done = 1'b0;
-    slot_out[index].tx = '0;
-    slot_out[index].rx = '0;
-    slot_out[index].rx.state = CL_REQ;
-    slot_out[index].rx.tag = tag;
-    refresh[index] = 1'b1;
-    slot_out[index].expired = 1'b0;
+  function automatic void open_lane(token_t token, tag_t tag);
+    next.xstate = XS_WAIT;
+    next.request = 1'b0;
+    next.role = ROLE_INITIATOR;
+    next.token = token;
+    next.gen = slot_q[primary].gen;
+    next.burst_seq = slot_q[primary].burst_seq;
+    next.retries = '0;
+    next.txd_seen = 1'b0;
+    next.rx_seen = 1'b1;
+    next.report_seen = 1'b0;
+    next.local_done = 1'b0;
+    next.tx = '0;
+    next.rx = '0;
+    next.rx.state = CL_REQ;
+    next.rx.tag = tag;
+    refresh = 1'b1;
+    next.expired = 1'b0;
   endfunction
 
-
   // Look at one slot after a join answer, a timeout or a lane retiring
-  function automatic void evaluate(inout entry_t entry, input slot_t index);
-    /* verilator lint_off UNUSEDSIGNAL */  // only state and join fields are read
-    mslot_t slot;
-    /* verilator lint_on UNUSEDSIGNAL */
+  function automatic void evaluate();
     xchg_status_e status;
-    slot = slot_q[index];
-    if (slot.tx.joined && slot.tx.ok && slot.rx.joined && slot.rx.ok) begin
-      status = (data_q[index].tx_epoch != data_q[index].rx_epoch) ? XST_TB_STEP : XST_COMPLETE;
+    if (current.tx.joined && current.tx.ok && current.rx.joined && current.rx.ok) begin
+      status = current.step ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
-    if (slot.xstate == XS_WAIT && slot.expired) begin
-      end_slot(index, XST_TIMEOUT, !slot.request);
-      if (slot.request) begin
-        slot_out[index].b_closed = 1'b1;
+    if (current.xstate == XS_WAIT && current.expired) begin
+      end_slot(XST_TIMEOUT, !current.request);
+      if (current.request) begin
+        next.b_closed = 1'b1;
       end
-      forget(entry, index);
-    end else if (slot.xstate == XS_REPORT && slot.expired) begin
-      end_slot(index, XST_NO_REPORT, 1'b0);
-      forget(entry, index);
-    end else if (slot.xstate == XS_WAIT && slot.tx.joined && slot.rx.joined &&
-                 slot.tx.state == CL_NONE && slot.rx.state == CL_NONE) begin
-      if (slot.role == ROLE_RESPONDER || status != XST_COMPLETE || slot.report_seen) begin
-        end_slot(index, status, 1'b1);
-        forget(entry, index);
+      forget();
+    end else if (current.xstate == XS_REPORT && current.expired) begin
+      end_slot(XST_NO_REPORT, 1'b0);
+      forget();
+    end else if (current.xstate == XS_WAIT && current.tx.joined && current.rx.joined &&
+                 current.tx.state == CL_NONE && current.rx.state == CL_NONE) begin
+      if (current.role == ROLE_RESPONDER || status != XST_COMPLETE || current.report_seen) begin
+        end_slot(status, 1'b1);
+        forget();
       end else begin
-        slot_out[index].xstate = XS_REPORT;
-        slot_out[index].local_done = 1'b1;
-        slot_out[index].out_pend = 1'b1;
-        slot_out[index].out_kind = OUT_NEXT;
-        slot_out[index].out_fu = 1'b0;
-        refresh[index] = 1'b1;
-        slot_out[index].expired = 1'b0;
+        next.xstate = XS_REPORT;
+        next.local_done = 1'b1;
+        next.out_pend = 1'b1;
+        next.out_kind = OUT_NEXT;
+        next.out_fu = 1'b0;
+        refresh = 1'b1;
+        next.expired = 1'b0;
       end
-    end else if (slot.primary && slot.b_closed && !slot.finish && slot.xstate == XS_FREE &&
-                 slot_q[slot.partner].xstate == XS_FREE) begin
-      slot_out[index].xstate   = XS_END;
-      slot_out[index].finish   = 1'b1;
-      slot_out[index].out_pend = !slot.b_aborted;
-      slot_out[index].out_kind = OUT_BURST_END;
-      slot_out[index].out_fu   = 1'b0;
-      if (entry.bv && entry.bslot == index) begin
-        entry.bv = 1'b0;
+    end else if (current.primary && current.b_closed && !current.finish &&
+                 current.xstate == XS_FREE && slot_q[current.partner].xstate == XS_FREE) begin
+      next.xstate   = XS_END;
+      next.finish   = 1'b1;
+      next.out_pend = !current.b_aborted;
+      next.out_kind = OUT_BURST_END;
+      next.out_fu   = 1'b0;
+      if (word.bv && word.bslot == command.slot) begin
+        word.bv = 1'b0;
       end
     end
   endfunction
 
   // Remove an ended slot from the table word
-  function automatic void forget(inout entry_t entry, input slot_t index);
-    if (entry.xv && entry.xslot == index) begin
-      entry.xv = 1'b0;
+  function automatic void forget();
+    if (word.xv && word.xslot == command.slot) begin
+      word.xv = 1'b0;
     end
-    drop_reference(entry, index);
-    entry.last = slot_q[index].token;
+    drop_reference(command.slot);
+    word.last = current.token;
   endfunction
 
 endmodule

@@ -32,19 +32,19 @@ package swr_matcher_pkg;
     logic   ok;
   } claim_t;
 
-  // Stamps and quality of a slot, kept apart from its control state
-  typedef struct packed {
-    ts_t tx_stamp;
-    epoch_t tx_epoch;
-    ts_t rx_stamp;
-    epoch_t rx_epoch;
-    logic [SNR_W-1:0] snr;
-    logic [LOS_W-1:0] los;
-    chain_t chain;
-    logic signed [CFO_W-1:0] cfo;
-    ts_t fu_ta;
-    ts_t fu_tb;
-  } mdata_t;
+  // Slot data words in the register file, four a slot
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned DATA_WORDS = 4;
+  localparam int unsigned DATA_AW = SLOT_W + $clog2(DATA_WORDS);
+  localparam logic [1:0] WORD_TX = 2'd0;
+  localparam logic [1:0] WORD_RX = 2'd1;
+  localparam logic [1:0] WORD_FU_LOW = 2'd2;
+  localparam logic [1:0] WORD_FU_HIGH = 2'd3;
+  localparam int unsigned FU_SPLIT = DATA_W - TS_W;
+
+  // Coarse start stamps of the timeout sweep
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned SHIFT_W = 5;
 
   // Per-session table word, xv in bit 0
   typedef struct packed {
@@ -85,6 +85,9 @@ package swr_matcher_pkg;
     claim_t tx;
     claim_t rx;
     logic expired;
+    epoch_t epoch;
+    logic step;
+    chain_t chain;
     // Delivery
     logic rec_pend;
     logic acc_pend;
@@ -130,8 +133,6 @@ package swr_matcher_pkg;
     tx_status_e status;
     logic fu_valid;
     token_t fu_token;
-    ts_t fu_ta;
-    ts_t fu_tb;
   } cmd_t;
 
   // Counter steps from stage 2
@@ -169,13 +170,22 @@ package swr_matcher_pkg;
     return slot.role == ROLE_INITIATOR && !slot.request && !slot.finish;
   endfunction
 
-  // Record of an ended slot
-  function automatic xchg_rec_t build_record(mslot_t slot, mdata_t data);
+  // Record of an ended slot from its staged data words
+  function automatic xchg_rec_t build_record(mslot_t slot,
+                                             logic [DATA_WORDS-1:0][DATA_W-1:0] words);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
+    ts_t tx_stamp;
+    ts_t rx_stamp;
+    ts_t fu_ta;
+    ts_t fu_tb;
     tx_valid = slot.tx.joined && slot.tx.ok;
     rx_valid = slot.rx.joined && slot.rx.ok;
+    tx_stamp = words[WORD_TX][TS_W-1:0];
+    rx_stamp = words[WORD_RX][TS_W-1:0];
+    fu_ta = words[WORD_FU_LOW][TS_W-1:0];
+    fu_tb = {words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], words[WORD_FU_LOW][DATA_W-1:TS_W]};
     record = '0;
     record.rtype = REC_EXCHANGE;
     record.status = slot.status;
@@ -185,22 +195,28 @@ package swr_matcher_pkg;
     record.burst_seq = slot.burst_seq;
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(data.chain);
-      record.snr = data.snr;
-      record.los_ratio = data.los;
+      record.toa_chain = 2'(slot.chain);
+      record.snr = words[WORD_RX][TS_W+:SNR_W];
+      record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end
     if (slot.role == ROLE_RESPONDER) begin
       record.retries = slot.retries;
-      record.t1 = tx_valid ? data.tx_stamp : '0;
-      record.t4 = rx_valid ? data.rx_stamp : '0;
+      record.t1 = tx_valid ? tx_stamp : '0;
+      record.t4 = rx_valid ? rx_stamp : '0;
     end else begin
       record.retries = slot.request ? slot.retries : '0;
-      record.t1 = slot.report_seen ? data.fu_ta : '0;
-      record.t2 = rx_valid ? data.rx_stamp : '0;
-      record.t3 = tx_valid ? data.tx_stamp : '0;
-      record.t4 = slot.report_seen ? data.fu_tb : '0;
+      record.t1 = slot.report_seen ? fu_ta : '0;
+      record.t2 = rx_valid ? rx_stamp : '0;
+      record.t3 = tx_valid ? tx_stamp : '0;
+      record.t4 = slot.report_seen ? fu_tb : '0;
     end
     return record;
+  endfunction
+
+  // CFO of an ended slot, kept above the follow-up bits
+  function automatic logic signed [CFO_W-1:0] staged_cfo(
+      logic [DATA_WORDS-1:0][DATA_W-1:0] words);
+    return words[WORD_FU_HIGH][TS_W-FU_SPLIT+:CFO_W];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

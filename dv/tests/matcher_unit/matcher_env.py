@@ -80,6 +80,8 @@ class MatcherEnv:
         self.frames = {}
         self.claims = {}
         self.answers = []
+        self.answer_held = None
+        self.answer_wait_cycles = 0
         self.pending_accept = deque()
         self.records = []
         self.avgs = []
@@ -243,10 +245,13 @@ class MatcherEnv:
         dut.close_valid.value = int(bool(self.close_requests))
         dut.close_session.value = self.close_requests[0] if self.close_requests else 0
 
-        # Frame-table answers whose time has come
+        # Frame-table answers whose time has come, each held until rsp_ready
         self.answers.sort(key=lambda item: item[0])
-        if self.answers and self.answers[0][0] <= self.cycle:
-            _, slot, tag, info = self.answers.pop(0)
+        if self.answer_held is None and self.answers and self.answers[0][0] <= self.cycle:
+            self.answer_held = self.answers.pop(0)
+        if self.answer_held is not None:
+            _, slot, tag, info = self.answer_held
+            state["presented"] = True
             dut.join_rsp_valid.value = 1
             dut.join_rsp_slot.value = slot
             dut.join_rsp_tag.value = tag
@@ -257,8 +262,6 @@ class MatcherEnv:
             dut.join_rsp_snr.value = info["snr"]
             dut.join_rsp_los.value = info["los"]
             dut.join_rsp_chain.value = info["chain"]
-            self.claims.pop((slot, tag), None)
-            self.join_log.append(("answer", self.cycle, slot, tag, info["status"]))
         else:
             dut.join_rsp_valid.value = 0
 
@@ -310,12 +313,21 @@ class MatcherEnv:
         if int(dut.join_req_valid.value) and int(dut.join_req_ready.value):
             done["join"] = (int(dut.join_req_op.value), int(dut.join_req_slot.value),
                             int(dut.join_req_tag.value))
-        assert int(dut.join_rsp_ready.value) == 1, "join answers must always be taken"
+        if state.get("presented"):
+            if int(dut.join_rsp_ready.value):
+                done["answer"] = True
+            else:
+                self.answer_wait_cycles += 1
         if int(self.core.r2_valid.value) and int(self.core.s2_stall.value):
             self.stall_cycles += 1
         return done
 
     def _apply(self, done):
+        if done.get("answer") and self.answer_held is not None:
+            _, slot, tag, info = self.answer_held
+            self.answer_held = None
+            self.claims.pop((slot, tag), None)
+            self.join_log.append(("answer", self.cycle - 1, slot, tag, info["status"]))
         if done.get("txd"):
             self.txd_queue.pop(done["txd_index"])
         if done.get("rx"):
@@ -353,6 +365,7 @@ SLOT_FIELDS = [("busy", 1), ("primary", 1), ("member", 1), ("partner", 4), ("xst
                ("txd_seen", 1), ("rx_seen", 1), ("report_seen", 1), ("local_done", 1),
                ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1),
                ("rx_state", 2), ("rx_tag", 8), ("rx_joined", 1), ("rx_ok", 1), ("expired", 1),
+               ("epoch", 4), ("step", 1), ("chain", 2),
                ("rec_pend", 1), ("acc_pend", 1), ("avg_pend", 1), ("out_pend", 1),
                ("out_kind", 2), ("out_fu", 1), ("finish", 1), ("b_live", 1), ("b_closed", 1),
                ("b_aborted", 1), ("b_count", 6), ("b_limit", 6), ("b_avg", 3), ("b_token", 8),
