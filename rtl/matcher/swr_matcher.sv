@@ -25,19 +25,8 @@ module swr_matcher
 );
 
   localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
-  localparam int unsigned OPEN_W = SESSION_W + SLOT_W + 2 + TOKEN_W + 4;
-  localparam int unsigned OPEN_DEPTH = XCHG_SLOTS;
 
   typedef ftab.join_op_e join_op_t;
-
-  typedef struct packed {
-    session_t session;
-    slot_t slot;
-    logic retry;
-    logic burst;
-    token_t token;
-    logic [3:0] retries_left;
-  } open_t;
 
   mac_txdone_t txd_event;
   mac_rx_t rx_event;
@@ -49,6 +38,7 @@ module swr_matcher
   mslot_t [XCHG_SLOTS-1:0] slot_d;
   logic [XCHG_SLOTS-1:0][STAMP_W-1:0] start_q;
   logic [XCHG_SLOTS-1:0] refresh;
+  logic [XCHG_SLOTS-1:0] refreshed;
   logic [STAMP_W-1:0] refresh_stamp;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
@@ -73,13 +63,24 @@ module swr_matcher
   // Session table sweep after reset
   logic [SESSION_AW-1:0] init_addr;
 
-  // Open queue
-  open_t open_in;
-  open_t open_head;
+  // Opens waiting for the table, one bit a slot, and retries applied at once
   logic open_push;
-  logic open_head_valid;
-  logic open_pop;
+  logic open_burst;
   logic open_drop;
+  logic open_pending;
+  slot_t open_pick;
+  logic open_pop;
+  logic [XCHG_SLOTS-1:0] retry_hit;
+  logic retry_found;
+  slot_t retry_slot;
+  logic [BURSTS-1:0] burst_free;
+  burst_t alloc_burst;
+
+  // Burst table
+  mburst_t [BURSTS-1:0] burst_q;
+  mburst_t [BURSTS-1:0] burst_d;
+  logic s2_burst_write;
+  mburst_t s2_burst;
   slot_t alloc_first;
   slot_t alloc_second;
   logic alloc_first_ok;
@@ -233,59 +234,50 @@ module swr_matcher
     alloc_second_ok = |rest;
   end
 
+  // Take or drop an open
   always_comb begin
-    logic burst;
-    burst = xchg.open_role == ROLE_INITIATOR;
+    logic [XCHG_SLOTS-1:0] opening;
+    open_burst = xchg.open_role == ROLE_INITIATOR;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      retry_hit[i] = slot_q[i].busy && slot_q[i].xstate == XS_RETRY &&
+          slot_q[i].session == xchg.open_session;
+      opening[i] = slot_q[i].opening;
+    end
+    retry_found = |retry_hit;
+    retry_slot = lowest(retry_hit);
+    for (int k = 0; k < BURSTS; k++) begin
+      burst_free[k] = !burst_q[k].used;
+    end
+    alloc_burst = BURST_W'(lowest(XCHG_SLOTS'(burst_free)));
     open_drop = 1'b0;
-    if (xchg.open_valid && !xchg.open_retry) begin
-      if (burst) begin
-        open_drop = !HAS_INITIATOR || !alloc_second_ok;
+    if (xchg.open_valid) begin
+      if (xchg.open_retry) begin
+        open_drop = !retry_found;
+      end else if (open_burst) begin
+        open_drop = !HAS_INITIATOR || !alloc_second_ok || !(|burst_free);
       end else begin
         open_drop = !alloc_first_ok;
       end
     end
-    open_push = xchg.open_valid && !open_drop;
-    open_in.session = xchg.open_session;
-    open_in.slot = alloc_first;
-    open_in.retry = xchg.open_retry;
-    open_in.burst = burst;
-    open_in.token = xchg.open_token;
-    open_in.retries_left = xchg.open_retries_left;
+    open_push = xchg.open_valid && !xchg.open_retry && !open_drop;
+    open_pending = |opening;
+    open_pick = lowest(opening);
   end
-
-  // Credits bound the queue at one open per slot
-  /* verilator lint_off PINCONNECTEMPTY */  // never full, level not needed
-  swr_fifo #(
-      .WIDTH(OPEN_W),
-      .DEPTH(OPEN_DEPTH)
-  ) u_open_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (open_push),
-      .in_ready (),
-      .in_data  (open_in),
-      .out_valid(open_head_valid),
-      .out_ready(open_pop),
-      .out_data (open_head),
-      .level    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pick one command per free pipeline
   // Every port is closed while reset is asserted, before the first edge clears the state
   assign can_issue = rst_n && !sweep_busy && !r2_valid;
   assign eval_pick = lowest(eval_q);
-  assign open_pop = can_issue && open_head_valid;
+  assign open_pop = can_issue && open_pending;
   // An open in the same cycle as the abort or close reaches the table first
-  assign take_abort = can_issue && !open_head_valid && !xchg.open_valid && xchg.abort_valid &&
+  assign take_abort = can_issue && !open_pending && !xchg.open_valid && xchg.abort_valid &&
       !abort_busy;
-  assign take_close = can_issue && !open_head_valid && !xchg.open_valid && !take_abort &&
+  assign take_close = can_issue && !open_pending && !xchg.open_valid && !take_abort &&
       xchg.close_valid && !close_busy;
 
   always_comb begin
     logic internal;
-    internal = open_head_valid || (xchg.abort_valid && !abort_busy) ||
+    internal = open_pending || (xchg.abort_valid && !abort_busy) ||
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
@@ -303,12 +295,10 @@ module swr_matcher
     issue_cmd = '0;
     if (open_pop) begin
       issue_cmd.kind = CMD_OPEN;
-      issue_cmd.session = open_head.session;
-      issue_cmd.slot = open_head.slot;
-      issue_cmd.retry = open_head.retry;
-      issue_cmd.burst = open_head.burst;
-      issue_cmd.token = open_head.token;
-      issue_cmd.retries_left = open_head.retries_left;
+      issue_cmd.session = slot_q[open_pick].session;
+      issue_cmd.slot = open_pick;
+      issue_cmd.burst = slot_q[open_pick].request;
+      issue_cmd.bidx = slot_q[open_pick].burst;
     end else if (take_abort) begin
       issue_cmd.kind = CMD_ABORT;
       issue_cmd.session = xchg.abort_session;
@@ -465,6 +455,15 @@ module swr_matcher
   assign xchg_limit = coarse_limit(cfg.xchg_timeout, xchg_shift);
   assign report_limit = coarse_limit(cfg.report_timeout, report_shift);
 
+  // Remember the slots stamped a cycle ago, to keep the sweep's checks off the stage-2 path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refreshed <= '0;
+    end else begin
+      refreshed <= refresh;
+    end
+  end
+
   // Sweep one slot for timeouts
   // The slot read, the age compare and the mark take a cycle each. A slot stamped, moved
   // or freed before its mark lands keeps running, so a late mark never ends a newer exchange.
@@ -479,12 +478,11 @@ module swr_matcher
       expire_state_q <= XS_FREE;
     end else begin
       sweep_live_q <= slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired &&
-          !refresh[sweep_slot] &&
           (slot_q[sweep_slot].xstate == XS_WAIT || slot_q[sweep_slot].xstate == XS_REPORT);
       sweep_slot_q <= sweep_slot;
       sweep_state_q <= slot_q[sweep_slot].xstate;
       sweep_start_q <= start_q[sweep_slot];
-      expire_q <= sweep_live_q && !refresh[sweep_slot_q] &&
+      expire_q <= sweep_live_q && !refreshed[sweep_slot_q] &&
           (sweep_age >= ((sweep_state_q == XS_WAIT) ? xchg_limit : report_limit));
       expire_slot_q <= sweep_slot_q;
       expire_state_q <= sweep_state_q;
@@ -493,7 +491,7 @@ module swr_matcher
 
   assign sweep_age = ((sweep_state_q == XS_WAIT) ? xchg_tick : report_tick) - sweep_start_q;
 
-  assign expire_live = expire_q && slot_q[expire_slot_q].busy &&
+  assign expire_live = expire_q && !refreshed[expire_slot_q] && slot_q[expire_slot_q].busy &&
       !slot_q[expire_slot_q].expired && slot_q[expire_slot_q].xstate == expire_state_q;
 
   // Find what a join answer writes
@@ -594,7 +592,6 @@ module swr_matcher
         if (rx_join) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
           slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
-          slot_pre[rsp.slot].chain = rsp.chain;
           if (target.tx.joined) begin
             slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
           end else begin
@@ -606,6 +603,24 @@ module swr_matcher
       end else begin
         answer_unmatched = 1'b1;
       end
+    end
+
+    // Re-target the slot waiting for this retry
+    if (xchg.open_valid && xchg.open_retry && retry_found) begin
+      slot_pre[retry_slot].xstate = XS_WAIT;
+      slot_pre[retry_slot].token = xchg.open_token;
+      slot_pre[retry_slot].retries_left = xchg.open_retries_left;
+      slot_pre[retry_slot].retries = slot_q[retry_slot].retries + 1'b1;
+      slot_pre[retry_slot].txd_seen = 1'b0;
+      slot_pre[retry_slot].rx_seen = 1'b0;
+      slot_pre[retry_slot].tx.joined = 1'b0;
+      slot_pre[retry_slot].rx.joined = 1'b0;
+      slot_pre[retry_slot].expired = 1'b0;
+    end
+
+    // Hand the lowest waiting open to the pipeline
+    if (open_pop) begin
+      slot_pre[open_pick].opening = 1'b0;
     end
 
     // Clear what the ports delivered
@@ -636,6 +651,9 @@ module swr_matcher
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
+      .burst_in  (burst_q[r2_entry.bidx]),
+      .burst_write(s2_burst_write),
+      .burst_out (s2_burst),
       .write     (s2_write),
       .target    (s2_target),
       .slot_out  (s2_slot),
@@ -654,6 +672,13 @@ module swr_matcher
   always_comb begin
     slot_d = slot_pre;
     eval_d = eval_q;
+    burst_d = burst_q;
+    if (s2_burst_write) begin
+      burst_d[r2_entry.bidx] = s2_burst;
+    end
+    if (xchg.open_valid && xchg.open_retry && retry_found && slot_q[retry_slot].request) begin
+      burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
+    end
     if (s2_write) begin
       slot_d[s2_target] = s2_slot;
     end
@@ -677,6 +702,7 @@ module swr_matcher
       if (slot_q[retire_slot].finish) begin
         release_slot(retire_slot);
         release_slot(slot_q[retire_slot].partner);
+        burst_d[slot_q[retire_slot].burst].used = 1'b0;
       end else if (slot_q[retire_slot].member) begin
         clear_exchange(retire_slot);
         eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
@@ -686,9 +712,10 @@ module swr_matcher
     end
 
     // Allocate the slots of a new open
-    if (open_push && !xchg.open_retry) begin
+    if (open_push) begin
       slot_d[alloc_first] = '0;
       slot_d[alloc_first].busy = 1'b1;
+      slot_d[alloc_first].opening = 1'b1;
       slot_d[alloc_first].xstate = XS_WAIT;
       slot_d[alloc_first].session = xchg.open_session;
       slot_d[alloc_first].gen = xchg.open_gen;
@@ -696,23 +723,26 @@ module swr_matcher
       slot_d[alloc_first].token = xchg.open_token;
       slot_d[alloc_first].retries_left = xchg.open_retries_left;
       slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
-      if (open_in.burst) begin
+      if (open_burst) begin
         slot_d[alloc_first].request = 1'b1;
         slot_d[alloc_first].primary = 1'b1;
         slot_d[alloc_first].member = 1'b1;
         slot_d[alloc_first].partner = alloc_second;
-        slot_d[alloc_first].b_limit = xchg.open_exchanges;
-        slot_d[alloc_first].b_avg = xchg.open_avg_slot;
-        slot_d[alloc_first].b_token = xchg.open_token;
+        slot_d[alloc_first].burst = alloc_burst;
         slot_d[alloc_second] = '0;
         slot_d[alloc_second].busy = 1'b1;
         slot_d[alloc_second].member = 1'b1;
         slot_d[alloc_second].partner = alloc_first;
+        slot_d[alloc_second].burst = alloc_burst;
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
         slot_d[alloc_second].burst_seq = xchg.open_burst_seq;
-        slot_d[alloc_second].b_avg = xchg.open_avg_slot;
+        burst_d[alloc_burst] = '0;
+        burst_d[alloc_burst].used = 1'b1;
+        burst_d[alloc_burst].limit = xchg.open_exchanges;
+        burst_d[alloc_burst].avg = xchg.open_avg_slot;
+        burst_d[alloc_burst].token = xchg.open_token;
       end
     end
   end
@@ -747,8 +777,11 @@ module swr_matcher
     if (r2_cmd.kind == CMD_EVAL) begin
       refresh_stamp = report_tick;
     end
-    if (open_push && !xchg.open_retry) begin
+    if (open_push) begin
       refresh[alloc_first] = 1'b1;
+    end
+    if (xchg.open_valid && xchg.open_retry && retry_found) begin
+      refresh[retry_slot] = 1'b1;
     end
   end
 
@@ -756,7 +789,8 @@ module swr_matcher
   always_ff @(posedge clk) begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (refresh[i]) begin
-        start_q[i] <= (open_push && !xchg.open_retry && alloc_first == SLOT_W'(i)) ?
+        start_q[i] <= ((open_push && alloc_first == SLOT_W'(i)) ||
+                       (xchg.open_valid && xchg.open_retry && retry_slot == SLOT_W'(i))) ?
             xchg_tick : refresh_stamp;
       end
     end
@@ -819,8 +853,8 @@ module swr_matcher
     end else if (rsp_take && rx_join) begin
       data_we = 1'b1;
       data_waddr = {rsp.slot, WORD_FU_HIGH};
-      data_wdata = DATA_W'({rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
-      data_wmask = DATA_W'({{CFO_W{1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
+      data_wdata = DATA_W'({rsp.chain, rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
+      data_wmask = DATA_W'({{(CHAIN_W + CFO_W) {1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
     end
   end
 
@@ -860,9 +894,11 @@ module swr_matcher
     if (!rst_n) begin
       slot_q <= '0;
       eval_q <= '0;
+      burst_q <= '0;
     end else begin
       slot_q <= slot_d;
       eval_q <= eval_d;
+      burst_q <= burst_d;
     end
   end
 
@@ -900,6 +936,7 @@ module swr_matcher
       .clk         (clk),
       .rst_n       (rst_n),
       .slots       (slot_q),
+      .bursts      (burst_q),
       .data_hold   (fu_state != 2'd0 || data_we_q),
       .data_written(data_we_q),
       .data_written_slot(data_waddr_q[DATA_AW-1:2]),

@@ -9,6 +9,7 @@ module swr_matcher_emit
     input logic clk,
     input logic rst_n,
     input mslot_t [XCHG_SLOTS-1:0] slots,
+    input mburst_t [BURSTS-1:0] bursts,
 
     // Data word reads, held off while a follow-up is being written
     input logic data_hold,
@@ -95,8 +96,6 @@ module swr_matcher_emit
   logic [XCHG_SLOTS-1:0] tx_open;
   logic [XCHG_SLOTS-1:0] rx_open;
   slot_t open_first;
-  logic [XCHG_SLOTS-1:0] cand_tx_hot;
-  logic [XCHG_SLOTS-1:0] cand_rx_hot;
   slot_t cand_slot;
   logic cand_tx;
   logic pick_valid;
@@ -108,6 +107,8 @@ module swr_matcher_emit
   logic acc_pop;
   logic [ACC_W-1:0] acc_head;
   logic [SEQ_W-1:0] acc_distance;
+  logic unaccepted_full;
+  logic cand_valid;
 
   function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
     slot_t index;
@@ -126,7 +127,7 @@ module swr_matcher_emit
       rec_want[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
       avg_want[i] = slots[i].busy && slots[i].avg_pend;
       out_want[i] = slots[i].busy && slots[i].out_pend &&
-          (!slots[i].out_fu || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
+          (!outcome_stamps(slots[i]) || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
       tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
       rx_want[i]  = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
     end
@@ -137,7 +138,8 @@ module swr_matcher_emit
   // The first word is read in the cycle of the choice, and a transfer of the slot whose
   // words are still staged reads nothing. The staged words stay while an outcome still
   // needs the slot's stamps.
-  assign xfer_release = xfer_sent && !(slots[xfer_slot].out_pend && slots[xfer_slot].out_fu);
+  assign xfer_release = xfer_sent &&
+      !(slots[xfer_slot].out_pend && outcome_stamps(slots[xfer_slot]));
 
   always_comb begin
     choose = 1'b0;
@@ -148,7 +150,7 @@ module swr_matcher_emit
         choose = 1'b1;
         choose_avg = 1'b1;
         choose_slot = lowest(avg_want);
-      end else if (|rec_want) begin
+      end else if (|rec_want && !unaccepted_full) begin
         choose = 1'b1;
       end
     end
@@ -243,7 +245,7 @@ module swr_matcher_emit
   always_comb begin
     avg_data = '0;
     avg_data.session = slots[xfer_slot].session;
-    avg_data.avg_slot = slots[xfer_slot].b_avg;
+    avg_data.avg_slot = bursts[slots[xfer_slot].burst].avg;
     avg_data.stamps_valid = slots[xfer_slot].status == XST_COMPLETE;
     avg_data.t1 = xfer_record.t1;
     avg_data.t2 = xfer_record.t2;
@@ -267,11 +269,11 @@ module swr_matcher_emit
     out_valid = rst_n && out_lock;
     out_session = slot.session;
     out_gen = slot.gen;
-    out_token = slot.finish ? slot.b_token : slot.token;
-    out_kind = slot.out_kind;
-    out_fu_valid = slot.out_fu;
-    out_fu_t1 = slot.out_fu ? staged_words[WORD_TX][TS_W-1:0] : '0;
-    out_fu_t4 = slot.out_fu ? staged_words[WORD_RX][TS_W-1:0] : '0;
+    out_token = slot.finish ? bursts[slot.burst].token : slot.token;
+    out_kind = outcome_of(slot);
+    out_fu_valid = outcome_stamps(slot);
+    out_fu_t1 = out_fu_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;
+    out_fu_t4 = out_fu_valid ? staged_words[WORD_RX][TS_W-1:0] : '0;
     out_done = '0;
     out_done[out_slot] = out_valid && out_ready;
   end
@@ -292,23 +294,23 @@ module swr_matcher_emit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_slot   <= '0;
-      cand_tx     <= 1'b0;
+      cand_valid <= 1'b0;
+      cand_slot  <= '0;
+      cand_tx    <= 1'b0;
     end else begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_tx_hot[open_first] <= tx_open[open_first];
-      cand_rx_hot[open_first] <= !tx_open[open_first] && rx_open[open_first];
+      cand_valid <= tx_open[open_first] || rx_open[open_first];
       cand_slot <= open_first;
       cand_tx <= tx_open[open_first];
     end
   end
 
   // Take the choice while its claim still waits
-  assign picked_tx  = (req_lock ? '0 : cand_tx_hot) & tx_want;
-  assign picked_rx  = (req_lock ? '0 : cand_rx_hot) & rx_want;
+  always_comb begin
+    picked_tx = '0;
+    picked_rx = '0;
+    picked_tx[cand_slot] = cand_valid && !req_lock && cand_tx && tx_want[cand_slot];
+    picked_rx[cand_slot] = cand_valid && !req_lock && !cand_tx && rx_want[cand_slot];
+  end
   assign pick_valid = |(picked_tx | picked_rx);
 
   always_ff @(posedge clk) begin
@@ -355,6 +357,9 @@ module swr_matcher_emit
       end
     end
   end
+
+  // Send no record while the acceptance count could wrap
+  assign unaccepted_full = (sent_count - accepted_count) == '1;
 
   // Hold initiator exchanges until the host accepted their record
   assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(slots[xfer_slot]);

@@ -12,6 +12,9 @@ module swr_matcher_exec
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mslot_t [XCHG_SLOTS-1:0] slot_in,
+    input mburst_t burst_in,
+    output logic burst_write,
+    output mburst_t burst_out,
     output logic write,
     output slot_t target,
     output mslot_t slot_out,
@@ -30,7 +33,6 @@ module swr_matcher_exec
   localparam logic [1:0] STEP_FOLLOW = 2'd0;
   localparam logic [1:0] STEP_DROP = 2'd1;
   localparam logic [1:0] STEP_OPEN = 2'd2;
-  localparam logic [1:0] STEP_BURST = 2'd3;
   localparam logic [1:0] STEP_EXCHANGE = 2'd0;
   localparam logic [1:0] STEP_LANE0 = 2'd1;
   localparam logic [1:0] STEP_LANE1 = 2'd2;
@@ -52,6 +54,7 @@ module swr_matcher_exec
   /* verilator lint_on UNUSEDSIGNAL */
   mslot_t next;
   entry_t word;
+  mburst_t burst;
 
   assign entry = entry_in;
   assign command = command_in;
@@ -64,6 +67,8 @@ module swr_matcher_exec
   assign r1_ok = entry.rv1 && slot_q[r1].busy && slot_q[r1].session == command.session;
   assign b_ok = entry.bv && slot_q[primary].busy && slot_q[primary].primary &&
       slot_q[primary].session == command.session;
+  assign burst_write = valid;
+  assign burst_out = burst;
 
   // Choose the one slot this step may write
   always_comb begin
@@ -74,8 +79,7 @@ module swr_matcher_exec
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
-          pick = x;
-          pick_write = command.retry;
+          pick = command.slot;
         end
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
@@ -101,8 +105,6 @@ module swr_matcher_exec
               hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
                   slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
               pick = hit0 ? r0 : r1;
-            end else if (phase == STEP_BURST) begin
-              pick = primary;
             end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
               pick = r0;
             end else begin
@@ -134,13 +136,13 @@ module swr_matcher_exec
   end
 
   // Lane a new exchange takes: the one no open exchange uses
-  function automatic slot_t lane_of(logic older_valid, slot_t older, slot_t burst);
+  function automatic slot_t lane_of(logic older_valid, slot_t older, slot_t owner);
     logic primary_free;
-    primary_free = slot_q[burst].xstate == XS_FREE;
-    if (older_valid ? older != burst : primary_free) begin
-      return burst;
+    primary_free = slot_q[owner].xstate == XS_FREE;
+    if (older_valid ? older != owner : primary_free) begin
+      return owner;
     end
-    return slot_q[burst].partner;
+    return slot_q[owner].partner;
   endfunction
 
   assign current = slot_q[pick];
@@ -153,6 +155,7 @@ module swr_matcher_exec
     logic lane_ok;
 
     next = slot_in[pick];
+    burst = burst_in;
     refresh = 1'b0;
     fu_write = 1'b0;
     eval_set = 1'b0;
@@ -170,32 +173,15 @@ module swr_matcher_exec
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
-          if (!command.retry) begin
-            if (word.xv) begin
-              bump.protocol = 1'b1;
-            end
-            word.xv = 1'b1;
-            word.xslot = command.slot;
-            if (command.burst) begin
-              word.bv = 1'b1;
-              word.bslot = command.slot;
-            end
-          end else if (x_ok && current.xstate == XS_RETRY) begin
-            next.xstate = XS_WAIT;
-            next.token = command.token;
-            next.retries_left = command.retries_left;
-            next.retries = current.retries + 1'b1;
-            next.txd_seen = 1'b0;
-            next.rx_seen = 1'b0;
-            next.tx.joined = 1'b0;
-            next.rx.joined = 1'b0;
-            refresh = 1'b1;
-            next.expired = 1'b0;
-            if (current.request) begin
-              next.b_token = command.token;
-            end
-          end else begin
+          if (word.xv) begin
             bump.protocol = 1'b1;
+          end
+          word.xv = 1'b1;
+          word.xslot = command.slot;
+          if (command.burst) begin
+            word.bv = 1'b1;
+            word.bslot = command.slot;
+            word.bidx = command.bidx;
           end
         end
 
@@ -210,7 +196,7 @@ module swr_matcher_exec
                 if (current.request) begin
                   next.xstate = XS_FREE;
                   next.request = 1'b0;
-                  next.b_live = 1'b1;
+                  burst.live = 1'b1;
                   word.xv = 1'b0;
                   eval_set = 1'b1;
                 end else begin
@@ -226,12 +212,10 @@ module swr_matcher_exec
                 if (current.retries_left != '0) begin
                   next.xstate   = XS_RETRY;
                   next.out_pend = 1'b1;
-                  next.out_kind = OUT_RETRY;
-                  next.out_fu   = 1'b0;
                 end else begin
                   end_slot(XST_FAILED, !current.request);
                   if (current.request) begin
-                    next.b_closed = 1'b1;
+                    burst.closed = 1'b1;
                   end
                   word.xv   = 1'b0;
                   word.last = current.token;
@@ -257,16 +241,16 @@ module swr_matcher_exec
                 drop_reference(pick);
                 word.last = current.token;
               end
-            end else if (b_ok && command.status == TXS_SENT && current.b_live &&
-                         !current.b_closed &&
-                         (current.b_count == '0 ||
+            end else if (b_ok && command.status == TXS_SENT && burst_in.live &&
+                         !burst_in.closed &&
+                         (burst_in.count == '0 ||
                           classify(
-                    command.token, current.b_newest
+                    command.token, burst_in.newest
                 ) == TC_NEWER)) begin
               // Keep an acknowledgment that overtook its frame until the frame opens
-              next.b_ack_valid = 1'b1;
-              next.b_ack_token = command.token;
-              next.b_ack_tag   = command.tag;
+              burst.ack_valid = 1'b1;
+              burst.ack_token = command.token;
+              burst.ack_tag   = command.tag;
             end else begin
               count_class(command.token, word.last);
             end
@@ -310,19 +294,12 @@ module swr_matcher_exec
               stall = 1'b1;
               next_phase = STEP_DROP;
             end
-          end else if (command.event_kind == RXK_FRAME && phase == STEP_BURST) begin
-            // Count the frame in the burst after its lane opened
-            next.b_ack_valid = 1'b0;
-            next.b_count = current.b_count + 1'b1;
-            next.b_newest = command.token;
           end else if (command.event_kind == RXK_FRAME) begin
             // Then the frame opens an exchange
-            accept = b_ok && slot_q[primary].b_live && !slot_q[primary].b_closed &&
-                slot_q[primary].b_count < slot_q[primary].b_limit;
+            accept = b_ok && burst_in.live && !burst_in.closed && burst_in.count < burst_in.limit;
             if (!accept) begin
               bump.no_burst = 1'b1;
-            end else if ((slot_q[primary].b_count != '0 &&
-                          command.token == slot_q[primary].b_newest) ||
+            end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
                          (word.rv0 && slot_q[word.rslot0].token == command.token) ||
                          (word.rv1 && slot_q[word.rslot1].token == command.token)) begin
               bump.duplicate = 1'b1;
@@ -335,15 +312,15 @@ module swr_matcher_exec
               next_phase = STEP_OPEN;
             end else begin
               lane_ok = current.xstate == XS_FREE;
-              stall = 1'b1;
-              next_phase = STEP_OPEN;
-              if (lane_ok) begin
+              if (!lane_ok) begin
+                stall = 1'b1;
+                next_phase = STEP_OPEN;
+              end else begin
                 open_lane(command.token, command.tag);
-                if (slot_q[primary].b_ack_valid &&
-                    slot_q[primary].b_ack_token == command.token) begin
+                if (burst_in.ack_valid && burst_in.ack_token == command.token) begin
                   next.txd_seen = 1'b1;
                   next.tx.state = CL_REQ;
-                  next.tx.tag   = slot_q[primary].b_ack_tag;
+                  next.tx.tag   = burst_in.ack_tag;
                 end
                 if (word.rv0) begin
                   word.rv1 = 1'b1;
@@ -352,14 +329,9 @@ module swr_matcher_exec
                   word.rv0 = 1'b1;
                   word.rslot0 = pick;
                 end
-                if (pick == primary) begin
-                  next.b_ack_valid = 1'b0;
-                  next.b_count = current.b_count + 1'b1;
-                  next.b_newest = command.token;
-                  stall = 1'b0;
-                end else begin
-                  next_phase = STEP_BURST;
-                end
+                burst.ack_valid = 1'b0;
+                burst.count = burst_in.count + 1'b1;
+                burst.newest = command.token;
               end
             end
           end
@@ -397,8 +369,8 @@ module swr_matcher_exec
               stall = 1'b0;
               abort_done = 1'b1;
               if (b_ok) begin
-                next.b_closed = 1'b1;
-                next.b_aborted = 1'b1;
+                burst.closed = 1'b1;
+                burst.aborted = 1'b1;
                 eval_set = 1'b1;
               end
               word.xv  = 1'b0;
@@ -411,7 +383,7 @@ module swr_matcher_exec
         CMD_CLOSE: begin
           close_done = 1'b1;
           if (b_ok) begin
-            next.b_closed = 1'b1;
+            burst.closed = 1'b1;
             eval_set = 1'b1;
           end
         end
@@ -446,8 +418,6 @@ module swr_matcher_exec
     next.rx.state = cancel_claim(next.rx.state);
     if (give_outcome && !current.local_done) begin
       next.out_pend = 1'b1;
-      next.out_kind = OUT_NEXT;
-      next.out_fu   = current.role == ROLE_RESPONDER && status == XST_COMPLETE;
     end
   endfunction
 
@@ -455,7 +425,7 @@ module swr_matcher_exec
     if (current.xstate != XS_END && current.xstate != XS_FREE) begin
       end_slot(XST_ABORTED, 1'b0);
       if (current.request) begin
-        next.b_closed = 1'b1;
+        burst.closed = 1'b1;
       end
     end
   endfunction
@@ -511,7 +481,7 @@ module swr_matcher_exec
     if (current.xstate == XS_WAIT && current.expired) begin
       end_slot(XST_TIMEOUT, !current.request);
       if (current.request) begin
-        next.b_closed = 1'b1;
+        burst.closed = 1'b1;
       end
       forget();
     end else if (current.xstate == XS_REPORT && current.expired) begin
@@ -526,18 +496,14 @@ module swr_matcher_exec
         next.xstate = XS_REPORT;
         next.local_done = 1'b1;
         next.out_pend = 1'b1;
-        next.out_kind = OUT_NEXT;
-        next.out_fu = 1'b0;
         refresh = 1'b1;
         next.expired = 1'b0;
       end
-    end else if (current.primary && current.b_closed && !current.finish &&
+    end else if (current.primary && burst_in.closed && !current.finish &&
                  current.xstate == XS_FREE && slot_q[current.partner].xstate == XS_FREE) begin
       next.xstate   = XS_END;
       next.finish   = 1'b1;
-      next.out_pend = !current.b_aborted;
-      next.out_kind = OUT_BURST_END;
-      next.out_fu   = 1'b0;
+      next.out_pend = !burst_in.aborted;
       if (word.bv && word.bslot == command.slot) begin
         word.bv = 1'b0;
       end

@@ -5,7 +5,7 @@ package swr_matcher_pkg;
   import swr_pkg::*;
 
   localparam int unsigned TIMER_W = 24;
-  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned SEQ_W = 5;
   localparam int unsigned COUNT_W = 6;
 
   // Exchange state of a slot
@@ -46,8 +46,14 @@ package swr_matcher_pkg;
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned SHIFT_W = 5;
 
+  // Bursts, at most one for every two slots
+  localparam int unsigned BURSTS = XCHG_SLOTS / 2;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  typedef logic [BURST_W-1:0] burst_t;
+
   // Per-session table word, xv in bit 0
   typedef struct packed {
+    burst_t bidx;
     token_t last;
     slot_t  bslot;
     logic   bv;
@@ -64,9 +70,11 @@ package swr_matcher_pkg;
   typedef struct packed {
     // Allocation
     logic busy;
+    logic opening;
     logic primary;
     logic member;
     slot_t partner;
+    burst_t burst;
     // Exchange
     xstate_e xstate;
     logic request;
@@ -87,28 +95,29 @@ package swr_matcher_pkg;
     logic expired;
     epoch_t epoch;
     logic step;
-    chain_t chain;
     // Delivery
     logic rec_pend;
     logic acc_pend;
     logic avg_pend;
     logic out_pend;
-    outcome_e out_kind;
-    logic out_fu;
     logic finish;
-    // Burst, kept in the primary
-    logic b_live;
-    logic b_closed;
-    logic b_aborted;
-    logic [COUNT_W-1:0] b_count;
-    logic [COUNT_W-1:0] b_limit;
-    logic [2:0] b_avg;
-    token_t b_token;
-    token_t b_newest;
-    logic b_ack_valid;
-    token_t b_ack_token;
-    tag_t b_ack_tag;
   } mslot_t;
+
+  // Burst state, indexed from the table word and the burst's slots
+  typedef struct packed {
+    logic used;
+    logic live;
+    logic closed;
+    logic aborted;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] limit;
+    logic [2:0] avg;
+    token_t token;
+    token_t newest;
+    logic ack_valid;
+    token_t ack_token;
+    tag_t ack_tag;
+  } mburst_t;
 
   // Pipeline commands
   typedef enum logic [2:0] {
@@ -124,10 +133,9 @@ package swr_matcher_pkg;
     cmd_kind_e kind;
     session_t session;
     slot_t slot;
-    logic retry;
     logic burst;
+    burst_t bidx;
     token_t token;
-    logic [3:0] retries_left;
     tag_t tag;
     logic [1:0] event_kind;
     tx_status_e status;
@@ -165,6 +173,21 @@ package swr_matcher_pkg;
   // Functions below read a few fields of a whole slot
   /* verilator lint_off UNUSEDSIGNAL */
 
+  // Outcome kind of a slot that has one to give
+  function automatic outcome_e outcome_of(mslot_t slot);
+    if (slot.finish) begin
+      return OUT_BURST_END;
+    end else if (slot.xstate == XS_RETRY) begin
+      return OUT_RETRY;
+    end
+    return OUT_NEXT;
+  endfunction
+
+  // Whether the outcome carries the follow-up stamps
+  function automatic logic outcome_stamps(mslot_t slot);
+    return slot.role == ROLE_RESPONDER && slot.xstate == XS_END && slot.status == XST_COMPLETE;
+  endfunction
+
   // Whether an ended slot goes to the averaging unit
   function automatic logic needs_avg(mslot_t slot);
     return slot.role == ROLE_INITIATOR && !slot.request && !slot.finish;
@@ -195,7 +218,7 @@ package swr_matcher_pkg;
     record.burst_seq = slot.burst_seq;
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(slot.chain);
+      record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);
       record.snr = words[WORD_RX][TS_W+:SNR_W];
       record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end

@@ -359,21 +359,18 @@ class MatcherEnv:
                 self.answers.append((due, slot, tag, info))
 
 
-SLOT_FIELDS = [("busy", 1), ("primary", 1), ("member", 1), ("partner", 4), ("xstate", 3),
-               ("request", 1), ("status", 4), ("session", 8), ("gen", 4), ("role", 1),
-               ("token", 8), ("retries_left", 4), ("retries", 4), ("burst_seq", 16),
-               ("txd_seen", 1), ("rx_seen", 1), ("report_seen", 1), ("local_done", 1),
-               ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1),
+SLOT_FIELDS = [("busy", 1), ("opening", 1), ("primary", 1), ("member", 1), ("partner", 4),
+               ("burst", 3), ("xstate", 3), ("request", 1), ("status", 4), ("session", 8),
+               ("gen", 4), ("role", 1), ("token", 8), ("retries_left", 4), ("retries", 4),
+               ("burst_seq", 16), ("txd_seen", 1), ("rx_seen", 1), ("report_seen", 1),
+               ("local_done", 1), ("tx_state", 2), ("tx_tag", 8), ("tx_joined", 1), ("tx_ok", 1),
                ("rx_state", 2), ("rx_tag", 8), ("rx_joined", 1), ("rx_ok", 1), ("expired", 1),
-               ("epoch", 4), ("step", 1), ("chain", 2),
-               ("rec_pend", 1), ("acc_pend", 1), ("avg_pend", 1), ("out_pend", 1),
-               ("out_kind", 2), ("out_fu", 1), ("finish", 1), ("b_live", 1), ("b_closed", 1),
-               ("b_aborted", 1), ("b_count", 6), ("b_limit", 6), ("b_avg", 3), ("b_token", 8),
-               ("b_newest", 8), ("b_ack_valid", 1), ("b_ack_token", 8), ("b_ack_tag", 8)]
+               ("epoch", 4), ("step", 1), ("rec_pend", 1), ("acc_pend", 1), ("avg_pend", 1),
+               ("out_pend", 1), ("finish", 1)]
 SLOT_W = sum(width for _, width in SLOT_FIELDS)
-SHOWN = ["busy", "primary", "member", "partner", "xstate", "session", "token", "tx_state",
-         "rx_state", "tx_joined", "rx_joined", "report_seen", "rec_pend", "acc_pend", "avg_pend",
-         "out_pend", "finish", "b_live", "b_closed", "b_count", "b_limit", "expired"]
+SHOWN = ["busy", "primary", "member", "partner", "burst", "xstate", "session", "token",
+         "tx_state", "rx_state", "tx_joined", "rx_joined", "report_seen", "rec_pend", "acc_pend",
+         "avg_pend", "out_pend", "finish", "expired"]
 
 
 def dump_slots(dut):
