@@ -11,6 +11,7 @@ type
   xstate_t: enum { XS_FREE, XS_WAIT, XS_REPORT, XS_END };
   status_t: enum { ST_COMPLETE, ST_NO_REPORT };
   cmdk_t: enum { C_OPEN, C_CLOSE, C_EVAL, C_FRAME, C_REPORT, C_REQ_ACK, C_ACK };
+  step_t: enum { P_FOLLOW, P_DROP, P_OPEN };
 
   word_t: record
     xv: boolean;
@@ -63,7 +64,7 @@ var
   r1cmd: cmd_t;
   r1word: word_t;
   r2v: boolean;
-  r2phase: boolean;
+  r2step: step_t;
   r2cmd: cmd_t;
   r2word: word_t;
   reqv: boolean;
@@ -75,6 +76,10 @@ var
   xferavg: boolean;
   outv: boolean;
   outslot: slot_t;
+  fu_busy: boolean;     -- follow-up stamps held from issue until written
+  fu_state: 0..2;       -- follow-up words still to write
+  rsp_second: boolean;  -- an RX answer has written its first word
+  wrote: boolean;       -- the data words were written a cycle ago
 
   -- Inputs
   open_in: boolean;
@@ -173,6 +178,11 @@ var
   rets: slot_t;
   close_done: boolean;
   w_written: word_t;
+  next_step: step_t;
+  rx_blocked: boolean;
+  rxfirst: boolean;
+  p_fu_state: 0..2;
+  p_wrote: boolean;
 begin
   p_sl := sl;
   p_reqv := reqv;
@@ -186,7 +196,11 @@ begin
   if outv then p_outslot := outslot; endif;
   close_done := false;
   stall := false;
+  next_step := P_FOLLOW;
   undefine w_written;
+  p_fu_state := fu_state;
+  p_wrote := wrote;
+  wrote := false;
 
   -- Stage 0 choice
   can_issue := !r2v;
@@ -198,8 +212,10 @@ begin
   take_open := can_issue & oqv;
   take_close := can_issue & !oqv & !open_in & close_in & !close_busy;
   take_eval := can_issue & !oqv & !(close_in & !close_busy) & anyev;
-  take_rx := can_issue & !oqv & !(close_in & !close_busy) & !anyev & rx_in.v;
-  take_txd := can_issue & !oqv & !(close_in & !close_busy) & !anyev & !rx_in.v & txd_in.v;
+  rx_blocked := rx_in.v & fu_busy & rx_in.fu != 0;
+  take_rx := can_issue & !oqv & !(close_in & !close_busy) & !anyev & rx_in.v & !rx_blocked;
+  take_txd := can_issue & !oqv & !(close_in & !close_busy) & !anyev & (!rx_in.v | rx_blocked) &
+    txd_in.v;
   issue := take_open | take_close | take_eval | take_rx | take_txd;
   undefine c;
   if take_open then
@@ -244,14 +260,25 @@ begin
     endif;
   endif;
 
-  -- Join answer
-  if rsp_in.v then
+  -- Join answer, held while follow-up words are written, and an RX answer that joins
+  -- held one cycle to write its second word
+  rxfirst := false;
+  if rsp_in.v & p_fu_state = 0 then
+    k := rsp_in.slot;
+    rxfirst := !rsp_in.tx & p_sl[k].rxc = CL_OUT & p_sl[k].xs != XS_END & !rsp_second;
+  endif;
+  if rxfirst then
+    rsp_second := true;
+    wrote := true;
+  elsif rsp_in.v & p_fu_state = 0 then
+    rsp_second := false;
     k := rsp_in.slot;
     locked := (p_reqv & p_reqslot = k & p_reqtx = rsp_in.tx) | (pickv & picks = k & pickt = rsp_in.tx);
     if rsp_in.tx & (p_sl[k].txc = CL_OUT | p_sl[k].txc = CL_CANCEL) then
       if p_sl[k].txc = CL_OUT | !locked then sl[k].txc := CL_NONE; endif;
       if p_sl[k].txc = CL_OUT & p_sl[k].xs != XS_END then
         assert rsp_in.fid = p_sl[k].fid "t3 of another exchange";
+        wrote := true;
         sl[k].txj := true;
         sl[k].ev := true;
       endif;
@@ -259,6 +286,7 @@ begin
       if p_sl[k].rxc = CL_OUT | !locked then sl[k].rxc := CL_NONE; endif;
       if p_sl[k].rxc = CL_OUT & p_sl[k].xs != XS_END then
         assert rsp_in.fid = p_sl[k].fid "t2 of another exchange";
+        wrote := true;
         sl[k].rxj := true;
         sl[k].ev := true;
       endif;
@@ -378,8 +406,8 @@ begin
         w.bv := false;
       endif;
     else
-      -- Follow-up first, once
-      if sc.fu != 0 & !r2phase then
+      if sc.fu != 0 & r2step = P_FOLLOW then
+        -- Follow-up first, once, and a frame takes its next step in the next cycle
         hit := false;
         if w.rv0 & (p_sl[w.rslot0].xs = XS_WAIT | p_sl[w.rslot0].xs = XS_REPORT) &
            p_sl[w.rslot0].fid = sc.fu & !p_sl[w.rslot0].report then
@@ -390,17 +418,23 @@ begin
         endif;
         if hit then
           sl[lane].report := true;
+          fu_state := 1;
           if p_sl[lane].xs = XS_REPORT then
             sl[lane].xs := XS_END;
             sl[lane].status := ST_COMPLETE;
             sl[lane].rec_pend := true;
             drop_ref(w, lane);
           endif;
+        else
+          fu_busy := false;
         endif;
-      endif;
-      -- Then the frame opens an exchange
-      if sc.kind = C_FRAME & w.bv & live & !closed & count < NFRAMES then
-        if w.rv0 & w.rv1 then
+        if sc.kind = C_FRAME then
+          stall := true;
+          next_step := P_DROP;
+        endif;
+      elsif sc.kind = C_FRAME & w.bv & live & !closed & count < NFRAMES then
+        if w.rv0 & w.rv1 & r2step != P_OPEN then
+          -- The older open exchange ends in a step of its own
           k := w.rslot0;
           sl[k].xs := XS_END;
           sl[k].status := ST_NO_REPORT;
@@ -409,42 +443,56 @@ begin
           sl[k].rxc := cancel_claim(sl[k].rxc, pickv & picks = k & !pickt);
           if !p_sl[k].local_done then sl[k].out_pend := true; endif;
           drop_ref(w, k);
-        endif;
-        if w.rv0 & w.rslot0 = 0 then
-          lane := 1;
-        elsif w.rv0 then
-          lane := 0;
-        elsif p_sl[0].xs = XS_FREE then
-          lane := 0;
-        else
-          lane := 1;
-        endif;
-        if p_sl[lane].xs != XS_FREE then
           stall := true;
+          next_step := P_OPEN;
         else
-          sl[lane].xs := XS_WAIT;
-          sl[lane].fid := sc.fid;
-          sl[lane].request := false;
-          sl[lane].txd_seen := false;
-          sl[lane].txc := CL_NONE;
-          sl[lane].rxc := CL_REQ;
-          sl[lane].txj := false;
-          sl[lane].rxj := false;
-          sl[lane].report := false;
-          sl[lane].local_done := false;
-          sl[lane].expired := false;
-          if w.rv0 then
-            w.rv1 := true; w.rslot1 := lane;
+          if w.rv0 & w.rslot0 = 0 then
+            lane := 1;
+          elsif w.rv0 then
+            lane := 0;
+          elsif p_sl[0].xs = XS_FREE then
+            lane := 0;
           else
-            w.rv0 := true; w.rslot0 := lane;
+            lane := 1;
           endif;
-          count := count + 1;
-          newest := sc.fid;
+          if p_sl[lane].xs != XS_FREE then
+            stall := true;
+            next_step := P_OPEN;
+          else
+            sl[lane].xs := XS_WAIT;
+            sl[lane].fid := sc.fid;
+            sl[lane].request := false;
+            sl[lane].txd_seen := false;
+            sl[lane].txc := CL_NONE;
+            sl[lane].rxc := CL_REQ;
+            sl[lane].txj := false;
+            sl[lane].rxj := false;
+            sl[lane].report := false;
+            sl[lane].local_done := false;
+            sl[lane].expired := false;
+            if w.rv0 then
+              w.rv1 := true; w.rslot1 := lane;
+            else
+              w.rv0 := true; w.rslot0 := lane;
+            endif;
+            count := count + 1;
+            newest := sc.fid;
+          endif;
         endif;
       endif;
     endswitch;
     tbl := w;
     w_written := w;
+  endif;
+
+  -- Write the follow-up words, one a cycle
+  if p_fu_state = 1 then
+    fu_state := 2;
+    wrote := true;
+  elsif p_fu_state = 2 then
+    fu_state := 0;
+    fu_busy := false;
+    wrote := true;
   endif;
 
   -- Retire one finished slot
@@ -469,8 +517,8 @@ begin
     endif;
   endif;
 
-  -- Lock the next transfers
-  if !p_xferv then
+  -- Lock the next transfers, never while the data words are being written
+  if !p_xferv & p_fu_state = 0 & !p_wrote then
     for i: slot_t do
       if !xferv & p_sl[i].avg_pend then
         xferv := true; xferslot := i; xferavg := true;
@@ -518,12 +566,12 @@ begin
     if BYPASS & r2v then w1 := w_written; endif;
   endif;
   if r2v & stall then
-    r2phase := true;
+    r2step := next_step;
     r2word := w_written;
     if r1v then r1word := w1; r1fresh := false; endif;
   else
     r2v := r1v;
-    r2phase := false;
+    r2step := P_FOLLOW;
     if r1v then r2cmd := r1cmd; r2word := w1; else undefine r2cmd; undefine r2word; endif;
     r1v := issue;
     r1fresh := issue;
@@ -532,6 +580,7 @@ begin
   endif;
 
   -- Inputs taken
+  if take_rx & rx_in.fu != 0 then fu_busy := true; endif;
   if take_rx then
     rx_in.v := false; undefine rx_in.kind; undefine rx_in.fid; undefine rx_in.fu;
   endif;
@@ -704,7 +753,8 @@ begin
   busy := false; live := false; closed := false; count := 0; undefine newest;
   oqv := false;
   r1v := false; r1fresh := false; undefine r1cmd; undefine r1word;
-  r2v := false; r2phase := false; undefine r2cmd; undefine r2word;
+  r2v := false; r2step := P_FOLLOW; undefine r2cmd; undefine r2word;
+  fu_busy := false; fu_state := 0; rsp_second := false; wrote := false;
   reqv := false; undefine reqslot; undefine reqtx; undefine reqcancel;
   xferv := false; undefine xferslot; undefine xferavg;
   outv := false; undefine outslot;

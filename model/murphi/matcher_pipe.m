@@ -5,7 +5,7 @@ const
   NSLOT: 3;            -- exchange slots
   NTOK: 4;             -- 2-bit tokens, 0 never issued
   NEXCH: 2;            -- exchanges per session, later ones acknowledged at once
-  QDEPTH: 3;           -- open queue, one entry per slot
+  ABORT_STEPS: 4;      -- stage-2 cycles of an abort: exchange, two lanes, burst
 
   -- Rules of the pipeline under test
   BYPASS: true;        -- stage 2 forwards its word to stage 1
@@ -16,8 +16,7 @@ type
   slot_t: 0..NSLOT-1;
   tok_t: 0..NTOK-1;
   xid_t: 0..NEXCH-1;
-  qn_t: 0..QDEPTH;
-  qi_t: 0..QDEPTH-1;
+  step_t: 0..ABORT_STEPS-1;
   credit_t: 0..NSLOT;
 
   claim_t: enum { CL_NONE, CL_REQ, CL_OUT, CL_CANCEL };
@@ -33,6 +32,7 @@ type
 
   slot_rec_t: record
     busy: boolean;
+    opening: boolean;     -- open waiting for the table
     s: sess_t;
     xid: xid_t;           -- ghost: exchange the slot was opened for
     tok: tok_t;
@@ -66,13 +66,12 @@ type
     tbl: array [sess_t] of word_t;
     rdata: word_t;
     sl: array [slot_t] of slot_rec_t;
-    oq: array [qi_t] of cmd_t;
-    oqn: qn_t;
     r1v: boolean;
     r1fresh: boolean;
     r1cmd: cmd_t;
     r1word: word_t;
     r2v: boolean;
+    r2step: step_t;
     r2cmd: cmd_t;
     r2word: word_t;
     favor_rx: boolean;
@@ -83,6 +82,9 @@ type
     reqcancel: boolean;
     recv: boolean;
     recslot: slot_t;
+    recsent: boolean;     -- record taken, stamps kept for the outcome
+    rsp_second: boolean;  -- an RX answer has written its first word
+    wrote: boolean;       -- the data words were written a cycle ago
     outv: boolean;
     outslot: slot_t;
   end;
@@ -165,6 +167,7 @@ procedure free_slot(var r: slot_rec_t);
 begin
   undefine r;
   r.busy := false;
+  r.opening := false;
   r.ev := false;
   r.txc := CL_NONE;
   r.rxc := CL_NONE;
@@ -191,7 +194,6 @@ var
   w1: word_t;
   c: cmd_t;
   sc: cmd_t;
-  oc: cmd_t;
   can_issue: boolean;
   internal: boolean;
   anyev: boolean;
@@ -216,9 +218,18 @@ var
   alloc: slot_t;
   allocv: boolean;
   abort_done: boolean;
+  stall: boolean;
+  openv: boolean;
+  openk: slot_t;
+  rtv: boolean;
+  rtk: slot_t;
+  rxfirst: boolean;
+  stamps: boolean;
 begin
   p := d;
   abort_done := false;
+  stall := false;
+  d.wrote := false;
 
   -- Stage 0 choice, one port for the table
   can_issue := !p.r2v;
@@ -227,18 +238,27 @@ begin
   for i: slot_t do
     if p.sl[i].ev & !anyev then anyev := true; evk := i; endif;
   endfor;
-  take_open := can_issue & p.oqn > 0;
-  internal := p.oqn > 0 | (abort_in.v & !p.abort_busy);
-  take_abort := can_issue & p.oqn = 0 & !open_in.v & abort_in.v & !p.abort_busy;
+  openv := false;
+  openk := 0;
+  for i: slot_t do
+    if p.sl[i].opening & !openv then openv := true; openk := i; endif;
+  endfor;
+  take_open := can_issue & openv;
+  internal := openv | (abort_in.v & !p.abort_busy);
+  take_abort := can_issue & !openv & !open_in.v & abort_in.v & !p.abort_busy;
   take_eval := can_issue & !internal & anyev;
   take_rx := rx_in.v & can_issue & !internal & !anyev & (!txd_in.v | p.favor_rx);
   take_txd := txd_in.v & can_issue & !internal & !anyev & (!rx_in.v | !p.favor_rx);
   issue := take_open | take_abort | take_eval | take_rx | take_txd;
   empty_cmd(c);
   empty_cmd(sc);
-  empty_cmd(oc);
   if take_open then
-    c := p.oq[0];
+    c.kind := C_OPEN;
+    c.s := p.sl[openk].s;
+    c.slot := openk;
+    c.retry := false;
+    c.gx := p.sl[openk].xid;
+    d.sl[openk].opening := false;
   elsif take_abort then
     c.kind := C_ABORT;
     c.s := abort_in.s;
@@ -296,14 +316,25 @@ begin
     d.sl[evk].ev := false;
   endif;
 
-  -- Join answer, always taken
+  -- Join answer; an RX answer that joins is held one cycle to write its second word
+  rxfirst := false;
   if rsp_in.v then
+    k := rsp_in.slot;
+    rxfirst := !rsp_in.tx & p.sl[k].busy & p.sl[k].rxc = CL_OUT & p.sl[k].xs != XS_END &
+      !p.rsp_second;
+  endif;
+  if rxfirst then
+    d.rsp_second := true;
+    d.wrote := true;
+  elsif rsp_in.v then
+    d.rsp_second := false;
     k := rsp_in.slot;
     locked := (p.reqv & p.reqslot = k & p.reqtx = rsp_in.tx) | (pickv & picks = k & pickt = rsp_in.tx);
     if rsp_in.tx & p.sl[k].busy & (p.sl[k].txc = CL_OUT | p.sl[k].txc = CL_CANCEL) then
       if p.sl[k].txc = CL_OUT | !locked then d.sl[k].txc := CL_NONE; endif;
       if p.sl[k].txc = CL_OUT & p.sl[k].xs != XS_END then
         assert rsp_in.gs = p.sl[k].s & rsp_in.gx = p.sl[k].xid "t1 of another exchange";
+        d.wrote := true;
         d.sl[k].txj := true;
         d.sl[k].ev := true;
       endif;
@@ -311,6 +342,7 @@ begin
       if p.sl[k].rxc = CL_OUT | !locked then d.sl[k].rxc := CL_NONE; endif;
       if p.sl[k].rxc = CL_OUT & p.sl[k].xs != XS_END then
         assert rsp_in.gs = p.sl[k].s & rsp_in.gx = p.sl[k].xid "t4 of another exchange";
+        d.wrote := true;
         d.sl[k].rxj := true;
         d.sl[k].ev := true;
       endif;
@@ -323,7 +355,7 @@ begin
   endif;
 
   -- Record and outcome ports, always ready
-  if p.recv then
+  if p.recv & !p.recsent then
     k := p.recslot;
     assert recs[p.sl[k].s][p.sl[k].xid] = 0 "second record for one exchange";
     recs[p.sl[k].s][p.sl[k].xid] := 1;
@@ -357,21 +389,9 @@ begin
     endif;
     switch sc.kind
     case C_OPEN:
-      if !sc.retry then
-        assert !w.xv "second exchange of one session in flight";
-        w.xv := true;
-        w.xslot := sc.slot;
-      else
-        assert xok "retry without its slot";
-        assert p.sl[x].xs = XS_RETRY "retry of a slot not waiting";
-        d.sl[x].xs := XS_WAIT;
-        d.sl[x].tok := sc.tok;
-        d.sl[x].retries := sc.retries;
-        d.sl[x].txd_seen := false;
-        d.sl[x].rx_seen := false;
-        d.sl[x].txj := false;
-        d.sl[x].rxj := false;
-      endif;
+      assert !w.xv "second exchange of one session in flight";
+      w.xv := true;
+      w.xslot := sc.slot;
     case C_TXD:
       if xok & p.sl[x].xs = XS_WAIT & p.sl[x].tok = sc.tok & !p.sl[x].txd_seen then
         assert sc.gx = p.sl[x].xid "TX-done credited to another exchange";
@@ -419,16 +439,24 @@ begin
         endif;
       endif;
     case C_ABORT:
-      abort_done := true;
-      if xok & p.sl[x].xs != XS_END then
-        d.sl[x].xs := XS_END;
-        d.sl[x].status := ST_ABORTED;
-        d.sl[x].rec_pend := true;
-        d.sl[x].txc := cancel_claim(d.sl[x].txc, pickv & picks = x & pickt);
-        d.sl[x].rxc := cancel_claim(d.sl[x].rxc, pickv & picks = x & !pickt);
+      -- One slot a step: the exchange first, then the lanes and the burst, which
+      -- responder sessions do not have
+      if p.r2step = 0 then
+        if xok & p.sl[x].xs != XS_END then
+          d.sl[x].xs := XS_END;
+          d.sl[x].status := ST_ABORTED;
+          d.sl[x].rec_pend := true;
+          d.sl[x].txc := cancel_claim(d.sl[x].txc, pickv & picks = x & pickt);
+          d.sl[x].rxc := cancel_claim(d.sl[x].rxc, pickv & picks = x & !pickt);
+        endif;
+        w.xv := false;
+        undefine w.xslot;
       endif;
-      w.xv := false;
-      undefine w.xslot;
+      if p.r2step = ABORT_STEPS-1 then
+        abort_done := true;
+      else
+        stall := true;
+      endif;
     endswitch;
     d.tbl[sc.s] := w;
   endif;
@@ -449,11 +477,19 @@ begin
     credits := credits + 1;
   endif;
 
-  -- Lock the next record and outcome
+  -- Lock the next record and outcome. The record's data words stay staged until a
+  -- COMPLETE outcome, which carries t1 and t4 from them, has left too.
   if p.recv then
-    d.recv := false;
-    undefine d.recslot;
-  else
+    k := p.recslot;
+    stamps := p.sl[k].out_pend & p.sl[k].xs = XS_END & p.sl[k].status = ST_COMPLETE;
+    if !p.recsent then
+      d.recsent := true;
+    elsif !stamps then
+      d.recv := false;
+      d.recsent := false;
+      undefine d.recslot;
+    endif;
+  elsif !p.wrote then
     for i: slot_t do
       if !d.recv & p.sl[i].busy & p.sl[i].xs = XS_END & p.sl[i].rec_pend then
         d.recv := true;
@@ -467,8 +503,11 @@ begin
   else
     for i: slot_t do
       if !d.outv & p.sl[i].busy & p.sl[i].out_pend then
-        d.outv := true;
-        d.outslot := i;
+        stamps := p.sl[i].xs = XS_END & p.sl[i].status = ST_COMPLETE;
+        if !stamps | (p.recv & p.recslot = i) then
+          d.outv := true;
+          d.outslot := i;
+        endif;
       endif;
     endfor;
   endif;
@@ -488,24 +527,25 @@ begin
     endif;
   endif;
 
-  -- Open pulse: allocate a slot now, queue the table update
-  if take_open then
-    for i: qi_t do
-      if i < QDEPTH-1 then d.oq[i] := p.oq[i+1]; endif;
-    endfor;
-    empty_cmd(d.oq[QDEPTH-1]);
-    d.oqn := p.oqn - 1;
-  endif;
+  -- Open pulse: allocate a slot now and mark it for the table, or re-target the
+  -- session's slot that waits for this retry
   if open_in.v then
     if open_in.retry then
-      oc.kind := C_OPEN;
-      oc.s := open_in.s;
-      oc.slot := 0;
-      oc.retry := true;
-      oc.retries := open_in.retries;
-      oc.tok := open_in.tok;
-      oc.ack := false;
-      oc.gx := open_in.gx;
+      rtv := false;
+      rtk := 0;
+      for i: slot_t do
+        if !rtv & p.sl[i].busy & p.sl[i].s = open_in.s & p.sl[i].xs = XS_RETRY then
+          rtv := true; rtk := i;
+        endif;
+      endfor;
+      assert rtv "retry without its slot";
+      d.sl[rtk].xs := XS_WAIT;
+      d.sl[rtk].tok := open_in.tok;
+      d.sl[rtk].retries := open_in.retries;
+      d.sl[rtk].txd_seen := false;
+      d.sl[rtk].rx_seen := false;
+      d.sl[rtk].txj := false;
+      d.sl[rtk].rxj := false;
     else
       allocv := false;
       alloc := 0;
@@ -514,6 +554,7 @@ begin
       endfor;
       assert allocv "open with no free slot";
       d.sl[alloc].busy := true;
+      d.sl[alloc].opening := true;
       d.sl[alloc].s := open_in.s;
       d.sl[alloc].xid := open_in.gx;
       d.sl[alloc].tok := open_in.tok;
@@ -524,18 +565,7 @@ begin
       d.sl[alloc].txj := false;
       d.sl[alloc].rxj := false;
       d.sl[alloc].out_retry := false;
-      oc.kind := C_OPEN;
-      oc.s := open_in.s;
-      oc.slot := alloc;
-      oc.retry := false;
-      oc.retries := open_in.retries;
-      oc.tok := open_in.tok;
-      oc.ack := false;
-      oc.gx := open_in.gx;
     endif;
-    assert d.oqn < QDEPTH "open queue overflow";
-    d.oq[d.oqn] := oc;
-    d.oqn := d.oqn + 1;
     open_in.v := false;
     undefine open_in.s;
     undefine open_in.tok;
@@ -553,25 +583,35 @@ begin
     endif;
   endif;
 
-  -- Advance the pipeline
-  d.r2v := p.r1v;
-  if p.r1v then
-    d.r2cmd := p.r1cmd;
-    d.r2word := w1;
+  -- Advance the pipeline, or hold stages 1 and 2 while stage 2 takes another step
+  if stall then
+    d.r2step := p.r2step + 1;
+    d.r2word := w;
+    if p.r1v then
+      d.r1word := w1;
+      d.r1fresh := false;
+    endif;
   else
-    empty_cmd(d.r2cmd);
-    undefine d.r2word;
-  endif;
-  d.r1v := issue;
-  d.r1fresh := issue;
-  if issue then
-    d.r1cmd := c;
-    undefine d.r1word;
-    d.rdata := p.tbl[c.s];
-  else
-    empty_cmd(d.r1cmd);
-    undefine d.r1word;
-    undefine d.rdata;
+    d.r2v := p.r1v;
+    d.r2step := 0;
+    if p.r1v then
+      d.r2cmd := p.r1cmd;
+      d.r2word := w1;
+    else
+      empty_cmd(d.r2cmd);
+      undefine d.r2word;
+    endif;
+    d.r1v := issue;
+    d.r1fresh := issue;
+    if issue then
+      d.r1cmd := c;
+      undefine d.r1word;
+      d.rdata := p.tbl[c.s];
+    else
+      empty_cmd(d.r1cmd);
+      undefine d.r1word;
+      undefine d.rdata;
+    endif;
   endif;
 
   -- Inputs taken this cycle
@@ -725,7 +765,7 @@ rule "restart"
   forall s: sess_t do (sch[s].st = SC_STOP | (sch[s].st = SC_IDLE & sch[s].xid = NEXCH)) &
     !mac[s].active endforall &
   forall i: slot_t do !d.sl[i].busy endforall &
-  !d.r1v & !d.r2v & d.oqn = 0 & !open_in.v & !txd_in.v & !rx_in.v & !abort_in.v & !rsp_in.v &
+  !d.r1v & !d.r2v & !open_in.v & !txd_in.v & !rx_in.v & !abort_in.v & !rsp_in.v &
   !d.reqv & !d.recv & !d.outv
 ==>
 begin
@@ -769,15 +809,12 @@ begin
       ft[i][t].claimed := false;
     endfor;
   endfor;
-  for i: qi_t do
-    empty_cmd(d.oq[i]);
-  endfor;
-  d.oqn := 0;
   d.r1v := false;
   d.r1fresh := false;
   empty_cmd(d.r1cmd);
   undefine d.r1word;
   d.r2v := false;
+  d.r2step := 0;
   empty_cmd(d.r2cmd);
   undefine d.r2word;
   d.favor_rx := false;
@@ -788,6 +825,9 @@ begin
   undefine d.reqcancel;
   d.recv := false;
   undefine d.recslot;
+  d.recsent := false;
+  d.rsp_second := false;
+  d.wrote := false;
   d.outv := false;
   undefine d.outslot;
   undefine open_in;

@@ -113,7 +113,9 @@ module swr_matcher
   logic [1:0] s2_next_phase;
   logic s2_write;
   slot_t s2_target;
+  /* verilator lint_off UNUSEDSIGNAL */  // allocation and delivery fields are not written
   mslot_t s2_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_refresh;
   logic s2_eval;
   logic s2_fu;
@@ -680,7 +682,7 @@ module swr_matcher
       burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
     end
     if (s2_write) begin
-      slot_d[s2_target] = s2_slot;
+      write_stage2(s2_target);
     end
     if (take_eval) begin
       eval_d[eval_pick] = 1'b0;
@@ -712,11 +714,23 @@ module swr_matcher
     end
 
     // Allocate the slots of a new open
+    // A free slot has no claim, nothing to deliver and no finish, so only the fields
+    // below are set
     if (open_push) begin
-      slot_d[alloc_first] = '0;
       slot_d[alloc_first].busy = 1'b1;
       slot_d[alloc_first].opening = 1'b1;
       slot_d[alloc_first].xstate = XS_WAIT;
+      slot_d[alloc_first].request = 1'b0;
+      slot_d[alloc_first].primary = 1'b0;
+      slot_d[alloc_first].member = 1'b0;
+      slot_d[alloc_first].retries = '0;
+      slot_d[alloc_first].txd_seen = 1'b0;
+      slot_d[alloc_first].rx_seen = 1'b0;
+      slot_d[alloc_first].report_seen = 1'b0;
+      slot_d[alloc_first].local_done = 1'b0;
+      slot_d[alloc_first].tx.joined = 1'b0;
+      slot_d[alloc_first].rx.joined = 1'b0;
+      slot_d[alloc_first].expired = 1'b0;
       slot_d[alloc_first].session = xchg.open_session;
       slot_d[alloc_first].gen = xchg.open_gen;
       slot_d[alloc_first].role = xchg.open_role;
@@ -729,8 +743,8 @@ module swr_matcher
         slot_d[alloc_first].member = 1'b1;
         slot_d[alloc_first].partner = alloc_second;
         slot_d[alloc_first].burst = alloc_burst;
-        slot_d[alloc_second] = '0;
         slot_d[alloc_second].busy = 1'b1;
+        slot_d[alloc_second].request = 1'b0;
         slot_d[alloc_second].member = 1'b1;
         slot_d[alloc_second].partner = alloc_first;
         slot_d[alloc_second].burst = alloc_burst;
@@ -746,6 +760,28 @@ module swr_matcher
       end
     end
   end
+
+  // Write the fields a stage-2 step can change
+  function automatic void write_stage2(slot_t index);
+    slot_d[index].xstate = s2_slot.xstate;
+    slot_d[index].request = s2_slot.request;
+    slot_d[index].status = s2_slot.status;
+    slot_d[index].gen = s2_slot.gen;
+    slot_d[index].role = s2_slot.role;
+    slot_d[index].token = s2_slot.token;
+    slot_d[index].retries = s2_slot.retries;
+    slot_d[index].burst_seq = s2_slot.burst_seq;
+    slot_d[index].txd_seen = s2_slot.txd_seen;
+    slot_d[index].rx_seen = s2_slot.rx_seen;
+    slot_d[index].report_seen = s2_slot.report_seen;
+    slot_d[index].local_done = s2_slot.local_done;
+    slot_d[index].tx = s2_slot.tx;
+    slot_d[index].rx = s2_slot.rx;
+    slot_d[index].expired = s2_slot.expired;
+    slot_d[index].rec_pend = s2_slot.rec_pend;
+    slot_d[index].out_pend = s2_slot.out_pend;
+    slot_d[index].finish = s2_slot.finish;
+  endfunction
 
   // Free a slot, leaving its other fields for the next open to set
   function automatic void release_slot(slot_t index);

@@ -108,7 +108,8 @@ module swr_matcher_emit
   logic [ACC_W-1:0] acc_head;
   logic [SEQ_W-1:0] acc_distance;
   logic unaccepted_full;
-  logic cand_valid;
+  logic [XCHG_SLOTS-1:0] cand_tx_hot;
+  logic [XCHG_SLOTS-1:0] cand_rx_hot;
 
   function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
     slot_t index;
@@ -294,23 +295,23 @@ module swr_matcher_emit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid <= 1'b0;
-      cand_slot  <= '0;
-      cand_tx    <= 1'b0;
+      cand_tx_hot <= '0;
+      cand_rx_hot <= '0;
+      cand_slot   <= '0;
+      cand_tx     <= 1'b0;
     end else begin
-      cand_valid <= tx_open[open_first] || rx_open[open_first];
+      cand_tx_hot <= '0;
+      cand_rx_hot <= '0;
+      cand_tx_hot[open_first] <= tx_open[open_first];
+      cand_rx_hot[open_first] <= !tx_open[open_first] && rx_open[open_first];
       cand_slot <= open_first;
       cand_tx <= tx_open[open_first];
     end
   end
 
   // Take the choice while its claim still waits
-  always_comb begin
-    picked_tx = '0;
-    picked_rx = '0;
-    picked_tx[cand_slot] = cand_valid && !req_lock && cand_tx && tx_want[cand_slot];
-    picked_rx[cand_slot] = cand_valid && !req_lock && !cand_tx && rx_want[cand_slot];
-  end
+  assign picked_tx  = (req_lock ? '0 : cand_tx_hot) & tx_want;
+  assign picked_rx  = (req_lock ? '0 : cand_rx_hot) & rx_want;
   assign pick_valid = |(picked_tx | picked_rx);
 
   always_ff @(posedge clk) begin
