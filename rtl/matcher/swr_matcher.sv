@@ -113,6 +113,9 @@ module swr_matcher
   logic [1:0] s2_next_phase;
   logic s2_write;
   slot_t s2_target;
+  claim_op_t s2_tx_op;
+  claim_op_t s2_rx_op;
+  logic [XCHG_SLOTS-1:0] s2_target_hot;
   /* verilator lint_off UNUSEDSIGNAL */  // allocation and delivery fields are not written
   mslot_t s2_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -658,7 +661,11 @@ module swr_matcher
       .burst_out (s2_burst),
       .write     (s2_write),
       .target    (s2_target),
+      .target_hot(s2_target_hot),
       .slot_out  (s2_slot),
+      .tx_op     (s2_tx_op),
+      .rx_op     (s2_rx_op),
+
       .refresh   (s2_refresh),
       .eval_set  (s2_eval),
       .fu_write  (s2_fu),
@@ -681,16 +688,16 @@ module swr_matcher
     if (xchg.open_valid && xchg.open_retry && retry_found && slot_q[retry_slot].request) begin
       burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
     end
-    if (s2_write) begin
-      write_stage2(s2_target);
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (s2_write && s2_target_hot[i]) begin
+        write_stage2(SLOT_W'(i));
+      end
     end
     if (take_eval) begin
       eval_d[eval_pick] = 1'b0;
     end
     eval_d = eval_d | eval_pre;
-    if (s2_eval) begin
-      eval_d[s2_target] = 1'b1;
-    end
+    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
 
     // Retire one finished slot
     for (int i = 0; i < XCHG_SLOTS; i++) begin
@@ -761,6 +768,17 @@ module swr_matcher
     end
   end
 
+  // Apply a claim change to the slot's own state, which keeps the choice of the slot
+  // off this path
+  function automatic claim_e claim_after(claim_op_t op, claim_e own);
+    case (op)
+      CLAIM_ASK:    return CL_REQ;
+      CLAIM_CANCEL: return cancel_claim(own);
+      CLAIM_CLEAR:  return CL_NONE;
+      default:      return own;
+    endcase
+  endfunction
+
   // Write the fields a stage-2 step can change
   function automatic void write_stage2(slot_t index);
     slot_d[index].xstate = s2_slot.xstate;
@@ -777,6 +795,8 @@ module swr_matcher
     slot_d[index].local_done = s2_slot.local_done;
     slot_d[index].tx = s2_slot.tx;
     slot_d[index].rx = s2_slot.rx;
+    slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
+    slot_d[index].rx.state = claim_after(s2_rx_op, slot_pre[index].rx.state);
     slot_d[index].expired = s2_slot.expired;
     slot_d[index].rec_pend = s2_slot.rec_pend;
     slot_d[index].out_pend = s2_slot.out_pend;
@@ -806,9 +826,7 @@ module swr_matcher
   always_comb begin
     refresh = '0;
     refresh_stamp = xchg_tick;
-    if (s2_refresh) begin
-      refresh[s2_target] = 1'b1;
-    end
+    refresh = {XCHG_SLOTS{s2_refresh}} & s2_target_hot;
     // Only a slot check stamps a slot into the report state
     if (r2_cmd.kind == CMD_EVAL) begin
       refresh_stamp = report_tick;

@@ -17,7 +17,11 @@ module swr_matcher_exec
     output mburst_t burst_out,
     output logic write,
     output slot_t target,
+    output logic [XCHG_SLOTS-1:0] target_hot,
     output mslot_t slot_out,
+    output claim_op_t tx_op,
+    output claim_op_t rx_op,
+
     output logic refresh,
     output logic eval_set,
     output logic fu_write,
@@ -48,7 +52,9 @@ module swr_matcher_exec
   logic r1_ok;
   logic b_ok;
   slot_t pick;
+  logic [XCHG_SLOTS-1:0] pick_hot;
   logic pick_write;
+  mslot_t chosen;
   /* verilator lint_off UNUSEDSIGNAL */  // only the decision fields are read
   mslot_t current;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,33 +77,47 @@ module swr_matcher_exec
   assign burst_out = burst;
 
   // Choose the one slot this step may write
+  // The choice is kept one-hot as well, from decoded table fields, so that the late hit
+  // and lane decisions only steer the slot multiplexers and not their address decode.
+  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
+    logic [XCHG_SLOTS-1:0] vector;
+    vector = '0;
+    vector[index] = 1'b1;
+    return vector;
+  endfunction
+
   always_comb begin
     logic hit0;
+    logic hit1;
+    logic keep_owner;
+    slot_t partner;
     pick = x;
+    pick_hot = hot(x);
     pick_write = 1'b0;
     hit0 = 1'b0;
+    hit1 = 1'b0;
+    keep_owner = 1'b0;
+    partner = slot_q[primary].partner;
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
           pick = command.slot;
+          pick_hot = hot(command.slot);
         end
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
-            pick = x;
             pick_write = 1'b1;
           end else begin
             hit0 = r0_ok && slot_q[r0].xstate == XS_WAIT && slot_q[r0].token == command.token &&
                 !slot_q[r0].txd_seen;
-            pick = hit0 ? r0 : r1;
-            if (!hit0 && !(r1_ok && slot_q[r1].xstate == XS_WAIT &&
-                           slot_q[r1].token == command.token && !slot_q[r1].txd_seen)) begin
-              pick = primary;
-            end
+            hit1 = r1_ok && slot_q[r1].xstate == XS_WAIT && slot_q[r1].token == command.token &&
+                !slot_q[r1].txd_seen;
+            pick = hit0 ? r0 : hit1 ? r1 : primary;
+            pick_hot = hit0 ? hot(r0) : hit1 ? hot(r1) : hot(primary);
             pick_write = HAS_INITIATOR;
           end
         end
         CMD_RX: begin
-          pick = x;
           pick_write = 1'b1;
           if (command.event_kind != RXK_RESPONSE) begin
             pick_write = HAS_INITIATOR;
@@ -105,28 +125,47 @@ module swr_matcher_exec
               hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
                   slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
               pick = hit0 ? r0 : r1;
+              pick_hot = hit0 ? hot(r0) : hot(r1);
             end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
               pick = r0;
+              pick_hot = hot(r0);
             end else begin
-              pick = lane_of(entry.rv0, entry.rslot0, primary);
+              // Lane a new exchange takes: the one no open exchange uses
+              keep_owner = entry.rv0 ? r0 != primary : slot_q[primary].xstate == XS_FREE;
+              pick = keep_owner ? primary : partner;
+              pick_hot = keep_owner ? hot(primary) : hot(partner);
             end
           end
         end
         CMD_EVAL: begin
           pick = command.slot;
+          pick_hot = hot(command.slot);
           pick_write = 1'b1;
         end
         CMD_ABORT: begin
           case (phase)
-            STEP_EXCHANGE: pick = x;
-            STEP_LANE0: pick = r0;
-            STEP_LANE1: pick = r1;
-            default: pick = primary;
+            STEP_EXCHANGE: begin
+              pick = x;
+              pick_hot = hot(x);
+            end
+            STEP_LANE0: begin
+              pick = r0;
+              pick_hot = hot(r0);
+            end
+            STEP_LANE1: begin
+              pick = r1;
+              pick_hot = hot(r1);
+            end
+            default: begin
+              pick = primary;
+              pick_hot = hot(primary);
+            end
           endcase
           pick_write = 1'b1;
         end
         CMD_CLOSE: begin
           pick = primary;
+          pick_hot = hot(primary);
           pick_write = 1'b1;
         end
         default: begin
@@ -135,17 +174,19 @@ module swr_matcher_exec
     end
   end
 
-  // Lane a new exchange takes: the one no open exchange uses
-  function automatic slot_t lane_of(logic older_valid, slot_t older, slot_t owner);
-    logic primary_free;
-    primary_free = slot_q[owner].xstate == XS_FREE;
-    if (older_valid ? older != owner : primary_free) begin
-      return owner;
+  // Read the chosen slot through its one-hot choice
+  always_comb begin
+    current = '0;
+    chosen = '0;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (pick_hot[i]) begin
+        current = current | slot_q[i];
+        chosen = chosen | slot_in[i];
+      end
     end
-    return slot_q[owner].partner;
-  endfunction
+  end
 
-  assign current = slot_q[pick];
+
 
   // Decide one command against the registered slots
   always_comb begin
@@ -154,8 +195,10 @@ module swr_matcher_exec
     logic accept;
     logic lane_ok;
 
-    next = slot_in[pick];
+    next = chosen;
     burst = burst_in;
+    tx_op = CLAIM_KEEP;
+    rx_op = CLAIM_KEEP;
     refresh = 1'b0;
     fu_write = 1'b0;
     eval_set = 1'b0;
@@ -202,6 +245,7 @@ module swr_matcher_exec
                 end else begin
                   next.tx.state = CL_REQ;
                   next.tx.tag   = command.tag;
+                  tx_op = CLAIM_ASK;
                 end
               end else if (command.status == TXS_SENT) begin
                 bump.protocol = 1'b1;
@@ -209,6 +253,7 @@ module swr_matcher_exec
                 next.rx_seen   = 1'b0;
                 next.rx.joined = 1'b0;
                 next.rx.state  = cancel_claim(next.rx.state);
+                rx_op = CLAIM_CANCEL;
                 if (current.retries_left != '0) begin
                   next.xstate   = XS_RETRY;
                   next.out_pend = 1'b1;
@@ -236,6 +281,7 @@ module swr_matcher_exec
                 next.txd_seen = 1'b1;
                 next.tx.state = CL_REQ;
                 next.tx.tag   = command.tag;
+                tx_op = CLAIM_ASK;
               end else begin
                 end_slot(XST_FAILED, 1'b1);
                 drop_reference(pick);
@@ -266,6 +312,7 @@ module swr_matcher_exec
               next.rx_seen = 1'b1;
               next.rx.state = CL_REQ;
               next.rx.tag = command.tag;
+              rx_op = CLAIM_ASK;
               refresh = 1'b1;
               next.expired = 1'b0;
             end else begin
@@ -317,10 +364,13 @@ module swr_matcher_exec
                 next_phase = STEP_OPEN;
               end else begin
                 open_lane(command.token, command.tag);
+                tx_op = CLAIM_CLEAR;
+                rx_op = CLAIM_ASK;
                 if (burst_in.ack_valid && burst_in.ack_token == command.token) begin
                   next.txd_seen = 1'b1;
                   next.tx.state = CL_REQ;
                   next.tx.tag   = burst_in.ack_tag;
+                  tx_op = CLAIM_ASK;
                 end
                 if (word.rv0) begin
                   word.rv1 = 1'b1;
@@ -397,17 +447,8 @@ module swr_matcher_exec
 
   assign write = pick_write;
   assign target = pick;
+  assign target_hot = pick_hot;
   assign slot_out = next;
-
-  // Void a claim that must go
-  // A claim picked this cycle already reads CL_OUT here, so it becomes a cancel.
-  function automatic claim_e cancel_claim(claim_e state);
-    case (state)
-      CL_REQ:  return CL_NONE;
-      CL_OUT:  return CL_CANCEL;
-      default: return state;
-    endcase
-  endfunction
 
   // Move the target slot to the end state
   function automatic void end_slot(xchg_status_e status, logic give_outcome);
@@ -416,6 +457,8 @@ module swr_matcher_exec
     next.rec_pend = 1'b1;
     next.tx.state = cancel_claim(next.tx.state);
     next.rx.state = cancel_claim(next.rx.state);
+    tx_op = CLAIM_CANCEL;
+    rx_op = CLAIM_CANCEL;
     if (give_outcome && !current.local_done) begin
       next.out_pend = 1'b1;
     end

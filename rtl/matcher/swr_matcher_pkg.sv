@@ -25,6 +25,24 @@ package swr_matcher_pkg;
     CL_CANCEL = 2'd3
   } claim_e;
 
+  // How a stage-2 step changes a claim
+  typedef enum logic [1:0] {
+    CLAIM_KEEP   = 2'd0,
+    CLAIM_ASK    = 2'd1,
+    CLAIM_CANCEL = 2'd2,
+    CLAIM_CLEAR  = 2'd3
+  } claim_op_t;
+
+  // Void a claim that must go
+  // A claim picked this cycle already reads CL_OUT, so it becomes a cancel.
+  function automatic claim_e cancel_claim(claim_e state);
+    case (state)
+      CL_REQ:  return CL_NONE;
+      CL_OUT:  return CL_CANCEL;
+      default: return state;
+    endcase
+  endfunction
+
   typedef struct packed {
     claim_e state;
     tag_t   tag;
