@@ -94,3 +94,9 @@ The matcher joins the MAC's TX-done and RX events with the frame table's
 departure and arrival times, in either order, and ends every exchange with
 exactly one record. Records go to the host in the order the host accepts
 them, and a burst summary follows every exchange record of its burst.
+
+The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
+register file, four words a slot. The slots' control state (1,648 bits)
+stays in flops, because the record, outcome, claim-request and retirement
+ports each choose among all 16 slots in every cycle, and a retry open finds
+its slot by comparing every slot at once.

@@ -4,9 +4,11 @@ MAC event matcher
 The matcher (``swr_matcher``) pairs the scheduler's opens with the MAC's
 TX-done and RX events, claims the frames those events name in the time
 base's frame table, and turns every exchange into exactly one 256-bit
-record. It holds 16 exchange slots in flops and a per-session table in a
-one-port RAM. Each table entry names the slots its session uses, so every
-event is matched by a direct index and a compare of at most three tokens.
+record. It keeps the control state of 16 exchange slots in flops, their
+stamps and exchange data in a 64x64 register file, the state of up to eight
+initiator bursts in a small table, and a per-session table in a one-port
+RAM. Each table entry names the slots its session uses, so every event is
+matched by a direct index and a compare of at most three tokens.
 
 Ports
 ^^^^^
@@ -91,7 +93,9 @@ A responder exchange takes one slot. An initiator burst takes two slots,
 a primary and a secondary, for its whole life. The primary holds the burst
 (live, closed, exchange count and limit, averaging slot) and first carries
 the burst request. Both slots then serve as the burst's two exchange lanes.
-Each slot has one of five states.
+The burst's own state sits in a burst table of eight entries, one for every
+two slots, which the table word and both slots name. Each slot has one of
+five states.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -109,7 +113,7 @@ Each slot has one of five states.
    * - end
      - status decided, record and outcome not yet delivered
 
-The session table has one 28-bit word per session.
+The session table has one 31-bit word per session.
 
 .. list-table:: Session table word
    :header-rows: 1
@@ -132,21 +136,66 @@ The session table has one 28-bit word per session.
    * - 27:20
      - ``last``
      - token of the last exchange of the session that ended (0 after reset)
+   * - 30:28
+     - ``bidx``
+     - the burst table entry of the live burst
 
 A table reference is removed in the same step that moves its slot to the end
 state, so a table word never names a slot that another session can take.
+
+A slot's control state (allocation, state, session, generation, role, token,
+retry counts, claims, epoch, delivery flags) is kept in flops, because the
+record, outcome, claim and retirement ports choose among all slots at once,
+and so does the compare that finds the slot of a retry. Its stamps and
+exchange data are in four words of the register file (``swr_ram_1r1w``,
+64 x 64, ``MACRO=1``), written when a join answer or a follow-up arrives and
+read when the record is built.
+
+.. list-table:: Slot data words (word ``4 x slot + n``)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Written by
+   * - 0
+     - 47:0
+     - TX answer stamp
+     - the TX answer
+   * - 1
+     - 47:0, 55:48, 63:56
+     - RX answer stamp, SNR, line-of-sight metric
+     - the RX answer, first cycle
+   * - 2
+     - 47:0, 63:48
+     - ``fu_ta``, ``fu_tb[15:0]``
+     - the follow-up, first cycle
+   * - 3
+     - 31:0
+     - ``fu_tb[47:16]``
+     - the follow-up, second cycle
+   * - 3
+     - 55:32, 57:56
+     - CFO, chain
+     - the RX answer, second cycle
+
+Word 3 is written under a write mask by both writers. The epochs are not
+stored. The slot keeps the epoch of its first join and a flag that the
+second join's epoch differs, which is all the status needs.
 
 Opens
 ^^^^^
 
 The matcher accepts every open (there is no ready). It allocates the slot at
 once, to the lowest free slot, and an initiator burst gets the two lowest
-free slots (the lower is the primary). The scheduler's credits guarantee a
-free slot. An open that finds none is dropped and counted as ``protocol``.
-The table word is written later by the pipeline. An open with
-``open_retry = 1`` allocates nothing. It re-targets the slot in ``xslot``,
-which must be in the retry state, with the new token and retry budget. One
-that finds no slot in the retry state is counted as ``protocol``.
+free slots (the lower is the primary) and the lowest free burst table entry.
+The scheduler's credits guarantee a free slot. An open that finds none is
+dropped and counted as ``protocol``. The slot is marked as opening, and the
+pipeline writes the table word later, lowest marked slot first. An open with
+``open_retry = 1`` allocates nothing and does not use the pipeline. In the
+same cycle it re-targets the session's slot that is in the retry state, with
+the new token and retry budget, and stamps it. One that finds no slot of the
+session in the retry state is counted as ``protocol``.
 
 Responder exchange
 ^^^^^^^^^^^^^^^^^^
@@ -243,19 +292,25 @@ discarded this way.
 Timeouts
 ^^^^^^^^
 
-A free-running 24-bit cycle counter stamps a slot when it is opened and on
-every event that moves it. A sweeping pointer visits one slot per cycle. It
-marks a slot expired when the slot has waited at least ``xchg_timeout``
-cycles in the wait state, or ``report_timeout`` cycles in the report state,
-and the pipeline ends it with ``TIMEOUT`` (and ``OUT_NEXT``) or
+A free-running 24-bit cycle counter gives each timeout its own coarse tick,
+the counter shifted right by ``G`` bits, where ``G`` is the smallest shift
+that brings the timeout below 128 (0 for timeouts up to 127). A slot keeps
+an 8-bit start stamp in ticks of the timeout of its state, taken when it is
+opened, re-targeted or moved by an event, and when it enters the report
+state. A sweeping pointer visits one slot per cycle. It marks a slot expired
+when its age in ticks has reached the limit of its state, which is the
+timeout itself for ``G = 0`` and ``(timeout >> G) + 2`` otherwise. The
+pipeline then ends the slot with ``TIMEOUT`` (and ``OUT_NEXT``) or
 ``NO_REPORT``. The slot is read in one cycle, its age is compared in the
 next, and the mark is set in the third, only if the slot is still busy,
 unmarked and in the same state and was not stamped in between, so a mark
 never lands on a newer exchange. A slot is therefore marked no sooner than
-``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles after its stamp. The
-retry state has no timeout because the scheduler's spacing bounds it. An
-event that moves an expired slot before the pipeline acts on the mark clears
-the mark.
+``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles after its stamp, and
+at most 3 x 2^G + 19 cycles after the timeout, which is under 5 % of the
+timeout plus 20 cycles. A change of either timeout while slots are waiting shifts
+their expiry. The retry state has no timeout because the scheduler's spacing
+bounds it. An event that moves an expired slot before the pipeline acts on
+the mark clears the mark.
 
 Abort
 ^^^^^
@@ -264,7 +319,9 @@ Abort
 The matcher ends every slot its table word names with ``ABORTED`` (slots
 already in the end state keep their status), cancels their open claims with
 ``JOIN_CANCEL``, closes the session's burst, and clears the word except
-``last``. Aborted exchanges give no outcome, and an aborted burst gives no
+``last``. An abort takes four pipeline steps, one for each slot the word can
+name (``xslot``, ``rslot0``, ``rslot1``) and one for the burst, and
+``abort_ready`` comes with the last. Aborted exchanges give no outcome, and an aborted burst gives no
 ``OUT_BURST_END``, so only its credits come back. Opens reach the table
 before an abort, so an open given in the same cycle as ``abort_valid``, or
 earlier, is aborted too (a retry open in that cycle re-targets its slot
@@ -283,9 +340,20 @@ retired responder slot returns one credit (``credit_valid`` with
 ``credit_count = 1``). A retired burst lane only becomes free, and the
 burst's last retirement returns two credits. At most one slot retires per
 cycle. Between slots, records, outcomes and join requests leave lowest slot
-first, so their order across slots is free. Records and averaging transfers
-read the slot stamps through one port, one transfer at a time, and a waiting
-averaging transfer goes ahead of the next record.
+first, so their order across slots is free.
+
+Records and averaging transfers read the slot's four data words through the
+register file's read port, one transfer at a time, and a waiting averaging
+transfer goes ahead of the next record. The first word is read in the cycle
+the slot is chosen and the fourth is used straight from the register file's
+output, so a transfer is presented four cycles after its choice. An
+averaging transfer of the slot whose words are still staged reads nothing
+and is presented in the next cycle. No transfer is chosen while follow-up
+words are being written or in the cycle after any write. A ``COMPLETE``
+responder outcome takes t1 and t4 from the staged words, so it is presented
+only while its slot is staged, and the words stay staged until that outcome
+has left too. At most 31 records may wait for ``rec_accepted``, and no
+further record is chosen until one is accepted.
 
 .. list-table:: Exchange record fields (``xchg_rec_t``)
    :header-rows: 1
@@ -357,8 +425,14 @@ Each slot has one TX and one RX claim. A claim is requested when its MAC
 event is matched and leaves on ``ftab`` as ``JOIN_CLAIM_TX`` or
 ``JOIN_CLAIM_RX`` with the tag and the slot. The slot is chosen from the
 claims as they stood one cycle earlier and is taken only if its claim still
-waits, which costs one cycle before the request is presented. ``rsp_ready``
-is 1 except during reset. An answer is taken as the TX answer when the
+waits, which costs one cycle before the request is presented.
+
+The register file has one write port, so ``rsp_ready`` is low while the two
+follow-up words are written, and an RX answer that joins its claim is held
+for one cycle: the first cycle writes the stamp, SNR and line-of-sight
+metric, and the answer is taken in the second, which writes the CFO and the
+chain. A TX answer is taken in one cycle, and so is an answer that joins
+nothing. ``rsp_ready`` is also low during reset. An answer is taken as the TX answer when the
 slot's TX claim is out with the same tag, else as the RX answer on the same
 test, else it is discarded and counted as ``join_unmatched``. A claim that
 must be dropped before its answer leaves as ``JOIN_CANCEL`` with its tag. A
@@ -371,44 +445,70 @@ Pipeline
 
 Every change to a table word goes through a three-stage pipeline. Stage 0
 picks one command and reads the session's word. Stage 1 receives the word.
-Stage 2 reads the slots, decides, writes the slots and writes the word back.
-Commands are taken in this priority: queued opens (a 16-entry queue), the
-abort, the close, slot checks, then RX and TX-done events alternately when
-both wait. A slot check is queued by a join answer, by the sweep and by a
-burst lane retiring, and names the slot's session. The RAM has one port, so
-stage 0 issues only while stage 2 is empty. Two rules keep the word right.
+Stage 2 reads the slots, decides, writes one slot, the burst table entry
+named by the word, and the word. A command that must change more than one
+slot takes one stage-2 step for each, and stage 2 holds it, with stages 0
+and 1 behind it, until its last step. Commands are taken in this priority:
+opens marked in the slots, the abort, the close, slot checks, then RX and
+TX-done events alternately when both wait. A slot check is queued by a join
+answer, by the sweep and by a burst lane retiring, and names the slot's
+session. The RAM has one port, so stage 0 issues only while stage 2 is
+empty. Two rules keep the word right.
 
 * Bypass. When stage 2 writes the word of the session held in stage 1, stage
-  1 takes the written word instead of the one it read.
+  1 takes the written word instead of the one it read, in every step.
 * Lane stall. A peer frame in stage 2 that needs a lane still in the end
   state (its record not yet delivered) holds stage 2, and stages 0 and 1
   behind it, until the lane is free. The follow-up step is not repeated.
 
-A peer frame that carries a follow-up holds stage 2 for one more cycle:
-the follow-up is matched first, and the frame picks and opens its lane in
-the next cycle. MAC events therefore take at least two cycles each, and
-``txdone.ready`` and ``rx.ready`` are low while stage 0 cannot issue.
+.. list-table:: Stage-2 steps of a command
+   :header-rows: 1
+
+   * - Command
+     - Steps
+   * - abort
+     - four: ``xslot``, ``rslot0``, ``rslot1``, then the burst, with
+       ``abort_ready``
+   * - RX event of kind 1
+     - the follow-up (only if ``fu_valid``), then the older exchange ending
+       ``NO_REPORT`` (only if two are open), then the new lane with the burst
+       count, repeated while the lane stall holds
+   * - any other
+     - one
+
+A follow-up's stamps are held in one register from the cycle its RX event is
+taken until both words are written, two cycles after the follow-up step.
+While they are held, ``rx.ready`` is low for another RX event that carries a
+follow-up, and TX-done events may go first. MAC events take at least two
+cycles each, and ``txdone.ready`` and ``rx.ready`` are low while stage 0
+cannot issue.
 
 Pipeline models
 ^^^^^^^^^^^^^^^
 
 The pipeline is checked cycle by cycle by two Murphi models in
-``model/murphi`` (run each with ``model/murphi/run.sh``). Each holds the
-session table, its read register, stages 0 to 2 with the bypass and the
-stall, the slots with their claims, the join, record and outcome ports, and
+``model/murphi`` (run both with ``make model``, or one with
+``model/murphi/run.sh``). Each holds the session table, its read register,
+stages 0 to 2 with the bypass, the stage-2 steps and the stalls, the slots
+with their claims and open marks, the join, record and outcome ports, and
 stand-ins for the scheduler, the MAC and the frame table, which answers
-claims in any order.
+claims in any order. Both hold an RX answer that joins for its second
+cycle and keep transfers from being chosen in the cycle after a data write.
 
 ``matcher_pipe.m`` covers the responder role. Two sessions share three
 slots. Each session opens two exchanges. The first may be re-sent once and
 its frame may go unacknowledged, the second is acknowledged. The MAC may
 send TX-done and response in either order and back to back, and the host may
-abort one session at any time. ``matcher_lanes.m`` covers one initiator
-burst in its two slots. The peer sends three frames, each with or without
-the follow-up of the one before, our acknowledgments are reported in any
-order after their frames, the last report comes after the close or never,
-report timeouts run out at any time, and the host holds records for any
-number of cycles, so frames wait for lanes.
+abort one session at any time, which takes four stage-2 steps. A
+``COMPLETE`` outcome waits for its record's staged words, and the words wait
+for the outcome. ``matcher_lanes.m`` covers one initiator burst in its two
+slots. The peer sends three frames, each with or without the follow-up of
+the one before, our acknowledgments are reported in any order after their
+frames, the last report comes after the close or never, report timeouts run
+out at any time, and the host holds records for any number of cycles, so
+frames wait for lanes. A frame takes its follow-up, ending and lane steps,
+and a follow-up holds the RX port, the join answers and the transfers while
+its words are written.
 
 Both check that every exchange ends with exactly one record (and, for the
 burst, one averaging transfer after it), that a MAC event or join answer is
@@ -416,17 +516,20 @@ applied only to the slot of its own exchange, that every outcome names an
 exchange in flight and comes once, that ``OUT_BURST_END`` follows every
 exchange of its burst, that credits come back once, that a table word names
 only live slots of its own session, and that the pipeline never stops with
-work left. ``matcher_pipe.m`` explores about 6.1 million states, which took
-66 to 106 seconds on two cores, and ``matcher_lanes.m`` about 0.7 million
-states in 10 seconds, each plus about 20 seconds to compile.
+work left. With ``make model``, ``matcher_pipe.m`` explored 8,561,869 states
+in 209 seconds and ``matcher_lanes.m`` 948,436 states in 17 seconds, each
+on eight threads of a shared machine and each plus about 20 seconds to
+compile.
 
 They leave out the timer itself (a timeout is a choice of the model), the
 classification counters, duplicate responses (a switch in
 ``matcher_pipe.m``), backpressure on the outcome and join ports (always
-ready), acknowledgments that overtake their frame, a burst request that is
-not acknowledged, an abort of a burst, and bursts together with responder
-sessions. The models had to be cut to this size to finish in under five
-minutes, and the unit tests cover what they leave out.
+ready), the cycles a record transfer spends reading its words (a host that
+holds records stands for them in ``matcher_lanes.m``), acknowledgments that
+overtake their frame, a burst request that is not acknowledged, an abort of
+a burst, and bursts together with responder sessions. The models had to be
+cut to this size to finish in under five minutes, and the unit tests cover
+what they leave out.
 
 The models gave three counterexamples, each now a unit test.
 
@@ -458,11 +561,12 @@ the RAM port and stage 2 is the only stage that can hold a newer word.
 Reset
 ^^^^^
 
-Reset clears the slots, the open queue, the pipeline and the counters.
+Reset clears the slots with their open marks, the burst table, the
+pipeline and the counters.
 While ``rst_n`` is low every ready and valid output of the matcher is low,
 from the first cycle of reset on.
 Records, outcomes and credits of exchanges in flight are lost. The RAM is not
 reset, so the matcher then writes a cleared word to every session, one per
 cycle, with ``sweep_busy`` high. ``txdone.ready``, ``rx.ready``,
 ``abort_ready`` and ``close_ready`` stay low until the sweep ends. Opens
-during the sweep are queued and applied after it.
+during the sweep are marked and applied after it.

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Check Murphi protocol models with rumur
 # usage: model/murphi/run.sh [MODEL.m [BUILD_DIR]]  (no model: every model here)
+# MODEL_THREADS sets the verifier's threads (default: every hardware thread)
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 
@@ -27,7 +28,7 @@ done
 # Generate and compile the verifier
 mkdir -p "$build"
 echo "model: generating verifier for $model"
-rumur --output "$build/$name.c" "$model"
+rumur ${MODEL_THREADS:+--threads "$MODEL_THREADS"} --output "$build/$name.c" "$model"
 echo "model: compiling $build/$name"
 cc -std=c11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
 

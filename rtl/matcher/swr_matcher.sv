@@ -36,28 +36,11 @@ module swr_matcher
 
   mslot_t [XCHG_SLOTS-1:0] slot_q;
   mslot_t [XCHG_SLOTS-1:0] slot_d;
-  logic [XCHG_SLOTS-1:0][STAMP_W-1:0] start_q;
   logic [XCHG_SLOTS-1:0] refresh;
-  logic [XCHG_SLOTS-1:0] refreshed;
-  logic [STAMP_W-1:0] refresh_stamp;
+  logic [XCHG_SLOTS-1:0] refresh_report;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
-  logic [TIMER_W-1:0] now;
-  slot_t sweep_slot;
-  logic sweep_live_q;
-  slot_t sweep_slot_q;
-  xstate_e sweep_state_q;
-  logic [STAMP_W-1:0] sweep_start_q;
-  logic [STAMP_W-1:0] sweep_age;
-  logic [SHIFT_W-1:0] xchg_shift;
-  logic [SHIFT_W-1:0] report_shift;
-  logic [STAMP_W-1:0] xchg_tick;
-  logic [STAMP_W-1:0] report_tick;
-  logic [STAMP_W-1:0] xchg_limit;
-  logic [STAMP_W-1:0] report_limit;
-  logic expire_q;
   slot_t expire_slot_q;
-  xstate_e expire_state_q;
   logic expire_live;
 
   // Session table sweep after reset
@@ -130,35 +113,19 @@ module swr_matcher
   mslot_t [XCHG_SLOTS-1:0] slot_pre;
   logic [XCHG_SLOTS-1:0] eval_pre;
 
-  // Join answers, an RX answer writing its two words in two cycles
+  // Join answers and follow-ups through the slot data port
   logic rsp_take;
-  logic rsp_hold;
-  logic rsp_second;
   logic tx_join;
   logic rx_join;
-  logic rx_first;
-
-  // Follow-up stamps from issue until written
   logic fu_busy;
   logic rx_blocked;
-  logic [1:0] fu_state;
-  slot_t fu_slot;
-  ts_t fu_ta;
-  ts_t fu_tb;
   logic follow_step;
-
-  // Slot data port
+  logic data_hold;
+  logic data_written;
+  slot_t data_written_slot;
   logic data_re;
   logic [DATA_AW-1:0] data_raddr;
   logic [DATA_W-1:0] data_rdata;
-  logic data_we;
-  logic [DATA_AW-1:0] data_waddr;
-  logic [DATA_W-1:0] data_wdata;
-  logic [DATA_W-1:0] data_wmask;
-  logic data_we_q;
-  logic [DATA_AW-1:0] data_waddr_q;
-  logic [DATA_W-1:0] data_wdata_q;
-  logic [DATA_W-1:0] data_wmask_q;
 
   // RAM port
   logic ram_en;
@@ -199,17 +166,6 @@ module swr_matcher
     end
     return index;
   endfunction
-
-  // Run the cycle counter and the sweeping pointer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-      sweep_slot <= '0;
-    end else begin
-      now <= now + 1'b1;
-      sweep_slot <= sweep_slot + 1'b1;
-    end
-  end
 
   // Clear the session table after reset
   always_ff @(posedge clk) begin
@@ -435,73 +391,19 @@ module swr_matcher
     end
   end
 
-  // Scale each timeout to a coarse tick that keeps it under 128 ticks
-  // A mark then lands between the timeout and one tick plus a sweep round after it.
-  function automatic logic [SHIFT_W-1:0] coarse_shift(logic [TIMER_W-1:0] timeout);
-    logic [SHIFT_W-1:0] shift;
-    shift = '0;
-    for (int i = STAMP_W - 1; i < TIMER_W; i++) begin
-      if (timeout[i]) begin
-        shift = SHIFT_W'(i - (STAMP_W - 2));
-      end
-    end
-    return shift;
-  endfunction
+  swr_matcher_sweep u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .xchg_timeout  (cfg.xchg_timeout),
+      .report_timeout(cfg.report_timeout),
+      .slot_q        (slot_q),
+      .refresh       (refresh),
+      .refresh_report(refresh_report),
+      .expire        (expire_live),
+      .expire_slot   (expire_slot_q)
+  );
 
-  function automatic logic [STAMP_W-1:0] coarse_limit(logic [TIMER_W-1:0] timeout,
-                                                      logic [SHIFT_W-1:0] shift);
-    return STAMP_W'(timeout >> shift) + ((shift != '0) ? STAMP_W'(2) : '0);
-  endfunction
-
-  assign xchg_shift = coarse_shift(cfg.xchg_timeout);
-  assign report_shift = coarse_shift(cfg.report_timeout);
-  assign xchg_tick = STAMP_W'(now >> xchg_shift);
-  assign report_tick = STAMP_W'(now >> report_shift);
-  assign xchg_limit = coarse_limit(cfg.xchg_timeout, xchg_shift);
-  assign report_limit = coarse_limit(cfg.report_timeout, report_shift);
-
-  // Remember the slots stamped a cycle ago, to keep the sweep's checks off the stage-2 path
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refreshed <= '0;
-    end else begin
-      refreshed <= refresh;
-    end
-  end
-
-  // Sweep one slot for timeouts
-  // The slot read, the age compare and the mark take a cycle each. A slot stamped, moved
-  // or freed before its mark lands keeps running, so a late mark never ends a newer exchange.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_live_q <= 1'b0;
-      sweep_slot_q <= '0;
-      sweep_state_q <= XS_FREE;
-      sweep_start_q <= '0;
-      expire_q <= 1'b0;
-      expire_slot_q <= '0;
-      expire_state_q <= XS_FREE;
-    end else begin
-      sweep_live_q <= slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired &&
-          (slot_q[sweep_slot].xstate == XS_WAIT || slot_q[sweep_slot].xstate == XS_REPORT);
-      sweep_slot_q <= sweep_slot;
-      sweep_state_q <= slot_q[sweep_slot].xstate;
-      sweep_start_q <= start_q[sweep_slot];
-      expire_q <= sweep_live_q && !refreshed[sweep_slot_q] &&
-          (sweep_age >= ((sweep_state_q == XS_WAIT) ? xchg_limit : report_limit));
-      expire_slot_q <= sweep_slot_q;
-      expire_state_q <= sweep_state_q;
-    end
-  end
-
-  assign sweep_age = ((sweep_state_q == XS_WAIT) ? xchg_tick : report_tick) - sweep_start_q;
-
-  assign expire_live = expire_q && !refreshed[expire_slot_q] && slot_q[expire_slot_q].busy &&
-      !slot_q[expire_slot_q].expired && slot_q[expire_slot_q].xstate == expire_state_q;
-
-  // Find what a join answer writes
-  // An RX answer holds rsp_ready low for one cycle to write its second word, and every
-  // answer waits while a follow-up is written, because the data words have one write port.
+  // Find whether a join answer joins its claim
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t answered;
@@ -513,21 +415,6 @@ module swr_matcher
     tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
     rx_join = !tx_hit && answered.rx.state == CL_OUT && answered.rx.tag == rsp.tag &&
         answered.xstate != XS_END;
-  end
-
-  assign rsp_hold = fu_state != 2'd0;
-  assign rx_first = ftab.rsp_valid && rx_join && !rsp_second && !rsp_hold;
-  assign rsp_take = ftab.rsp_valid && !rsp_hold && !rx_first;
-  assign ftab.rsp_ready = rst_n && !rsp_hold && !rx_first;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_second <= 1'b0;
-    end else if (rx_first) begin
-      rsp_second <= 1'b1;
-    end else if (rsp_take) begin
-      rsp_second <= 1'b0;
-    end
   end
 
   // Slot updates ahead of stage 2
@@ -824,13 +711,9 @@ module swr_matcher
 
   // Stamp a slot opened or moved this cycle
   always_comb begin
-    refresh = '0;
-    refresh_stamp = xchg_tick;
     refresh = {XCHG_SLOTS{s2_refresh}} & s2_target_hot;
     // Only a slot check stamps a slot into the report state
-    if (r2_cmd.kind == CMD_EVAL) begin
-      refresh_stamp = report_tick;
-    end
+    refresh_report = (r2_cmd.kind == CMD_EVAL) ? refresh : '0;
     if (open_push) begin
       refresh[alloc_first] = 1'b1;
     end
@@ -839,109 +722,31 @@ module swr_matcher
     end
   end
 
-  // Open and stage 2 never stamp one slot in the same cycle, because an open takes a free slot
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (refresh[i]) begin
-        start_q[i] <= ((open_push && alloc_first == SLOT_W'(i)) ||
-                       (xchg.open_valid && xchg.open_retry && retry_slot == SLOT_W'(i))) ?
-            xchg_tick : refresh_stamp;
-      end
-    end
-  end
-
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fu_busy  <= 1'b0;
-      fu_state <= 2'd0;
-    end else begin
-      if (take_rx && rx_event.fu_valid) begin
-        fu_busy <= 1'b1;
-      end else if ((follow_step && !s2_fu) || fu_state == 2'd2) begin
-        fu_busy <= 1'b0;
-      end
-      if (follow_step && s2_fu) begin
-        fu_state <= 2'd1;
-      end else if (fu_state == 2'd1) begin
-        fu_state <= 2'd2;
-      end else begin
-        fu_state <= 2'd0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_rx && rx_event.fu_valid) begin
-      fu_ta <= rx_event.fu_ta;
-      fu_tb <= rx_event.fu_tb;
-    end
-    if (follow_step && s2_fu) begin
-      fu_slot <= s2_target;
-    end
-  end
-
-  // Write the data words: follow-up first, then the join answer
-  always_comb begin
-    data_we = 1'b0;
-    data_waddr = {rsp.slot, WORD_TX};
-    data_wdata = DATA_W'(rsp.stamp);
-    data_wmask = '1;
-    if (fu_state == 2'd1) begin
-      data_we = 1'b1;
-      data_waddr = {fu_slot, WORD_FU_LOW};
-      data_wdata = {fu_tb[FU_SPLIT-1:0], fu_ta};
-    end else if (fu_state == 2'd2) begin
-      data_we = 1'b1;
-      data_waddr = {fu_slot, WORD_FU_HIGH};
-      data_wdata = DATA_W'(fu_tb[TS_W-1:FU_SPLIT]);
-      data_wmask = DATA_W'({(TS_W - FU_SPLIT) {1'b1}});
-    end else if (rsp_take && tx_join) begin
-      data_we = 1'b1;
-    end else if (rx_first) begin
-      data_we = 1'b1;
-      data_waddr = {rsp.slot, WORD_RX};
-      data_wdata = {rsp.los_ratio, rsp.snr, rsp.stamp};
-    end else if (rsp_take && rx_join) begin
-      data_we = 1'b1;
-      data_waddr = {rsp.slot, WORD_FU_HIGH};
-      data_wdata = DATA_W'({rsp.chain, rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
-      data_wmask = DATA_W'({{(CHAIN_W + CFO_W) {1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
-    end
-  end
-
-  // Register the write, because the macro's inputs need most of the cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_we_q <= 1'b0;
-    end else begin
-      data_we_q <= data_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_we) begin
-      data_waddr_q <= data_waddr;
-      data_wdata_q <= data_wdata;
-      data_wmask_q <= data_wmask;
-    end
-  end
-
-  swr_ram_1r1w #(
-      .DEPTH(XCHG_SLOTS * DATA_WORDS),
-      .WIDTH(DATA_W),
-      .MACRO(1'b1)
-  ) u_data (
-      .clk  (clk),
-      .re   (data_re),
-      .raddr(data_raddr),
-      .rdata(data_rdata),
-      .we   (data_we_q),
-      .waddr(data_waddr_q),
-      .wdata(data_wdata_q),
-      .wmask(data_wmask_q)
+  swr_matcher_data u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .follow_take  (take_rx && rx_event.fu_valid),
+      .follow_ta    (rx_event.fu_ta),
+      .follow_tb    (rx_event.fu_tb),
+      .follow_step  (follow_step),
+      .follow_hit   (s2_fu),
+      .follow_slot  (s2_target),
+      .follow_busy  (fu_busy),
+      .rsp_valid    (ftab.rsp_valid),
+      .rsp          (rsp),
+      .tx_join      (tx_join),
+      .rx_join      (rx_join),
+      .rsp_ready    (ftab.rsp_ready),
+      .rsp_take     (rsp_take),
+      .data_hold    (data_hold),
+      .written      (data_written),
+      .written_slot (data_written_slot),
+      .re           (data_re),
+      .raddr        (data_raddr),
+      .rdata        (data_rdata)
   );
 
   always_ff @(posedge clk) begin
@@ -991,9 +796,9 @@ module swr_matcher
       .rst_n       (rst_n),
       .slots       (slot_q),
       .bursts      (burst_q),
-      .data_hold   (fu_state != 2'd0 || data_we_q),
-      .data_written(data_we_q),
-      .data_written_slot(data_waddr_q[DATA_AW-1:2]),
+      .data_hold   (data_hold),
+      .data_written(data_written),
+      .data_written_slot(data_written_slot),
       .data_re     (data_re),
       .data_raddr  (data_raddr),
       .data_rdata  (data_rdata),

@@ -1,0 +1,166 @@
+// Matcher slot data port
+
+module swr_matcher_data
+  import swr_pkg::*;
+  import swr_matcher_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Follow-up stamps, from the RX event's issue to stage 2's match
+    input logic follow_take,
+    input ts_t follow_ta,
+    input ts_t follow_tb,
+    input logic follow_step,
+    input logic follow_hit,
+    input slot_t follow_slot,
+    output logic follow_busy,
+
+    // Join answers and whether they join their claim
+    input logic rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // tag, status and flags are read by the caller
+    input join_rsp_t rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tx_join,
+    input logic rx_join,
+    output logic rsp_ready,
+    output logic rsp_take,
+
+    // Reads for the records, held off around writes
+    output logic data_hold,
+    output logic written,
+    output slot_t written_slot,
+    input logic re,
+    input logic [DATA_AW-1:0] raddr,
+    output logic [DATA_W-1:0] rdata
+);
+
+  logic [1:0] follow_state;
+  slot_t follow_target;
+  ts_t follow_ta_q;
+  ts_t follow_tb_q;
+  logic rsp_hold;
+  logic rsp_second;
+  logic rx_first;
+  logic we;
+  logic [DATA_AW-1:0] waddr;
+  logic [DATA_W-1:0] wdata;
+  logic [DATA_W-1:0] wmask;
+  logic we_q;
+  logic [DATA_AW-1:0] waddr_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic [DATA_W-1:0] wmask_q;
+
+  // Hold the follow-up stamps and write them in two cycles after their match
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_busy  <= 1'b0;
+      follow_state <= 2'd0;
+    end else begin
+      if (follow_take) begin
+        follow_busy <= 1'b1;
+      end else if ((follow_step && !follow_hit) || follow_state == 2'd2) begin
+        follow_busy <= 1'b0;
+      end
+      if (follow_step && follow_hit) begin
+        follow_state <= 2'd1;
+      end else if (follow_state == 2'd1) begin
+        follow_state <= 2'd2;
+      end else begin
+        follow_state <= 2'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_take) begin
+      follow_ta_q <= follow_ta;
+      follow_tb_q <= follow_tb;
+    end
+    if (follow_step && follow_hit) begin
+      follow_target <= follow_slot;
+    end
+  end
+
+  // Hold answers while the follow-up is written, and an RX answer for its second word
+  assign rsp_hold = follow_state != 2'd0;
+  assign rx_first = rsp_valid && rx_join && !rsp_second && !rsp_hold;
+  assign rsp_take = rsp_valid && !rsp_hold && !rx_first;
+  assign rsp_ready = rst_n && !rsp_hold && !rx_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_second <= 1'b0;
+    end else if (rx_first) begin
+      rsp_second <= 1'b1;
+    end else if (rsp_take) begin
+      rsp_second <= 1'b0;
+    end
+  end
+
+  // Choose the word to write: follow-up first, then the join answer
+  always_comb begin
+    we = 1'b0;
+    waddr = {rsp.slot, WORD_TX};
+    wdata = DATA_W'(rsp.stamp);
+    wmask = '1;
+    if (follow_state == 2'd1) begin
+      we = 1'b1;
+      waddr = {follow_target, WORD_FU_LOW};
+      wdata = {follow_tb_q[FU_SPLIT-1:0], follow_ta_q};
+    end else if (follow_state == 2'd2) begin
+      we = 1'b1;
+      waddr = {follow_target, WORD_FU_HIGH};
+      wdata = DATA_W'(follow_tb_q[TS_W-1:FU_SPLIT]);
+      wmask = DATA_W'({(TS_W - FU_SPLIT) {1'b1}});
+    end else if (rsp_take && tx_join) begin
+      we = 1'b1;
+    end else if (rx_first) begin
+      we = 1'b1;
+      waddr = {rsp.slot, WORD_RX};
+      wdata = {rsp.los_ratio, rsp.snr, rsp.stamp};
+    end else if (rsp_take && rx_join) begin
+      we = 1'b1;
+      waddr = {rsp.slot, WORD_FU_HIGH};
+      wdata = DATA_W'({rsp.chain, rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
+      wmask = DATA_W'({{(CHAIN_W + CFO_W) {1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
+    end
+  end
+
+  // Register the write, because the macro's inputs need most of the cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      we_q <= 1'b0;
+    end else begin
+      we_q <= we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (we) begin
+      waddr_q <= waddr;
+      wdata_q <= wdata;
+      wmask_q <= wmask;
+    end
+  end
+
+  assign data_hold = follow_state != 2'd0 || we_q;
+  assign written = we_q;
+  assign written_slot = waddr_q[DATA_AW-1:2];
+
+  swr_ram_1r1w #(
+      .DEPTH(XCHG_SLOTS * DATA_WORDS),
+      .WIDTH(DATA_W),
+      .MACRO(1'b1)
+  ) u_words (
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we   (we_q),
+      .waddr(waddr_q),
+      .wdata(wdata_q),
+      .wmask(wmask_q)
+  );
+
+endmodule
