@@ -516,10 +516,10 @@ applied only to the slot of its own exchange, that every outcome names an
 exchange in flight and comes once, that ``OUT_BURST_END`` follows every
 exchange of its burst, that credits come back once, that a table word names
 only live slots of its own session, and that the pipeline never stops with
-work left. With ``make model``, ``matcher_pipe.m`` explored 8,561,869 states
-in 209 seconds and ``matcher_lanes.m`` 948,436 states in 17 seconds, each
-on eight threads of a shared machine and each plus about 20 seconds to
-compile.
+work left. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
+8,561,869 states in 343 seconds and ``matcher_lanes.m`` 948,436 states in
+27 seconds, on two threads of a shared machine, each plus about 20 seconds
+to compile.
 
 They leave out the timer itself (a timeout is a choice of the model), the
 classification counters, duplicate responses (a switch in
