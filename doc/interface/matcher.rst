@@ -472,7 +472,8 @@ empty. Two rules keep the word right.
    * - RX event of kind 1
      - the follow-up (only if ``fu_valid``), then the older exchange ending
        ``NO_REPORT`` (only if two are open), then the new lane with the burst
-       count, repeated while the lane stall holds
+       count, repeated while the lane stall holds (a frame that opens
+       nothing ends at its first step after the follow-up)
    * - any other
      - one
 
