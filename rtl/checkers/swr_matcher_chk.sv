@@ -35,10 +35,11 @@ module swr_matcher_chk
     input logic r2_valid,
     input logic s2_stall,
     input session_t r2_session,
-    /* verilator lint_off UNUSEDSIGNAL */  // the burst and last fields are not checked
+    /* verilator lint_off UNUSEDSIGNAL */  // the burst slot and last token are not checked
     input entry_t r2_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input mslot_t [XCHG_SLOTS-1:0] slot_q
+    input mslot_t [XCHG_SLOTS-1:0] slot_q,
+    input mburst_t [BURSTS-1:0] burst_q
 );
 
   default clocking cb @(posedge clk);
@@ -97,6 +98,10 @@ module swr_matcher_chk
                    slot_q[r2_entry.rslot1].session == r2_session &&
                    slot_q[r2_entry.rslot1].xstate != XS_END);
 
+  // A live burst's table entry stays claimed
+  a_word_burst :
+  assert property (r2_valid && r2_entry.bv |-> burst_q[r2_entry.bidx].used);
+
   // A lane stall ends
   a_stall_bound :
   assert property (r2_valid && s2_stall |-> ##[1:4096] !s2_stall);
@@ -108,6 +113,8 @@ module swr_matcher_chk
                      slot_q[slot_q[i].partner].busy && slot_q[slot_q[i].partner].member &&
                      slot_q[slot_q[i].partner].partner == SLOT_W'(i) &&
                      slot_q[slot_q[i].partner].session == slot_q[i].session);
+    a_member_burst :
+    assert property (slot_q[i].busy && slot_q[i].member |-> burst_q[slot_q[i].burst].used);
     a_free_idle :
     assert property (!slot_q[i].busy |-> slot_q[i].xstate == XS_FREE && !slot_q[i].out_pend &&
                      !slot_q[i].rec_pend);
@@ -148,5 +155,6 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .s2_stall    (s2_stall),
     .r2_session  (r2_cmd.session),
     .r2_entry    (r2_entry),
-    .slot_q      (slot_q)
+    .slot_q      (slot_q),
+    .burst_q     (burst_q)
 );
