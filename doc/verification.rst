@@ -248,3 +248,14 @@ with its reason. Failing tests stay in the suite and are listed in
        opposed to delete, and abort of initiator bursts
      - Each is tested in its unit's testbench (host, matcher, scheduler,
        averaging), not yet through the tops.
+   * - ``test_random_initiator`` (``matcher_unit``) fails for 7 of the seeds
+       1 to 20 (2, 6, 12 to 15 and 20), against none of them before the
+       matcher kept its slot data in a register file; it passes with the
+       default seed
+     - The test closes each burst 20 to 80 cycles after it queues the last
+       peer frame, so the frame is lost as ``no_burst`` when it waits longer
+       than that. A record now reads its four data words before it leaves,
+       and an averaging transfer that follows another record reads them
+       again, so a frame waits longer for its lane. The matcher behaves as
+       specified in these runs. The test's close needs to wait for the
+       frame's event to be taken.
