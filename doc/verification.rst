@@ -256,6 +256,8 @@ with its reason. Failing tests stay in the suite and are listed in
        peer frame, so the frame is lost as ``no_burst`` when it waits longer
        than that. A record now reads its four data words before it leaves,
        and an averaging transfer that follows another record reads them
-       again, so a frame waits longer for its lane. The matcher behaves as
-       specified in these runs. The test's close needs to wait for the
-       frame's event to be taken.
+       again, so a frame waits longer for its lane. In the failing runs of
+       seeds 2, 6, 13, 14 and 20 the missing exchange's frame was still
+       waiting at the RX port when the close was given, which the matcher
+       counts as specified. The test's close needs to wait for the frame's
+       event to be taken.
