@@ -98,6 +98,12 @@ fewer bits per session. The 64 sessions of AP-lite sit in 64x64 register
 files, which hold 64 words and instantiate half the bits of the 128-word
 one-port macros.
 
+The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
+register file, four words a slot. The slots' control state (1,648 bits)
+stays in flops, because the record, outcome, claim-request and retirement
+ports each choose among all 16 slots in every cycle, and a retry open finds
+its slot by comparing every slot at once.
+
 IFFT
 ----
 

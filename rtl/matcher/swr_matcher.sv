@@ -25,19 +25,8 @@ module swr_matcher
 );
 
   localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
-  localparam int unsigned OPEN_W = SESSION_W + SLOT_W + 2 + TOKEN_W + 4;
-  localparam int unsigned OPEN_DEPTH = XCHG_SLOTS;
 
   typedef ftab.join_op_e join_op_t;
-
-  typedef struct packed {
-    session_t session;
-    slot_t slot;
-    logic retry;
-    logic burst;
-    token_t token;
-    logic [3:0] retries_left;
-  } open_t;
 
   mac_txdone_t txd_event;
   mac_rx_t rx_event;
@@ -47,37 +36,34 @@ module swr_matcher
 
   mslot_t [XCHG_SLOTS-1:0] slot_q;
   mslot_t [XCHG_SLOTS-1:0] slot_d;
-  mdata_t [XCHG_SLOTS-1:0] data_q;
-  logic [XCHG_SLOTS-1:0][TIMER_W-1:0] start_q;
-  logic [XCHG_SLOTS-1:0] tx_write;
-  logic [XCHG_SLOTS-1:0] rx_write;
-  logic [XCHG_SLOTS-1:0] fu_write;
-  logic [XCHG_SLOTS-1:0] refresh_exec;
   logic [XCHG_SLOTS-1:0] refresh;
+  logic [XCHG_SLOTS-1:0] refresh_report;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
-  logic [TIMER_W-1:0] now;
-  slot_t sweep_slot;
-  logic sweep_live_q;
-  slot_t sweep_slot_q;
-  xstate_e sweep_state_q;
-  logic [TIMER_W-1:0] sweep_start_q;
-  logic [TIMER_W-1:0] sweep_age;
-  logic expire_q;
   slot_t expire_slot_q;
-  xstate_e expire_state_q;
   logic expire_live;
 
   // Session table sweep after reset
   logic [SESSION_AW-1:0] init_addr;
 
-  // Open queue
-  open_t open_in;
-  open_t open_head;
+  // Opens waiting for the table, one bit a slot, and retries applied at once
   logic open_push;
-  logic open_head_valid;
-  logic open_pop;
+  logic open_burst;
   logic open_drop;
+  logic open_pending;
+  slot_t open_pick;
+  logic open_pop;
+  logic [XCHG_SLOTS-1:0] retry_hit;
+  logic retry_found;
+  slot_t retry_slot;
+  logic [BURSTS-1:0] burst_free;
+  burst_t alloc_burst;
+
+  // Burst table
+  mburst_t [BURSTS-1:0] burst_q;
+  mburst_t [BURSTS-1:0] burst_d;
+  logic s2_burst_write;
+  mburst_t s2_burst;
   slot_t alloc_first;
   slot_t alloc_second;
   logic alloc_first_ok;
@@ -102,20 +88,44 @@ module swr_matcher
   entry_t r1_entry;
   entry_t r1_word;
   logic r2_valid;
-  logic r2_phase;
+  logic [1:0] r2_phase;
   cmd_t r2_cmd;
   entry_t r2_entry;
   entry_t s2_entry;
   logic s2_stall;
+  logic [1:0] s2_next_phase;
+  logic s2_write;
+  slot_t s2_target;
+  claim_op_t s2_tx_op;
+  claim_op_t s2_rx_op;
+  logic [XCHG_SLOTS-1:0] s2_target_hot;
+  /* verilator lint_off UNUSEDSIGNAL */  // allocation and delivery fields are not written
+  mslot_t s2_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s2_refresh;
+  logic s2_eval;
+  logic s2_fu;
   logic s2_done;
   logic s2_abort_done;
   logic s2_close_done;
   bump_t bump;
   logic answer_unmatched;
   mslot_t [XCHG_SLOTS-1:0] slot_pre;
-  mslot_t [XCHG_SLOTS-1:0] slot_exec;
   logic [XCHG_SLOTS-1:0] eval_pre;
-  logic [XCHG_SLOTS-1:0] eval_exec;
+
+  // Join answers and follow-ups through the slot data port
+  logic rsp_take;
+  logic tx_join;
+  logic rx_join;
+  logic fu_busy;
+  logic rx_blocked;
+  logic follow_step;
+  logic data_hold;
+  logic data_written;
+  slot_t data_written_slot;
+  logic data_re;
+  logic [DATA_AW-1:0] data_raddr;
+  logic [DATA_W-1:0] data_rdata;
 
   // RAM port
   logic ram_en;
@@ -157,17 +167,6 @@ module swr_matcher
     return index;
   endfunction
 
-  // Run the cycle counter and the sweeping pointer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-      sweep_slot <= '0;
-    end else begin
-      now <= now + 1'b1;
-      sweep_slot <= sweep_slot + 1'b1;
-    end
-  end
-
   // Clear the session table after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,63 +195,57 @@ module swr_matcher
     alloc_second_ok = |rest;
   end
 
+  // Take or drop an open
   always_comb begin
-    logic burst;
-    burst = xchg.open_role == ROLE_INITIATOR;
+    logic [XCHG_SLOTS-1:0] opening;
+    open_burst = xchg.open_role == ROLE_INITIATOR;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      retry_hit[i] = slot_q[i].busy && slot_q[i].xstate == XS_RETRY &&
+          slot_q[i].session == xchg.open_session;
+      opening[i] = slot_q[i].opening;
+    end
+    retry_found = |retry_hit;
+    retry_slot = lowest(retry_hit);
+    for (int k = 0; k < BURSTS; k++) begin
+      burst_free[k] = !burst_q[k].used;
+    end
+    alloc_burst = BURST_W'(lowest(XCHG_SLOTS'(burst_free)));
     open_drop = 1'b0;
-    if (xchg.open_valid && !xchg.open_retry) begin
-      if (burst) begin
-        open_drop = !HAS_INITIATOR || !alloc_second_ok;
+    if (xchg.open_valid) begin
+      if (xchg.open_retry) begin
+        open_drop = !retry_found;
+      end else if (open_burst) begin
+        open_drop = !HAS_INITIATOR || !alloc_second_ok || !(|burst_free);
       end else begin
         open_drop = !alloc_first_ok;
       end
     end
-    open_push = xchg.open_valid && !open_drop;
-    open_in.session = xchg.open_session;
-    open_in.slot = alloc_first;
-    open_in.retry = xchg.open_retry;
-    open_in.burst = burst;
-    open_in.token = xchg.open_token;
-    open_in.retries_left = xchg.open_retries_left;
+    open_push = xchg.open_valid && !xchg.open_retry && !open_drop;
+    open_pending = |opening;
+    open_pick = lowest(opening);
   end
-
-  // Credits bound the queue at one open per slot
-  /* verilator lint_off PINCONNECTEMPTY */  // never full, level not needed
-  swr_fifo #(
-      .WIDTH(OPEN_W),
-      .DEPTH(OPEN_DEPTH)
-  ) u_open_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (open_push),
-      .in_ready (),
-      .in_data  (open_in),
-      .out_valid(open_head_valid),
-      .out_ready(open_pop),
-      .out_data (open_head),
-      .level    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pick one command per free pipeline
   // Every port is closed while reset is asserted, before the first edge clears the state
   assign can_issue = rst_n && !sweep_busy && !r2_valid;
   assign eval_pick = lowest(eval_q);
-  assign open_pop = can_issue && open_head_valid;
+  assign open_pop = can_issue && open_pending;
   // An open in the same cycle as the abort or close reaches the table first
-  assign take_abort = can_issue && !open_head_valid && !xchg.open_valid && xchg.abort_valid &&
+  assign take_abort = can_issue && !open_pending && !xchg.open_valid && xchg.abort_valid &&
       !abort_busy;
-  assign take_close = can_issue && !open_head_valid && !xchg.open_valid && !take_abort &&
+  assign take_close = can_issue && !open_pending && !xchg.open_valid && !take_abort &&
       xchg.close_valid && !close_busy;
 
   always_comb begin
     logic internal;
-    internal = open_head_valid || (xchg.abort_valid && !abort_busy) ||
+    internal = open_pending || (xchg.abort_valid && !abort_busy) ||
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
-    rx.ready = can_issue && !internal && !(|eval_q) && (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || !favor_rx);
+    rx_blocked = fu_busy && rx_event.fu_valid;
+    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked &&
+        (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) &&
+        (!rx.valid || rx_blocked || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
@@ -263,12 +256,10 @@ module swr_matcher
     issue_cmd = '0;
     if (open_pop) begin
       issue_cmd.kind = CMD_OPEN;
-      issue_cmd.session = open_head.session;
-      issue_cmd.slot = open_head.slot;
-      issue_cmd.retry = open_head.retry;
-      issue_cmd.burst = open_head.burst;
-      issue_cmd.token = open_head.token;
-      issue_cmd.retries_left = open_head.retries_left;
+      issue_cmd.session = slot_q[open_pick].session;
+      issue_cmd.slot = open_pick;
+      issue_cmd.burst = slot_q[open_pick].request;
+      issue_cmd.bidx = slot_q[open_pick].burst;
     end else if (take_abort) begin
       issue_cmd.kind = CMD_ABORT;
       issue_cmd.session = xchg.abort_session;
@@ -287,8 +278,6 @@ module swr_matcher
       issue_cmd.event_kind = rx_event.kind;
       issue_cmd.fu_valid = rx_event.fu_valid;
       issue_cmd.fu_token = rx_event.fu_token;
-      issue_cmd.fu_ta = rx_event.fu_ta;
-      issue_cmd.fu_tb = rx_event.fu_tb;
     end else begin
       issue_cmd.kind = CMD_TXD;
       issue_cmd.session = txd_event.session;
@@ -370,7 +359,7 @@ module swr_matcher
       r1_valid <= 1'b0;
       r1_fresh <= 1'b0;
       r2_valid <= 1'b0;
-      r2_phase <= 1'b0;
+      r2_phase <= '0;
     end else begin
       if (issue) begin
         r1_valid <= 1'b1;
@@ -381,10 +370,10 @@ module swr_matcher
         r1_fresh <= 1'b0;
       end
       if (r2_valid && s2_stall) begin
-        r2_phase <= 1'b1;
+        r2_phase <= s2_next_phase;
       end else begin
         r2_valid <= r1_valid;
-        r2_phase <= 1'b0;
+        r2_phase <= '0;
       end
     end
   end
@@ -402,36 +391,31 @@ module swr_matcher
     end
   end
 
-  // Sweep one slot for timeouts
-  // The slot read, the age compare and the mark take a cycle each. A slot stamped, moved
-  // or freed before its mark lands keeps running, so a late mark never ends a newer exchange.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_live_q <= 1'b0;
-      sweep_slot_q <= '0;
-      sweep_state_q <= XS_FREE;
-      sweep_start_q <= '0;
-      expire_q <= 1'b0;
-      expire_slot_q <= '0;
-      expire_state_q <= XS_FREE;
-    end else begin
-      sweep_live_q <= slot_q[sweep_slot].busy && !slot_q[sweep_slot].expired &&
-          !refresh[sweep_slot] &&
-          (slot_q[sweep_slot].xstate == XS_WAIT || slot_q[sweep_slot].xstate == XS_REPORT);
-      sweep_slot_q <= sweep_slot;
-      sweep_state_q <= slot_q[sweep_slot].xstate;
-      sweep_start_q <= start_q[sweep_slot];
-      expire_q <= sweep_live_q && !refresh[sweep_slot_q] &&
-          (sweep_age >= ((sweep_state_q == XS_WAIT) ? cfg.xchg_timeout : cfg.report_timeout));
-      expire_slot_q <= sweep_slot_q;
-      expire_state_q <= sweep_state_q;
-    end
+  swr_matcher_sweep u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .xchg_timeout  (cfg.xchg_timeout),
+      .report_timeout(cfg.report_timeout),
+      .slot_q        (slot_q),
+      .refresh       (refresh),
+      .refresh_report(refresh_report),
+      .expire        (expire_live),
+      .expire_slot   (expire_slot_q)
+  );
+
+  // Find whether a join answer joins its claim
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
+    mslot_t answered;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic tx_hit;
+    answered = slot_q[rsp.slot];
+    tx_hit = (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL) &&
+        answered.tx.tag == rsp.tag;
+    tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
+    rx_join = !tx_hit && answered.rx.state == CL_OUT && answered.rx.tag == rsp.tag &&
+        answered.xstate != XS_END;
   end
-
-  assign sweep_age = now - sweep_start_q;
-
-  assign expire_live = expire_q && slot_q[expire_slot_q].busy &&
-      !slot_q[expire_slot_q].expired && slot_q[expire_slot_q].xstate == expire_state_q;
 
   // Slot updates ahead of stage 2
   always_comb begin
@@ -442,8 +426,6 @@ module swr_matcher
     /* verilator lint_on UNUSEDSIGNAL */
 
     slot_pre = slot_q;
-    tx_write = '0;
-    rx_write = '0;
     eval_pre = '0;
     locked_tx = 1'b0;
     locked_rx = 1'b0;
@@ -472,9 +454,9 @@ module swr_matcher
       end
     end
 
-    // Take join answers
+    // Take join answers, keeping the epoch of the first join to compare at the second
     target = slot_q[rsp.slot];
-    if (ftab.rsp_valid) begin
+    if (rsp_take) begin
       locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
       locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
           picked_rx[rsp.slot];
@@ -483,10 +465,15 @@ module swr_matcher
         if (target.tx.state == CL_OUT || !locked_tx) begin
           slot_pre[rsp.slot].tx.state = CL_NONE;
         end
-        if (target.tx.state == CL_OUT && target.xstate != XS_END) begin
+        if (tx_join) begin
           slot_pre[rsp.slot].tx.joined = 1'b1;
           slot_pre[rsp.slot].tx.ok = rsp.status == MEAS_TX;
-          tx_write[rsp.slot] = 1'b1;
+          if (target.rx.joined) begin
+            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
+          end else begin
+            slot_pre[rsp.slot].epoch = rsp.epoch;
+            slot_pre[rsp.slot].step  = 1'b0;
+          end
           eval_pre[rsp.slot] = 1'b1;
         end
       end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
@@ -494,15 +481,38 @@ module swr_matcher
         if (target.rx.state == CL_OUT || !locked_rx) begin
           slot_pre[rsp.slot].rx.state = CL_NONE;
         end
-        if (target.rx.state == CL_OUT && target.xstate != XS_END) begin
+        if (rx_join) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
           slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
-          rx_write[rsp.slot] = 1'b1;
+          if (target.tx.joined) begin
+            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
+          end else begin
+            slot_pre[rsp.slot].epoch = rsp.epoch;
+            slot_pre[rsp.slot].step  = 1'b0;
+          end
           eval_pre[rsp.slot] = 1'b1;
         end
       end else begin
         answer_unmatched = 1'b1;
       end
+    end
+
+    // Re-target the slot waiting for this retry
+    if (xchg.open_valid && xchg.open_retry && retry_found) begin
+      slot_pre[retry_slot].xstate = XS_WAIT;
+      slot_pre[retry_slot].token = xchg.open_token;
+      slot_pre[retry_slot].retries_left = xchg.open_retries_left;
+      slot_pre[retry_slot].retries = slot_q[retry_slot].retries + 1'b1;
+      slot_pre[retry_slot].txd_seen = 1'b0;
+      slot_pre[retry_slot].rx_seen = 1'b0;
+      slot_pre[retry_slot].tx.joined = 1'b0;
+      slot_pre[retry_slot].rx.joined = 1'b0;
+      slot_pre[retry_slot].expired = 1'b0;
+    end
+
+    // Hand the lowest waiting open to the pipeline
+    if (open_pop) begin
+      slot_pre[open_pick].opening = 1'b0;
     end
 
     // Clear what the ports delivered
@@ -533,26 +543,48 @@ module swr_matcher
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
-      .data_q    (data_q),
-      .slot_out  (slot_exec),
-      .refresh   (refresh_exec),
-      .fu_write  (fu_write),
+      .burst_in  (burst_q[r2_entry.bidx]),
+      .burst_write(s2_burst_write),
+      .burst_out (s2_burst),
+      .write     (s2_write),
+      .target    (s2_target),
+      .target_hot(s2_target_hot),
+      .slot_out  (s2_slot),
+      .tx_op     (s2_tx_op),
+      .rx_op     (s2_rx_op),
+
+      .refresh   (s2_refresh),
+      .eval_set  (s2_eval),
+      .fu_write  (s2_fu),
       .entry_out (s2_entry),
-      .eval_set  (eval_exec),
       .bump      (bump),
       .stall     (s2_stall),
+      .next_phase(s2_next_phase),
       .abort_done(s2_abort_done),
       .close_done(s2_close_done)
   );
 
   // Slot updates after stage 2
   always_comb begin
-    slot_d = slot_exec;
+    slot_d = slot_pre;
     eval_d = eval_q;
+    burst_d = burst_q;
+    if (s2_burst_write) begin
+      burst_d[r2_entry.bidx] = s2_burst;
+    end
+    if (xchg.open_valid && xchg.open_retry && retry_found && slot_q[retry_slot].request) begin
+      burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
+    end
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (s2_write && s2_target_hot[i]) begin
+        write_stage2(SLOT_W'(i));
+      end
+    end
     if (take_eval) begin
       eval_d[eval_pick] = 1'b0;
     end
-    eval_d = eval_d | eval_pre | eval_exec;
+    eval_d = eval_d | eval_pre;
+    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
 
     // Retire one finished slot
     for (int i = 0; i < XCHG_SLOTS; i++) begin
@@ -566,6 +598,7 @@ module swr_matcher
       if (slot_q[retire_slot].finish) begin
         release_slot(retire_slot);
         release_slot(slot_q[retire_slot].partner);
+        burst_d[slot_q[retire_slot].burst].used = 1'b0;
       end else if (slot_q[retire_slot].member) begin
         clear_exchange(retire_slot);
         eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
@@ -575,36 +608,87 @@ module swr_matcher
     end
 
     // Allocate the slots of a new open
-    if (open_push && !xchg.open_retry) begin
-      slot_d[alloc_first] = '0;
+    // A free slot has no claim, nothing to deliver and no finish, so only the fields
+    // below are set
+    if (open_push) begin
       slot_d[alloc_first].busy = 1'b1;
+      slot_d[alloc_first].opening = 1'b1;
       slot_d[alloc_first].xstate = XS_WAIT;
+      slot_d[alloc_first].request = 1'b0;
+      slot_d[alloc_first].primary = 1'b0;
+      slot_d[alloc_first].member = 1'b0;
+      slot_d[alloc_first].retries = '0;
+      slot_d[alloc_first].txd_seen = 1'b0;
+      slot_d[alloc_first].rx_seen = 1'b0;
+      slot_d[alloc_first].report_seen = 1'b0;
+      slot_d[alloc_first].local_done = 1'b0;
+      slot_d[alloc_first].tx.joined = 1'b0;
+      slot_d[alloc_first].rx.joined = 1'b0;
+      slot_d[alloc_first].expired = 1'b0;
       slot_d[alloc_first].session = xchg.open_session;
       slot_d[alloc_first].gen = xchg.open_gen;
       slot_d[alloc_first].role = xchg.open_role;
       slot_d[alloc_first].token = xchg.open_token;
       slot_d[alloc_first].retries_left = xchg.open_retries_left;
       slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
-      if (open_in.burst) begin
+      if (open_burst) begin
         slot_d[alloc_first].request = 1'b1;
         slot_d[alloc_first].primary = 1'b1;
         slot_d[alloc_first].member = 1'b1;
         slot_d[alloc_first].partner = alloc_second;
-        slot_d[alloc_first].b_limit = xchg.open_exchanges;
-        slot_d[alloc_first].b_avg = xchg.open_avg_slot;
-        slot_d[alloc_first].b_token = xchg.open_token;
-        slot_d[alloc_second] = '0;
+        slot_d[alloc_first].burst = alloc_burst;
         slot_d[alloc_second].busy = 1'b1;
+        slot_d[alloc_second].request = 1'b0;
         slot_d[alloc_second].member = 1'b1;
         slot_d[alloc_second].partner = alloc_first;
+        slot_d[alloc_second].burst = alloc_burst;
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
         slot_d[alloc_second].burst_seq = xchg.open_burst_seq;
-        slot_d[alloc_second].b_avg = xchg.open_avg_slot;
+        burst_d[alloc_burst] = '0;
+        burst_d[alloc_burst].used = 1'b1;
+        burst_d[alloc_burst].limit = xchg.open_exchanges;
+        burst_d[alloc_burst].avg = xchg.open_avg_slot;
+        burst_d[alloc_burst].token = xchg.open_token;
       end
     end
   end
+
+  // Apply a claim change to the slot's own state, which keeps the choice of the slot
+  // off this path
+  function automatic claim_e claim_after(claim_op_t op, claim_e own);
+    case (op)
+      CLAIM_ASK:    return CL_REQ;
+      CLAIM_CANCEL: return cancel_claim(own);
+      CLAIM_CLEAR:  return CL_NONE;
+      default:      return own;
+    endcase
+  endfunction
+
+  // Write the fields a stage-2 step can change
+  function automatic void write_stage2(slot_t index);
+    slot_d[index].xstate = s2_slot.xstate;
+    slot_d[index].request = s2_slot.request;
+    slot_d[index].status = s2_slot.status;
+    slot_d[index].gen = s2_slot.gen;
+    slot_d[index].role = s2_slot.role;
+    slot_d[index].token = s2_slot.token;
+    slot_d[index].retries = s2_slot.retries;
+    slot_d[index].burst_seq = s2_slot.burst_seq;
+    slot_d[index].txd_seen = s2_slot.txd_seen;
+    slot_d[index].rx_seen = s2_slot.rx_seen;
+    slot_d[index].report_seen = s2_slot.report_seen;
+    slot_d[index].local_done = s2_slot.local_done;
+    slot_d[index].tx = s2_slot.tx;
+    slot_d[index].rx = s2_slot.rx;
+    slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
+    slot_d[index].rx.state = claim_after(s2_rx_op, slot_pre[index].rx.state);
+    slot_d[index].expired = s2_slot.expired;
+    slot_d[index].rec_pend = s2_slot.rec_pend;
+    slot_d[index].out_pend = s2_slot.out_pend;
+    slot_d[index].finish = s2_slot.finish;
+  endfunction
 
   // Free a slot, leaving its other fields for the next open to set
   function automatic void release_slot(slot_t index);
@@ -627,44 +711,53 @@ module swr_matcher
 
   // Stamp a slot opened or moved this cycle
   always_comb begin
-    refresh = refresh_exec;
-    if (open_push && !xchg.open_retry) begin
+    refresh = {XCHG_SLOTS{s2_refresh}} & s2_target_hot;
+    // Only a slot check stamps a slot into the report state
+    refresh_report = (r2_cmd.kind == CMD_EVAL) ? refresh : '0;
+    if (open_push) begin
       refresh[alloc_first] = 1'b1;
+    end
+    if (xchg.open_valid && xchg.open_retry && retry_found) begin
+      refresh[retry_slot] = 1'b1;
     end
   end
 
-  // Write stamps and timers, which need no reset
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (refresh[i]) begin
-        start_q[i] <= now;
-      end
-      if (tx_write[i]) begin
-        data_q[i].tx_stamp <= rsp.stamp;
-        data_q[i].tx_epoch <= rsp.epoch;
-      end
-      if (rx_write[i]) begin
-        data_q[i].rx_stamp <= rsp.stamp;
-        data_q[i].rx_epoch <= rsp.epoch;
-        data_q[i].snr <= rsp.snr;
-        data_q[i].los <= rsp.los_ratio;
-        data_q[i].chain <= rsp.chain;
-        data_q[i].cfo <= rsp.cfo_hz;
-      end
-      if (fu_write[i]) begin
-        data_q[i].fu_ta <= r2_cmd.fu_ta;
-        data_q[i].fu_tb <= r2_cmd.fu_tb;
-      end
-    end
-  end
+  // Hold follow-up stamps from issue until stage 2 has placed them
+  assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
+
+  swr_matcher_data u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .follow_take  (take_rx && rx_event.fu_valid),
+      .follow_ta    (rx_event.fu_ta),
+      .follow_tb    (rx_event.fu_tb),
+      .follow_step  (follow_step),
+      .follow_hit   (s2_fu),
+      .follow_slot  (s2_target),
+      .follow_busy  (fu_busy),
+      .rsp_valid    (ftab.rsp_valid),
+      .rsp          (rsp),
+      .tx_join      (tx_join),
+      .rx_join      (rx_join),
+      .rsp_ready    (ftab.rsp_ready),
+      .rsp_take     (rsp_take),
+      .data_hold    (data_hold),
+      .written      (data_written),
+      .written_slot (data_written_slot),
+      .re           (data_re),
+      .raddr        (data_raddr),
+      .rdata        (data_rdata)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_q <= '0;
       eval_q <= '0;
+      burst_q <= '0;
     end else begin
       slot_q <= slot_d;
       eval_q <= eval_d;
+      burst_q <= burst_d;
     end
   end
 
@@ -702,7 +795,13 @@ module swr_matcher
       .clk         (clk),
       .rst_n       (rst_n),
       .slots       (slot_q),
-      .datas       (data_q),
+      .bursts      (burst_q),
+      .data_hold   (data_hold),
+      .data_written(data_written),
+      .data_written_slot(data_written_slot),
+      .data_re     (data_re),
+      .data_raddr  (data_raddr),
+      .data_rdata  (data_rdata),
       .rec_valid   (rec.valid),
       .rec_ready   (rec.ready),
       .rec_data    (rec_record),
@@ -735,7 +834,6 @@ module swr_matcher
   );
 
   assign ftab.req_op = join_op_t'(req_op);
-  assign ftab.rsp_ready = rst_n;
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 

@@ -5,7 +5,7 @@ package swr_matcher_pkg;
   import swr_pkg::*;
 
   localparam int unsigned TIMER_W = 24;
-  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned SEQ_W = 5;
   localparam int unsigned COUNT_W = 6;
 
   // Exchange state of a slot
@@ -25,6 +25,24 @@ package swr_matcher_pkg;
     CL_CANCEL = 2'd3
   } claim_e;
 
+  // How a stage-2 step changes a claim
+  typedef enum logic [1:0] {
+    CLAIM_KEEP   = 2'd0,
+    CLAIM_ASK    = 2'd1,
+    CLAIM_CANCEL = 2'd2,
+    CLAIM_CLEAR  = 2'd3
+  } claim_op_t;
+
+  // Void a claim that must go
+  // A claim picked this cycle already reads CL_OUT, so it becomes a cancel.
+  function automatic claim_e cancel_claim(claim_e state);
+    case (state)
+      CL_REQ:  return CL_NONE;
+      CL_OUT:  return CL_CANCEL;
+      default: return state;
+    endcase
+  endfunction
+
   typedef struct packed {
     claim_e state;
     tag_t   tag;
@@ -32,22 +50,28 @@ package swr_matcher_pkg;
     logic   ok;
   } claim_t;
 
-  // Stamps and quality of a slot, kept apart from its control state
-  typedef struct packed {
-    ts_t tx_stamp;
-    epoch_t tx_epoch;
-    ts_t rx_stamp;
-    epoch_t rx_epoch;
-    logic [SNR_W-1:0] snr;
-    logic [LOS_W-1:0] los;
-    chain_t chain;
-    logic signed [CFO_W-1:0] cfo;
-    ts_t fu_ta;
-    ts_t fu_tb;
-  } mdata_t;
+  // Slot data words in the register file, four a slot
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned DATA_WORDS = 4;
+  localparam int unsigned DATA_AW = SLOT_W + $clog2(DATA_WORDS);
+  localparam logic [1:0] WORD_TX = 2'd0;
+  localparam logic [1:0] WORD_RX = 2'd1;
+  localparam logic [1:0] WORD_FU_LOW = 2'd2;
+  localparam logic [1:0] WORD_FU_HIGH = 2'd3;
+  localparam int unsigned FU_SPLIT = DATA_W - TS_W;
+
+  // Coarse start stamps of the timeout sweep
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned SHIFT_W = 5;
+
+  // Bursts, at most one for every two slots
+  localparam int unsigned BURSTS = XCHG_SLOTS / 2;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  typedef logic [BURST_W-1:0] burst_t;
 
   // Per-session table word, xv in bit 0
   typedef struct packed {
+    burst_t bidx;
     token_t last;
     slot_t  bslot;
     logic   bv;
@@ -64,9 +88,11 @@ package swr_matcher_pkg;
   typedef struct packed {
     // Allocation
     logic busy;
+    logic opening;
     logic primary;
     logic member;
     slot_t partner;
+    burst_t burst;
     // Exchange
     xstate_e xstate;
     logic request;
@@ -85,27 +111,31 @@ package swr_matcher_pkg;
     claim_t tx;
     claim_t rx;
     logic expired;
+    epoch_t epoch;
+    logic step;
     // Delivery
     logic rec_pend;
     logic acc_pend;
     logic avg_pend;
     logic out_pend;
-    outcome_e out_kind;
-    logic out_fu;
     logic finish;
-    // Burst, kept in the primary
-    logic b_live;
-    logic b_closed;
-    logic b_aborted;
-    logic [COUNT_W-1:0] b_count;
-    logic [COUNT_W-1:0] b_limit;
-    logic [2:0] b_avg;
-    token_t b_token;
-    token_t b_newest;
-    logic b_ack_valid;
-    token_t b_ack_token;
-    tag_t b_ack_tag;
   } mslot_t;
+
+  // Burst state, indexed from the table word and the burst's slots
+  typedef struct packed {
+    logic used;
+    logic live;
+    logic closed;
+    logic aborted;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] limit;
+    logic [2:0] avg;
+    token_t token;
+    token_t newest;
+    logic ack_valid;
+    token_t ack_token;
+    tag_t ack_tag;
+  } mburst_t;
 
   // Pipeline commands
   typedef enum logic [2:0] {
@@ -121,17 +151,14 @@ package swr_matcher_pkg;
     cmd_kind_e kind;
     session_t session;
     slot_t slot;
-    logic retry;
     logic burst;
+    burst_t bidx;
     token_t token;
-    logic [3:0] retries_left;
     tag_t tag;
     logic [1:0] event_kind;
     tx_status_e status;
     logic fu_valid;
     token_t fu_token;
-    ts_t fu_ta;
-    ts_t fu_tb;
   } cmd_t;
 
   // Counter steps from stage 2
@@ -164,18 +191,42 @@ package swr_matcher_pkg;
   // Functions below read a few fields of a whole slot
   /* verilator lint_off UNUSEDSIGNAL */
 
+  // Outcome kind of a slot that has one to give
+  function automatic outcome_e outcome_of(mslot_t slot);
+    if (slot.finish) begin
+      return OUT_BURST_END;
+    end else if (slot.xstate == XS_RETRY) begin
+      return OUT_RETRY;
+    end
+    return OUT_NEXT;
+  endfunction
+
+  // Whether the outcome carries the follow-up stamps
+  function automatic logic outcome_stamps(mslot_t slot);
+    return slot.role == ROLE_RESPONDER && slot.xstate == XS_END && slot.status == XST_COMPLETE;
+  endfunction
+
   // Whether an ended slot goes to the averaging unit
   function automatic logic needs_avg(mslot_t slot);
     return slot.role == ROLE_INITIATOR && !slot.request && !slot.finish;
   endfunction
 
-  // Record of an ended slot
-  function automatic xchg_rec_t build_record(mslot_t slot, mdata_t data);
+  // Record of an ended slot from its staged data words
+  function automatic xchg_rec_t build_record(mslot_t slot,
+                                             logic [DATA_WORDS-1:0][DATA_W-1:0] words);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
+    ts_t tx_stamp;
+    ts_t rx_stamp;
+    ts_t fu_ta;
+    ts_t fu_tb;
     tx_valid = slot.tx.joined && slot.tx.ok;
     rx_valid = slot.rx.joined && slot.rx.ok;
+    tx_stamp = words[WORD_TX][TS_W-1:0];
+    rx_stamp = words[WORD_RX][TS_W-1:0];
+    fu_ta = words[WORD_FU_LOW][TS_W-1:0];
+    fu_tb = {words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], words[WORD_FU_LOW][DATA_W-1:TS_W]};
     record = '0;
     record.rtype = REC_EXCHANGE;
     record.status = slot.status;
@@ -185,22 +236,28 @@ package swr_matcher_pkg;
     record.burst_seq = slot.burst_seq;
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(data.chain);
-      record.snr = data.snr;
-      record.los_ratio = data.los;
+      record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);
+      record.snr = words[WORD_RX][TS_W+:SNR_W];
+      record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end
     if (slot.role == ROLE_RESPONDER) begin
       record.retries = slot.retries;
-      record.t1 = tx_valid ? data.tx_stamp : '0;
-      record.t4 = rx_valid ? data.rx_stamp : '0;
+      record.t1 = tx_valid ? tx_stamp : '0;
+      record.t4 = rx_valid ? rx_stamp : '0;
     end else begin
       record.retries = slot.request ? slot.retries : '0;
-      record.t1 = slot.report_seen ? data.fu_ta : '0;
-      record.t2 = rx_valid ? data.rx_stamp : '0;
-      record.t3 = tx_valid ? data.tx_stamp : '0;
-      record.t4 = slot.report_seen ? data.fu_tb : '0;
+      record.t1 = slot.report_seen ? fu_ta : '0;
+      record.t2 = rx_valid ? rx_stamp : '0;
+      record.t3 = tx_valid ? tx_stamp : '0;
+      record.t4 = slot.report_seen ? fu_tb : '0;
     end
     return record;
+  endfunction
+
+  // CFO of an ended slot, kept above the follow-up bits
+  function automatic logic signed [CFO_W-1:0] staged_cfo(
+      logic [DATA_WORDS-1:0][DATA_W-1:0] words);
+    return words[WORD_FU_HIGH][TS_W-FU_SPLIT+:CFO_W];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
