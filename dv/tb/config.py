@@ -71,7 +71,7 @@ async def program(host, config, enable=True):
         await host.write32(regs.MAP_CTRL + 8 * index, regs.map_ctrl(1, tone_map.log2n, tone_map.base))
         await host.write32(regs.MAP_SIZE + 8 * index, regs.map_size(tone_map.tone_count, tone_map.taper))
         for offset, word in enumerate(pulse_words(config.pulses[index])):
-            await host.write32(regs.WIN_PULSE + 256 * index + 4 * offset, word)
+            await host.write32(regs.WIN_PULSE + 128 * index + 4 * offset, word)
     for index in range(16):
         await host.write32(regs.TX_CAL + 4 * index, config.tx_cal[index] & 0xFFFF)
         await host.write32(regs.RX_CAL + 4 * index, config.rx_cal[index] & 0xFFFF)

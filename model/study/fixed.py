@@ -10,8 +10,10 @@ PULSE_ONE = 1 << 14
 SAMPLE_MAX = (1 << 17) - 1
 PATHS = 5
 ROUNDS = 12
+REFITS = 80  # re-estimations over the whole fit
 SETTLE = 16
-HILL_MOVES = 8
+NEW_MOVES = 4
+ROUND_MOVES = 1
 SCAN_STRIDE = 4
 SCAN_FIRST = 2
 ORDER_SHIFT = 10
@@ -23,19 +25,21 @@ def clamp(value, low, high):
 
 
 def pulse_entries(table):
-    """Table words: entry j holds P[j] in [15:0] and P[j+1] in [31:16]"""
+    """Table words: word k holds P[2k] in [15:0] and P[2k+1] in [31:16]"""
     words = []
-    for j in range(TABLE_LEN):
-        words.append((table[j] & 0xFFFF) | ((table[j + 1] & 0xFFFF) << 16))
+    for k in range(TABLE_LEN // 2):
+        words.append((table[2 * k] & 0xFFFF) | ((table[2 * k + 1] & 0xFFFF) << 16))
     return words
 
 
 def pulse_values(words):
+    """P[0..64] from the table words, P[64] = 0"""
     def signed16(value):
         return value - (1 << 16) if value & 0x8000 else value
-    lows = [signed16(w & 0xFFFF) for w in words]
-    highs = [signed16((w >> 16) & 0xFFFF) for w in words]
-    return lows, highs
+    values = []
+    for word in words:
+        values += [signed16(word & 0xFFFF), signed16((word >> 16) & 0xFFFF)]
+    return values + [0]
 
 
 class Path:
@@ -51,8 +55,9 @@ class Path:
 class Fit:
     def __init__(self, fine, words):
         self.fine = fine
-        self.lows, self.highs = pulse_values(words)
+        self.values = pulse_values(words)
         self.paths = []
+        self.refits = 0
         self.ops = 0
         self.divides = 0
         self.evals = 0
@@ -74,7 +79,7 @@ class Fit:
                 offset = f - whole - 1
                 first, second = path.v, path.u
             if offset < TABLE_LEN:
-                low, high = self.lows[offset], self.highs[offset]
+                low, high = self.values[offset], self.values[offset + 1]
             else:
                 low = high = 0
             acc_re += first[0] * low + second[0] * high
@@ -102,13 +107,14 @@ class Fit:
     def refit(self, start, exclude):
         fm = clamp(start, 1, POINTS - 2)
         moves = 0
+        limit = NEW_MOVES if exclude is None else ROUND_MOVES
         while True:
             values = [self.evaluate(f, exclude) for f in (fm - 1, fm, fm + 1)]
             powers = [v[1] for v in values]
-            if moves < HILL_MOVES and powers[0] > powers[1] and fm > 1:
+            if moves < limit and powers[0] > powers[1] and fm > 1:
                 fm -= 1
                 moves += 1
-            elif moves < HILL_MOVES and powers[2] > powers[1] and fm < POINTS - 2:
+            elif moves < limit and powers[2] > powers[1] and fm < POINTS - 2:
                 fm += 1
                 moves += 1
             else:
@@ -130,15 +136,22 @@ class Fit:
                 if (path.power << ORDER_SHIFT) < strongest:
                     break
             self.paths.append(path)
+            spent = False
             for _ in range(ROUNDS):
                 moved = 0
                 for index, old in enumerate(self.paths):
+                    if self.refits == REFITS:
+                        spent = True
+                        break
+                    self.refits += 1
                     start = (old.tau + (1 << (FRAC - 1))) >> FRAC
                     new = self.refit(start, index)
                     moved = max(moved, abs(new.tau - old.tau))
                     self.paths[index] = new
-                if moved < SETTLE:
+                if spent or moved < SETTLE:
                     break
+            if spent:
+                break
         return self.paths
 
     def first_path(self, path_thresh):

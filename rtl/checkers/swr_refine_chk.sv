@@ -13,10 +13,6 @@ module swr_refine_chk
     input logic         [ 2:0] req_pass,
     input logic                mul_valid,
     input logic                grant,
-    input logic                div_valid,
-    input logic                div_ready,
-    input logic         [47:0] div_a,
-    input logic         [31:0] div_b,
     input logic                win_ack,
     input logic                res_valid,
     input logic                res_ready,
@@ -47,13 +43,6 @@ module swr_refine_chk
 
   a_replay_holds :
   assert property (req_valid && !req_ready && !abort |=> req_valid && $stable(req_pass));
-
-  a_divide_holds :
-  assert property (div_valid && !div_ready && !abort |=> div_valid && $stable(
-      div_a
-  ) && $stable(
-      div_b
-  ));
 
   a_multiply_granted :
   assert property (mul_valid |-> grant);
@@ -86,10 +75,6 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .req_pass    (replay.req_pass),
     .mul_valid   (cmul.in_valid),
     .grant       (cmul.grant),
-    .div_valid   (div.req_valid),
-    .div_ready   (div.req_ready),
-    .div_a       (div.a),
-    .div_b       (div.b),
     .win_ack     (pulse_win.ack),
     .res_valid   (result.valid),
     .res_ready   (result.ready),

@@ -15,7 +15,6 @@ module swr_refine
            swr_replay_if.refine replay,
            swr_cplx_if.dst      zoom_in,
            swr_cmul_if.user     cmul,
-           swr_arith_if.client  div,
            swr_win_if.unit      pulse_win,
            swr_fine_if.user     fine,
            swr_vr_if.src        result,
@@ -30,9 +29,9 @@ module swr_refine
   localparam int unsigned LEAD = 4;
   localparam int unsigned PASSES = 8;
   localparam int unsigned TAU_W = 14;
-  localparam int unsigned PWORD_AW = 8;
+  localparam int unsigned PWORD_AW = 7;
   localparam int unsigned PWORD_W = 64;
-  localparam int unsigned PULSE_WORDS = 512;
+  localparam int unsigned PULSE_WORDS = 256;
   localparam int unsigned DELAY_W = IDX_W + 2;
   localparam int unsigned DIFF_W = CAL_W + 1;
   localparam int unsigned SCALE_W = 19;
@@ -42,6 +41,7 @@ module swr_refine
   localparam int unsigned CAL_SHIFT = 24;
   localparam logic [SCALE_W-1:0] CAL_SCALE = SCALE_W'(343597);
   localparam int unsigned BEXP_D_W = BEXP_W + 1;
+  localparam int unsigned CAL_BIT_W = $clog2(DIFF_W);
 
   typedef enum logic [3:0] {
     T_IDLE,
@@ -91,6 +91,16 @@ module swr_refine
   logic [MAP_W-1:0] best_map;
   logic signed [DIFF_W-1:0] cal_diff;
   logic signed [PROD_W-1:0] cal_prod;
+  logic [CAL_BIT_W-1:0] cal_bit;
+  logic signed [PROD_W-1:0] cal_term;
+
+  // Multiply by the constant one difference bit a cycle, sign bit first
+  always_comb begin
+    cal_term = '0;
+    if (cal_diff[cal_bit]) begin
+      cal_term = (cal_bit == CAL_BIT_W'(DIFF_W - 1)) ? -PROD_W'(CAL_SCALE) : PROD_W'(CAL_SCALE);
+    end
+  end
   logic signed [POS_W-1:0] offset;
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
@@ -106,9 +116,12 @@ module swr_refine
         )) - DIFF_W'($signed(
             cal.rx_cal[{first_chain, first_bw}]
         ));
+        cal_prod <= '0;
+        cal_bit <= CAL_BIT_W'(DIFF_W - 1);
       end
       T_SCALE: begin
-        cal_prod <= PROD_W'(cal_diff) * $signed({1'b0, CAL_SCALE});
+        cal_prod <= (cal_prod <<< 1) + cal_term;
+        cal_bit  <= cal_bit - 1'b1;
       end
       T_OFFSET: begin
         offset <= POS_W'(((cal_prod <<< first_bw) + PROD_W'(1 << (CAL_SHIFT - 1))) >>> CAL_SHIFT);
@@ -247,8 +260,7 @@ module swr_refine
       .pulse_rd   (fit_pulse_rd),
       .pulse_addr (fit_pulse_addr),
       .pulse_data (pulse_rdata),
-      .cmul       (cmul),
-      .div        (div)
+      .cmul       (cmul)
   );
 
   // Fine response in the power RAM, written by the zoom and read by the fit
@@ -272,7 +284,6 @@ module swr_refine
   logic host_go;
   logic host_bad;
   logic host_upper;
-  logic [31:0] host_wdata;
   logic pulse_en;
   logic pulse_we;
   logic [PWORD_AW-1:0] pulse_addr;
@@ -282,6 +293,9 @@ module swr_refine
   assign host_go = (host_state == H_IDLE) && pulse_win.req && host_ok;
   assign host_bad = !(pulse_win.op == WIN_READ || pulse_win.op == WIN_WRITE) ||
       (pulse_win.addr >= 16'(PULSE_WORDS));
+
+  // The request is held until its acknowledgment, so the merge reads it directly
+  assign host_upper = pulse_win.addr[0];
 
   always_comb begin
     pulse_en = fit_pulse_rd;
@@ -296,9 +310,9 @@ module swr_refine
       pulse_we   = 1'b1;
       pulse_addr = pulse_win.addr[PWORD_AW:1];
       if (host_upper) begin
-        pulse_wdata[63:32] = host_wdata;
+        pulse_wdata[63:32] = pulse_win.wdata;
       end else begin
-        pulse_wdata[31:0] = host_wdata;
+        pulse_wdata[31:0] = pulse_win.wdata;
       end
     end
   end
@@ -314,13 +328,6 @@ module swr_refine
       .wdata(pulse_wdata),
       .rdata(pulse_rdata)
   );
-
-  always_ff @(posedge clk) begin
-    if (host_go) begin
-      host_upper <= pulse_win.addr[0];
-      host_wdata <= pulse_win.wdata;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,7 +408,11 @@ module swr_refine
             state <= T_SCALE;
           end
         end
-        T_SCALE: state <= T_OFFSET;
+        T_SCALE: begin
+          if (cal_bit == '0) begin
+            state <= T_OFFSET;
+          end
+        end
         T_OFFSET: state <= T_XREF;
         T_XREF: state <= T_BASE;
         T_BASE: state <= T_ZOOM;

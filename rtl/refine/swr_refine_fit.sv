@@ -11,7 +11,7 @@ module swr_refine_fit
     localparam int unsigned POW_W    = 36,
     localparam int unsigned PIDX_W   = $clog2(PATHS + 1),
     localparam int unsigned FINE_W   = 2 * SMP_W,
-    localparam int unsigned PWORD_AW = 8,
+    localparam int unsigned PWORD_AW = 7,
     localparam int unsigned PWORD_W  = 64
 ) (
     input logic clk,
@@ -33,24 +33,28 @@ module swr_refine_fit
     output logic [PWORD_AW-1:0] pulse_addr,
     input  logic [ PWORD_W-1:0] pulse_data,
 
-    swr_cmul_if.user cmul,
-    swr_arith_if.client div
+    swr_cmul_if.user cmul
 );
 
   localparam int unsigned ROUNDS = 12;
-  localparam int unsigned HILL_MOVES = 8;
+  localparam int unsigned REFITS = 80;
+  localparam int unsigned NEW_MOVES = 4;
+  localparam int unsigned ROUND_MOVES = 1;
   localparam int unsigned SETTLE = 16;
   localparam int unsigned SCAN_GROUPS = 8;
   localparam int unsigned ORDER_SHIFT = 10;
   localparam int unsigned DIV_BITS = 24;
+  localparam int unsigned Q_BITS = 6;
   localparam int unsigned FRAC_W = TAU_W - PT_W;
   localparam int unsigned DEN_W = POW_W + 2;
-  localparam int unsigned SLOT_CW = $clog2(SLOTS + 1);
+  localparam int unsigned REM_W = DIV_BITS + 1;
+  localparam int unsigned SLOT_IW = $clog2(SLOTS);
   localparam int unsigned PROD_W = 37;
+  localparam int unsigned THRESH_SHIFT = 19;
   localparam logic [PT_W-1:0] FM_LOW = PT_W'(1);
   localparam logic [PT_W-1:0] FM_HIGH = PT_W'(126);
   localparam logic [PIDX_W-1:0] NO_PATH = PIDX_W'(PATHS);
-  localparam logic [FRAC_W:0] Q_MAX = (FRAC_W + 1)'(64);
+  localparam logic [Q_BITS:0] Q_MAX = (Q_BITS + 1)'(64);
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -58,21 +62,26 @@ module swr_refine_fit
     S_SCAN_WAIT,
     S_LOCAL,
     S_LOCAL_WAIT,
-    S_VERTEX,
+    S_SPREAD,
+    S_CURVE,
     S_NORM,
-    S_DIV_REQ,
-    S_DIV_WAIT,
+    S_DIVIDE,
+    S_TAU,
     S_COEF,
-    S_COEF_WAIT,
     S_STORE,
     S_ROUND,
-    S_LOCAL_START,
-    S_THRESH_HOLD,
+    S_NEXT,
+    S_STRONGEST,
     S_THRESH,
     S_THRESH_WAIT,
     S_SELECT,
     S_DONE
   } state_e;
+
+  typedef enum logic {
+    M_FLOOR,
+    M_FINISH
+  } after_max_e;
 
   state_e state;
 
@@ -85,36 +94,57 @@ module swr_refine_fit
   logic signed [PATHS-1:0][SMP_W-1:0] v_re;
   logic signed [PATHS-1:0][SMP_W-1:0] v_im;
 
+  // Guarded reads, so an index past the list reads zero
+  function automatic logic [TAU_W-1:0] tau_at(logic [PIDX_W-1:0] index);
+    tau_at = '0;
+    for (int k = 0; k < PATHS; k++) begin
+      if (index == PIDX_W'(k)) begin
+        tau_at = tau[k];
+      end
+    end
+  endfunction
+
+  function automatic logic [POW_W-1:0] pw_at(logic [PIDX_W-1:0] index);
+    pw_at = '0;
+    for (int k = 0; k < PATHS; k++) begin
+      if (index == PIDX_W'(k)) begin
+        pw_at = pw[k];
+      end
+    end
+  endfunction
+
   // Loop state
-  logic scanning;
   logic [2:0] scan_group;
   logic [PT_W-1:0] scan_best;
-  logic [POW_W-1:0] scan_power;
   logic refit;
   logic [PIDX_W-1:0] current;
   logic [3:0] round;
+  logic [$clog2(REFITS+1)-1:0] refits;
   logic moved;
   logic [PT_W-1:0] fm;
-  logic [3:0] moves;
+  logic [2:0] moves;
+  logic [SLOT_IW-1:0] minus_slot;
+  logic [SLOT_IW-1:0] centre_slot;
+  logic [SLOT_IW-1:0] plus_slot;
+  after_max_e after_max;
+  logic [PIDX_W-1:0] max_index;
 
-  // Candidate path
+  // Candidate path; best_power is the scan's best, then the candidate's power
   logic [TAU_W-1:0] new_tau;
   logic signed [SMP_W-1:0] new_re;
   logic signed [SMP_W-1:0] new_im;
-  logic [POW_W-1:0] new_pw;
+  logic [POW_W-1:0] best_power;
   logic signed [SMP_W-1:0] new_v_re;
   logic signed [SMP_W-1:0] new_v_im;
 
   // Evaluation unit
   logic eval_start;
   logic [SLOTS-1:0][PT_W-1:0] eval_point;
-  logic [SLOT_CW-1:0] eval_count;
+  logic [SLOTS-1:0] eval_mask;
   logic [PIDX_W-1:0] eval_exclude;
   logic eval_done;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the centre point gives the amplitude
   logic signed [SLOTS-1:0][SMP_W-1:0] eval_re;
   logic signed [SLOTS-1:0][SMP_W-1:0] eval_im;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOTS-1:0][POW_W-1:0] eval_power;
   logic aux_start;
   logic signed [SMP_W-1:0] aux_a_re;
@@ -133,7 +163,7 @@ module swr_refine_fit
       .abort     (abort),
       .start     (eval_start),
       .point     (eval_point),
-      .count     (eval_count),
+      .mask      (eval_mask),
       .exclude   (eval_exclude),
       .done      (eval_done),
       .e_re      (eval_re),
@@ -143,7 +173,6 @@ module swr_refine_fit
       .aux_a_re  (aux_a_re),
       .aux_a_im  (aux_a_im),
       .aux_b_re  (aux_b_re),
-      .aux_b_im  ('0),
       .aux_done  (aux_done),
       .aux_p_re  (aux_p_re),
       .aux_p_im  (aux_p_im),
@@ -163,72 +192,38 @@ module swr_refine_fit
       .cmul      (cmul)
   );
 
-  // Strongest path held
-  logic [PATHS-1:0][POW_W-1:0] held_pw;
-  logic [PATHS-1:0] leads;
-  logic [POW_W-1:0] strongest_now;
-  logic [POW_W-1:0] strongest;
-
-  // Compare every pair at once, so the maximum is one comparator deep
-  always_comb begin
-    for (int k = 0; k < PATHS; k++) begin
-      held_pw[k] = (PIDX_W'(k) < held) ? pw[k] : '0;
-    end
-    for (int i = 0; i < PATHS; i++) begin
-      leads[i] = 1'b1;
-      for (int j = 0; j < PATHS; j++) begin
-        if (j < i && held_pw[i] <= held_pw[j]) begin
-          leads[i] = 1'b0;
-        end
-        if (j > i && held_pw[i] < held_pw[j]) begin
-          leads[i] = 1'b0;
-        end
-      end
-    end
-    strongest_now = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      strongest_now = strongest_now | ({POW_W{leads[k]}} & held_pw[k]);
-    end
-  end
-
-  // Register the maximum every cycle. The path list changes only in S_ROUND,
-  // so a round that writes a path and then goes to the threshold waits in
-  // S_THRESH_HOLD for the new maximum.
-  always_ff @(posedge clk) begin
-    strongest <= strongest_now;
-  end
-
-  // Points of a scan group or a local fit
-  always_comb begin
-    eval_point = '0;
-    if (scanning) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        eval_point[s] = PT_W'(2 + 4 * (SLOTS * scan_group + s));
-      end
-      eval_count   = SLOT_CW'(SLOTS);
-      eval_exclude = NO_PATH;
-    end else begin
-      eval_point[0] = fm - 1'b1;
-      eval_point[1] = fm;
-      eval_point[2] = fm + 1'b1;
-      eval_count = SLOT_CW'(3);
-      eval_exclude = refit ? current : NO_PATH;
-    end
-  end
-
   assign eval_start = (state == S_SCAN) || (state == S_LOCAL);
+  assign eval_exclude = refit ? current : NO_PATH;
 
-  // Vertex of the parabola through the three powers
+  // Powers of the three points of a local fit
+  logic [POW_W-1:0] p_minus;
+  logic [POW_W-1:0] p_centre;
+  logic [POW_W-1:0] p_plus;
+  logic [PT_W-1:0] move_limit;
+
+  assign p_minus = eval_power[minus_slot];
+  assign p_centre = eval_power[centre_slot];
+  assign p_plus = eval_power[plus_slot];
+  assign move_limit = refit ? PT_W'(ROUND_MOVES) : PT_W'(NEW_MOVES);
+
+  // Move test after a local evaluation
+  logic go_left;
+  logic go_right;
+
+  assign go_left = PT_W'(moves) < move_limit && p_minus > p_centre && fm > FM_LOW;
+  assign go_right = PT_W'(moves) < move_limit && p_plus > p_centre && fm < FM_HIGH;
+
+  // Vertex of the parabola through the three powers, one add per stage
   logic signed [DEN_W-1:0] den;
   logic signed [DEN_W-1:0] num;
-  logic [DEN_W-1:0] num_mag;
   logic [5:0] den_len;
   logic [5:0] norm_shift;
-  logic [DEN_W-1:0] div_a;
-  logic [31:0] div_b;
+  logic [DEN_W-1:0] num_mag;
   logic num_negative;
   logic den_positive;
-  logic [FRAC_W:0] quotient;
+  logic [Q_BITS:0] quotient;
+  logic [2:0] div_count;
+  logic [REM_W:0] rem_twice;
 
   always_comb begin
     den_len = '0;
@@ -241,11 +236,7 @@ module swr_refine_fit
 
   assign norm_shift = (den_len > 6'(DIV_BITS)) ? den_len - 6'(DIV_BITS) : '0;
   assign num_mag = num[DEN_W-1] ? DEN_W'(-num) : DEN_W'(num);
-
-  assign div.req_valid = (state == S_DIV_REQ);
-  assign div.req_signed = 1'b0;
-  assign div.a = 48'(div_a) << 6;
-  assign div.b = div_b;
+  assign rem_twice = {num[REM_W-1:0], 1'b0};
 
   // Candidate position from the offset
   logic [ TAU_W-1:0] vertex_tau;
@@ -255,33 +246,39 @@ module swr_refine_fit
   assign weight = new_tau[FRAC_W-1:0];
 
   // Coefficients and the threshold product share the auxiliary port
+  logic [POW_W-1:0] strongest;
+
   assign aux_start = (state == S_COEF) || (state == S_THRESH);
-  assign aux_a_re = (state == S_THRESH) ? SMP_W'(strongest >> 19) : new_re;
+  assign aux_a_re = (state == S_THRESH) ? SMP_W'(strongest >> THRESH_SHIFT) : new_re;
   assign aux_a_im = (state == S_THRESH) ? '0 : new_im;
   assign aux_b_re = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
 
-  // Move test after a local evaluation
-  logic go_left;
-  logic go_right;
+  // Points and slots of the next group
+  logic [SLOTS-1:0][PT_W-1:0] point;
+  logic [SLOTS-1:0] group_mask;
+
+  assign eval_point = point;
+  assign eval_mask  = group_mask;
+
+  // Round bookkeeping
+  logic [TAU_W-1:0] current_tau;
   logic [TAU_W-1:0] tau_change;
   logic [PT_W-1:0] round_start;
+  logic [PIDX_W-1:0] max_next;
 
-  assign go_left = moves < 4'(HILL_MOVES) && eval_power[0] > eval_power[1] && fm > FM_LOW;
-  assign go_right = moves < 4'(HILL_MOVES) && eval_power[2] > eval_power[1] && fm < FM_HIGH;
-  assign tau_change = (new_tau > tau[current]) ? new_tau - tau[current] : tau[current] - new_tau;
-  assign round_start = PT_W'((15'(tau[current]) + 15'(64)) >> FRAC_W);
+  assign current_tau = tau_at(current);
+  assign tau_change = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
+  assign round_start = PT_W'((15'(current_tau) + 15'(64)) >> FRAC_W);
+  assign max_next = max_index + 1'b1;
 
   // First path selection
-  logic [PROD_W-1:0] limit;
   logic [PIDX_W-1:0] select_index;
   logic found;
+  logic [TAU_W-1:0] select_tau;
+  logic [POW_W-1:0] select_pw;
 
-  // Form the parabola terms in every cycle, so the move test stays off their
-  // path. S_VERTEX uses them only after the last local evaluation.
-  always_ff @(posedge clk) begin
-    den <= DEN_W'({1'b0, eval_power[1], 1'b0}) - DEN_W'(eval_power[0]) - DEN_W'(eval_power[2]);
-    num <= DEN_W'(eval_power[2]) - DEN_W'(eval_power[0]);
-  end
+  assign select_tau = tau_at(select_index);
+  assign select_pw  = pw_at(select_index);
 
   // Sequence the extraction
   always_ff @(posedge clk) begin
@@ -295,10 +292,15 @@ module swr_refine_fit
         S_IDLE: begin
           if (start) begin
             held <= '0;
+            refits <= '0;
             scan_group <= '0;
-            scan_power <= '0;
+            best_power <= '0;
             scan_best <= '0;
-            scanning <= 1'b1;
+            refit <= 1'b0;
+            group_mask <= '1;
+            for (int s = 0; s < SLOTS; s++) begin
+              point[s] <= PT_W'(2 + 4 * s);
+            end
             state <= S_SCAN;
           end
         end
@@ -308,25 +310,26 @@ module swr_refine_fit
         S_SCAN_WAIT: begin
           if (eval_done) begin
             logic [ PT_W-1:0] best;
-            logic [POW_W-1:0] best_power;
-            best = scan_best;
-            best_power = scan_power;
+            logic [POW_W-1:0] power;
+            best  = scan_best;
+            power = best_power;
             for (int s = 0; s < SLOTS; s++) begin
-              if (eval_power[s] > best_power || (scan_group == '0 && s == 0)) begin
-                best = PT_W'(2 + 4 * (SLOTS * scan_group + s));
-                best_power = eval_power[s];
+              if (eval_power[s] > power || (scan_group == '0 && s == 0)) begin
+                best  = point[s];
+                power = eval_power[s];
               end
             end
             scan_best  <= best;
-            scan_power <= best_power;
+            best_power <= power;
             if (scan_group == 3'(SCAN_GROUPS - 1)) begin
               fm <= (best < FM_LOW) ? FM_LOW : (best > FM_HIGH) ? FM_HIGH : best;
               moves <= '0;
-              refit <= 1'b0;
-              scanning <= 1'b0;
-              state <= S_LOCAL;
+              state <= S_NEXT;
             end else begin
               scan_group <= scan_group + 1'b1;
+              for (int s = 0; s < SLOTS; s++) begin
+                point[s] <= point[s] + PT_W'(4 * SLOTS);
+              end
               state <= S_SCAN;
             end
           end
@@ -336,49 +339,76 @@ module swr_refine_fit
         end
         S_LOCAL_WAIT: begin
           if (eval_done) begin
+            // A move reuses two points and evaluates only the new one
             if (go_left) begin
               fm <= fm - 1'b1;
               moves <= moves + 1'b1;
+              minus_slot <= plus_slot;
+              centre_slot <= minus_slot;
+              plus_slot <= centre_slot;
+              point[plus_slot] <= fm - PT_W'(2);
+              group_mask <= SLOTS'(1) << plus_slot;
               state <= S_LOCAL;
             end else if (go_right) begin
               fm <= fm + 1'b1;
               moves <= moves + 1'b1;
+              minus_slot <= centre_slot;
+              centre_slot <= plus_slot;
+              plus_slot <= minus_slot;
+              point[minus_slot] <= fm + PT_W'(2);
+              group_mask <= SLOTS'(1) << minus_slot;
               state <= S_LOCAL;
             end else begin
-              new_re <= eval_re[1];
-              new_im <= eval_im[1];
-              new_pw <= eval_power[1];
-              state  <= S_VERTEX;
+              new_re <= eval_re[centre_slot];
+              new_im <= eval_im[centre_slot];
+              best_power <= p_centre;
+              state <= S_SPREAD;
             end
           end
         end
-        S_VERTEX: begin
-          num_negative <= num[DEN_W-1];
-          den_positive <= !den[DEN_W-1] && den != '0;
-          div_a <= num_mag >> norm_shift;
-          div_b <= 32'(den >> norm_shift);
+        S_SPREAD: begin
+          num   <= DEN_W'(p_plus) - DEN_W'(p_minus);
+          den   <= DEN_W'(p_plus) + DEN_W'(p_minus);
+          state <= S_CURVE;
+        end
+        S_CURVE: begin
+          den   <= DEN_W'({1'b0, p_centre, 1'b0}) - den;
           state <= S_NORM;
         end
         S_NORM: begin
-          if (den_positive) begin
-            state <= S_DIV_REQ;
-          end else begin
+          num_negative <= num[DEN_W-1];
+          den_positive <= !den[DEN_W-1] && den != '0;
+          num <= num_mag >> norm_shift;
+          den <= den >> norm_shift;
+          quotient <= '0;
+          div_count <= 3'(Q_BITS);
+          state <= S_DIVIDE;
+        end
+        S_DIVIDE: begin
+          // Restoring division, one quotient bit a cycle; q of 64 or more is 64
+          if (!den_positive) begin
             quotient <= '0;
-            state <= S_COEF_WAIT;
+            state <= S_TAU;
+          end else if (div_count == 3'(Q_BITS) && num >= den) begin
+            quotient <= Q_MAX;
+            state <= S_TAU;
+          end else begin
+            if (div_count != 3'(Q_BITS)) begin
+              if (DEN_W'(rem_twice) >= den) begin
+                num <= DEN_W'(rem_twice) - den;
+                quotient <= {quotient[Q_BITS-1:0], 1'b1};
+              end else begin
+                num <= DEN_W'(rem_twice);
+                quotient <= {quotient[Q_BITS-1:0], 1'b0};
+              end
+            end
+            div_count <= div_count - 1'b1;
+            if (div_count == 3'd0) begin
+              state <= S_TAU;
+            end
           end
         end
-        S_DIV_REQ: begin
-          if (div.req_ready) begin
-            state <= S_DIV_WAIT;
-          end
-        end
-        S_DIV_WAIT: begin
-          if (div.rsp_valid) begin
-            quotient <= (div.r0 > 48'(Q_MAX)) ? Q_MAX : (FRAC_W + 1)'(div.r0);
-            state <= S_COEF_WAIT;
-          end
-        end
-        S_COEF_WAIT: begin
+        S_TAU: begin
           new_tau <= vertex_tau;
           state   <= S_COEF;
         end
@@ -389,76 +419,121 @@ module swr_refine_fit
           if (aux_done) begin
             new_v_re <= SMP_W'((aux_p_re + PROD_W'(64)) >>> FRAC_W);
             new_v_im <= SMP_W'((aux_p_im + PROD_W'(64)) >>> FRAC_W);
-            state <= S_ROUND;
+            if (!refit && held != '0) begin
+              max_index <= '0;
+              strongest <= '0;
+              after_max <= M_FLOOR;
+              state <= S_STRONGEST;
+            end else begin
+              state <= S_ROUND;
+            end
+          end
+        end
+        S_STRONGEST: begin
+          if (pw_at(max_index) > strongest) begin
+            strongest <= pw_at(max_index);
+          end
+          max_index <= max_next;
+          if (max_next >= held) begin
+            state <= (after_max == M_FINISH) ? S_THRESH : S_ROUND;
           end
         end
         S_ROUND: begin
-          if (!refit && held != '0 && {new_pw, ORDER_SHIFT'(0)} < {ORDER_SHIFT'(0), strongest}) begin
+          if (!refit && held != '0 && {best_power, ORDER_SHIFT'(0)} < {ORDER_SHIFT'(0), strongest})
+          begin
             state <= S_THRESH;
           end else begin
             logic [PIDX_W-1:0] slot;
-            logic [PIDX_W-1:0] count;
             logic any_moved;
-            slot  = refit ? current : held;
-            count = refit ? held : held + 1'b1;
-            tau[slot] <= new_tau;
-            pw[slot] <= new_pw;
-            v_re[slot] <= new_v_re;
-            v_im[slot] <= new_v_im;
-            u_re[slot] <= new_re - new_v_re;
-            u_im[slot] <= new_im - new_v_im;
-            held <= count;
+            slot = refit ? current : held;
+            for (int k = 0; k < PATHS; k++) begin
+              if (slot == PIDX_W'(k)) begin
+                tau[k] <= new_tau;
+                pw[k] <= best_power;
+                v_re[k] <= new_v_re;
+                v_im[k] <= new_v_im;
+                u_re[k] <= new_re - new_v_re;
+                u_im[k] <= new_im - new_v_im;
+              end
+            end
             any_moved = refit ? (moved || tau_change >= TAU_W'(SETTLE)) : 1'b0;
             if (!refit) begin
+              held    <= held + 1'b1;
               round   <= '0;
               moved   <= 1'b0;
               current <= '0;
               refit   <= 1'b1;
-              state   <= S_LOCAL_START;
+              state   <= S_NEXT;
             end else if (current + 1'b1 < held) begin
               moved   <= any_moved;
               current <= current + 1'b1;
-              state   <= S_LOCAL_START;
+              state   <= S_NEXT;
             end else if (any_moved && round != 4'(ROUNDS - 1)) begin
               moved   <= 1'b0;
               round   <= round + 1'b1;
               current <= '0;
-              state   <= S_LOCAL_START;
+              state   <= S_NEXT;
             end else if (held == NO_PATH) begin
-              state <= S_THRESH_HOLD;
+              max_index <= '0;
+              strongest <= '0;
+              after_max <= M_FINISH;
+              state <= S_STRONGEST;
             end else begin
               scan_group <= '0;
-              scan_power <= '0;
+              best_power <= '0;
               scan_best <= '0;
               refit <= 1'b0;
-              scanning <= 1'b1;
+                group_mask <= '1;
+              for (int s = 0; s < SLOTS; s++) begin
+                point[s] <= PT_W'(2 + 4 * s);
+              end
               state <= S_SCAN;
             end
           end
         end
-        S_LOCAL_START: begin
-          fm <= (round_start < FM_LOW) ? FM_LOW : (round_start > FM_HIGH) ? FM_HIGH : round_start;
+        S_NEXT: begin
+          // Start a local fit with three fresh points; the re-estimations are counted
+          minus_slot <= SLOT_IW'(0);
+          centre_slot <= SLOT_IW'(1);
+          plus_slot <= SLOT_IW'(2);
+          group_mask <= SLOTS'(3'b111);
           moves <= '0;
-          state <= S_LOCAL;
-        end
-        S_THRESH_HOLD: begin
-          state <= S_THRESH;
+          if (!refit) begin
+            point[0] <= fm - 1'b1;
+            point[1] <= fm;
+            point[2] <= fm + 1'b1;
+            state <= S_LOCAL;
+          end else if (refits == ($clog2(REFITS + 1))'(REFITS)) begin
+            max_index <= '0;
+            strongest <= '0;
+            after_max <= M_FINISH;
+            state <= S_STRONGEST;
+          end else begin
+            logic [PT_W-1:0] centre;
+            centre = (round_start < FM_LOW) ? FM_LOW : (round_start > FM_HIGH) ? FM_HIGH :
+                round_start;
+            refits <= refits + 1'b1;
+            fm <= centre;
+            point[0] <= centre - 1'b1;
+            point[1] <= centre;
+            point[2] <= centre + 1'b1;
+            state <= S_LOCAL;
+          end
         end
         S_THRESH: begin
           state <= S_THRESH_WAIT;
         end
         S_THRESH_WAIT: begin
           if (aux_done) begin
-            limit <= PROD_W'(aux_p_re);
+            strongest <= POW_W'(aux_p_re);
             select_index <= '0;
             found <= 1'b0;
             state <= S_SELECT;
           end
         end
         S_SELECT: begin
-          if ((PROD_W'(pw[select_index] >> 3) >= limit) &&
-              (!found || tau[select_index] < first_tau)) begin
-            first_tau <= tau[select_index];
+          if ((select_pw >> 3) >= strongest && (!found || select_tau < first_tau)) begin
+            first_tau <= select_tau;
             found <= 1'b1;
           end
           select_index <= select_index + 1'b1;

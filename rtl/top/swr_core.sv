@@ -182,22 +182,6 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) refine_div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) refine_div_client (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   swr_win_if sess_win (
       .clk  (clk),
       .rst_n(rst_n)
@@ -439,23 +423,12 @@ module swr_core
       .replay      (replay),
       .zoom_in     (zoom_in),
       .cmul        (cmul),
-      .div         (refine_div_client),
       .pulse_win   (pulse_win),
       .fine        (fine),
       .result      (meas_result),
       .path_release()
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  swr_divider #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) u_divider (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (refine_div)
-  );
 
   // Scheduler
   logic avg_claim_valid;
@@ -512,7 +485,7 @@ module swr_core
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
 
-  // RTT and burst averaging, sharing the refinement's divider
+  // RTT and burst averaging
   logic [31:0] cnt_avg_bursts;
   logic [31:0] cnt_avg_orphans;
 
@@ -525,13 +498,22 @@ module swr_core
       .rst_n(rst_n)
   );
 
-  swr_arith_arb u_div_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client0(refine_div_client),
-      .client1(avg_div),
-      .server (refine_div)
+  swr_divider #(
+      .AW(48),
+      .BW(32),
+      .RW(48)
+  ) u_divider (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (avg_div)
   );
+
+  // Fold what no client of the divider reads; AP-lite has no client
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_div;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_div = ^{avg_div.req_ready, avg_div.rsp_valid, avg_div.r0, avg_div.r1,
+      avg_div.rsp_err};
 
   if (HAS_AVG) begin : g_avg
     swr_arith_if #(

@@ -150,7 +150,7 @@
 
 /* Table windows */
 #define SWR_WIN_TONE(word)          (0x2000u + 4u * (word))
-#define SWR_WIN_PULSE(map, word)    (0x3000u + 256u * (map) + 4u * (word))
+#define SWR_WIN_PULSE(map, word)    (0x3000u + 128u * (map) + 4u * (word))
 #define SWR_WIN_SESSION(s, word)    (0x4000u + 32u * (s) + 4u * (word))
 #define SWR_WIN_ACTION(s)           (0x6000u + 4u * (s))
 

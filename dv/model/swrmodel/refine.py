@@ -9,8 +9,11 @@ FINE_POINTS = 128
 PULSE_VALUES = 65
 MAX_PATHS = 5
 MAX_ROUNDS = 12
+MAX_REFITS = 80
 SETTLE = 16
-MAX_MOVES = 8
+NEW_MOVES = 4
+ROUND_MOVES = 1
+TABLE_WORDS = 32
 CAL_RECIP = 343597  # round(2^24 x 1024 / 50000)
 E_LIMIT = 131071
 
@@ -45,8 +48,9 @@ def pulse_table(tone_map, tones=None):
 
 
 def pulse_words(table):
-    """64 window words: P[j] in [15:0] and P[j + 1] in [31:16]"""
-    return [(table[j] & 0xFFFF) | ((table[j + 1] & 0xFFFF) << 16) for j in range(64)]
+    """32 window words: P[2k] in [15:0] and P[2k + 1] in [31:16]; P[64] is not stored"""
+    return [(table[2 * k] & 0xFFFF) | ((table[2 * k + 1] & 0xFFFF) << 16)
+            for k in range(TABLE_WORDS)]
 
 
 @dataclass
@@ -79,9 +83,10 @@ class Fit:
 
     def __init__(self, fine, pulse):
         self.fine = fine
-        self.pulse = pulse
+        self.pulse = list(pulse[:64]) + [0]  # P[64] is not stored
         self.paths = []
         self.coefficients = []
+        self.refits = 0
 
     def _refresh(self):
         self.coefficients = [path.coefficients() for path in self.paths]
@@ -113,15 +118,16 @@ class Fit:
     def local(self, start, exclude=None):
         fm = clamp(start, 1, FINE_POINTS - 2)
         moves = 0
+        limit = NEW_MOVES if exclude is None else ROUND_MOVES
         while True:
             _, p_minus = self.residual(fm - 1, exclude)
             e0, p0 = self.residual(fm, exclude)
             _, p_plus = self.residual(fm + 1, exclude)
-            if moves < MAX_MOVES and p_minus > p0 and fm > 1:
+            if moves < limit and p_minus > p0 and fm > 1:
                 fm -= 1
                 moves += 1
                 continue
-            if moves < MAX_MOVES and p_plus > p0 and fm < FINE_POINTS - 2:
+            if moves < limit and p_plus > p0 and fm < FINE_POINTS - 2:
                 fm += 1
                 moves += 1
                 continue
@@ -149,17 +155,24 @@ class Fit:
                 break
             self.paths.append(found)
             self._refresh()
+            spent = False
             for _ in range(MAX_ROUNDS):
                 moved = False
                 for k in range(len(self.paths)):
+                    if self.refits == MAX_REFITS:
+                        spent = True
+                        break
+                    self.refits += 1
                     old = self.paths[k].tau
                     new = self.local((old + 64) >> 7, exclude=k)
                     self.paths[k] = new
                     self._refresh()
                     if abs(new.tau - old) >= SETTLE:
                         moved = True
-                if not moved:
+                if spent or not moved:
                     break
+            if spent:
+                break
         return self.paths
 
     def first_path(self, path_thresh):

@@ -10,8 +10,8 @@ def test_pulse_table_is_normalized_and_packed():
     assert len(table) == 65 and table[0] == 16384 and table[64] == 0
     assert table[8] < table[0]
     words = refine.pulse_words(table)
-    assert len(words) == 64 and words[0] & 0xFFFF == 16384
-    assert (words[63] >> 16) == 0
+    assert len(words) == 32 and words[0] & 0xFFFF == 16384
+    assert words[1] & 0xFFFF == table[2] & 0xFFFF and words[31] >> 16 == table[63] & 0xFFFF
 
 
 def test_path_coefficients_split_the_amplitude():

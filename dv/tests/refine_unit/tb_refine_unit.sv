@@ -97,14 +97,6 @@ module tb_refine_unit
       .clk  (clk),
       .rst_n(rst_n)
   );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   swr_win_if #(
       .AW(16),
       .DW(32)
@@ -202,16 +194,6 @@ module tb_refine_unit
   assign cmul.p_im = mul_im[MUL_LATENCY-1];
   assign mul_busy = |mul_valid;
 
-  // Shared divider
-  swr_divider #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) u_divider (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (div)
-  );
 
   // Host window
   assign pulse_win.req = win_req;
@@ -263,7 +245,6 @@ module tb_refine_unit
       .replay      (replay),
       .zoom_in     (zoom_in),
       .cmul        (cmul),
-      .div         (div),
       .pulse_win   (pulse_win),
       .fine        (fine),
       .result      (result),

@@ -9,6 +9,8 @@ from cocotb.triggers import FallingEdge
 
 from refine_stim import Setup, accuracy_case, cal_offset
 
+TABLE_WORDS = 32
+WINDOW_WORDS = 8 * TABLE_WORDS
 WIN_READ = 0
 WIN_WRITE = 1
 WIN_ACTION = 2
@@ -71,7 +73,7 @@ async def window_access(dut, op, addr, wdata=0, limit=100000):
 
 async def load_table(dut, words, map_index):
     for j, word in enumerate(words):
-        _, err = await window_access(dut, WIN_WRITE, 64 * map_index + j, word)
+        _, err = await window_access(dut, WIN_WRITE, TABLE_WORDS * map_index + j, word)
         assert err == 0
     dut._log.info("pulse table of map %d loaded", map_index)
 
@@ -344,7 +346,7 @@ async def test_pulse_window(dut):
     rng = random.Random(3)
     written = {}
     for _ in range(60):
-        addr = rng.randrange(512)
+        addr = rng.randrange(WINDOW_WORDS)
         value = rng.getrandbits(32)
         _, err = await window_access(dut, WIN_WRITE, addr, value)
         assert err == 0
@@ -352,7 +354,7 @@ async def test_pulse_window(dut):
     for addr, value in written.items():
         rdata, err = await window_access(dut, WIN_READ, addr)
         assert err == 0 and rdata == value, f"word {addr}: {rdata:#x} != {value:#x}"
-    _, err = await window_access(dut, WIN_READ, 512)
+    _, err = await window_access(dut, WIN_READ, WINDOW_WORDS)
     assert err == 1
     _, err = await window_access(dut, WIN_ACTION, 4)
     assert err == 1
