@@ -97,7 +97,7 @@ module swr_refine
   // Multiply by the constant one difference bit a cycle, sign bit first
   always_comb begin
     cal_term = '0;
-    if (cal_diff[cal_bit]) begin
+    if (cal_diff[DIFF_W-1]) begin
       cal_term = (cal_bit == CAL_BIT_W'(DIFF_W - 1)) ? -PROD_W'(CAL_SCALE) : PROD_W'(CAL_SCALE);
     end
   end
@@ -121,6 +121,7 @@ module swr_refine
       end
       T_SCALE: begin
         cal_prod <= (cal_prod <<< 1) + cal_term;
+        cal_diff <= cal_diff <<< 1;
         cal_bit  <= cal_bit - 1'b1;
       end
       T_OFFSET: begin

@@ -4,7 +4,7 @@ module swr_refine_eval
   import swr_pkg::*;
 #(
     parameter  int unsigned PATHS    = 5,
-    parameter  int unsigned SLOTS    = 4,
+    parameter  int unsigned SLOTS    = 3,
     localparam int unsigned SMP_W    = CIR_W,
     localparam int unsigned TAU_W    = 14,
     localparam int unsigned PT_W     = 7,
@@ -26,9 +26,13 @@ module swr_refine_eval
     input  logic        [  SLOTS-1:0]            mask,
     input  logic        [ PIDX_W-1:0]            exclude,
     output logic                                 done,
-    output logic signed [  SLOTS-1:0][SMP_W-1:0] e_re,
-    output logic signed [  SLOTS-1:0][SMP_W-1:0] e_im,
+    input  logic        [SLOT_IW-1:0]            pick,
+    output logic signed [  SMP_W-1:0]            e_re,
+    output logic signed [  SMP_W-1:0]            e_im,
     output logic        [  SLOTS-1:0][POW_W-1:0] power,
+    output logic                                 landed,
+    output logic        [SLOT_IW-1:0]            landed_slot,
+    output logic        [  POW_W-1:0]            landed_power,
 
     // Single real-by-complex product for the fit engine
     input  logic                     aux_start,
@@ -116,6 +120,15 @@ module swr_refine_eval
     end
   endfunction
 
+  function automatic logic [PT_W-1:0] point_at(logic [SLOT_IW-1:0] index);
+    point_at = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (index == SLOT_IW'(s)) begin
+        point_at = point[s];
+      end
+    end
+  endfunction
+
   // Lowest slot still to do
   function automatic logic [SLOT_IW-1:0] lowest(logic [SLOTS-1:0] bits);
     lowest = '0;
@@ -177,7 +190,7 @@ module swr_refine_eval
   logic walk_low;
   logic walk_high;
 
-  assign pair_now = locate(point[slot], tau_at(path));
+  assign pair_now = locate(point_at(slot), tau_at(path));
   assign walk_low = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
 
@@ -216,7 +229,7 @@ module swr_refine_eval
   logic [SLOT_IW-1:0] read_slot;
 
   assign fine_rd = (state == S_WALK) && slot_start;
-  assign fine_addr = point[slot];
+  assign fine_addr = point_at(slot);
 
   // Residual of every slot, clamped
   function automatic logic signed [SMP_W-1:0] residual(logic signed [ACC_W-1:0] sum);
@@ -233,12 +246,20 @@ module swr_refine_eval
   logic signed [SLOTS-1:0][ACC_W-1:0] acc_re;
   logic signed [SLOTS-1:0][ACC_W-1:0] acc_im;
 
-  always_comb begin
+  function automatic logic signed [2*ACC_W-1:0] acc_at(logic [SLOT_IW-1:0] index);
+    acc_at = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      e_re[s] = residual(acc_re[s]);
-      e_im[s] = residual(acc_im[s]);
+      if (index == SLOT_IW'(s)) begin
+        acc_at = {acc_re[s], acc_im[s]};
+      end
     end
-  end
+  endfunction
+
+  logic signed [2*ACC_W-1:0] picked;
+
+  assign picked = acc_at(pick);
+  assign e_re = residual(picked[2*ACC_W-1-:ACC_W]);
+  assign e_im = residual(picked[ACC_W-1:0]);
 
   // Choose what the multiplier takes this cycle
   logic issue;
@@ -249,46 +270,53 @@ module swr_refine_eval
   logic signed [SMP_W-1:0] issue_b_re;
   logic signed [SMP_W-1:0] issue_b_im;
   logic [SLOT_IW-1:0] power_slot;
+  logic signed [2*ACC_W-1:0] power_acc;
+  logic signed [SMP_W-1:0] power_re;
+  logic signed [SMP_W-1:0] power_im;
+  logic [PIDX_W-1:0] term_path;
+  logic term_second;
+  logic [1:0] term_lane;
+  logic term_zero;
   logic signed [2*SMP_W-1:0] coef;
+  logic signed [SMP_W-1:0] pulse_value;
 
   assign power_slot = lowest(todo);
+  assign power_acc = acc_at(power_slot);
+  assign power_re = residual(power_acc[2*ACC_W-1-:ACC_W]);
+  assign power_im = residual(power_acc[ACC_W-1:0]);
+
+  // The low product of a pair goes in its second walk cycle, the high one a cycle later
+  assign term_path = walk_high ? low_path : high_path;
+  assign term_second = walk_high ? low_swap : !high_swap;
+  assign term_lane = walk_high ? low_index[1:0] : high_lane;
+  assign term_zero = walk_high ? (low_index >= PT_W'(TABLE_LEN)) : high_zero;
+  assign coef = coef_at(term_path, term_second);
+  assign pulse_value = lane(pulse_data, term_lane, term_zero);
 
   always_comb begin
     issue = 1'b0;
     issue_kind = K_TERM;
-    issue_slot = low_slot;
-    issue_a_re = '0;
-    issue_a_im = '0;
-    issue_b_re = '0;
+    issue_slot = walk_high ? low_slot : high_slot;
+    issue_a_re = coef[2*SMP_W-1-:SMP_W];
+    issue_a_im = coef[SMP_W-1:0];
+    issue_b_re = pulse_value;
     issue_b_im = '0;
-    coef = '0;
     if (aux_start) begin
       issue = 1'b1;
       issue_kind = K_AUX;
       issue_a_re = aux_a_re;
       issue_a_im = aux_a_im;
       issue_b_re = aux_b_re;
-    end else if (walk_high) begin
-      coef = coef_at(low_path, low_swap);
+    end else if (walk_high || high_pending) begin
       issue = 1'b1;
-      issue_a_re = coef[2*SMP_W-1-:SMP_W];
-      issue_a_im = coef[SMP_W-1:0];
-      issue_b_re = lane(pulse_data, low_index[1:0], low_index >= PT_W'(TABLE_LEN));
-    end else if (high_pending) begin
-      coef = coef_at(high_path, !high_swap);
-      issue = 1'b1;
-      issue_slot = high_slot;
-      issue_a_re = coef[2*SMP_W-1-:SMP_W];
-      issue_a_im = coef[SMP_W-1:0];
-      issue_b_re = lane(pulse_data, high_lane, high_zero);
     end else if (state == S_POWERS) begin
       issue = 1'b1;
       issue_kind = K_POWER;
       issue_slot = power_slot;
-      issue_a_re = e_re[power_slot];
-      issue_a_im = e_im[power_slot];
-      issue_b_re = e_re[power_slot];
-      issue_b_im = -e_im[power_slot];
+      issue_a_re = power_re;
+      issue_a_im = power_im;
+      issue_b_re = power_re;
+      issue_b_im = -power_im;
     end
   end
 
@@ -304,6 +332,9 @@ module swr_refine_eval
   logic [SLOT_IW-1:0] tag_slot[MUL_LATENCY];
   logic back;
   logic in_flight;
+  logic [SLOT_IW-1:0] back_slot;
+  logic back_term;
+  logic signed [2*ACC_W-1:0] back_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -321,22 +352,30 @@ module swr_refine_eval
 
   assign back = cmul.out_valid;
   assign in_flight = |tag_valid;
+  assign back_slot = tag_slot[MUL_LATENCY-1];
+  assign back_term = back && tag_kind[MUL_LATENCY-1] == K_TERM;
+  assign back_acc = acc_at(back_slot);
+  assign landed = back && tag_kind[MUL_LATENCY-1] == K_POWER;
+  assign landed_slot = back_slot;
+  assign landed_power = POW_W'(cmul.p_re);
   assign aux_done = back && tag_kind[MUL_LATENCY-1] == K_AUX;
   assign aux_p_re = cmul.p_re;
   assign aux_p_im = cmul.p_im;
 
   // Preload each slot with its stored sample, then take the terms off
   always_ff @(posedge clk) begin
-    if (read_pending) begin
-      acc_re[read_slot] <= (ACC_W'($signed(fine_data[FINE_W-1-:SMP_W])) <<< ROUND_SHIFT) + ROUND_BIAS;
-      acc_im[read_slot] <= (ACC_W'($signed(fine_data[SMP_W-1:0])) <<< ROUND_SHIFT) + ROUND_BIAS;
-    end
-    if (back && tag_kind[MUL_LATENCY-1] == K_TERM) begin
-      acc_re[tag_slot[MUL_LATENCY-1]] <= acc_re[tag_slot[MUL_LATENCY-1]] - ACC_W'(cmul.p_re);
-      acc_im[tag_slot[MUL_LATENCY-1]] <= acc_im[tag_slot[MUL_LATENCY-1]] - ACC_W'(cmul.p_im);
-    end
-    if (back && tag_kind[MUL_LATENCY-1] == K_POWER) begin
-      power[tag_slot[MUL_LATENCY-1]] <= POW_W'(cmul.p_re);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (read_pending && read_slot == SLOT_IW'(s)) begin
+        acc_re[s] <= (ACC_W'($signed(fine_data[FINE_W-1-:SMP_W])) <<< ROUND_SHIFT) + ROUND_BIAS;
+        acc_im[s] <= (ACC_W'($signed(fine_data[SMP_W-1:0])) <<< ROUND_SHIFT) + ROUND_BIAS;
+      end
+      if (back_term && back_slot == SLOT_IW'(s)) begin
+        acc_re[s] <= back_acc[2*ACC_W-1-:ACC_W] - ACC_W'(cmul.p_re);
+        acc_im[s] <= back_acc[ACC_W-1:0] - ACC_W'(cmul.p_im);
+      end
+      if (landed && back_slot == SLOT_IW'(s)) begin
+        power[s] <= landed_power;
+      end
     end
   end
 

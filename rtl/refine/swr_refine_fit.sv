@@ -4,7 +4,7 @@ module swr_refine_fit
   import swr_pkg::*;
 #(
     localparam int unsigned PATHS    = 5,
-    localparam int unsigned SLOTS    = 4,
+    localparam int unsigned SLOTS    = 3,
     localparam int unsigned SMP_W    = CIR_W,
     localparam int unsigned TAU_W    = 14,
     localparam int unsigned PT_W     = 7,
@@ -41,7 +41,8 @@ module swr_refine_fit
   localparam int unsigned NEW_MOVES = 4;
   localparam int unsigned ROUND_MOVES = 1;
   localparam int unsigned SETTLE = 16;
-  localparam int unsigned SCAN_GROUPS = 8;
+  localparam int unsigned SCAN_POINTS = 32;
+  localparam int unsigned SCAN_GROUPS = (SCAN_POINTS + SLOTS - 1) / SLOTS;
   localparam int unsigned ORDER_SHIFT = 10;
   localparam int unsigned DIV_BITS = 24;
   localparam int unsigned Q_BITS = 6;
@@ -63,7 +64,6 @@ module swr_refine_fit
     S_LOCAL,
     S_LOCAL_WAIT,
     S_SPREAD,
-    S_CURVE,
     S_NORM,
     S_DIVIDE,
     S_TAU,
@@ -114,7 +114,7 @@ module swr_refine_fit
   endfunction
 
   // Loop state
-  logic [2:0] scan_group;
+  logic [$clog2(SCAN_GROUPS)-1:0] scan_group;
   logic [PT_W-1:0] scan_best;
   logic refit;
   logic [PIDX_W-1:0] current;
@@ -143,9 +143,12 @@ module swr_refine_fit
   logic [SLOTS-1:0] eval_mask;
   logic [PIDX_W-1:0] eval_exclude;
   logic eval_done;
-  logic signed [SLOTS-1:0][SMP_W-1:0] eval_re;
-  logic signed [SLOTS-1:0][SMP_W-1:0] eval_im;
+  logic signed [SMP_W-1:0] eval_re;
+  logic signed [SMP_W-1:0] eval_im;
   logic [SLOTS-1:0][POW_W-1:0] eval_power;
+  logic eval_landed;
+  logic [SLOT_IW-1:0] eval_landed_slot;
+  logic [POW_W-1:0] eval_landed_power;
   logic aux_start;
   logic signed [SMP_W-1:0] aux_a_re;
   logic signed [SMP_W-1:0] aux_a_im;
@@ -165,10 +168,14 @@ module swr_refine_fit
       .point     (eval_point),
       .mask      (eval_mask),
       .exclude   (eval_exclude),
-      .done      (eval_done),
-      .e_re      (eval_re),
-      .e_im      (eval_im),
-      .power     (eval_power),
+      .done        (eval_done),
+      .pick        (centre_slot),
+      .e_re        (eval_re),
+      .e_im        (eval_im),
+      .power       (eval_power),
+      .landed      (eval_landed),
+      .landed_slot (eval_landed_slot),
+      .landed_power(eval_landed_power),
       .aux_start (aux_start),
       .aux_a_re  (aux_a_re),
       .aux_a_im  (aux_a_im),
@@ -195,15 +202,40 @@ module swr_refine_fit
   assign eval_start = (state == S_SCAN) || (state == S_LOCAL);
   assign eval_exclude = refit ? current : NO_PATH;
 
+  // Points and slots of the next group
+  logic [SLOTS-1:0][PT_W-1:0] point;
+  logic [SLOTS-1:0] group_mask;
+
+  assign eval_point = point;
+  assign eval_mask  = group_mask;
+
   // Powers of the three points of a local fit
   logic [POW_W-1:0] p_minus;
   logic [POW_W-1:0] p_centre;
   logic [POW_W-1:0] p_plus;
   logic [PT_W-1:0] move_limit;
 
-  assign p_minus = eval_power[minus_slot];
-  assign p_centre = eval_power[centre_slot];
-  assign p_plus = eval_power[plus_slot];
+  function automatic logic [POW_W-1:0] power_at(logic [SLOT_IW-1:0] index);
+    power_at = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (index == SLOT_IW'(s)) begin
+        power_at = eval_power[s];
+      end
+    end
+  endfunction
+
+  function automatic logic [PT_W-1:0] point_at(logic [SLOT_IW-1:0] index);
+    point_at = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (index == SLOT_IW'(s)) begin
+        point_at = point[s];
+      end
+    end
+  endfunction
+
+  assign p_minus = power_at(minus_slot);
+  assign p_centre = power_at(centre_slot);
+  assign p_plus = power_at(plus_slot);
   assign move_limit = refit ? PT_W'(ROUND_MOVES) : PT_W'(NEW_MOVES);
 
   // Move test after a local evaluation
@@ -216,6 +248,7 @@ module swr_refine_fit
   // Vertex of the parabola through the three powers, one add per stage
   logic signed [DEN_W-1:0] den;
   logic signed [DEN_W-1:0] num;
+  logic [DEN_W-1:0] side;
   logic [5:0] den_len;
   logic [5:0] norm_shift;
   logic [DEN_W-1:0] num_mag;
@@ -253,12 +286,6 @@ module swr_refine_fit
   assign aux_a_im = (state == S_THRESH) ? '0 : new_im;
   assign aux_b_re = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
 
-  // Points and slots of the next group
-  logic [SLOTS-1:0][PT_W-1:0] point;
-  logic [SLOTS-1:0] group_mask;
-
-  assign eval_point = point;
-  assign eval_mask  = group_mask;
 
   // Round bookkeeping
   logic [TAU_W-1:0] current_tau;
@@ -295,7 +322,7 @@ module swr_refine_fit
             refits <= '0;
             scan_group <= '0;
             best_power <= '0;
-            scan_best <= '0;
+            scan_best <= PT_W'(2);
             refit <= 1'b0;
             group_mask <= '1;
             for (int s = 0; s < SLOTS; s++) begin
@@ -308,27 +335,23 @@ module swr_refine_fit
           state <= S_SCAN_WAIT;
         end
         S_SCAN_WAIT: begin
+          // Keep the first point of largest power as the powers land
+          if (eval_landed && eval_landed_power > best_power) begin
+            scan_best  <= point_at(eval_landed_slot);
+            best_power <= eval_landed_power;
+          end
           if (eval_done) begin
-            logic [ PT_W-1:0] best;
-            logic [POW_W-1:0] power;
-            best  = scan_best;
-            power = best_power;
-            for (int s = 0; s < SLOTS; s++) begin
-              if (eval_power[s] > power || (scan_group == '0 && s == 0)) begin
-                best  = point[s];
-                power = eval_power[s];
-              end
-            end
-            scan_best  <= best;
-            best_power <= power;
-            if (scan_group == 3'(SCAN_GROUPS - 1)) begin
-              fm <= (best < FM_LOW) ? FM_LOW : (best > FM_HIGH) ? FM_HIGH : best;
+            if (scan_group == ($clog2(SCAN_GROUPS))'(SCAN_GROUPS - 1)) begin
+              fm <= (scan_best < FM_LOW) ? FM_LOW : (scan_best > FM_HIGH) ? FM_HIGH : scan_best;
               moves <= '0;
               state <= S_NEXT;
             end else begin
               scan_group <= scan_group + 1'b1;
               for (int s = 0; s < SLOTS; s++) begin
                 point[s] <= point[s] + PT_W'(4 * SLOTS);
+              end
+              if (scan_group == ($clog2(SCAN_GROUPS))'(SCAN_GROUPS - 2)) begin
+                group_mask <= SLOTS'((1 << (SCAN_POINTS - SLOTS * (SCAN_GROUPS - 1))) - 1);
               end
               state <= S_SCAN;
             end
@@ -346,7 +369,11 @@ module swr_refine_fit
               minus_slot <= plus_slot;
               centre_slot <= minus_slot;
               plus_slot <= centre_slot;
-              point[plus_slot] <= fm - PT_W'(2);
+              for (int s = 0; s < SLOTS; s++) begin
+                if (plus_slot == SLOT_IW'(s)) begin
+                  point[s] <= fm - PT_W'(2);
+                end
+              end
               group_mask <= SLOTS'(1) << plus_slot;
               state <= S_LOCAL;
             end else if (go_right) begin
@@ -355,24 +382,25 @@ module swr_refine_fit
               minus_slot <= centre_slot;
               centre_slot <= plus_slot;
               plus_slot <= minus_slot;
-              point[minus_slot] <= fm + PT_W'(2);
+              for (int s = 0; s < SLOTS; s++) begin
+                if (minus_slot == SLOT_IW'(s)) begin
+                  point[s] <= fm + PT_W'(2);
+                end
+              end
               group_mask <= SLOTS'(1) << minus_slot;
               state <= S_LOCAL;
             end else begin
-              new_re <= eval_re[centre_slot];
-              new_im <= eval_im[centre_slot];
+              new_re <= eval_re;
+              new_im <= eval_im;
               best_power <= p_centre;
+              side <= DEN_W'(p_plus) + DEN_W'(p_minus);
               state <= S_SPREAD;
             end
           end
         end
         S_SPREAD: begin
           num   <= DEN_W'(p_plus) - DEN_W'(p_minus);
-          den   <= DEN_W'(p_plus) + DEN_W'(p_minus);
-          state <= S_CURVE;
-        end
-        S_CURVE: begin
-          den   <= DEN_W'({1'b0, p_centre, 1'b0}) - den;
+          den   <= DEN_W'({1'b0, best_power, 1'b0}) - side;
           state <= S_NORM;
         end
         S_NORM: begin
