@@ -93,14 +93,12 @@ module swr_refine
   logic signed [PROD_W-1:0] cal_prod;
   logic [CAL_BIT_W-1:0] cal_bit;
   logic signed [PROD_W-1:0] cal_term;
+  logic signed [DIFF_W-1:0] cal_next;
+  logic cal_sign;
 
-  // Multiply by the constant one difference bit a cycle, sign bit first
-  always_comb begin
-    cal_term = '0;
-    if (cal_diff[DIFF_W-1]) begin
-      cal_term = (cal_bit == CAL_BIT_W'(DIFF_W - 1)) ? -PROD_W'(CAL_SCALE) : PROD_W'(CAL_SCALE);
-    end
-  end
+  assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
+      DIFF_W'($signed(cal.rx_cal[{first_chain, first_bw}]));
+  assign cal_sign = cal_next[DIFF_W-1];
   logic signed [POS_W-1:0] offset;
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
@@ -111,16 +109,16 @@ module swr_refine
         best_chain <= replay.best_chain;
         best_log2n <= replay.best_log2n;
         best_map <= replay.best_map;
-        cal_diff <= DIFF_W'($signed(
-            cal.rx_cal[{replay.best_chain, first_bw}]
-        )) - DIFF_W'($signed(
-            cal.rx_cal[{first_chain, first_bw}]
-        ));
+        cal_diff <= cal_next;
         cal_prod <= '0;
+        cal_term <= cal_sign ? -PROD_W'(CAL_SCALE) : '0;
         cal_bit <= CAL_BIT_W'(DIFF_W - 1);
       end
       T_SCALE: begin
+        // Multiply by the constant one difference bit a cycle, sign bit first;
+        // the term is registered a cycle ahead to keep the add alone
         cal_prod <= (cal_prod <<< 1) + cal_term;
+        cal_term <= cal_diff[DIFF_W-2] ? PROD_W'(CAL_SCALE) : '0;
         cal_diff <= cal_diff <<< 1;
         cal_bit  <= cal_bit - 1'b1;
       end

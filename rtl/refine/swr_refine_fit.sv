@@ -249,6 +249,7 @@ module swr_refine_fit
   logic signed [DEN_W-1:0] den;
   logic signed [DEN_W-1:0] num;
   logic [DEN_W-1:0] side;
+  logic spreading;
   logic [5:0] den_len;
   logic [5:0] norm_shift;
   logic [DEN_W-1:0] num_mag;
@@ -313,6 +314,7 @@ module swr_refine_fit
       state <= S_IDLE;
       done  <= 1'b0;
       held  <= '0;
+      spreading <= 1'b0;
     end else begin
       done <= 1'b0;
       unique case (state)
@@ -394,20 +396,19 @@ module swr_refine_fit
               new_im <= eval_im;
               best_power <= p_centre;
               side <= DEN_W'(p_plus) + DEN_W'(p_minus);
+              spreading <= 1'b1;
               state <= S_SPREAD;
             end
           end
         end
         S_SPREAD: begin
-          num   <= DEN_W'(p_plus) - DEN_W'(p_minus);
-          den   <= DEN_W'({1'b0, best_power, 1'b0}) - side;
           state <= S_NORM;
         end
         S_NORM: begin
           num_negative <= num[DEN_W-1];
           den_positive <= !den[DEN_W-1] && den != '0;
           num <= num_mag >> norm_shift;
-          den <= den >> norm_shift;
+          side <= den >> norm_shift;
           quotient <= '0;
           div_count <= 3'(Q_BITS);
           state <= S_DIVIDE;
@@ -417,13 +418,13 @@ module swr_refine_fit
           if (!den_positive) begin
             quotient <= '0;
             state <= S_TAU;
-          end else if (div_count == 3'(Q_BITS) && num >= den) begin
+          end else if (div_count == 3'(Q_BITS) && num >= side) begin
             quotient <= Q_MAX;
             state <= S_TAU;
           end else begin
             if (div_count != 3'(Q_BITS)) begin
-              if (DEN_W'(rem_twice) >= den) begin
-                num <= DEN_W'(rem_twice) - den;
+              if (DEN_W'(rem_twice) >= side) begin
+                num <= DEN_W'(rem_twice) - side;
                 quotient <= {quotient[Q_BITS-1:0], 1'b1};
               end else begin
                 num <= DEN_W'(rem_twice);
@@ -575,6 +576,13 @@ module swr_refine_fit
         end
         default: state <= S_IDLE;
       endcase
+
+      // Form the parabola terms under a flag of their own, off the state decode
+      if (spreading) begin
+        spreading <= 1'b0;
+        num <= DEN_W'(p_plus) - DEN_W'(p_minus);
+        den <= DEN_W'({1'b0, best_power, 1'b0}) - side;
+      end
     end
   end
 
