@@ -35,7 +35,8 @@ module swr_refine
   localparam int unsigned DELAY_W = IDX_W + 2;
   localparam int unsigned DIFF_W = CAL_W + 1;
   localparam int unsigned SCALE_W = 19;
-  localparam int unsigned PROD_W = DIFF_W + SCALE_W + 3;
+  localparam int unsigned PROD_W = DIFF_W + SCALE_W + 1;
+  localparam int unsigned HIGH_W = SCALE_W + 2;
   localparam int unsigned POS_W = 26;
   localparam int unsigned BASE_W = POS_W - FP_FRAC_W;
   localparam int unsigned CAL_SHIFT = 24;
@@ -90,18 +91,29 @@ module swr_refine
   logic [LOG2N_W-1:0] best_log2n;
   logic [MAP_W-1:0] best_map;
   logic signed [DIFF_W-1:0] cal_diff;
+  logic signed [HIGH_W-1:0] cal_high;
+  logic signed [HIGH_W-1:0] cal_term;
+  logic signed [HIGH_W-1:0] cal_sum;
   logic signed [PROD_W-1:0] cal_prod;
   logic [CAL_BIT_W-1:0] cal_bit;
-  logic signed [PROD_W-1:0] cal_term;
   logic signed [DIFF_W-1:0] cal_next;
-  logic cal_sign;
-
-  assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
-      DIFF_W'($signed(cal.rx_cal[{first_chain, first_bw}]));
-  assign cal_sign = cal_next[DIFF_W-1];
   logic signed [POS_W-1:0] offset;
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
+
+  assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
+      DIFF_W'($signed(cal.rx_cal[{first_chain, first_bw}]));
+  assign cal_sum = cal_high + cal_term;
+  assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
+
+  // Multiply the difference by the constant, low bit first with the sign bit's
+  // weight negative; the product's low half shifts into the difference register
+  function automatic logic signed [HIGH_W-1:0] cal_addend(logic bit_set, logic sign_bit);
+    if (!bit_set) begin
+      return '0;
+    end
+    return sign_bit ? -HIGH_W'(CAL_SCALE) : HIGH_W'(CAL_SCALE);
+  endfunction
 
   always_ff @(posedge clk) begin
     unique case (state)
@@ -110,17 +122,15 @@ module swr_refine
         best_log2n <= replay.best_log2n;
         best_map <= replay.best_map;
         cal_diff <= cal_next;
-        cal_prod <= '0;
-        cal_term <= cal_sign ? -PROD_W'(CAL_SCALE) : '0;
-        cal_bit <= CAL_BIT_W'(DIFF_W - 1);
+        cal_high <= '0;
+        cal_term <= cal_addend(cal_next[0], 1'b0);
+        cal_bit <= '0;
       end
       T_SCALE: begin
-        // Multiply by the constant one difference bit a cycle, sign bit first;
-        // the term is registered a cycle ahead to keep the add alone
-        cal_prod <= (cal_prod <<< 1) + cal_term;
-        cal_term <= cal_diff[DIFF_W-2] ? PROD_W'(CAL_SCALE) : '0;
-        cal_diff <= cal_diff <<< 1;
-        cal_bit  <= cal_bit - 1'b1;
+        cal_high <= cal_sum >>> 1;
+        cal_diff <= {cal_sum[0], cal_diff[DIFF_W-1:1]};
+        cal_term <= cal_addend(cal_diff[1], cal_bit == CAL_BIT_W'(DIFF_W - 2));
+        cal_bit  <= cal_bit + 1'b1;
       end
       T_OFFSET: begin
         offset <= POS_W'(((cal_prod <<< first_bw) + PROD_W'(1 << (CAL_SHIFT - 1))) >>> CAL_SHIFT);
@@ -408,7 +418,7 @@ module swr_refine
           end
         end
         T_SCALE: begin
-          if (cal_bit == '0) begin
+          if (cal_bit == CAL_BIT_W'(DIFF_W - 1)) begin
             state <= T_OFFSET;
           end
         end

@@ -48,6 +48,7 @@ module swr_refine_fit
   localparam int unsigned Q_BITS = 6;
   localparam int unsigned FRAC_W = TAU_W - PT_W;
   localparam int unsigned DEN_W = POW_W + 2;
+  localparam int unsigned SPLIT = DEN_W / 2;
   localparam int unsigned REM_W = DIV_BITS + 1;
   localparam int unsigned SLOT_IW = $clog2(SLOTS);
   localparam int unsigned PROD_W = 37;
@@ -249,7 +250,17 @@ module swr_refine_fit
   logic signed [DEN_W-1:0] den;
   logic signed [DEN_W-1:0] num;
   logic [DEN_W-1:0] side;
-  logic spreading;
+  logic [2:0] spread;
+  logic side_carry;
+  logic num_carry;
+  logic den_carry;
+  logic [DEN_W-1:0] plus_wide;
+  logic [DEN_W-1:0] minus_wide;
+  logic [DEN_W-1:0] twice_wide;
+
+  assign plus_wide  = DEN_W'(p_plus);
+  assign minus_wide = DEN_W'(p_minus);
+  assign twice_wide = {1'b0, best_power, 1'b0};
   logic [5:0] den_len;
   logic [5:0] norm_shift;
   logic [DEN_W-1:0] num_mag;
@@ -314,9 +325,10 @@ module swr_refine_fit
       state <= S_IDLE;
       done  <= 1'b0;
       held  <= '0;
-      spreading <= 1'b0;
+      spread <= '0;
     end else begin
       done <= 1'b0;
+      spread <= {spread[1:0], 1'b0};
       unique case (state)
         S_IDLE: begin
           if (start) begin
@@ -395,14 +407,15 @@ module swr_refine_fit
               new_re <= eval_re;
               new_im <= eval_im;
               best_power <= p_centre;
-              side <= DEN_W'(p_plus) + DEN_W'(p_minus);
-              spreading <= 1'b1;
-              state <= S_SPREAD;
+              spread <= 3'b001;
+              state  <= S_SPREAD;
             end
           end
         end
         S_SPREAD: begin
-          state <= S_NORM;
+          if (spread[2]) begin
+            state <= S_NORM;
+          end
         end
         S_NORM: begin
           num_negative <= num[DEN_W-1];
@@ -577,11 +590,24 @@ module swr_refine_fit
         default: state <= S_IDLE;
       endcase
 
-      // Form the parabola terms under a flag of their own, off the state decode
-      if (spreading) begin
-        spreading <= 1'b0;
-        num <= DEN_W'(p_plus) - DEN_W'(p_minus);
-        den <= DEN_W'({1'b0, best_power, 1'b0}) - side;
+      // Form the parabola terms in halves, a carry a cycle, under a flag off the state decode
+      if (spread[0]) begin
+        {side_carry, side[SPLIT-1:0]} <= (SPLIT + 1)'(plus_wide[SPLIT-1:0]) +
+            (SPLIT + 1)'(minus_wide[SPLIT-1:0]);
+        {num_carry, num[SPLIT-1:0]} <= (SPLIT + 1)'(plus_wide[SPLIT-1:0]) +
+            {1'b0, ~minus_wide[SPLIT-1:0]} + 1'b1;
+      end
+      if (spread[1]) begin
+        side[DEN_W-1:SPLIT] <= plus_wide[DEN_W-1:SPLIT] + minus_wide[DEN_W-1:SPLIT] +
+            (DEN_W - SPLIT)'(side_carry);
+        num[DEN_W-1:SPLIT] <= plus_wide[DEN_W-1:SPLIT] + ~minus_wide[DEN_W-1:SPLIT] +
+            (DEN_W - SPLIT)'(num_carry);
+        {den_carry, den[SPLIT-1:0]} <= (SPLIT + 1)'(twice_wide[SPLIT-1:0]) +
+            {1'b0, ~side[SPLIT-1:0]} + 1'b1;
+      end
+      if (spread[2]) begin
+        den[DEN_W-1:SPLIT] <= twice_wide[DEN_W-1:SPLIT] + ~side[DEN_W-1:SPLIT] +
+            (DEN_W - SPLIT)'(den_carry);
       end
     end
   end
