@@ -2,6 +2,5 @@ swr_ram_sp.sv
 swr_ram_1r1w.sv
 swr_fifo.sv
 swr_fifo_ram.sv
-swr_divider.sv
 swr_mult_seq.sv
 swr_arith_arb.sv

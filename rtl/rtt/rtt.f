@@ -1,3 +1,4 @@
+../common/swr_divider.sv
 swr_rtt_calc.sv
 swr_rtt_sorter.sv
 swr_rtt_close.sv

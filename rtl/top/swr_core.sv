@@ -489,33 +489,32 @@ module swr_core
   logic [31:0] cnt_avg_bursts;
   logic [31:0] cnt_avg_orphans;
 
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) avg_div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  swr_divider #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) u_divider (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (avg_div)
-  );
-
-  // Fold what no client of the divider reads; AP-lite has no client
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_div;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_div = ^{avg_div.req_ready, avg_div.rsp_valid, avg_div.r0, avg_div.r1,
-      avg_div.rsp_err};
-
   if (HAS_AVG) begin : g_avg
+    swr_arith_if #(
+        .AW(48),
+        .BW(32),
+        .RW(48)
+    ) avg_div (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    swr_divider #(
+        .AW(48),
+        .BW(32),
+        .RW(48)
+    ) u_divider (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (avg_div)
+    );
+
+    // Fold what the averaging unit does not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_div;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_div = ^{avg_div.r1, avg_div.rsp_err};
+
     swr_arith_if #(
         .AW(56),
         .BW(48),
@@ -565,10 +564,6 @@ module swr_core
     assign avg_xchg.ready = 1'b1;
     assign summary_rec.valid = 1'b0;
     assign summary_rec.data = '0;
-    assign avg_div.req_valid = 1'b0;
-    assign avg_div.req_signed = 1'b0;
-    assign avg_div.a = '0;
-    assign avg_div.b = '0;
     assign cnt_avg_bursts = '0;
     assign cnt_avg_orphans = '0;
   end
