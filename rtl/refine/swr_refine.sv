@@ -54,6 +54,7 @@ module swr_refine
     T_ZOOM,
     T_GRANT,
     T_FIT,
+    T_DIFF,
     T_CHECK,
     T_RESULT,
     T_RELEASE
@@ -99,6 +100,7 @@ module swr_refine
   logic signed [DIFF_W-1:0] cal_next;
   logic signed [POS_W-1:0] offset;
   logic signed [POS_W-1:0] xref;
+  logic signed [POS_W-1:0] position;
   logic signed [BASE_W-1:0] base;
 
   assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
@@ -140,6 +142,9 @@ module swr_refine
       end
       T_BASE: begin
         base <= BASE_W'(xref >>> FP_FRAC_W) - BASE_W'(LEAD);
+      end
+      T_DIFF: begin
+        offset <= position - xref;
       end
       default: begin
       end
@@ -361,12 +366,12 @@ module swr_refine
       host_upper ? pulse_rdata[63:32] : pulse_rdata[31:0];
 
   // Position and check of the first path
-  logic signed [POS_W-1:0] position;
-  logic signed [POS_W-1:0] distance;
   logic reject;
+  logic signed [POS_W-1:0] tolerance;
 
-  assign distance = (position > xref) ? position - xref : xref - position;
-  assign reject   = distance > POS_W'({fit_tol, 7'b0});
+  // The calibration offset is spent by now, so its register keeps the difference
+  assign tolerance = $signed(POS_W'({fit_tol, 7'b0}));
+  assign reject = (offset > tolerance) || (offset < -tolerance);
 
   // Build the result
   meas_result_t out;
@@ -437,9 +442,10 @@ module swr_refine
         end
         T_FIT: begin
           if (fit_done) begin
-            state <= T_CHECK;
+            state <= T_DIFF;
           end
         end
+        T_DIFF: state <= T_CHECK;
         T_CHECK: state <= T_RESULT;
         T_RESULT: begin
           if (result.ready) begin
