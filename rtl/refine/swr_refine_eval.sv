@@ -334,7 +334,6 @@ module swr_refine_eval
   logic in_flight;
   logic [SLOT_IW-1:0] back_slot;
   logic back_term;
-  logic signed [2*ACC_W-1:0] back_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -354,7 +353,6 @@ module swr_refine_eval
   assign in_flight = |tag_valid;
   assign back_slot = tag_slot[MUL_LATENCY-1];
   assign back_term = back && tag_kind[MUL_LATENCY-1] == K_TERM;
-  assign back_acc = acc_at(back_slot);
   assign landed = back && tag_kind[MUL_LATENCY-1] == K_POWER;
   assign landed_slot = back_slot;
   assign landed_power = POW_W'(cmul.p_re);
@@ -369,9 +367,10 @@ module swr_refine_eval
         acc_re[s] <= (ACC_W'($signed(fine_data[FINE_W-1-:SMP_W])) <<< ROUND_SHIFT) + ROUND_BIAS;
         acc_im[s] <= (ACC_W'($signed(fine_data[SMP_W-1:0])) <<< ROUND_SHIFT) + ROUND_BIAS;
       end
+      // One subtractor a slot keeps the slot select off the carry path
       if (back_term && back_slot == SLOT_IW'(s)) begin
-        acc_re[s] <= back_acc[2*ACC_W-1-:ACC_W] - ACC_W'(cmul.p_re);
-        acc_im[s] <= back_acc[ACC_W-1:0] - ACC_W'(cmul.p_im);
+        acc_re[s] <= acc_re[s] - ACC_W'(cmul.p_re);
+        acc_im[s] <= acc_im[s] - ACC_W'(cmul.p_im);
       end
       if (landed && back_slot == SLOT_IW'(s)) begin
         power[s] <= landed_power;
