@@ -62,7 +62,8 @@ module tb_refine_unit
     output logic        [            IDX_W-1:0] res_los_spacing,
     output logic        [                  7:0] res_flags,
     output logic                                path_release,
-    output logic                                mul_busy
+    output logic                                mul_busy,
+    output logic                                fine_en
 );
 
   localparam int unsigned MUL_LATENCY = 3;
@@ -222,6 +223,8 @@ module tb_refine_unit
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  assign fine_en = fine.en;
 
   swr_ram_sp #(
       .DEPTH(128),

@@ -399,6 +399,113 @@ async def test_abort_and_reset_mid_measurement(dut):
         check_fitted(dut, meas, result, label=f"after {stop}")
 
 
+class FineWatch:
+    """Cycles of fine-port accesses, counted from the start of the watch"""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.accesses = []
+        self.offers = []
+        self.zoom_beats = []
+
+    async def watch(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.fine_en.value):
+                self.accesses.append(self.cycle)
+            if int(dut.res_valid.value):
+                self.offers.append(self.cycle)
+            if int(dut.zoom_valid.value) and int(dut.zoom_zoom.value):
+                self.zoom_beats.append(self.cycle)
+
+    def between(self, first, last):
+        return [cycle for cycle in self.accesses if first <= cycle <= last]
+
+
+@cocotb.test()
+async def test_abort_in_fit_then_new_measurement(dut):
+    """A measurement offered in the cycle after an abort in the fit owns the fine response alone"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    first = Measurement(tone_map, tone_map.blocks(tone_map.spectrum([(5.4, 1.0), (6.6, 0.5j)])),
+                        cross=5)
+    second = Measurement(tone_map, tone_map.blocks(tone_map.spectrum([(7.2, 0.8), (8.1, -0.6)])),
+                         cross=7, tag=0x33)
+    watch = FineWatch(dut)
+    cocotb.start_soon(watch.watch())
+
+    await drive_fp(dut, first)
+    server = cocotb.start_soon(serve_replay(dut, first, random.Random(5), 0.0))
+    fit = 0
+    while fit < 400:
+        await FallingEdge(dut.clk)
+        if int(dut.grant.value):
+            fit += 1
+    assert int(dut.res_valid.value) == 0, "the fit ended before the abort"
+    assert watch.accesses, "no fine-port access before the abort"
+    dut.abort.value = 1
+    await FallingEdge(dut.clk)
+    abort_cycle = watch.cycle
+    dut.abort.value = 0
+    server.kill()
+    idle_inputs(dut)
+    dut.grant.value = 0
+    assert int(dut.fp_ready.value) == 1, "not idle in the cycle after the abort"
+
+    # the new measurement starts at once; no access may come before its zoom
+    zoom_seen = []
+
+    async def first_zoom_beat():
+        while not (int(dut.zoom_valid.value) and int(dut.zoom_zoom.value)):
+            await FallingEdge(dut.clk)
+        zoom_seen.append(watch.cycle)
+
+    cocotb.start_soon(first_zoom_beat())
+    result, _, _ = await run(dut, second, rng=random.Random(6))
+    check_fitted(dut, second, result, label="after abort in the fit")
+    stray = watch.between(abort_cycle, zoom_seen[0] - 1)
+    assert not stray, f"fine-port accesses between the abort and the new zoom: {stray[:5]}"
+    dut._log.info("abort in the fit at cycle %d, next zoom from cycle %d, result checked",
+                  abort_cycle, zoom_seen[0])
+
+
+@cocotb.test()
+async def test_back_to_back_measurements(dut):
+    """The second first path is offered as the first result is taken; no access crosses over"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    cases = [Measurement(tone_map, tone_map.blocks(tone_map.spectrum(paths)), cross=cross,
+                         tag=tag)
+             for paths, cross, tag in (([(5.4, 1.0), (6.6, 0.5j)], 5, 0x11),
+                                       ([(6.3, 0.7), (7.1, -0.9j)], 6, 0x12),
+                                       ([(4.2, 1.0)], 4, 0x13))]
+    watch = FineWatch(dut)
+    cocotb.start_soon(watch.watch())
+    spans = []
+    for index, meas in enumerate(cases):
+        start = watch.cycle
+        result, cycles, fit_cycles = await run(dut, meas, rng=random.Random(10 + index),
+                                               backpressure=0.0)
+        check_fitted(dut, meas, result, label=f"back to back {index}")
+        spans.append((start, watch.cycle))
+        dut._log.info("measurement %d: %d cycles, %d in the fit", index, cycles, fit_cycles)
+    for (start, end), (next_start, _) in zip(spans, spans[1:]):
+        assert next_start == end, "the next first path was not offered at once"
+    overlap = sorted(set(watch.accesses) & set(watch.offers))
+    assert not overlap, f"fine-port access while a result was offered: {overlap[:5]}"
+    # from a result offered to the next measurement's first zoom beat the port is idle
+    for (start, end), (next_start, next_end) in zip(spans, spans[1:]):
+        offered = min(cycle for cycle in watch.offers if start < cycle <= end)
+        next_zoom = min(cycle for cycle in watch.zoom_beats if next_start < cycle <= next_end)
+        stray = watch.between(offered, next_zoom - 1)
+        assert not stray, f"fine-port access between measurements: {stray[:5]}"
+
+
 @cocotb.test()
 async def test_accuracy_channels(dut):
     """Multipath channels of the accuracy recipe on development seeds, bit for bit"""
