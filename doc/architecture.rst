@@ -68,7 +68,11 @@ divider and a sequential multiplier with a two-client arbiter.
 Memories
 --------
 
-Arrays of 4,096 bits or less are built from flops. Larger arrays go through
+Arrays of 4,096 bits or less are built from flops. The refinement's path
+list (five paths of 122 bits) is one of them, because in one cycle the fit
+reads one path's position while the residual engine reads another path's
+coefficients, and the refinement's 8 kbit of macros hold its pulse tables.
+Larger arrays go through
 ``swr_ram_sp`` or ``swr_ram_1r1w``, which tile them onto the ASAP7 fakeram
 and fakeregfile macros. The one-port wrapper picks the macro shape that
 instantiates the fewest bits, and then the fewest macros. The macro models

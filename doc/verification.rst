@@ -56,9 +56,12 @@ Test suites
        stall, single and two-path CIRs, wrapped first paths, saturated and
        overflowed chains, undetectable paths, chain combining
    * - ``refine_unit``
-     - 12
+     - 14
      - single paths at fractional delays, two close paths, wrapped paths,
-       the fit tolerance check, no credible chain, abort and reset
+       the fit tolerance check, no credible chain, abort and reset, an
+       abort in the fit followed at once by a new measurement and
+       measurements back to back with the fine-port accesses checked, the
+       pulse window
    * - ``sched_unit``, ``sched_lite``
      - 18
      - bursts, spacing, retries, all sessions due in one tick, nine and
@@ -202,8 +205,7 @@ with its reason. Failing tests stay in the suite and are listed in
        AP-lite)
      - One round of RTL fixes cleared the IFFT twiddle multipliers, the
        matcher's timeout sweep and the refinement's strongest-path compare.
-       Still failing: the matcher's stage-2 decision, the refinement's
-       calibration product and parabola terms, the divider's sign bit, the
+       Still failing: the matcher's stage-2 decision, the divider's sign bit, the
        CIR squarer in AP-lite, the ingest's taper cosine and small paths in
        the time base, host and averaging. Results moved by up to 100 ps
        between runs of the same RTL. Layout of each unit alone met timing
@@ -213,11 +215,12 @@ with its reason. Failing tests stay in the suite and are listed in
      - ``make pnr`` lays out each unit alone, the IFFT at 128 points and the
        matcher at 64 sessions, because both exceed 40,000 cells at full
        size.
-   * - The fit takes 5,756 cycles on average and up to 13,325 against about
-       3,000 in the plan
-     - The worst measured latency is 38,424 cycles against 40,000
-       (``make test-top_perf``), so a slower fit on another channel can miss
-       the latency target.
+   * - The refinement has 9,365 standard cells and 1,696 register bits
+       against 6,000 and 1,200 allocated (``make synth-swr_ftm_full``)
+     - The five-path list (610 bits) and the three residual accumulators and
+       powers (336 bits) are needed by the fit as specified, and the 8 kbit
+       of macros hold the pulse tables, so they stay in flops. Fewer paths
+       were tried in the model study and miss the accuracy target.
    * - The formal proofs of the scheduler are bounded at depth 40 and never
        reach a second request from one session (``make formal``)
      - The first request appears at step 30. No double issue is therefore

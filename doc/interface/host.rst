@@ -571,8 +571,8 @@ Window writes need all four strobes.
    * - 0x3000 to 0x37FF
      - pulse tables
      - refinement
-     - 8 maps x 64 words, map m at 0x3000 + 256 x m, layout in the
-       refinement section
+     - 8 maps x 32 words, map m at 0x3000 + 128 x m, layout in the
+       refinement section; the unit refuses words from 0x3400
    * - 0x4000 to 0x5FFF
      - session contexts
      - scheduler

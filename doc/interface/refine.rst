@@ -7,10 +7,11 @@ direct path from an echo 10 ns later at 80 MHz, so the refinement fits a
 local multipath model instead. It first zooms the best-energy chain to
 1/8-sample spacing by asking the ingest for eight replays through the IFFT,
 each delayed by a further 1/8 sample, and keeps a window of 16 samples
-(128 fine points) around the coarse crossing. It then extracts up to five
-paths from that fine response with a sequential engine that uses the
-ingest's complex multiplier and the shared divider, and reports the
-earliest credible path.
+(128 fine points) around the coarse crossing in the power RAM. It then
+extracts up to five paths from that fine response with a sequential engine
+that uses the ingest's complex multiplier and a divide step of its own, and
+reports the earliest credible path. The fit's work is capped, so a
+measurement has a fixed worst-case latency.
 
 In this section all values are two's complement integers, ``>>`` on a
 signed value is an arithmetic shift (a floor), ``clamp(v, lo, hi)`` limits
@@ -59,10 +60,10 @@ Ports
      - 
      - ``swr_cmul_if.user``, 18, 18, 37
      - the ingest's complex multiplier, granted in the fit phase
-   * - ``div``
+   * - ``fine``
      - 
-     - ``swr_arith_if.client``, 48, 32, 48
-     - the shared sequential divider
+     - ``swr_fine_if.user``, 7, 36
+     - fine response, kept in the power RAM (see Power RAM ownership)
    * - ``pulse_win``
      - 
      - ``swr_win_if.unit``, 16, 32
@@ -161,38 +162,39 @@ ends with the last beat of the eighth zoom block. ``info.sat`` or
 Pulse tables
 ~~~~~~~~~~~~
 
-Each tone map has a pulse table of 64 words of 32 bits, loaded by the host
-through ``pulse_win``. Word ``j`` of map ``t`` is at window address
-``64 t + j`` and holds ``P[j]`` in bits [15:0] and ``P[j + 1]`` in bits
-[31:16], signed. ``P[j]`` is the map's band-limited response at ``j / 8``
-sample, scaled so that ``P[0] = 16384``::
+Each tone map has a pulse table of 64 signed 16-bit values, loaded by the
+host through ``pulse_win``. ``P[j]`` is the map's band-limited response at
+``j / 8`` sample, scaled so that ``P[0] = 16384``::
 
    P[j] = round(16384 * p(j / 8) / p(0)),  p(x) = sum_k w_k cos(2 pi k x / N)
 
 with ``w_k`` the map's window weight of taken tone ``k`` and the sum over
 the taken tones. The response is assumed even (a symmetric tone set and
-window), and it is taken as zero from 8 samples on. The unit reads the
-table of ``replay.best_map``.
+window), and it is taken as zero from 8 samples on, so ``P[64] = 0`` is not
+stored. Window word ``k`` of map ``t`` is at address ``32 t + k`` and holds
+``P[2k]`` in bits [15:0] and ``P[2k + 1]`` in bits [31:16]. The unit reads
+the table of ``replay.best_map``.
 
 .. list-table:: ``pulse_win`` accesses
    :header-rows: 1
 
    * - Request
      - Outcome
-   * - read, address below 512
+   * - read, address below 256
      - ``ack`` with the word in ``rdata``
-   * - write, address below 512
+   * - write, address below 256
      - the word is written, then ``ack``
    * - any other request
      - ``ack`` with ``err``
 
-The table is one single-port RAM with two 32-bit words in each 64-bit RAM
-word, so a write reads the RAM word and writes it back merged. A request
-taken at a clock edge is acknowledged in the cycle that follows, and the
-unit ignores ``req`` in the cycle after an acknowledgment. A host request
-is served only while the unit is not fitting, so a request that arrives
-during a fit waits for the fit to end. Do not write a table while a
-measurement uses it.
+The eight tables are one single-port RAM of 128 words of 64 bits (8 kbit),
+with two window words in each RAM word, so a write reads the RAM word and
+writes it back merged. ``addr``, ``op`` and ``wdata`` must be held until
+``ack``. A request taken at a clock edge is acknowledged in the cycle that
+follows, and the unit ignores ``req`` in the cycle after an acknowledgment.
+A host request is served only while the unit is not fitting, so a request
+that arrives during a fit waits for the fit to end. Do not write a table
+while a measurement uses it.
 
 Fit
 ~~~
@@ -222,18 +224,24 @@ The sums run exactly over these products::
 
 **Local fit** from a start point s, leaving out path x:
 
-1. ``fm = clamp(s, 1, 126)`` and ``moves = 0``.
+1. ``fm = clamp(s, 1, 126)`` and ``moves = 0``. The move limit ``M`` is 4
+   when no path is left out (a new path) and 1 when one is (a
+   re-estimation).
 2. Form the residuals at ``fm - 1``, ``fm`` and ``fm + 1`` with powers
    ``p-``, ``p0`` and ``p+``.
-3. If ``moves < 8``, ``p- > p0`` and ``fm > 1``: decrease ``fm``, increase
-   ``moves`` and go to 2. Else if ``moves < 8``, ``p+ > p0`` and
+3. If ``moves < M``, ``p- > p0`` and ``fm > 1``: decrease ``fm``, increase
+   ``moves`` and go to 2. Else if ``moves < M``, ``p+ > p0`` and
    ``fm < 126``: increase ``fm``, increase ``moves`` and go to 2.
 4. ``den = 2 p0 - p- - p+`` and ``num = p+ - p-``. If ``den <= 0`` the
-   offset is ``q = 0``. Otherwise ``sh = max(0, bitlen(den) - 24)`` and the
-   divider returns ``q = floor(((|num| >> sh) << 6) / (den >> sh))``,
-   limited to 64 and given the sign of ``num``.
+   offset is ``q = 0``. Otherwise ``sh = max(0, bitlen(den) - 24)`` and
+   ``q = floor(((|num| >> sh) << 6) / (den >> sh))``, limited to 64 and
+   given the sign of ``num``.
 5. The path found has ``tau = 128 fm + q``, ``a = e`` at ``fm`` and
    ``pw = p0``.
+
+A move evaluates only the new point, because the other two residuals of
+step 2 are those of the previous step. The division is a restoring division
+inside the unit, one quotient bit a cycle, so a local fit never waits.
 
 **Extraction.** Starting with no path, the fit repeats the following up to
 five times.
@@ -245,8 +253,13 @@ five times.
    ``pw`` held, stop the fit (the new path is 30 dB down).
 4. Append the path, then run up to 12 rounds. A round takes every path
    ``k`` in list order, runs the local fit from ``(tau_k + 64) >> 7``
-   leaving out path k, and replaces path k at once. A round ends the loop
-   when no ``tau`` moved by 16 or more.
+   leaving out path k (a re-estimation), and replaces path k at once. A
+   round ends the loop when no ``tau`` moved by 16 or more.
+
+The fit makes at most 80 re-estimations in all. When 80 have been made and
+another is due, the fit stops at once and selects the first path from the
+list as it stands. With at most 5 paths, 12 rounds after each new path and
+80 re-estimations, the fit's work has a fixed bound (see Timing).
 
 **First path.** With ``pmax`` the largest ``pw`` held, a path is credible
 when ``pw >> 3 >= (pmax >> 19) * path_thresh``. The first path is the
@@ -309,33 +322,83 @@ starts the fit only when it sees ``grant``. Operands issued in cycle n
 return in cycle n+3. Real products use ``b_im = 0``, and a power uses
 ``b = (e_re, -e_im)``.
 
-The divider is asked once per local fit with ``req_signed = 0``,
-``a = (|num| >> sh) << 6`` and ``b = den >> sh``. Only ``r0`` is used.
-Another client may hold the divider, so the wait is not bounded here.
+Power RAM ownership
+~~~~~~~~~~~~~~~~~~~
+
+The fine response is kept in the power RAM, which the power unit and the
+detector use for the chains of a measurement. The owner of the RAM is
+decided by the measurement's progress, not by arbitration.
+
+.. list-table:: Owner of the power RAM
+   :header-rows: 1
+
+   * - Interval
+     - Owner
+   * - from a chain's first power write to the detector's release of that
+       chain
+     - power unit and detector
+   * - from the detector's release of the last chain to ``path_release``
+     - refinement, through ``fine``
+   * - from ``path_release``, or from ``abort``, to the next chain's first
+       power write
+     - nobody
+
+The refinement writes ``fine`` only while it keeps zoom beats and reads it
+only while it fits, both between taking a credible ``fp_in`` and offering
+its result. The detector offers ``fp_in`` only after it has released the
+last chain, and no beat of the next measurement enters the path before
+``path_release``, so the two owners never meet. ``fine.en`` is low from the
+cycle after ``abort`` until the unit keeps the first zoom beat of a later
+measurement, so a measurement that starts in the cycle after an abort (or
+right after ``path_release``) finds the RAM free. Its chains overwrite the
+old fine response, which is never read again. The power unit's checker
+asserts that ``fine.en`` is never high while a chain is stored or read.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
 
 ``abort`` drops the measurement in any state, withdraws a result not yet
 accepted, ends any request on ``replay``, and returns the unit to idle with
-no result and no ``path_release``. A divider answer that arrives after the
-abort is ignored. Reset does the same and holds ``fp_in.ready`` low until
-the first cycle after reset. The fine-response RAM and the pulse tables are
-RAMs and keep their contents, and the fine response is never read before
-the zoom has written it.
+no result and no ``path_release``. ``fp_in.ready`` is high in the cycle after
+``abort``. Products that return from the multiplier after the abort are
+ignored. Reset does the same and holds ``fp_in.ready`` low until the first
+cycle after reset. The fine response and the pulse tables are in RAMs and
+keep their contents, and the fine response is never read before the zoom
+has written it.
 
 Timing
 ~~~~~~
 
 The zoom takes eight passes of N beats plus the IFFT's latency. A residual
-costs two multiplier cycles per path held, and a group of three or four
-residuals about 14 more cycles of pipeline. Each local fit adds one divide
-(about 51 cycles with the shared divider). On the 60 target channels at
-80 MHz with four chains the fit took 5,756 cycles on average and 13,325 at
-most, against
-about 3,000 in the plan. A measurement at 160 MHz with four chains
-therefore exceeds the 40,000-cycle budget when the fit runs past about
-10,800 cycles, which happens for channels with five paths in the window.
+group of ``c`` points with ``n`` paths in the sum takes ``2 c n + c + 11``
+cycles (a point with no path counts 1 instead of ``2 n``), and a move adds
+one point, ``2 n + 12`` cycles. A local fit adds 17 cycles for the vertex,
+the divide and the coefficients. The scan evaluates 32 points in 11 groups.
+
+.. list-table:: Worst case of the fit
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - Five extractions (scan, local fit with up to 4 moves, strongest path)
+       with 0 to 4 paths held
+     - 2,000
+   * - 80 re-estimations with 5 paths held and one move each
+       (``1 + (6 x 4 + 3 + 11) + (2 x 4 + 12) + 17``)
+     - 6,080
+   * - Selection
+     - 20
+   * - Fit
+     - 8,100
+
+At 160 MHz with four chains the rest of the measurement, from the first
+tone beat to the start of the fit and from its end to the arrival time, is
+about 29,300 cycles (8,000 for the tones, 2,100 to drain the last chain,
+18,500 for the zoom and about 700 for the search, the calibration and the
+result). The bound is therefore about 37,400 cycles against the target of
+40,000 and the plan of 38,000. ``make test-top_perf`` measures four channels
+at 160 MHz, one of which (seed 7008) reaches the cap of 80 re-estimations
+with five paths held, and checks each against 40,000 cycles.
 
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
@@ -414,13 +477,38 @@ accuracy set, with four chains unless stated. The study script is in
      - 0.348
      - 0.274
      - 0
-   * - Fixed point as specified (settle step 16), 4 chains
+   * - Fixed point, settle step 16, 8 moves, no cap, 4 chains
      - 0.251
      - 0.417
      - 1
-   * - Fixed point as specified (settle step 16), 2 chains (AP-lite)
+   * - Fixed point, settle step 16, 8 moves, no cap, 2 chains
      - 0.420
      - 0.269
+     - 0
+   * - Fixed point, 4 paths and no cap, 4 chains
+     - 0.682
+     - 1.019
+     - 1
+   * - Fixed point, 5 paths, 20 rounds in all, 1 move in a re-estimation,
+       4 chains
+     - 0.257
+     - 0.417
+     - 1
+   * - Fixed point, 5 paths, 16 rounds in all, 4 chains
+     - 0.304
+     - 0.639
+     - 1
+   * - Fixed point, no move in a re-estimation, 4 chains
+     - 0.525
+     - 1.131
+     - 1
+   * - Fixed point as specified (4 and 1 moves, 80 re-estimations), 4 chains
+     - 0.265
+     - 0.417
+     - 1
+   * - Fixed point as specified, 2 chains (AP-lite)
+     - 0.421
+     - 0.376
      - 0
 
 The 95th percentile counts an invalid result as an error larger than any
@@ -430,6 +518,16 @@ two chains the RMS misses the target, because of two channels whose direct
 path and a stronger echo are less than a sample apart. The settle step of 16
 was kept over 8 because it cuts the fit time by about a quarter. The target
 seeds were not used in the study.
+
+The cap on the fit's work was chosen by the same study. Fewer than five
+paths, or a cap on rounds that stops the re-estimation of channels whose
+paths keep moving, costs far more accuracy than the moves do, and a local
+fit without a move in a re-estimation loses its lock on paths that move by
+more than half a point. One move in a re-estimation and four for a new path
+changed no figure on the development seeds. About one channel in ten
+reaches the cap of 80 re-estimations, and the cap raised the RMS with four
+chains from 0.251 to 0.265 ns. Storing
+64 pulse values instead of 65 (``P[64] = 0``) changed no result.
 
 A greedy extraction that takes the strongest residual point and corrects
 the list only at the end leaves a phantom path beside two paths less than
@@ -464,12 +562,15 @@ The values fixed by the study are:
      - 8231 (-9 dB), 4096 (12 dB), 64, 64
    * - Window
      - 16 samples from 4 before the crossing, 128 fine points
-   * - Paths, rounds, settle step
-     - 5, 12, 16/1024 sample
+   * - Paths, rounds after a new path, re-estimations in all, settle step
+     - 5, 12, 80, 16/1024 sample
+   * - Moves of a local fit
+     - 4 for a new path, 1 in a re-estimation
    * - Scan
      - every fourth fine point from 2
    * - Pulse table
-     - 65 values at 1/8 sample over 8 samples, linear interpolation
+     - 64 values at 1/8 sample over 8 samples, ``P[64] = 0``, linear
+       interpolation
    * - New-path floor, credible path
      - -30 dB, -15 dB (``path_thresh = 2072``) of the strongest path
    * - ``fit_tol``

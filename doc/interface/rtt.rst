@@ -13,8 +13,8 @@ variance of the rest go to the host as a ``REC_SUMMARY`` record.
 The values are 24-bit words in one 256-word one-port RAM (a 256 x 32
 macro), 32 words per slot (slot s uses words 32 x s to 32 x s + 31). The
 products go through a sequential multiplier owned by the unit, and the two
-divisions of each summary through the divider that the unit shares with the
-refinement.
+divisions of each summary through a sequential divider, which no other unit
+uses.
 
 Ports
 ~~~~~
@@ -49,7 +49,7 @@ Ports
      - the unit's sequential multiplier (``swr_mult_seq``)
    * - ``div``
      - ``swr_arith_if.client``, AW 48, BW 32, RW 48
-     - the shared sequential divider, through ``swr_arith_arb``
+     - the sequential divider (``swr_divider``)
    * - ``summary``
      - ``swr_vr_if.src``, 256 bits
      - summary records (``summary_rec_t``) to the host's ``srec`` port
@@ -326,7 +326,7 @@ Timing
 The RTT engine takes 106 cycles per exchange while the multiplier is free,
 most of it in the two multiplications. From ``OUT_BURST_END`` to the summary,
 the close of a burst of n stored values with m used takes at most
-n + 60 m + 230 cycles when the divider and the host do not hold it up
+n + 60 m + 230 cycles when the host does not hold it up
 (1,915 cycles for 32 values and 325 for 2 in the unit test). The engines
 share the multiplier through a round-robin arbiter inside the unit. The RAM
 port serves the RTT write first, and the close engine's read waits a cycle
