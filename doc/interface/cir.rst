@@ -302,7 +302,10 @@ abort. ``in.ready`` is low while ``rst_n`` is low and rises at the first
 clock edge at which ``rst_n`` is high, so a beat offered in the first cycle
 after reset waits one cycle.
 The contents of the power RAM are not reset and are never read before they
-are written.
+are written. From the detector's release of a measurement's last chain to
+the path release, the refinement owns the power RAM through the fine port
+and keeps its fine response there. The refinement section gives the owners
+of the RAM in full.
 
 Throughput
 ~~~~~~~~~~
