@@ -99,8 +99,8 @@ module swr_refine
   logic [CAL_BIT_W-1:0] cal_bit;
   logic signed [DIFF_W-1:0] cal_next;
   logic signed [POS_W-1:0] offset;
+  logic [TAU_W-1:0] first_tau;
   logic signed [POS_W-1:0] xref;
-  logic signed [POS_W-1:0] position;
   logic signed [BASE_W-1:0] base;
 
   assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
@@ -144,7 +144,9 @@ module swr_refine
         base <= BASE_W'(xref >>> FP_FRAC_W) - BASE_W'(LEAD);
       end
       T_DIFF: begin
-        offset <= position - xref;
+        // The window starts 4 samples before the crossing's sample, so the
+        // crossing lies xref[9:0] + 4096 after the window's first point
+        offset <= POS_W'(first_tau) - POS_W'({3'(LEAD), xref[FP_FRAC_W-1:0]});
       end
       default: begin
       end
@@ -205,27 +207,20 @@ module swr_refine
     return value >>> (-shift);
   endfunction
 
-  logic capture_valid;
-  logic [PT_W-1:0] capture_point;
-  logic [FINE_W-1:0] capture_data;
+  logic capture;
   logic zoom_sat;
   logic zoom_ovf;
 
-  always_ff @(posedge clk) begin
-    capture_point <= fine_point;
-    capture_data  <= {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
-  end
+  assign capture = beat && keep;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      capture_valid <= 1'b0;
       have_reference <= 1'b0;
       pass_count <= '0;
       block_count <= '0;
       zoom_sat <= 1'b0;
       zoom_ovf <= 1'b0;
     end else begin
-      capture_valid <= beat && keep;
       if (state == T_IDLE) begin
         have_reference <= 1'b0;
         pass_count <= '0;
@@ -251,7 +246,6 @@ module swr_refine
   // Fit engine
   logic fit_start;
   logic fit_done;
-  logic [TAU_W-1:0] first_tau;
   logic fit_fine_rd;
   logic [PT_W-1:0] fit_fine_addr;
   logic [FINE_W-1:0] fine_rdata;
@@ -278,10 +272,10 @@ module swr_refine
   );
 
   // Fine response in the power RAM, written by the zoom and read by the fit
-  assign fine.en = capture_valid || fit_fine_rd;
-  assign fine.we = capture_valid;
-  assign fine.addr = capture_valid ? capture_point : fit_fine_addr;
-  assign fine.wdata = capture_data;
+  assign fine.en = capture || fit_fine_rd;
+  assign fine.we = capture;
+  assign fine.addr = capture ? fine_point : fit_fine_addr;
+  assign fine.wdata = {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
   assign fine_rdata = fine.rdata;
 
   // Pulse tables, shared by the fit and the host window
@@ -388,12 +382,10 @@ module swr_refine
       out.los_spacing <= first_in.los_spacing;
       out.flags <= first_in.flags;
       out.flags.fit_fallback <= first_in.credible && !cfg.enable;
-    end else if (state == T_FIT && fit_done) begin
-      position <= (POS_W'(base) <<< FP_FRAC_W) + POS_W'(first_tau);
     end else if (state == T_CHECK) begin
       out.valid <= !reject;
       out.chain <= best_chain;
-      out.fp_pos <= reject ? '0 : FP_W'(position);
+      out.fp_pos <= reject ? '0 : FP_W'((POS_W'(base) <<< FP_FRAC_W) + POS_W'(first_tau));
       out.flags.sat <= out.flags.sat || zoom_sat;
       out.flags.ovf <= out.flags.ovf || zoom_ovf;
       out.flags.fit_reject <= reject;

@@ -135,8 +135,6 @@ module swr_refine_fit
   logic signed [SMP_W-1:0] new_re;
   logic signed [SMP_W-1:0] new_im;
   logic [POW_W-1:0] best_power;
-  logic signed [SMP_W-1:0] new_v_re;
-  logic signed [SMP_W-1:0] new_v_im;
 
   // Evaluation unit
   logic eval_start;
@@ -247,7 +245,6 @@ module swr_refine_fit
   assign go_right = PT_W'(moves) < move_limit && p_plus > p_centre && fm < FM_HIGH;
 
   // Vertex of the parabola through the three powers, one add per stage
-  logic signed [DEN_W-1:0] den;
   logic signed [DEN_W-1:0] num;
   logic [DEN_W-1:0] side;
   logic [2:0] spread;
@@ -273,7 +270,7 @@ module swr_refine_fit
   always_comb begin
     den_len = '0;
     for (int i = 0; i < DEN_W; i++) begin
-      if (den[i]) begin
+      if (side[i]) begin
         den_len = 6'(i + 1);
       end
     end
@@ -300,6 +297,9 @@ module swr_refine_fit
 
 
   // Round bookkeeping
+  logic [PIDX_W-1:0] write_slot;
+
+  assign write_slot = refit ? current : held;
   logic [TAU_W-1:0] current_tau;
   logic [TAU_W-1:0] tau_change;
   logic [PT_W-1:0] round_start;
@@ -419,9 +419,9 @@ module swr_refine_fit
         end
         S_NORM: begin
           num_negative <= num[DEN_W-1];
-          den_positive <= !den[DEN_W-1] && den != '0;
+          den_positive <= !side[DEN_W-1] && side != '0;
           num <= num_mag >> norm_shift;
-          side <= den >> norm_shift;
+          side <= side >> norm_shift;
           quotient <= '0;
           div_count <= 3'(Q_BITS);
           state <= S_DIVIDE;
@@ -459,8 +459,14 @@ module swr_refine_fit
         end
         S_STORE: begin
           if (aux_done) begin
-            new_v_re <= SMP_W'((aux_p_re + PROD_W'(64)) >>> FRAC_W);
-            new_v_im <= SMP_W'((aux_p_im + PROD_W'(64)) >>> FRAC_W);
+            // The second coefficient goes straight into the list; a new path
+            // takes the free entry, which counts only once the path is appended
+            for (int k = 0; k < PATHS; k++) begin
+              if (write_slot == PIDX_W'(k)) begin
+                v_re[k] <= SMP_W'((aux_p_re + PROD_W'(64)) >>> FRAC_W);
+                v_im[k] <= SMP_W'((aux_p_im + PROD_W'(64)) >>> FRAC_W);
+              end
+            end
             if (!refit && held != '0) begin
               max_index <= '0;
               strongest <= '0;
@@ -485,17 +491,13 @@ module swr_refine_fit
           begin
             state <= S_THRESH;
           end else begin
-            logic [PIDX_W-1:0] slot;
             logic any_moved;
-            slot = refit ? current : held;
             for (int k = 0; k < PATHS; k++) begin
-              if (slot == PIDX_W'(k)) begin
+              if (write_slot == PIDX_W'(k)) begin
                 tau[k] <= new_tau;
                 pw[k] <= best_power;
-                v_re[k] <= new_v_re;
-                v_im[k] <= new_v_im;
-                u_re[k] <= new_re - new_v_re;
-                u_im[k] <= new_im - new_v_im;
+                u_re[k] <= new_re - v_re[k];
+                u_im[k] <= new_im - v_im[k];
               end
             end
             any_moved = refit ? (moved || tau_change >= TAU_W'(SETTLE)) : 1'b0;
@@ -590,7 +592,8 @@ module swr_refine_fit
         default: state <= S_IDLE;
       endcase
 
-      // Form the parabola terms in halves, a carry a cycle, under a flag off the state decode
+      // Form the parabola terms in halves, a carry a cycle, under a flag off the state decode.
+      // side holds p+ + p-, then 2 p0 - p- - p+ (den), then den normalized for the divide.
       if (spread[0]) begin
         {side_carry, side[SPLIT-1:0]} <= (SPLIT + 1)'(plus_wide[SPLIT-1:0]) +
             (SPLIT + 1)'(minus_wide[SPLIT-1:0]);
@@ -602,11 +605,11 @@ module swr_refine_fit
             (DEN_W - SPLIT)'(side_carry);
         num[DEN_W-1:SPLIT] <= plus_wide[DEN_W-1:SPLIT] + ~minus_wide[DEN_W-1:SPLIT] +
             (DEN_W - SPLIT)'(num_carry);
-        {den_carry, den[SPLIT-1:0]} <= (SPLIT + 1)'(twice_wide[SPLIT-1:0]) +
+        {den_carry, side[SPLIT-1:0]} <= (SPLIT + 1)'(twice_wide[SPLIT-1:0]) +
             {1'b0, ~side[SPLIT-1:0]} + 1'b1;
       end
       if (spread[2]) begin
-        den[DEN_W-1:SPLIT] <= twice_wide[DEN_W-1:SPLIT] + ~side[DEN_W-1:SPLIT] +
+        side[DEN_W-1:SPLIT] <= twice_wide[DEN_W-1:SPLIT] + ~side[DEN_W-1:SPLIT] +
             (DEN_W - SPLIT)'(den_carry);
       end
     end
