@@ -215,7 +215,7 @@ with its reason. Failing tests stay in the suite and are listed in
      - ``make pnr`` lays out each unit alone, the IFFT at 128 points and the
        matcher at 64 sessions, because both exceed 40,000 cells at full
        size.
-   * - The refinement has 9,365 standard cells and 1,696 register bits
+   * - The refinement has 8,999 standard cells and 1,536 register bits
        against 6,000 and 1,200 allocated (``make synth-swr_ftm_full``)
      - The five-path list (610 bits) and the three residual accumulators and
        powers (336 bits) are needed by the fit as specified, and the 8 kbit
