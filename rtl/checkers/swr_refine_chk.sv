@@ -18,7 +18,11 @@ module swr_refine_chk
     input logic                res_ready,
     input meas_result_t        res_data,
     input logic                path_release,
-    input logic                fitting
+    input logic                fitting,
+    input logic                fine_en,
+    input logic                fine_allowed,
+    input logic                product_back,
+    input logic                product_expected
 );
 
   default clocking cb @(posedge clk);
@@ -50,6 +54,15 @@ module swr_refine_chk
   a_grant_kept_while_fitting :
   assert property (fitting |-> grant);
 
+  a_fine_port_in_zoom_or_fit :
+  assert property (fine_en |-> fine_allowed);
+
+  a_fine_port_free_after_abort :
+  assert property (abort |=> !fine_en);
+
+  a_product_latency :
+  assert property (fitting |-> product_back == product_expected);
+
   a_window_ack_single :
   assert property (win_ack |=> !win_ack);
 
@@ -80,5 +93,9 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .res_ready   (result.ready),
     .res_data    (result.data),
     .path_release(path_release),
-    .fitting     (state == T_FIT)
+    .fitting     (state == T_FIT),
+    .fine_en     (fine.en),
+    .fine_allowed(state == T_ZOOM || state == T_FIT),
+    .product_back(cmul.out_valid),
+    .product_expected(u_fit.u_eval.tag_valid[2])
 );
