@@ -419,25 +419,27 @@ in RTL but not the rest of the path.
      - RMS (ns)
      - 95th percentile (ns)
      - Invalid
-   * - AP-full top, 4 chains
-     - 0.215
+   * - AP-full top, 4 chains (``make accuracy``)
+     - 0.216
      - 0.302
      - 0
-   * - AP-lite top, 2 chains
-     - 0.102
+   * - AP-lite top, 2 chains (``make accuracy``)
+     - 0.126
      - 0.214
      - 0
-   * - Refinement alone, 4 chains
+   * - Refinement alone, 4 chains, before the fit's cap
      - 0.118
      - 0.255
      - 0
-   * - Refinement alone, 2 chains
+   * - Refinement alone, 2 chains, before the fit's cap
      - 0.117
      - 0.255
      - 0
 
-Each top-level run takes 15 to 20 minutes of simulation, so neither is in
-the unit test suite.
+The top-level figures are those of the fit as specified here. The runs of
+the refinement alone were made before the cap on the fit's work and the
+64-value pulse tables, and have not been repeated. Each top-level run takes
+15 to 20 minutes of simulation, so neither is in the unit test suite.
 
 Model study
 ~~~~~~~~~~~
