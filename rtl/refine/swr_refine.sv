@@ -103,8 +103,11 @@ module swr_refine
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
 
-  assign cal_next = DIFF_W'($signed(cal.rx_cal[{replay.best_chain, first_bw}])) -
-      DIFF_W'($signed(cal.rx_cal[{first_chain, first_bw}]));
+  assign cal_next = DIFF_W'($signed(
+      cal.rx_cal[{replay.best_chain, first_bw}]
+  )) - DIFF_W'($signed(
+      cal.rx_cal[{first_chain, first_bw}]
+  ));
   assign cal_sum = cal_high + cal_term;
   assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
 

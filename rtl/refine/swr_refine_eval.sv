@@ -190,8 +190,8 @@ module swr_refine_eval
   logic walk_low;
   logic walk_high;
 
-  assign pair_now = locate(point_at(slot), tau_at(path));
-  assign walk_low = (state == S_WALK) && (phase == P_LOW) && path_ok;
+  assign pair_now  = locate(point_at(slot), tau_at(path));
+  assign walk_low  = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
 
   // Second read of a pair: P[i + 1], with P[64] and beyond taken as zero
@@ -205,7 +205,7 @@ module swr_refine_eval
 
   assign high_index = low_index[NEXT_W-1:0] + 1'b1;
 
-  assign pulse_rd = walk_low || walk_high;
+  assign pulse_rd   = walk_low || walk_high;
   assign pulse_addr = walk_low ? {map, pair_now.index[5:2]} : {map, high_index[5:2]};
 
   always_ff @(posedge clk) begin
@@ -228,7 +228,7 @@ module swr_refine_eval
   logic read_pending;
   logic [SLOT_IW-1:0] read_slot;
 
-  assign fine_rd = (state == S_WALK) && slot_start;
+  assign fine_rd   = (state == S_WALK) && slot_start;
   assign fine_addr = point_at(slot);
 
   // Residual of every slot, clamped
@@ -258,8 +258,8 @@ module swr_refine_eval
   logic signed [2*ACC_W-1:0] picked;
 
   assign picked = acc_at(pick);
-  assign e_re = residual(picked[2*ACC_W-1-:ACC_W]);
-  assign e_im = residual(picked[ACC_W-1:0]);
+  assign e_re   = residual(picked[2*ACC_W-1-:ACC_W]);
+  assign e_im   = residual(picked[ACC_W-1:0]);
 
   // Choose what the multiplier takes this cycle
   logic issue;

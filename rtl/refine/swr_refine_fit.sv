@@ -160,13 +160,13 @@ module swr_refine_fit
       .PATHS(PATHS),
       .SLOTS(SLOTS)
   ) u_eval (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .abort     (abort),
-      .start     (eval_start),
-      .point     (eval_point),
-      .mask      (eval_mask),
-      .exclude   (eval_exclude),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort),
+      .start       (eval_start),
+      .point       (eval_point),
+      .mask        (eval_mask),
+      .exclude     (eval_exclude),
       .done        (eval_done),
       .pick        (centre_slot),
       .e_re        (eval_re),
@@ -175,30 +175,30 @@ module swr_refine_fit
       .landed      (eval_landed),
       .landed_slot (eval_landed_slot),
       .landed_power(eval_landed_power),
-      .aux_start (aux_start),
-      .aux_a_re  (aux_a_re),
-      .aux_a_im  (aux_a_im),
-      .aux_b_re  (aux_b_re),
-      .aux_done  (aux_done),
-      .aux_p_re  (aux_p_re),
-      .aux_p_im  (aux_p_im),
-      .held      (held),
-      .tau       (tau),
-      .u_re      (u_re),
-      .u_im      (u_im),
-      .v_re      (v_re),
-      .v_im      (v_im),
-      .map       (map),
-      .fine_rd   (fine_rd),
-      .fine_addr (fine_addr),
-      .fine_data (fine_data),
-      .pulse_rd  (pulse_rd),
-      .pulse_addr(pulse_addr),
-      .pulse_data(pulse_data),
-      .cmul      (cmul)
+      .aux_start   (aux_start),
+      .aux_a_re    (aux_a_re),
+      .aux_a_im    (aux_a_im),
+      .aux_b_re    (aux_b_re),
+      .aux_done    (aux_done),
+      .aux_p_re    (aux_p_re),
+      .aux_p_im    (aux_p_im),
+      .held        (held),
+      .tau         (tau),
+      .u_re        (u_re),
+      .u_im        (u_im),
+      .v_re        (v_re),
+      .v_im        (v_im),
+      .map         (map),
+      .fine_rd     (fine_rd),
+      .fine_addr   (fine_addr),
+      .fine_data   (fine_data),
+      .pulse_rd    (pulse_rd),
+      .pulse_addr  (pulse_addr),
+      .pulse_data  (pulse_data),
+      .cmul        (cmul)
   );
 
-  assign eval_start = (state == S_SCAN) || (state == S_LOCAL);
+  assign eval_start   = (state == S_SCAN) || (state == S_LOCAL);
   assign eval_exclude = refit ? current : NO_PATH;
 
   // Points and slots of the next group
@@ -212,7 +212,7 @@ module swr_refine_fit
   logic [POW_W-1:0] p_minus;
   logic [POW_W-1:0] p_centre;
   logic [POW_W-1:0] p_plus;
-  logic [PT_W-1:0] move_limit;
+  logic [ PT_W-1:0] move_limit;
 
   function automatic logic [POW_W-1:0] power_at(logic [SLOT_IW-1:0] index);
     power_at = '0;
@@ -241,7 +241,7 @@ module swr_refine_fit
   logic go_left;
   logic go_right;
 
-  assign go_left = PT_W'(moves) < move_limit && p_minus > p_centre && fm > FM_LOW;
+  assign go_left  = PT_W'(moves) < move_limit && p_minus > p_centre && fm > FM_LOW;
   assign go_right = PT_W'(moves) < move_limit && p_plus > p_centre && fm < FM_HIGH;
 
   // Vertex of the parabola through the three powers, one add per stage
@@ -291,18 +291,18 @@ module swr_refine_fit
   logic [POW_W-1:0] strongest;
 
   assign aux_start = (state == S_COEF) || (state == S_THRESH);
-  assign aux_a_re = (state == S_THRESH) ? SMP_W'(strongest >> THRESH_SHIFT) : new_re;
-  assign aux_a_im = (state == S_THRESH) ? '0 : new_im;
-  assign aux_b_re = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
+  assign aux_a_re  = (state == S_THRESH) ? SMP_W'(strongest >> THRESH_SHIFT) : new_re;
+  assign aux_a_im  = (state == S_THRESH) ? '0 : new_im;
+  assign aux_b_re  = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
 
 
   // Round bookkeeping
   logic [PIDX_W-1:0] write_slot;
 
   assign write_slot = refit ? current : held;
-  logic [TAU_W-1:0] current_tau;
-  logic [TAU_W-1:0] tau_change;
-  logic [PT_W-1:0] round_start;
+  logic [ TAU_W-1:0] current_tau;
+  logic [ TAU_W-1:0] tau_change;
+  logic [  PT_W-1:0] round_start;
   logic [PIDX_W-1:0] max_next;
 
   assign current_tau = tau_at(current);
@@ -322,12 +322,12 @@ module swr_refine_fit
   // Sequence the extraction
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      state <= S_IDLE;
-      done  <= 1'b0;
-      held  <= '0;
+      state  <= S_IDLE;
+      done   <= 1'b0;
+      held   <= '0;
       spread <= '0;
     end else begin
-      done <= 1'b0;
+      done   <= 1'b0;
       spread <= {spread[1:0], 1'b0};
       unique case (state)
         S_IDLE: begin
@@ -408,7 +408,7 @@ module swr_refine_fit
               new_im <= eval_im;
               best_power <= p_centre;
               spread <= 3'b001;
-              state  <= S_SPREAD;
+              state <= S_SPREAD;
             end
           end
         end
@@ -494,8 +494,8 @@ module swr_refine_fit
             logic any_moved;
             for (int k = 0; k < PATHS; k++) begin
               if (write_slot == PIDX_W'(k)) begin
-                tau[k] <= new_tau;
-                pw[k] <= best_power;
+                tau[k]  <= new_tau;
+                pw[k]   <= best_power;
                 u_re[k] <= new_re - v_re[k];
                 u_im[k] <= new_im - v_im[k];
               end
@@ -527,7 +527,7 @@ module swr_refine_fit
               best_power <= '0;
               scan_best <= '0;
               refit <= 1'b0;
-                group_mask <= '1;
+              group_mask <= '1;
               for (int s = 0; s < SLOTS; s++) begin
                 point[s] <= PT_W'(2 + 4 * s);
               end
