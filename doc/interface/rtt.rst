@@ -14,8 +14,8 @@ The values are 24-bit words in one 256-word one-port RAM (a 256 x 32
 macro), 32 words per slot (slot s uses words 32 x s to 32 x s + 31). A slot
 holding n values keeps them in its words 0 to n - 1 in ascending order. The
 products go through a sequential multiplier owned by the unit, and the two
-divisions of each summary through the divider that the unit shares with the
-refinement.
+divisions of each summary through a sequential divider, which no other unit
+uses.
 
 Ports
 ~~~~~
@@ -50,7 +50,7 @@ Ports
      - the unit's sequential multiplier (``swr_mult_seq``)
    * - ``div``
      - ``swr_arith_if.client``, AW 48, BW 32, RW 48
-     - the shared sequential divider, through ``swr_arith_arb``
+     - the sequential divider (``swr_divider``)
    * - ``summary``
      - ``swr_vr_if.src``, 256 bits
      - summary records (``summary_rec_t``) to the host's ``srec`` port
@@ -348,7 +348,7 @@ and up to 114 when its products are negative, most of it in the two
 multiplications. The insertion of one value takes less than that, so it
 never holds the engine up. From ``OUT_BURST_END`` to the summary, the close
 of a burst of n stored values with m used takes at most n + 60 m + 230
-cycles when the divider and the host do not hold it up (1,923 cycles for 32
+cycles when the host does not hold it up (1,923 cycles for 32
 values and 273 for 2 in the unit test). The engines share the multiplier.
 The RTT engine goes first when both ask, and in the cycle that an answer
 arrives only the engine that owns it may ask, so the RTT engine chains its

@@ -3,26 +3,26 @@
 module swr_refine_chk
   import swr_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                abort,
-    input logic                fp_valid,
-    input logic                fp_ready,
-    input logic                req_valid,
-    input logic                req_ready,
-    input logic         [ 2:0] req_pass,
-    input logic                mul_valid,
-    input logic                grant,
-    input logic                div_valid,
-    input logic                div_ready,
-    input logic         [47:0] div_a,
-    input logic         [31:0] div_b,
-    input logic                win_ack,
-    input logic                res_valid,
-    input logic                res_ready,
-    input meas_result_t        res_data,
-    input logic                path_release,
-    input logic                fitting
+    input logic               clk,
+    input logic               rst_n,
+    input logic               abort,
+    input logic               fp_valid,
+    input logic               fp_ready,
+    input logic               req_valid,
+    input logic               req_ready,
+    input logic         [2:0] req_pass,
+    input logic               mul_valid,
+    input logic               grant,
+    input logic               win_ack,
+    input logic               res_valid,
+    input logic               res_ready,
+    input meas_result_t       res_data,
+    input logic               path_release,
+    input logic               fitting,
+    input logic               fine_en,
+    input logic               fine_allowed,
+    input logic               product_back,
+    input logic               product_expected
 );
 
   default clocking cb @(posedge clk);
@@ -48,18 +48,20 @@ module swr_refine_chk
   a_replay_holds :
   assert property (req_valid && !req_ready && !abort |=> req_valid && $stable(req_pass));
 
-  a_divide_holds :
-  assert property (div_valid && !div_ready && !abort |=> div_valid && $stable(
-      div_a
-  ) && $stable(
-      div_b
-  ));
-
   a_multiply_granted :
   assert property (mul_valid |-> grant);
 
   a_grant_kept_while_fitting :
   assert property (fitting |-> grant);
+
+  a_fine_port_in_zoom_or_fit :
+  assert property (fine_en |-> fine_allowed);
+
+  a_fine_port_free_after_abort :
+  assert property (abort |=> !fine_en);
+
+  a_product_latency :
+  assert property (fitting |-> product_back == product_expected);
 
   a_window_ack_single :
   assert property (win_ack |=> !win_ack);
@@ -76,24 +78,24 @@ module swr_refine_chk
 endmodule
 
 bind swr_refine swr_refine_chk u_swr_refine_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .abort       (abort),
-    .fp_valid    (fp_in.valid),
-    .fp_ready    (fp_in.ready),
-    .req_valid   (replay.req_valid),
-    .req_ready   (replay.req_ready),
-    .req_pass    (replay.req_pass),
-    .mul_valid   (cmul.in_valid),
-    .grant       (cmul.grant),
-    .div_valid   (div.req_valid),
-    .div_ready   (div.req_ready),
-    .div_a       (div.a),
-    .div_b       (div.b),
-    .win_ack     (pulse_win.ack),
-    .res_valid   (result.valid),
-    .res_ready   (result.ready),
-    .res_data    (result.data),
-    .path_release(path_release),
-    .fitting     (state == T_FIT)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .abort           (abort),
+    .fp_valid        (fp_in.valid),
+    .fp_ready        (fp_in.ready),
+    .req_valid       (replay.req_valid),
+    .req_ready       (replay.req_ready),
+    .req_pass        (replay.req_pass),
+    .mul_valid       (cmul.in_valid),
+    .grant           (cmul.grant),
+    .win_ack         (pulse_win.ack),
+    .res_valid       (result.valid),
+    .res_ready       (result.ready),
+    .res_data        (result.data),
+    .path_release    (path_release),
+    .fitting         (state == T_FIT),
+    .fine_en         (fine.en),
+    .fine_allowed    (state == T_ZOOM || state == T_FIT),
+    .product_back    (cmul.out_valid),
+    .product_expected(u_fit.u_eval.tag_valid[2])
 );

@@ -15,7 +15,6 @@ module swr_refine
            swr_replay_if.refine replay,
            swr_cplx_if.dst      zoom_in,
            swr_cmul_if.user     cmul,
-           swr_arith_if.client  div,
            swr_win_if.unit      pulse_win,
            swr_fine_if.user     fine,
            swr_vr_if.src        result,
@@ -30,18 +29,20 @@ module swr_refine
   localparam int unsigned LEAD = 4;
   localparam int unsigned PASSES = 8;
   localparam int unsigned TAU_W = 14;
-  localparam int unsigned PWORD_AW = 8;
+  localparam int unsigned PWORD_AW = 7;
   localparam int unsigned PWORD_W = 64;
-  localparam int unsigned PULSE_WORDS = 512;
+  localparam int unsigned PULSE_WORDS = 256;
   localparam int unsigned DELAY_W = IDX_W + 2;
   localparam int unsigned DIFF_W = CAL_W + 1;
   localparam int unsigned SCALE_W = 19;
-  localparam int unsigned PROD_W = DIFF_W + SCALE_W + 3;
+  localparam int unsigned PROD_W = DIFF_W + SCALE_W + 1;
+  localparam int unsigned HIGH_W = SCALE_W + 2;
   localparam int unsigned POS_W = 26;
   localparam int unsigned BASE_W = POS_W - FP_FRAC_W;
   localparam int unsigned CAL_SHIFT = 24;
   localparam logic [SCALE_W-1:0] CAL_SCALE = SCALE_W'(343597);
   localparam int unsigned BEXP_D_W = BEXP_W + 1;
+  localparam int unsigned CAL_BIT_W = $clog2(DIFF_W);
 
   typedef enum logic [3:0] {
     T_IDLE,
@@ -53,6 +54,7 @@ module swr_refine
     T_ZOOM,
     T_GRANT,
     T_FIT,
+    T_DIFF,
     T_CHECK,
     T_RESULT,
     T_RELEASE
@@ -90,10 +92,33 @@ module swr_refine
   logic [LOG2N_W-1:0] best_log2n;
   logic [MAP_W-1:0] best_map;
   logic signed [DIFF_W-1:0] cal_diff;
+  logic signed [HIGH_W-1:0] cal_high;
+  logic signed [HIGH_W-1:0] cal_term;
+  logic signed [HIGH_W-1:0] cal_sum;
   logic signed [PROD_W-1:0] cal_prod;
+  logic [CAL_BIT_W-1:0] cal_bit;
+  logic signed [DIFF_W-1:0] cal_next;
   logic signed [POS_W-1:0] offset;
+  logic [TAU_W-1:0] first_tau;
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
+
+  assign cal_next = DIFF_W'($signed(
+      cal.rx_cal[{replay.best_chain, first_bw}]
+  )) - DIFF_W'($signed(
+      cal.rx_cal[{first_chain, first_bw}]
+  ));
+  assign cal_sum = cal_high + cal_term;
+  assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
+
+  // Multiply the difference by the constant, low bit first with the sign bit's
+  // weight negative; the product's low half shifts into the difference register
+  function automatic logic signed [HIGH_W-1:0] cal_addend(logic bit_set, logic sign_bit);
+    if (!bit_set) begin
+      return '0;
+    end
+    return sign_bit ? -HIGH_W'(CAL_SCALE) : HIGH_W'(CAL_SCALE);
+  endfunction
 
   always_ff @(posedge clk) begin
     unique case (state)
@@ -101,14 +126,16 @@ module swr_refine
         best_chain <= replay.best_chain;
         best_log2n <= replay.best_log2n;
         best_map <= replay.best_map;
-        cal_diff <= DIFF_W'($signed(
-            cal.rx_cal[{replay.best_chain, first_bw}]
-        )) - DIFF_W'($signed(
-            cal.rx_cal[{first_chain, first_bw}]
-        ));
+        cal_diff <= cal_next;
+        cal_high <= '0;
+        cal_term <= cal_addend(cal_next[0], 1'b0);
+        cal_bit <= '0;
       end
       T_SCALE: begin
-        cal_prod <= PROD_W'(cal_diff) * $signed({1'b0, CAL_SCALE});
+        cal_high <= cal_sum >>> 1;
+        cal_diff <= {cal_sum[0], cal_diff[DIFF_W-1:1]};
+        cal_term <= cal_addend(cal_diff[1], cal_bit == CAL_BIT_W'(DIFF_W - 2));
+        cal_bit  <= cal_bit + 1'b1;
       end
       T_OFFSET: begin
         offset <= POS_W'(((cal_prod <<< first_bw) + PROD_W'(1 << (CAL_SHIFT - 1))) >>> CAL_SHIFT);
@@ -118,6 +145,11 @@ module swr_refine
       end
       T_BASE: begin
         base <= BASE_W'(xref >>> FP_FRAC_W) - BASE_W'(LEAD);
+      end
+      T_DIFF: begin
+        // The window starts 4 samples before the crossing's sample, so the
+        // crossing lies xref[9:0] + 4096 after the window's first point
+        offset <= POS_W'(first_tau) - POS_W'({3'(LEAD), xref[FP_FRAC_W-1:0]});
       end
       default: begin
       end
@@ -178,27 +210,20 @@ module swr_refine
     return value >>> (-shift);
   endfunction
 
-  logic capture_valid;
-  logic [PT_W-1:0] capture_point;
-  logic [FINE_W-1:0] capture_data;
+  logic capture;
   logic zoom_sat;
   logic zoom_ovf;
 
-  always_ff @(posedge clk) begin
-    capture_point <= fine_point;
-    capture_data  <= {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
-  end
+  assign capture = beat && keep;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      capture_valid <= 1'b0;
       have_reference <= 1'b0;
       pass_count <= '0;
       block_count <= '0;
       zoom_sat <= 1'b0;
       zoom_ovf <= 1'b0;
     end else begin
-      capture_valid <= beat && keep;
       if (state == T_IDLE) begin
         have_reference <= 1'b0;
         pass_count <= '0;
@@ -224,7 +249,6 @@ module swr_refine
   // Fit engine
   logic fit_start;
   logic fit_done;
-  logic [TAU_W-1:0] first_tau;
   logic fit_fine_rd;
   logic [PT_W-1:0] fit_fine_addr;
   logic [FINE_W-1:0] fine_rdata;
@@ -247,15 +271,14 @@ module swr_refine
       .pulse_rd   (fit_pulse_rd),
       .pulse_addr (fit_pulse_addr),
       .pulse_data (pulse_rdata),
-      .cmul       (cmul),
-      .div        (div)
+      .cmul       (cmul)
   );
 
   // Fine response in the power RAM, written by the zoom and read by the fit
-  assign fine.en = capture_valid || fit_fine_rd;
-  assign fine.we = capture_valid;
-  assign fine.addr = capture_valid ? capture_point : fit_fine_addr;
-  assign fine.wdata = capture_data;
+  assign fine.en = capture || fit_fine_rd;
+  assign fine.we = capture;
+  assign fine.addr = capture ? fine_point : fit_fine_addr;
+  assign fine.wdata = {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
   assign fine_rdata = fine.rdata;
 
   // Pulse tables, shared by the fit and the host window
@@ -272,7 +295,6 @@ module swr_refine
   logic host_go;
   logic host_bad;
   logic host_upper;
-  logic [31:0] host_wdata;
   logic pulse_en;
   logic pulse_we;
   logic [PWORD_AW-1:0] pulse_addr;
@@ -282,6 +304,9 @@ module swr_refine
   assign host_go = (host_state == H_IDLE) && pulse_win.req && host_ok;
   assign host_bad = !(pulse_win.op == WIN_READ || pulse_win.op == WIN_WRITE) ||
       (pulse_win.addr >= 16'(PULSE_WORDS));
+
+  // The request is held until its acknowledgment, so the merge reads it directly
+  assign host_upper = pulse_win.addr[0];
 
   always_comb begin
     pulse_en = fit_pulse_rd;
@@ -296,9 +321,9 @@ module swr_refine
       pulse_we   = 1'b1;
       pulse_addr = pulse_win.addr[PWORD_AW:1];
       if (host_upper) begin
-        pulse_wdata[63:32] = host_wdata;
+        pulse_wdata[63:32] = pulse_win.wdata;
       end else begin
-        pulse_wdata[31:0] = host_wdata;
+        pulse_wdata[31:0] = pulse_win.wdata;
       end
     end
   end
@@ -314,13 +339,6 @@ module swr_refine
       .wdata(pulse_wdata),
       .rdata(pulse_rdata)
   );
-
-  always_ff @(posedge clk) begin
-    if (host_go) begin
-      host_upper <= pulse_win.addr[0];
-      host_wdata <= pulse_win.wdata;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,12 +363,12 @@ module swr_refine
       host_upper ? pulse_rdata[63:32] : pulse_rdata[31:0];
 
   // Position and check of the first path
-  logic signed [POS_W-1:0] position;
-  logic signed [POS_W-1:0] distance;
   logic reject;
+  logic signed [POS_W-1:0] tolerance;
 
-  assign distance = (position > xref) ? position - xref : xref - position;
-  assign reject   = distance > POS_W'({fit_tol, 7'b0});
+  // The calibration offset is spent by now, so its register keeps the difference
+  assign tolerance = $signed(POS_W'({fit_tol, 7'b0}));
+  assign reject = (offset > tolerance) || (offset < -tolerance);
 
   // Build the result
   meas_result_t out;
@@ -367,12 +385,10 @@ module swr_refine
       out.los_spacing <= first_in.los_spacing;
       out.flags <= first_in.flags;
       out.flags.fit_fallback <= first_in.credible && !cfg.enable;
-    end else if (state == T_FIT && fit_done) begin
-      position <= (POS_W'(base) <<< FP_FRAC_W) + POS_W'(first_tau);
     end else if (state == T_CHECK) begin
       out.valid <= !reject;
       out.chain <= best_chain;
-      out.fp_pos <= reject ? '0 : FP_W'(position);
+      out.fp_pos <= reject ? '0 : FP_W'((POS_W'(base) <<< FP_FRAC_W) + POS_W'(first_tau));
       out.flags.sat <= out.flags.sat || zoom_sat;
       out.flags.ovf <= out.flags.ovf || zoom_ovf;
       out.flags.fit_reject <= reject;
@@ -401,7 +417,11 @@ module swr_refine
             state <= T_SCALE;
           end
         end
-        T_SCALE: state <= T_OFFSET;
+        T_SCALE: begin
+          if (cal_bit == CAL_BIT_W'(DIFF_W - 1)) begin
+            state <= T_OFFSET;
+          end
+        end
         T_OFFSET: state <= T_XREF;
         T_XREF: state <= T_BASE;
         T_BASE: state <= T_ZOOM;
@@ -417,9 +437,10 @@ module swr_refine
         end
         T_FIT: begin
           if (fit_done) begin
-            state <= T_CHECK;
+            state <= T_DIFF;
           end
         end
+        T_DIFF: state <= T_CHECK;
         T_CHECK: state <= T_RESULT;
         T_RESULT: begin
           if (result.ready) begin

@@ -182,22 +182,6 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) refine_div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) refine_div_client (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   swr_win_if sess_win (
       .clk  (clk),
       .rst_n(rst_n)
@@ -439,23 +423,12 @@ module swr_core
       .replay      (replay),
       .zoom_in     (zoom_in),
       .cmul        (cmul),
-      .div         (refine_div_client),
       .pulse_win   (pulse_win),
       .fine        (fine),
       .result      (meas_result),
       .path_release()
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  swr_divider #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) u_divider (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (refine_div)
-  );
 
   // Scheduler
   logic avg_claim_valid;
@@ -512,7 +485,7 @@ module swr_core
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
 
-  // RTT and burst averaging, sharing the refinement's divider in AP-full
+  // RTT and burst averaging
   logic [31:0] cnt_avg_bursts;
   logic [31:0] cnt_avg_orphans;
 
@@ -526,13 +499,21 @@ module swr_core
         .rst_n(rst_n)
     );
 
-    swr_arith_arb u_div_arb (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .client0(refine_div_client),
-        .client1(avg_div),
-        .server (refine_div)
+    swr_divider #(
+        .AW(48),
+        .BW(32),
+        .RW(48)
+    ) u_divider (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (avg_div)
     );
+
+    // Fold what the averaging unit does not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_div;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_div = ^{avg_div.r1, avg_div.rsp_err};
 
     swr_arith_if #(
         .AW(56),
@@ -585,17 +566,6 @@ module swr_core
     assign summary_rec.data = '0;
     assign cnt_avg_bursts = '0;
     assign cnt_avg_orphans = '0;
-
-    // Connect the refinement straight to the divider
-    assign refine_div.req_valid = refine_div_client.req_valid;
-    assign refine_div.req_signed = refine_div_client.req_signed;
-    assign refine_div.a = refine_div_client.a;
-    assign refine_div.b = refine_div_client.b;
-    assign refine_div_client.req_ready = refine_div.req_ready;
-    assign refine_div_client.rsp_valid = refine_div.rsp_valid;
-    assign refine_div_client.r0 = refine_div.r0;
-    assign refine_div_client.r1 = refine_div.r1;
-    assign refine_div_client.rsp_err = refine_div.rsp_err;
   end
 
   // Unit counters for the host

@@ -62,7 +62,8 @@ module tb_refine_unit
     output logic        [            IDX_W-1:0] res_los_spacing,
     output logic        [                  7:0] res_flags,
     output logic                                path_release,
-    output logic                                mul_busy
+    output logic                                mul_busy,
+    output logic                                fine_en
 );
 
   localparam int unsigned MUL_LATENCY = 3;
@@ -94,14 +95,6 @@ module tb_refine_unit
       .BW(18),
       .PW(37)
   ) cmul (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) div (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -202,16 +195,6 @@ module tb_refine_unit
   assign cmul.p_im = mul_im[MUL_LATENCY-1];
   assign mul_busy = |mul_valid;
 
-  // Shared divider
-  swr_divider #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) u_divider (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (div)
-  );
 
   // Host window
   assign pulse_win.req = win_req;
@@ -241,6 +224,8 @@ module tb_refine_unit
       .rst_n(rst_n)
   );
 
+  assign fine_en = fine.en;
+
   swr_ram_sp #(
       .DEPTH(128),
       .WIDTH(2 * CIR_W)
@@ -263,7 +248,6 @@ module tb_refine_unit
       .replay      (replay),
       .zoom_in     (zoom_in),
       .cmul        (cmul),
-      .div         (div),
       .pulse_win   (pulse_win),
       .fine        (fine),
       .result      (result),

@@ -27,7 +27,7 @@ LATENCY_TARGET = 40_000
 PERIOD = 42_500
 THROUGHPUT_COUNT = 20
 
-LATENCY_SEEDS = (7000, 7001, 7002)
+LATENCY_SEEDS = (7000, 7001, 7002, 7008)  # 7008 reaches the fit's cap: five paths, 80 re-estimations
 THROUGHPUT_SEEDS = (7100, 7101, 7102, 7103)
 
 # The peak late in the CIR, the crossing 16 blocks before it and 46 blocks
