@@ -122,6 +122,19 @@ def failed_record(session, token, role=0, retries=0, burst_seq=0, status="XST_FA
                 los_ratio=0, retries=retries, burst_seq=burst_seq)
 
 
+def timeout_record(session, token, tx=None, retries=0, burst_seq=0):
+    """Record of a responder exchange that timed out before its RX answer
+
+    The TX answer's stamp is kept when it arrived with MEAS_TX; t4, the ToA
+    and the quality fields stay 0 without an RX answer.
+    """
+    fields = failed_record(session, token, retries=retries, burst_seq=burst_seq,
+                           status="XST_TIMEOUT")
+    if tx is not None and tx.valid_tx:
+        fields["t1"] = tx.stamp
+    return fields
+
+
 def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status=None):
     """Expected record of an initiator exchange
 

@@ -198,6 +198,38 @@ def replay_pass(best, log2n, zoom_pass):
     return samples, peak, best.sat or clipped_any
 
 
+# Build limits: chains, largest log2 N and largest bandwidth code
+FULL_LIMITS = (4, 11, 3)
+LITE_LIMITS = (2, 10, 2)
+CODE_TABLE = 8192
+
+
+def admission(tone_map, chains, bw, first_chain=0, enable=True, hit=True, busy=False,
+              limits=FULL_LIMITS):
+    """Status decided on the first beat of a measurement, None when it is ignored
+
+    tone_map is the descriptor the RX event names (valid, log2n, base,
+    tone_count, taper) and chains the chain count of the event.
+    """
+    if not enable:
+        return None
+    if not hit:
+        return "MEAS_DROP_NOEVT"
+    if busy:
+        return "MEAS_DROP_BUSY"
+    log2n = tone_map.log2n
+    tones = tone_map.tone_count
+    if (not tone_map.valid or not 6 <= log2n <= 11 or tones == 0 or tones > (1 << log2n)
+            or 2 * tone_map.taper > tones or (tone_map.base & ~15) + (1 << log2n) > CODE_TABLE):
+        return "MEAS_DROP_MAP"
+    max_chains, max_log2n, max_bw = limits
+    if log2n > max_log2n or chains > max_chains or bw > max_bw:
+        return "MEAS_DROP_SIZE"
+    if first_chain != 0:
+        return "MEAS_DROP_COUNT"
+    return "MEAS_PENDING"
+
+
 @dataclass
 class Measurement:
     chains: list = field(default_factory=list)

@@ -54,3 +54,12 @@ def test_missing_record_is_reported():
     board.expect(ex.failed_record(3, 4))
     with pytest.raises(AssertionError):
         board.check()
+
+
+def test_timeout_record_keeps_tx_stamp():
+    tx = ex.Stamp("MEAS_TX", stamp=4242, epoch=1)
+    fields = ex.timeout_record(2, 9, tx, retries=1, burst_seq=3)
+    assert fields["status"] == ex.XST["XST_TIMEOUT"]
+    assert fields["t1"] == 4242 and fields["t4"] == 0 and fields["toa_valid"] == 0
+    assert (fields["retries"], fields["burst_seq"]) == (1, 3)
+    assert ex.timeout_record(2, 9)["t1"] == 0

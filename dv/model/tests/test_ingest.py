@@ -80,3 +80,26 @@ def test_code_words():
     tone_map = ig.ToneMap.from_bins(6, take=[-32], null=[-31])
     words = tone_map.words()
     assert len(words) == 4 and words[0] == 0b1001
+
+
+def test_admission_priority():
+    small = ig.ToneMap.from_bins(6, take=channels.default_tones(64))
+    big = ig.ToneMap.from_bins(11, take=channels.default_tones(2048), base=4096)
+    assert ig.admission(small, 2, 0, enable=False, hit=False) is None
+    assert ig.admission(small, 2, 0, hit=False, busy=True) == "MEAS_DROP_NOEVT"
+    assert ig.admission(small, 2, 0, busy=True) == "MEAS_DROP_BUSY"
+    assert ig.admission(small, 2, 0) == "MEAS_PENDING"
+    assert ig.admission(small, 2, 0, first_chain=1) == "MEAS_DROP_COUNT"
+    assert ig.admission(big, 4, 3) == "MEAS_PENDING"
+    lite = ig.LITE_LIMITS
+    assert ig.admission(big, 1, 2, limits=lite) == "MEAS_DROP_SIZE"
+    assert ig.admission(small, 3, 0, limits=lite) == "MEAS_DROP_SIZE"
+    assert ig.admission(small, 2, 3, limits=lite) == "MEAS_DROP_SIZE"
+    assert ig.admission(small, 3, 0, first_chain=1, limits=lite) == "MEAS_DROP_SIZE"
+    off_table = ig.ToneMap.from_bins(11, take=channels.default_tones(2048), base=7000)
+    assert ig.admission(off_table, 1, 0, limits=lite) == "MEAS_DROP_MAP"
+    tapered = ig.ToneMap.from_bins(6, take=range(3, 7), taper=3)
+    assert ig.admission(tapered, 1, 0) == "MEAS_DROP_MAP"
+    tapered.valid = False
+    tapered.taper = 0
+    assert ig.admission(tapered, 1, 0) == "MEAS_DROP_MAP"
