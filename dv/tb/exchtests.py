@@ -59,9 +59,12 @@ def exchange_config(log2n, tick=2000, taper=0):
 async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
                          collect_every=500, context=None, coarse=None, drain=False, taper=0,
-                         first_tag=1, toff=None, observe=None):
+                         first_tag=1, toff=None, observe=None, after_tx=None, lose=None,
+                         xchg_timeout=None, service=None):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n, tick=2000 << max(0, log2n - 6), taper=taper)
+    if xchg_timeout is not None:
+        config.xchg_timeout = xchg_timeout
     env.host.ring_log2 = ring_log2
     await env.host.wait_sweep()
     await program(env.host, config)
@@ -70,7 +73,7 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
     peer = ResponderPeer(env, config, predictor(config, bw, observe=observe), channel_for, bw,
                          seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
-                         tags=Tags(first_tag))
+                         tags=Tags(first_tag), after_tx=after_tx, lose=lose)
     if coarse is not None:
         peer.coarse = coarse
     if toff is not None:
@@ -86,6 +89,8 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
     env.peer = peer
     for _ in range(limit // collect_every):
         await env.clock.cycles(collect_every)
+        if service is not None:
+            await service()
         for word in await env.host.collect():
             records.append(peer.scoreboard.observe(word))
         if peer.scoreboard.matched >= wanted and not peer.scoreboard.expected:
@@ -377,12 +382,15 @@ async def backpressure(env):
 
 
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
-                        limit=600000, report_timeout=None):
+                        limit=600000, report_timeout=None, trim_frac=None, abort_at=None,
+                        on_abort=None):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
     if report_timeout is not None:
         config.report_timeout = report_timeout
+    if trim_frac is not None:
+        config.trim_frac = trim_frac
     await env.host.wait_sweep()
     await program(env.host, config)
 
@@ -390,7 +398,8 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
         return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
 
     peer = InitiatorPeer(env, config, predictor(config, bw), channel_for, bw, exchanges,
-                         seed=env.seed, report_last=report_last)
+                         seed=env.seed, report_last=report_last, abort_at=abort_at,
+                         on_abort=on_abort)
     peer.start()
     await env.host.start_ring()
     await sessions.configure(env.host, session, sessions.Session(exchanges=exchanges, role=1))
@@ -398,13 +407,14 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
     await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
     summaries = []
     waited_for_summary = 0
+    records = exchanges if abort_at is None else abort_at
     for _ in range(limit // 1000):
         await env.clock.cycles(1000)
         for word in await env.host.collect():
             record = peer.scoreboard.observe(word)
             if isinstance(record, dict):
                 summaries.append((peer.scoreboard.matched, record))
-        if peer.scoreboard.matched >= exchanges and not peer.scoreboard.expected:
+        if peer.scoreboard.matched >= records and not peer.scoreboard.expected:
             # the summary follows the last record within a few thousand cycles
             waited_for_summary += 1000
             if summaries or waited_for_summary >= 50000:
@@ -413,7 +423,7 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
             f"{len(summaries)} summaries")
     peer.scoreboard.check()
     assert len(summaries) == 1, f"{len(summaries)} burst summaries"
-    assert summaries[0][0] == exchanges, "the summary came before an exchange record"
+    assert summaries[0][0] == records, "the summary came before an exchange record"
     return peer, summaries[0][1], config
 
 
@@ -430,14 +440,209 @@ async def initiator_missing_report(env):
     check_summary(env, peer, summary, config, 11)
 
 
-def check_summary(env, peer, summary, config, session):
+def check_summary(env, peer, summary, config, session, aborted=False):
     """Burst summary against the model's RTT and averaging"""
     burst = rtt.Burst(session, 1, trim_frac=config.trim_frac, recip=config.carrier_recip)
     for t1, t2, t3, t4, cfo, valid in peer.ended:
         burst.exchange(t1, t2, t3, t4, cfo, valid)
-    expected = burst.summary()
+    expected = burst.summary(aborted=aborted)
     env.log(f"summary {summary}, model {expected}")
     wrong = {name: (summary[name], value) for name, value in expected.items()
              if summary[name] != value}
     assert not wrong, f"summary fields (seen, expected): {wrong}"
     assert summary["word"] >> 176 == 0, "reserved summary bits are not zero"
+
+
+async def check_settled(env):
+    """Every reservation used or given back, and the result space whole again"""
+    await env.clock.cycles(200)
+    reserved = await env.host.read32(regs.RESERVED)
+    space = await env.host.read32(regs.SPACE)
+    capacity = (1 << env.host.ring_log2) - 1 if env.full else 32
+    env.log(f"settled: {reserved} records reserved, space {space} of {capacity}")
+    assert reserved == 0, f"{reserved} records still reserved"
+    assert space == capacity, f"space {space}, expected {capacity}"
+
+
+def request_of(env, session, token):
+    found = [r for r in env.mac.requests.received if r.session == session and r.token == token]
+    assert found, f"no request of session {session} with token {token}"
+    return found[-1]
+
+
+async def time_step(env):
+    """A phase trim between our frame and its acknowledgment ends the exchange XST_TB_STEP"""
+    session = 7
+    trimmed = []
+
+    async def after_tx(request):
+        if request.session == session and request.token == 2 and not trimmed:
+            await env.host.trim_phase(-4321, env.timeline)
+            trimmed.append(env.host.last_write_cycle)
+            env.log(f"phase trimmed in cycle {trimmed[0]}, inside exchange {request.token}")
+
+    peer, records = await run_responders(env, [session], exchanges=3, after_tx=after_tx)
+    assert trimmed, "no exchange to trim in"
+    steps = [r for r in records if isinstance(r, ex.Record) and r.status_name == "XST_TB_STEP"]
+    assert [r.token for r in steps] == [2], f"time-step records for tokens {[r.token for r in steps]}"
+    # a time-step exchange gives no follow-up stamps, so no RTT
+    assert request_of(env, session, 3).fu_valid == 0, "the request after the trim carried stamps"
+    await check_settled(env)
+
+
+EXCHANGE_TIMEOUT = 50000
+
+
+async def exchange_timeout(env):
+    """The response to one frame never comes, so the exchange ends XST_TIMEOUT"""
+    session = 9
+
+    def lose(request):
+        return request.session == session and request.token == 2
+
+    peer, records = await run_responders(env, [session], exchanges=3, lose=lose,
+                                         xchg_timeout=EXCHANGE_TIMEOUT)
+    timeouts = [r for r in records if isinstance(r, ex.Record) and r.status_name == "XST_TIMEOUT"]
+    assert [r.token for r in timeouts] == [2], f"timeout records for tokens {[r.token for r in timeouts]}"
+    assert request_of(env, session, 3).fu_valid == 0, "the request after the timeout carried stamps"
+    await check_settled(env)
+
+
+async def abort_in_flight(env):
+    """Abort keeps the session configured and idle, delete frees it"""
+    session = 14
+    context = sessions.Session(exchanges=2)
+    aborted = []
+
+    async def hook(request):
+        if request.session == session and request.token == 2 and not aborted:
+            before = await sessions.state(env.host, session)
+            resp = await sessions.action(env.host, session, sessions.ACTION_ABORT)
+            assert resp == 0, f"abort answered {resp}"
+            aborted.append(before)
+            env.log(f"aborted session {session} in state {before['state']}, generation {before['gen']}")
+            return True
+        return False
+
+    names = ("MATCH_DUP", "MATCH_STALE", "MATCH_OOO")
+    before = sum([await env.host.counter(name) for name in names])
+    peer, records = await run_responders(env, [session], exchanges=2, hook=hook, limit=200000,
+                                         drain=True)
+    await env.clock.cycles(100)
+    assert aborted, "no request of the session to abort"
+    state = await sessions.state(env.host, session)
+    assert state["state"] == "idle", f"session after abort: {state}"
+    assert state["gen"] == (aborted[0]["gen"] + 1) % 16, f"generation after abort: {state}"
+    assert not state["linked"], f"session still on the wheel: {state}"
+    after = sum([await env.host.counter(name) for name in names])
+    assert after >= before + 2, "late events of the aborted exchange were not discarded"
+
+    # the configuration survives an abort, so a start alone runs the session again
+    words = [await env.host.read32(sessions.address(session, word)) for word in (0, 1)]
+    assert tuple(words) == context.words(), f"configuration after abort {words}"
+    peer.add_session(session, context)
+    assert await sessions.action(env.host, session, sessions.ACTION_START) == 0, \
+        "start after abort refused"
+    for _ in range(400):
+        await env.clock.cycles(500)
+        for word in await env.host.collect():
+            peer.scoreboard.observe(word)
+        if peer.scoreboard.matched >= len(records) + 2 and not peer.scoreboard.expected:
+            break
+    peer.scoreboard.check()
+    assert not peer.errors, f"{len(peer.errors)} request errors, first: {peer.errors[0]}"
+
+    # a delete frees the session, and a start without configuration is refused
+    assert await sessions.action(env.host, session, sessions.ACTION_DELETE) == 0
+    state = await sessions.state(env.host, session)
+    assert state["state"] == "free", f"session after delete: {state}"
+    assert await sessions.action(env.host, session, sessions.ACTION_START) == 2, \
+        "start of a deleted session accepted"
+    await check_settled(env)
+
+
+async def initiator_abort(env):
+    """Abort of an initiator burst while a peer frame is being measured (AP-full)"""
+    session = 16
+    aborted = []
+
+    async def on_abort(request, token):
+        await env.clock.cycles(20)
+        before = await sessions.state(env.host, session)
+        resp = await sessions.action(env.host, session, sessions.ACTION_ABORT)
+        assert resp == 0, f"abort answered {resp}"
+        aborted.append((before, token))
+        env.log(f"aborted the burst in state {before['state']} with frame {token} in flight")
+
+    peer, summary, config = await run_initiator(env, session, exchanges=4, abort_at=3,
+                                                on_abort=on_abort)
+    assert aborted, "the burst was not aborted"
+    check_summary(env, peer, summary, config, session, aborted=True)
+    state = await sessions.state(env.host, session)
+    assert state["state"] == "idle", f"session after abort: {state}"
+    assert state["gen"] == (aborted[0][0]["gen"] + 1) % 16, f"generation after abort: {state}"
+    await check_settled(env)
+
+
+async def initiator_invalid_summary(env):
+    """Half trimmed from each end leaves fewer than two values: SST_INVALID (AP-full)"""
+    session = 17
+    peer, summary, config = await run_initiator(env, session, exchanges=3, trim_frac=0x80)
+    check_summary(env, peer, summary, config, session)
+    assert summary["status"] == 1, f"summary status {summary['status']}, expected SST_INVALID"
+    await check_settled(env)
+
+
+# Direct path 30 dB down on the strongest chain, clear on the weaker ones
+FADE_GAINS = ((10 ** (-30 / 20), 1.0), (0.6, 0.3), (0.5, 0.5), (0.45, 0.45))
+FADE_CASES = ((4.3, 2.0), (6.7, 1.5))
+FADE_TOLERANCE_NS = 0.6
+
+
+def faded_channel(case, seed):
+    direct, spacing = case
+    rng = np.random.default_rng(seed)
+    paths = []
+    for direct_gain, echo_gain in FADE_GAINS:
+        phases = rng.uniform(0.0, 2 * np.pi, 2)
+        paths.append([channels.Path(direct, complex(direct_gain * np.exp(1j * phases[0]))),
+                      channels.Path(direct + spacing, complex(echo_gain * np.exp(1j * phases[1])))])
+    return channels.make_channel(paths, n_fft=1024, bw_mhz=80, bins=channels.default_tones(1024),
+                                 snr_db=30.0, rng=rng)
+
+
+async def faded_direct_path(env):
+    """Path powers that differ between chains (AP-full, 4 chains)"""
+    seen = []
+
+    def channel_for(request):
+        case = FADE_CASES[(request.token - 1) % len(FADE_CASES)]
+        return faded_channel(case, 4000 + request.token)
+
+    def observe(channel, rx_event, result):
+        seen.append((channel, rx_event, result))
+
+    # the records match the model first, then the model's results are judged
+    await run_responders(env, [18], exchanges=len(FADE_CASES), log2n=10, bw=2, chains=4,
+                         channel_for=channel_for, taper=160, limit=1000000, collect_every=2000,
+                         toff=(-20, 20), observe=observe)
+    assert len(seen) == len(FADE_CASES), f"{len(seen)} measurements predicted"
+    ts_ns = channels.sample_period_ps(80) / 1000.0
+    failures = []
+    for channel, rx_event, result in seen:
+        energies = [chain.energy for chain in result.chains]
+        assert energies.index(max(energies)) == 0, f"chain energies {energies}"
+        truth = channel.first_path_delay - rx_event.toff / 1024
+        if not result.valid:
+            failures.append(f"direct path {channel.first_path_delay}: invalid result, "
+                            f"flags {result.flags}")
+            continue
+        error_ns = (result.fp_pos / (1 << FP_FRAC_W) - truth) * ts_ns
+        env.log(f"direct path {channel.first_path_delay}: chain {result.chain}, "
+                f"error {error_ns:+.3f} ns")
+        if abs(error_ns) > FADE_TOLERANCE_NS:
+            failures.append(f"direct path {channel.first_path_delay}: error {error_ns:+.3f} ns")
+    for text in failures:
+        env.log(text)
+    assert not failures, f"{len(failures)} of {len(seen)} results not valid and within " \
+        f"{FADE_TOLERANCE_NS} ns: {failures[0]}"

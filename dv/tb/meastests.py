@@ -1,9 +1,12 @@
 """Measurement admission checks seen through the counters"""
 
 from swrmodel import channels
+from swrmodel import ingest
+from swrmodel.ingest import ToneMap
 
 from . import regs
 from .config import BlockConfig, program, standard_map
+from .signals import read
 
 
 class Tags:
@@ -108,4 +111,124 @@ async def admission_drops(env):
     await wait_counter(env, "MEAS_INVALID", before["MEAS_INVALID"] + 1)
     after = await counters(env.host, names)
     env.log(f"counters after admission checks: {after}")
+    return config
+
+
+DROP_NAMES = regs.COUNTER_NAMES[:9]
+
+
+async def counter_steps(env, before):
+    after = await counters(env.host, DROP_NAMES)
+    return {name: after[name] - before[name] for name in DROP_NAMES if after[name] != before[name]}
+
+
+async def check_drop_cause(env):
+    """DROP_THRESH is 1 after reset, so the first drop sets the DROP cause and irq"""
+    await env.host.write32(regs.IRQ_ENABLE, regs.IRQ_DROP)
+    status = await env.host.read32(regs.IRQ_STATUS)
+    assert status & regs.IRQ_DROP, f"IRQ_STATUS {status:#x} after the first drop"
+    await env.clock.cycles(1)
+    assert read(env.dut.irq) == 1, "irq low with the DROP cause set and enabled"
+    await env.host.write32(regs.IRQ_STATUS, regs.IRQ_DROP)
+    await env.host.write32(regs.IRQ_ENABLE, 0)
+
+
+async def good_measurement(env, tag, log2n=6):
+    """A measurement after the drops still gives a result"""
+    before = await env.host.counter("MEAS_DONE")
+    good = channels.single_path(4.25, n_fft=1 << log2n, bw_mhz=20, chains=2, seed=tag,
+                                bins=channels.default_tones(1 << log2n))
+    await send_measurement(env, tag, good, 0)
+    await wait_counter(env, "MEAS_DONE", before + 1)
+
+
+def cause_counter(status):
+    """Counter name of a drop status of meas_status_e"""
+    return status.replace("MEAS_", "")
+
+
+def limits(env):
+    return ingest.FULL_LIMITS if env.full else ingest.LITE_LIMITS
+
+
+async def drop_no_event(env):
+    """Tones for a tag with no RX event are dropped MEAS_DROP_NOEVT"""
+    config = await setup_measurements(env)
+    expected = cause_counter(ingest.admission(config.maps[0], 2, 0, hit=False, limits=limits(env)))
+    before = await counters(env.host, DROP_NAMES)
+    channel = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=2, seed=2,
+                                   bins=channels.default_tones(64))
+    await send_measurement(env, 0x41, channel, 0, event=False)
+    await wait_counter(env, expected, before[expected] + 1)
+    await env.clock.cycles(2000)
+    steps = await counter_steps(env, before)
+    env.log(f"counter steps after tones with no event: {steps}")
+    assert steps == {expected: 1}, f"counter steps {steps}, expected one {expected}"
+    await check_drop_cause(env)
+    await good_measurement(env, 0x42)
+
+
+# Map 1 delivers its tones in the top 412 bins of 1024, so the walk reaches
+# the first of them only after the backlog has filled
+OVERFLOW_BINS = range(100, 512)
+
+
+async def backlog_overflow(env):
+    """Beats that find the backlog full abandon the measurement MEAS_DROP_OVFL"""
+    config = BlockConfig()
+    config.detector.window = 64
+    config.detector.tail_start = 32
+    config.detector.tail_log2len = 4
+    config.detector.precursor = 16
+    config.add_map(0, standard_map(6))
+    config.add_map(1, ToneMap.from_bins(10, take=OVERFLOW_BINS))
+    await env.host.wait_sweep()
+    await program(env.host, config)
+    before = await counters(env.host, DROP_NAMES)
+    channel = channels.single_path(3.0, n_fft=1024, bw_mhz=80, chains=2, seed=5,
+                                   bins=list(OVERFLOW_BINS))
+    await send_measurement(env, 0x51, channel, 2, tone_map=1)
+    await wait_counter(env, "DROP_OVFL", before["DROP_OVFL"] + 1)
+    await env.clock.cycles(20000)
+    steps = await counter_steps(env, before)
+    env.log(f"counter steps after the overflow: {steps}")
+    assert steps.get("DROP_OVFL") == 1, f"counter steps {steps}, expected one DROP_OVFL"
+    assert "MEAS_DONE" not in steps and "MEAS_INVALID" not in steps, \
+        f"the abandoned measurement gave a result: {steps}"
+    await check_drop_cause(env)
+    await good_measurement(env, 0x52)
+
+
+async def size_beyond_build(env):
+    """AP-lite drops 2048 points, three chains and 160 MHz MEAS_DROP_SIZE"""
+    config = await setup_measurements(env)
+    # map 1 is a valid 2048-point descriptor, which only the size check refuses
+    big = ToneMap.from_bins(11, take=channels.default_tones(2048), base=4096)
+    await env.host.write32(regs.MAP_CTRL + 8, regs.map_ctrl(1, big.log2n, big.base))
+    await env.host.write32(regs.MAP_SIZE + 8, regs.map_size(big.tone_count, 0))
+    assert await env.host.read32(regs.MAP_CTRL + 8) == regs.map_ctrl(1, big.log2n, big.base)
+    descriptors = {0: config.maps[0], 1: big}
+    before = await counters(env.host, DROP_NAMES)
+    channel = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=3, seed=3,
+                                   bins=channels.default_tones(64))
+    cases = (("2048 points", dict(bw=2, tone_map=1, chains=1)),
+             ("three chains", dict(bw=0, tone_map=0, chains=3)),
+             ("160 MHz", dict(bw=3, tone_map=0, chains=2)))
+    tags = Tags(0x61)
+    for count, (name, case) in enumerate(cases, start=1):
+        status = ingest.admission(descriptors[case["tone_map"]], case["chains"], case["bw"],
+                                  limits=limits(env))
+        assert status == "MEAS_DROP_SIZE", f"{name}: the model says {status}"
+        tag = tags.take()
+        await env.phy.rx_event(tag, case["bw"], case["tone_map"], case["chains"], 0, 0, 0)
+        await env.clock.cycles(4)
+        await env.phy.measurement(tag, channel, chains=range(min(case["chains"], 2)))
+        await wait_counter(env, "DROP_SIZE", before["DROP_SIZE"] + count)
+        env.log(f"{name}: dropped")
+    await env.clock.cycles(2000)
+    steps = await counter_steps(env, before)
+    env.log(f"counter steps after the oversized measurements: {steps}")
+    assert steps == {"DROP_SIZE": len(cases)}, f"counter steps {steps}"
+    await check_drop_cause(env)
+    await good_measurement(env, tags.take())
     return config

@@ -37,7 +37,8 @@ class ResponderPeer:
     """
 
     def __init__(self, env, config, predict, channel_for, bw, tone_map=0, seed=1,
-                 scoreboard=None, ack=lambda request: 0, tags=None, hook=None):
+                 scoreboard=None, ack=lambda request: 0, tags=None, hook=None, after_tx=None,
+                 lose=None):
         self.env = env
         self.config = config
         self.predict = predict  # (channel, rx_event, t_base, epoch) -> Stamp
@@ -49,6 +50,8 @@ class ResponderPeer:
         self.ack = ack  # request -> TX-done status
         self.tags = tags or Tags()
         self.hook = hook  # awaited with the request before our frame leaves
+        self.after_tx = after_tx  # awaited with the request once our frame has left
+        self.lose = lose  # request -> True when the acknowledgment never arrives
         self.models = {}
         self.requests = 0
         self.errors = []
@@ -131,6 +134,8 @@ class ResponderPeer:
         stamp, epoch = env.stamp(tx_event.cycle)
         tx_cal = self.config.tx_cal[4 * chain + self.bw]
         tx = ex.Stamp("MEAS_TX", tbm.tod(stamp, phase, tx_cal), epoch)
+        if self.after_tx is not None:
+            await self.after_tx(request)
         if status != 0 and not aborted:
             if expected.retries_left > 0:
                 model.outcome_retry()
@@ -145,6 +150,14 @@ class ResponderPeer:
 
         # the acknowledgment arrives some microseconds later
         await env.clock.cycles(rng.randrange(20, 400))
+        if not aborted and self.lose is not None and self.lose(request):
+            # our frame was acknowledged but the response never comes
+            fields = ex.timeout_record(request.session, request.token, tx, retries=retries,
+                                       burst_seq=expected.burst_seq)
+            self.scoreboard.expect(fields)
+            model.outcome_next(None)
+            await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
+            return
         # the TX-done goes first when others wait for the path, so our frame's
         # entry is claimed long before sixteen newer frames could reuse it
         early = self.path.locked() or rng.random() < 0.5
@@ -202,7 +215,8 @@ class InitiatorPeer:
     """
 
     def __init__(self, env, config, predict, channel_for, bw, exchanges, tone_map=0, seed=1,
-                 scoreboard=None, tags=None, report_last=True, peer_tokens=None):
+                 scoreboard=None, tags=None, report_last=True, peer_tokens=None,
+                 abort_at=None, on_abort=None):
         self.env = env
         self.config = config
         self.predict = predict
@@ -218,6 +232,8 @@ class InitiatorPeer:
         self.requests = 0
         self.tasks = []
         self.ended = []  # (t1, t2, t3, t4, cfo, stamps_valid) of every exchange, in record order
+        self.abort_at = abort_at  # exchange whose frame is in flight when the host aborts
+        self.on_abort = on_abort  # awaited with the request and the frame's token
 
     def start(self):
         cocotb.start_soon(self._loop())
@@ -245,7 +261,7 @@ class InitiatorPeer:
         await env.mac.txd.send(TxDone(request.session, request.token, tag, 0, 0))
 
         previous = None
-        for _ in range(self.exchanges):
+        for index in range(self.exchanges):
             await env.clock.cycles(rng.randrange(200, 600))
             token = self._next_peer_token(request.session)
             channel = self.channel_for(request)
@@ -266,6 +282,15 @@ class InitiatorPeer:
                 if previous[1] is not None:
                     self._expect(request, previous[1], previous[0])
             await env.mac.rx.send(event)
+            if index + 1 == self.abort_at:
+                # the host aborts while this frame is measured and not yet acknowledged
+                await self.on_abort(request, token)
+                fields = ex.failed_record(request.session, token, role=1, burst_seq=1,
+                                          status="XST_ABORTED")
+                self.scoreboard.expect(fields)
+                self.ended.append((0, 0, 0, 0, rx.cfo_hz, False))
+                await tones
+                return
 
             # our acknowledgment of the peer frame
             await env.clock.cycles(rng.randrange(5, 40))

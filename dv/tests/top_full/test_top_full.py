@@ -3,7 +3,7 @@
 import cocotb
 
 import tb  # noqa: F401  (puts the model on the path)
-from tb import exchtests, hosttests, meastests
+from tb import exchtests, hosttests, meastests, ringtests
 from tb.env import Env
 
 
@@ -174,4 +174,100 @@ async def top_full_wrapped_first_path_accuracy(dut):
     env = Env(dut, seed())
     await env.start()
     await exchtests.wrapped_first_path_accuracy(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_ring_slverr(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await ringtests.ring_error(env, 2, 2)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_ring_decerr(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await ringtests.ring_error(env, 3, 0)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_ring_stray(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await ringtests.ring_stray(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_ring_stop(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await ringtests.ring_stop(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_time_step(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.time_step(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_exchange_timeout(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.exchange_timeout(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_abort_in_flight(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.abort_in_flight(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_initiator_abort(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.initiator_abort(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_initiator_invalid_summary(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.initiator_invalid_summary(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_drop_no_event(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await meastests.drop_no_event(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_backlog_overflow(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await meastests.backlog_overflow(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_full_faded_direct_path(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.faded_direct_path(env)
     env.check_ports()

@@ -111,3 +111,51 @@ async def top_lite_wrapped_first_path_accuracy(dut):
     await env.start()
     await exchtests.wrapped_first_path_accuracy(env)
     env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_time_step(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.time_step(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_exchange_timeout(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.exchange_timeout(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_abort_in_flight(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await exchtests.abort_in_flight(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_drop_no_event(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await meastests.drop_no_event(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_backlog_overflow(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await meastests.backlog_overflow(env)
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_lite_size_beyond_build(dut):
+    env = Env(dut, seed())
+    await env.start()
+    await meastests.size_beyond_build(env)
+    env.check_ports()
