@@ -83,19 +83,83 @@ Test suites
        cases, ring and FIFO delivery with backpressure, error and stray
        responses, full ring, interrupt coalescing, reset in mid-burst
    * - ``top_full``, ``top_lite``
-     - 32
+     - 50
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
        a stronger echo, within 0.5 ns of the true delay), saturated
        estimates, timestamp wrap, missing acknowledgments, backpressure on
        every port, delete in flight, full ring, accuracy channels, reset in
-       traffic and in the first cycle after reset
+       traffic and in the first cycle after reset. The edge cases below are
+       also run through the tops.
    * - ``top_perf``
      - 3
      - AP-full latency and throughput at 160 MHz with four chains at 2048
        points, and the backlog high-water mark at line rate with the
        crossing 46 blocks after the search window's start
+
+The top-level edge cases each have a test of their own, in both suites
+where the build has the feature. Records are checked against the model and
+counted, so none may be lost or repeated, and every test ends with no
+record reserved and the whole result space free again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Builds
+     - Stimulus and checks
+   * - ``ring_slverr``, ``ring_decerr``
+     - AP-full
+     - One ring write answered SLVERR (or DECERR) while later bursts are in
+       flight. ``RING_STATUS`` holds the error and the response, the
+       ``RING_ERROR`` cause raises ``irq``, ``HOST_RING_ERR`` counts one,
+       the space is zero, no burst starts after the error and
+       ``RING_WR_INDEX`` stays at the failed slot. Clearing the error once
+       the ring is idle restarts the writer at that slot.
+   * - ``ring_stray``
+     - AP-full
+     - A write response with no burst in flight is counted in
+       ``HOST_STRAY``, sets ``STRAY`` and changes nothing else.
+   * - ``ring_stop``
+     - AP-full
+     - The enable is cleared with two bursts in flight. They complete, the
+       ring then reports idle with ``RING_IDLE``, no burst starts while the
+       enable is clear, and every record arrives after the restart.
+   * - ``time_step``
+     - both
+     - A phase trim between our frame and its acknowledgment ends the
+       exchange ``XST_TB_STEP``, and the next request carries no follow-up.
+   * - ``exchange_timeout``
+     - both
+     - The response to an acknowledged frame never comes, so the exchange
+       ends ``XST_TIMEOUT`` with only t1.
+   * - ``abort_in_flight``
+     - both
+     - An abort with the frame in flight gives an ``XST_ABORTED`` record and
+       an idle session of the next generation that a start alone runs
+       again. A delete then frees it, and a start is refused.
+   * - ``initiator_abort``
+     - AP-full
+     - An abort while a peer frame is measured ends the open exchange
+       ``XST_ABORTED`` and the burst ``SST_ABORTED``, and the scheduler
+       gives back the unused reservation.
+   * - ``initiator_invalid_summary``
+     - AP-full
+     - Half of the values trimmed from each end leaves fewer than two, so
+       the summary is ``SST_INVALID``.
+   * - ``drop_no_event``, ``backlog_overflow``, ``size_beyond_build``
+     - both, ``size_beyond_build`` AP-lite
+     - Tones with no RX event, tones placed so that the backlog fills before
+       the walk reaches them, and 2,048 points, three chains or 160 MHz in
+       AP-lite. Each is dropped with its cause (from the model's admission
+       rules) counted once, the ``DROP`` cause raises ``irq``, and the next
+       measurement gives a result.
+   * - ``faded_direct_path``
+     - AP-full
+     - Four chains with the direct path 30 dB down on the strongest chain and
+       clear on the weaker ones. The record must match the model, be valid
+       and lie within 0.6 ns of the true direct path.
 
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
@@ -269,11 +333,11 @@ with its reason. Failing tests stay in the suite and are listed in
    * - The RAM wrappers have no bound checker of their own
      - They are tested by ``common_ram`` and through every unit that uses
        them.
-   * - No top-level channel has path powers that differ between chains
-     - The refinement's fit check against the detector's path is tested at
-       unit level only.
-   * - Not tested at the top level: ring error and stray responses, the
-       orderly ring stop, the time-step status ``XST_TB_STEP``, abort as
-       opposed to delete, and abort of initiator bursts
-     - Each is tested in its unit's testbench (host, matcher, scheduler,
-       averaging), not yet through the tops.
+   * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
+       on the strongest chain and clear on the weaker ones, the result is
+       invalid (``fit_reject``)
+     - The design matches the model, so the specified algorithm misses.
+       The fit runs on the best-energy chain only, where the extraction
+       stops before a path 30 dB down, so the first credible path is the
+       echo. It lies more than ``fit_tol`` from the detector's crossing,
+       which came from a clear chain, and the fit is rejected.
