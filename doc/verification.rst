@@ -28,7 +28,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 74
+     - 95
      - model self-tests, including the accuracy run of the model on the
        target channels
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -308,15 +308,18 @@ with its reason. Failing tests stay in the suite and are listed in
        proved only for first requests. The same property runs as a
        concurrent assertion in every simulation. The unbounded proof gave no
        verdict after 67 minutes.
-   * - Eight functional cover points are not hit by the top-level tests
+   * - Three functional cover points are not hit by the top-level tests
        (``make coverage``)
-     - Each is listed with its reason in ``dv/known_failures.txt``: drops for
-       a missing RX event, a backlog overflow and a size beyond the build, a
-       credible wrapped first path, time-step, timeout and invalid-summary
-       records, and a ring error response. The wrapped first-path tests
-       added since the last coverage run hand over credible wrapped results
-       on both tops, so that point is expected to be hit once ``make
-       coverage`` is run again.
+     - Each is listed with its reason in ``dv/known_failures.txt``.
+       ``c_drop_no_event`` watches for a frame-table mark that the
+       specification never makes for that cause, so it stays missed although
+       ``drop_no_event`` counts the drop. ``c_drop_size`` (AP-lite only) and
+       ``c_fp_wrapped`` are reached in the simulator by
+       ``top_lite_size_beyond_build`` and the wrapped first-path tests but
+       have not been re-measured. The new top-level tests were run on
+       Verilator with ``scripts/coverage_test.sh`` (``top_full`` only) and hit
+       ``c_drop_overflow``, ``c_rec_time_step``, ``c_rec_timeout``,
+       ``c_ring_error`` and ``c_summary_invalid``.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing
