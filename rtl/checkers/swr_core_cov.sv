@@ -13,6 +13,7 @@ module swr_core_cov
     input tone_user_t tone_user,
     input logic mark_valid,
     input meas_status_e mark_status,
+    input logic [31:0] no_event_drops,
     input logic meas_abort,
     input logic fp_valid,
     input logic fp_ready,
@@ -66,8 +67,15 @@ module swr_core_cov
   // Drop causes
   c_drop_busy :
   cover property (@(posedge clk) active && mark_valid && mark_status == MEAS_DROP_BUSY);
+  // A tag without an RX event has no frame-table entry to mark, so watch its counter
+  logic [31:0] no_event_drops_q;
+
+  always_ff @(posedge clk) begin
+    no_event_drops_q <= no_event_drops;
+  end
+
   c_drop_no_event :
-  cover property (@(posedge clk) active && mark_valid && mark_status == MEAS_DROP_NOEVT);
+  cover property (@(posedge clk) active && (no_event_drops != no_event_drops_q));
   c_drop_map :
   cover property (@(posedge clk) active && mark_valid && mark_status == MEAS_DROP_MAP);
   c_drop_size :
@@ -168,6 +176,7 @@ bind swr_core swr_core_cov u_swr_core_cov (
     .tone_user       (tone_user),
     .mark_valid      (ftab_meas.mark_valid),
     .mark_status     (ftab_meas.mark_status),
+    .no_event_drops  (drop_count[CNT_DROP_NOEVT]),
     .meas_abort      (meas_abort),
     .fp_valid        (fp_result.valid),
     .fp_ready        (fp_result.ready),
