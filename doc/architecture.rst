@@ -75,6 +75,12 @@ instantiates the fewest bits, and then the fewest macros. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
+A read and a write to one address of ``swr_ram_1r1w`` in the same cycle
+return the old word in the models and the fakeregfile macros. A unit must not
+issue such a pair unless its instance sets ``RDW_OLD_OK``, because the bound
+checker ``swr_ram_1r1w_chk`` flags it everywhere else. Only the wrapper's own
+testbench sets it.
+
 The CIR power unit keeps its 64 block maxima in a 64x64 register file,
 placed as a macro although the table holds only 1,536 bits, and the eight
 super-block maxima above them in flops, because the detector compares all

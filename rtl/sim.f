@@ -8,6 +8,8 @@ checkers/swr_ifft_chk.sv
 checkers/swr_ifft_stage_chk.sv
 checkers/swr_ingest_chk.sv
 checkers/swr_matcher_chk.sv
+checkers/swr_ram_1r1w_chk.sv
+checkers/swr_ram_sp_chk.sv
 checkers/swr_refine_chk.sv
 checkers/swr_sched_chk.sv
 checkers/swr_timebase_chk.sv

@@ -5,6 +5,11 @@ module swr_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     // Place a register file macro even at 4,096 bits or less
     parameter bit MACRO = 1'b0,
+    // The user reads the address being written in the same cycle and takes the old word.
+    // Only the bound checker reads this.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit RDW_OLD_OK = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,

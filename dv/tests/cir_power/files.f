@@ -4,4 +4,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/cir/cir.f
 ../../../rtl/checkers/swr_cir_power_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_cir_power.sv

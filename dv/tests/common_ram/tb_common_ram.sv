@@ -79,7 +79,8 @@ module tb_common_ram (
 
   swr_ram_1r1w #(
       .DEPTH(256),
-      .WIDTH(40)
+      .WIDTH(40),
+      .RDW_OLD_OK(1'b1)
   ) u_regfile (
       .clk  (clk),
       .re   (re),
@@ -93,7 +94,8 @@ module tb_common_ram (
   swr_ram_1r1w #(
       .DEPTH(32),
       .WIDTH(36),
-      .MACRO(1'b1)
+      .MACRO(1'b1),
+      .RDW_OLD_OK(1'b1)
   ) u_small_regfile (
       .clk  (clk),
       .re   (re),

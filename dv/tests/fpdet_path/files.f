@@ -5,4 +5,6 @@
 -F ../../../rtl/cir/cir.f
 ../../../rtl/checkers/swr_cir_power_chk.sv
 ../../../rtl/checkers/swr_fp_detect_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_fpdet_path.sv

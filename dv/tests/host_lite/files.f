@@ -10,4 +10,6 @@
 -F ../../../rtl/ram/ram_models.f
 -F ../../../rtl/host/host.f
 ../../../rtl/checkers/swr_host_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_host_lite.sv

@@ -7,4 +7,6 @@
 ../../../rtl/checkers/swr_fifo_chk.sv
 ../../../rtl/checkers/swr_timebase_chk.sv
 ../../../rtl/checkers/swr_ingest_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_ingest_unit.sv

@@ -4,4 +4,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/matcher/matcher.f
 ../../../rtl/checkers/swr_matcher_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_matcher_unit.sv

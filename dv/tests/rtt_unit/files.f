@@ -5,4 +5,6 @@
 -F ../../../rtl/rtt/rtt.f
 ../../../rtl/checkers/swr_arith_chk.sv
 ../../../rtl/checkers/swr_rtt_avg_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_rtt_unit.sv

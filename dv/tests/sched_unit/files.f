@@ -4,4 +4,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/sched/sched.f
 ../../../rtl/checkers/swr_sched_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_sched_unit.sv

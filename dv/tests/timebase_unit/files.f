@@ -4,4 +4,6 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/timebase/timebase.f
 ../../../rtl/checkers/swr_timebase_chk.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_timebase_unit.sv
