@@ -12,7 +12,11 @@ time), for session sequencing and exchange records, and for the RTT and
 burst arithmetic. Where the model and the design disagreed, the
 specification decided which one was fixed. Every unit also carries
 concurrent assertions in a bound checker (``rtl/checkers``), which are on in
-every simulation, and a failed assertion fails the test.
+every simulation, and a failed assertion fails the test. The RAM wrappers have
+checkers of their own, bound to every instance. They check that an access has
+a known enable, address and write data and an address below the depth, and
+that a register file is never read and written at one address in one cycle
+unless its instance sets ``RDW_OLD_OK``.
 
 You run everything that CI runs with ``make lint elab test``. Tests run on
 fixed seeds (``SEED``, default 1) and print their progress and figures as
@@ -273,9 +277,25 @@ with its reason. Failing tests stay in the suite and are listed in
        Mutant 34 (matcher request order after reset), 37 (detector scan
        flag after reset) and 38 (refinement fit start) need new directed
        tests. The reasons are in ``dv/known_failures.txt``.
-   * - The RAM wrappers have no bound checker of their own
-     - They are tested by ``common_ram`` and through every unit that uses
-       them.
+   * - The IFFT's register-file delay lines (the stages of 16 to 64
+       samples) and the CIR power unit's block-maxima table read an address
+       in the cycle that writes it, so ``swr_ram_1r1w_chk`` fails
+       ``ifft_core``, ``cir_power``, ``fpdet_path`` and the top-level tests
+     - Neither unit uses the word read in that cycle. The IFFT reads its
+       head again at the next step, before a pop takes it, and the CIR power
+       unit takes the word written in the cycle before from its bypass
+       register. The register-file rule forbids the pair all the same, so
+       the tests fail until the units drop the read in that cycle. The
+       failure is the simulator's exit status rather than a named test, so
+       ``dv/known_failures.txt`` cannot list it.
+   * - A host write of one half of a pulse-table word whose other half was
+       never written stores unknown data, so ``swr_ram_sp_chk`` fails
+       ``refine_unit`` and the top-level tests
+     - A 32-bit window write reads the 64-bit word and writes it back with
+       one half replaced. The other half goes back as it was read, which is
+       unknown in simulation until the host loads it, so no loaded word is
+       affected. The tests fail until the write leaves the unwritten half
+       alone or the table starts from a known value.
    * - No top-level channel has path powers that differ between chains
      - The refinement's fit check against the detector's path is tested at
        unit level only.

@@ -5,7 +5,7 @@ module swr_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     // Place a register file macro even at 4,096 bits or less
     parameter bit MACRO = 1'b0,
-    // The user reads the address being written in the same cycle and takes the old word.
+    // Allow a read of the address written in the same cycle, which returns the old word.
     // Only the bound checker reads this.
     /* verilator lint_off UNUSEDPARAM */
     parameter bit RDW_OLD_OK = 1'b0,
