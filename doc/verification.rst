@@ -104,6 +104,11 @@ Test suites
        points, and the backlog high-water mark at line rate with the
        crossing 46 blocks after the search window's start
 
+The ``host_lite`` and ``sched_lite`` suites reuse the testbench wrapper of
+``host_full`` and ``sched_unit``. Their file lists put ``lite_build.sv``
+ahead of it, which defines ``SWR_TB_LITE`` and so selects the AP-lite module
+name and parameters.
+
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
 run it. ``make model`` runs the Murphi protocol models (``model/murphi``),

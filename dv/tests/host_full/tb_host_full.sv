@@ -1,16 +1,25 @@
-// Host interface testbench wrapper, AP-full build
+// Host interface testbench wrapper, AP-full and AP-lite builds
 
-module tb_host_full
+// Pick the build from the define that the AP-lite file list sets
+`ifdef SWR_TB_LITE
+`define SWR_TB_TOP tb_host_lite
+`define SWR_TB_FULL 1'b0
+`else
+`define SWR_TB_TOP tb_host_full
+`define SWR_TB_FULL 1'b1
+`endif
+
+module `SWR_TB_TOP
   import swr_pkg::*;
   import swr_cfg_pkg::*;
   import swr_reg_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 4,
-    parameter int unsigned LOG2N_MAX = 11,
-    parameter int unsigned NUM_SESSIONS = 256,
-    parameter bit HAS_INIT = 1'b1,
-    parameter bit HAS_AVG = 1'b1,
-    parameter bit HAS_RING = 1'b1
+    parameter int unsigned NUM_CHAINS = `SWR_TB_FULL ? 4 : 2,
+    parameter int unsigned LOG2N_MAX = `SWR_TB_FULL ? 11 : 10,
+    parameter int unsigned NUM_SESSIONS = `SWR_TB_FULL ? 256 : 64,
+    parameter bit HAS_INIT = `SWR_TB_FULL,
+    parameter bit HAS_AVG = `SWR_TB_FULL,
+    parameter bit HAS_RING = `SWR_TB_FULL
 ) (
     input logic clk,
     input logic rst_n,
@@ -277,3 +286,6 @@ module tb_host_full
   );
 
 endmodule
+
+`undef SWR_TB_TOP
+`undef SWR_TB_FULL

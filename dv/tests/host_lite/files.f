@@ -12,4 +12,5 @@
 ../../../rtl/checkers/swr_host_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
-tb_host_lite.sv
+lite_build.sv
+../host_full/tb_host_full.sv

@@ -6,4 +6,5 @@
 ../../../rtl/checkers/swr_sched_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
-tb_sched_lite.sv
+lite_build.sv
+../sched_unit/tb_sched_unit.sv

@@ -1,12 +1,21 @@
-// Scheduler test wrapper
+// Scheduler test wrapper, AP-full and AP-lite builds
 
-module tb_sched_unit
+// Pick the build from the define that the AP-lite file list sets
+`ifdef SWR_TB_LITE
+`define SWR_TB_TOP tb_sched_lite
+`define SWR_TB_FULL 1'b0
+`else
+`define SWR_TB_TOP tb_sched_unit
+`define SWR_TB_FULL 1'b1
+`endif
+
+module `SWR_TB_TOP
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 #(
-    parameter int unsigned NUM_SESSIONS = 256,
+    parameter int unsigned NUM_SESSIONS = `SWR_TB_FULL ? 256 : 64,
     parameter int unsigned WHEEL_SLOTS = 256,
-    parameter bit HAS_INITIATOR = 1
+    parameter bit HAS_INITIATOR = `SWR_TB_FULL
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -184,3 +193,6 @@ module tb_sched_unit
   );
 
 endmodule
+
+`undef SWR_TB_TOP
+`undef SWR_TB_FULL
