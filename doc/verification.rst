@@ -285,7 +285,8 @@ with its reason. Failing tests stay in the suite and are listed in
    * - The IFFT's register-file delay lines (the stages of 16 to 64
        samples) and the CIR power unit's block-maxima table read an address
        in the cycle that writes it, so ``swr_ram_1r1w_chk`` fails
-       ``ifft_core``, ``cir_power``, ``fpdet_path`` and the top-level tests
+       ``ifft_core``, ``cir_power``, ``fpdet_path`` and, through the IFFT,
+       the top-level tests
      - Neither unit uses the word read in that cycle. The IFFT reads its
        head again at the next step, before a pop takes it, and the CIR power
        unit takes the word written in the cycle before from its bypass
