@@ -76,10 +76,11 @@ in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
 A read and a write to one address of ``swr_ram_1r1w`` in the same cycle
-return the old word in the models and the fakeregfile macros. A unit must not
-issue such a pair unless its instance sets ``RDW_OLD_OK``, because the bound
-checker ``swr_ram_1r1w_chk`` flags it everywhere else. Only the wrapper's own
-testbench sets it.
+return the old word in the models and the fakeregfile macros. Only an
+instance that needs the old word may issue such a pair, and it sets
+``RDW_OLD_OK`` to say so. The bound checker ``swr_ram_1r1w_chk`` flags the
+pair on every other instance. No unit sets it, only the wrapper's own
+testbench.
 
 The CIR power unit keeps its 64 block maxima in a 64x64 register file,
 placed as a macro although the table holds only 1,536 bits, and the eight
