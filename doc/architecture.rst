@@ -79,6 +79,15 @@ instantiates the fewest bits, and then the fewest macros. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
+A register-file read of the word that is written in the same cycle returns
+an unknown word in the macro models, because the fakeregfile macros do not
+define it. The IFFT's short delay lines and the CIR power unit's
+block-maxima table issue such reads but never use the word. The IFFT reads
+its head again before a pop takes it, and the CIR power unit takes the word
+written in the cycle before from its bypass register. A unit that used such
+a word would show unknown results in its tests. A table that the wrapper
+builds from flops returns the old word.
+
 The CIR power unit keeps its 64 block maxima in a 64x64 register file,
 placed as a macro although the table holds only 1,536 bits, and the eight
 super-block maxima above them in flops, because the detector compares all

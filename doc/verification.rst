@@ -12,7 +12,14 @@ time), for session sequencing and exchange records, and for the RTT and
 burst arithmetic. Where the model and the design disagreed, the
 specification decided which one was fixed. Every unit also carries
 concurrent assertions in a bound checker (``rtl/checkers``), which are on in
-every simulation, and a failed assertion fails the test.
+every simulation, and a failed assertion fails the test. The RAM wrappers have
+checkers of their own, bound to every instance. They check that an access has
+a known enable and a known address below the depth, and that register-file
+write data is known wherever its mask is set. One-port write data is not
+checked, because a read-modify-write of a word that was never loaded carries
+its unknown bits back legally. A register-file read of the word written in
+the same cycle returns an unknown word from the macro models, so a unit that
+used such a word would show unknown results.
 
 You run everything that CI runs with ``make lint elab test``. Tests run on
 fixed seeds (``SEED``, default 1) and print their progress and figures as
@@ -166,6 +173,10 @@ record reserved and the whole result space free again.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
+The ``host_lite`` and ``sched_lite`` suites reuse the testbench wrapper of
+``host_full`` and ``sched_unit``. Their file lists put ``lite_build.sv``
+ahead of it, which defines ``SWR_TB_LITE`` and so selects the AP-lite module
+name and parameters.
 
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
@@ -342,9 +353,6 @@ with its reason. Failing tests stay in the suite and are listed in
        Mutant 34 (matcher request order after reset), 37 (detector scan
        flag after reset) and 38 (refinement fit start) need new directed
        tests. The reasons are in ``dv/known_failures.txt``.
-   * - The RAM wrappers have no bound checker of their own
-     - They are tested by ``common_ram`` and through every unit that uses
-       them.
    * - No top-level channel has path powers that differ between chains
      - The refinement's fit check against the detector's path is tested at
        unit level only.

@@ -14,10 +14,10 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
-  // Read the old word when a write hits the same address
+  // Read unknown data when a write hits the same word, which the macro does not define
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];
     end
   end
 

@@ -5,6 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+UNKNOWN = object()
+
 SHAPES = {
     "flop": (64, 16),
     "tile": (2048, 24),
@@ -36,12 +38,12 @@ async def ram_random(dut):
                 seen = int(getattr(dut, f"{name}_rdata").value)
                 assert seen == held[name], f"{name}: read {seen:#x}, expected {held[name]:#x} at cycle {cycle}"
                 checks += 1
-        if held_regfile is not None:
-            seen = int(dut.regfile_rdata.value)
-            assert seen == held_regfile, f"regfile: read {seen:#x}, expected {held_regfile:#x}"
-        if held_small is not None:
-            seen = int(dut.small_regfile_rdata.value)
-            assert seen == held_small, f"small regfile: read {seen:#x}, expected {held_small:#x}"
+        for name, held_word in (("regfile", held_regfile), ("small_regfile", held_small)):
+            value = getattr(dut, f"{name}_rdata").value
+            if held_word is UNKNOWN:
+                assert not value.is_resolvable, f"{name}: read {value} while written, expected unknown"
+            elif held_word is not None:
+                assert int(value) == held_word, f"{name}: read {int(value):#x}, expected {held_word:#x}"
         en = rng.random() < 0.8
         we = rng.random() < (0.7 if cycle < 2500 else 0.3)
         addr = rng.getrandbits(11)
@@ -63,9 +65,10 @@ async def ram_random(dut):
                 held[name] = None
             if en and we:
                 mems[name][index] = word
+        # A register file read of the word written in the same cycle is unknown
         if re:
-            held_regfile = regfile.get(raddr)
-            held_small = small.get(raddr % 32)
+            held_regfile = UNKNOWN if en and we and addr % 256 == raddr else regfile.get(raddr)
+            held_small = UNKNOWN if en and we and addr % 32 == raddr % 32 else small.get(raddr % 32)
         if en and we:
             regfile[addr % 256] = data & ((1 << 40) - 1)
             small[addr % 32] = data & ((1 << 36) - 1)

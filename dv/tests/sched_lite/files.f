@@ -4,4 +4,7 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/sched/sched.f
 ../../../rtl/checkers/swr_sched_chk.sv
-tb_sched_lite.sv
+../../../rtl/checkers/swr_ram_1r1w_chk.sv
+../../../rtl/checkers/swr_ram_sp_chk.sv
+lite_build.sv
+../sched_unit/tb_sched_unit.sv
