@@ -145,7 +145,8 @@ high while that register is empty. One write and one read can be in progress
 at the same time. A write executes once its address and data are both held
 and no write response is waiting. A read executes once its address is held
 and no read data is waiting. A register access completes in the cycle it
-executes, and BVALID or RVALID rises in the next cycle. A read accepted in
+executes, and BVALID or RVALID rises in the next cycle. ``s_axil_rdata`` is
+defined only while RVALID is high. A read accepted in
 cycle n therefore returns RVALID in cycle n+2 at the earliest. A window
 access completes when the owning unit acknowledges it.
 
@@ -457,7 +458,10 @@ The counter block at 0x0500 holds 32 read-only 32-bit counters at
 0x0500 + 4 x index. Counters 0 to 23 are kept by the units and wired to the
 ``counters`` input of ``swr_host``, and counters 24 to 31 are the host
 interface's own. Each counter wraps at 2^32 and is cleared only by reset.
-An index not listed reads zero.
+An index not listed reads zero. The host interface reads each unit counter at
+the width given below, so the upper 16 bits of counters 13 to 18, counters 19
+and 20 in AP-lite and counters 21 to 23 read zero whatever ``counters``
+carries.
 
 .. list-table::
    :header-rows: 1
@@ -774,3 +778,14 @@ matcher sweep their tables (input ``sweep_busy``). During the sweep,
 register accesses complete normally, but a window access waits without a
 request to the unit until the sweep ends. ``STATUS`` bit 0 shows the sweep,
 and the ``SWEEP_DONE`` cause is set when it ends.
+
+Most configuration registers are reset through a registered copy of
+``rst_n``, so they take their reset values one clock edge after the rest of
+the block. The registers reset directly are ``CTRL``, ``TB_INCR_INT`` with
+the fraction it commits, ``TB_RATE_TRIM``, ``RING_CTRL``, ``RING_SIZE``,
+``RING_RD_INDEX``, ``IRQ_STATUS``, the ring status and write index, and the
+counters. After a reset of a single edge, the delayed registers still drive
+their old values to the units in the first cycle after reset. No unit uses
+them in that cycle, because they only matter once a measurement, an exchange
+or a burst is under way, and a register read cannot execute before the
+second cycle.

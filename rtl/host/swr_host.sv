@@ -262,7 +262,6 @@ module swr_host
       ar_full_q <= 1'b0;
       r_valid_q <= 1'b0;
       r_resp_q  <= RESP_OKAY;
-      r_data_q  <= '0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_full_q <= 1'b1;
@@ -275,13 +274,10 @@ module swr_host
         r_valid_q <= 1'b1;
         if (rd_reg) begin
           r_resp_q <= reg_rd_err ? RESP_SLVERR : RESP_OKAY;
-          r_data_q <= reg_rd_data;
         end else if (rd_refused || win_err) begin
           r_resp_q <= RESP_SLVERR;
-          r_data_q <= '0;
         end else begin
           r_resp_q <= RESP_OKAY;
-          r_data_q <= win_rdata;
         end
       end
     end
@@ -290,6 +286,11 @@ module swr_host
   always_ff @(posedge clk) begin
     if (s_axil_arvalid && s_axil_arready) begin
       ar_addr_q <= {s_axil_araddr[ADDR_W-1:2], 2'b00};
+    end
+    if (rd_reg) begin
+      r_data_q <= reg_rd_data;
+    end else if (rd_refused || (win_done && !win_write_q)) begin
+      r_data_q <= win_err || rd_refused ? '0 : win_rdata;
     end
   end
 

@@ -38,7 +38,9 @@ module swr_host_regs
     input epoch_t                          time_epoch,
     input logic                            sweep_busy,
     input logic                            win_busy,
-    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,  // read at the widths of the counter table
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [    CREDIT_W-1:0]       space,
     input logic   [     COUNT_W-1:0]       reserved,
     input logic   [            15:0]       res_held,
@@ -171,8 +173,19 @@ module swr_host_regs
     return values;
   endfunction
 
+  // Registers that a unit or the ring writer uses in the first cycle after reset
+  function automatic logic [P_SLOTS-1:0] plain_direct();
+    logic [P_SLOTS-1:0] direct = '0;
+    direct[P_CTRL] = 1'b1;
+    direct[P_TB_RATE_TRIM] = 1'b1;
+    direct[P_RING_CTRL] = 1'b1;
+    direct[P_RING_RD_INDEX] = 1'b1;
+    return direct;
+  endfunction
+
   localparam plain_words_t PLAIN_MASK = plain_masks();
   localparam plain_words_t PLAIN_RESET = plain_resets();
+  localparam logic [P_SLOTS-1:0] PLAIN_DIRECT = plain_direct();
 
   typedef struct packed {
     logic hit;
@@ -251,8 +264,10 @@ module swr_host_regs
   localparam int unsigned HOST_IDX_W = $clog2(HOST_CNT_NUM);
   localparam int unsigned COAL_PENDING_W = 8;
   localparam int unsigned COAL_TIMER_W = 24;
+  localparam int unsigned MATCH_CNT_W = 16;
 
-  plain_words_t plain_q;
+  logic [P_NUM-1:0][31:0] plain_q;
+  plain_words_t plain_all;
   logic [15:0] incr_int_q;
   logic [31:0] incr_frac_q;
   logic [31:0] phase_trim_q;
@@ -333,33 +348,81 @@ module swr_host_regs
     end
   end
 
-  // Plain registers, one enable per byte, so that no old value is read back for a write
+  // Registered reset of the configuration bank. The reset port is untimed before layout, so a
+  // register that it resets keeps an enable multiplexer on every bit. The bank's enables read this
+  // copy instead, which lets synthesis gate their clocks. A bank register therefore takes its reset
+  // value one edge after the rest of the block, and only fields that no unit reads in the first
+  // cycle after reset are placed in the bank.
+  logic bank_rst_n_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plain_q <= PLAIN_RESET;
-    end else begin
-      for (int unsigned index = 0; index < P_NUM; index++) begin
-        for (int unsigned lane = 0; lane < 4; lane++) begin
-          if (write_kind == W_PLAIN && wsel.index == P_IDX_W'(index) && wr_strb[lane]) begin
-            plain_q[index][lane*8+:8] <= wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8];
-          end
-        end
-      end
-      if (write_kind == W_RING_SIZE) begin
-        plain_q[P_RING_RD_INDEX] <= '0;
+    bank_rst_n_q <= rst_n;
+  end
+
+  // Plain registers, one enable per byte, so that no old value is read back for a write
+  logic [P_NUM-1:0][3:0] plain_we;
+
+  always_comb begin
+    plain_we = '0;
+    for (int unsigned index = 0; index < P_NUM; index++) begin
+      for (int unsigned lane = 0; lane < 4; lane++) begin
+        plain_we[index][lane] = write_kind == W_PLAIN && wsel.index == P_IDX_W'(index) &&
+            wr_strb[lane];
       end
     end
   end
 
+  for (genvar index = 0; index < P_NUM; index++) begin : g_plain
+    if (PLAIN_DIRECT[index]) begin : g_direct
+      logic [31:0] word_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          word_q <= PLAIN_RESET[index];
+        end else if (index == P_RING_RD_INDEX && write_kind == W_RING_SIZE) begin
+          word_q <= '0;
+        end else begin
+          for (int unsigned lane = 0; lane < 4; lane++) begin
+            if (plain_we[index][lane]) begin
+              word_q[lane*8+:8] <= wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8];
+            end
+          end
+        end
+      end
+
+      assign plain_q[index] = word_q;
+
+    end else begin : g_bank
+      // Store the word inverted. The library's flop has only an inverted output, so the true
+      // value then needs no inverter behind each bit.
+      logic [31:0] word_n_q;
+
+      always_ff @(posedge clk) begin
+        if (!bank_rst_n_q) begin
+          word_n_q <= ~PLAIN_RESET[index];
+        end else begin
+          for (int unsigned lane = 0; lane < 4; lane++) begin
+            if (plain_we[index][lane]) begin
+              word_n_q[lane*8+:8] <= ~(wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8]);
+            end
+          end
+        end
+      end
+
+      assign plain_q[index] = ~word_n_q & PLAIN_MASK[index];
+    end
+  end
+
+  // The spare words read as zero
+  assign plain_all = {{((P_SLOTS - P_NUM) * 32) {1'b0}}, plain_q};
+
   // Time base commands
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      incr_int_q   <= TB_INCR_INT_RESET;
-      incr_frac_q  <= TB_INCR_FRAC_RESET;
-      phase_trim_q <= '0;
-      phase_stb_q  <= 1'b0;
-      load_hi_q    <= '0;
-      load_stb_q   <= 1'b0;
+      incr_int_q  <= TB_INCR_INT_RESET;
+      incr_frac_q <= TB_INCR_FRAC_RESET;
+      phase_stb_q <= 1'b0;
+      load_stb_q  <= 1'b0;
     end else begin
       phase_stb_q <= (write_kind == W_PHASE_TRIM);
       load_stb_q  <= (write_kind == W_LOAD_HI);
@@ -367,6 +430,15 @@ module swr_host_regs
         incr_int_q  <= wr_data[15:0];
         incr_frac_q <= plain_q[P_TB_INCR_FRAC];
       end
+    end
+  end
+
+  // Trim and load values count only with their strobes, so they sit in the bank
+  always_ff @(posedge clk) begin
+    if (!bank_rst_n_q) begin
+      phase_trim_q <= '0;
+      load_hi_q    <= '0;
+    end else begin
       if (write_kind == W_PHASE_TRIM) begin
         phase_trim_q <= wr_data;
       end
@@ -391,7 +463,7 @@ module swr_host_regs
 
   // Latch the high time word on a low-word read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bank_rst_n_q) begin
       time_hi_q <= '0;
       epoch_q   <= '0;
     end else if (rd_en && rd_addr == REG_TIME_LO) begin
@@ -500,11 +572,28 @@ module swr_host_regs
     end
   end
 
+  // Take the unit counters at their own widths, so that unused bits need no multiplexer
+  logic [CNT_UNIT_NUM-1:0][31:0] unit_cnt;
+
+  always_comb begin
+    unit_cnt = '0;
+    for (int unsigned index = 0; index < CNT_UNIT_NUM; index++) begin
+      if (index <= CNT_MATCH_PROTOCOL) begin
+        unit_cnt[index] = counters[index];
+      end else if (index <= CNT_AVG_ORPHANS && HAS_AVG) begin
+        unit_cnt[index] = counters[index];
+      end
+    end
+    for (int unsigned index = CNT_MATCH_DUP; index <= CNT_MATCH_PROTOCOL; index++) begin
+      unit_cnt[index][31:MATCH_CNT_W] = '0;
+    end
+  end
+
   // Read multiplexer
   logic res_data_hit;
   logic [4:0] counter_index;
 
-  assign rd_plain = plain_q[rsel.index];
+  assign rd_plain = plain_all[rsel.index];
   assign res_data_hit = !HAS_RING && rd_addr[15:5] == REG_RES_DATA[15:5];
   assign counter_index = rd_addr[6:2];
   assign rd_wait = res_data_hit && fifo_records != '0 && !fifo_out_valid;
@@ -517,7 +606,7 @@ module swr_host_regs
       rd_data = rd_plain;
     end else if (rd_addr[15:7] == REG_COUNTER[15:7]) begin
       if (counter_index < 5'(CNT_UNIT_NUM)) begin
-        rd_data = counters[counter_index];
+        rd_data = unit_cnt[counter_index];
       end else begin
         rd_data = host_cnt_q[HOST_IDX_W'(counter_index-5'(CNT_UNIT_NUM))];
       end

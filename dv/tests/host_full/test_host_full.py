@@ -148,12 +148,18 @@ async def test_access_types(dut):
         assert resp == env.SLVERR and value == 0, f"read {address:#06x}"
         assert await host.write(address, 0) == env.SLVERR, f"write {address:#06x}"
 
-    # Counters from the units and the unused slots
+    # Counters from the units at their widths, and the unused slots
     for index in range(24):
-        host.set_counter(index, 0x1000 * index + 7)
+        host.set_counter(index, 0x1000 * index + 7 + (0xABC0_0000 if index >= 13 else 0))
     for index in range(32):
-        expected = 0x1000 * index + 7 if index < 24 else 0
-        assert await host.read32(env.COUNTER + 4 * index) == expected
+        expected = 0x1000 * index + 7
+        if 13 <= index <= 18:
+            expected &= 0xFFFF
+        elif 19 <= index <= 20:
+            expected += 0xABC0_0000
+        elif index > 20:
+            expected = 0
+        assert await host.read32(env.COUNTER + 4 * index) == expected, f"counter {index}"
     dut._log.info("access types checked")
 
 
