@@ -39,7 +39,7 @@ module swr_host_regs
     input logic                            sweep_busy,
     input logic                            win_busy,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,  // read at the widths of the counter table
+    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,    // read at the widths of the counter table
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [    CREDIT_W-1:0]       space,
     input logic   [     COUNT_W-1:0]       reserved,
@@ -106,12 +106,9 @@ module swr_host_regs
   localparam int unsigned P_MAP_CTRL = P_RX_CAL + CAL_ENTRIES;
   localparam int unsigned P_MAP_SIZE = P_MAP_CTRL + NUM_TONE_MAPS;
   localparam int unsigned P_NUM = P_MAP_SIZE + NUM_TONE_MAPS;
-  localparam int unsigned P_IDX_W = $clog2(P_NUM);
 
-  // Pad to a power of two so that no index passes the end. The spare words stay zero.
-  localparam int unsigned P_SLOTS = 1 << P_IDX_W;
-
-  typedef logic [P_SLOTS-1:0][31:0] plain_words_t;
+  typedef logic [P_NUM-1:0][31:0] plain_words_t;
+  typedef logic [P_NUM-1:0][ADDR_W-1:0] plain_addrs_t;
 
   function automatic plain_words_t plain_masks();
     plain_words_t masks = '0;
@@ -174,8 +171,8 @@ module swr_host_regs
   endfunction
 
   // Registers that a unit or the ring writer uses in the first cycle after reset
-  function automatic logic [P_SLOTS-1:0] plain_direct();
-    logic [P_SLOTS-1:0] direct = '0;
+  function automatic logic [P_NUM-1:0] plain_direct();
+    logic [P_NUM-1:0] direct = '0;
     direct[P_CTRL] = 1'b1;
     direct[P_TB_RATE_TRIM] = 1'b1;
     direct[P_RING_CTRL] = 1'b1;
@@ -183,68 +180,66 @@ module swr_host_regs
     return direct;
   endfunction
 
+  function automatic plain_addrs_t plain_addresses();
+    plain_addrs_t addrs = '0;
+    addrs[P_CTRL] = REG_CTRL;
+    addrs[P_IRQ_ENABLE] = REG_IRQ_ENABLE;
+    addrs[P_COAL_COUNT] = REG_COAL_COUNT;
+    addrs[P_COAL_TIME] = REG_COAL_TIME;
+    addrs[P_DROP_THRESH] = REG_DROP_THRESH;
+    addrs[P_TB_INCR_FRAC] = REG_TB_INCR_FRAC;
+    addrs[P_TB_RATE_TRIM] = REG_TB_RATE_TRIM;
+    addrs[P_TB_LOAD_LO] = REG_TB_LOAD_LO;
+    addrs[P_INGEST_CTRL] = REG_INGEST_CTRL;
+    addrs[P_CIR_TAIL] = REG_CIR_TAIL;
+    addrs[P_DET_NOISE_K] = REG_DET_NOISE_K;
+    addrs[P_DET_PEAK_F] = REG_DET_PEAK_F;
+    addrs[P_DET_WINDOW] = REG_DET_WINDOW;
+    addrs[P_DET_MIN_SNR] = REG_DET_MIN_SNR;
+    addrs[P_REFINE_CTRL] = REG_REFINE_CTRL;
+    addrs[P_XCHG_TICK] = REG_XCHG_TICK;
+    addrs[P_XCHG_TIMEOUT] = REG_XCHG_TIMEOUT;
+    addrs[P_XCHG_REPORT] = REG_XCHG_REPORT_TIMEOUT;
+    addrs[P_AVG_TRIM] = REG_AVG_TRIM;
+    addrs[P_AVG_RECIP] = REG_AVG_CARRIER_RECIP;
+    addrs[P_RING_CTRL] = REG_RING_CTRL;
+    addrs[P_RING_BASE_LO] = REG_RING_BASE_LO;
+    addrs[P_RING_BASE_HI] = REG_RING_BASE_HI;
+    addrs[P_RING_RD_INDEX] = REG_RING_RD_INDEX;
+    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
+      addrs[P_TX_CAL+entry] = REG_TX_CAL + ADDR_W'(4 * entry);
+      addrs[P_RX_CAL+entry] = REG_RX_CAL + ADDR_W'(4 * entry);
+    end
+    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
+      addrs[P_MAP_CTRL+map] = REG_MAP_CTRL + ADDR_W'(8 * map);
+      addrs[P_MAP_SIZE+map] = REG_MAP_SIZE + ADDR_W'(8 * map);
+    end
+    return addrs;
+  endfunction
+
+  // The ring registers are mapped only with the ring writer
+  function automatic logic [P_NUM-1:0] plain_mapped();
+    logic [P_NUM-1:0] mapped = '1;
+    mapped[P_RING_CTRL] = HAS_RING;
+    mapped[P_RING_BASE_LO] = HAS_RING;
+    mapped[P_RING_BASE_HI] = HAS_RING;
+    mapped[P_RING_RD_INDEX] = HAS_RING;
+    return mapped;
+  endfunction
+
   localparam plain_words_t PLAIN_MASK = plain_masks();
   localparam plain_words_t PLAIN_RESET = plain_resets();
-  localparam logic [P_SLOTS-1:0] PLAIN_DIRECT = plain_direct();
+  localparam logic [P_NUM-1:0] PLAIN_DIRECT = plain_direct();
+  localparam plain_addrs_t PLAIN_ADDR = plain_addresses();
+  localparam logic [P_NUM-1:0] PLAIN_MAPPED = plain_mapped();
 
-  typedef struct packed {
-    logic hit;
-    logic [P_IDX_W-1:0] index;
-  } plain_sel_t;
-
-  // Map an address onto a plain register
-  function automatic plain_sel_t plain_decode(reg_addr_t addr);
-    plain_sel_t sel;
-    sel.hit   = 1'b1;
-    sel.index = '0;
-    if (addr[15:6] == REG_TX_CAL[15:6]) begin
-      sel.index = P_IDX_W'(P_TX_CAL) + P_IDX_W'(addr[5:2]);
-    end else if (addr[15:6] == REG_RX_CAL[15:6]) begin
-      sel.index = P_IDX_W'(P_RX_CAL) + P_IDX_W'(addr[5:2]);
-    end else if (addr[15:6] == REG_MAP_CTRL[15:6]) begin
-      sel.index = (addr[2] ? P_IDX_W'(P_MAP_SIZE) : P_IDX_W'(P_MAP_CTRL)) + P_IDX_W'(addr[5:3]);
-    end else begin
-      unique case (addr)
-        REG_CTRL: sel.index = P_IDX_W'(P_CTRL);
-        REG_IRQ_ENABLE: sel.index = P_IDX_W'(P_IRQ_ENABLE);
-        REG_COAL_COUNT: sel.index = P_IDX_W'(P_COAL_COUNT);
-        REG_COAL_TIME: sel.index = P_IDX_W'(P_COAL_TIME);
-        REG_DROP_THRESH: sel.index = P_IDX_W'(P_DROP_THRESH);
-        REG_TB_INCR_FRAC: sel.index = P_IDX_W'(P_TB_INCR_FRAC);
-        REG_TB_RATE_TRIM: sel.index = P_IDX_W'(P_TB_RATE_TRIM);
-        REG_TB_LOAD_LO: sel.index = P_IDX_W'(P_TB_LOAD_LO);
-        REG_INGEST_CTRL: sel.index = P_IDX_W'(P_INGEST_CTRL);
-        REG_CIR_TAIL: sel.index = P_IDX_W'(P_CIR_TAIL);
-        REG_DET_NOISE_K: sel.index = P_IDX_W'(P_DET_NOISE_K);
-        REG_DET_PEAK_F: sel.index = P_IDX_W'(P_DET_PEAK_F);
-        REG_DET_WINDOW: sel.index = P_IDX_W'(P_DET_WINDOW);
-        REG_DET_MIN_SNR: sel.index = P_IDX_W'(P_DET_MIN_SNR);
-        REG_REFINE_CTRL: sel.index = P_IDX_W'(P_REFINE_CTRL);
-        REG_XCHG_TICK: sel.index = P_IDX_W'(P_XCHG_TICK);
-        REG_XCHG_TIMEOUT: sel.index = P_IDX_W'(P_XCHG_TIMEOUT);
-        REG_XCHG_REPORT_TIMEOUT: sel.index = P_IDX_W'(P_XCHG_REPORT);
-        REG_AVG_TRIM: sel.index = P_IDX_W'(P_AVG_TRIM);
-        REG_AVG_CARRIER_RECIP: sel.index = P_IDX_W'(P_AVG_RECIP);
-        REG_RING_CTRL: begin
-          sel.index = P_IDX_W'(P_RING_CTRL);
-          sel.hit   = HAS_RING;
-        end
-        REG_RING_BASE_LO: begin
-          sel.index = P_IDX_W'(P_RING_BASE_LO);
-          sel.hit   = HAS_RING;
-        end
-        REG_RING_BASE_HI: begin
-          sel.index = P_IDX_W'(P_RING_BASE_HI);
-          sel.hit   = HAS_RING;
-        end
-        REG_RING_RD_INDEX: begin
-          sel.index = P_IDX_W'(P_RING_RD_INDEX);
-          sel.hit   = HAS_RING;
-        end
-        default: sel.hit = 1'b0;
-      endcase
+  // Select one plain register by its address
+  function automatic logic [P_NUM-1:0] plain_select(logic [ADDR_W-1:2] word);
+    logic [P_NUM-1:0] select;
+    for (int unsigned index = 0; index < P_NUM; index++) begin
+      select[index] = PLAIN_MAPPED[index] && word == PLAIN_ADDR[index][ADDR_W-1:2];
     end
-    return sel;
+    return select;
   endfunction
 
   // Special write kinds
@@ -261,13 +256,11 @@ module swr_host_regs
   } write_kind_e;
 
   localparam int unsigned HOST_CNT_NUM = CNT_NUM - CNT_UNIT_NUM;
-  localparam int unsigned HOST_IDX_W = $clog2(HOST_CNT_NUM);
   localparam int unsigned COAL_PENDING_W = 8;
   localparam int unsigned COAL_TIMER_W = 24;
   localparam int unsigned MATCH_CNT_W = 16;
 
   logic [P_NUM-1:0][31:0] plain_q;
-  plain_words_t plain_all;
   logic [15:0] incr_int_q;
   logic [31:0] incr_frac_q;
   logic [31:0] phase_trim_q;
@@ -282,10 +275,10 @@ module swr_host_regs
   logic sweep_q;
   logic [COAL_PENDING_W-1:0] coal_pending_q;
   logic [COAL_TIMER_W-1:0] coal_timer_q;
-  logic [HOST_CNT_NUM-1:0][31:0] host_cnt_q;
+  logic [HOST_CNT_NUM-1:0][31:0] host_cnt;
 
-  plain_sel_t wsel;
-  plain_sel_t rsel;
+  logic [P_NUM-1:0] wsel;
+  logic [P_NUM-1:0] rsel;
   write_kind_e write_kind;
   logic [31:0] byte_mask;
   logic [31:0] merged;
@@ -294,8 +287,8 @@ module swr_host_regs
   logic [RING_IDX_W-1:0] ring_mask;
 
   assign byte_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
-  assign wsel = plain_decode(wr_addr);
-  assign rsel = plain_decode(rd_addr);
+  assign wsel = plain_select(wr_addr[ADDR_W-1:2]);
+  assign rsel = plain_select(rd_addr[ADDR_W-1:2]);
   assign ring_locked = ring_enable || !ring_idle;
   assign ring_mask = RING_IDX_W'((17'd1 << ring_log2_q) - 17'd1);
 
@@ -304,10 +297,9 @@ module swr_host_regs
     write_kind = W_NONE;
     wr_err = 1'b0;
     merged = wr_data;
-    if (wsel.hit) begin
+    if (wsel != '0) begin
       write_kind = W_PLAIN;
-      if ((wsel.index == P_IDX_W'(P_RING_BASE_LO) || wsel.index == P_IDX_W'(P_RING_BASE_HI)) &&
-          ring_locked) begin
+      if ((wsel[P_RING_BASE_LO] || wsel[P_RING_BASE_HI]) && ring_locked) begin
         wr_err = 1'b1;
       end
     end else begin
@@ -366,8 +358,7 @@ module swr_host_regs
     plain_we = '0;
     for (int unsigned index = 0; index < P_NUM; index++) begin
       for (int unsigned lane = 0; lane < 4; lane++) begin
-        plain_we[index][lane] = write_kind == W_PLAIN && wsel.index == P_IDX_W'(index) &&
-            wr_strb[lane];
+        plain_we[index][lane] = write_kind == W_PLAIN && wsel[index] && wr_strb[lane];
       end
     end
   end
@@ -412,9 +403,6 @@ module swr_host_regs
       assign plain_q[index] = ~word_n_q & PLAIN_MASK[index];
     end
   end
-
-  // The spare words read as zero
-  assign plain_all = {{((P_SLOTS - P_NUM) * 32) {1'b0}}, plain_q};
 
   // Time base commands
   always_ff @(posedge clk) begin
@@ -549,7 +537,9 @@ module swr_host_regs
   assign irq = rst_n && |(irq_status_q & irq_enable);
 
   // Host counters
-  logic [HOST_CNT_NUM-1:0] host_cnt_inc;
+  localparam int unsigned HOST_CNT_USED = CNT_HOST_STRAY - CNT_UNIT_NUM + 1;
+
+  logic [HOST_CNT_USED-1:0] host_cnt_inc;
 
   always_comb begin
     host_cnt_inc = '0;
@@ -560,15 +550,26 @@ module swr_host_regs
     host_cnt_inc[CNT_HOST_STRAY-CNT_UNIT_NUM] = ring_stray;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      host_cnt_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
-        if (host_cnt_inc[index]) begin
-          host_cnt_q[index] <= host_cnt_q[index] + 1'b1;
+  // The counters sit in the bank, stored inverted like the plain registers. An event in the
+  // first cycle after reset counts from zero, so no event is lost to the later reset.
+
+  for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
+    if (index < HOST_CNT_USED) begin : g_used
+      logic [31:0] count_n_q;
+      logic [31:0] start;
+
+      assign start = bank_rst_n_q ? host_cnt[index] : '0;
+
+      always_ff @(posedge clk) begin
+        if (!bank_rst_n_q || host_cnt_inc[index]) begin
+          count_n_q <= ~(start + 32'(host_cnt_inc[index]));
         end
       end
+
+      assign host_cnt[index] = ~count_n_q;
+
+    end else begin : g_unused
+      assign host_cnt[index] = '0;
     end
   end
 
@@ -589,83 +590,97 @@ module swr_host_regs
     end
   end
 
-  // Read multiplexer
+  // Read multiplexer, an AND-OR of one-hot selects so that each input costs one gate input
   logic res_data_hit;
-  logic [4:0] counter_index;
+  logic counter_hit;
+  logic [CNT_NUM-1:0] counter_sel;
+  logic [CNT_NUM-1:0][31:0] counter_all;
+  logic [31:0] rd_counter;
+  logic [31:0] rd_fifo;
+  logic [31:0] rd_other;
 
-  assign rd_plain = plain_all[rsel.index];
   assign res_data_hit = !HAS_RING && rd_addr[15:5] == REG_RES_DATA[15:5];
-  assign counter_index = rd_addr[6:2];
+  assign counter_hit = rd_addr[15:7] == REG_COUNTER[15:7];
+  assign counter_all = {host_cnt, unit_cnt};
   assign rd_wait = res_data_hit && fifo_records != '0 && !fifo_out_valid;
   assign fifo_pop = rd_en && res_data_hit && fifo_records != '0;
+  assign rd_fifo = (res_data_hit && fifo_records != '0) ? fifo_data : '0;
 
   always_comb begin
-    rd_data = '0;
-    rd_err  = 1'b0;
-    if (rsel.hit) begin
-      rd_data = rd_plain;
-    end else if (rd_addr[15:7] == REG_COUNTER[15:7]) begin
-      if (counter_index < 5'(CNT_UNIT_NUM)) begin
-        rd_data = unit_cnt[counter_index];
-      end else begin
-        rd_data = host_cnt_q[HOST_IDX_W'(counter_index-5'(CNT_UNIT_NUM))];
-      end
-    end else if (res_data_hit) begin
-      rd_data = (fifo_records != '0) ? fifo_data : '0;
-    end else begin
+    rd_plain = '0;
+    for (int unsigned index = 0; index < P_NUM; index++) begin
+      rd_plain = rd_plain | ({32{rsel[index]}} & plain_q[index]);
+    end
+  end
+
+  always_comb begin
+    rd_counter = '0;
+    for (int unsigned index = 0; index < CNT_NUM; index++) begin
+      counter_sel[index] = counter_hit && rd_addr[6:2] == 5'(index);
+      rd_counter = rd_counter | ({32{counter_sel[index]}} & counter_all[index]);
+    end
+  end
+
+  // Status and command registers
+  always_comb begin
+    rd_other = '0;
+    rd_err   = 1'b0;
+    if (rsel == '0 && !counter_hit && !res_data_hit) begin
       unique case (rd_addr)
-        REG_ID: rd_data = ID_VALUE;
-        REG_VERSION: rd_data = VERSION_VALUE;
+        REG_ID: rd_other = ID_VALUE;
+        REG_VERSION: rd_other = VERSION_VALUE;
         REG_BUILD: begin
-          rd_data[BUILD_CHAINS_LSB+:3] = 3'(NUM_CHAINS);
-          rd_data[BUILD_LOG2N_LSB+:4] = 4'(LOG2N_MAX);
-          rd_data[BUILD_SESSIONS_LSB+:9] = 9'(NUM_SESSIONS);
-          rd_data[BUILD_INITIATOR_BIT] = HAS_INIT;
-          rd_data[BUILD_AVG_BIT] = HAS_AVG;
-          rd_data[BUILD_RING_BIT] = HAS_RING;
+          rd_other[BUILD_CHAINS_LSB+:3] = 3'(NUM_CHAINS);
+          rd_other[BUILD_LOG2N_LSB+:4] = 4'(LOG2N_MAX);
+          rd_other[BUILD_SESSIONS_LSB+:9] = 9'(NUM_SESSIONS);
+          rd_other[BUILD_INITIATOR_BIT] = HAS_INIT;
+          rd_other[BUILD_AVG_BIT] = HAS_AVG;
+          rd_other[BUILD_RING_BIT] = HAS_RING;
         end
         REG_STATUS: begin
-          rd_data[STATUS_SWEEP_BIT] = sweep_busy;
-          rd_data[STATUS_WIN_BUSY_BIT] = win_busy;
+          rd_other[STATUS_SWEEP_BIT] = sweep_busy;
+          rd_other[STATUS_WIN_BUSY_BIT] = win_busy;
         end
-        REG_SPACE: rd_data = 32'(space);
-        REG_RESERVED: rd_data = 32'(reserved);
-        REG_TIME_LO: rd_data = time_now[31:0];
-        REG_TIME_HI: rd_data = {epoch_q, 12'd0, time_hi_q};
-        REG_IRQ_STATUS: rd_data = 32'(irq_status_q);
-        REG_TB_INCR_INT: rd_data = 32'(incr_int_q);
-        REG_TB_PHASE_TRIM: rd_data = phase_trim_q;
-        REG_TB_LOAD_HI: rd_data = 32'(load_hi_q);
+        REG_SPACE: rd_other = 32'(space);
+        REG_RESERVED: rd_other = 32'(reserved);
+        REG_TIME_LO: rd_other = time_now[31:0];
+        REG_TIME_HI: rd_other = {epoch_q, 12'd0, time_hi_q};
+        REG_IRQ_STATUS: rd_other = 32'(irq_status_q);
+        REG_TB_INCR_INT: rd_other = 32'(incr_int_q);
+        REG_TB_PHASE_TRIM: rd_other = phase_trim_q;
+        REG_TB_LOAD_HI: rd_other = 32'(load_hi_q);
         REG_RES_STATUS: begin
           if (HAS_RING) begin
-            rd_data[15:0] = res_held;
+            rd_other[15:0] = res_held;
           end else begin
-            rd_data[15:0]  = fifo_records;
-            rd_data[18:16] = fifo_word;
+            rd_other[15:0]  = fifo_records;
+            rd_other[18:16] = fifo_word;
           end
         end
         REG_RING_STATUS: begin
-          rd_data[RING_IDLE_BIT] = ring_idle;
-          rd_data[RING_ERROR_BIT] = ring_error;
-          rd_data[RING_RUNNING_BIT] = ring_enable && !ring_error;
-          rd_data[RING_BRESP_LSB+:2] = ring_bresp;
+          rd_other[RING_IDLE_BIT] = ring_idle;
+          rd_other[RING_ERROR_BIT] = ring_error;
+          rd_other[RING_RUNNING_BIT] = ring_enable && !ring_error;
+          rd_other[RING_BRESP_LSB+:2] = ring_bresp;
           rd_err = !HAS_RING;
         end
         REG_RING_SIZE: begin
-          rd_data = 32'(ring_log2_q);
-          rd_err  = !HAS_RING;
+          rd_other = 32'(ring_log2_q);
+          rd_err   = !HAS_RING;
         end
         REG_RING_WR_INDEX: begin
-          rd_data = 32'(ring_wr_index);
-          rd_err  = !HAS_RING;
+          rd_other = 32'(ring_wr_index);
+          rd_err   = !HAS_RING;
         end
         default: rd_err = 1'b1;
       endcase
       if (rd_err) begin
-        rd_data = '0;
+        rd_other = '0;
       end
     end
   end
+
+  assign rd_data = rd_plain | rd_counter | rd_fifo | rd_other;
 
   // Ring controls
   assign ring_enable = HAS_RING && plain_q[P_RING_CTRL][RING_ENABLE_BIT];

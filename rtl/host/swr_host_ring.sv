@@ -20,7 +20,9 @@ module swr_host_ring
 
     // Control
     input logic                  enable,
-    input logic [          63:0] base,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          63:0] base,         // bits below a slot are ignored
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [           4:0] log2_size,
     input logic [RING_IDX_W-1:0] rd_index,
     input logic [           3:0] cache,
@@ -99,7 +101,6 @@ module swr_host_ring
   logic [HELD_W-1:0] beat_q;
 
   logic [RING_IDX_W-1:0] mask;
-  logic [63:0] base_mask;
   logic [RING_IDX_W-1:0] next_slot;
   logic slot_free;
   logic start;
@@ -114,7 +115,6 @@ module swr_host_ring
   logic [WORD_W-1:0] read_data;
 
   assign mask = RING_IDX_W'((17'd1 << log2_size) - 17'd1);
-  assign base_mask = (64'd1 << (log2_size + 5'(SLOT_SHIFT))) - 64'd1;
   assign next_slot = (issue_slot_q + 1'b1) & mask;
   assign slot_free = next_slot != rd_index;
   assign bursting = awvalid_q || beat_state_q != BEAT_IDLE;
@@ -296,7 +296,13 @@ module swr_host_ring
     end
   end
 
-  assign m_axi_awaddr = (base & ~base_mask) | (64'(issue_slot_q) << SLOT_SHIFT);
+  // RING_SIZE is at most 16, so base bits above the slot index pass unmasked and the bits below it
+  // are zero. The slot is already reduced modulo the size.
+  assign m_axi_awaddr = {
+    base[63:RING_IDX_W+SLOT_SHIFT],
+    (base[RING_IDX_W+SLOT_SHIFT-1:SLOT_SHIFT] & ~mask) | issue_slot_q,
+    SLOT_SHIFT'(0)
+  };
   assign m_axi_awlen = 8'd1;
   assign m_axi_awsize = 3'($clog2(BEAT_W / 8));
   assign m_axi_awburst = 2'b01;
