@@ -352,7 +352,9 @@ module swr_host_regs
   end
 
   // Plain registers, one enable per byte, so that no old value is read back for a write
+  /* verilator lint_off UNUSEDSIGNAL */  // AP-lite has no ring registers
   logic [P_NUM-1:0][3:0] plain_we;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     plain_we = '0;
@@ -364,7 +366,10 @@ module swr_host_regs
   end
 
   for (genvar index = 0; index < P_NUM; index++) begin : g_plain
-    if (PLAIN_DIRECT[index]) begin : g_direct
+    if (!PLAIN_MAPPED[index]) begin : g_unmapped
+      assign plain_q[index] = '0;
+
+    end else if (PLAIN_DIRECT[index]) begin : g_direct
       logic [31:0] word_q;
 
       always_ff @(posedge clk) begin
@@ -536,10 +541,22 @@ module swr_host_regs
   assign irq_enable = plain_q[P_IRQ_ENABLE][IRQ_CAUSES-1:0];
   assign irq = rst_n && |(irq_status_q & irq_enable);
 
-  // Host counters
-  localparam int unsigned HOST_CNT_USED = CNT_HOST_STRAY - CNT_UNIT_NUM + 1;
+  // Host counters, those of the ring and the summaries only where the build has them
+  function automatic logic [HOST_CNT_NUM-1:0] host_counts_live();
+    logic [HOST_CNT_NUM-1:0] live = '0;
+    live[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
+    live[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = HAS_AVG;
+    live[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = 1'b1;
+    live[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = HAS_RING;
+    live[CNT_HOST_STRAY-CNT_UNIT_NUM] = HAS_RING;
+    return live;
+  endfunction
 
-  logic [HOST_CNT_USED-1:0] host_cnt_inc;
+  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_LIVE = host_counts_live();
+
+  /* verilator lint_off UNUSEDSIGNAL */  // AP-lite leaves the ring and summary counts unused
+  logic [HOST_CNT_NUM-1:0] host_cnt_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     host_cnt_inc = '0;
@@ -554,7 +571,7 @@ module swr_host_regs
   // first cycle after reset counts from zero, so no event is lost to the later reset.
 
   for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
-    if (index < HOST_CNT_USED) begin : g_used
+    if (HOST_CNT_LIVE[index]) begin : g_used
       logic [31:0] count_n_q;
       logic [31:0] start;
 
