@@ -3,7 +3,9 @@ Reset and initialization
 
 The block has one clock domain and one synchronous reset, so a reset always
 covers the whole block. Asserting ``rst_n`` low for at least one clock edge
-clears every piece of control state. The contents of RAMs are not reset.
+clears every piece of control state, except that most host configuration
+registers take their reset values at the edge after (see the host section).
+The contents of RAMs are not reset.
 
 Reset in mid-traffic abandons everything in flight without producing a
 record: a measurement in the path, exchanges held by the matcher, queued
