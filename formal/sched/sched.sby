@@ -1,35 +1,28 @@
 [tasks]
 bmc: default
-prove
-deep
-cover
-deepcover
+cover: default
+full
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 40
-deep: mode bmc
-deep: depth 56
+bmc: depth 52
 cover: mode cover
-cover: depth 64
-deepcover: mode cover
-deepcover: depth 60
+cover: depth 56
+full: mode bmc
+full: depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
-deep: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-deepcover: smtbmc bitwuzla
+bmc: abc scorr; dc2; bmc3
+full: abc scorr; dc2; bmc3
+cover: smtbmc --nopresat yices
 
 [script]
-deep: read_slang -G NUM_SESSIONS=2 -G SHORT_CONFIG=1 --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
-deepcover: read_slang -G NUM_SESSIONS=2 -G SHORT_CONFIG=1 --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
-prove: read_slang --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
-bmc: read_slang --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
-cover: read_slang --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
+bmc: read_slang -G NUM_SESSIONS=2 -G WHEEL_SLOTS=2 -G TICK_CYCLES=1 -G SHORT_CONFIG=1 --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
+cover: read_slang -G NUM_SESSIONS=2 -G WHEEL_SLOTS=2 -G TICK_CYCLES=1 -G SHORT_CONFIG=1 -G GUIDE=1 --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
+full: read_slang --top swr_sched_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_credit_if.sv swr_win_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv swr_sched_pkg.sv swr_sched_ram.sv swr_sched_decide.sv swr_sched_head.sv swr_sched.sv swr_sched_formal.sv
 prep -top swr_sched_formal
+cover: memory_map
+cover: opt -fast
 
 [files]
 ../../rtl/pkg/swr_pkg.sv

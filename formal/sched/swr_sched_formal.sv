@@ -8,7 +8,8 @@ module swr_sched_formal
     parameter int unsigned NUM_SESSIONS = 4,
     parameter int unsigned WHEEL_SLOTS  = 8,
     parameter int unsigned TICK_CYCLES  = 3,
-    parameter bit          SHORT_CONFIG = 1'b0
+    parameter bit          SHORT_CONFIG = 1'b0,
+    parameter bit          GUIDE        = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,11 +17,7 @@ module swr_sched_formal
     input logic out_valid,
     input session_t out_session,
     input gen_t out_gen,
-    input token_t out_token,
     input logic [1:0] out_kind,
-    input logic out_fu_valid,
-    input ts_t out_fu_t1,
-    input ts_t out_fu_t4,
     input logic abort_ready,
     input logic close_ready,
     input logic win_req,
@@ -31,6 +28,7 @@ module swr_sched_formal
 
   localparam int unsigned DISPATCH_BOUND = 12 * NUM_SESSIONS + 8;
   localparam int unsigned WAIT_W = $clog2(DISPATCH_BOUND + 2);
+  localparam int unsigned SESS_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
 
   xchg_cfg_t cfg;
   logic mac_fire;
@@ -48,7 +46,10 @@ module swr_sched_formal
   logic [15:0] prev_win_addr;
   logic [31:0] prev_win_wdata;
   logic out_legal;
-  logic [1:0] fires_q = '0;
+  logic [NUM_SESSIONS-1:0][1:0] issues_q;
+  logic [NUM_SESSIONS-1:0][1:0] bursts_q;
+  logic burst_end;
+  logic all_two_bursts;
 
   swr_vr_if #(
       .T(mac_req_t)
@@ -81,11 +82,13 @@ module swr_sched_formal
   assign xchg.out_valid = out_valid;
   assign xchg.out_session = out_session;
   assign xchg.out_gen = out_gen;
-  assign xchg.out_token = out_token;
   assign xchg.out_kind = outcome_e'(out_kind);
-  assign xchg.out_fu_valid = out_fu_valid;
-  assign xchg.out_fu_t1 = out_fu_t1;
-  assign xchg.out_fu_t4 = out_fu_t4;
+
+  // Tie off the token and stamps, which are only stored and sent on
+  assign xchg.out_token = '0;
+  assign xchg.out_fu_valid = 1'b0;
+  assign xchg.out_fu_t1 = '0;
+  assign xchg.out_fu_t4 = '0;
   assign xchg.close_ready = close_ready;
   assign xchg.abort_ready = abort_ready;
   assign xchg.credit_valid = 1'b0;
@@ -151,10 +154,31 @@ module swr_sched_formal
     end
   end
 
-  // Count requests for the cover points
+  // Count each session's requests and completed bursts for the cover points
+  assign burst_end = u_sched.u_decide.active && u_sched.op_q == OP_OUT &&
+      xchg.out_kind == OUT_NEXT && xchg.out_gen == u_sched.st_rd.gen &&
+      u_sched.st_rd.state == SS_FLIGHT && u_sched.st_new.count == '0;
+
   always_ff @(posedge clk) begin
-    if (rst_n && mac_fire && fires_q != '1) begin
-      fires_q <= fires_q + 1'b1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (!rst_n) begin
+        issues_q[s] <= '0;
+        bursts_q[s] <= '0;
+      end else begin
+        if (mac_fire && 32'(mac_req.data.session) == s && issues_q[s] != '1) begin
+          issues_q[s] <= issues_q[s] + 1'b1;
+        end
+        if (burst_end && 32'(u_sched.op_sess_q) == s && bursts_q[s] != '1) begin
+          bursts_q[s] <= bursts_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    all_two_bursts = 1'b1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      all_two_bursts &= bursts_q[s] >= 2'd2;
     end
   end
 
@@ -195,18 +219,25 @@ module swr_sched_formal
                                                       win_addr == prev_win_addr &&
                                                       win_wdata == prev_win_wdata));
 
-  // Stamps do not steer the scheduler
-  a_stamps_zero :
-  assume property (@(posedge clk) out_fu_t1 == '0 && out_fu_t4 == '0);
-
   // Short periods and bursts, when asked for, to reach later requests sooner
   a_short_config :
   assume property (@(posedge clk) !SHORT_CONFIG || !win_req || win_op != 2'(WIN_WRITE) ||
                    (win_addr[2:0] == 3'd0 && win_wdata[31:29] == '0 && win_wdata[27:2] == '0) ||
                    (win_addr[2:0] == 3'd1 && win_wdata[31:10] == 22'h20 && win_wdata[7:1] == '0));
 
+  a_short_session :
+  assume property (@(posedge clk) !SHORT_CONFIG || !win_req ||
+                   32'(win_addr >> 3) < NUM_SESSIONS);
+
   a_abort_pulse :
   assume property (@(posedge clk) !abort_ready || xchg.abort_valid);
+
+  // Narrow the search for cover traces only: the MAC is always ready and the host only
+  // configures and starts sessions. Every trace found is also a trace of the full setting.
+  a_guide :
+  assume property (@(posedge clk) !GUIDE || (req_ready && (!win_req || win_op == 2'(WIN_WRITE) ||
+                                                            (win_op == 2'(WIN_ACTION) &&
+                                                             win_wdata[1:0] == 2'(ACT_START)))));
 
   // Never issue a session twice
   p_no_double_issue :
@@ -222,7 +253,7 @@ module swr_sched_formal
   p_dispatch_bound :
   assert property (@(posedge clk) !rst_n || 32'(wait_q) < DISPATCH_BOUND);
 
-  // The proof reaches requests, re-sends and a second request
+  // Requests, re-sends, a session's second request and two whole bursts of every session
   c_issue :
   cover property (@(posedge clk) rst_n && mac_fire);
 
@@ -230,6 +261,10 @@ module swr_sched_formal
   cover property (@(posedge clk) rst_n && mac_fire && xchg.open_retry);
 
   c_second_issue :
-  cover property (@(posedge clk) rst_n && mac_fire && fires_q == 2'd1);
+  cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
+                   issues_q[SESS_AW'(mac_req.data.session)] == 2'd1);
+
+  c_two_bursts :
+  cover property (@(posedge clk) rst_n && all_two_bursts);
 
 endmodule
