@@ -9,8 +9,8 @@ import sys
 import time
 
 DONE_RE = re.compile(r"DONE \((?P<status>[A-Z]+), rc=(?P<rc>\d+)\)")
-COVER_RE = re.compile(r"Reached cover statement .* in step (?P<step>\d+)")
-BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)")
+COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)")
+BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)|engine_\d+: (?P<frame>\d+) \+ :")
 
 
 def is_workdir(path):
@@ -53,10 +53,11 @@ def describe_depth(mode, depth, engine, log):
             return "unbounded"
         return f"unbounded, induction depth {depth}"
     if mode == "cover":
-        steps = [int(match.group("step")) for match in COVER_RE.finditer(log)]
-        reached = f", deepest cover at step {max(steps)}" if steps else ""
-        return f"bounded to {depth} steps{reached}"
-    steps = [int(match.group("step")) for match in BMC_STEP_RE.finditer(log)]
+        reached = {match.group("name"): int(match.group("step")) for match in COVER_RE.finditer(log)}
+        listed = ", ".join(f"{name} at step {step}" for name, step in sorted(reached.items(),
+                                                                           key=lambda item: item[1]))
+        return f"bounded to {depth} steps" + (f", reached {listed}" if listed else "")
+    steps = [int(match.group("step") or match.group("frame")) for match in BMC_STEP_RE.finditer(log)]
     checked = f", checked through step {max(steps)}" if steps else ""
     return f"bounded to {depth} steps{checked}"
 

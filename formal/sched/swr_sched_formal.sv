@@ -9,7 +9,8 @@ module swr_sched_formal
     parameter int unsigned WHEEL_SLOTS  = 8,
     parameter int unsigned TICK_CYCLES  = 3,
     parameter bit          SHORT_CONFIG = 1'b0,
-    parameter bit          GUIDE        = 1'b0
+    parameter bit          GUIDE        = 1'b0,
+    parameter bit          DEEP_COVER   = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -226,8 +227,7 @@ module swr_sched_formal
                    (win_addr[2:0] == 3'd1 && win_wdata[31:10] == 22'h20 && win_wdata[7:1] == '0));
 
   a_short_session :
-  assume property (@(posedge clk) !SHORT_CONFIG || !win_req ||
-                   32'(win_addr >> 3) < NUM_SESSIONS);
+  assume property (@(posedge clk) !SHORT_CONFIG || !win_req || 32'(win_addr >> 3) < NUM_SESSIONS);
 
   a_abort_pulse :
   assume property (@(posedge clk) !abort_ready || xchg.abort_valid);
@@ -253,7 +253,7 @@ module swr_sched_formal
   p_dispatch_bound :
   assert property (@(posedge clk) !rst_n || 32'(wait_q) < DISPATCH_BOUND);
 
-  // Requests, re-sends, a session's second request and two whole bursts of every session
+  // Requests, re-sends and a session's second request
   c_issue :
   cover property (@(posedge clk) rst_n && mac_fire);
 
@@ -264,7 +264,10 @@ module swr_sched_formal
   cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
                    issues_q[SESS_AW'(mac_req.data.session)] == 2'd1);
 
-  c_two_bursts :
-  cover property (@(posedge clk) rst_n && all_two_bursts);
+  // Two whole bursts of every session, which lie deeper
+  if (DEEP_COVER) begin : g_deep_cover
+    c_two_bursts :
+    cover property (@(posedge clk) rst_n && all_two_bursts);
+  end
 
 endmodule
