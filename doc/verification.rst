@@ -143,12 +143,17 @@ Formal proofs
 
 ``make formal`` runs the default tasks of every SymbiYosys job under
 ``formal/`` with its work folders in ``build/formal``. The scheduler's job
-(``formal/sched``) proves, at 4 sessions and 8 wheel slots, that no session
-is issued twice and that each due session is dispatched within a stated
-bound, each written as a one-expression assertion in a checker and also as
-concurrent SVA in the bound checker that every simulation runs. Its default
-task is a bounded check of depth 40. A task that fails, ends in an error or
-is still running after ``FORMAL_TIMEOUT`` seconds fails the target.
+(``formal/sched``) checks that no session is issued twice and that each due
+session is dispatched within a stated bound, each written as a
+one-expression assertion in the proof harness and also as concurrent SVA in
+the bound checker that every simulation runs. Its default tasks run side by
+side with a tick of 1 cycle and short configurations: a bounded check of
+depth 52 at 2 sessions and 2 wheel slots, a cover task that shows a
+session's second request and a re-send within that depth, and a bounded
+check of depth 56 at 4 sessions and 8 wheel slots. Together they took
+3 minutes 23 seconds on a loaded machine. The sizes, depths and results are given with
+the scheduler's specification. A task that fails, ends in an error or is
+still running after ``FORMAL_TIMEOUT`` seconds fails the target.
 
 Synthesis and layout
 --------------------
@@ -244,12 +249,16 @@ with its reason. Failing tests stay in the suite and are listed in
      - The worst measured latency is 38,424 cycles against 40,000
        (``make test-top_perf``), so a slower fit on another channel can miss
        the latency target.
-   * - The formal proofs of the scheduler are bounded at depth 40 and never
-       reach a second request from one session (``make formal``)
-     - The first request appears at step 30. No double issue is therefore
-       proved only for first requests. The same property runs as a
-       concurrent assertion in every simulation. The unbounded proof gave no
-       verdict after 67 minutes.
+   * - The formal proofs of the scheduler are bounded and do not reach two
+       ended bursts of every session (``make formal``)
+     - At 2 sessions and 2 wheel slots the bounded check covers steps 0 to
+       51, past a session's second request and a re-send (step 45), so no
+       double issue is proved for second requests within that depth. Two
+       ended bursts of both sessions were not reached by step 59. At 4 sessions and 8 wheel slots the check covers steps 0 to 55,
+       which include re-sends, but no second request of a session was found
+       in the steps searched (up to 45, and 49 and 50).
+       The unbounded proof (PDR) gave no verdict at either size. The
+       properties also run as concurrent assertions in every simulation.
    * - Eight functional cover points are not hit by the top-level tests
        (``make coverage``)
      - Each is listed with its reason in ``dv/known_failures.txt``: drops for

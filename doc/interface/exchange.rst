@@ -461,13 +461,36 @@ Formal proofs
 ^^^^^^^^^^^^^
 
 The proof harness ``formal/sched/swr_sched_formal.sv`` wraps the scheduler
-with 4 sessions, 8 wheel slots, a tick of 3 cycles and the responder role
-only. It lets the host issue any window request (held until ``ack``), lets
-the MAC stall at will, and has the matcher answer only an exchange in
-flight with its own generation, hold each outcome until ``out_ready``, wait
-for the re-send after ``OUT_RETRY`` and pulse ``abort_ready`` only while
-``abort_valid`` is high. No credits come back, so at most 16 requests go
-out, and result space is always free.
+in the responder role only. It lets the host issue any window request (held
+until ``ack``), lets the MAC stall at will, and has the matcher answer only
+an exchange in flight with its own generation, hold each outcome until
+``out_ready``, wait for the re-send after ``OUT_RETRY`` and pulse
+``abort_ready`` only while ``abort_valid`` is high. No credits come back, so
+at most 16 requests go out, and result space is always free. The token and
+stamps of an outcome are tied to zero, because the scheduler only stores
+them and sends them on.
+
+.. list-table:: Harness parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Effect
+   * - ``NUM_SESSIONS``, ``WHEEL_SLOTS``
+     - size of the scheduler. The sweep after reset takes as many cycles as
+       the larger of the two.
+   * - ``TICK_CYCLES``
+     - cycles per wheel tick
+   * - ``SHORT_CONFIG``
+     - limits configuration writes to a burst period of at most 3 ticks, no
+       burst duration, a retry limit of 0 or 1, a minimum spacing of 0 or 1
+       tick, 0 to 3 exchanges per burst, ASAP start, endless bursts and the
+       responder role, and window requests to the sessions of the build
+   * - ``GUIDE``
+     - keeps the MAC ready and lets the host only write configuration words
+       and start sessions. Only the cover tasks set it, to find their traces
+       sooner, and every trace found with it is also a trace without it.
+   * - ``DEEP_COVER``
+     - builds the cover point ``c_two_bursts``
 
 .. list-table:: Properties
    :header-rows: 1
@@ -490,14 +513,64 @@ scheduler test runs. A due session whose own conditions hold enters the
 queue in the walk of its own tick, so the bound also covers such a session
 from its tick to its request.
 
-``sby -f formal/sched/sched.sby`` runs the default task ``bmc``, a bounded
-proof of depth 40. The other tasks run by name: ``prove`` (unbounded, PDR),
-``deep`` (2 sessions and short configurations, depth 56), ``cover`` and
-``deepcover`` (the cover points ``c_issue``, ``c_resend`` and
-``c_second_issue``).
+.. list-table:: Cover points
+   :header-rows: 1
 
-These runs were made on the current design, several at a time on one
-machine.
+   * - Cover point
+     - Reached when
+   * - ``c_issue``
+     - a request is taken by the MAC
+   * - ``c_resend``
+     - a re-send is taken by the MAC
+   * - ``c_second_issue``
+     - a session's second request that is not a re-send is taken
+   * - ``c_two_bursts``
+     - every session has ended two bursts
+
+``make formal`` runs the default tasks ``bmc``, ``cover`` and ``bmc4`` side
+by side. The other tasks run by name (for example ``sby -f
+formal/sched/sched.sby full``). The cover point ``c_two_bursts`` is built
+only with ``DEEP_COVER`` set, because no trace was found for it within a
+depth that fits the default run. A cover task skips the steps before the
+stated first step to save time, so it reports each point at that step or
+later.
+
+.. list-table:: Proof tasks
+   :header-rows: 1
+
+   * - Task
+     - Size and setting
+     - Method
+   * - ``bmc``
+     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``
+     - bounded to 52 steps, by ABC's ``bmc3`` after sequential
+       simplification (``scorr``, ``dc2``)
+   * - ``cover``
+     - as ``bmc``, with ``GUIDE``
+     - cover points from step 45 to 47, by yices through smtbmc with the
+       RAMs mapped to flops
+   * - ``bmc4``
+     - 4 sessions, 8 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``
+     - bounded to 56 steps, as ``bmc``
+   * - ``cover4``
+     - as ``bmc4``, with ``GUIDE``
+     - cover points from step 49 to 55, as ``cover``
+   * - ``deepcover``
+     - as ``cover``, with ``DEEP_COVER``
+     - cover points from step 45 to 63, as ``cover``
+   * - ``full``
+     - 4 sessions, 8 wheel slots, a tick of 3 cycles, any configuration
+     - bounded to 40 steps, as ``bmc``
+
+The small size is a parameterization of the RTL as it is built (the RAM
+wrapper keeps tables this small in flops), and it shortens the sweep after
+reset from 8 cycles to 2. The first request comes at step 25 at the small
+size, at step 31 at 4 sessions and 8 wheel slots with a tick of 1 cycle, and
+at step 30 with a tick of 3 cycles.
+
+These runs were made on the current design on a machine with a load of 15
+to 27 on 8 cores from other jobs, with up to two more of these searches
+running beside ``make formal``, so the times are long.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -505,25 +578,39 @@ machine.
    * - Task
      - Result
    * - ``bmc``
-     - passed at depth 40 (9 minutes)
-   * - ``deep``
-     - no failure up to step 47, stopped after 44 minutes
+     - passed, steps 0 to 51 (3 minutes 22 seconds, ``make formal``)
    * - ``cover``
-     - ``c_issue`` reached at step 30, the other two not reached up to step
-       46, stopped after 67 minutes
+     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
+       (2 minutes 27 seconds, ``make formal``)
+   * - ``bmc4``
+     - passed, steps 0 to 55 (3 minutes 7 seconds, ``make formal``)
+   * - ``cover4``
+     - ``c_issue`` reached at step 49 and ``c_resend`` at step 51.
+       ``c_second_issue`` was not reached at steps 49 and 50 (stopped at step
+       51 after @W4T@ minutes), nor up to step 45 in an earlier run from step
+       0. Steps 46 to 48 were not checked.
    * - ``deepcover``
-     - ``c_issue`` reached at step 30, the other two not reached up to step
-       47, stopped after 44 minutes
-   * - ``prove``
-     - no verdict, stopped after 67 minutes
+     - ``c_two_bursts`` not reached up to step 59 (a run from step 47,
+       stopped after 19 minutes)
+   * - ``full``
+     - passed, steps 0 to 39 (26 seconds, run alone)
+   * - unbounded (PDR)
+     - no verdict at 4 sessions and 8 wheel slots after 67 minutes (with the
+       stamps still free), nor at 2 sessions and 2 wheel slots after 3
+       minutes
 
-A first request comes 30 cycles after reset at the earliest (sweep,
-configuration, start, walk, queue head and MAC transfer), and no second
-request of a session was reached within 47 cycles. The bounded proofs
-therefore check the dispatch bound and every first request, but they do not
-yet reach the case the double-issue rule guards. That rule rests on the
-bound checker, which all scheduler tests run, until a deeper or unbounded
-proof passes.
+``make formal`` took 3 minutes 23 seconds in all. At the small size a
+session's second request first comes at step 45, with or without ``GUIDE``
+(the search without it was a separate bounded run, not a task of the job),
+and the cover task finds a re-send at step 45 too. The bounded check ``bmc``
+thus covers second requests and re-sends of a session and the 6 steps that
+follow them, so the double-issue rule is proved for second requests within
+52 steps at 2 sessions and 2 wheel slots. At 4 sessions and 8 wheel slots
+``bmc4`` covers steps 0 to 55, which include re-sends (from step 51 at the
+latest). No second request of a session was found there in the steps
+searched (up to 45, and 49 and 50), so it is not known whether ``bmc4``
+reaches one. Two ended bursts of both sessions were not reached at either
+size. In every simulation the same rules run as concurrent assertions.
 
 Protocol model
 ^^^^^^^^^^^^^^
