@@ -147,11 +147,11 @@ Formal proofs
 session is dispatched within a stated bound, each written as a
 one-expression assertion in the proof harness and also as concurrent SVA in
 the bound checker that every simulation runs. Its default tasks run side by
-side with a tick of 1 cycle and short configurations: a bounded check of
-depth 52 at 2 sessions and 2 wheel slots, a cover task that shows a
-session's second request and a re-send within that depth, and a bounded
-check of depth 56 at 4 sessions and 8 wheel slots. Together they took
-3 minutes 23 seconds on a loaded machine. The sizes, depths and results are given with
+side with a tick of 1 cycle and short configurations: bounded checks of
+depth 52 at 2 sessions and 2 wheel slots and of depth 56 at 4 sessions and 8
+wheel slots, and a cover task at each size that shows a session's second
+request and a re-send within that depth. Together they took 2 minutes 52
+seconds on a loaded machine. The sizes, depths and results are given with
 the scheduler's specification. A task that fails, ends in an error or is
 still running after ``FORMAL_TIMEOUT`` seconds fails the target.
 
@@ -251,14 +251,14 @@ with its reason. Failing tests stay in the suite and are listed in
        the latency target.
    * - The formal proofs of the scheduler are bounded and do not reach two
        ended bursts of every session (``make formal``)
-     - At 2 sessions and 2 wheel slots the bounded check covers steps 0 to
-       51, past a session's second request and a re-send (step 45), so no
-       double issue is proved for second requests within that depth. Two
-       ended bursts of both sessions were not reached by step 59. At 4 sessions and 8 wheel slots the check covers steps 0 to 55,
-       which include re-sends, but no second request of a session was found
-       in the steps searched (up to 45, and 49 and 50).
-       The unbounded proof (PDR) gave no verdict at either size. The
-       properties also run as concurrent assertions in every simulation.
+     - The double-issue rule is proved for second requests only within 52
+       steps at 2 sessions and 2 wheel slots (second request at step 45) and
+       within 56 steps at 4 sessions and 8 wheel slots (second request at
+       step 51).
+       Two ended bursts of both sessions were not reached at the small size
+       by step 59 and were not searched for at 4 sessions. The unbounded
+       proof (PDR) gave no verdict at either size. The properties also run
+       as concurrent assertions in every simulation.
    * - Eight functional cover points are not hit by the top-level tests
        (``make coverage``)
      - Each is listed with its reason in ``dv/known_failures.txt``: drops for

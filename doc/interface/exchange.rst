@@ -527,8 +527,8 @@ from its tick to its request.
    * - ``c_two_bursts``
      - every session has ended two bursts
 
-``make formal`` runs the default tasks ``bmc``, ``cover`` and ``bmc4`` side
-by side. The other tasks run by name (for example ``sby -f
+``make formal`` runs the default tasks ``bmc``, ``cover``, ``bmc4`` and
+``cover4`` side by side. The other tasks run by name (for example ``sby -f
 formal/sched/sched.sby full``). The cover point ``c_two_bursts`` is built
 only with ``DEEP_COVER`` set, because no trace was found for it within a
 depth that fits the default run. A cover task skips the steps before the
@@ -569,8 +569,9 @@ size, at step 31 at 4 sessions and 8 wheel slots with a tick of 1 cycle, and
 at step 30 with a tick of 3 cycles.
 
 These runs were made on the current design on a machine with a load of 15
-to 27 on 8 cores from other jobs, with up to two more of these searches
-running beside ``make formal``, so the times are long.
+to 27 on 8 cores from other jobs, so the times are long. The default tasks
+run as four single-thread processes, so the run takes longer where fewer
+cores are free.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -578,17 +579,15 @@ running beside ``make formal``, so the times are long.
    * - Task
      - Result
    * - ``bmc``
-     - passed, steps 0 to 51 (3 minutes 22 seconds, ``make formal``)
+     - passed, steps 0 to 51 (2 minutes 30 seconds, ``make formal``)
    * - ``cover``
      - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (2 minutes 27 seconds, ``make formal``)
+       (1 minute 48 seconds, ``make formal``)
    * - ``bmc4``
-     - passed, steps 0 to 55 (3 minutes 7 seconds, ``make formal``)
+     - passed, steps 0 to 55 (2 minutes 24 seconds, ``make formal``)
    * - ``cover4``
-     - ``c_issue`` reached at step 49 and ``c_resend`` at step 51.
-       ``c_second_issue`` was not reached at steps 49 and 50 (stopped at step
-       51 after @W4T@ minutes), nor up to step 45 in an earlier run from step
-       0. Steps 46 to 48 were not checked.
+     - ``c_issue`` reached at step 49, ``c_resend`` and ``c_second_issue``
+       at step 51 (2 minutes 51 seconds, ``make formal``)
    * - ``deepcover``
      - ``c_two_bursts`` not reached up to step 59 (a run from step 47,
        stopped after 19 minutes)
@@ -599,18 +598,20 @@ running beside ``make formal``, so the times are long.
        stamps still free), nor at 2 sessions and 2 wheel slots after 3
        minutes
 
-``make formal`` took 3 minutes 23 seconds in all. At the small size a
+``make formal`` took 2 minutes 52 seconds in all. At the small size a
 session's second request first comes at step 45, with or without ``GUIDE``
 (the search without it was a separate bounded run, not a task of the job),
 and the cover task finds a re-send at step 45 too. The bounded check ``bmc``
 thus covers second requests and re-sends of a session and the 6 steps that
-follow them, so the double-issue rule is proved for second requests within
-52 steps at 2 sessions and 2 wheel slots. At 4 sessions and 8 wheel slots
-``bmc4`` covers steps 0 to 55, which include re-sends (from step 51 at the
-latest). No second request of a session was found there in the steps
-searched (up to 45, and 49 and 50), so it is not known whether ``bmc4``
-reaches one. Two ended bursts of both sessions were not reached at either
-size. In every simulation the same rules run as concurrent assertions.
+follow them. At 4 sessions and 8 wheel slots ``cover4`` finds a session's
+second request and a re-send at step 51, inside the 56 steps of ``bmc4``.
+That step need not be the first one, because ``cover4`` starts at step 49
+and an earlier run from step 0 found no second request up to step 45. The
+double-issue rule is therefore proved for second requests within 52 steps at
+2 sessions and 2 wheel slots and within 56 steps at 4 sessions and 8 wheel
+slots. Two ended bursts of both sessions were not reached at the small size
+by step 59 and were not searched for at 4 sessions. In every simulation the
+same rules run as concurrent assertions.
 
 Protocol model
 ^^^^^^^^^^^^^^

@@ -2,7 +2,7 @@
 bmc: default
 cover: default
 bmc4: default
-cover4
+cover4: default
 deepcover
 full
 
