@@ -222,12 +222,17 @@ Formal proofs
 
 ``make formal`` runs the default tasks of every SymbiYosys job under
 ``formal/`` with its work folders in ``build/formal``. The scheduler's job
-(``formal/sched``) proves, at 4 sessions and 8 wheel slots, that no session
-is issued twice and that each due session is dispatched within a stated
-bound, each written as a one-expression assertion in a checker and also as
-concurrent SVA in the bound checker that every simulation runs. Its default
-task is a bounded check of depth 40. A task that fails, ends in an error or
-is still running after ``FORMAL_TIMEOUT`` seconds fails the target.
+(``formal/sched``) checks that no session is issued twice and that each due
+session is dispatched within a stated bound, each written as a
+one-expression assertion in the proof harness and also as concurrent SVA in
+the bound checker that every simulation runs. Its default tasks run side by
+side with a tick of 1 cycle and short configurations: bounded checks of
+depth 52 at 2 sessions and 2 wheel slots and of depth 56 at 4 sessions and 8
+wheel slots, and a cover task at each size that shows a session's second
+request and a re-send within that depth. Together they took 2 minutes 52
+seconds on a loaded machine. The sizes, depths and results are given with
+the scheduler's specification. A task that fails, ends in an error or is
+still running after ``FORMAL_TIMEOUT`` seconds fails the target.
 
 Synthesis and layout
 --------------------
@@ -322,12 +327,16 @@ with its reason. Failing tests stay in the suite and are listed in
        powers (336 bits) are needed by the fit as specified, and the 8 kbit
        of macros hold the pulse tables, so they stay in flops. Fewer paths
        were tried in the model study and miss the accuracy target.
-   * - The formal proofs of the scheduler are bounded at depth 40 and never
-       reach a second request from one session (``make formal``)
-     - The first request appears at step 30. No double issue is therefore
-       proved only for first requests. The same property runs as a
-       concurrent assertion in every simulation. The unbounded proof gave no
-       verdict after 67 minutes.
+   * - The formal proofs of the scheduler are bounded and do not reach two
+       ended bursts of every session (``make formal``)
+     - The double-issue rule is proved for second requests only within 52
+       steps at 2 sessions and 2 wheel slots (second request at step 45) and
+       within 56 steps at 4 sessions and 8 wheel slots (second request at
+       step 51).
+       Two ended bursts of both sessions were not reached at the small size
+       by step 59 and were not searched for at 4 sessions. The unbounded
+       proof (PDR) gave no verdict at either size. The properties also run
+       as concurrent assertions in every simulation.
    * - Three functional cover points are not hit by the top-level tests
        (``make coverage``)
      - Each is listed with its reason in ``dv/known_failures.txt``.
