@@ -100,6 +100,14 @@ Test suites
        points, and the backlog high-water mark at line rate with the
        crossing 46 blocks after the search window's start
 
+The specification does not bound how long a peer frame waits at the RX port.
+The MAC ports are not ordered against the host's close, and a frame that needs
+a lane waits in the pipeline until the lane's record and averaging transfer
+are delivered, so a frame still waiting when the close is taken is counted as
+``no_burst``. ``test_random_initiator`` therefore gives the close only after
+the matcher has taken the burst's last peer frame, and all its checks stay.
+Run alone, it passes for seeds 1 to 20.
+
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
 run it. ``make model`` runs the Murphi protocol models (``model/murphi``),
@@ -284,16 +292,3 @@ with its reason. Failing tests stay in the suite and are listed in
        opposed to delete, and abort of initiator bursts
      - Each is tested in its unit's testbench (host, matcher, scheduler,
        averaging), not yet through the tops.
-   * - ``test_random_initiator`` (``matcher_unit``) fails for 7 of the seeds
-       1 to 20 (2, 6, 12 to 15 and 20), against none of them before the
-       matcher kept its slot data in a register file; it passes with the
-       default seed
-     - The test closes each burst 20 to 80 cycles after it queues the last
-       peer frame, so the frame is lost as ``no_burst`` when it waits longer
-       than that. A record now reads its four data words before it leaves,
-       and an averaging transfer that follows another record reads them
-       again, so a frame waits longer for its lane. In the failing runs of
-       seeds 2, 6, 13, 14 and 20 the missing exchange's frame was still
-       waiting at the RX port when the close was given, which the matcher
-       counts as specified. The test's close needs to wait for the frame's
-       event to be taken.

@@ -435,6 +435,10 @@ async def test_random_initiator(dut):
             previous = (peer_token, (peer_token, t1, t4))
             await ClockCycles(dut.clk, rng.randint(20, 80))
         peer_tokens[session] = peer_token
+        # Close only after the matcher took the last frame, because a frame still waiting at
+        # the RX port is counted as no_burst once the close is taken
+        await env.wait_for(lambda: not [e for _, e in env.rx_queue if e["session"] == session],
+                           what="last peer frame")
         env.close(session)
         await env.wait_for(lambda: not env.close_pending(session), what="close")
         if rng.random() < 0.8:
