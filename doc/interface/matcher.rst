@@ -93,8 +93,8 @@ A responder exchange takes one slot. An initiator burst takes two slots,
 a primary and a secondary, for its whole life. The primary holds the burst
 (live, closed, exchange count and limit, averaging slot) and first carries
 the burst request. Both slots then serve as the burst's two exchange lanes.
-The burst's own state sits in a burst table of eight entries, one for every
-two slots, which the table word and both slots name. Each slot has one of
+The burst's own state (with its ``burst_seq``) sits in a burst table of eight
+entries, one for every two slots, which the table word and both slots name. Each slot has one of
 five states.
 
 .. list-table:: Slot states
@@ -148,8 +148,9 @@ retry counts, claims, epoch, delivery flags) is kept in flops, because the
 record, outcome, claim and retirement ports choose among all slots at once,
 and so does the compare that finds the slot of a retry. Its stamps and
 exchange data are in four words of the register file (``swr_ram_1r1w``,
-64 x 64, ``MACRO=1``), written when a join answer or a follow-up arrives and
-read when the record is built.
+64 x 64, ``MACRO=1``), written when a responder opens, when a join answer or
+a follow-up arrives, and read when the record is built. A burst's exchanges
+take ``burst_seq`` from the burst table.
 
 .. list-table:: Slot data words (word ``4 x slot + n``)
    :header-rows: 1
@@ -162,6 +163,10 @@ read when the record is built.
      - 47:0
      - TX answer stamp
      - the TX answer
+   * - 0
+     - 63:48
+     - ``burst_seq`` of a responder exchange
+     - the open
    * - 1
      - 47:0, 55:48, 63:56
      - RX answer stamp, SNR, line-of-sight metric
@@ -179,7 +184,7 @@ read when the record is built.
      - CFO, chain
      - the RX answer, second cycle
 
-Word 3 is written under a write mask by both writers. The epochs are not
+Words 0 and 3 are written under a write mask by both of their writers. The epochs are not
 stored. The slot keeps the epoch of its first join and a flag that the
 second join's epoch differs, which is all the status needs.
 
@@ -428,7 +433,8 @@ claims as they stood one cycle earlier and is taken only if its claim still
 waits, which costs one cycle before the request is presented.
 
 The register file has one write port, so ``rsp_ready`` is low while the two
-follow-up words are written, and an RX answer that joins its claim is held
+follow-up words are written and in the cycle of a responder open (not a
+re-send), and an RX answer that joins its claim is held
 for one cycle: the first cycle writes the stamp, SNR and line-of-sight
 metric, and the answer is taken in the second, which writes the CFO and the
 chain. A TX answer is taken in one cycle, and so is an answer that joins
@@ -478,7 +484,8 @@ empty. Two rules keep the word right.
      - one
 
 A follow-up's stamps are held in one register from the cycle its RX event is
-taken until both words are written, two cycles after the follow-up step.
+taken until both words are written, two cycles after the follow-up step
+and one more for each responder open in between, whose write goes first.
 While they are held, ``rx.ready`` is low for another RX event that carries a
 follow-up, and TX-done events may go first. MAC events take at least two
 cycles each, and ``txdone.ready`` and ``rx.ready`` are low while stage 0
@@ -495,6 +502,8 @@ with their claims and open marks, the join, record and outcome ports, and
 stand-ins for the scheduler, the MAC and the frame table, which answers
 claims in any order. Both hold an RX answer that joins for its second
 cycle and keep transfers from being chosen in the cycle after a data write.
+In ``matcher_pipe.m`` an open also writes, and holds the join answer for its
+cycle.
 
 ``matcher_pipe.m`` covers the responder role. Two sessions share three
 slots. Each session opens two exchanges. The first may be re-sent once and
@@ -518,7 +527,7 @@ exchange in flight and comes once, that ``OUT_BURST_END`` follows every
 exchange of its burst, that credits come back once, that a table word names
 only live slots of its own session, and that the pipeline never stops with
 work left. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
-8,561,869 states in 343 seconds and ``matcher_lanes.m`` 948,436 states in
+8,781,029 states in 159 seconds and ``matcher_lanes.m`` 948,436 states in
 27 seconds, on two threads of a shared machine, each plus about 20 seconds
 to compile.
 

@@ -224,6 +224,7 @@ var
   rtv: boolean;
   rtk: slot_t;
   rxfirst: boolean;
+  seqhold: boolean;
   stamps: boolean;
 begin
   p := d;
@@ -316,9 +317,15 @@ begin
     d.sl[evk].ev := false;
   endif;
 
+  -- A responder open writes its burst_seq word first and holds the join answer
+  seqhold := open_in.v & !open_in.retry;
+  if seqhold then
+    d.wrote := true;
+  endif;
+
   -- Join answer; an RX answer that joins is held one cycle to write its second word
   rxfirst := false;
-  if rsp_in.v then
+  if rsp_in.v & !seqhold then
     k := rsp_in.slot;
     rxfirst := !rsp_in.tx & p.sl[k].busy & p.sl[k].rxc = CL_OUT & p.sl[k].xs != XS_END &
       !p.rsp_second;
@@ -326,7 +333,7 @@ begin
   if rxfirst then
     d.rsp_second := true;
     d.wrote := true;
-  elsif rsp_in.v then
+  elsif rsp_in.v & !seqhold then
     d.rsp_second := false;
     k := rsp_in.slot;
     locked := (p.reqv & p.reqslot = k & p.reqtx = rsp_in.tx) | (pickv & picks = k & pickt = rsp_in.tx);

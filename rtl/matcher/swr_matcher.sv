@@ -120,6 +120,8 @@ module swr_matcher
   logic fu_busy;
   logic rx_blocked;
   logic follow_step;
+  logic seq_hold;
+  logic seq_write;
   logic data_hold;
   logic data_written;
   slot_t data_written_slot;
@@ -501,7 +503,7 @@ module swr_matcher
     if (xchg.open_valid && xchg.open_retry && retry_found) begin
       slot_pre[retry_slot].xstate = XS_WAIT;
       slot_pre[retry_slot].token = xchg.open_token;
-      slot_pre[retry_slot].retries_left = xchg.open_retries_left;
+      slot_pre[retry_slot].can_retry = xchg.open_retries_left != '0;
       slot_pre[retry_slot].retries = slot_q[retry_slot].retries + 1'b1;
       slot_pre[retry_slot].txd_seen = 1'b0;
       slot_pre[retry_slot].rx_seen = 1'b0;
@@ -629,8 +631,7 @@ module swr_matcher
       slot_d[alloc_first].gen = xchg.open_gen;
       slot_d[alloc_first].role = xchg.open_role;
       slot_d[alloc_first].token = xchg.open_token;
-      slot_d[alloc_first].retries_left = xchg.open_retries_left;
-      slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
+      slot_d[alloc_first].can_retry = xchg.open_retries_left != '0;
       if (open_burst) begin
         slot_d[alloc_first].request = 1'b1;
         slot_d[alloc_first].primary = 1'b1;
@@ -645,12 +646,12 @@ module swr_matcher
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
-        slot_d[alloc_second].burst_seq = xchg.open_burst_seq;
         burst_d[alloc_burst] = '0;
         burst_d[alloc_burst].used = 1'b1;
         burst_d[alloc_burst].limit = xchg.open_exchanges;
         burst_d[alloc_burst].avg = xchg.open_avg_slot;
         burst_d[alloc_burst].token = xchg.open_token;
+        burst_d[alloc_burst].burst_seq = xchg.open_burst_seq;
       end
     end
   end
@@ -675,7 +676,6 @@ module swr_matcher
     slot_d[index].role = s2_slot.role;
     slot_d[index].token = s2_slot.token;
     slot_d[index].retries = s2_slot.retries;
-    slot_d[index].burst_seq = s2_slot.burst_seq;
     slot_d[index].txd_seen = s2_slot.txd_seen;
     slot_d[index].rx_seen = s2_slot.rx_seen;
     slot_d[index].report_seen = s2_slot.report_seen;
@@ -725,9 +725,17 @@ module swr_matcher
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
+  // A responder open writes its burst_seq into the slot's TX word
+  assign seq_hold  = xchg.open_valid && !xchg.open_retry && xchg.open_role == ROLE_RESPONDER;
+  assign seq_write = open_push && !open_burst;
+
   swr_matcher_data u_data (
       .clk          (clk),
       .rst_n        (rst_n),
+      .seq_hold     (seq_hold),
+      .seq_write    (seq_write),
+      .seq_slot     (alloc_first),
+      .seq_value    (xchg.open_burst_seq),
       .follow_take  (take_rx && rx_event.fu_valid),
       .follow_ta    (rx_event.fu_ta),
       .follow_tb    (rx_event.fu_tb),

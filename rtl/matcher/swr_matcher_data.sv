@@ -7,6 +7,12 @@ module swr_matcher_data
     input logic clk,
     input logic rst_n,
 
+    // A responder's burst_seq, written in the cycle of its open ahead of every other write
+    input logic seq_hold,
+    input logic seq_write,
+    input slot_t seq_slot,
+    input burst_seq_t seq_value,
+
     // Follow-up stamps, from the RX event's issue to stage 2's match
     input logic follow_take,
     input ts_t follow_ta,
@@ -59,11 +65,13 @@ module swr_matcher_data
     end else begin
       if (follow_take) begin
         follow_busy <= 1'b1;
-      end else if ((follow_step && !follow_hit) || follow_state == 2'd2) begin
+      end else if ((follow_step && !follow_hit) || (follow_state == 2'd2 && !seq_hold)) begin
         follow_busy <= 1'b0;
       end
       if (follow_step && follow_hit) begin
         follow_state <= 2'd1;
+      end else if (seq_hold) begin
+        follow_state <= follow_state;
       end else if (follow_state == 2'd1) begin
         follow_state <= 2'd2;
       end else begin
@@ -83,7 +91,7 @@ module swr_matcher_data
   end
 
   // Hold answers while the follow-up is written, and an RX answer for its second word
-  assign rsp_hold = follow_state != 2'd0;
+  assign rsp_hold = follow_state != 2'd0 || seq_hold;
   assign rx_first = rsp_valid && rx_join && !rsp_second && !rsp_hold;
   assign rsp_take = rsp_valid && !rsp_hold && !rx_first;
   assign rsp_ready = rst_n && !rsp_hold && !rx_first;
@@ -103,11 +111,17 @@ module swr_matcher_data
     we = 1'b0;
     waddr = {rsp.slot, WORD_TX};
     wdata = DATA_W'(rsp.stamp);
-    wmask = '1;
-    if (follow_state == 2'd1) begin
+    wmask = DATA_W'({TS_W{1'b1}});
+    if (seq_hold) begin
+      we = seq_write;
+      waddr = {seq_slot, WORD_TX};
+      wdata = {seq_value, {SEQ_LSB{1'b0}}};
+      wmask = {{BURST_SEQ_W{1'b1}}, {SEQ_LSB{1'b0}}};
+    end else if (follow_state == 2'd1) begin
       we = 1'b1;
       waddr = {follow_target, WORD_FU_LOW};
       wdata = {follow_tb_q[FU_SPLIT-1:0], follow_ta_q};
+      wmask = '1;
     end else if (follow_state == 2'd2) begin
       we = 1'b1;
       waddr = {follow_target, WORD_FU_HIGH};
@@ -119,6 +133,7 @@ module swr_matcher_data
       we = 1'b1;
       waddr = {rsp.slot, WORD_RX};
       wdata = {rsp.los_ratio, rsp.snr, rsp.stamp};
+      wmask = '1;
     end else if (rsp_take && rx_join) begin
       we = 1'b1;
       waddr = {rsp.slot, WORD_FU_HIGH};

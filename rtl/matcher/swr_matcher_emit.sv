@@ -239,7 +239,8 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(slots[xfer_slot], staged_words);
+  assign xfer_record = build_record(slots[xfer_slot], staged_words,
+                                    bursts[slots[xfer_slot].burst].burst_seq);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;

@@ -61,6 +61,10 @@ module swr_matcher_exec
   mslot_t next;
   entry_t word;
   mburst_t burst;
+  logic [XCHG_SLOTS-1:0] session_hit;
+  logic [XCHG_SLOTS-1:0] token_hit;
+  logic [XCHG_SLOTS-1:0] txd_fits;
+  logic [XCHG_SLOTS-1:0] follow_fits;
 
   assign entry = entry_in;
   assign command = command_in;
@@ -68,11 +72,24 @@ module swr_matcher_exec
   assign r0 = entry.rslot0;
   assign r1 = entry.rslot1;
   assign primary = entry.bslot;
-  assign x_ok = entry.xv && slot_q[x].busy && slot_q[x].session == command.session;
-  assign r0_ok = entry.rv0 && slot_q[r0].busy && slot_q[r0].session == command.session;
-  assign r1_ok = entry.rv1 && slot_q[r1].busy && slot_q[r1].session == command.session;
-  assign b_ok = entry.bv && slot_q[primary].busy && slot_q[primary].primary &&
-      slot_q[primary].session == command.session;
+
+  // Compare every slot with the command first, so that the table word only picks a bit
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      session_hit[i] = slot_q[i].busy && slot_q[i].session == command.session;
+      token_hit[i] = slot_q[i].token == command.token;
+      txd_fits[i] = session_hit[i] && slot_q[i].xstate == XS_WAIT && token_hit[i] &&
+          !slot_q[i].txd_seen;
+      follow_fits[i] = session_hit[i] &&
+          (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
+          slot_q[i].token == command.fu_token && !slot_q[i].report_seen;
+    end
+  end
+
+  assign x_ok = entry.xv && session_hit[x];
+  assign r0_ok = entry.rv0 && session_hit[r0];
+  assign r1_ok = entry.rv1 && session_hit[r1];
+  assign b_ok = entry.bv && session_hit[primary] && slot_q[primary].primary;
   assign burst_write = valid;
   assign burst_out = burst;
 
@@ -108,10 +125,8 @@ module swr_matcher_exec
           if (command.event_kind[0] == TXK_FRAME) begin
             pick_write = 1'b1;
           end else begin
-            hit0 = r0_ok && slot_q[r0].xstate == XS_WAIT && slot_q[r0].token == command.token &&
-                !slot_q[r0].txd_seen;
-            hit1 = r1_ok && slot_q[r1].xstate == XS_WAIT && slot_q[r1].token == command.token &&
-                !slot_q[r1].txd_seen;
+            hit0 = entry.rv0 && txd_fits[r0];
+            hit1 = entry.rv1 && txd_fits[r1];
             pick = hit0 ? r0 : hit1 ? r1 : primary;
             pick_hot = hit0 ? hot(r0) : hit1 ? hot(r1) : hot(primary);
             pick_write = HAS_INITIATOR;
@@ -122,8 +137,7 @@ module swr_matcher_exec
           if (command.event_kind != RXK_RESPONSE) begin
             pick_write = HAS_INITIATOR;
             if (command.fu_valid && phase == STEP_FOLLOW) begin
-              hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
-                  slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
+              hit0 = entry.rv0 && follow_fits[r0];
               pick = hit0 ? r0 : r1;
               pick_hot = hit0 ? hot(r0) : hot(r1);
             end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
@@ -230,8 +244,7 @@ module swr_matcher_exec
 
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
-            if (x_ok && current.xstate == XS_WAIT && current.token == command.token &&
-                !current.txd_seen) begin
+            if (entry.xv && txd_fits[x]) begin
               refresh = 1'b1;
               next.expired = 1'b0;
               if (command.status == TXS_ACKED) begin
@@ -254,7 +267,7 @@ module swr_matcher_exec
                 next.rx.joined = 1'b0;
                 next.rx.state  = cancel_claim(next.rx.state);
                 rx_op = CLAIM_CANCEL;
-                if (current.retries_left != '0) begin
+                if (current.can_retry) begin
                   next.xstate   = XS_RETRY;
                   next.out_pend = 1'b1;
                 end else begin
@@ -270,10 +283,8 @@ module swr_matcher_exec
               count_class(command.token, x_ok ? slot_q[x].token : word.last);
             end
           end else if (HAS_INITIATOR) begin
-            hit0 = r0_ok && slot_q[r0].xstate == XS_WAIT && slot_q[r0].token == command.token &&
-                !slot_q[r0].txd_seen;
-            hit1 = r1_ok && slot_q[r1].xstate == XS_WAIT && slot_q[r1].token == command.token &&
-                !slot_q[r1].txd_seen;
+            hit0 = entry.rv0 && txd_fits[r0];
+            hit1 = entry.rv1 && txd_fits[r1];
             if (hit0 || hit1) begin
               refresh = 1'b1;
               next.expired = 1'b0;
@@ -308,7 +319,7 @@ module swr_matcher_exec
         CMD_RX: begin
           if (command.event_kind == RXK_RESPONSE) begin
             if (x_ok && current.xstate == XS_WAIT && current.role == ROLE_RESPONDER &&
-                current.token == command.token && !current.rx_seen) begin
+                token_hit[x] && !current.rx_seen) begin
               next.rx_seen = 1'b1;
               next.rx.state = CL_REQ;
               next.rx.tag = command.tag;
@@ -322,10 +333,8 @@ module swr_matcher_exec
             bump.no_burst = 1'b1;
           end else if (command.fu_valid && phase == STEP_FOLLOW) begin
             // Follow-up first, once
-            hit0 = r0_ok && (slot_q[r0].xstate == XS_WAIT || slot_q[r0].xstate == XS_REPORT) &&
-                slot_q[r0].token == command.fu_token && !slot_q[r0].report_seen;
-            hit1 = r1_ok && (slot_q[r1].xstate == XS_WAIT || slot_q[r1].xstate == XS_REPORT) &&
-                slot_q[r1].token == command.fu_token && !slot_q[r1].report_seen;
+            hit0 = entry.rv0 && follow_fits[r0];
+            hit1 = entry.rv1 && follow_fits[r1];
             if (hit0 || hit1) begin
               next.report_seen = 1'b1;
               fu_write = 1'b1;
@@ -347,8 +356,7 @@ module swr_matcher_exec
             if (!accept) begin
               bump.no_burst = 1'b1;
             end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
-                         (word.rv0 && slot_q[word.rslot0].token == command.token) ||
-                         (word.rv1 && slot_q[word.rslot1].token == command.token)) begin
+                         (entry.rv0 && token_hit[r0]) || (entry.rv1 && token_hit[r1])) begin
               bump.duplicate = 1'b1;
             end else if (word.rv0 && word.rv1 && phase != STEP_OPEN) begin
               // End the older open exchange first
@@ -499,7 +507,6 @@ module swr_matcher_exec
     next.role = ROLE_INITIATOR;
     next.token = token;
     next.gen = slot_q[primary].gen;
-    next.burst_seq = slot_q[primary].burst_seq;
     next.retries = '0;
     next.txd_seen = 1'b0;
     next.rx_seen = 1'b1;

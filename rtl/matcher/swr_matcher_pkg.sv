@@ -7,6 +7,8 @@ package swr_matcher_pkg;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned SEQ_W = 5;
   localparam int unsigned COUNT_W = 6;
+  localparam int unsigned BURST_SEQ_W = 16;
+  typedef logic [BURST_SEQ_W-1:0] burst_seq_t;
 
   // Exchange state of a slot
   typedef enum logic [2:0] {
@@ -59,6 +61,8 @@ package swr_matcher_pkg;
   localparam logic [1:0] WORD_FU_LOW = 2'd2;
   localparam logic [1:0] WORD_FU_HIGH = 2'd3;
   localparam int unsigned FU_SPLIT = DATA_W - TS_W;
+  // A responder's burst_seq sits above the TX stamp
+  localparam int unsigned SEQ_LSB = DATA_W - BURST_SEQ_W;
 
   // Coarse start stamps of the timeout sweep
   localparam int unsigned STAMP_W = 8;
@@ -101,9 +105,8 @@ package swr_matcher_pkg;
     gen_t gen;
     role_e role;
     token_t token;
-    logic [3:0] retries_left;
+    logic can_retry;
     logic [3:0] retries;
-    logic [15:0] burst_seq;
     logic txd_seen;
     logic rx_seen;
     logic report_seen;
@@ -130,6 +133,7 @@ package swr_matcher_pkg;
     logic [COUNT_W-1:0] count;
     logic [COUNT_W-1:0] limit;
     logic [2:0] avg;
+    burst_seq_t burst_seq;
     token_t token;
     token_t newest;
     logic ack_valid;
@@ -212,8 +216,10 @@ package swr_matcher_pkg;
   endfunction
 
   // Record of an ended slot from its staged data words
+  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word
   function automatic xchg_rec_t build_record(mslot_t slot,
-                                             logic [DATA_WORDS-1:0][DATA_W-1:0] words);
+                                             logic [DATA_WORDS-1:0][DATA_W-1:0] words,
+                                             burst_seq_t burst_seq);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
@@ -233,7 +239,7 @@ package swr_matcher_pkg;
     record.session = slot.session;
     record.token = slot.token;
     record.role = slot.role;
-    record.burst_seq = slot.burst_seq;
+    record.burst_seq = slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W];
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
       record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);
