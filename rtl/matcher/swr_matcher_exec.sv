@@ -12,6 +12,8 @@ module swr_matcher_exec
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mslot_t [XCHG_SLOTS-1:0] slot_in,
+    input logic [XCHG_SLOTS-1:0] session_hit,
+    input logic [XCHG_SLOTS-1:0] follow_hit,
     input mburst_t burst_in,
     output logic burst_write,
     output mburst_t burst_out,
@@ -22,6 +24,7 @@ module swr_matcher_exec
     output claim_op_t tx_op,
     output claim_op_t rx_op,
 
+    output logic lane_open,
     output logic refresh,
     output logic eval_set,
     output logic fu_write,
@@ -61,7 +64,6 @@ module swr_matcher_exec
   mslot_t next;
   entry_t word;
   mburst_t burst;
-  logic [XCHG_SLOTS-1:0] session_hit;
   logic [XCHG_SLOTS-1:0] token_hit;
   logic [XCHG_SLOTS-1:0] txd_fits;
   logic [XCHG_SLOTS-1:0] follow_fits;
@@ -74,15 +76,15 @@ module swr_matcher_exec
   assign primary = entry.bslot;
 
   // Compare every slot with the command first, so that the table word only picks a bit
+  // The session and follow-up token compares come registered from stage 1
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      session_hit[i] = slot_q[i].busy && slot_q[i].session == command.session;
       token_hit[i] = slot_q[i].token == command.token;
       txd_fits[i] = session_hit[i] && slot_q[i].xstate == XS_WAIT && token_hit[i] &&
           !slot_q[i].txd_seen;
       follow_fits[i] = session_hit[i] &&
           (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
-          slot_q[i].token == command.fu_token && !slot_q[i].report_seen;
+          follow_hit[i] && !slot_q[i].report_seen;
     end
   end
 
@@ -214,6 +216,7 @@ module swr_matcher_exec
     tx_op = CLAIM_KEEP;
     rx_op = CLAIM_KEEP;
     refresh = 1'b0;
+    lane_open = 1'b0;
     fu_write = 1'b0;
     eval_set = 1'b0;
     bump = '0;
@@ -502,6 +505,7 @@ module swr_matcher_exec
   endfunction
 
   function automatic void open_lane(token_t token, tag_t tag);
+    lane_open = 1'b1;
     next.xstate = XS_WAIT;
     next.request = 1'b0;
     next.role = ROLE_INITIATOR;
