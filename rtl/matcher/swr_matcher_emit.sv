@@ -84,6 +84,9 @@ module swr_matcher_emit
   slot_t words_slot;
   logic staged;
   logic xfer_release;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the record fields are read
+  mslot_t xfer_view;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_WORDS-2:0][DATA_W-1:0] words;
   logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
   logic out_lock;
@@ -228,6 +231,14 @@ module swr_matcher_emit
 
   assign staged = xfer_lock && read_next[2];
 
+  // Copy the chosen slot, which keeps the slot multiplexer off the averaging unit's path
+  // An ended slot changes only its delivery and claim flags until it retires.
+  always_ff @(posedge clk) begin
+    if (choose) begin
+      xfer_view <= slots[choose_slot];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (capture_valid && capture_word != WORD_FU_HIGH) begin
       words[capture_word] <= data_rdata;
@@ -239,21 +250,20 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(slots[xfer_slot], staged_words,
-                                    bursts[slots[xfer_slot].burst].burst_seq);
+  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
   always_comb begin
     avg_data = '0;
-    avg_data.session = slots[xfer_slot].session;
-    avg_data.avg_slot = bursts[slots[xfer_slot].burst].avg;
-    avg_data.stamps_valid = slots[xfer_slot].status == XST_COMPLETE;
+    avg_data.session = xfer_view.session;
+    avg_data.avg_slot = bursts[xfer_view.burst].avg;
+    avg_data.stamps_valid = xfer_view.status == XST_COMPLETE;
     avg_data.t1 = xfer_record.t1;
     avg_data.t2 = xfer_record.t2;
     avg_data.t3 = xfer_record.t3;
     avg_data.t4 = xfer_record.t4;
-    avg_data.cfo_hz = slots[xfer_slot].rx.joined ? staged_cfo(staged_words) : '0;
+    avg_data.cfo_hz = xfer_view.rx.joined ? staged_cfo(staged_words) : '0;
   end
   always_comb begin
     rec_done = '0;
@@ -364,7 +374,7 @@ module swr_matcher_emit
   assign unaccepted_full = (sent_count - accepted_count) == '1;
 
   // Hold initiator exchanges until the host accepted their record
-  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(slots[xfer_slot]);
+  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(xfer_view);
   assign acc_distance = accepted_count - acc_head[SEQ_W-1:0];
   assign acc_pop = acc_head_valid && acc_distance != '0 && !acc_distance[SEQ_W-1];
 
