@@ -450,7 +450,10 @@ Pipeline
 ^^^^^^^^
 
 Every change to a table word goes through a three-stage pipeline. Stage 0
-picks one command and reads the session's word. Stage 1 receives the word.
+picks one command and reads the session's word. Stage 1 receives the word
+and compares every slot, as it will stand in the next cycle, with the
+session of the command that stage 2 holds next and with the follow-up token
+of a command that enters stage 2.
 Stage 2 reads the slots, decides, writes one slot, the burst table entry
 named by the word, and the word. A command that must change more than one
 slot takes one stage-2 step for each, and stage 2 holds it, with stages 0
