@@ -103,6 +103,9 @@ module swr_matcher
   mslot_t s2_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_refresh;
+  logic [XCHG_SLOTS-1:0] session_hit_q;
+  logic [XCHG_SLOTS-1:0] follow_hit_q;
+  logic s2_lane;
   logic s2_eval;
   logic s2_fu;
   logic s2_done;
@@ -120,6 +123,8 @@ module swr_matcher
   logic fu_busy;
   logic rx_blocked;
   logic follow_step;
+  logic seq_hold;
+  logic seq_write;
   logic data_hold;
   logic data_written;
   slot_t data_written_slot;
@@ -391,6 +396,37 @@ module swr_matcher
     end
   end
 
+  // Compare the slots with the session of the command that stage 2 holds next, a cycle
+  // early, because the compare would otherwise start the stage-2 path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      session_hit_q <= '0;
+    end else begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        if (r2_valid && s2_stall) begin
+          session_hit_q[i] <= slot_d[i].busy && slot_d[i].session == r2_cmd.session;
+        end else begin
+          session_hit_q[i] <= slot_d[i].busy && slot_d[i].session == r1_cmd.session;
+        end
+      end
+    end
+  end
+
+  // Compare the slots' next tokens with the follow-up token of the command in stage 1
+  // Only a command that enters stage 2 uses it, in its first step. A lane opened by
+  // stage 2 takes the command's token, and any other stage-2 write keeps the token.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (open_push && alloc_first == SLOT_W'(i)) begin
+        follow_hit_q[i] <= xchg.open_token == r1_cmd.fu_token;
+      end else if (s2_write && s2_target_hot[i] && s2_lane) begin
+        follow_hit_q[i] <= r2_cmd.token == r1_cmd.fu_token;
+      end else begin
+        follow_hit_q[i] <= slot_pre[i].token == r1_cmd.fu_token;
+      end
+    end
+  end
+
   swr_matcher_sweep u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -501,7 +537,7 @@ module swr_matcher
     if (xchg.open_valid && xchg.open_retry && retry_found) begin
       slot_pre[retry_slot].xstate = XS_WAIT;
       slot_pre[retry_slot].token = xchg.open_token;
-      slot_pre[retry_slot].retries_left = xchg.open_retries_left;
+      slot_pre[retry_slot].can_retry = xchg.open_retries_left != '0;
       slot_pre[retry_slot].retries = slot_q[retry_slot].retries + 1'b1;
       slot_pre[retry_slot].txd_seen = 1'b0;
       slot_pre[retry_slot].rx_seen = 1'b0;
@@ -543,6 +579,8 @@ module swr_matcher
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
       .slot_in   (slot_pre),
+      .session_hit(session_hit_q),
+      .follow_hit(follow_hit_q),
       .burst_in  (burst_q[r2_entry.bidx]),
       .burst_write(s2_burst_write),
       .burst_out (s2_burst),
@@ -553,6 +591,7 @@ module swr_matcher
       .tx_op     (s2_tx_op),
       .rx_op     (s2_rx_op),
 
+      .lane_open (s2_lane),
       .refresh   (s2_refresh),
       .eval_set  (s2_eval),
       .fu_write  (s2_fu),
@@ -629,8 +668,7 @@ module swr_matcher
       slot_d[alloc_first].gen = xchg.open_gen;
       slot_d[alloc_first].role = xchg.open_role;
       slot_d[alloc_first].token = xchg.open_token;
-      slot_d[alloc_first].retries_left = xchg.open_retries_left;
-      slot_d[alloc_first].burst_seq = xchg.open_burst_seq;
+      slot_d[alloc_first].can_retry = xchg.open_retries_left != '0;
       if (open_burst) begin
         slot_d[alloc_first].request = 1'b1;
         slot_d[alloc_first].primary = 1'b1;
@@ -645,12 +683,12 @@ module swr_matcher
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
-        slot_d[alloc_second].burst_seq = xchg.open_burst_seq;
         burst_d[alloc_burst] = '0;
         burst_d[alloc_burst].used = 1'b1;
         burst_d[alloc_burst].limit = xchg.open_exchanges;
         burst_d[alloc_burst].avg = xchg.open_avg_slot;
         burst_d[alloc_burst].token = xchg.open_token;
+        burst_d[alloc_burst].burst_seq = xchg.open_burst_seq;
       end
     end
   end
@@ -675,7 +713,6 @@ module swr_matcher
     slot_d[index].role = s2_slot.role;
     slot_d[index].token = s2_slot.token;
     slot_d[index].retries = s2_slot.retries;
-    slot_d[index].burst_seq = s2_slot.burst_seq;
     slot_d[index].txd_seen = s2_slot.txd_seen;
     slot_d[index].rx_seen = s2_slot.rx_seen;
     slot_d[index].report_seen = s2_slot.report_seen;
@@ -725,9 +762,17 @@ module swr_matcher
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
+  // A responder open writes its burst_seq into the slot's TX word
+  assign seq_hold  = xchg.open_valid && !xchg.open_retry && xchg.open_role == ROLE_RESPONDER;
+  assign seq_write = open_push && !open_burst;
+
   swr_matcher_data u_data (
       .clk          (clk),
       .rst_n        (rst_n),
+      .seq_hold     (seq_hold),
+      .seq_write    (seq_write),
+      .seq_slot     (alloc_first),
+      .seq_value    (xchg.open_burst_seq),
       .follow_take  (take_rx && rx_event.fu_valid),
       .follow_ta    (rx_event.fu_ta),
       .follow_tb    (rx_event.fu_tb),
