@@ -63,7 +63,9 @@ Units
 
 Shared blocks are in ``rtl/common``: the one-port and one-read one-write RAM
 wrappers, a flop FIFO, a RAM-backed FIFO on a one-port RAM, a sequential
-divider and a sequential multiplier with a two-client arbiter.
+divider and a sequential multiplier. The divider serves the averaging unit
+alone, because the refinement forms its vertex division with a short
+division of its own and so never waits for the averaging.
 
 Memories
 --------

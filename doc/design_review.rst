@@ -6,7 +6,9 @@ requirements and the plan. Each finding below was shown with a failing case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan added the cases at the end of the table. The last column names the test
 or run that covers the finding. Where that test is not yet in the suite, the
-known-issues list in the verification guide says so.
+known-issues list in the verification guide says so. A review of the area
+plan, which cut every unit to a cell, register-bit and macro allocation,
+added the last five rows.
 
 .. list-table::
    :header-rows: 1
@@ -172,19 +174,6 @@ known-issues list in the verification guide says so.
        pnr-swr_fp_detect`` and ``make pnr-swr_host`` with gating at WC and
        BC; ``make eqcheck-swr_fp_detect`` and ``make eqcheck-swr_host`` on
        the gated synthesized and routed netlists
-   * - With the block maxima in a register file, a search that walks the
-       table one entry a cycle from the window start lengthens the stall
-       between chains. At 2048 points with the peak in block 63 and the
-       crossing in block 60 it takes about 145 cycles, and the backlog
-       reaches about 510 of its 512 entries.
-     - medium
-     - Eight super-block maxima in flops are compared with the threshold
-       at once. Then the block maxima of the chosen super-block are read
-       from the register file, and the samples of one or two blocks from
-       the power RAM. The table is never walked.
-     - ``top_perf_backlog_far_crossing`` backlog high-water mark at line
-       rate, four chains at 2048 points, crossing 16 blocks before the
-       peak and 46 after the window start; ``fpdet_stall_far_crossing``
    * - The IFFT cannot fit 28,000 cells. Its 15 real multipliers, twiddle
        table and adders are about 26,900 cells of logic, and the flops the
        plan keeps (lines of 16 samples and less, one register per
@@ -194,15 +183,15 @@ known-issues list in the verification guide says so.
        71 kbit, and other units are cut to keep the total at 77,100. The
        lines of 64, 32 and 16 samples are in register files, the shorter
        lines shift in flops, every stage counts its own positions, and a
-       butterfly has one register. The measured IFFT misses the cells by
-       about 500 and the register bits by about 1,100, because a full
-       twiddle product misses the clock and its six partial products are
-       registered. Constant shift-add multipliers were not built. The
+       butterfly has one register. The measured IFFT meets its cells with
+       clock gating and misses the register bits by about 1,100, because a
+       full twiddle product misses the clock and its six partial products
+       are registered. Constant shift-add multipliers were not built. The
        rotator after stage 2 sees seven coefficient pairs, and a count of
        their shift-add terms came to about as many adder bits as its three
        multipliers, so the change was not tried in synthesis.
-     - ``make synth``: 31,498 cells, 3,741 register bits and 70.9 kbit in
-       AP-full; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
+     - ``make synth``: 29,214 cells, 3,740 register bits and 69.8 kbit in
+       AP-full with clock gating; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
        78.6 dB at 64 points
    * - With the values sorted by insertion in the burst slot's RAM, the
        last report completes a burst's last exchange and the close starts in
@@ -217,6 +206,19 @@ known-issues list in the verification guide says so.
      - ``rtt_unit`` burst whose last report arrives last, with a new burst
        claiming the freed slot at once, against the model; sixteen
        exchanges back to back
+   * - With the block maxima in a register file, a search that walks the
+       table one entry a cycle from the window start lengthens the stall
+       between chains. At 2048 points with the peak in block 63 and the
+       crossing in block 60 it takes about 145 cycles, and the backlog
+       reaches about 510 of its 512 entries.
+     - medium
+     - Eight super-block maxima in flops are compared with the threshold
+       at once. Then the block maxima of the chosen super-block are read
+       from the register file, and the samples of one or two blocks from
+       the power RAM. The table is never walked.
+     - ``top_perf_backlog_far_crossing`` backlog high-water mark at line
+       rate, four chains at 2048 points, crossing 16 blocks before the
+       peak and 46 after the window start; ``fpdet_stall_far_crossing``
    * - A TX timing event and the CFO of another frame arrive in the same
        cycle, and the frame table has one write port. One write is lost, and
        the entry keeps the CFO of the frame that used it sixteen frames

@@ -202,7 +202,8 @@ is built and run by ``scripts/coverage_test.sh`` in ``build/coverage/<test>``
 from a random initial state of every register and memory, seeded by
 ``SEED``. The figures count every file under ``rtl/`` except the exclusions
 in ``dv/coverage_waivers.txt``, each with its reason: the memory macro
-models in ``rtl/ram`` and the bound checkers in ``rtl/checkers``.
+models in ``rtl/ram``, the bound checkers in ``rtl/checkers`` and the time
+base's carry-select adder, whose continuous assignments carry no counters.
 
 The target is 90% of lines and 90% of branches over the whole RTL. A line
 is hit when a test executes its block or arm, and a branch when a test takes
@@ -211,8 +212,9 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1) gave 96.1% of lines (5183 of
-5391) and 96.0% of branches (2663 of 2773).
+last full run (``make coverage``, seed 1) gave 95.6% of lines (5654 of
+5912) and 96.0% of branches (2965 of 3087), with all 36 functional cover
+points hit.
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage
@@ -255,14 +257,28 @@ a constraint that was not applied, and on a report that is missing or cannot
 be read. Slack is timed with an ideal clock and wires estimated from fan-out,
 before any repair, so it is pessimistic compared with a layout.
 
-``make pnr`` is not run in CI. It synthesizes each unit alone from the same
-constraints and takes it through the stock OpenROAD-flow-scripts with
-``syn/config.mk`` to a routed GDS, timed at the WC and BC corners. The IFFT
-is laid out at 128 points and the matcher at 64 sessions without the
-initiator role, because at full size both exceed 40,000 cells. Unit ports
-carry the top-level port delays, so paths between units are not timed by
-this run. Every unit reached GDS with no router DRC violation and no setup
-or hold violation, with a worst slow-corner slack of +65 ps (averaging).
+``make pnr`` is not run in CI. It synthesizes each build whole and flat from
+the same constraints and takes it through the stock OpenROAD-flow-scripts
+with ``syn/config.mk`` to a routed GDS. The routed netlist is then timed
+with its extracted parasitics at the WC and BC corners by
+``syn/corner_slack.tcl``, and a summary per build (slack per corner, DRC
+count, unrouted nets, cells, area and macros) is written to
+``build/pnr/<top>/summary.txt``. The target fails on any router DRC
+violation, unrouted net or negative slack, and on a report or a section it
+cannot read. ``make pnr-units`` lays out each unit alone in the same way, the
+IFFT at 128 points and the matcher at 64 sessions without the initiator
+role. Unit ports carry the top-level port delays, so paths between units
+are timed only by the whole build. ``make eqcheck-NAME`` proves the
+synthesized and the routed netlist of a layout equal to its RTL.
+
+``make gate`` runs the synthesized netlist of each build, with the ASAP7
+cell models and the macro models. On the simulator it starts from an
+unknown state and checks that ``mac_req_valid``, ``mac_txd_ready``,
+``mac_rx_ready``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and, on AP-full,
+``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are known for 64
+cycles after reset. On Verilator, which runs a netlist far faster, it runs
+one responder exchange checked against the model.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -289,6 +305,13 @@ A build error or a wall-clock time-out is not a kill. Survivors that are
 equivalent at the unit's ports are listed with their reason in
 ``dv/mutants/waivers.tsv``.
 
+The area rework removed or rewrote the lines of rows 2, 7, 10, 11, 12, 14,
+17, 22, 23, 24, 25, 26, 30, 33, 35, 37, 38, 41, 44 and 45, which therefore
+left the table. Rows 46 to 53 were drawn for the units that lost rows, so
+the table keeps 30 live rows, 15 on control lines. These eight rows were run
+once against their tests before the table was committed, and that run did
+not change the table: row 52 survived and is waived as equivalent.
+
 Known issues
 ------------
 
@@ -301,83 +324,82 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 209,812 standard cells against a target of under 80,000
-       (``make synth``)
-     - The IFFT (64,000), the matcher (54,000), the host (17,000), the ingest
-       (17,000) and the time base (15,000) are each far above the plan. Most
-       of it is flops: the ASAP7 flop has an inverted output only, so each
-       register bit costs about three cells, and the matcher keeps 16 slots
-       of stamps, the IFFT its short delay lines and five rotators in flops.
-   * - AP-full instantiates 368.0 kbit of SRAM macros against under 360 kbit
-       (``make synth``)
-     - The IFFT's 128-sample delay line sits in a half-used 128x64 macro and
-       the scheduler uses 80 kbit against about 64 kbit planned, because a
-       session holds 274 bits and a row of the planned macros 224.
-   * - Setup slack before layout is negative at 425 MHz (``make synth``,
-       worst -184 ps with 44 failing endpoints in AP-full, -141 ps with 88 in
-       AP-lite)
-     - One round of RTL fixes cleared the IFFT twiddle multipliers, the
-       matcher's timeout sweep and the refinement's strongest-path compare.
-       Still failing: small paths in the time base and host. The reworked IFFT fails on
-       the low partial product of its rotator after stage 2 (4 endpoints,
-       -142 ps) and, in AP-lite, also on the head of its one-port delay
-       lines. Results moved by up to 100 ps
-       between runs of the same RTL. Layout of each unit alone met timing
-       (``make pnr``), but layout of the whole block has not been run.
-   * - Layout of the whole block, the equivalence check of routed netlists and
-       gate-level simulation have not been run
-     - ``make pnr`` lays out each unit alone, the IFFT at 128 points and the
-       matcher at 64 sessions, because both exceed 40,000 cells at full
-       size.
-   * - The refinement has 8,999 standard cells and 1,536 register bits
-       against 6,000 and 1,200 allocated (``make synth-swr_ftm_full``)
-     - The five-path list (610 bits) and the three residual accumulators and
-       powers (336 bits) are needed by the fit as specified, and the 8 kbit
-       of macros hold the pulse tables, so they stay in flops. Fewer paths
-       were tried in the model study and miss the accuracy target.
+   * - AP-full has 100,112 standard cells against a target of under 80,000
+       (``make synth``, clock gating on)
+     - Per unit, against the allocation of the area plan: IFFT 29,214
+       (31,000), matcher 19,596 (6,500), ingest 13,088 (7,500), refinement
+       8,543 (6,000), time base 7,432 (4,000), host 7,035 (5,000), averaging
+       4,729 (4,500), scheduler 3,065 (3,500), CIR power 3,018 (4,500),
+       detector 2,387 (2,800), divider 769 (800), top 1,236 (1,000). The
+       matcher, ingest and host were each reworked twice, the others once.
+       The register bits (16,757 against about 12,300 planned) are the main
+       cause: the matcher's slot control is 84 bits a slot (64 planned) and
+       its burst table is read by three ports in one cycle, the time base
+       keeps the 368 bits that the ingest's admission lookup needs in the
+       cycle of a first beat, the ingest's lent multiplier, counters and
+       output FIFO are fixed by their interfaces, the host keeps the
+       calibration table and tone-map descriptors in flops because the
+       units read every field at once, and the refinement keeps its
+       five-path list in flops because its 8 kbit of macros hold the pulse
+       tables. A 9-bit window weight in the ingest saved about 600 more cells
+       but moves result bits, and was not taken because ``make accuracy``
+       was not run on it.
+   * - Setup slack before layout is negative at 425 MHz (``make synth``:
+       AP-full -193.5 ps with 312 failing endpoints, AP-lite -129.0 ps with
+       15)
+     - In AP-full 310 endpoints start at the matcher's stage-2 command
+       register and end in the slot state and the session table, and two
+       are in the IFFT's rotator after stage 2. In AP-lite the IFFT, the CIR
+       power squarer and the refinement fail by up to 129 ps. Results move
+       by more than 100 ps between runs of nearly the same RTL (the
+       matcher's own last run had no failing endpoint). Timing closure has
+       not been done.
+   * - The whole builds have not been laid out, and no routed netlist of the
+       final RTL has been proved equivalent
+     - ``make pnr`` now lays out each build whole with a summary per
+       corner, but it was not run on the final RTL, which fails timing
+       before layout. Two gated units (``make pnr-swr_fp_detect``, ``make
+       pnr-swr_host``) were laid out and proved equal to their RTL before the
+       area rework.
+   * - The gate-level responder exchange has not been run (``make gate``)
+     - The reset check from an unknown state passed on the final synthesized
+       netlists of both builds, with the control outputs named in
+       "Synthesis and layout". The exchange on Verilator did not finish
+       building a netlist within the session (on the 171,000-cell AP-lite
+       netlist of the RTL before the area rework, Verilator ran for over an
+       hour before its C++ compile), so no top-level test has passed on a
+       synthesized netlist.
+   * - The scheduler uses 77 kbit of macros against 64 kbit planned
+     - A session holds 274 bits (232 that the session window shows and 42 of
+       wheel and queue links), more than the 224 bits of a row of 256x32,
+       256x64 and 256x128 macros. The block stays under 360 kbit because the
+       other units use less than planned.
+   * - The calibration table stays in the host's flops instead of a 32x46
+       register file in the time base
+     - The detector and the refinement read it combinationally, so a move
+       needs a read port with request and acknowledge in both units.
    * - The formal proofs of the scheduler are bounded and do not reach two
        ended bursts of every session (``make formal``)
      - The double-issue rule is proved for second requests only within 52
        steps at 2 sessions and 2 wheel slots (second request at step 45) and
        within 56 steps at 4 sessions and 8 wheel slots (second request at
-       step 51).
-       Two ended bursts of both sessions were not reached at the small size
-       by step 59 and were not searched for at 4 sessions. The unbounded
-       proof (PDR) gave no verdict at either size. The properties also run
-       as concurrent assertions in every simulation.
-   * - Three functional cover points are not hit by the top-level tests
-       (``make coverage``)
-     - Each is listed with its reason in ``dv/known_failures.txt``.
-       ``c_drop_no_event`` watches for a frame-table mark that the
-       specification never makes for that cause, so it stays missed although
-       ``drop_no_event`` counts the drop. ``c_drop_size`` (AP-lite only) and
-       ``c_fp_wrapped`` are reached in the simulator by
-       ``top_lite_size_beyond_build`` and the wrapped first-path tests but
-       have not been re-measured. The new top-level tests were run on
-       Verilator with ``scripts/coverage_test.sh`` (``top_full`` only) and hit
-       ``c_drop_overflow``, ``c_rec_time_step``, ``c_rec_timeout``,
-       ``c_ring_error`` and ``c_summary_invalid``.
+       step 51). Two ended bursts of both sessions were not reached at the
+       small size by step 59 and were not searched for at 4 sessions. The
+       unbounded proof (PDR) gave no verdict at either size. The properties
+       also run as concurrent assertions in every simulation.
+   * - There is no formal proof that the matcher ends every exchange with
+       exactly one record credited to its own session
+     - Not written. The rule is checked in every top-level and matcher test
+       against the model, and the Murphi models of the matcher's pipeline
+       and lanes check ownership and order.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing
        edge
      - ``top_full_wrapped_first_path`` gives credible results there, but
-       never a wrapped one. Configure a window shorter than the CIR.
-   * - Mutants 12, 34, 37 and 38 survive their tests (``make mutants``)
-     - Mutant 12 (IFFT block information register) is used only in the cycle
-       after a valid normalizer input, so it looks equivalent, but it has not
-       been proved with eqy and both waivers are used (mutants 4 and 23).
-       Mutant 34 (matcher request order after reset), 37 (detector scan
-       flag after reset) and 38 (refinement fit start) need new directed
-       tests. The reasons are in ``dv/known_failures.txt``.
-   * - No top-level channel has path powers that differ between chains
-     - The refinement's fit check against the detector's path is tested at
-       unit level only.
-   * - Not tested at the top level: ring error and stray responses, the
-       orderly ring stop, the time-step status ``XST_TB_STEP``, abort as
-       opposed to delete, and abort of initiator bursts
-     - Each is tested in its unit's testbench (host, matcher, scheduler,
-       averaging), not yet through the tops.
+       never a wrapped one. Configure a window shorter than the CIR. The
+       ``wrapped_first_path_accuracy`` tests use a shorter window and give
+       credible wrapped results on both tops.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)
@@ -386,3 +408,14 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
+   * - The ingest's backlog head can drop its valid for a cycle without
+       being popped, when three beats build up while it is empty
+     - The walk behind it does not rely on the head holding, so no beat is
+       lost or repeated, but the handshake between the two is not a plain
+       valid/ready one.
+   * - ``swr_arith_arb`` is no longer instantiated by either build
+     - The refinement now divides on its own, so the averaging unit is the
+       divider's only client. The arbiter stays in ``rtl/common`` because
+       ``common_arith`` and ``rtt_unit`` still share the divider between two
+       clients through it. It should be removed together with those test
+       benches' second client.

@@ -425,7 +425,7 @@ in RTL but not the rest of the path.
      - 0.302
      - 0
    * - AP-lite top, 2 chains (``make accuracy``)
-     - 0.126
+     - 0.106
      - 0.214
      - 0
    * - Refinement alone, 4 chains, before the fit's cap

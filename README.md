@@ -40,8 +40,11 @@ make coverage  # line and branch coverage of the same tests on Verilator
 make mutants   # deliberate test bugs from dv/mutants/mutants.tsv
 make accuracy  # the 60 target channels through both tops (outside CI)
 make model     # Murphi protocol models (outside CI, needs the rumur package)
-make synth     # synthesis of both builds for ASAP7 (outside CI)
-make pnr       # unit-by-unit layout (outside CI)
+make synth     # synthesis of both builds for ASAP7, clock gating on (outside CI)
+make pnr       # layout of each build whole, with a summary per corner (outside CI)
+make pnr-units # layout of each unit alone (outside CI)
+make eqcheck-NAME  # equivalence of a laid-out build or unit with its RTL (outside CI)
+make gate      # gate-level runs of the synthesized builds (outside CI)
 ```
 
 `make lint elab test` is the test command that CI (`.ci/run`) runs, followed
@@ -56,14 +59,18 @@ target that is missed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.215 ns RMS, 0.302 ns 95th percentile, no invalid result | `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.102 ns RMS, 0.214 ns 95th percentile, no invalid result | `make accuracy` |
-| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | 30,470 to 38,424 cycles on three channels | `make test-top_perf` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.216 ns RMS, 0.302 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.106 ns RMS, 0.214 ns 95th percentile, no invalid result | `make accuracy` |
+| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | 29,985 to 34,806 cycles on four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% | 96.1% of lines, 96.0% of branches | `make coverage` |
-| Standard cells, AP-full | under 80,000 | 209,812 (missed) | `make synth` |
-| SRAM macro bits, AP-full | under 360 kbit | 368.0 kbit (missed) | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | -184 ps, 44 failing endpoints (missed) | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | -141 ps, 88 failing endpoints (missed) | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 171,471 cells, 280.0 kbit | `make synth` |
+| Line and branch coverage of the RTL by every test | 90% | 95.6% of lines, 96.0% of branches, 36 of 36 cover points | `make coverage` |
+| Standard cells, AP-full | under 80,000 | 100,112 (missed), with clock gating | `make synth` |
+| SRAM macro bits, AP-full | under 360 kbit | 359.1 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | -193.5 ps, 312 failing endpoints (missed) | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | -129.0 ps, 15 failing endpoints (missed) | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 88,882 cells, 267.5 kbit | `make synth` |
+
+The synthesis figures count clock gating, which two units have been taken
+through layout and the equivalence check with. The whole builds have not been
+laid out yet (see the known-issues list).
