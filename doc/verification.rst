@@ -310,7 +310,8 @@ The area rework removed or rewrote the lines of rows 2, 7, 10, 11, 12, 14,
 left the table. Rows 46 to 53 were drawn for the units that lost rows, so
 the table keeps 30 live rows, 15 on control lines. These eight rows were run
 once against their tests before the table was committed, and that run did
-not change the table: row 52 survived and is waived as equivalent.
+not change the table: row 52 survived and is waived as equivalent. The last
+full run (``make mutants``) killed the other 29 rows.
 
 Known issues
 ------------
@@ -331,7 +332,8 @@ with its reason. Failing tests stay in the suite and are listed in
        8,543 (6,000), time base 7,432 (4,000), host 7,035 (5,000), averaging
        4,729 (4,500), scheduler 3,065 (3,500), CIR power 3,018 (4,500),
        detector 2,387 (2,800), divider 769 (800), top 1,236 (1,000). The
-       matcher, ingest and host were each reworked twice, the others once.
+       matcher, ingest and host were reworked in two rounds, and the time
+       base, refinement and averaging made two attempts in one round.
        The register bits (16,757 against about 12,300 planned) are the main
        cause: the matcher's slot control is 84 bits a slot (64 planned) and
        its burst table is read by three ports in one cycle, the time base
@@ -349,8 +351,10 @@ with its reason. Failing tests stay in the suite and are listed in
        15)
      - In AP-full 310 endpoints start at the matcher's stage-2 command
        register and end in the slot state and the session table, and two
-       are in the IFFT's rotator after stage 2. In AP-lite the IFFT, the CIR
-       power squarer and the refinement fail by up to 129 ps. Results move
+       are in the IFFT's rotator after stage 2. In AP-lite the same rotator
+       fails by 129 ps, the path from the IFFT's output pointer to the
+       power RAM's row select by 116 ps, and a path in the refinement's fit
+       by 18 ps. Results move
        by more than 100 ps between runs of nearly the same RTL (the
        matcher's own last run had no failing endpoint). Timing closure has
        not been done.
