@@ -77,7 +77,10 @@ coefficients, and the refinement's 8 kbit of macros hold its pulse tables.
 Larger arrays go through
 ``swr_ram_sp`` or ``swr_ram_1r1w``, which tile them onto the ASAP7 fakeram
 and fakeregfile macros. The one-port wrapper picks the macro shape that
-instantiates the fewest bits, and then the fewest macros. The macro models
+instantiates the fewest bits, and then the fewest macros. The register-file
+wrapper picks the fewest bits among the 32x46, 64x64 and 128x64 register
+files, and a table of 4,096 bits or less asks for one with ``MACRO`` where
+flops would cost more cells than the macro saves. The macro models
 in ``rtl/ram`` are for simulation only. Their read data changes only on a
 read and holds between reads.
 
