@@ -147,9 +147,9 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME
-.PHONY: $(addprefix eqcheck-,$(PNR_BUILDS) $(PNR_UNITS))
+.PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
-$(addprefix eqcheck-,$(PNR_BUILDS) $(PNR_UNITS)): eqcheck-%:
+$(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
 	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
 	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
