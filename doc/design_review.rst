@@ -172,7 +172,7 @@ added the last five rows.
        corners and the equivalence check.
      - ``make synth`` cells and register bits per unit; ``make
        pnr-swr_fp_detect`` and ``make pnr-swr_host`` with gating at WC and
-       BC; ``make eqcheck-swr_fp_detect`` and ``make eqcheck-swr_host`` on
+       BC; ``make equiv-swr_fp_detect`` and ``make equiv-swr_host`` on
        the gated synthesized and routed netlists
    * - The IFFT cannot fit 28,000 cells. Its 15 real multipliers, twiddle
        table and adders are about 26,900 cells of logic, and the flops the

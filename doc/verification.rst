@@ -268,7 +268,7 @@ violation, unrouted net or negative slack, and on a report or a section it
 cannot read. ``make pnr-units`` lays out each unit alone in the same way, the
 IFFT at 128 points and the matcher at 64 sessions without the initiator
 role. Unit ports carry the top-level port delays, so paths between units
-are timed only by the whole build. ``make eqcheck-NAME`` proves the
+are timed only by the whole build. ``make equiv-NAME`` proves the
 synthesized and the routed netlist of a layout equal to its RTL.
 
 ``make gate`` runs the synthesized netlist of each build, with the ASAP7
@@ -287,8 +287,8 @@ bars these cells, so the gated runs allow them. Before the gated cell counts
 were relied on, two units were laid out gated and proved. ``make
 pnr-swr_fp_detect`` and ``make pnr-swr_host`` built the clock tree through
 the gates, routed with no DRC violation, and met setup and hold at WC and BC
-(worst slow-corner slack +199 ps and +150 ps). ``make eqcheck-swr_fp_detect``
-and ``make eqcheck-swr_host`` then proved the gated synthesized netlist and
+(worst slow-corner slack +199 ps and +150 ps). ``make equiv-swr_fp_detect``
+and ``make equiv-swr_host`` then proved the gated synthesized netlist and
 the routed netlist of each unit equal to its RTL, with the synthesis hints.
 The equivalence check holds the netlist to every value that an x of the RTL
 can take.

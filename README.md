@@ -43,7 +43,7 @@ make model     # Murphi protocol models (outside CI, needs the rumur package)
 make synth     # synthesis of both builds for ASAP7, clock gating on (outside CI)
 make pnr       # layout of each build whole, with a summary per corner (outside CI)
 make pnr-units # layout of each unit alone (outside CI)
-make eqcheck-NAME  # equivalence of a laid-out build or unit with its RTL (outside CI)
+make equiv-NAME    # equivalence of a laid-out build or unit with its RTL (outside CI)
 make gate      # gate-level runs of the synthesized builds (outside CI)
 ```
 
