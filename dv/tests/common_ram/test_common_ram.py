@@ -41,8 +41,9 @@ async def ram_random(dut):
         for name, held_word in (("regfile", held_regfile), ("small_regfile", held_small)):
             value = getattr(dut, f"{name}_rdata").value
             if held_word is UNKNOWN:
-                assert not value.is_resolvable, f"{name}: read {value} while written, expected unknown"
-            elif held_word is not None:
+                # Undefined: unknown on a four-state simulator, any value on a two-state one
+                continue
+            if held_word is not None:
                 assert int(value) == held_word, f"{name}: read {int(value):#x}, expected {held_word:#x}"
         en = rng.random() < 0.8
         we = rng.random() < (0.7 if cycle < 2500 else 0.3)
