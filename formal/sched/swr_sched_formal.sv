@@ -9,8 +9,7 @@ module swr_sched_formal
     parameter int unsigned WHEEL_SLOTS  = 8,
     parameter int unsigned TICK_CYCLES  = 3,
     parameter bit          SHORT_CONFIG = 1'b0,
-    parameter bit          GUIDE        = 1'b0,
-    parameter bit          DEEP_COVER   = 1'b0
+    parameter bit          GUIDE        = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +23,11 @@ module swr_sched_formal
     input logic win_req,
     input logic [1:0] win_op,
     input logic [15:0] win_addr,
-    input logic [31:0] win_wdata
+    input logic [31:0] win_wdata,
+    input logic credit_valid,
+    input logic [1:0] credit_count,
+    input logic [11:0] space,
+    input logic [19:0] tick_cycles
 );
 
   localparam int unsigned DISPATCH_BOUND = 12 * NUM_SESSIONS + 8;
@@ -32,10 +35,11 @@ module swr_sched_formal
   localparam int unsigned SESS_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
 
   xchg_cfg_t cfg;
+  logic [19:0] tick_cycles_q;
   logic mac_fire;
   logic [NUM_SESSIONS-1:0] outstanding;
   logic [NUM_SESSIONS-1:0] retry_wait;
-  gen_t issued_gen[NUM_SESSIONS];
+  gen_t [NUM_SESSIONS-1:0] issued_gen;
   logic [WAIT_W-1:0] wait_q = '0;
   logic [3:0] cycle_q = '0;
   logic prev_out_hold;
@@ -48,9 +52,6 @@ module swr_sched_formal
   logic [31:0] prev_win_wdata;
   logic out_legal;
   logic [NUM_SESSIONS-1:0][1:0] issues_q;
-  logic [NUM_SESSIONS-1:0][1:0] bursts_q;
-  logic burst_end;
-  logic all_two_bursts;
 
   swr_vr_if #(
       .T(mac_req_t)
@@ -71,14 +72,20 @@ module swr_sched_formal
       .rst_n(rst_n)
   );
 
-  // Fixed configuration and plenty of result space
+  // Tick length taken in reset and kept, so a TICK_CYCLES of 0 proves every length
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_cycles_q <= tick_cycles;
+    end
+  end
+
   always_comb begin
     cfg = '0;
     cfg.enable = 1'b1;
-    cfg.tick_cycles = 20'(TICK_CYCLES);
+    cfg.tick_cycles = (TICK_CYCLES == 0) ? tick_cycles_q : 20'(TICK_CYCLES);
   end
 
-  assign credit.space = 12'd4095;
+  assign credit.space = space;
   assign mac_req.ready = req_ready;
   assign xchg.out_valid = out_valid;
   assign xchg.out_session = out_session;
@@ -92,8 +99,8 @@ module swr_sched_formal
   assign xchg.out_fu_t4 = '0;
   assign xchg.close_ready = close_ready;
   assign xchg.abort_ready = abort_ready;
-  assign xchg.credit_valid = 1'b0;
-  assign xchg.credit_count = '0;
+  assign xchg.credit_valid = credit_valid;
+  assign xchg.credit_count = credit_count;
   assign win.req = win_req;
   assign win.op = win_op_e'(win_op);
   assign win.addr = win_addr;
@@ -148,38 +155,21 @@ module swr_sched_formal
   // Count cycles in which the dispatch queue could move but does not
   always_ff @(posedge clk) begin
     if (!rst_n || !u_sched.disp_out_valid || u_sched.disp_pop || mac_fire || out_valid ||
-        win_req || !req_ready || u_sched.mcred < 2) begin
+        win_req || !req_ready || u_sched.mcred < 2 || space < 12'd33) begin
       wait_q <= '0;
     end else if (wait_q != '1) begin
       wait_q <= wait_q + 1'b1;
     end
   end
 
-  // Count each session's requests and completed bursts for the cover points
-  assign burst_end = u_sched.u_decide.active && u_sched.op_q == OP_OUT &&
-      xchg.out_kind == OUT_NEXT && xchg.out_gen == u_sched.st_rd.gen &&
-      u_sched.st_rd.state == SS_FLIGHT && u_sched.st_new.count == '0;
-
+  // Count each session's requests for the cover points
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (!rst_n) begin
         issues_q[s] <= '0;
-        bursts_q[s] <= '0;
-      end else begin
-        if (mac_fire && 32'(mac_req.data.session) == s && issues_q[s] != '1) begin
-          issues_q[s] <= issues_q[s] + 1'b1;
-        end
-        if (burst_end && 32'(u_sched.op_sess_q) == s && bursts_q[s] != '1) begin
-          bursts_q[s] <= bursts_q[s] + 1'b1;
-        end
+      end else if (mac_fire && 32'(mac_req.data.session) == s && issues_q[s] != '1) begin
+        issues_q[s] <= issues_q[s] + 1'b1;
       end
-    end
-  end
-
-  always_comb begin
-    all_two_bursts = 1'b1;
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      all_two_bursts &= bursts_q[s] >= 2'd2;
     end
   end
 
@@ -203,13 +193,16 @@ module swr_sched_formal
       !retry_wait[out_session] && out_gen == issued_gen[out_session] &&
       (out_kind == 2'(OUT_NEXT) || out_kind == 2'(OUT_RETRY));
 
-  // Reset in the first cycle only
+  // Reset in the first cycle only, as the reset block releases it once
   a_reset_first :
   assume property (@(posedge clk) rst_n == (cycle_q != '0));
 
+  // The matcher answers only an exchange it holds, with that exchange's generation, and
+  // waits for the re-send after OUT_RETRY before it answers again
   a_out_legal :
   assume property (@(posedge clk) !out_valid || out_legal);
 
+  // Outcomes and window requests are valid/ready transfers, held until taken
   a_out_held :
   assume property (@(posedge clk) !prev_out_hold || (out_valid && out_session == prev_out_session &&
                                                       out_gen == prev_out_gen &&
@@ -220,7 +213,17 @@ module swr_sched_formal
                                                       win_addr == prev_win_addr &&
                                                       win_wdata == prev_win_wdata));
 
-  // Short periods and bursts, when asked for, to reach later requests sooner
+  // The matcher pulses abort_ready only to take a pending abort
+  a_abort_pulse :
+  assume property (@(posedge clk) !abort_ready || xchg.abort_valid);
+
+  // The matcher gives back only slots it holds, so the count never passes its 16 slots
+  a_credit_held :
+  assume property (@(posedge clk) !credit_valid ||
+                   32'(u_sched.mcred) + 32'(credit_count) <= XCHG_SLOTS);
+
+  // Short periods and bursts, when asked for, to reach later requests sooner in the
+  // cover tasks
   a_short_config :
   assume property (@(posedge clk) !SHORT_CONFIG || !win_req || win_op != 2'(WIN_WRITE) ||
                    (win_addr[2:0] == 3'd0 && win_wdata[31:29] == '0 && win_wdata[27:2] == '0) ||
@@ -229,15 +232,312 @@ module swr_sched_formal
   a_short_session :
   assume property (@(posedge clk) !SHORT_CONFIG || !win_req || 32'(win_addr >> 3) < NUM_SESSIONS);
 
-  a_abort_pulse :
-  assume property (@(posedge clk) !abort_ready || xchg.abort_valid);
-
-  // Narrow the search for cover traces only: the MAC is always ready and the host only
-  // configures and starts sessions. Every trace found is also a trace of the full setting.
+  // Narrow the search for cover traces only: the MAC is always ready, no credits come back,
+  // result space is free and the host only configures and starts sessions. Every trace
+  // found is also a trace of the full setting.
   a_guide :
-  assume property (@(posedge clk) !GUIDE || (req_ready && (!win_req || win_op == 2'(WIN_WRITE) ||
-                                                            (win_op == 2'(WIN_ACTION) &&
-                                                             win_wdata[1:0] == 2'(ACT_START)))));
+  assume property (@(posedge clk) !GUIDE || (req_ready && !credit_valid && space == '1 &&
+                                             (!win_req || win_op == 2'(WIN_WRITE) ||
+                                              (win_op == 2'(WIN_ACTION) &&
+                                               win_wdata[1:0] == 2'(ACT_START)))));
+
+  // Views of the tables and the sequencer for the induction lemmas. The sequencer states
+  // are numbered as in the scheduler.
+  localparam logic [4:0] SEQ_SWEEP = 5'd0;
+  localparam logic [4:0] SEQ_IDLE = 5'd1;
+  localparam logic [4:0] SEQ_DEC = 5'd2;
+  localparam logic [4:0] SEQ_UNL_P = 5'd3;
+  localparam logic [4:0] SEQ_UNL_PW = 5'd4;
+  localparam logic [4:0] SEQ_UNL_N = 5'd5;
+  localparam logic [4:0] SEQ_UNL_NW = 5'd6;
+  localparam logic [4:0] SEQ_UNL_HW = 5'd7;
+  localparam logic [4:0] SEQ_LNK_H = 5'd8;
+  localparam logic [4:0] SEQ_LNK_T = 5'd9;
+  localparam logic [4:0] SEQ_LNK_TW = 5'd10;
+  localparam logic [4:0] SEQ_LNK_HW = 5'd11;
+  localparam logic [4:0] SEQ_ENQ = 5'd12;
+  localparam logic [4:0] SEQ_ENQ_W = 5'd13;
+  localparam logic [4:0] SEQ_X_WR = 5'd14;
+  localparam logic [4:0] SEQ_WALK_HD = 5'd15;
+  localparam logic [4:0] SEQ_WALK_NEXT = 5'd16;
+  localparam logic [4:0] SEQ_COMMIT = 5'd17;
+
+  typedef struct packed {
+    logic valid;
+    logic [SESS_AW-1:0] ptr;
+  } link_t;
+
+  typedef struct packed {
+    logic [SESS_AW-1:0] qnext;
+    tick_t due;
+    link_t prev;
+    link_t next;
+    sess_state_t st;
+  } ctx_view_t;
+
+  typedef struct packed {
+    link_t tail;
+    link_t head;
+  } slot_view_t;
+
+  ctx_view_t ctx_mem[NUM_SESSIONS];
+  slot_view_t wheel_mem[WHEEL_SLOTS];
+  link_t [NUM_SESSIONS-1:0] next_of;
+  sess_state_t eff_st[NUM_SESSIONS];
+  logic [4:0] seq;
+  logic list_op;
+  logic sweep;
+  logic hd_valid;
+  logic [SESS_AW-1:0] hd_sess;
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_ctx_view
+    assign ctx_mem[s] = ctx_view_t'(
+        u_sched.u_ctx_ram.g_one_port.u_ram.g_flops.mem[s][$bits(ctx_view_t)-1:0]);
+    assign next_of[s] = ctx_mem[s].next;
+  end
+
+  for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_wheel_view
+    assign wheel_mem[w] = slot_view_t'(
+        u_sched.u_wheel_ram.g_one_port.u_ram.g_flops.mem[w][$bits(slot_view_t)-1:0]);
+  end
+
+  assign seq = 5'(u_sched.seq_q);
+  assign list_op = seq >= SEQ_UNL_P && seq <= SEQ_X_WR;
+  assign hd_valid = u_sched.u_head.valid_q;
+  assign hd_sess = SESS_AW'(u_sched.u_head.req_q.session);
+
+  // A session's state as the next operation will see it: the held word while the sequencer
+  // changes its lists, else the table
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_eff_st
+    assign eff_st[s] = (list_op && 32'(u_sched.op_sess_q) == s) ? u_sched.ax_q.st : ctx_mem[s].st;
+  end
+
+  assign sweep = seq == SEQ_SWEEP;
+
+  // Words behind the sweep are cleared, and nothing is in flight during it
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_sweep_lemma
+    l_sweep_cleared :
+    assert property (@(posedge clk) !rst_n || !sweep || 32'(u_sched.sweep_idx_q) <= s ||
+                     ctx_mem[s] == '0);
+  end
+
+  for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_sweep_wheel_lemma
+    l_sweep_wheel_cleared :
+    assert property (@(posedge clk) !rst_n || !sweep || 32'(u_sched.sweep_idx_q) <= w ||
+                     wheel_mem[w] == '0);
+  end
+
+  l_sweep_quiet :
+  assert property (@(posedge clk) !rst_n || !sweep ||
+                   (outstanding == '0 && retry_wait == '0 && !hd_valid && !u_sched.abort_valid_q &&
+                    u_sched.q_empty_q && wait_q == '0));
+
+  // Head and abort registers
+  l_head_session :
+  assert property (@(posedge clk) !rst_n || !hd_valid ||
+                   32'(u_sched.u_head.req_q.session) < NUM_SESSIONS);
+
+  l_head_phase :
+  assert property (@(posedge clk) !rst_n ||
+                   ((!u_sched.u_head.offered_q || (hd_valid && !u_sched.u_head.commit_q)) &&
+                    (!u_sched.u_head.commit_q || hd_valid)));
+
+  l_abort_session :
+  assert property (@(posedge clk) !rst_n || !u_sched.abort_valid_q ||
+                   32'(u_sched.abort_sess_q) < NUM_SESSIONS);
+
+  l_abort_wait :
+  assert property (@(posedge clk) !rst_n || u_sched.abort_wait_q == u_sched.abort_valid_q);
+
+  // Each session's state agrees with the exchanges the harness saw go out
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_sess_lemma
+    logic aborting;
+    logic held;
+    sess_state_t st;
+
+    assign aborting = u_sched.abort_valid_q && 32'(u_sched.abort_sess_q) == s;
+    assign held = hd_valid && 32'(hd_sess) == s;
+    assign st = eff_st[s];
+
+    l_retry_outstanding :
+    assert property (@(posedge clk) !rst_n || sweep || !retry_wait[s] || outstanding[s]);
+
+    l_aborting :
+    assert property (@(posedge clk) !rst_n || sweep || !aborting ||
+                     ((st.state == SS_FREE || st.state == SS_IDLE) && !st.retry && !held &&
+                      (!outstanding[s] || st.gen == gen_t'(issued_gen[s] + 1'b1))));
+
+    l_idle :
+    assert property (@(posedge clk) !rst_n || sweep || aborting || outstanding[s] ||
+                     (!st.retry && (st.state == SS_FREE || st.state == SS_IDLE ||
+                                    st.state == SS_WAIT || st.state == SS_QUEUED)));
+
+    l_resend :
+    assert property (@(posedge clk) !rst_n || sweep || aborting || !outstanding[s] || !retry_wait[s] ||
+                     (st.retry && st.gen == issued_gen[s] &&
+                      (st.state == SS_WAIT || st.state == SS_QUEUED)));
+
+    l_flight :
+    assert property (@(posedge clk) !rst_n || sweep || aborting || !outstanding[s] || retry_wait[s] ||
+                     (st.gen == issued_gen[s] &&
+                      (st.state == SS_FLIGHT ? (!st.retry && !held) :
+                       (st.state == SS_QUEUED && held && u_sched.u_head.commit_q))));
+
+    l_held :
+    assert property (@(posedge clk) !rst_n || sweep || !held ||
+                     (st.state == SS_QUEUED && st.gen == u_sched.u_head.gen_q &&
+                      st.retry == u_sched.u_head.retry_q &&
+                      (u_sched.u_head.commit_q ? (outstanding[s] && !retry_wait[s]) :
+                       (u_sched.u_head.retry_q ? (outstanding[s] && retry_wait[s]) :
+                        !outstanding[s]))));
+  end
+
+  // Lists and the walk, for the dispatch bound
+  localparam int unsigned DUE_COST = 12;
+  localparam int unsigned WHEEL_AW = (WHEEL_SLOTS > 1) ? $clog2(WHEEL_SLOTS) : 1;
+
+  logic checkpoint;
+  logic walking;
+  logic [WHEEL_AW-1:0] now_slot;
+  int unsigned len_wheel_rd;
+  int unsigned len_walk_next;
+  int unsigned len_op_sess;
+  int unsigned list_left;
+  int unsigned after_idle;
+  int unsigned to_pop;
+
+  // Sessions on the chain from a link, and whether it ends within NUM_SESSIONS steps
+  function automatic int unsigned chain_len(link_t start, link_t [NUM_SESSIONS-1:0] nexts);
+    link_t cur = start;
+    int unsigned len = 0;
+    for (int step = 0; step < NUM_SESSIONS; step++) begin
+      if (cur.valid) begin
+        len++;
+        cur = nexts[cur.ptr];
+      end
+    end
+    return cur.valid ? NUM_SESSIONS + 1 : len;
+  endfunction
+
+  assign checkpoint = !sweep && !list_op;
+  assign walking = u_sched.op_q == OP_WALK;
+  assign now_slot = WHEEL_AW'(u_sched.now_q);
+  assign len_wheel_rd = chain_len(u_sched.wheel_rd.head, next_of);
+  assign len_walk_next = chain_len(u_sched.walk_next_q, next_of);
+  assign len_op_sess = chain_len('{valid: 1'b1, ptr: u_sched.op_sess_q}, next_of);
+
+  // Cycles until the sequencer is idle again, and from then until the queue head is read
+  always_comb begin
+    case (seq)
+      SEQ_UNL_P: list_left = 10;
+      SEQ_UNL_PW: list_left = 9;
+      SEQ_UNL_N: list_left = 8;
+      SEQ_UNL_NW: list_left = 7;
+      SEQ_UNL_HW: list_left = 6;
+      SEQ_LNK_H: list_left = 5;
+      SEQ_LNK_T: list_left = 4;
+      SEQ_LNK_TW: list_left = 3;
+      SEQ_LNK_HW: list_left = 2;
+      SEQ_ENQ: list_left = 3;
+      SEQ_ENQ_W: list_left = 2;
+      default: list_left = 1;
+    endcase
+    after_idle = (u_sched.u_head.commit_q && seq != SEQ_COMMIT) ? 3 : 1;
+    case (seq)
+      SEQ_IDLE: to_pop = after_idle;
+      SEQ_DEC: begin
+        if (u_sched.op_q == OP_LOAD) begin
+          to_pop = 0;
+        end else if (walking) begin
+          to_pop = DUE_COST * len_op_sess + after_idle;
+        end else begin
+          to_pop = 11 + after_idle;
+        end
+      end
+      SEQ_WALK_HD: to_pop = 1 + DUE_COST * len_wheel_rd + after_idle;
+      SEQ_WALK_NEXT: to_pop = 1 + DUE_COST * len_walk_next + after_idle;
+      SEQ_COMMIT: to_pop = 2;
+      default: begin
+        to_pop = list_left + after_idle;
+        if (walking) begin
+          to_pop += 1 + DUE_COST * len_walk_next;
+        end
+      end
+    endcase
+  end
+
+  // A session is on the wheel exactly while it waits
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_list_lemma
+    ctx_view_t c;
+    logic [WHEEL_AW-1:0] slot;
+    link_t self_link;
+
+    assign c = ctx_mem[s];
+    assign self_link = '{valid: 1'b1, ptr: SESS_AW'(s)};
+    assign slot = WHEEL_AW'(c.due);
+
+    l_linked_waits :
+    assert property (@(posedge clk) !rst_n || !checkpoint || c.st.linked == (c.st.state == SS_WAIT));
+
+    l_prev :
+    assert property (@(posedge clk) !rst_n || !checkpoint || !c.st.linked ||
+                     (c.prev.valid ?
+                      (ctx_mem[c.prev.ptr].st.linked && ctx_mem[c.prev.ptr].next == self_link &&
+                       WHEEL_AW'(ctx_mem[c.prev.ptr].due) == slot) :
+                      wheel_mem[slot].head == self_link));
+
+    l_next :
+    assert property (@(posedge clk) !rst_n || !checkpoint || !c.st.linked ||
+                     (c.next.valid ?
+                      (ctx_mem[c.next.ptr].st.linked && ctx_mem[c.next.ptr].prev == self_link &&
+                       WHEEL_AW'(ctx_mem[c.next.ptr].due) == slot) :
+                      wheel_mem[slot].tail == self_link));
+  end
+
+  // Each wheel slot holds a list that ends
+  for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_slot_lemma
+    slot_view_t ws;
+
+    assign ws = wheel_mem[w];
+
+    l_slot_ends :
+    assert property (@(posedge clk) !rst_n || !checkpoint ||
+                     (ws.head.valid == ws.tail.valid &&
+                      chain_len(ws.head, next_of) <= NUM_SESSIONS));
+
+    l_slot_head :
+    assert property (@(posedge clk) !rst_n || !checkpoint || !ws.head.valid ||
+                     (ctx_mem[ws.head.ptr].st.linked && !ctx_mem[ws.head.ptr].prev.valid &&
+                      32'(WHEEL_AW'(ctx_mem[ws.head.ptr].due)) == w));
+
+    l_slot_tail :
+    assert property (@(posedge clk) !rst_n || !checkpoint || !ws.tail.valid ||
+                     (ctx_mem[ws.tail.ptr].st.linked && !ctx_mem[ws.tail.ptr].next.valid &&
+                      32'(WHEEL_AW'(ctx_mem[ws.tail.ptr].due)) == w));
+  end
+
+  // The walk stays on the list of the slot it walks
+  l_walk_session :
+  assert property (@(posedge clk) !rst_n || sweep || !(seq == SEQ_DEC && walking) ||
+                   (ctx_mem[u_sched.op_sess_q].st.linked &&
+                    WHEEL_AW'(ctx_mem[u_sched.op_sess_q].due) == now_slot &&
+                    len_op_sess <= NUM_SESSIONS));
+
+  l_walk_next :
+  assert property (@(posedge clk) !rst_n || sweep || !walking || !u_sched.walk_next_q.valid ||
+                   !(list_op || seq == SEQ_WALK_NEXT) ||
+                   (ctx_mem[u_sched.walk_next_q.ptr].st.linked &&
+                    WHEEL_AW'(ctx_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
+                    len_walk_next <= NUM_SESSIONS));
+
+  // The queue head is read within the bound of the count
+  l_head_wait :
+  assert property (@(posedge clk) !rst_n || sweep || !hd_valid || u_sched.u_head.commit_q ||
+                   (32'(wait_q) <= 2 && u_sched.u_head.need_slots_q <= 2'd1 &&
+                    u_sched.u_head.need_space_q <= 6'd1));
+
+  l_wait_left :
+  assert property (@(posedge clk) !rst_n || sweep || 32'(wait_q) + to_pop < DISPATCH_BOUND);
 
   // Never issue a session twice
   p_no_double_issue :
@@ -263,11 +563,5 @@ module swr_sched_formal
   c_second_issue :
   cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
                    issues_q[SESS_AW'(mac_req.data.session)] == 2'd1);
-
-  // Two whole bursts of every session, which lie deeper
-  if (DEEP_COVER) begin : g_deep_cover
-    c_two_bursts :
-    cover property (@(posedge clk) rst_n && all_two_bursts);
-  end
 
 endmodule
