@@ -232,17 +232,19 @@ Formal proofs
 
 ``make formal`` runs the default tasks of every SymbiYosys job under
 ``formal/`` with its work folders in ``build/formal``. The scheduler's job
-(``formal/sched``) checks that no session is issued twice and that each due
-session is dispatched within a stated bound, each written as a
-one-expression assertion in the proof harness and also as concurrent SVA in
-the bound checker that every simulation runs. Its default tasks run side by
-side with a tick of 1 cycle and short configurations: bounded checks of
-depth 52 at 2 sessions and 2 wheel slots and of depth 56 at 4 sessions and 8
-wheel slots, and a cover task at each size that shows a session's second
-request and a re-send within that depth. Together they took 2 minutes 52
-seconds on a loaded machine. The sizes, depths and results are given with
-the scheduler's specification. A task that fails, ends in an error or is
-still running after ``FORMAL_TIMEOUT`` seconds fails the target.
+(``formal/sched``) proves that no session is issued twice, that a re-send
+goes only to a session in flight, and that each due session is dispatched
+within a stated bound. Each rule is a one-expression assertion in the proof
+harness and also concurrent SVA in the bound checker that every simulation
+runs. The rules are proved unbounded by k-induction of depth 14 at 4
+sessions and 8 wheel slots and at 2 sessions and 2 wheel slots, for any tick
+length and any configuration, with lemmas on the session states, the wheel
+lists and the walk written as assertions in the harness. A cover task at
+each size shows a request, a re-send and a session's second request in the
+same setting. RUN_PLACEHOLDER The lemmas, sizes, engines and results are
+given with the scheduler's specification. A task that fails, ends in an
+error or is still running after ``FORMAL_TIMEOUT`` seconds (1,200 by
+default) fails the target.
 
 Synthesis and layout
 --------------------
@@ -382,15 +384,15 @@ with its reason. Failing tests stay in the suite and are listed in
        register file in the time base
      - The detector and the refinement read it combinationally, so a move
        needs a read port with request and acknowledge in both units.
-   * - The formal proofs of the scheduler are bounded and do not reach two
-       ended bursts of every session (``make formal``)
-     - The double-issue rule is proved for second requests only within 52
-       steps at 2 sessions and 2 wheel slots (second request at step 45) and
-       within 56 steps at 4 sessions and 8 wheel slots (second request at
-       step 51). Two ended bursts of both sessions were not reached at the
-       small size by step 59 and were not searched for at 4 sessions. The
-       unbounded proof (PDR) gave no verdict at either size. The properties
-       also run as concurrent assertions in every simulation.
+   * - The formal proofs of the scheduler cover the responder role only, at
+       2 sessions and 2 wheel slots and at 4 sessions and 8 wheel slots
+       (``make formal``)
+     - The harness builds the scheduler without the initiator role, so
+       initiator bursts, closes and averaging slots are not in the proofs.
+       The lemmas read the tables through the RAM wrapper's flop branch, so
+       the build sizes (register files and macros) cannot be proved with
+       this harness. The same rules run as concurrent assertions in every
+       simulation, in both roles and at the build sizes.
    * - There is no formal proof that the matcher ends every exchange with
        exactly one record credited to its own session
      - Not written. The rule is checked in every top-level and matcher test

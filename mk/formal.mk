@@ -2,7 +2,7 @@
 
 BUILD ?= build
 PYTHON ?= python3
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 1200
 FORMAL_ALL ?= 0
 
 .PHONY: formal

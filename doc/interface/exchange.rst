@@ -462,13 +462,14 @@ Formal proofs
 
 The proof harness ``formal/sched/swr_sched_formal.sv`` wraps the scheduler
 in the responder role only. It lets the host issue any window request (held
-until ``ack``), lets the MAC stall at will, and has the matcher answer only
-an exchange in flight with its own generation, hold each outcome until
-``out_ready``, wait for the re-send after ``OUT_RETRY`` and pulse
-``abort_ready`` only while ``abort_valid`` is high. No credits come back, so
-at most 16 requests go out, and result space is always free. The token and
-stamps of an outcome are tied to zero, because the scheduler only stores
-them and sends them on.
+until ``ack``) and lets the MAC stall at will. The matcher answers only an
+exchange in flight, with its own generation, holds each outcome until
+``out_ready``, waits for the re-send after ``OUT_RETRY``, pulses
+``abort_ready`` only while ``abort_valid`` is high, and gives slot credits
+back at any time but never past its 16 slots. Result space takes any value.
+The token and stamps of an outcome are tied to zero, because the scheduler
+only stores them and sends them on. Each assumption is commented in the
+harness with its reason.
 
 .. list-table:: Harness parameters
    :header-rows: 1
@@ -479,18 +480,18 @@ them and sends them on.
      - size of the scheduler. The sweep after reset takes as many cycles as
        the larger of the two.
    * - ``TICK_CYCLES``
-     - cycles per wheel tick
+     - cycles per wheel tick. With 0, the length is any value taken in
+       reset and then held, so a proof covers every length.
    * - ``SHORT_CONFIG``
      - limits configuration writes to a burst period of at most 3 ticks, no
        burst duration, a retry limit of 0 or 1, a minimum spacing of 0 or 1
        tick, 0 to 3 exchanges per burst, ASAP start, endless bursts and the
        responder role, and window requests to the sessions of the build
    * - ``GUIDE``
-     - keeps the MAC ready and lets the host only write configuration words
-       and start sessions. Only the cover tasks set it, to find their traces
-       sooner, and every trace found with it is also a trace without it.
-   * - ``DEEP_COVER``
-     - builds the cover point ``c_two_bursts``
+     - keeps the MAC ready and result space free, gives no credits back and
+       lets the host only write configuration words and start sessions.
+       Only the cover tasks set it, to find their traces sooner, and every
+       trace found with it is also a trace without it.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -504,14 +505,59 @@ them and sends them on.
      - a re-send names only a session whose request has not ended
    * - ``p_dispatch_bound``
      - while the dispatch queue holds an entry, no outcome or window request
-       waits, the MAC is ready and two matcher credits are free, an entry is
-       issued or dropped within ``12 x NUM_SESSIONS + 8`` cycles
+       waits, the MAC is ready, two matcher credits are free and result
+       space holds 33 records, an entry is issued or dropped within ``12 x
+       NUM_SESSIONS + 8`` cycles
 
 Each property is one expression in the harness, and the same rules are
 concurrent assertions in the bound checker (``swr_sched_chk``), which every
 scheduler test runs. A due session whose own conditions hold enters the
 queue in the walk of its own tick, so the bound also covers such a session
 from its tick to its request.
+
+The properties are proved unbounded by k-induction. The harness reads the
+scheduler's tables and registers by hierarchical names and adds the lemmas
+below as assertions, which make the properties inductive. A session's state
+is read from the held session word while the sequencer changes its lists,
+and from the table otherwise. The list lemmas hold between list changes
+only, so the induction looks back 14 cycles, enough for the longest change
+(a walk's unlink and relink, 11 cycles) and the read before it. The
+hierarchical names reach the tables through the RAM wrapper's flop branch,
+which it uses for tables of 4,096 bits or less, so the harness builds only
+at such sizes.
+
+.. list-table:: Induction lemmas
+   :header-rows: 1
+
+   * - Lemmas
+     - Rule
+   * - ``l_sweep_*``
+     - during the sweep, the words below the sweep index are cleared and
+       nothing is in flight, queued, aborting or counted
+   * - ``l_head_*``, ``l_abort_*``
+     - the queue head and the abort name a session of the build, the
+       offered and committed phases of the head exclude each other, and the
+       abort wait flag equals ``abort_valid``
+   * - ``l_retry_outstanding``, ``l_aborting``, ``l_idle``, ``l_resend``,
+       ``l_flight``, ``l_held``
+     - each session's state, re-send flag and generation agree with the
+       exchange the harness saw go out: free, idle, waiting or queued with
+       nothing in flight, waiting or queued for a re-send, in flight (or
+       committing at the head) with its generation, or idle or free while
+       its abort is pending
+   * - ``l_linked_waits``, ``l_prev``, ``l_next``, ``l_slot_*``
+     - a session is on the wheel exactly while it waits, each wheel slot
+       holds a doubly linked list of the sessions due in it, and each list
+       ends within ``NUM_SESSIONS`` links
+   * - ``l_walk_*``
+     - the session being walked and the next one lie on the list of the
+       slot being walked
+   * - ``l_head_wait``, ``l_wait_left``
+     - the count of ``p_dispatch_bound`` plus the cycles left until the
+       queue head is read (12 for each session left on the walked list,
+       the rest of a list change, a commit and the load) stays below the
+       bound, and the count is at most 2 while a loaded request waits to be
+       taken
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -524,16 +570,13 @@ from its tick to its request.
      - a re-send is taken by the MAC
    * - ``c_second_issue``
      - a session's second request that is not a re-send is taken
-   * - ``c_two_bursts``
-     - every session has ended two bursts
 
-``make formal`` runs the default tasks ``bmc``, ``cover``, ``bmc4`` and
-``cover4`` side by side. The other tasks run by name (for example ``sby -f
-formal/sched/sched.sby full``). The cover point ``c_two_bursts`` is built
-only with ``DEEP_COVER`` set, because no trace was found for it within a
-depth that fits the default run. A cover task skips the steps before the
-stated first step to save time, so it reports each point at that step or
-later.
+``make formal`` runs the four tasks below side by side. The cover tasks show
+that the proofs' setting allows requests, re-sends and a session's second
+request, because every trace they find (a tick of 1 cycle, short
+configurations and ``GUIDE``) is also a trace of the proof tasks. A cover
+task skips the steps before the stated first step to save time, so it
+reports each point at that step or later.
 
 .. list-table:: Proof tasks
    :header-rows: 1
@@ -541,77 +584,27 @@ later.
    * - Task
      - Size and setting
      - Method
-   * - ``bmc``
-     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``
-     - bounded to 52 steps, by ABC's ``bmc3`` after sequential
-       simplification (``scorr``, ``dc2``)
+   * - ``prove``
+     - 4 sessions, 8 wheel slots, any tick length, any configuration
+     - unbounded, k-induction of depth 14 by bitwuzla through smtbmc, with
+       the RAMs mapped to flops
+   * - ``prove2``
+     - 2 sessions, 2 wheel slots, as ``prove``
+     - as ``prove``
    * - ``cover``
-     - as ``bmc``, with ``GUIDE``
+     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``,
+       ``GUIDE``
      - cover points from step 45 to 47, by yices through smtbmc with the
        RAMs mapped to flops
-   * - ``bmc4``
-     - 4 sessions, 8 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``
-     - bounded to 56 steps, as ``bmc``
    * - ``cover4``
-     - as ``bmc4``, with ``GUIDE``
+     - 4 sessions, 8 wheel slots, as ``cover``
      - cover points from step 49 to 55, as ``cover``
-   * - ``deepcover``
-     - as ``cover``, with ``DEEP_COVER``
-     - cover points from step 45 to 63, as ``cover``
-   * - ``full``
-     - 4 sessions, 8 wheel slots, a tick of 3 cycles, any configuration
-     - bounded to 40 steps, as ``bmc``
 
-The small size is a parameterization of the RTL as it is built (the RAM
-wrapper keeps tables this small in flops), and it shortens the sweep after
-reset from 8 cycles to 2. The first request comes at step 25 at the small
-size, at step 31 at 4 sessions and 8 wheel slots with a tick of 1 cycle, and
-at step 30 with a tick of 3 cycles.
+Every task reads the sources with the reader's own process lowering turned
+off and lowers them without ROMs, because an induction treats a ROM's words
+as free state.
 
-These runs were made on the current design on a machine with a load of 15
-to 27 on 8 cores from other jobs, so the times are long. The default tasks
-run as four single-thread processes, so the run takes longer where fewer
-cores are free.
-
-.. list-table:: Proof results
-   :header-rows: 1
-
-   * - Task
-     - Result
-   * - ``bmc``
-     - passed, steps 0 to 51 (2 minutes 30 seconds, ``make formal``)
-   * - ``cover``
-     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (1 minute 48 seconds, ``make formal``)
-   * - ``bmc4``
-     - passed, steps 0 to 55 (2 minutes 24 seconds, ``make formal``)
-   * - ``cover4``
-     - ``c_issue`` reached at step 49, ``c_resend`` and ``c_second_issue``
-       at step 51 (2 minutes 51 seconds, ``make formal``)
-   * - ``deepcover``
-     - ``c_two_bursts`` not reached up to step 59 (a run from step 47,
-       stopped after 19 minutes)
-   * - ``full``
-     - passed, steps 0 to 39 (26 seconds, run alone)
-   * - unbounded (PDR)
-     - no verdict at 4 sessions and 8 wheel slots after 67 minutes (with the
-       stamps still free), nor at 2 sessions and 2 wheel slots after 3
-       minutes
-
-``make formal`` took 2 minutes 52 seconds in all. At the small size a
-session's second request first comes at step 45, with or without ``GUIDE``
-(the search without it was a separate bounded run, not a task of the job),
-and the cover task finds a re-send at step 45 too. The bounded check ``bmc``
-thus covers second requests and re-sends of a session and the 6 steps that
-follow them. At 4 sessions and 8 wheel slots ``cover4`` finds a session's
-second request and a re-send at step 51, inside the 56 steps of ``bmc4``.
-That step need not be the first one, because ``cover4`` starts at step 49
-and an earlier run from step 0 found no second request up to step 45. The
-double-issue rule is therefore proved for second requests within 52 steps at
-2 sessions and 2 wheel slots and within 56 steps at 4 sessions and 8 wheel
-slots. Two ended bursts of both sessions were not reached at the small size
-by step 59 and were not searched for at 4 sessions. In every simulation the
-same rules run as concurrent assertions.
+RESULTS_PLACEHOLDER
 
 Protocol model
 ^^^^^^^^^^^^^^

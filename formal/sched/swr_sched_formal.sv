@@ -280,6 +280,9 @@ module swr_sched_formal
     link_t head;
   } slot_view_t;
 
+  localparam int unsigned CTX_VIEW_W = $bits(ctx_view_t);
+  localparam int unsigned SLOT_VIEW_W = $bits(slot_view_t);
+
   ctx_view_t ctx_mem[NUM_SESSIONS];
   slot_view_t wheel_mem[WHEEL_SLOTS];
   link_t [NUM_SESSIONS-1:0] next_of;
@@ -287,18 +290,19 @@ module swr_sched_formal
   logic [4:0] seq;
   logic list_op;
   logic sweep;
+  logic checked;
   logic hd_valid;
   logic [SESS_AW-1:0] hd_sess;
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_ctx_view
-    assign ctx_mem[s] = ctx_view_t'(
-        u_sched.u_ctx_ram.g_one_port.u_ram.g_flops.mem[s][$bits(ctx_view_t)-1:0]);
+    assign ctx_mem[s] =
+        ctx_view_t'(u_sched.u_ctx_ram.g_one_port.u_ram.g_flops.mem[s][CTX_VIEW_W-1:0]);
     assign next_of[s] = ctx_mem[s].next;
   end
 
   for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_wheel_view
-    assign wheel_mem[w] = slot_view_t'(
-        u_sched.u_wheel_ram.g_one_port.u_ram.g_flops.mem[w][$bits(slot_view_t)-1:0]);
+    assign wheel_mem[w] =
+        slot_view_t'(u_sched.u_wheel_ram.g_one_port.u_ram.g_flops.mem[w][SLOT_VIEW_W-1:0]);
   end
 
   assign seq = 5'(u_sched.seq_q);
@@ -312,7 +316,8 @@ module swr_sched_formal
     assign eff_st[s] = (list_op && 32'(u_sched.op_sess_q) == s) ? u_sched.ax_q.st : ctx_mem[s].st;
   end
 
-  assign sweep = seq == SEQ_SWEEP;
+  assign sweep   = seq == SEQ_SWEEP;
+  assign checked = rst_n && !sweep;
 
   // Words behind the sweep are cleared, and nothing is in flight during it
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_sweep_lemma
@@ -360,31 +365,31 @@ module swr_sched_formal
     assign st = eff_st[s];
 
     l_retry_outstanding :
-    assert property (@(posedge clk) !rst_n || sweep || !retry_wait[s] || outstanding[s]);
+    assert property (@(posedge clk) !checked || !retry_wait[s] || outstanding[s]);
 
     l_aborting :
-    assert property (@(posedge clk) !rst_n || sweep || !aborting ||
+    assert property (@(posedge clk) !checked || !aborting ||
                      ((st.state == SS_FREE || st.state == SS_IDLE) && !st.retry && !held &&
                       (!outstanding[s] || st.gen == gen_t'(issued_gen[s] + 1'b1))));
 
     l_idle :
-    assert property (@(posedge clk) !rst_n || sweep || aborting || outstanding[s] ||
+    assert property (@(posedge clk) !checked || aborting || outstanding[s] ||
                      (!st.retry && (st.state == SS_FREE || st.state == SS_IDLE ||
                                     st.state == SS_WAIT || st.state == SS_QUEUED)));
 
     l_resend :
-    assert property (@(posedge clk) !rst_n || sweep || aborting || !outstanding[s] || !retry_wait[s] ||
+    assert property (@(posedge clk) !checked || aborting || !outstanding[s] || !retry_wait[s] ||
                      (st.retry && st.gen == issued_gen[s] &&
                       (st.state == SS_WAIT || st.state == SS_QUEUED)));
 
     l_flight :
-    assert property (@(posedge clk) !rst_n || sweep || aborting || !outstanding[s] || retry_wait[s] ||
+    assert property (@(posedge clk) !checked || aborting || !outstanding[s] || retry_wait[s] ||
                      (st.gen == issued_gen[s] &&
                       (st.state == SS_FLIGHT ? (!st.retry && !held) :
                        (st.state == SS_QUEUED && held && u_sched.u_head.commit_q))));
 
     l_held :
-    assert property (@(posedge clk) !rst_n || sweep || !held ||
+    assert property (@(posedge clk) !checked || !held ||
                      (st.state == SS_QUEUED && st.gen == u_sched.u_head.gen_q &&
                       st.retry == u_sched.u_head.retry_q &&
                       (u_sched.u_head.commit_q ? (outstanding[s] && !retry_wait[s]) :
@@ -393,30 +398,40 @@ module swr_sched_formal
   end
 
   // Lists and the walk, for the dispatch bound
-  localparam int unsigned DUE_COST = 12;
   localparam int unsigned WHEEL_AW = (WHEEL_SLOTS > 1) ? $clog2(WHEEL_SLOTS) : 1;
+  localparam int unsigned LEN_W = $clog2(NUM_SESSIONS + 2);
+  localparam int unsigned COST_W = $clog2(DISPATCH_BOUND + 64);
+
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [COST_W-1:0] cost_t;
 
   logic checkpoint;
   logic walking;
   logic [WHEEL_AW-1:0] now_slot;
-  int unsigned len_wheel_rd;
-  int unsigned len_walk_next;
-  int unsigned len_op_sess;
-  int unsigned list_left;
-  int unsigned after_idle;
-  int unsigned to_pop;
+  len_t len_wheel_rd;
+  len_t len_walk_next;
+  len_t len_op_sess;
+  cost_t list_left;
+  cost_t after_idle;
+  cost_t to_pop;
 
-  // Sessions on the chain from a link, and whether it ends within NUM_SESSIONS steps
-  function automatic int unsigned chain_len(link_t start, link_t [NUM_SESSIONS-1:0] nexts);
+  // Sessions on the chain from a link, or NUM_SESSIONS + 1 if it does not end within as
+  // many links
+  function automatic len_t chain_len(link_t start, link_t [NUM_SESSIONS-1:0] nexts);
     link_t cur = start;
-    int unsigned len = 0;
+    len_t  len = '0;
     for (int step = 0; step < NUM_SESSIONS; step++) begin
       if (cur.valid) begin
-        len++;
+        len = len + 1'b1;
         cur = nexts[cur.ptr];
       end
     end
-    return cur.valid ? NUM_SESSIONS + 1 : len;
+    return cur.valid ? len_t'(NUM_SESSIONS + 1) : len;
+  endfunction
+
+  // Cycles of the walk for the sessions on a chain, 12 each
+  function automatic cost_t walk_cost(len_t len);
+    return (cost_t'(len) << 3) + (cost_t'(len) << 2);
   endfunction
 
   assign checkpoint = !sweep && !list_op;
@@ -449,18 +464,18 @@ module swr_sched_formal
         if (u_sched.op_q == OP_LOAD) begin
           to_pop = 0;
         end else if (walking) begin
-          to_pop = DUE_COST * len_op_sess + after_idle;
+          to_pop = walk_cost(len_op_sess) + after_idle;
         end else begin
           to_pop = 11 + after_idle;
         end
       end
-      SEQ_WALK_HD: to_pop = 1 + DUE_COST * len_wheel_rd + after_idle;
-      SEQ_WALK_NEXT: to_pop = 1 + DUE_COST * len_walk_next + after_idle;
+      SEQ_WALK_HD: to_pop = 1 + walk_cost(len_wheel_rd) + after_idle;
+      SEQ_WALK_NEXT: to_pop = 1 + walk_cost(len_walk_next) + after_idle;
       SEQ_COMMIT: to_pop = 2;
       default: begin
         to_pop = list_left + after_idle;
         if (walking) begin
-          to_pop += 1 + DUE_COST * len_walk_next;
+          to_pop += 1 + walk_cost(len_walk_next);
         end
       end
     endcase
@@ -477,7 +492,8 @@ module swr_sched_formal
     assign slot = WHEEL_AW'(c.due);
 
     l_linked_waits :
-    assert property (@(posedge clk) !rst_n || !checkpoint || c.st.linked == (c.st.state == SS_WAIT));
+    assert property (@(posedge clk) !rst_n || !checkpoint ||
+                     c.st.linked == (c.st.state == SS_WAIT));
 
     l_prev :
     assert property (@(posedge clk) !rst_n || !checkpoint || !c.st.linked ||
@@ -497,13 +513,15 @@ module swr_sched_formal
   // Each wheel slot holds a list that ends
   for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_slot_lemma
     slot_view_t ws;
+    len_t len;
 
-    assign ws = wheel_mem[w];
+    assign ws  = wheel_mem[w];
+    assign len = chain_len(ws.head, next_of);
 
     l_slot_ends :
     assert property (@(posedge clk) !rst_n || !checkpoint ||
                      (ws.head.valid == ws.tail.valid &&
-                      chain_len(ws.head, next_of) <= NUM_SESSIONS));
+                      32'(len) <= NUM_SESSIONS));
 
     l_slot_head :
     assert property (@(posedge clk) !rst_n || !checkpoint || !ws.head.valid ||
@@ -521,14 +539,14 @@ module swr_sched_formal
   assert property (@(posedge clk) !rst_n || sweep || !(seq == SEQ_DEC && walking) ||
                    (ctx_mem[u_sched.op_sess_q].st.linked &&
                     WHEEL_AW'(ctx_mem[u_sched.op_sess_q].due) == now_slot &&
-                    len_op_sess <= NUM_SESSIONS));
+                    32'(len_op_sess) <= NUM_SESSIONS));
 
   l_walk_next :
   assert property (@(posedge clk) !rst_n || sweep || !walking || !u_sched.walk_next_q.valid ||
                    !(list_op || seq == SEQ_WALK_NEXT) ||
                    (ctx_mem[u_sched.walk_next_q.ptr].st.linked &&
                     WHEEL_AW'(ctx_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
-                    len_walk_next <= NUM_SESSIONS));
+                    32'(len_walk_next) <= NUM_SESSIONS));
 
   // The queue head is read within the bound of the count
   l_head_wait :
@@ -537,7 +555,7 @@ module swr_sched_formal
                     u_sched.u_head.need_space_q <= 6'd1));
 
   l_wait_left :
-  assert property (@(posedge clk) !rst_n || sweep || 32'(wait_q) + to_pop < DISPATCH_BOUND);
+  assert property (@(posedge clk) !rst_n || sweep || 32'(wait_q) + 32'(to_pop) < DISPATCH_BOUND);
 
   // Never issue a session twice
   p_no_double_issue :
