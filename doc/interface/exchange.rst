@@ -520,11 +520,12 @@ scheduler's tables and registers by hierarchical names and adds the lemmas
 below as assertions, which make the properties inductive. A session's state
 is read from the held session word while the sequencer changes its lists,
 and from the table otherwise. The list lemmas hold between list changes
-only, so the induction looks back 14 cycles, enough for the longest change
-(a walk's unlink and relink, 11 cycles) and the read before it. The
+only, so the induction must look back over the longest change (a walk's
+unlink and relink, 11 cycles) and the read before it. At 2 sessions and 2
+wheel slots it passes with a depth of 14 and fails with 13. The
 hierarchical names reach the tables through the RAM wrapper's flop branch,
-which it uses for tables of 4,096 bits or less, so the harness builds only
-at such sizes.
+which it uses for tables of 4,096 bits or less, so the harness builds
+only at such sizes.
 
 .. list-table:: Induction lemmas
    :header-rows: 1
@@ -552,12 +553,12 @@ at such sizes.
    * - ``l_walk_*``
      - the session being walked and the next one lie on the list of the
        slot being walked
-   * - ``l_head_wait``, ``l_wait_left``
+   * - ``l_offer_wait``, ``l_wait_left``
      - the count of ``p_dispatch_bound`` plus the cycles left until the
        queue head is read (12 for each session left on the walked list,
        the rest of a list change, a commit and the load) stays below the
-       bound, and the count is at most 2 while a loaded request waits to be
-       taken
+       bound, and while a loaded request waits to be taken, the count is at
+       most 2 and the request needs one matcher slot and one record at most
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -602,9 +603,39 @@ reports each point at that step or later.
 
 Every task reads the sources with the reader's own process lowering turned
 off and lowers them without ROMs, because an induction treats a ROM's words
-as free state.
+as free state. The cover tasks drop the assertions, which the proof tasks
+check, to find their traces sooner.
 
-RESULTS_PLACEHOLDER
+These runs were made on a machine with a load of about 28 on 8 cores from
+other jobs, so the times are long. The default tasks run side by side, and
+each proof task runs its base case and its induction as two single-thread
+processes, so the run takes longer where fewer cores are free. Processor
+time is the total of a task's processes.
+
+.. list-table:: Proof results
+   :header-rows: 1
+
+   * - Task
+     - Result
+   * - ``prove``
+     - passed, unbounded (6 minutes 20 seconds, 4 minutes 5 seconds of
+       processor time, ``make formal``)
+   * - ``prove2``
+     - passed, unbounded (1 minute 23 seconds, 45 seconds of processor
+       time, ``make formal``)
+   * - ``cover``
+     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
+       (3 minutes 26 seconds, ``make formal``)
+   * - ``cover4``
+     - ``c_issue`` reached at step 49, ``c_resend`` and ``c_second_issue``
+       at step 51 (7 minutes 22 seconds, ``make formal``)
+
+``make formal`` took 7 minutes 23 seconds in all. The lemmas were checked
+against two faults planted in copies of the RTL and run with ``prove2``.
+Loading a queue entry whose session is in flight fails ``l_flight`` and
+``l_held``, and letting the walk go ahead of the queue head fails
+``l_wait_left``. Both runs end with a failed induction, not with a trace of
+the fault from reset, which would need a deeper bounded check.
 
 Protocol model
 ^^^^^^^^^^^^^^

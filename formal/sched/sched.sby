@@ -17,8 +17,8 @@ cover4: depth 56
 cover4: skip 49
 
 [engines]
-prove: smtbmc yices
-prove2: smtbmc yices
+prove: smtbmc bitwuzla
+prove2: smtbmc bitwuzla
 cover: smtbmc --nopresat yices
 cover4: smtbmc --nopresat yices
 
@@ -33,8 +33,10 @@ prove: memory_map
 prove: opt -fast
 prove2: memory_map
 prove2: opt -fast
+cover: chformal -assert -remove
 cover: memory_map
 cover: opt -fast
+cover4: chformal -assert -remove
 cover4: memory_map
 cover4: opt -fast
 

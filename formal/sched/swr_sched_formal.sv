@@ -548,12 +548,13 @@ module swr_sched_formal
                     WHEEL_AW'(ctx_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
                     32'(len_walk_next) <= NUM_SESSIONS));
 
-  // The queue head is read within the bound of the count
-  l_head_wait :
+  // While a loaded request waits to be taken, the count stays at 2 or less
+  l_offer_wait :
   assert property (@(posedge clk) !rst_n || sweep || !hd_valid || u_sched.u_head.commit_q ||
                    (32'(wait_q) <= 2 && u_sched.u_head.need_slots_q <= 2'd1 &&
                     u_sched.u_head.need_space_q <= 6'd1));
 
+  // The count plus the cycles left until the queue head is read stays below the bound
   l_wait_left :
   assert property (@(posedge clk) !rst_n || sweep || 32'(wait_q) + 32'(to_pop) < DISPATCH_BOUND);
 
