@@ -618,19 +618,19 @@ time is the total of a task's processes.
    * - Task
      - Result
    * - ``prove``
-     - passed, unbounded (6 minutes 20 seconds, 4 minutes 5 seconds of
+     - passed, unbounded (4 minutes 52 seconds, 3 minutes 28 seconds of
        processor time, ``make formal``)
    * - ``prove2``
-     - passed, unbounded (1 minute 23 seconds, 45 seconds of processor
+     - passed, unbounded (1 minute 12 seconds, 40 seconds of processor
        time, ``make formal``)
    * - ``cover``
      - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (3 minutes 26 seconds, ``make formal``)
+       (2 minutes 58 seconds, ``make formal``)
    * - ``cover4``
      - ``c_issue`` reached at step 49, ``c_resend`` and ``c_second_issue``
-       at step 51 (7 minutes 22 seconds, ``make formal``)
+       at step 51 (5 minutes 55 seconds, ``make formal``)
 
-``make formal`` took 7 minutes 23 seconds in all. The lemmas were checked
+``make formal`` took 5 minutes 57 seconds in all. The lemmas were checked
 against two faults planted in copies of the RTL and run with ``prove2``.
 Loading a queue entry whose session is in flight fails ``l_flight`` and
 ``l_held``, and letting the walk go ahead of the queue head fails
