@@ -8,6 +8,8 @@ FORMAL_ALL ?= 0
 .PHONY: formal
 
 formal:
-	@command -v sby >/dev/null || { echo "formal: missing tool sby"; exit 1; }
+	@for tool in sby yosys yices-smt2 bitwuzla; do \
+	  command -v $$tool >/dev/null || { echo "formal: missing tool $$tool"; exit 1; }; \
+	done
 	@TMPDIR=/tmp $(PYTHON) scripts/formal_run.py --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT) \
 	  $(if $(filter 1,$(FORMAL_ALL)),--all-tasks)
