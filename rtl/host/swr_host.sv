@@ -152,7 +152,7 @@ module swr_host
   logic [1:0] b_resp_q;
   logic r_valid_q;
   logic [1:0] r_resp_q;
-  logic [DATA_W-1:0] r_data_q;
+  logic [DATA_W-1:0] r_data_n_q;
 
   // Window engine
   win_state_e win_state_q;
@@ -193,7 +193,7 @@ module swr_host
   assign s_axil_bresp = b_resp_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rresp = r_resp_q;
-  assign s_axil_rdata = r_data_q;
+  assign s_axil_rdata = ~r_data_n_q;
 
   assign wsel = win_decode(aw_addr_q[ADDR_W-1:2], 1'b1);
   assign rsel = win_decode(ar_addr_q[ADDR_W-1:2], 1'b0);
@@ -287,10 +287,11 @@ module swr_host
     if (s_axil_arvalid && s_axil_arready) begin
       ar_addr_q <= {s_axil_araddr[ADDR_W-1:2], 2'b00};
     end
+    // Keep the read data inverted, so that the flops drive the port without an inverter
     if (rd_reg) begin
-      r_data_q <= reg_rd_data;
+      r_data_n_q <= ~reg_rd_data;
     end else if (rd_refused || (win_done && !win_write_q)) begin
-      r_data_q <= win_err || rd_refused ? '0 : win_rdata;
+      r_data_n_q <= win_err || rd_refused ? '1 : ~win_rdata;
     end
   end
 

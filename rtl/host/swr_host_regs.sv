@@ -261,11 +261,11 @@ module swr_host_regs
   localparam int unsigned MATCH_CNT_W = 16;
 
   logic [P_NUM-1:0][31:0] plain_q;
-  logic [15:0] incr_int_q;
-  logic [31:0] incr_frac_q;
-  logic [31:0] phase_trim_q;
+  logic [15:0] incr_int_n_q;
+  logic [31:0] incr_frac_n_q;
+  logic [31:0] phase_trim_n_q;
   logic phase_stb_q;
-  logic [15:0] load_hi_q;
+  logic [15:0] load_hi_n_q;
   logic load_stb_q;
   logic [4:0] ring_log2_q;
   logic [15:0] time_hi_q;
@@ -370,23 +370,24 @@ module swr_host_regs
       assign plain_q[index] = '0;
 
     end else if (PLAIN_DIRECT[index]) begin : g_direct
-      logic [31:0] word_q;
+      // Stored inverted like the bank below
+      logic [31:0] word_n_q;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          word_q <= PLAIN_RESET[index];
+          word_n_q <= ~PLAIN_RESET[index];
         end else if (index == P_RING_RD_INDEX && write_kind == W_RING_SIZE) begin
-          word_q <= '0;
+          word_n_q <= '1;
         end else begin
           for (int unsigned lane = 0; lane < 4; lane++) begin
             if (plain_we[index][lane]) begin
-              word_q[lane*8+:8] <= wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8];
+              word_n_q[lane*8+:8] <= ~(wr_data[lane*8+:8] & PLAIN_MASK[index][lane*8+:8]);
             end
           end
         end
       end
 
-      assign plain_q[index] = word_q;
+      assign plain_q[index] = ~word_n_q & PLAIN_MASK[index];
 
     end else begin : g_bank
       // Store the word inverted. The library's flop has only an inverted output, so the true
@@ -409,19 +410,19 @@ module swr_host_regs
     end
   end
 
-  // Time base commands
+  // Time base commands, stored inverted like the bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      incr_int_q  <= TB_INCR_INT_RESET;
-      incr_frac_q <= TB_INCR_FRAC_RESET;
-      phase_stb_q <= 1'b0;
-      load_stb_q  <= 1'b0;
+      incr_int_n_q  <= ~TB_INCR_INT_RESET;
+      incr_frac_n_q <= ~TB_INCR_FRAC_RESET;
+      phase_stb_q   <= 1'b0;
+      load_stb_q    <= 1'b0;
     end else begin
       phase_stb_q <= (write_kind == W_PHASE_TRIM);
       load_stb_q  <= (write_kind == W_LOAD_HI);
       if (write_kind == W_INCR_INT) begin
-        incr_int_q  <= wr_data[15:0];
-        incr_frac_q <= plain_q[P_TB_INCR_FRAC];
+        incr_int_n_q  <= ~wr_data[15:0];
+        incr_frac_n_q <= ~plain_q[P_TB_INCR_FRAC];
       end
     end
   end
@@ -429,17 +430,25 @@ module swr_host_regs
   // Trim and load values count only with their strobes, so they sit in the bank
   always_ff @(posedge clk) begin
     if (!bank_rst_n_q) begin
-      phase_trim_q <= '0;
-      load_hi_q    <= '0;
+      phase_trim_n_q <= '1;
+      load_hi_n_q    <= '1;
     end else begin
       if (write_kind == W_PHASE_TRIM) begin
-        phase_trim_q <= wr_data;
+        phase_trim_n_q <= ~wr_data;
       end
       if (write_kind == W_LOAD_HI) begin
-        load_hi_q <= wr_data[15:0];
+        load_hi_n_q <= ~wr_data[15:0];
       end
     end
   end
+
+  logic [15:0] incr_int;
+  logic [31:0] phase_trim;
+  logic [15:0] load_hi;
+
+  assign incr_int   = ~incr_int_n_q;
+  assign phase_trim = ~phase_trim_n_q;
+  assign load_hi    = ~load_hi_n_q;
 
   // Ring size and index commands
   always_ff @(posedge clk) begin
@@ -663,9 +672,9 @@ module swr_host_regs
         REG_TIME_LO: rd_other = time_now[31:0];
         REG_TIME_HI: rd_other = {epoch_q, 12'd0, time_hi_q};
         REG_IRQ_STATUS: rd_other = 32'(irq_status_q);
-        REG_TB_INCR_INT: rd_other = 32'(incr_int_q);
-        REG_TB_PHASE_TRIM: rd_other = phase_trim_q;
-        REG_TB_LOAD_HI: rd_other = 32'(load_hi_q);
+        REG_TB_INCR_INT: rd_other = 32'(incr_int);
+        REG_TB_PHASE_TRIM: rd_other = phase_trim;
+        REG_TB_LOAD_HI: rd_other = 32'(load_hi);
         REG_RES_STATUS: begin
           if (HAS_RING) begin
             rd_other[15:0] = res_held;
@@ -710,14 +719,14 @@ module swr_host_regs
   // Configuration to the units
   always_comb begin
     cfg = '0;
-    cfg.tb.incr_int = incr_int_q;
-    cfg.tb.incr_frac = incr_frac_q;
+    cfg.tb.incr_int = incr_int;
+    cfg.tb.incr_frac = ~incr_frac_n_q;
     cfg.tb.rate_trim = plain_q[P_TB_RATE_TRIM];
     cfg.tb.phase_trim_stb = phase_stb_q;
-    cfg.tb.phase_trim_ps = phase_trim_q;
+    cfg.tb.phase_trim_ps = phase_trim;
     cfg.tb.load_stb = load_stb_q;
     // TB_LOAD_LO cannot change between a TB_LOAD_HI write and its strobe, so it is not copied
-    cfg.tb.load_value = {load_hi_q, plain_q[P_TB_LOAD_LO]};
+    cfg.tb.load_value = {load_hi, plain_q[P_TB_LOAD_LO]};
     for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
       cfg.cal.tx_cal[entry] = plain_q[P_TX_CAL+entry][CAL_W-1:0];
       cfg.cal.rx_cal[entry] = plain_q[P_RX_CAL+entry][CAL_W-1:0];

@@ -98,7 +98,7 @@ module swr_host_ring
   word_idx_t copy_word_q;
   beat_state_e beat_state_q;
   word_idx_t fetch_word_q;
-  logic [HELD_W-1:0] beat_q;
+  logic [HELD_W-1:0] beat_n_q;
 
   logic [RING_IDX_W-1:0] mask;
   logic [RING_IDX_W-1:0] next_slot;
@@ -280,7 +280,8 @@ module swr_host_ring
     end
   end
 
-  // Capture the earlier words of the beat as they arrive
+  // Capture the earlier words of the beat as they arrive, inverted, so that the flops drive
+  // the write data port without an inverter
   word_idx_t capture_word;
 
   assign capture_word = fetch_word_q - 1'b1;
@@ -290,7 +291,7 @@ module swr_host_ring
       for (int unsigned part = 0; part < BEAT_WORDS - 1; part++) begin
         if (capture_word == word_idx_t'(part) ||
             capture_word == word_idx_t'(part + BEAT_WORDS)) begin
-          beat_q[part*WORD_W+:WORD_W] <= read_data;
+          beat_n_q[part*WORD_W+:WORD_W] <= ~read_data;
         end
       end
     end
@@ -309,7 +310,7 @@ module swr_host_ring
   assign m_axi_awcache = awcache_q;
   assign m_axi_awprot = awprot_q;
   assign m_axi_awvalid = awvalid_q;
-  assign m_axi_wdata = {read_data[LAST_W-1:0], beat_q};
+  assign m_axi_wdata = {read_data[LAST_W-1:0], ~beat_n_q};
   assign m_axi_wstrb = '1;
   assign m_axi_wlast = wlast_q;
   assign m_axi_wvalid = beat_state_q == BEAT_SEND;

@@ -66,6 +66,7 @@ module swr_timebase_ftab
   localparam int unsigned WORD_SEL_W = $clog2(WORDS);
   localparam int unsigned WORD_W = 64;
   localparam int unsigned ADDR_W = IW + WORD_SEL_W;
+  localparam int unsigned TAG_HIGH_W = TAG_W - IW;
 
   // Join operations, as coded in the join interface
   localparam logic [1:0] OP_CLAIM_RX = 2'd0;
@@ -107,19 +108,21 @@ module swr_timebase_ftab
   logic [N-1:0] claimed;
   meas_status_e status[N];
 
-  // Fields kept in flops: the lookup answers from them in the cycle it is asked
-  tag_t tag[N];
+  // Fields kept in flops: the lookup answers from them in the cycle it is asked.
+  // An entry's index is the low part of its tag, so only the high part is kept.
+  logic [TAG_HIGH_W-1:0] tag_high[N];
   evt_kind_e kind[N];
   bw_e bw[N];
   logic [MAP_W-1:0] tone_map[N];
   logic [CHAIN_W-1:0] chain_field[N];
   logic signed [TOFF_W-1:0] toff[N];
   logic signed [CFO_W-1:0] cfo_hz[N];
-  slot_t slot[N];
+  slot_t slot_n[N];
 
-  // Answer, miss and fetch registers
+  // Answer, miss and fetch registers. The answer and the slots are stored inverted, because
+  // the library's flop has only an inverted output and the answer leaves the unit as it is.
   logic rsp_valid;
-  join_rsp_t rsp;
+  join_rsp_t rsp_n;
   logic miss_valid;
   slot_t miss_slot;
   tag_t miss_tag;
@@ -144,7 +147,7 @@ module swr_timebase_ftab
   logic [IW-1:0] lookup_index;
   logic lookup_hit;
   assign lookup_index = meas.lookup_tag[IW-1:0];
-  assign lookup_hit = live[lookup_index] && (tag[lookup_index] == meas.lookup_tag) &&
+  assign lookup_hit = live[lookup_index] && (tag_high[lookup_index] == meas.lookup_tag[TAG_W-1:IW]) &&
       (kind[lookup_index] == EVT_RX) && (status[lookup_index] == MEAS_NONE);
   assign meas.lookup_hit = lookup_hit;
   assign meas.lookup_bw = lookup_hit ? bw[lookup_index] : BW_20;
@@ -155,7 +158,7 @@ module swr_timebase_ftab
   // Qualify the result against its entry
   logic [IW-1:0] result_index;
   assign result_index = result_tag[IW-1:0];
-  assign result_match = live[result_index] && (tag[result_index] == result_tag) &&
+  assign result_match = live[result_index] && (tag_high[result_index] == result_tag[TAG_W-1:IW]) &&
       (kind[result_index] == EVT_RX) && (status[result_index] == MEAS_PENDING);
   assign result_bw = bw[result_index];
 
@@ -169,12 +172,12 @@ module swr_timebase_ftab
   logic fetch_busy;
   assign fetch_busy = (fetch_state != F_IDLE);
   assign join_index = matcher.req_tag[IW-1:0];
-  assign join_match = live[join_index] && (tag[join_index] == matcher.req_tag);
+  assign join_match = live[join_index] && (tag_high[join_index] == matcher.req_tag[TAG_W-1:IW]);
   assign join_claim = (matcher.req_op == OP_CLAIM_RX) || (matcher.req_op == OP_CLAIM_TX);
   assign claim_hit = join_claim && join_match && !claimed[join_index] &&
       ((matcher.req_op == OP_CLAIM_TX) == (kind[join_index] == EVT_TX));
   assign cancel_hit = (matcher.req_op == OP_CANCEL) && join_match &&
-      claimed[join_index] && (slot[join_index] == matcher.req_slot) &&
+      claimed[join_index] && (slot_n[join_index] == ~matcher.req_slot) &&
       !(fetch_busy && (fetch_index == join_index));
   assign matcher.req_ready = rst_n && !miss_valid;
   assign join_fire = matcher.req_valid && matcher.req_ready;
@@ -379,38 +382,38 @@ module swr_timebase_ftab
 
     // Fill the answer while it is not shown, then complete it
     if (load_miss) begin
-      rsp        <= '0;
-      rsp.slot   <= miss_slot;
-      rsp.tag    <= miss_tag;
-      rsp.status <= MEAS_NONE;
+      rsp_n        <= '1;
+      rsp_n.slot   <= ~miss_slot;
+      rsp_n.tag    <= ~miss_tag;
+      rsp_n.status <= meas_status_e'(~MEAS_NONE);
     end else if (fetch_state == F_INFO) begin
-      rsp.epoch <= read_info_word.epoch;
+      rsp_n.epoch <= ~read_info_word.epoch;
       if (has_result(fetch_status)) begin
-        rsp.chain <= read_info_word.chain;
-        rsp.flags <= read_info_word.flags;
+        rsp_n.chain <= ~read_info_word.chain;
+        rsp_n.flags <= ~read_info_word.flags;
       end else begin
-        rsp.chain <= (fetch_status == MEAS_TX) ? chain_field[fetch_index] : '0;
-        rsp.flags <= '0;
+        rsp_n.chain <= (fetch_status == MEAS_TX) ? ~chain_field[fetch_index] : '1;
+        rsp_n.flags <= '1;
       end
     end else if (load_pick) begin
-      rsp.slot   <= slot[fetch_index];
-      rsp.tag    <= tag[fetch_index];
-      rsp.status <= fetch_status;
-      rsp.cfo_hz <= cfo_hz[fetch_index];
+      rsp_n.slot   <= slot_n[fetch_index];
+      rsp_n.tag    <= ~{tag_high[fetch_index], fetch_index};
+      rsp_n.status <= meas_status_e'(~fetch_status);
+      rsp_n.cfo_hz <= ~cfo_hz[fetch_index];
       if (fetch_status == MEAS_TX) begin
-        rsp.stamp <= read_time_word.stamp;
+        rsp_n.stamp <= ~read_time_word.stamp;
       end else if (fetch_status == MEAS_DONE) begin
-        rsp.stamp <= read_toa_word.toa;
+        rsp_n.stamp <= ~read_toa_word.toa;
       end else begin
-        rsp.stamp <= '0;
+        rsp_n.stamp <= '1;
       end
-      rsp.snr       <= has_result(fetch_status) ? read_toa_word.snr : '0;
-      rsp.los_ratio <= has_result(fetch_status) ? read_toa_word.los_ratio : '0;
+      rsp_n.snr       <= has_result(fetch_status) ? ~read_toa_word.snr : '1;
+      rsp_n.los_ratio <= has_result(fetch_status) ? ~read_toa_word.los_ratio : '1;
     end
   end
 
   assign matcher.rsp_valid = rsp_valid;
-  assign matcher.rsp = rsp;
+  assign matcher.rsp = ~rsp_n;
 
   // Qualify the marks and CFO values against their entries
   logic [IW-1:0] mark_index;
@@ -422,9 +425,9 @@ module swr_timebase_ftab
 
   assign mark_index = meas.mark_tag[IW-1:0];
   assign mark_match = meas.mark_valid && live[mark_index] &&
-      (tag[mark_index] == meas.mark_tag) && (kind[mark_index] == EVT_RX);
+      (tag_high[mark_index] == meas.mark_tag[TAG_W-1:IW]) && (kind[mark_index] == EVT_RX);
   assign cfo_index = cfo.tag[IW-1:0];
-  assign cfo_match = cfo_valid && live[cfo_index] && (tag[cfo_index] == cfo.tag) &&
+  assign cfo_match = cfo_valid && live[cfo_index] && (tag_high[cfo_index] == cfo.tag[TAG_W-1:IW]) &&
       (kind[cfo_index] == EVT_RX);
   assign cfo_merge = cfo_valid && alloc_valid && (alloc_evt.tag == cfo.tag) &&
       (alloc_evt.kind == EVT_RX);
@@ -480,7 +483,7 @@ module swr_timebase_ftab
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       if (join_fire && (join_index == IW'(entry)) && claim_hit) begin
-        slot[entry] <= matcher.req_slot;
+        slot_n[entry] <= ~matcher.req_slot;
       end
 
       if (cfo_match && (cfo_index == IW'(entry))) begin
@@ -488,7 +491,7 @@ module swr_timebase_ftab
       end
 
       if (alloc_valid && (alloc_index == IW'(entry))) begin
-        tag[entry]         <= alloc_evt.tag;
+        tag_high[entry]    <= alloc_evt.tag[TAG_W-1:IW];
         kind[entry]        <= alloc_evt.kind;
         bw[entry]          <= alloc_evt.bw;
         tone_map[entry]    <= alloc_evt.tone_map;
@@ -499,25 +502,31 @@ module swr_timebase_ftab
     end
   end
 
-  // Count outcomes one cycle after they happen
+  // Count outcomes one cycle after they happen. The counters are kept as complements and
+  // count down, so that the flops drive the count outputs without an inverter.
   logic count_done;
   logic count_invalid;
   logic count_evict;
   logic count_lost;
   logic [1:0] count_orphan;
+  logic [31:0] meas_done_n;
+  logic [31:0] meas_invalid_n;
+  logic [31:0] evict_n;
+  logic [31:0] claim_lost_n;
+  logic [31:0] orphan_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_done       <= 1'b0;
-      count_invalid    <= 1'b0;
-      count_evict      <= 1'b0;
-      count_lost       <= 1'b0;
-      count_orphan     <= '0;
-      cnt_meas_done    <= '0;
-      cnt_meas_invalid <= '0;
-      cnt_evict        <= '0;
-      cnt_claim_lost   <= '0;
-      cnt_orphan       <= '0;
+      count_done     <= 1'b0;
+      count_invalid  <= 1'b0;
+      count_evict    <= 1'b0;
+      count_lost     <= 1'b0;
+      count_orphan   <= '0;
+      meas_done_n    <= '1;
+      meas_invalid_n <= '1;
+      evict_n        <= '1;
+      claim_lost_n   <= '1;
+      orphan_n       <= '1;
     end else begin
       count_done <= result_done && result_done_valid;
       count_invalid <= result_done && !result_done_valid;
@@ -525,12 +534,18 @@ module swr_timebase_ftab
       count_lost <= alloc_over_live && claimed[alloc_index];
       count_orphan <= 2'(cfo_valid && !cfo_match && !cfo_merge) +
           2'(result_done && !result_written);
-      cnt_meas_done <= cnt_meas_done + 32'(count_done);
-      cnt_meas_invalid <= cnt_meas_invalid + 32'(count_invalid);
-      cnt_evict <= cnt_evict + 32'(count_evict);
-      cnt_claim_lost <= cnt_claim_lost + 32'(count_lost);
-      cnt_orphan <= cnt_orphan + 32'(count_orphan);
+      meas_done_n <= meas_done_n - 32'(count_done);
+      meas_invalid_n <= meas_invalid_n - 32'(count_invalid);
+      evict_n <= evict_n - 32'(count_evict);
+      claim_lost_n <= claim_lost_n - 32'(count_lost);
+      orphan_n <= orphan_n - 32'(count_orphan);
     end
   end
+
+  assign cnt_meas_done = ~meas_done_n;
+  assign cnt_meas_invalid = ~meas_invalid_n;
+  assign cnt_evict = ~evict_n;
+  assign cnt_claim_lost = ~claim_lost_n;
+  assign cnt_orphan = ~orphan_n;
 
 endmodule
