@@ -100,7 +100,19 @@ eight with its threshold in one cycle.
 
 The host interface keeps its configuration in flops, because the units read
 every field at once. That includes the calibration table (512 bits) and the
-eight tone-map descriptors (328 bits). The records that the ring writer holds
+eight tone-map descriptors (328 bits).
+
+The calibration table stays in flops for three reasons. The time base takes
+``tx_cal`` for a TX event's stamp in the event's own cycle, and the PHY
+cannot wait for a read port. The detector, the refinement and the arrival
+time each take ``rx_cal`` in a fixed cycle, with no handshake. A 32x46
+register file of its own would add 1,472 macro bits and take AP-full past
+360 kbit, and the unused fourth word of the frame table's register file
+shares the one read port with the arrival time's read, whose data must hold
+for two cycles. Moving the table therefore needs a request and acknowledge
+at every ``rx_cal`` reader and a read slot that the PHY side owns.
+
+The records that the ring writer holds
 until their write responses sit in a 32x46 register file, six words a record,
 and the last word of a beat is sent straight from the register file's read
 port.
@@ -209,7 +221,8 @@ the frame tag, so that PHY results and MAC events about one frame can meet
 in either order. The wide fields of an entry (event time or ToD, coarse
 index, epoch, ToA and the result's quality fields) are in a 64x64 register
 file, four words an entry. Tags, valid bits, join state, the CFO and the
-measurement status are in flops, because the CFO, the marks and the claims
+measurement status are in flops (only the tag bits above the entry index,
+because the index is the tag's low four bits), because the CFO, the marks and the claims
 can all change an entry in the cycle in which a timing event writes the
 register file. The fields that the admission lookup returns (bandwidth,
 tone map, chain count and timing offset, 23 bits an entry) are in flops as
