@@ -99,18 +99,18 @@ super-block maxima above them in flops, because the detector compares all
 eight with its threshold in one cycle.
 
 The host interface keeps its configuration in flops, because the units read
-every field at once. That includes the calibration table (512 bits) and the
-eight tone-map descriptors (328 bits).
+every field at once. That includes the RX half of the calibration table
+(256 bits) and the eight tone-map descriptors (328 bits).
 
-The calibration table stays in flops for three reasons. The time base takes
-``tx_cal`` for a TX event's stamp in the event's own cycle, and the PHY
-cannot wait for a read port. The detector, the refinement and the arrival
-time each take ``rx_cal`` in a fixed cycle, with no handshake. A 32x46
-register file of its own would add 1,472 macro bits and take AP-full past
-360 kbit, and the unused fourth word of the frame table's register file
-shares the one read port with the arrival time's read, whose data must hold
-for two cycles. Moving the table therefore needs a request and acknowledge
-at every ``rx_cal`` reader and a read slot that the PHY side owns.
+The TX half of the calibration table sits in the fourth word of the frame
+table's 64x64 register file, which the frame table leaves unused, so it
+adds no macro bits. Its only reader is the time base, which reads a TX
+event's entry in the event's own cycle ahead of every other read, and the
+host reaches it through a request and acknowledge port. The RX half stays in
+flops. The detector, the refinement and the arrival time each take
+``rx_cal`` in a fixed cycle with no handshake, so moving it needs a request
+and acknowledge at each of these readers. A 32x46 register file of its own
+would also add 1,472 macro bits and take AP-full past 360 kbit.
 
 The records that the ring writer holds
 until their write responses sit in a 32x46 register file, six words a record,

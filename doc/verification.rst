@@ -43,11 +43,12 @@ Test suites
      - FIFOs under random rates and flushes, RAM wrappers at several macro
        shapes, shared divider and multiplier through the arbiter
    * - ``timebase_unit``
-     - 8
+     - 9
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
        either order, frame-table reuse after 16 frames and after a tag wrap,
        answer backpressure, reset in mid-traffic, a timing event, CFO,
-       result and ToD in one cycle followed by events at the least spacing
+       result and ToD in one cycle followed by events at the least spacing,
+       a TX event at every cycle of a result's arrival time
    * - ``ingest_unit``
      - 7
      - line-rate chains bit-exact with the model, all eight zoom passes,

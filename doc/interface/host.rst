@@ -102,6 +102,9 @@ ports.
    * - ``sess_win``, ``tone_win``, ``pulse_win``
      - ``swr_win_if.host``
      - table windows of the scheduler, the ingest and the refinement
+   * - ``cal_win``
+     - ``swr_cal_if.host``
+     - the TX calibration table in the time base
    * - ``xrec``, ``srec``
      - ``swr_vr_if.dst``, 256 bits
      - exchange records from the matcher, burst summaries from the averaging
@@ -335,9 +338,14 @@ trim and the load do to the counter and the epoch.
      - 0
      - [15:0] signed RX latency in ps
 
-The entries drive ``cal_cfg.tx_cal`` and ``cal_cfg.rx_cal`` at index
-4 x chain + bw. AP-lite maps all four chains, and chains 2 and 3 are unused
-there.
+The ``RX_CAL`` entries drive ``cal_cfg.rx_cal`` at index 4 x chain + bw,
+and ``cal_cfg.tx_cal`` is zero. The ``TX_CAL`` entries are kept by the time
+base. An access to ``TX_CAL`` takes byte strobes like a register but
+completes like a window access, as one request on ``cal_win`` that carries
+the entry index, the low 16 data bits and strobes 1 and 0, and the response
+waits for its acknowledgment (two cycles with an idle frame table). It does
+not wait for the initialization sweep. Bits [31:16] read as zero. AP-lite
+maps all four chains, and chains 2 and 3 are unused there.
 
 .. list-table:: Ingest and tone maps
    :header-rows: 1

@@ -28,7 +28,11 @@ Ports
    * - ``cal``
      - in
      - ``cal_cfg_t``
-     - TX and RX latency per chain and bandwidth
+     - RX latency per chain and bandwidth (``tx_cal`` is not used)
+   * - ``cal_port``
+     - 
+     - ``swr_cal_if.store``
+     - host access to the TX calibration table
    * - ``phy_evt_valid``, ``phy_evt``
      - in
      - logic, ``phy_evt_t``
@@ -152,13 +156,37 @@ A timing event presented in cycle n is stamped with ``I`` and ``E`` of cycle
 n. Its base time is ``t_base = I + phase`` (modulo 2^48), where ``phase`` is
 the event's sub-cycle phase in ps. For a TX event the time of departure is
 ``ToD = t_base + tx_cal[4 x chain + bw]`` with ``chain`` the event's chain
-field and ``tx_cal`` as seen in cycle n. Calibration values are signed
-and sign extended.
+field and ``tx_cal`` the entry as written by the calibration accesses
+acknowledged before cycle n. Calibration values are signed and sign
+extended.
 
 The event allocates its frame-table entry at the edge that ends cycle n, so
 the entry is visible to lookups, marks and claims from cycle n+1. Its epoch
 is written to the register file at the edge that ends cycle n+1 and its time
 word at the edge that ends cycle n+2 (see the storage below).
+
+TX calibration
+~~~~~~~~~~~~~~
+
+The TX calibration table (``tx_cal``, 16 entries of 16 bits, index
+``4 x chain + bw``) is kept in the fourth word of the frame table's register
+file, entry ``i`` in bits [15:0] of address ``4i + 3``. A TX event reads its
+entry in its own cycle, ahead of every other read of the register file, and
+no calibration entry is written in that cycle. An entry that has not been
+written since reset reads as zero.
+
+The host reaches the table through ``cal_port``. The host holds ``req`` with
+``write``, ``index``, ``wdata`` and ``wstrb`` until ``ack``, which is high
+for one cycle, and drops ``req`` in the cycle after ``ack``. Every access
+first reads the entry's word, taking the read port only when the frame
+table's own reads leave it free. A read is acknowledged in the cycle after
+that read, with the entry on ``rdata``. A write replaces the bytes whose
+``wstrb`` bit is set and keeps the others, and it is written and
+acknowledged in the cycle after the read when the write port is free, after
+the PHY's words and the result's writes. Otherwise the word is read again.
+The access does not read while the arrival time holds its time word on the
+port. With an idle frame table, an access whose ``req`` rises in cycle n is
+acknowledged in cycle n+2.
 
 **Least spacing.** Two timing events must be at least two cycles apart. An
 event in cycle n+1 after one in cycle n would write its epoch at the same
@@ -210,7 +238,8 @@ matcher slot gets no answer and ends by its own timeout.
 **Storage.** Live, tag, kind, status, claim, slot, CFO and the fields that
 the lookup returns (bw, tone map, chain field, toff) are in flops. The other
 fields are in a 64x64 register file with one read and one write port, four
-words per entry, of which three are used.
+words per entry. The fourth word of each entry holds the TX calibration
+table.
 
 .. list-table:: Register file words of entry ``e`` (address ``4e + w``)
    :header-rows: 1
@@ -227,10 +256,14 @@ words per entry, of which three are used.
    * - 2, arrival
      - [47:0] ToA, [55:48] SNR, [63:56] LOS ratio
      - result
+   * - 3, TX calibration
+     - [15:0] ``tx_cal`` entry ``e`` (the word belongs to the table, not to
+       frame-table entry ``e``)
+     - host, through ``cal_port``
 
 The write port serves, in this order, the time word of the event presented
 two cycles before, the info word of the event presented in the cycle before,
-and the result's two words. These two pending words of the last timing event
+the result's two words, and then a calibration write. These two pending words of the last timing event
 form the write buffer of the PHY side, which never waits. The result's
 writes yield to them and go in the first cycle that neither takes, so a run
 of events at the least spacing holds the result's writes back until the run
@@ -269,11 +302,15 @@ in the cycle after the acceptance. The time base then reads the entry's
 info and time words and forms ``D - rx_cal`` over nine cycles. It reads the
 time word again, adds it over two cycles, and then writes the arrival word
 and the info word, each in the first cycle that the PHY's writes leave free.
+The time word must stay on the read port for both halves of the add. A TX
+event in the cycle of the low half takes the port for its calibration read,
+so the time word is read once more before the high half, which adds a cycle
+or more.
 At each of the two writes, the entry must still be a live RX entry with the
 result's tag and status ``MEAS_PENDING``. Otherwise the result is dropped
 there and counted in ``cnt_orphan``. The status is set at the edge of the second write, and the
 result is counted in ``cnt_meas_done`` or ``cnt_meas_invalid`` for that
-edge, or for the edge at which it is dropped. When neither PHY writes nor
+edge, or for the edge at which it is dropped. When neither PHY events nor
 answer reads come between, a result accepted in cycle n sets the status at
 the edge that ends cycle n+15, and ``result.ready`` is high again from cycle
 n+16.

@@ -30,7 +30,17 @@ module swr_timebase_chk
     input logic                            result_done,
     input logic                            trim2_stb,
     input logic                            load2_stb,
-    input epoch_t                          epoch
+    input epoch_t                          epoch,
+    input logic                            cal_req,
+    input logic                            cal_write,
+    input logic         [             3:0] cal_index,
+    input logic         [            15:0] cal_wdata,
+    input logic         [             1:0] cal_wstrb,
+    input logic                            cal_ack,
+    input logic                            phy_cal_read,
+    input logic                            cal_write_grant,
+    input logic                            read_lost,
+    input logic                            result_read_hold
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +80,27 @@ module swr_timebase_chk
   // A result waits for the PHY writes to end, never longer
   a_result_write_progress :
   assert property (result_write_req && !time_write && !info_write |-> result_write_grant);
+
+  // Calibration port: the request holds until its acknowledge
+  a_cal_req_hold :
+  assert property (cal_req && !cal_ack |=> cal_req &&
+                   $stable({cal_write, cal_index, cal_wdata, cal_wstrb}));
+
+  a_cal_ack_needs_req :
+  assert property (cal_ack |-> cal_req);
+
+  // A TX event's calibration read never meets a write of a calibration row
+  a_cal_read_alone :
+  assert property (phy_cal_read |-> !cal_write_grant);
+
+  a_read_lost_only_held :
+  assert property (read_lost |-> result_read_hold);
+
+  c_read_lost :
+  cover property (read_lost);
+
+  c_cal_write :
+  cover property (cal_ack && cal_write);
 
   // Results and path release
   // Sample the reset with the ready, so a reset released on the clock edge does not race
@@ -135,5 +166,15 @@ bind swr_timebase swr_timebase_chk u_swr_timebase_chk (
     .result_done       (u_ftab.result_done),
     .trim2_stb         (u_counter.trim2_stb),
     .load2_stb         (u_counter.load2_stb),
-    .epoch             (epoch_now)
+    .epoch             (epoch_now),
+    .cal_req           (cal_port.req),
+    .cal_write         (cal_port.write),
+    .cal_index         (cal_port.index),
+    .cal_wdata         (cal_port.wdata),
+    .cal_wstrb         (cal_port.wstrb),
+    .cal_ack           (cal_port.ack),
+    .phy_cal_read      (u_ftab.phy_cal_read),
+    .cal_write_grant   (u_ftab.cal_write_grant),
+    .read_lost         (read_lost),
+    .result_read_hold  (u_ftab.result_read_hold)
 );

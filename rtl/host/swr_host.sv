@@ -77,6 +77,7 @@ module swr_host
     swr_win_if.host sess_win,
     swr_win_if.host tone_win,
     swr_win_if.host pulse_win,
+    swr_cal_if.host cal_win,
 
     // Records and result space
     swr_vr_if.dst xrec,
@@ -95,7 +96,8 @@ module swr_host
   typedef enum logic [1:0] {
     TGT_TONE,
     TGT_PULSE,
-    TGT_SESSION
+    TGT_SESSION,
+    TGT_CAL
   } win_target_e;
 
   typedef struct packed {
@@ -129,6 +131,9 @@ module swr_host
       sel.target = TGT_SESSION;
       sel.addr   = WIN_AW'(word[12:2]);
       sel.refuse = 9'(word[12:5]) >= 9'(NUM_SESSIONS);
+    end else if (word[15:6] == REG_TX_CAL[15:6]) begin
+      sel.target = TGT_CAL;
+      sel.addr   = WIN_AW'(word[5:2]);
     end else if (word[15:10] == WIN_ACTION_BASE[15:10]) begin
       sel.target = TGT_SESSION;
       sel.op     = WIN_ACTION;
@@ -201,8 +206,11 @@ module swr_host
   // Execute writes: registers at once, windows through the engine
   assign wr_ready = aw_full_q && w_full_q && !b_valid_q && !(win_busy && win_write_q);
   assign wr_reg = wr_ready && !wsel.hit;
-  assign wr_refused = wr_ready && wsel.hit && (wsel.refuse || w_strb_q != 4'hF);
-  assign wr_win_want = wr_ready && wsel.hit && !wsel.refuse && w_strb_q == 4'hF;
+  // The calibration table takes byte strobes like a register, the other windows full words only
+  assign wr_refused = wr_ready && wsel.hit &&
+      (wsel.refuse || (w_strb_q != 4'hF && wsel.target != TGT_CAL));
+  assign wr_win_want = wr_ready && wsel.hit && !wsel.refuse &&
+      (w_strb_q == 4'hF || wsel.target == TGT_CAL);
 
   // Execute reads the same way
   assign rd_ready = ar_full_q && !r_valid_q && !(win_busy && !win_write_q);
@@ -295,7 +303,12 @@ module swr_host
     end
   end
 
-  // Window requests wait for the initialization sweep to end
+  // Window requests wait for the initialization sweep to end, except those of the
+  // calibration table, which the sweep does not touch
+  win_target_e start_target;
+
+  assign start_target = start_write ? wsel.target : rsel.target;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       win_state_q <= WIN_IDLE;
@@ -304,7 +317,7 @@ module swr_host
       unique case (win_state_q)
         WIN_IDLE: begin
           if (start_write || start_read) begin
-            win_state_q <= sweep_busy ? WIN_HOLD : WIN_REQ;
+            win_state_q <= (sweep_busy && start_target != TGT_CAL) ? WIN_HOLD : WIN_REQ;
             win_write_q <= start_write;
           end
         end
@@ -342,6 +355,12 @@ module swr_host
   assign pulse_win.wdata = win_wdata;
   assign sess_win.wdata = win_wdata;
 
+  assign cal_win.req = win_state_q == WIN_REQ && win_target == TGT_CAL;
+  assign cal_win.write = win_write_q;
+  assign cal_win.index = win_addr[$clog2(CAL_ENTRIES)-1:0];
+  assign cal_win.wdata = w_data_q[CAL_W-1:0];
+  assign cal_win.wstrb = w_strb_q[1:0];
+
   always_comb begin
     unique case (win_target)
       TGT_PULSE: begin
@@ -353,6 +372,11 @@ module swr_host
         win_ack   = sess_win.ack;
         win_err   = sess_win.err;
         win_rdata = sess_win.rdata;
+      end
+      TGT_CAL: begin
+        win_ack   = cal_win.ack;
+        win_err   = 1'b0;
+        win_rdata = DATA_W'(cal_win.rdata);
       end
       default: begin
         win_ack   = tone_win.ack;

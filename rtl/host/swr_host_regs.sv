@@ -101,8 +101,7 @@ module swr_host_regs
   localparam int unsigned P_RING_BASE_LO = 21;
   localparam int unsigned P_RING_BASE_HI = 22;
   localparam int unsigned P_RING_RD_INDEX = 23;
-  localparam int unsigned P_TX_CAL = 24;
-  localparam int unsigned P_RX_CAL = P_TX_CAL + CAL_ENTRIES;
+  localparam int unsigned P_RX_CAL = 24;
   localparam int unsigned P_MAP_CTRL = P_RX_CAL + CAL_ENTRIES;
   localparam int unsigned P_MAP_SIZE = P_MAP_CTRL + NUM_TONE_MAPS;
   localparam int unsigned P_NUM = P_MAP_SIZE + NUM_TONE_MAPS;
@@ -137,7 +136,6 @@ module swr_host_regs
     masks[P_RING_BASE_HI] = 32'hFFFF_FFFF;
     masks[P_RING_RD_INDEX] = 32'(RING_IDX_W'('1));
     for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      masks[P_TX_CAL+entry] = 32'h0000_FFFF;
       masks[P_RX_CAL+entry] = 32'h0000_FFFF;
     end
     for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
@@ -207,7 +205,6 @@ module swr_host_regs
     addrs[P_RING_BASE_HI] = REG_RING_BASE_HI;
     addrs[P_RING_RD_INDEX] = REG_RING_RD_INDEX;
     for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      addrs[P_TX_CAL+entry] = REG_TX_CAL + ADDR_W'(4 * entry);
       addrs[P_RX_CAL+entry] = REG_RX_CAL + ADDR_W'(4 * entry);
     end
     for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
@@ -728,7 +725,6 @@ module swr_host_regs
     // TB_LOAD_LO cannot change between a TB_LOAD_HI write and its strobe, so it is not copied
     cfg.tb.load_value = {load_hi, plain_q[P_TB_LOAD_LO]};
     for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      cfg.cal.tx_cal[entry] = plain_q[P_TX_CAL+entry][CAL_W-1:0];
       cfg.cal.rx_cal[entry] = plain_q[P_RX_CAL+entry][CAL_W-1:0];
     end
     cfg.ingest.enable = plain_q[P_CTRL][CTRL_INGEST_EN_BIT];

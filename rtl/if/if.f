@@ -1,4 +1,5 @@
 swr_arith_if.sv
+swr_cal_if.sv
 swr_cir_rd_if.sv
 swr_cmul_if.sv
 swr_cplx_if.sv

@@ -7,7 +7,10 @@ module swr_timebase
     input logic     clk,
     input logic     rst_n,
     input tb_cfg_t  cfg,
+    /* verilator lint_off UNUSEDSIGNAL */  // the TX half is kept in the frame table's register file
     input cal_cfg_t cal,
+    /* verilator lint_on UNUSEDSIGNAL */
+    swr_cal_if.store cal_port,
 
     input logic     phy_evt_valid,
     input phy_evt_t phy_evt,
@@ -59,6 +62,17 @@ module swr_timebase
   logic result_done;
   logic result_done_valid;
   logic result_written;
+  logic read_lost;
+  logic cal_read_req;
+  logic [$clog2(CAL_ENTRIES)-1:0] cal_read_index;
+  logic cal_read_grant;
+  logic cal_write_req;
+  logic [$clog2(CAL_ENTRIES)-1:0] cal_write_index;
+  logic [CAL_W-1:0] cal_write_data;
+  logic cal_write_grant;
+  logic [CAL_ENTRIES-1:0] cal_written;
+  logic [CAL_W-1:0] cal_rdata;
+  logic tx_cal_use;
 
   swr_timebase_counter u_counter (
       .clk      (clk),
@@ -71,7 +85,8 @@ module swr_timebase
   swr_timebase_stamp u_stamp (
       .clk        (clk),
       .rst_n      (rst_n),
-      .tx_cal     (cal.tx_cal),
+      .tx_cal_use (tx_cal_use),
+      .tx_cal_data(cal_rdata),
       .time_now   (time_now),
       .epoch_now  (epoch_now),
       .evt_valid  (phy_evt_valid),
@@ -110,6 +125,7 @@ module swr_timebase
       .read_time    (read_time),
       .read_hold    (read_hold),
       .read_grant   (read_grant),
+      .read_lost    (read_lost),
       .read_stamp   (read_stamp),
       .read_coarse  (read_coarse),
       .read_epoch   (read_epoch),
@@ -125,6 +141,21 @@ module swr_timebase
       .done         (result_done),
       .done_valid   (result_done_valid),
       .done_written (result_written)
+  );
+
+  swr_timebase_cal u_cal (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port       (cal_port),
+      .read_req   (cal_read_req),
+      .read_index (cal_read_index),
+      .read_grant (cal_read_grant),
+      .read_data  (cal_rdata),
+      .write_req  (cal_write_req),
+      .write_index(cal_write_index),
+      .write_data (cal_write_data),
+      .write_grant(cal_write_grant),
+      .written    (cal_written)
   );
 
   swr_timebase_ftab u_ftab (
@@ -163,6 +194,17 @@ module swr_timebase
       .result_done         (result_done),
       .result_done_valid   (result_done_valid),
       .result_written      (result_written),
+      .result_read_lost    (read_lost),
+      .cal_read_req        (cal_read_req),
+      .cal_read_index      (cal_read_index),
+      .cal_read_grant      (cal_read_grant),
+      .cal_write_req       (cal_write_req),
+      .cal_write_index     (cal_write_index),
+      .cal_write_data      (cal_write_data),
+      .cal_write_grant     (cal_write_grant),
+      .cal_written         (cal_written),
+      .cal_rdata           (cal_rdata),
+      .tx_cal_use          (tx_cal_use),
       .meas                (meas),
       .matcher             (matcher),
       .cnt_meas_done       (cnt_meas_done),

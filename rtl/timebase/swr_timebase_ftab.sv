@@ -2,8 +2,10 @@
 
 module swr_timebase_ftab
   import swr_pkg::*;
+  import swr_cfg_pkg::*;
 #(
-    localparam int unsigned IW = FTAB_IDX_W
+    localparam int unsigned IW = FTAB_IDX_W,
+    localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +52,19 @@ module swr_timebase_ftab
     input logic result_done,
     input logic result_done_valid,
     input logic result_written,
+    output logic result_read_lost,
+
+    // TX calibration rows, the fourth word of each entry's address
+    input  logic                         cal_read_req,
+    input  logic       [  CAL_IDX_W-1:0] cal_read_index,
+    output logic                         cal_read_grant,
+    input  logic                         cal_write_req,
+    input  logic       [  CAL_IDX_W-1:0] cal_write_index,
+    input  logic       [      CAL_W-1:0] cal_write_data,
+    output logic                         cal_write_grant,
+    input  logic       [CAL_ENTRIES-1:0] cal_written,
+    output logic       [      CAL_W-1:0] cal_rdata,
+    output logic                         tx_cal_use,
 
     swr_ftab_meas_if.ftab meas,
     swr_ftab_join_if.ftab matcher,
@@ -77,6 +92,7 @@ module swr_timebase_ftab
   localparam logic [WORD_SEL_W-1:0] WORD_TIME = 2'd0;
   localparam logic [WORD_SEL_W-1:0] WORD_INFO = 2'd1;
   localparam logic [WORD_SEL_W-1:0] WORD_TOA = 2'd2;
+  localparam logic [WORD_SEL_W-1:0] WORD_CAL = 2'd3;
 
   typedef struct packed {
     logic signed [COARSE_W-1:0] coarse;
@@ -210,6 +226,15 @@ module swr_timebase_ftab
   assign info_write = stamp_valid && !time_write;
   assign result_write_grant = result_write_req && !time_write && !info_write;
 
+  // A TX event reads its calibration row in its own cycle, ahead of every other read, and no
+  // calibration row is written in that cycle
+  logic phy_cal_read;
+  logic [CAL_IDX_W-1:0] phy_cal_index;
+  assign phy_cal_read = alloc_valid && (alloc_evt.kind == EVT_TX);
+  assign phy_cal_index = {alloc_evt.chain_field, alloc_evt.bw};
+  assign cal_write_grant = cal_write_req && !time_write && !info_write && !result_write_req &&
+      !phy_cal_read;
+
   logic ram_we;
   logic [ADDR_W-1:0] ram_waddr;
   logic [WORD_W-1:0] ram_wdata;
@@ -222,16 +247,19 @@ module swr_timebase_ftab
   assign result_toa  = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
 
   always_comb begin
-    ram_we = time_write || info_write || result_write_grant;
+    ram_we = time_write || info_write || result_write_grant || cal_write_grant;
     if (time_write) begin
       ram_waddr = {word_index, WORD_TIME};
       ram_wdata = {word_coarse, word_time};
     end else if (info_write) begin
       ram_waddr = {stamp_index, WORD_INFO};
       ram_wdata = event_info;
-    end else begin
+    end else if (result_write_req) begin
       ram_waddr = {result_index, result_write_quality ? WORD_INFO : WORD_TOA};
       ram_wdata = result_write_quality ? WORD_W'(result_info) : WORD_W'(result_toa);
+    end else begin
+      ram_waddr = {cal_write_index, WORD_CAL};
+      ram_wdata = WORD_W'(cal_write_data);
     end
   end
 
@@ -255,15 +283,40 @@ module swr_timebase_ftab
   logic [WORD_W-1:0] ram_rdata;
 
   assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
-  assign fetch_read_grant = fetch_read_req && !result_read_hold && !read_blocked(
+  assign fetch_read_grant = fetch_read_req && !phy_cal_read && !result_read_hold && !read_blocked(
       fetch_read_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
-  assign result_read_grant = result_read_req && !fetch_read_grant && !read_blocked(
+  assign result_read_grant = result_read_req && !phy_cal_read && !fetch_read_grant &&
+      !read_blocked(
       result_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
-  assign ram_re = fetch_read_grant || result_read_grant;
-  assign ram_raddr = fetch_read_grant ? {fetch_read_index, fetch_read_word} :
-      {result_index, result_read_word};
+  assign cal_read_grant = cal_read_req && !phy_cal_read && !fetch_read_grant &&
+      !result_read_grant && !result_read_hold;
+  assign result_read_lost = result_read_hold && phy_cal_read;
+  assign ram_re = phy_cal_read || fetch_read_grant || result_read_grant || cal_read_grant;
+
+  always_comb begin
+    if (phy_cal_read) begin
+      ram_raddr = {phy_cal_index, WORD_CAL};
+    end else if (fetch_read_grant) begin
+      ram_raddr = {fetch_read_index, fetch_read_word};
+    end else if (result_read_grant) begin
+      ram_raddr = {result_index, result_read_word};
+    end else begin
+      ram_raddr = {cal_read_index, WORD_CAL};
+    end
+  end
+
+  // Tell the stamp whether the row on the read port is a written calibration entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_cal_use <= 1'b0;
+    end else begin
+      tx_cal_use <= phy_cal_read && cal_written[phy_cal_index];
+    end
+  end
+
+  assign cal_rdata = ram_rdata[CAL_W-1:0];
 
   swr_ram_1r1w #(
       .DEPTH(N * WORDS),

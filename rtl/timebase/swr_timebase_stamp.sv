@@ -6,7 +6,8 @@ module swr_timebase_stamp
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
-    input  logic        [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal,
+    input  logic                                     tx_cal_use,
+    input  logic signed [      CAL_W-1:0]            tx_cal_data,
     input  ts_t                                      time_now,
     input  epoch_t                                   epoch_now,
     input  logic                                     evt_valid,
@@ -22,7 +23,6 @@ module swr_timebase_stamp
     output ts_t                                      word_time
 );
 
-  localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned LOW_W = 24;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
   localparam int unsigned STEP_W = 3;
@@ -36,9 +36,9 @@ module swr_timebase_stamp
   logic [HIGH_W-1:0] stage_high;
   epoch_t stage_epoch;
 
-  // Look up the TX calibration of the event's chain and bandwidth, zero for RX
-  logic [CAL_IDX_W-1:0] tx_index;
-  assign tx_index = {evt.chain_field, evt.bw};
+  // The frame table reads a TX event's calibration row in the event's cycle, so the entry is on
+  // the read port in the cycle after, zero for RX and for an entry never written
+  assign stage_tx_cal = tx_cal_use ? tx_cal_data : '0;
 
   // Stamp the event and add the sub-cycle phase to the low half
   always_ff @(posedge clk) begin
@@ -51,7 +51,6 @@ module swr_timebase_stamp
 
   always_ff @(posedge clk) begin
     stage_index <= evt.tag[FTAB_IDX_W-1:0];
-    stage_tx_cal <= (evt.kind == EVT_TX) ? tx_cal[tx_index] : '0;
     stage_coarse <= evt.coarse;
     {stage_carry, stage_low} <= {1'b0, time_now[LOW_W-1:0]} + (LOW_W + 1)'(evt.phase);
     stage_high <= time_now[TS_W-1:LOW_W];

@@ -22,6 +22,7 @@ module swr_timebase_toa
     output logic                       read_time,
     output logic                       read_hold,
     input  logic                       read_grant,
+    input  logic                       read_lost,
     input  ts_t                        read_stamp,
     input  logic signed [COARSE_W-1:0] read_coarse,
     input  epoch_t                     read_epoch,
@@ -64,6 +65,7 @@ module swr_timebase_toa
     T_CAL,
     T_FINAL_READ,
     T_SUM_LOW,
+    T_HIGH_READ,
     T_SUM_HIGH,
     T_WRITE_TOA,
     T_WRITE_QUALITY
@@ -93,7 +95,7 @@ module swr_timebase_toa
 
   // Request the port for the step at hand
   assign read_req = (state == T_EPOCH_READ) || (state == T_EPOCH) || (state == T_TIME_READ) ||
-      (state == T_CAL) || (state == T_FINAL_READ);
+      (state == T_CAL) || (state == T_FINAL_READ) || (state == T_HIGH_READ);
   assign read_time = (state != T_EPOCH_READ);
   assign read_hold = (state == T_SUM_LOW);
   assign write_req = entry_match && ((state == T_WRITE_TOA) || (state == T_WRITE_QUALITY));
@@ -143,7 +145,14 @@ module swr_timebase_toa
             state <= T_SUM_LOW;
           end
         end
-        T_SUM_LOW: state <= T_SUM_HIGH;
+        // A TX event's calibration read can take the port while the time word should hold,
+        // so the word is read again for the high half
+        T_SUM_LOW: state <= read_lost ? T_HIGH_READ : T_SUM_HIGH;
+        T_HIGH_READ: begin
+          if (read_grant) begin
+            state <= T_SUM_HIGH;
+          end
+        end
         T_SUM_HIGH: state <= T_WRITE_TOA;
         T_WRITE_TOA: begin
           if (!entry_match) begin

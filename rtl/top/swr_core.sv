@@ -194,6 +194,10 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_cal_if cal_win (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   swr_vr_if #(
       .T(mac_req_t)
   ) mac_req (
@@ -305,6 +309,7 @@ module swr_core
       .rst_n           (rst_n),
       .cfg             (cfg.tb),
       .cal             (cfg.cal),
+      .cal_port        (cal_win),
       .phy_evt_valid   (phy_evt_valid && !sweep_busy),
       .phy_evt         (phy_evt),
       .phy_cfo_valid   (phy_cfo_valid && !sweep_busy),
@@ -645,6 +650,7 @@ module swr_core
       .sess_win         (sess_win),
       .tone_win         (tone_win),
       .pulse_win        (pulse_win),
+      .cal_win          (cal_win),
       .xrec             (xchg_rec),
       .srec             (summary_rec),
       .xrec_done_valid  (xrec_done_valid),

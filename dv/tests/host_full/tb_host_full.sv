@@ -163,6 +163,45 @@ module `SWR_TB_TOP
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_cal_if cal_win (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // TX calibration table behind its port, as the time base keeps it, with every row access
+  // granted at once
+  logic cal_read_req;
+  logic [$clog2(CAL_ENTRIES)-1:0] cal_read_index;
+  logic [CAL_W-1:0] cal_read_data;
+  logic cal_write_req;
+  logic [$clog2(CAL_ENTRIES)-1:0] cal_write_index;
+  logic [CAL_W-1:0] cal_write_data;
+  logic [CAL_ENTRIES-1:0] cal_written;
+  logic [CAL_ENTRIES-1:0][CAL_W-1:0] cal_rows;
+
+  swr_timebase_cal u_cal (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port       (cal_win.store),
+      .read_req   (cal_read_req),
+      .read_index (cal_read_index),
+      .read_grant (cal_read_req),
+      .read_data  (cal_read_data),
+      .write_req  (cal_write_req),
+      .write_index(cal_write_index),
+      .write_data (cal_write_data),
+      .write_grant(cal_write_req),
+      .written    (cal_written)
+  );
+
+  always_ff @(posedge clk) begin
+    if (cal_read_req) begin
+      cal_read_data <= cal_rows[cal_read_index];
+    end
+    if (cal_write_req) begin
+      cal_rows[cal_write_index] <= cal_write_data;
+    end
+  end
 
   // Flatten the unit-side ports
   assign sess_req = sess_win.req;
@@ -207,7 +246,11 @@ module `SWR_TB_TOP
   assign cfg_phase_ps = cfg.tb.phase_trim_ps;
   assign cfg_load_stb = cfg.tb.load_stb;
   assign cfg_load_value = cfg.tb.load_value;
-  assign cfg_tx_cal = cfg.cal.tx_cal;
+  always_comb begin
+    for (int entry = 0; entry < CAL_ENTRIES; entry++) begin
+      cfg_tx_cal[entry*CAL_W+:CAL_W] = cal_written[entry] ? cal_rows[entry] : '0;
+    end
+  end
   assign cfg_rx_cal = cfg.cal.rx_cal;
   assign cfg_ingest_enable = cfg.ingest.enable;
   assign cfg_refine_enable = cfg.refine.enable;
@@ -277,6 +320,7 @@ module `SWR_TB_TOP
       .sess_win         (sess_win),
       .tone_win         (tone_win),
       .pulse_win        (pulse_win),
+      .cal_win          (cal_win.host),
       .xrec             (xrec),
       .srec             (srec),
       .xrec_done_valid  (xrec_done_valid),

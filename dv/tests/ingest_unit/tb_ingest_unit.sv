@@ -230,11 +230,23 @@ module tb_ingest_unit
   logic [4:0][31:0] tb_counts;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The TX calibration table stays at zero, so its port is never used
+  swr_cal_if cal_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  assign cal_if.req   = 1'b0;
+  assign cal_if.write = 1'b0;
+  assign cal_if.index = '0;
+  assign cal_if.wdata = '0;
+  assign cal_if.wstrb = '0;
+
   swr_timebase u_timebase (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (tb_cfg),
       .cal             (cal),
+      .cal_port        (cal_if.store),
       .phy_evt_valid   (evt_valid),
       .phy_evt         (evt),
       .phy_cfo_valid   (1'b0),

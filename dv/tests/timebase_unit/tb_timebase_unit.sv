@@ -14,8 +14,9 @@ module tb_timebase_unit
     input logic [                 31:0] phase_trim_ps,
     input logic                         load_stb,
     input logic [                 47:0] load_value,
-    input logic [CAL_ENTRIES*CAL_W-1:0] tx_cal,
-    input logic [CAL_ENTRIES*CAL_W-1:0] rx_cal,
+    input  logic [CAL_ENTRIES*CAL_W-1:0] tx_cal,
+    input  logic [CAL_ENTRIES*CAL_W-1:0] rx_cal,
+    output logic                         cal_busy,
 
     input logic        evt_valid,
     input logic        evt_kind,
@@ -107,6 +108,46 @@ module tb_timebase_unit
     cfo.cfo_hz         = cfo_hz;
   end
 
+  // Load the TX calibration table through its port whenever the input differs from what was
+  // written, one entry at a time
+  swr_cal_if cal_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal_loaded;
+  logic [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal_wanted;
+  logic cal_req;
+  logic [$clog2(CAL_ENTRIES)-1:0] cal_index;
+
+  assign tx_cal_wanted = tx_cal;
+  assign cal_if.req = cal_req;
+  assign cal_if.write = 1'b1;
+  assign cal_if.index = cal_index;
+  assign cal_if.wdata = tx_cal_wanted[cal_index];
+  assign cal_if.wstrb = 2'b11;
+  assign cal_busy = cal_req || (tx_cal_loaded != tx_cal_wanted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_cal_loaded <= '0;
+      cal_req <= 1'b0;
+      cal_index <= '0;
+    end else if (cal_req) begin
+      if (cal_if.ack) begin
+        tx_cal_loaded[cal_index] <= tx_cal_wanted[cal_index];
+        cal_req <= 1'b0;
+      end
+    end else begin
+      for (int entry = CAL_ENTRIES - 1; entry >= 0; entry--) begin
+        if (tx_cal_loaded[entry] != tx_cal_wanted[entry]) begin
+          cal_req <= 1'b1;
+          cal_index <= entry[$clog2(CAL_ENTRIES)-1:0];
+        end
+      end
+    end
+  end
+
   swr_ftab_meas_if meas_if (
       .clk  (clk),
       .rst_n(rst_n)
@@ -174,6 +215,7 @@ module tb_timebase_unit
       .rst_n           (rst_n),
       .cfg             (cfg),
       .cal             (cal),
+      .cal_port        (cal_if.store),
       .phy_evt_valid   (evt_valid),
       .phy_evt         (evt),
       .phy_cfo_valid   (cfo_valid),

@@ -122,6 +122,13 @@ class Env:
         self.apply_cfg()
         await FallingEdge(self.dut.clk)
         await self.reset(3)
+        # The TX calibration table is written through its port after reset
+        loads = 0
+        while int(self.dut.cal_busy.value):
+            await self.step()
+            loads += 1
+        if loads:
+            self.dut._log.info("TX calibration loaded through the port in %d cycles", loads)
 
     async def reset(self, cycles):
         self.dut.rst_n.value = 0
@@ -666,3 +673,62 @@ async def same_cycle_writes_and_least_spacing(dut):
     assert int(dut.cnt_orphan.value) == 0 and int(dut.cnt_evict.value) == 0
     assert int(dut.cnt_meas_done.value) == 1
     dut._log.info("all %d events of the run and the measured frame matched the model", len(tags))
+
+
+@cocotb.test()
+async def tx_event_during_result(dut):
+    """A TX event at every cycle of a result's processing, ToA and ToD both exact."""
+    env = Env(dut, 19)
+    rng = env.rng
+    env.tx_cal = [rng.randrange(-30000, 30000) for _ in range(16)]
+    env.rx_cal = [rng.randrange(-30000, 30000) for _ in range(16)]
+    await env.start()
+    env.cfg["load_stb"] = 1
+    # Keep the high half of every stamp far from zero, so a wrong high half shows
+    env.cfg["load_value"] = 0x5A5A_5A00_0000
+    env.apply_cfg()
+    await env.step(5)
+
+    # Count the cycles in which a calibration read takes the port from the held time word
+    lost = {"cycles": 0}
+
+    async def watch_lost():
+        while True:
+            await RisingEdge(dut.clk)
+            lost["cycles"] += int(dut.u_dut.read_lost.value)
+
+    cocotb.start_soon(watch_lost())
+
+    for offset in range(20):
+        rx_tag, tx_tag = 0x40 + offset, 0x88 + offset
+        bw = rng.randrange(4)
+        coarse = rng.randrange(-2000, 2000)
+        base, _ = await env.event(EVT_RX, rx_tag, bw=bw, coarse=coarse,
+                                  phase=rng.randrange(2352))
+        await env.mark(rx_tag, MEAS_PENDING)
+        chain = rng.randrange(4)
+        fp_pos = rng.randrange(-(1 << 22), 1 << 22)
+        await env.result(rx_tag, 1, chain=chain, fp_pos=fp_pos)
+
+        # Present the TX event the chosen number of cycles after the acceptance
+        await env.step(offset)
+        tx_chain, tx_bw = rng.randrange(4), rng.randrange(4)
+        tod, _ = await env.event(EVT_TX, tx_tag, bw=tx_bw, chain=tx_chain,
+                                 phase=rng.randrange(2352))
+        while not int(dut.res_ready.value):
+            await env.step()
+
+        await env.request(CLAIM_RX, rx_tag, 1)
+        answer = await env.take_answer()
+        expected = toa_model(base, coarse, fp_pos, bw, env.rx_cal[4 * chain + bw])
+        assert answer["status"] == MEAS_DONE, answer
+        assert answer["stamp"] == expected, (
+            f"offset {offset}: ToA {answer['stamp']:#x}, expected {expected:#x}")
+        await env.request(CLAIM_TX, tx_tag, 2)
+        answer = await env.take_answer()
+        assert answer["status"] == MEAS_TX and answer["stamp"] == tod, (
+            f"offset {offset}: ToD {answer['stamp']:#x}, expected {tod:#x}")
+        dut._log.info("TX event %d cycles after the result: ToA and ToD match", offset)
+
+    assert lost["cycles"] >= 1, "no TX event took the port from the held time word"
+    dut._log.info("the held time word was read again %d times", lost["cycles"])
