@@ -220,7 +220,8 @@ The time base keeps a frame table of 16 entries, one per low four bits of
 the frame tag, so that PHY results and MAC events about one frame can meet
 in either order. The wide fields of an entry (event time or ToD, coarse
 index, epoch, ToA and the result's quality fields) are in a 64x64 register
-file, four words an entry. Tags, valid bits, join state, the CFO and the
+file, four words an entry, and the fourth word holds the TX calibration
+table. Tags, valid bits, join state, the CFO and the
 measurement status are in flops (only the tag bits above the entry index,
 because the index is the tag's low four bits), because the CFO, the marks and the claims
 can all change an entry in the cycle in which a timing event writes the
@@ -233,6 +234,8 @@ The PHY cannot be stalled, so its writes come first on the register file's
 one write port. A timing event writes its epoch in the next cycle and its
 time word in the cycle after, and these two pending words are the PHY's
 write buffer. Timing events must therefore be at least two cycles apart.
-The result's two writes take the free cycles. A read waits while a buffered
-write to its entry has not retired, so the matcher is answered only from
-written words.
+The result's two writes take the free cycles, and a calibration write from
+the host takes what they leave. A read waits while a buffered write to its
+entry has not retired, so the matcher is answered only from written words.
+A TX event reads its calibration word in its own cycle, ahead of the
+answer and arrival-time reads, which wait or read again.

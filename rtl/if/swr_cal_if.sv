@@ -9,7 +9,7 @@ interface swr_cal_if (
 
   localparam int unsigned INDEX_W = $clog2(CAL_ENTRIES);
 
-  // Request held until acknowledged; a write changes the byte lanes set in wstrb
+  // Request held until acknowledged. A write changes the bytes whose wstrb bit is set.
   logic               req;
   logic               write;
   logic [INDEX_W-1:0] index;
