@@ -99,8 +99,20 @@ super-block maxima above them in flops, because the detector compares all
 eight with its threshold in one cycle.
 
 The host interface keeps its configuration in flops, because the units read
-every field at once. That includes the calibration table (512 bits) and the
-eight tone-map descriptors (328 bits). The records that the ring writer holds
+every field at once. That includes the RX half of the calibration table
+(256 bits) and the eight tone-map descriptors (328 bits).
+
+The TX half of the calibration table sits in the fourth word of the frame
+table's 64x64 register file, which the frame table leaves unused, so it
+adds no macro bits. Its only reader is the time base, which reads a TX
+event's entry in the event's own cycle ahead of every other read, and the
+host reaches it through a request and acknowledge port. The RX half stays in
+flops. The detector, the refinement and the arrival time each take
+``rx_cal`` in a fixed cycle with no handshake, so moving it needs a request
+and acknowledge at each of these readers. A 32x46 register file of its own
+would also add 1,472 macro bits and take AP-full past 360 kbit.
+
+The records that the ring writer holds
 until their write responses sit in a 32x46 register file, six words a record,
 and the last word of a beat is sent straight from the register file's read
 port.
@@ -208,8 +220,10 @@ The time base keeps a frame table of 16 entries, one per low four bits of
 the frame tag, so that PHY results and MAC events about one frame can meet
 in either order. The wide fields of an entry (event time or ToD, coarse
 index, epoch, ToA and the result's quality fields) are in a 64x64 register
-file, four words an entry. Tags, valid bits, join state, the CFO and the
-measurement status are in flops, because the CFO, the marks and the claims
+file, four words an entry, and the fourth word holds the TX calibration
+table. Tags, valid bits, join state, the CFO and the
+measurement status are in flops (only the tag bits above the entry index,
+because the index is the tag's low four bits), because the CFO, the marks and the claims
 can all change an entry in the cycle in which a timing event writes the
 register file. The fields that the admission lookup returns (bandwidth,
 tone map, chain count and timing offset, 23 bits an entry) are in flops as
@@ -220,6 +234,8 @@ The PHY cannot be stalled, so its writes come first on the register file's
 one write port. A timing event writes its epoch in the next cycle and its
 time word in the cycle after, and these two pending words are the PHY's
 write buffer. Timing events must therefore be at least two cycles apart.
-The result's two writes take the free cycles. A read waits while a buffered
-write to its entry has not retired, so the matcher is answered only from
-written words.
+The result's two writes take the free cycles, and a calibration write from
+the host takes what they leave. A read waits while a buffered write to its
+entry has not retired, so the matcher is answered only from written words.
+A TX event reads its calibration word in its own cycle, ahead of the
+answer and arrival-time reads, which wait or read again.
