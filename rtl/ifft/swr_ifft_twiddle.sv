@@ -14,10 +14,12 @@ module swr_ifft_twiddle #(
     localparam int unsigned X_W         = W + 1,
     localparam int unsigned Y_W         = COEF_W + 1,
     localparam int unsigned Y_LOW_W     = 9,
-    localparam int unsigned Y_HIGH_W    = Y_W - Y_LOW_W,
-    localparam int unsigned HIGH_W      = X_W + Y_HIGH_W,
-    localparam int unsigned LOW_W       = X_W + Y_LOW_W + 1,
+    // The widest stage also splits its data operands, so that every partial
+    // product stays near 20 bits
+    localparam int unsigned DATA_PARTS  = (W >= 19) ? 2 : 1,
     localparam int unsigned FULL_W      = W + 17,
+    localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
+    localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
     localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
@@ -41,12 +43,12 @@ module swr_ifft_twiddle #(
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] pair_t;
   typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
-  typedef logic signed [HIGH_W-1:0] high_t;
-  typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [FULL_W-1:0] full_t;
-
-  typedef logic signed [LOW_W:0] low_sum_t;
   typedef logic signed [W+1:0] guard_t;
+  typedef logic signed [X_W+Y_LOW_W-1:0] k1_low_t;
+  typedef logic signed [X_W+COEF_W-Y_LOW_W-1:0] k1_high_t;
+  typedef logic signed [W+Y_LOW_W-1:0] pair_low_t;
+  typedef logic signed [W+Y_W-Y_LOW_W-1:0] pair_high_t;
 
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
 
@@ -78,24 +80,18 @@ module swr_ifft_twiddle #(
   word_t re_hold;
   word_t im_hold;
 
-  // Partial products, joined after the register
+  // Products, joined from their registered parts
   logic part_valid;
-  high_t k1_high_next;
-  high_t k2_high_next;
-  high_t k3_high_next;
-  low_t k1_low_next;
-  low_t k2_low_next;
-  low_t k3_low_next;
-  high_t k1_high;
-  high_t k2_high;
-  high_t k3_high;
-  low_t k1_low;
-  low_t k2_low;
-  low_t k3_low;
-  high_t high_re;
-  high_t high_im;
-  low_sum_t low_re;
-  low_sum_t low_im;
+  k1_low_t k1_low;
+  k1_high_t k1_high;
+  pair_low_t k2_low;
+  pair_high_t k2_high;
+  pair_low_t k3_low;
+  pair_high_t k3_high;
+  logic signed [LOW_SUM_W-1:0] low_re;
+  logic signed [LOW_SUM_W-1:0] low_im;
+  logic signed [HIGH_SUM_W-1:0] high_re;
+  logic signed [HIGH_SUM_W-1:0] high_im;
   full_t full_re;
   full_t full_im;
   guard_t quotient_re;
@@ -205,41 +201,48 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // A full product misses the clock, so the coefficients are split into a
-  // high and a low part of 9 bits and the six partial products are
-  // registered. They are post-added into re' = k1 - k3 and im' = k1 + k2
-  // part by part, and the parts are joined.
-  always_comb begin
-    logic signed [Y_HIGH_W-1:0] cos_high;
-    logic signed [Y_HIGH_W-1:0] smc_high;
-    logic signed [Y_HIGH_W-1:0] cps_high;
-    logic signed [Y_LOW_W:0] cos_low;
-    logic signed [Y_LOW_W:0] smc_low;
-    logic signed [Y_LOW_W:0] cps_low;
-    cos_high = Y_HIGH_W'(pair_t'(cos_hold) >>> Y_LOW_W);
-    smc_high = sin_minus_cos[Y_W-1:Y_LOW_W];
-    cps_high = cos_plus_sin[Y_W-1:Y_LOW_W];
-    cos_low = {1'b0, cos_hold[Y_LOW_W-1:0]};
-    smc_low = {1'b0, sin_minus_cos[Y_LOW_W-1:0]};
-    cps_low = {1'b0, cos_plus_sin[Y_LOW_W-1:0]};
-    k1_high_next = high_t'(cos_high) * high_t'(sum_x);
-    k2_high_next = high_t'(smc_high) * high_t'(re_hold);
-    k3_high_next = high_t'(cps_high) * high_t'(im_hold);
-    k1_low_next = low_t'(cos_low) * low_t'(sum_x);
-    k2_low_next = low_t'(smc_low) * low_t'(re_hold);
-    k3_low_next = low_t'(cps_low) * low_t'(im_hold);
-  end
+  // A full product misses the clock, so each product is formed as
+  // registered partial products of about 20 bits, and the parts are joined
+  // in the next step. The products are post-added into re' = k1 - k3 and
+  // im' = k1 + k2.
+  swr_ifft_twiddle_mult #(
+      .COEF_W    (COEF_W),
+      .DATA_W    (X_W),
+      .DATA_PARTS(DATA_PARTS)
+  ) u_k1 (
+      .clk (clk),
+      .adv (adv),
+      .coef(cos_hold),
+      .data(sum_x),
+      .low (k1_low),
+      .high(k1_high)
+  );
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      k1_high <= k1_high_next;
-      k2_high <= k2_high_next;
-      k3_high <= k3_high_next;
-      k1_low  <= k1_low_next;
-      k2_low  <= k2_low_next;
-      k3_low  <= k3_low_next;
-    end
-  end
+  swr_ifft_twiddle_mult #(
+      .COEF_W    (Y_W),
+      .DATA_W    (W),
+      .DATA_PARTS(DATA_PARTS)
+  ) u_k2 (
+      .clk (clk),
+      .adv (adv),
+      .coef(sin_minus_cos),
+      .data(re_hold),
+      .low (k2_low),
+      .high(k2_high)
+  );
+
+  swr_ifft_twiddle_mult #(
+      .COEF_W    (Y_W),
+      .DATA_W    (W),
+      .DATA_PARTS(DATA_PARTS)
+  ) u_k3 (
+      .clk (clk),
+      .adv (adv),
+      .coef(cos_plus_sin),
+      .data(im_hold),
+      .low (k3_low),
+      .high(k3_high)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -249,14 +252,14 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Join the parts with the rounding offset. A tie leaves all fraction bits
-  // zero after the offset, and then the quotient is made even. The rotated
-  // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
-  // 2^(W+17), which keeps the carry chain short.
-  assign high_re = k1_high - k3_high;
-  assign high_im = k1_high + k2_high;
-  assign low_re = low_sum_t'(k1_low) - low_sum_t'(k3_low) + low_sum_t'(ROUND_OFFSET);
-  assign low_im = low_sum_t'(k1_low) + low_sum_t'(k2_low) + low_sum_t'(ROUND_OFFSET);
+  // Add the products with the rounding offset. A tie leaves all fraction
+  // bits zero after the offset, and then the quotient is made even. The
+  // rotated value stays below 2^(W+15) in magnitude, so the sums are kept
+  // modulo 2^(W+17), which keeps the carry chain short.
+  assign high_re = HIGH_SUM_W'(k1_high) - HIGH_SUM_W'(k3_high);
+  assign high_im = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k2_high);
+  assign low_re  = LOW_SUM_W'(k1_low) - LOW_SUM_W'(k3_low) + LOW_SUM_W'(ROUND_OFFSET);
+  assign low_im  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k2_low) + LOW_SUM_W'(ROUND_OFFSET);
   assign full_re = (full_t'(high_re) <<< Y_LOW_W) + full_t'(low_re);
   assign full_im = (full_t'(high_im) <<< Y_LOW_W) + full_t'(low_im);
 
