@@ -22,7 +22,10 @@ module swr_refine_chk
     input logic               fine_en,
     input logic               fine_allowed,
     input logic               product_back,
-    input logic               product_expected
+    input logic               product_expected,
+    input logic               eval_done,
+    input logic         [1:0] move_flags,
+    input logic         [1:0] move_compare
 );
 
   default clocking cb @(posedge clk);
@@ -63,6 +66,9 @@ module swr_refine_chk
   a_product_latency :
   assert property (fitting |-> product_back == product_expected);
 
+  a_move_flags_settled :
+  assert property (eval_done |-> move_flags == move_compare);
+
   a_window_ack_single :
   assert property (win_ack |=> !win_ack);
 
@@ -97,5 +103,8 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .fine_en         (fine.en),
     .fine_allowed    (state == T_ZOOM || state == T_FIT),
     .product_back    (cmul.out_valid),
-    .product_expected(u_fit.u_eval.tag_valid[2])
+    .product_expected(u_fit.u_eval.tag_valid[2]),
+    .eval_done       (u_fit.eval_done),
+    .move_flags      ({u_fit.minus_above, u_fit.plus_above}),
+    .move_compare    ({u_fit.p_minus > u_fit.p_centre, u_fit.p_plus > u_fit.p_centre})
 );

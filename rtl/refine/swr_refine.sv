@@ -274,11 +274,33 @@ module swr_refine
       .cmul       (cmul)
   );
 
-  // Fine response in the power RAM, written by the zoom and read by the fit
-  assign fine.en = capture || fit_fine_rd;
-  assign fine.we = capture;
-  assign fine.addr = capture ? fine_point : fit_fine_addr;
-  assign fine.wdata = {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
+  // Fine response in the power RAM, written by the zoom and read by the fit.
+  // A kept beat is written a cycle after it arrives, so that the IFFT's
+  // output queue does not reach the RAM enables in the same cycle. The fit
+  // starts at least two cycles after the last beat.
+  logic fine_write;
+  logic [PT_W-1:0] fine_write_point;
+  logic [FINE_W-1:0] fine_write_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      fine_write <= 1'b0;
+    end else begin
+      fine_write <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      fine_write_point <= fine_point;
+      fine_write_data  <= {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
+    end
+  end
+
+  assign fine.en = fine_write || fit_fine_rd;
+  assign fine.we = fine_write;
+  assign fine.addr = fine_write ? fine_write_point : fit_fine_addr;
+  assign fine.wdata = fine_write_data;
   assign fine_rdata = fine.rdata;
 
   // Pulse tables, shared by the fit and the host window

@@ -237,12 +237,21 @@ module swr_refine_fit
   assign p_plus = power_at(plus_slot);
   assign move_limit = refit ? PT_W'(ROUND_MOVES) : PT_W'(NEW_MOVES);
 
-  // Move test after a local evaluation
+  // Move test after a local evaluation. The power compares are registered
+  // every cycle, a cycle ahead of their use: the evaluation's powers settle
+  // at least a cycle before its done, and the slots change only on a move.
+  logic minus_above;
+  logic plus_above;
   logic go_left;
   logic go_right;
 
-  assign go_left  = PT_W'(moves) < move_limit && p_minus > p_centre && fm > FM_LOW;
-  assign go_right = PT_W'(moves) < move_limit && p_plus > p_centre && fm < FM_HIGH;
+  always_ff @(posedge clk) begin
+    minus_above <= p_minus > p_centre;
+    plus_above  <= p_plus > p_centre;
+  end
+
+  assign go_left  = PT_W'(moves) < move_limit && minus_above && fm > FM_LOW;
+  assign go_right = PT_W'(moves) < move_limit && plus_above && fm < FM_HIGH;
 
   // Vertex of the parabola through the three powers, one add per stage
   logic signed [DEN_W-1:0] num;
