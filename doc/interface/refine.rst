@@ -154,8 +154,9 @@ written to fine point
 and is dropped otherwise. Both components are aligned to the reference
 scale with ``d = e - e0``: ``clamp(v << d, -2^17, 2^17 - 1)`` for ``d >= 0``
 and ``v >> -d`` for ``d < 0``. The stored value of fine point f is
-``r[f] = (r_re, r_im)``. Every fine point is written exactly once. The zoom
-ends with the last beat of the eighth zoom block. ``info.sat`` or
+``r[f] = (r_re, r_im)``. Every fine point is written exactly once, in the
+cycle after its beat is kept. The zoom ends with the last beat of the eighth
+zoom block. ``info.sat`` or
 ``info.ovf`` on the last beat of any zoom block sets ``flags.sat`` or
 ``flags.ovf`` of the result.
 
@@ -348,8 +349,8 @@ only while it fits, both between taking a credible ``fp_in`` and offering
 its result. The detector offers ``fp_in`` only after it has released the
 last chain, and no beat of the next measurement enters the path before
 ``path_release``, so the two owners never meet. ``fine.en`` is low from the
-cycle after ``abort`` until the unit keeps the first zoom beat of a later
-measurement, so a measurement that starts in the cycle after an abort (or
+cycle after ``abort`` until the cycle after the unit keeps the first zoom
+beat of a later measurement, so a measurement that starts in the cycle after an abort (or
 right after ``path_release``) finds the RAM free. Its chains overwrite the
 old fine response, which is never read again. The power unit's checker
 asserts that ``fine.en`` is never high while a chain is stored or read.

@@ -25,7 +25,9 @@ module swr_refine_chk
     input logic               product_expected,
     input logic               eval_done,
     input logic         [1:0] move_flags,
-    input logic         [1:0] move_compare
+    input logic         [1:0] move_compare,
+    input logic               acc_read,
+    input logic               acc_borrow
 );
 
   default clocking cb @(posedge clk);
@@ -69,6 +71,9 @@ module swr_refine_chk
   a_move_flags_settled :
   assert property (eval_done |-> move_flags == move_compare);
 
+  a_residual_settled :
+  assert property (acc_read || eval_done |-> !acc_borrow);
+
   a_window_ack_single :
   assert property (win_ack |=> !win_ack);
 
@@ -106,5 +111,7 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .product_expected(u_fit.u_eval.tag_valid[2]),
     .eval_done       (u_fit.eval_done),
     .move_flags      ({u_fit.minus_above, u_fit.plus_above}),
-    .move_compare    ({u_fit.p_minus > u_fit.p_centre, u_fit.p_plus > u_fit.p_centre})
+    .move_compare    ({u_fit.p_minus > u_fit.p_centre, u_fit.p_plus > u_fit.p_centre}),
+    .acc_read        (u_fit.u_eval.issue && u_fit.u_eval.issue_kind == 2'd1),
+    .acc_borrow      (|{u_fit.u_eval.borrow_re, u_fit.u_eval.borrow_im})
 );

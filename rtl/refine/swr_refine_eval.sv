@@ -64,6 +64,8 @@ module swr_refine_eval
 );
 
   localparam int unsigned ACC_W = 38;
+  localparam int unsigned ACC_LOW_W = ACC_W / 2;
+  localparam int unsigned ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam int unsigned PULSE_W = 16;
   localparam int unsigned TABLE_LEN = 64;
   localparam int unsigned NEXT_W = PT_W - 1;
@@ -333,7 +335,6 @@ module swr_refine_eval
   logic back;
   logic in_flight;
   logic [SLOT_IW-1:0] back_slot;
-  logic back_term;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -349,10 +350,19 @@ module swr_refine_eval
     end
   end
 
+  // Decode the slot of a returning term a cycle early, so that every
+  // accumulator's enable starts at its own flop
+  logic [SLOTS-1:0] term_hit;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      term_hit[s] <= tag_kind[MUL_LATENCY-2] == K_TERM && tag_slot[MUL_LATENCY-2] == SLOT_IW'(s);
+    end
+  end
+
   assign back = cmul.out_valid;
   assign in_flight = |tag_valid;
   assign back_slot = tag_slot[MUL_LATENCY-1];
-  assign back_term = back && tag_kind[MUL_LATENCY-1] == K_TERM;
   assign landed = back && tag_kind[MUL_LATENCY-1] == K_POWER;
   assign landed_slot = back_slot;
   assign landed_power = POW_W'(cmul.p_re);
@@ -360,17 +370,48 @@ module swr_refine_eval
   assign aux_p_re = cmul.p_re;
   assign aux_p_im = cmul.p_im;
 
-  // Preload each slot with its stored sample, then take the terms off
+  // Preload each slot with its stored sample, then take the terms off. One
+  // subtractor a slot keeps the slot select off the carry path, and each
+  // subtraction is split into halves: the high half takes the low half's
+  // borrow a cycle later. A slot is read at least two cycles after its last
+  // term, when no borrow is left.
+  logic [SLOTS-1:0] borrow_re;
+  logic [SLOTS-1:0] borrow_im;
+  logic signed [ACC_W-1:0] term_re;
+  logic signed [ACC_W-1:0] term_im;
+
+  assign term_re = ACC_W'(cmul.p_re);
+  assign term_im = ACC_W'(cmul.p_im);
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (read_pending && read_slot == SLOT_IW'(s)) begin
+      logic preload;
+      logic take;
+      logic [ACC_HIGH_W-1:0] high_re;
+      logic [ACC_HIGH_W-1:0] high_im;
+      preload = read_pending && read_slot == SLOT_IW'(s);
+      take = back && term_hit[s] && !preload;
+      high_re = take ? term_re[ACC_W-1:ACC_LOW_W] : '0;
+      high_im = take ? term_im[ACC_W-1:ACC_LOW_W] : '0;
+      if (preload) begin
         acc_re[s] <= (ACC_W'($signed(fine_data[FINE_W-1-:SMP_W])) <<< ROUND_SHIFT) + ROUND_BIAS;
         acc_im[s] <= (ACC_W'($signed(fine_data[SMP_W-1:0])) <<< ROUND_SHIFT) + ROUND_BIAS;
       end
-      // One subtractor a slot keeps the slot select off the carry path
-      if (back_term && back_slot == SLOT_IW'(s)) begin
-        acc_re[s] <= acc_re[s] - ACC_W'(cmul.p_re);
-        acc_im[s] <= acc_im[s] - ACC_W'(cmul.p_im);
+      if (take || borrow_re[s]) begin
+        acc_re[s][ACC_W-1:ACC_LOW_W] <= acc_re[s][ACC_W-1:ACC_LOW_W] - high_re -
+            ACC_HIGH_W'(borrow_re[s]);
+      end
+      if (take || borrow_im[s]) begin
+        acc_im[s][ACC_W-1:ACC_LOW_W] <= acc_im[s][ACC_W-1:ACC_LOW_W] - high_im -
+            ACC_HIGH_W'(borrow_im[s]);
+      end
+      borrow_re[s] <= 1'b0;
+      borrow_im[s] <= 1'b0;
+      if (take) begin
+        {borrow_re[s], acc_re[s][ACC_LOW_W-1:0]} <= {1'b0, acc_re[s][ACC_LOW_W-1:0]} -
+            {1'b0, term_re[ACC_LOW_W-1:0]};
+        {borrow_im[s], acc_im[s][ACC_LOW_W-1:0]} <= {1'b0, acc_im[s][ACC_LOW_W-1:0]} -
+            {1'b0, term_im[ACC_LOW_W-1:0]};
       end
       if (landed && back_slot == SLOT_IW'(s)) begin
         power[s] <= landed_power;
