@@ -173,13 +173,19 @@ placed as follows.
        multiplexer.
 
 The rotators use the three-multiplier form. A full 20 by 18 bit product does
-not fit the clock, so each coefficient is split into two 9-bit parts and the
-six partial products are registered. The rotator reads the quarter-wave
-table in the step that forms the sample, pre-adds the coefficients and the
+not fit the clock, so each coefficient is split into a low 9-bit part and a
+signed high part, and the partial products are registered at their exact
+widths. A data operand of 19 bits or more (in the rotators after stages 2
+and 4) is also split into a low 10-bit part and a signed high part, so that
+no partial product is much over 20 bits. The rotator reads the quarter-wave
+cosine table and the sine table in the step that forms the sample, pre-adds the coefficients and the
 data in the next, multiplies in the third, and joins the parts in the
 fourth. Rounding and clipping of the result follow its register, ahead of
 the next stage. These product registers and the short lines are the IFFT's
-largest flop arrays.
+largest flop arrays. The sine table is the cosine table mirrored (entry ``r``
+holds ``T[Q - r]``, and 0 at ``r = 0``), generated with it by
+``rtl/ifft/gen_twiddle_rom.py``, so that no negated address precedes the
+lookup.
 
 Measurement path
 ----------------

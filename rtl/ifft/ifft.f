@@ -1,4 +1,5 @@
 swr_ifft_rom.sv
+swr_ifft_rom_sine.sv
 swr_ifft_dline.sv
 swr_ifft_stage.sv
 swr_ifft_twiddle_mult.sv

@@ -35,7 +35,6 @@ module swr_ifft_dline #(
   logic spare_valid;
   logic [1:0] word_left;
   logic [1:0] after_pop;
-  logic [WIDTH-1:0] word_next;
 
   // Write a pair as its second sample arrives; a read takes the other cycles.
   // Pairs complete at most every other cycle, and the spare lets a read wait
@@ -85,27 +84,46 @@ module swr_ifft_dline #(
     end
   end
 
-  // Take the head from the spare, else from the word, low half first
-  assign word_next = (word_left == 2'd2) ? ram_rdata[WIDTH-1:0] : ram_rdata[2*WIDTH-1:WIDTH];
+  // Take the head from the spare, else from the word, low half first. The
+  // source is kept one-hot in its own flops, because the head feeds the
+  // butterfly's carry chain.
+  logic spare_valid_next;
+  logic [1:0] word_left_next;
+  logic from_spare;
+  logic from_low;
+  logic from_high;
+
   assign head_valid = spare_valid || (word_left != '0);
-  assign head_data = spare_valid ? spare : word_next;
+  assign head_data = ({WIDTH{from_spare}} & spare) | ({WIDTH{from_low}} & ram_rdata[WIDTH-1:0]) |
+      ({WIDTH{from_high}} & ram_rdata[2*WIDTH-1:WIDTH]);
 
   // Consume the head on a pop; before a read, park what is left of the word
+  always_comb begin
+    spare_valid_next = spare_valid;
+    word_left_next   = word_left;
+    if (do_read) begin
+      spare_valid_next = (after_pop == 2'd1);
+      word_left_next   = 2'd2;
+    end else if (pop && spare_valid) begin
+      spare_valid_next = 1'b0;
+    end else if (pop) begin
+      word_left_next = word_left - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       spare_valid <= 1'b0;
       word_left <= '0;
+      from_spare <= 1'b0;
+      from_low <= 1'b0;
+      from_high <= 1'b0;
     end else begin
-      if (do_read) begin
-        spare_valid <= (after_pop == 2'd1);
-        word_left <= 2'd2;
-      end else begin
-        if (pop && spare_valid) begin
-          spare_valid <= 1'b0;
-        end else if (pop) begin
-          word_left <= word_left - 1'b1;
-        end
-      end
+      spare_valid <= spare_valid_next;
+      word_left <= word_left_next;
+      from_spare <= spare_valid_next;
+      from_low <= !spare_valid_next && (word_left_next == 2'd2);
+      from_high <= !spare_valid_next && (word_left_next != 2'd2);
     end
   end
 

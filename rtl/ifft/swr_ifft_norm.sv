@@ -31,6 +31,7 @@ module swr_ifft_norm #(
 
   logic [POS_W-1:0] pos;
   logic [SEQ_W-1:0] seq;
+  logic [SEQ_W-1:0] seq_load;
   logic [L_W-1:0] size;
   logic [1:0] shift;
   logic clip_re;
@@ -55,24 +56,26 @@ module swr_ifft_norm #(
     return word_t'(quotient);
   endfunction
 
-  assign size  = sizes[seq];
-  assign shift = shifts[seq];
-
   // Count the samples of every block
   assign out_last = (pos == POS_W'((32'd1 << size) - 32'd1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       pos <= '0;
-      seq <= '0;
     end else if (adv && in_valid) begin
-      if (out_last) begin
-        pos <= '0;
-        seq <= seq + 1'b1;
-      end else begin
-        pos <= pos + 1'b1;
-      end
+      pos <= out_last ? '0 : pos + 1'b1;
     end
+  end
+
+  // Look up the block's size and shift one step ahead, so that the rounding
+  // starts at flops. A block's entries are written before its first sample
+  // gets here, because every output needs the block's last input.
+  assign seq_load = (!rst_n || clear) ? '0 : seq + SEQ_W'(adv && in_valid && out_last);
+
+  always_ff @(posedge clk) begin
+    seq   <= seq_load;
+    size  <= sizes[seq_load];
+    shift <= shifts[seq_load];
   end
 
   assign out_seq = seq;

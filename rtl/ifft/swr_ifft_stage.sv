@@ -99,23 +99,25 @@ module swr_ifft_stage #(
   endfunction
 
   // Add or subtract, then round half to even by the step's shift and clip.
-  // The rounding increment comes from the low bits alone, so that one adder
-  // forms the rounded value.
+  // Rounding up adds one at the shift, which the low bits decide alone, so
+  // the sum is formed with and without that one in parallel and the low bits
+  // pick between them; no increment sits ahead of the carry chain.
   function automatic word_t butterfly(hold_t p, hold_t q, logic subtract, logic [1:0] bits,
                                       output logic clipped);
-    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 never decides the rounding
     logic [2:0] low;
-    /* verilator lint_on UNUSEDSIGNAL */
-    hold_t increment;
+    logic round_up;
+    hold_t plain;
+    hold_t raised;
     hold_t value;
     low = subtract ? p[2:0] - q[2:0] : p[2:0] + q[2:0];
     unique case (bits)
-      2'd1: increment = hold_t'(low[1]);
-      2'd2: increment = hold_t'(1) + hold_t'(low[2]);
-      default: increment = '0;
+      2'd1: round_up = low[0] && low[1];
+      2'd2: round_up = low[1] && (low[0] || low[2]);
+      default: round_up = 1'b0;
     endcase
-    value = (subtract ? p - q : p + q) + increment;
-    value = value >>> bits;
+    plain   = subtract ? p - q : p + q;
+    raised  = (subtract ? p - q : p + q) + (hold_t'(1) <<< bits);
+    value   = (round_up ? raised : plain) >>> bits;
     clipped = (value[HOLD_W-1:W_OUT-1] != '0) && (value[HOLD_W-1:W_OUT-1] != '1);
     if (clipped) begin
       return value[HOLD_W-1] ? word_t'({1'b1, {(W_OUT - 1) {1'b0}}}) : word_t'({1'b0, {(W_OUT - 1) {1'b1}}});

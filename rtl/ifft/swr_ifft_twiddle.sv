@@ -14,9 +14,6 @@ module swr_ifft_twiddle #(
     localparam int unsigned X_W         = W + 1,
     localparam int unsigned Y_W         = COEF_W + 1,
     localparam int unsigned Y_LOW_W     = 9,
-    // The widest stage also splits its data operands, so that every partial
-    // product stays near 20 bits
-    localparam int unsigned DATA_PARTS  = (W >= 19) ? 2 : 1,
     localparam int unsigned FULL_W      = W + 17,
     localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
     localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
@@ -59,20 +56,27 @@ module swr_ifft_twiddle #(
 
   // Angle of the sample being formed in the stage
   logic [ANGLE_W-1:0] angle;
-  logic [1:0] angle_quadrant;
+  logic pick_sin;
+  logic hold_negate;
+  logic smc_negate_cos;
+  logic smc_negate_sin;
+  logic cps_negate_cos;
+  logic cps_negate_sin;
   logic [ROM_W-1:0] angle_index;
-  logic [ROM_W-1:0] angle_mirror;
 
   // Coefficients and pre-added operands
-  rom_value_t rom_direct;
-  rom_value_t rom_mirror;
+  rom_value_t rom_cos;
+  rom_value_t rom_sin;
   coef_t table_cos;
   coef_t table_sin;
-  pair_t pair_sum;
-  pair_t pair_difference;
-  pair_t pair_reverse;
-  pair_t pair_negative;
   logic coef_valid;
+  coef_t hold_next;
+  pair_t smc_cos;
+  pair_t smc_sin;
+  pair_t cps_cos;
+  pair_t cps_sin;
+  pair_t smc_next;
+  pair_t cps_next;
   coef_t cos_hold;
   pair_t sin_minus_cos;
   pair_t cos_plus_sin;
@@ -126,42 +130,55 @@ module swr_ifft_twiddle #(
     end
   end
 
-  assign angle_index  = angle[ROM_W-1:0];
-  assign angle_mirror = ROM_W'(0) - angle[ROM_W-1:0];
+  assign angle_index = angle[ROM_W-1:0];
 
-  // Read the quarter-wave table at the index and its mirror, in the step
-  // that forms the sample
+  // Read the quarter-wave cosine and sine tables at the index, in the step
+  // that forms the sample. The sine table is the cosine table mirrored, so
+  // no negated address sits ahead of it.
   swr_ifft_rom #(
       .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_direct (
+  ) u_rom_cos (
       .addr (angle_index),
-      .value(rom_direct)
+      .value(rom_cos)
   );
 
-  swr_ifft_rom #(
+  swr_ifft_rom_sine #(
       .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_mirror (
-      .addr (angle_mirror),
-      .value(rom_mirror)
+  ) u_rom_sin (
+      .addr (angle_index),
+      .value(rom_sin)
   );
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
   always_ff @(posedge clk) begin
     if (adv) begin
-      angle_quadrant <= angle[ANGLE_W-1-:2];
-      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_direct);
-      table_sin <= (angle_index == '0) ? coef_t'(0) : coef_t'(rom_mirror);
+      pick_sin <= angle[ANGLE_W-2];
+      hold_negate <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
+      smc_negate_cos <= angle[ANGLE_W-1] ~^ angle[ANGLE_W-2];
+      smc_negate_sin <= angle[ANGLE_W-1];
+      cps_negate_cos <= angle[ANGLE_W-1];
+      cps_negate_sin <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
+      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_cos);
+      table_sin <= coef_t'(rom_sin);
     end
   end
 
   // Map the quadrant onto cosine and sine and pre-add the operands of the
-  // three-multiplier form. Each quadrant's sums are formed directly from the
-  // table values, so no negation sits before an adder.
-  assign pair_sum = pair_t'(table_cos) + pair_t'(table_sin);
-  assign pair_difference = pair_t'(table_sin) - pair_t'(table_cos);
-  assign pair_reverse = pair_t'(table_cos) - pair_t'(table_sin);
-  assign pair_negative = -pair_t'(table_cos) - pair_t'(table_sin);
+  // three-multiplier form. The quadrant's signs are decoded with the table
+  // read, and a negated operand is inverted and takes a carry-in.
+  function automatic pair_t signed_pair(coef_t value, logic negate);
+    return pair_t'(value) ^ {Y_W{negate}};
+  endfunction
+
+  assign hold_next = (coef_t'(pick_sin ? table_sin : table_cos) ^ {COEF_W{hold_negate}}) +
+      coef_t'(hold_negate);
+  assign smc_cos = signed_pair(table_cos, smc_negate_cos);
+  assign smc_sin = signed_pair(table_sin, smc_negate_sin);
+  assign cps_cos = signed_pair(table_cos, cps_negate_cos);
+  assign cps_sin = signed_pair(table_sin, cps_negate_sin);
+  assign smc_next = smc_cos + smc_sin + pair_t'(smc_negate_cos) + pair_t'(smc_negate_sin);
+  assign cps_next = cps_cos + cps_sin + pair_t'(cps_negate_cos) + pair_t'(cps_negate_sin);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -173,29 +190,10 @@ module swr_ifft_twiddle #(
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      unique case (angle_quadrant)
-        2'd0: begin
-          cos_hold <= table_cos;
-          sin_minus_cos <= pair_difference;
-          cos_plus_sin <= pair_sum;
-        end
-        2'd1: begin
-          cos_hold <= -table_sin;
-          sin_minus_cos <= pair_sum;
-          cos_plus_sin <= pair_reverse;
-        end
-        2'd2: begin
-          cos_hold <= -table_cos;
-          sin_minus_cos <= pair_reverse;
-          cos_plus_sin <= pair_negative;
-        end
-        default: begin
-          cos_hold <= table_sin;
-          sin_minus_cos <= pair_negative;
-          cos_plus_sin <= pair_difference;
-        end
-      endcase
-      sum_x   <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
+      cos_hold <= hold_next;
+      sin_minus_cos <= smc_next;
+      cos_plus_sin <= cps_next;
+      sum_x <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
       re_hold <= in_re_link[W-1:0];
       im_hold <= in_im_link[W-1:0];
     end
@@ -206,9 +204,8 @@ module swr_ifft_twiddle #(
   // in the next step. The products are post-added into re' = k1 - k3 and
   // im' = k1 + k2.
   swr_ifft_twiddle_mult #(
-      .COEF_W    (COEF_W),
-      .DATA_W    (X_W),
-      .DATA_PARTS(DATA_PARTS)
+      .COEF_W(COEF_W),
+      .DATA_W(X_W)
   ) u_k1 (
       .clk (clk),
       .adv (adv),
@@ -219,9 +216,8 @@ module swr_ifft_twiddle #(
   );
 
   swr_ifft_twiddle_mult #(
-      .COEF_W    (Y_W),
-      .DATA_W    (W),
-      .DATA_PARTS(DATA_PARTS)
+      .COEF_W(Y_W),
+      .DATA_W(W)
   ) u_k2 (
       .clk (clk),
       .adv (adv),
@@ -232,9 +228,8 @@ module swr_ifft_twiddle #(
   );
 
   swr_ifft_twiddle_mult #(
-      .COEF_W    (Y_W),
-      .DATA_W    (W),
-      .DATA_PARTS(DATA_PARTS)
+      .COEF_W(Y_W),
+      .DATA_W(W)
   ) u_k3 (
       .clk (clk),
       .adv (adv),

@@ -3,11 +3,13 @@
 module swr_ifft_twiddle_mult #(
     parameter  int unsigned COEF_W     = 18,
     parameter  int unsigned DATA_W     = 20,
-    parameter  int unsigned DATA_PARTS = 1,
     localparam int unsigned COEF_LOW_W = 9,
     localparam int unsigned LOW_W      = COEF_LOW_W + DATA_W,
     localparam int unsigned HIGH_W     = COEF_W - COEF_LOW_W + DATA_W,
     localparam int unsigned DATA_LOW_W = 10,
+    // A data operand of 19 bits or more is split as well, so that no partial
+    // product is much over 20 bits
+    localparam int unsigned DATA_PARTS = (DATA_W >= 19) ? 2 : 1,
     localparam int unsigned COEF_PARTS = 2
 ) (
     input  logic                     clk,
