@@ -49,6 +49,7 @@ module swr_refine_fit
   localparam int unsigned FRAC_W = TAU_W - PT_W;
   localparam int unsigned DEN_W = POW_W + 2;
   localparam int unsigned SPLIT = DEN_W / 2;
+  localparam int unsigned POW_HALF_W = POW_W / 2;
   localparam int unsigned REM_W = DIV_BITS + 1;
   localparam int unsigned SLOT_IW = $clog2(SLOTS);
   localparam int unsigned PROD_W = 37;
@@ -108,10 +109,15 @@ module swr_refine_fit
   function automatic logic [POW_W-1:0] pw_at(logic [PIDX_W-1:0] index);
     pw_at = '0;
     for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        pw_at = pw[k];
-      end
+      pw_at = pw_at | ({POW_W{index == PIDX_W'(k)}} & pw[k]);
     end
+  endfunction
+
+  // Compare powers in two halves, so that no carry chain spans the word
+  function automatic logic above(logic [POW_W-1:0] a, logic [POW_W-1:0] b);
+    return (a[POW_W-1:POW_HALF_W] > b[POW_W-1:POW_HALF_W]) ||
+        ((a[POW_W-1:POW_HALF_W] == b[POW_W-1:POW_HALF_W]) &&
+         (a[POW_HALF_W-1:0] > b[POW_HALF_W-1:0]));
   endfunction
 
   // Loop state
@@ -487,7 +493,7 @@ module swr_refine_fit
           end
         end
         S_STRONGEST: begin
-          if (pw_at(max_index) > strongest) begin
+          if (above(pw_at(max_index), strongest)) begin
             strongest <= pw_at(max_index);
           end
           max_index <= max_next;
@@ -585,7 +591,7 @@ module swr_refine_fit
           end
         end
         S_SELECT: begin
-          if ((select_pw >> 3) >= strongest && (!found || select_tau < first_tau)) begin
+          if (!above(strongest, select_pw >> 3) && (!found || select_tau < first_tau)) begin
             first_tau <= select_tau;
             found <= 1'b1;
           end
