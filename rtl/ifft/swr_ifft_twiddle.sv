@@ -14,10 +14,9 @@ module swr_ifft_twiddle #(
     localparam int unsigned X_W         = W + 1,
     localparam int unsigned Y_W         = COEF_W + 1,
     localparam int unsigned Y_LOW_W     = 9,
-    localparam int unsigned Y_HIGH_W    = Y_W - Y_LOW_W,
-    localparam int unsigned HIGH_W      = X_W + Y_HIGH_W,
-    localparam int unsigned LOW_W       = X_W + Y_LOW_W + 1,
     localparam int unsigned FULL_W      = W + 17,
+    localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
+    localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
     localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
@@ -41,12 +40,12 @@ module swr_ifft_twiddle #(
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [Y_W-1:0] pair_t;
   typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
-  typedef logic signed [HIGH_W-1:0] high_t;
-  typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [FULL_W-1:0] full_t;
-
-  typedef logic signed [LOW_W:0] low_sum_t;
   typedef logic signed [W+1:0] guard_t;
+  typedef logic signed [X_W+Y_LOW_W-1:0] k1_low_t;
+  typedef logic signed [X_W+COEF_W-Y_LOW_W-1:0] k1_high_t;
+  typedef logic signed [W+Y_LOW_W-1:0] pair_low_t;
+  typedef logic signed [W+Y_W-Y_LOW_W-1:0] pair_high_t;
 
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
 
@@ -57,20 +56,27 @@ module swr_ifft_twiddle #(
 
   // Angle of the sample being formed in the stage
   logic [ANGLE_W-1:0] angle;
-  logic [1:0] angle_quadrant;
+  logic pick_sin;
+  logic hold_negate;
+  logic smc_negate_cos;
+  logic smc_negate_sin;
+  logic cps_negate_cos;
+  logic cps_negate_sin;
   logic [ROM_W-1:0] angle_index;
-  logic [ROM_W-1:0] angle_mirror;
 
   // Coefficients and pre-added operands
-  rom_value_t rom_direct;
-  rom_value_t rom_mirror;
+  rom_value_t rom_cos;
+  rom_value_t rom_sin;
   coef_t table_cos;
   coef_t table_sin;
-  pair_t pair_sum;
-  pair_t pair_difference;
-  pair_t pair_reverse;
-  pair_t pair_negative;
   logic coef_valid;
+  coef_t hold_next;
+  pair_t smc_cos;
+  pair_t smc_sin;
+  pair_t cps_cos;
+  pair_t cps_sin;
+  pair_t smc_next;
+  pair_t cps_next;
   coef_t cos_hold;
   pair_t sin_minus_cos;
   pair_t cos_plus_sin;
@@ -78,24 +84,18 @@ module swr_ifft_twiddle #(
   word_t re_hold;
   word_t im_hold;
 
-  // Partial products, joined after the register
+  // Products, joined from their registered parts
   logic part_valid;
-  high_t k1_high_next;
-  high_t k2_high_next;
-  high_t k3_high_next;
-  low_t k1_low_next;
-  low_t k2_low_next;
-  low_t k3_low_next;
-  high_t k1_high;
-  high_t k2_high;
-  high_t k3_high;
-  low_t k1_low;
-  low_t k2_low;
-  low_t k3_low;
-  high_t high_re;
-  high_t high_im;
-  low_sum_t low_re;
-  low_sum_t low_im;
+  k1_low_t k1_low;
+  k1_high_t k1_high;
+  pair_low_t k2_low;
+  pair_high_t k2_high;
+  pair_low_t k3_low;
+  pair_high_t k3_high;
+  logic signed [LOW_SUM_W-1:0] low_re;
+  logic signed [LOW_SUM_W-1:0] low_im;
+  logic signed [HIGH_SUM_W-1:0] high_re;
+  logic signed [HIGH_SUM_W-1:0] high_im;
   full_t full_re;
   full_t full_im;
   guard_t quotient_re;
@@ -130,42 +130,55 @@ module swr_ifft_twiddle #(
     end
   end
 
-  assign angle_index  = angle[ROM_W-1:0];
-  assign angle_mirror = ROM_W'(0) - angle[ROM_W-1:0];
+  assign angle_index = angle[ROM_W-1:0];
 
-  // Read the quarter-wave table at the index and its mirror, in the step
-  // that forms the sample
+  // Read the quarter-wave cosine and sine tables at the index, in the step
+  // that forms the sample. The sine table is the cosine table mirrored, so
+  // no negated address sits ahead of it.
   swr_ifft_rom #(
       .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_direct (
+  ) u_rom_cos (
       .addr (angle_index),
-      .value(rom_direct)
+      .value(rom_cos)
   );
 
-  swr_ifft_rom #(
+  swr_ifft_rom_sine #(
       .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_mirror (
-      .addr (angle_mirror),
-      .value(rom_mirror)
+  ) u_rom_sin (
+      .addr (angle_index),
+      .value(rom_sin)
   );
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
   always_ff @(posedge clk) begin
     if (adv) begin
-      angle_quadrant <= angle[ANGLE_W-1-:2];
-      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_direct);
-      table_sin <= (angle_index == '0) ? coef_t'(0) : coef_t'(rom_mirror);
+      pick_sin <= angle[ANGLE_W-2];
+      hold_negate <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
+      smc_negate_cos <= angle[ANGLE_W-1] ~^ angle[ANGLE_W-2];
+      smc_negate_sin <= angle[ANGLE_W-1];
+      cps_negate_cos <= angle[ANGLE_W-1];
+      cps_negate_sin <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
+      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_cos);
+      table_sin <= coef_t'(rom_sin);
     end
   end
 
   // Map the quadrant onto cosine and sine and pre-add the operands of the
-  // three-multiplier form. Each quadrant's sums are formed directly from the
-  // table values, so no negation sits before an adder.
-  assign pair_sum = pair_t'(table_cos) + pair_t'(table_sin);
-  assign pair_difference = pair_t'(table_sin) - pair_t'(table_cos);
-  assign pair_reverse = pair_t'(table_cos) - pair_t'(table_sin);
-  assign pair_negative = -pair_t'(table_cos) - pair_t'(table_sin);
+  // three-multiplier form. The quadrant's signs are decoded with the table
+  // read, and a negated operand is inverted and takes a carry-in.
+  function automatic pair_t signed_pair(coef_t value, logic negate);
+    return pair_t'(value) ^ {Y_W{negate}};
+  endfunction
+
+  assign hold_next = (coef_t'(pick_sin ? table_sin : table_cos) ^ {COEF_W{hold_negate}}) +
+      coef_t'(hold_negate);
+  assign smc_cos = signed_pair(table_cos, smc_negate_cos);
+  assign smc_sin = signed_pair(table_sin, smc_negate_sin);
+  assign cps_cos = signed_pair(table_cos, cps_negate_cos);
+  assign cps_sin = signed_pair(table_sin, cps_negate_sin);
+  assign smc_next = smc_cos + smc_sin + pair_t'(smc_negate_cos) + pair_t'(smc_negate_sin);
+  assign cps_next = cps_cos + cps_sin + pair_t'(cps_negate_cos) + pair_t'(cps_negate_sin);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -177,69 +190,54 @@ module swr_ifft_twiddle #(
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      unique case (angle_quadrant)
-        2'd0: begin
-          cos_hold <= table_cos;
-          sin_minus_cos <= pair_difference;
-          cos_plus_sin <= pair_sum;
-        end
-        2'd1: begin
-          cos_hold <= -table_sin;
-          sin_minus_cos <= pair_sum;
-          cos_plus_sin <= pair_reverse;
-        end
-        2'd2: begin
-          cos_hold <= -table_cos;
-          sin_minus_cos <= pair_reverse;
-          cos_plus_sin <= pair_negative;
-        end
-        default: begin
-          cos_hold <= table_sin;
-          sin_minus_cos <= pair_negative;
-          cos_plus_sin <= pair_difference;
-        end
-      endcase
-      sum_x   <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
+      cos_hold <= hold_next;
+      sin_minus_cos <= smc_next;
+      cos_plus_sin <= cps_next;
+      sum_x <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
       re_hold <= in_re_link[W-1:0];
       im_hold <= in_im_link[W-1:0];
     end
   end
 
-  // A full product misses the clock, so the coefficients are split into a
-  // high and a low part of 9 bits and the six partial products are
-  // registered. They are post-added into re' = k1 - k3 and im' = k1 + k2
-  // part by part, and the parts are joined.
-  always_comb begin
-    logic signed [Y_HIGH_W-1:0] cos_high;
-    logic signed [Y_HIGH_W-1:0] smc_high;
-    logic signed [Y_HIGH_W-1:0] cps_high;
-    logic signed [Y_LOW_W:0] cos_low;
-    logic signed [Y_LOW_W:0] smc_low;
-    logic signed [Y_LOW_W:0] cps_low;
-    cos_high = Y_HIGH_W'(pair_t'(cos_hold) >>> Y_LOW_W);
-    smc_high = sin_minus_cos[Y_W-1:Y_LOW_W];
-    cps_high = cos_plus_sin[Y_W-1:Y_LOW_W];
-    cos_low = {1'b0, cos_hold[Y_LOW_W-1:0]};
-    smc_low = {1'b0, sin_minus_cos[Y_LOW_W-1:0]};
-    cps_low = {1'b0, cos_plus_sin[Y_LOW_W-1:0]};
-    k1_high_next = high_t'(cos_high) * high_t'(sum_x);
-    k2_high_next = high_t'(smc_high) * high_t'(re_hold);
-    k3_high_next = high_t'(cps_high) * high_t'(im_hold);
-    k1_low_next = low_t'(cos_low) * low_t'(sum_x);
-    k2_low_next = low_t'(smc_low) * low_t'(re_hold);
-    k3_low_next = low_t'(cps_low) * low_t'(im_hold);
-  end
+  // A full product misses the clock, so each product is formed as
+  // registered partial products of about 20 bits, and the parts are joined
+  // in the next step. The products are post-added into re' = k1 - k3 and
+  // im' = k1 + k2.
+  swr_ifft_twiddle_mult #(
+      .COEF_W(COEF_W),
+      .DATA_W(X_W)
+  ) u_k1 (
+      .clk (clk),
+      .adv (adv),
+      .coef(cos_hold),
+      .data(sum_x),
+      .low (k1_low),
+      .high(k1_high)
+  );
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      k1_high <= k1_high_next;
-      k2_high <= k2_high_next;
-      k3_high <= k3_high_next;
-      k1_low  <= k1_low_next;
-      k2_low  <= k2_low_next;
-      k3_low  <= k3_low_next;
-    end
-  end
+  swr_ifft_twiddle_mult #(
+      .COEF_W(Y_W),
+      .DATA_W(W)
+  ) u_k2 (
+      .clk (clk),
+      .adv (adv),
+      .coef(sin_minus_cos),
+      .data(re_hold),
+      .low (k2_low),
+      .high(k2_high)
+  );
+
+  swr_ifft_twiddle_mult #(
+      .COEF_W(Y_W),
+      .DATA_W(W)
+  ) u_k3 (
+      .clk (clk),
+      .adv (adv),
+      .coef(cos_plus_sin),
+      .data(im_hold),
+      .low (k3_low),
+      .high(k3_high)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -249,14 +247,14 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Join the parts with the rounding offset. A tie leaves all fraction bits
-  // zero after the offset, and then the quotient is made even. The rotated
-  // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
-  // 2^(W+17), which keeps the carry chain short.
-  assign high_re = k1_high - k3_high;
-  assign high_im = k1_high + k2_high;
-  assign low_re = low_sum_t'(k1_low) - low_sum_t'(k3_low) + low_sum_t'(ROUND_OFFSET);
-  assign low_im = low_sum_t'(k1_low) + low_sum_t'(k2_low) + low_sum_t'(ROUND_OFFSET);
+  // Add the products with the rounding offset. A tie leaves all fraction
+  // bits zero after the offset, and then the quotient is made even. The
+  // rotated value stays below 2^(W+15) in magnitude, so the sums are kept
+  // modulo 2^(W+17), which keeps the carry chain short.
+  assign high_re = HIGH_SUM_W'(k1_high) - HIGH_SUM_W'(k3_high);
+  assign high_im = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k2_high);
+  assign low_re  = LOW_SUM_W'(k1_low) - LOW_SUM_W'(k3_low) + LOW_SUM_W'(ROUND_OFFSET);
+  assign low_im  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k2_low) + LOW_SUM_W'(ROUND_OFFSET);
   assign full_re = (full_t'(high_re) <<< Y_LOW_W) + full_t'(low_re);
   assign full_im = (full_t'(high_im) <<< Y_LOW_W) + full_t'(low_im);
 
