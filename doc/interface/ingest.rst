@@ -261,26 +261,27 @@ sample per bin. Beats taken by codes 1 and 2 are numbered ``r = 0`` to
 ``(ca, sa)``, ``(-sa, ca)``, ``(-ca, -sa)`` or ``(sa, -ca)`` for ``q`` of 0,
 1, 2 or 3. The error against the true values is below 5 in 65536.
 
-**Window.** With ``L = 0`` the weight is ``w = 65536`` for every tone.
-Otherwise the ingest forms ``step = floor(2^22 / L)`` once per measurement
-(by shifts and subtracts) and uses
+**Window.** The weight ``w`` is a 9-bit value from 0 to 256, where 256 is
+unity. With ``L = 0`` it is ``w = 256`` for every tone. Otherwise the
+ingest forms ``step = floor(2^22 / L)`` once per measurement (by shifts and
+subtracts) and uses
 
-* ``w = 65536`` for ``L <= r < T - L``,
-* ``w = (65536 - cq(((2r + 1) x step) mod 2^24)) >> 1`` for ``r < L``,
+* ``w = 256`` for ``L <= r < T - L``,
+* ``w = (65536 + 256 - cq(((2r + 1) x step) mod 2^24)) >> 9`` for ``r < L``,
 * the same with ``r`` replaced by ``T - 1 - r`` for ``r >= T - L``,
 
 where ``cq(p)`` is the coarse cosine: ``Q[256 - k]``, ``-Q[k]``,
 ``-Q[256 - k]`` or ``Q[k]`` for ``q`` of 0 to 3 (no fine part). This is a
-raised-cosine taper, ``w / 65536 = sin^2(pi (r + 0.5) / (2L))`` at each
-band edge.
+raised-cosine taper, ``w / 256 = sin^2(pi (r + 0.5) / (2L))`` at each
+band edge, rounded to the nearest 1/256.
 
 **Phase slope.** The timing offset ``toff`` (signed, 1/1024 sample) from the
 RX event is the delay that the PHY's own timing left in the estimate. The
 ingest removes it with ``psi_j = ((j - N/2) x toff x 2^(14 - log2n)) mod
 2^24``, which moves the impulse response ``toff / 1024`` samples earlier.
 
-**Coefficient.** ``cr = (w x cos psi + 2^15) >> 16`` and
-``ci = (w x sin psi + 2^15) >> 16``, both in the range -65536 to 65536.
+**Coefficient.** ``cr = (w x cos psi + 2^7) >> 8`` and
+``ci = (w x sin psi + 2^7) >> 8``, both in the range -65536 to 65536.
 
 **Product.** ``pr = xr x cr - xi x ci`` and ``pi = xr x ci + xi x cr``
 exactly, then ``yr = clip((pr + 2^15) >> 16, 32767)`` and the same for
@@ -329,7 +330,7 @@ Replay for the zoom
 After the last chain's block has been sent, ``replay.req_ready`` is high
 while no pass runs. A request for pass ``m`` (0 to 7) sends the best chain
 again as one block of ``N`` beats. Bin ``j`` is ``x = (rr x 16, ri x 16)``
-from the best record buffer, with ``w = 65536`` and
+from the best record buffer, with ``w = 256`` and
 ``psi_j = ((N/2 - j) x m x 2^(21 - log2n)) mod 2^24``, which delays the
 response by ``m / 8`` sample. Pass 0 returns the recorded samples times 16
 unchanged. ``info`` is as above with the best chain's index, ``zoom = 1``,

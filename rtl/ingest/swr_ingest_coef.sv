@@ -34,9 +34,11 @@ module swr_ingest_coef
   localparam int unsigned ROM_W = 17;
   localparam int unsigned FINE_W = 11;
   localparam int unsigned PART_W = 20;
-  localparam int unsigned WPROD_W = 2 * OP_W;
-  localparam int unsigned WEIGHT_W = OP_W - 1;
-  localparam logic signed [OP_W-1:0] UNITY = OP_W'(65536);
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned WEIGHT_SHIFT = 9;
+  localparam int unsigned WPROD_W = OP_W + WEIGHT_W + 1;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_UNITY = WEIGHT_W'(256);
+  localparam int unsigned WEIGHT_BIAS = 65536 + 256;
 
   logic [4:1] valid;
 
@@ -154,13 +156,13 @@ module swr_ingest_coef
     end
   end
 
-  // Form the window weight from the taper cosine, 0 to 65536
+  // Form the window weight from the taper cosine, 0 to 256, rounded
   logic [OP_W:0] weight_sum1;
   logic [WEIGHT_W-1:0] weight1;
   always_comb begin
-    weight_sum1 = taper_negative1 ? (OP_W + 1)'(UNITY) + (OP_W + 1)'(taper_rom1) :
-        (OP_W + 1)'(UNITY) - (OP_W + 1)'(taper_rom1);
-    weight1 = flat1 ? WEIGHT_W'(UNITY) : WEIGHT_W'(weight_sum1 >> 1);
+    weight_sum1 = taper_negative1 ? (OP_W + 1)'(WEIGHT_BIAS) + (OP_W + 1)'(taper_rom1) :
+        (OP_W + 1)'(WEIGHT_BIAS) - (OP_W + 1)'(taper_rom1);
+    weight1 = flat1 ? WEIGHT_UNITY : WEIGHT_W'(weight_sum1 >> WEIGHT_SHIFT);
   end
 
   // Stage 2: fine products
@@ -234,46 +236,29 @@ module swr_ingest_coef
     weight3  <= weight2;
   end
 
-  // Stage 4: weight times rotation, split on the rotation into two 18 x 9
-  // products because a full 18 x 18 product does not fit one cycle
-  localparam int unsigned LOW_W = OP_W / 2;
-  localparam int unsigned HIGH_W = OP_W - LOW_W;
-  localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
-  localparam int unsigned HIGH_PART_W = OP_W + HIGH_W;
-
+  // Stage 4: weight times rotation
   logic signed [TONE_W-1:0] x_re4;
   logic signed [TONE_W-1:0] x_im4;
-  logic signed [OP_W-1:0] weight_factor3;
-  logic signed [HIGH_PART_W-1:0] weighted_re_high4;
-  logic signed [LOW_PART_W-1:0] weighted_re_low4;
-  logic signed [HIGH_PART_W-1:0] weighted_im_high4;
-  logic signed [LOW_PART_W-1:0] weighted_im_low4;
+  logic signed [WEIGHT_W:0] weight_factor3;
+  logic signed [WPROD_W-1:0] weighted_re4;
+  logic signed [WPROD_W-1:0] weighted_im4;
 
   assign weight_factor3 = {1'b0, weight3};
 
   always_ff @(posedge clk) begin
-    x_re4 <= x_re3;
-    x_im4 <= x_im3;
-    weighted_re_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
-        cos_psi3[OP_W-1:LOW_W]
-    ));
-    weighted_re_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
-    weighted_im_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
-        sin_psi3[OP_W-1:LOW_W]
-    ));
-    weighted_im_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
+    x_re4        <= x_re3;
+    x_im4        <= x_im3;
+    weighted_re4 <= WPROD_W'(weight_factor3) * WPROD_W'(cos_psi3);
+    weighted_im4 <= WPROD_W'(weight_factor3) * WPROD_W'(sin_psi3);
   end
 
-  // Join the halves and round the coefficient, whose products stay below
-  // 2^33 in magnitude; the multiplier registers the result
+  // Round the coefficient; the multiplier registers the result
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WPROD_W-1:0] round_re4;
   logic signed [WPROD_W-1:0] round_im4;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign round_re4 = ((WPROD_W'(weighted_re_high4) <<< LOW_W) + WPROD_W'(weighted_re_low4) +
-                      WPROD_W'(32768)) >>> 16;
-  assign round_im4 = ((WPROD_W'(weighted_im_high4) <<< LOW_W) + WPROD_W'(weighted_im_low4) +
-                      WPROD_W'(32768)) >>> 16;
+  assign round_re4 = (weighted_re4 + WPROD_W'(128)) >>> 8;
+  assign round_im4 = (weighted_im4 + WPROD_W'(128)) >>> 8;
 
   assign mul_valid = valid[4];
   assign mul_a_re = OP_W'(x_re4);

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 
 PHASE_W = 24
 FULL = 65536
+WEIGHT_FULL = 256
 SINE = [int(math.floor(FULL * math.sin(math.pi * i / 512) + 0.5)) for i in range(257)]
 
 CODE_ZERO = 0
@@ -40,20 +41,20 @@ def coarse_cos(phase):
 
 
 def window_weight(r, tones, taper):
-    """Raised-cosine weight of tone number r"""
+    """Raised-cosine weight of tone number r, 0 to 256"""
     if taper == 0:
-        return FULL
+        return WEIGHT_FULL
     step = (1 << 22) // taper
     if taper <= r < tones - taper:
-        return FULL
+        return WEIGHT_FULL
     if r >= tones - taper:
         r = tones - 1 - r
-    return (FULL - coarse_cos(((2 * r + 1) * step) % (1 << PHASE_W))) >> 1
+    return (FULL + WEIGHT_FULL - coarse_cos(((2 * r + 1) * step) % (1 << PHASE_W))) >> 9
 
 
 def coefficient(weight, phase):
     cos, sin = sincos(phase)
-    return (weight * cos + (1 << 15)) >> 16, (weight * sin + (1 << 15)) >> 16
+    return (weight * cos + (1 << 7)) >> 8, (weight * sin + (1 << 7)) >> 8
 
 
 def rotate(xr, xi, cr, ci):
@@ -190,7 +191,7 @@ def replay_pass(best, log2n, zoom_pass):
     samples = []
     clipped_any = False
     for j, (rr, ri) in enumerate(best.record):
-        cr, ci = coefficient(FULL, zoom_phase(j, log2n, zoom_pass))
+        cr, ci = coefficient(WEIGHT_FULL, zoom_phase(j, log2n, zoom_pass))
         yr, yi, clipped = rotate(rr * 16, ri * 16, cr, ci)
         clipped_any = clipped_any or clipped
         samples.append((yr, yi))

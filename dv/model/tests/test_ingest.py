@@ -22,13 +22,13 @@ def test_sincos_error_below_five():
 def test_window_is_raised_cosine():
     for r in range(8):
         weight = ig.window_weight(r, 100, 8)
-        assert abs(weight / 65536 - math.sin(math.pi * (r + 0.5) / 16) ** 2) < 1e-3
-    assert ig.window_weight(50, 100, 8) == 65536
+        assert abs(weight / 256 - math.sin(math.pi * (r + 0.5) / 16) ** 2) < 3e-3
+    assert ig.window_weight(50, 100, 8) == 256
     assert ig.window_weight(99, 100, 8) == ig.window_weight(0, 100, 8)
 
 
 def test_unit_coefficient_passes_tone():
-    yr, yi, clipped = ig.rotate(1234, -567, *ig.coefficient(65536, 0))
+    yr, yi, clipped = ig.rotate(1234, -567, *ig.coefficient(256, 0))
     assert (yr, yi, clipped) == (1234, -567, False)
 
 
