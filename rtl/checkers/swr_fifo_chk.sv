@@ -43,6 +43,6 @@ bind swr_fifo swr_fifo_chk #(
 
 bind swr_fifo_ram swr_fifo_chk #(
     .WIDTH(WIDTH),
-    .CAPACITY(DEPTH + 7),
+    .CAPACITY(DEPTH + 5),
     .LEVEL_W(LEVEL_W)
 ) u_swr_fifo_chk (.*);

@@ -115,7 +115,7 @@ module swr_ingest
   logic [$clog2(SIDE_DEPTH+1)-1:0] side_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  swr_ingest_backlog #(
+  swr_fifo_ram #(
       .WIDTH(BEAT_W),
       .DEPTH(BACKLOG_DEPTH)
   ) u_backlog (
