@@ -40,13 +40,13 @@ module swr_ingest_coef
   localparam logic [WEIGHT_W-1:0] WEIGHT_UNITY = WEIGHT_W'(256);
   localparam int unsigned WEIGHT_BIAS = 65536 + 256;
 
-  logic [4:1] valid;
+  logic [3:1] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       valid <= '0;
     end else begin
-      valid <= {valid[3:1], iss_valid};
+      valid <= {valid[2:1], iss_valid};
     end
   end
 
@@ -76,7 +76,7 @@ module swr_ingest_coef
   assign sin_base0 = coarse0[7] ? octant_cosine0 : octant_sine0;
   assign cos_base0 = coarse0[7] ? octant_sine0 : octant_cosine0;
 
-  // Look up the coarse cosine of the taper angle, its sign is applied a stage later
+  // Look up the coarse cosine of the taper angle
   logic [1:0] taper_quadrant0;
   logic [7:0] taper_coarse0;
   logic [7:0] taper_octant0;
@@ -95,7 +95,24 @@ module swr_ingest_coef
 
   assign taper_rom0 = (taper_quadrant0[0] == taper_coarse0[7]) ? taper_cosine0 : taper_sine0;
 
-  // Stage 1: table values and the operand
+  // Form the fine products from the coarse values
+  logic [PART_W-1:0] sin_part0;
+  logic [PART_W-1:0] cos_part0;
+  assign sin_part0 = PART_W'(cos_base0[ROM_W-1:8]) * PART_W'(fine0);
+  assign cos_part0 = PART_W'(sin_base0[ROM_W-1:8]) * PART_W'(fine0);
+
+  // Form the window weight from the taper cosine, 0 to 256, rounded
+  logic taper_negative0;
+  logic [OP_W:0] weight_sum0;
+  logic [WEIGHT_W-1:0] weight0;
+  always_comb begin
+    taper_negative0 = (taper_quadrant0 == 2'd1) || (taper_quadrant0 == 2'd2);
+    weight_sum0 = taper_negative0 ? (OP_W + 1)'(WEIGHT_BIAS) + (OP_W + 1)'(taper_rom0) :
+        (OP_W + 1)'(WEIGHT_BIAS) - (OP_W + 1)'(taper_rom0);
+    weight0 = iss_flat ? WEIGHT_UNITY : WEIGHT_W'(weight_sum0 >> WEIGHT_SHIFT);
+  end
+
+  // Stage 1: table values, fine products and the operand
   logic zero1;
   logic record1;
   logic take1;
@@ -103,23 +120,21 @@ module swr_ingest_coef
   logic [1:0] quadrant1;
   logic [ROM_W-1:0] sin_base1;
   logic [ROM_W-1:0] cos_base1;
-  logic [FINE_W-1:0] fine1;
-  logic [ROM_W-1:0] taper_rom1;
-  logic taper_negative1;
-  logic flat1;
+  logic [PART_W-1:0] sin_part1;
+  logic [PART_W-1:0] cos_part1;
+  logic [WEIGHT_W-1:0] weight1;
 
   always_ff @(posedge clk) begin
-    zero1           <= iss_zero;
-    record1         <= iss_record;
-    take1           <= iss_take;
-    data1           <= iss_data;
-    quadrant1       <= iss_phase[ANGLE_W-1-:2];
-    sin_base1       <= sin_base0;
-    cos_base1       <= cos_base0;
-    fine1           <= fine0;
-    taper_rom1      <= taper_rom0;
-    taper_negative1 <= (taper_quadrant0 == 2'd1) || (taper_quadrant0 == 2'd2);
-    flat1           <= iss_flat;
+    zero1     <= iss_zero;
+    record1   <= iss_record;
+    take1     <= iss_take;
+    data1     <= iss_data;
+    quadrant1 <= iss_phase[ANGLE_W-1-:2];
+    sin_base1 <= sin_base0;
+    cos_base1 <= cos_base0;
+    sin_part1 <= sin_part0;
+    cos_part1 <= cos_part0;
+    weight1   <= weight0;
   end
 
   // Select the tone or the recorded sample
@@ -156,114 +171,84 @@ module swr_ingest_coef
     end
   end
 
-  // Form the window weight from the taper cosine, 0 to 256, rounded
-  logic [OP_W:0] weight_sum1;
-  logic [WEIGHT_W-1:0] weight1;
-  always_comb begin
-    weight_sum1 = taper_negative1 ? (OP_W + 1)'(WEIGHT_BIAS) + (OP_W + 1)'(taper_rom1) :
-        (OP_W + 1)'(WEIGHT_BIAS) - (OP_W + 1)'(taper_rom1);
-    weight1 = flat1 ? WEIGHT_UNITY : WEIGHT_W'(weight_sum1 >> WEIGHT_SHIFT);
-  end
-
-  // Stage 2: fine products
-  logic signed [TONE_W-1:0] x_re2;
-  logic signed [TONE_W-1:0] x_im2;
-  logic [1:0] quadrant2;
-  logic [ROM_W-1:0] sin_base2;
-  logic [ROM_W-1:0] cos_base2;
-  logic [PART_W-1:0] sin_part2;
-  logic [PART_W-1:0] cos_part2;
-  logic [WEIGHT_W-1:0] weight2;
-
-  always_ff @(posedge clk) begin
-    x_re2     <= x_re1;
-    x_im2     <= x_im1;
-    quadrant2 <= quadrant1;
-    sin_base2 <= sin_base1;
-    cos_base2 <= cos_base1;
-    sin_part2 <= PART_W'(cos_base1[ROM_W-1:8]) * PART_W'(fine1);
-    cos_part2 <= PART_W'(sin_base1[ROM_W-1:8]) * PART_W'(fine1);
-    weight2   <= weight1;
-  end
-
   // Correct the coarse values and unfold the quadrant
-  logic [ROM_W:0] sin_sum2;
-  logic [ROM_W-1:0] sin_fold2;
-  logic [ROM_W-1:0] cos_fold2;
-  logic signed [OP_W-1:0] sin_a2;
-  logic signed [OP_W-1:0] cos_a2;
-  logic signed [OP_W-1:0] cos_psi2;
-  logic signed [OP_W-1:0] sin_psi2;
+  logic [ROM_W:0] sin_sum1;
+  logic [ROM_W-1:0] sin_fold1;
+  logic [ROM_W-1:0] cos_fold1;
+  logic signed [OP_W-1:0] sin_a1;
+  logic signed [OP_W-1:0] cos_a1;
+  logic signed [OP_W-1:0] cos_psi1;
+  logic signed [OP_W-1:0] sin_psi1;
 
   always_comb begin
-    sin_sum2  = (ROM_W + 1)'(sin_base2) + (ROM_W + 1)'(sin_part2 >> 10);
-    sin_fold2 = (sin_sum2 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum2);
-    cos_fold2 = (ROM_W'(cos_part2 >> 10) > cos_base2) ? '0 : cos_base2 - ROM_W'(cos_part2 >> 10);
-    sin_a2    = OP_W'(sin_fold2);
-    cos_a2    = OP_W'(cos_fold2);
-    unique case (quadrant2)
+    sin_sum1  = (ROM_W + 1)'(sin_base1) + (ROM_W + 1)'(sin_part1 >> 10);
+    sin_fold1 = (sin_sum1 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum1);
+    cos_fold1 = (ROM_W'(cos_part1 >> 10) > cos_base1) ? '0 : cos_base1 - ROM_W'(cos_part1 >> 10);
+    sin_a1    = OP_W'(sin_fold1);
+    cos_a1    = OP_W'(cos_fold1);
+    unique case (quadrant1)
       2'd0: begin
-        cos_psi2 = cos_a2;
-        sin_psi2 = sin_a2;
+        cos_psi1 = cos_a1;
+        sin_psi1 = sin_a1;
       end
       2'd1: begin
-        cos_psi2 = -sin_a2;
-        sin_psi2 = cos_a2;
+        cos_psi1 = -sin_a1;
+        sin_psi1 = cos_a1;
       end
       2'd2: begin
-        cos_psi2 = -cos_a2;
-        sin_psi2 = -sin_a2;
+        cos_psi1 = -cos_a1;
+        sin_psi1 = -sin_a1;
       end
       default: begin
-        cos_psi2 = sin_a2;
-        sin_psi2 = -cos_a2;
+        cos_psi1 = sin_a1;
+        sin_psi1 = -cos_a1;
       end
     endcase
   end
 
-  // Stage 3: rotation and weight
-  logic signed [TONE_W-1:0] x_re3;
-  logic signed [TONE_W-1:0] x_im3;
-  logic signed [OP_W-1:0] cos_psi3;
-  logic signed [OP_W-1:0] sin_psi3;
-  logic [WEIGHT_W-1:0] weight3;
+  // Stage 2: rotation and weight
+  logic signed [TONE_W-1:0] x_re2;
+  logic signed [TONE_W-1:0] x_im2;
+  logic signed [OP_W-1:0] cos_psi2;
+  logic signed [OP_W-1:0] sin_psi2;
+  logic [WEIGHT_W-1:0] weight2;
 
   always_ff @(posedge clk) begin
-    x_re3    <= x_re2;
-    x_im3    <= x_im2;
-    cos_psi3 <= cos_psi2;
-    sin_psi3 <= sin_psi2;
-    weight3  <= weight2;
+    x_re2    <= x_re1;
+    x_im2    <= x_im1;
+    cos_psi2 <= cos_psi1;
+    sin_psi2 <= sin_psi1;
+    weight2  <= weight1;
   end
 
-  // Stage 4: weight times rotation
-  logic signed [TONE_W-1:0] x_re4;
-  logic signed [TONE_W-1:0] x_im4;
-  logic signed [WEIGHT_W:0] weight_factor3;
-  logic signed [WPROD_W-1:0] weighted_re4;
-  logic signed [WPROD_W-1:0] weighted_im4;
+  // Stage 3: weight times rotation
+  logic signed [TONE_W-1:0] x_re3;
+  logic signed [TONE_W-1:0] x_im3;
+  logic signed [WEIGHT_W:0] weight_factor2;
+  logic signed [WPROD_W-1:0] weighted_re3;
+  logic signed [WPROD_W-1:0] weighted_im3;
 
-  assign weight_factor3 = {1'b0, weight3};
+  assign weight_factor2 = {1'b0, weight2};
 
   always_ff @(posedge clk) begin
-    x_re4        <= x_re3;
-    x_im4        <= x_im3;
-    weighted_re4 <= WPROD_W'(weight_factor3) * WPROD_W'(cos_psi3);
-    weighted_im4 <= WPROD_W'(weight_factor3) * WPROD_W'(sin_psi3);
+    x_re3        <= x_re2;
+    x_im3        <= x_im2;
+    weighted_re3 <= WPROD_W'(weight_factor2) * WPROD_W'(cos_psi2);
+    weighted_im3 <= WPROD_W'(weight_factor2) * WPROD_W'(sin_psi2);
   end
 
   // Round the coefficient; the multiplier registers the result
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [WPROD_W-1:0] round_re4;
-  logic signed [WPROD_W-1:0] round_im4;
+  logic signed [WPROD_W-1:0] round_re3;
+  logic signed [WPROD_W-1:0] round_im3;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign round_re4 = (weighted_re4 + WPROD_W'(128)) >>> 8;
-  assign round_im4 = (weighted_im4 + WPROD_W'(128)) >>> 8;
+  assign round_re3 = (weighted_re3 + WPROD_W'(128)) >>> 8;
+  assign round_im3 = (weighted_im3 + WPROD_W'(128)) >>> 8;
 
-  assign mul_valid = valid[4];
-  assign mul_a_re = OP_W'(x_re4);
-  assign mul_a_im = OP_W'(x_im4);
-  assign mul_b_re = OP_W'(round_re4);
-  assign mul_b_im = OP_W'(round_im4);
+  assign mul_valid = valid[3];
+  assign mul_a_re = OP_W'(x_re3);
+  assign mul_a_im = OP_W'(x_im3);
+  assign mul_b_re = OP_W'(round_re3);
+  assign mul_b_im = OP_W'(round_im3);
 
 endmodule

@@ -42,10 +42,10 @@ module swr_ingest_out
     output logic                  chain_sat
 );
 
-  // A bin is issued, then spends eight cycles in the coefficient stages, the
-  // multiplier and the rounding before it can leave; nine entries keep one
+  // A bin is issued, then spends seven cycles in the coefficient stages, the
+  // multiplier and the rounding before it can leave; eight entries keep one
   // bin per cycle moving while the IFFT takes them
-  localparam int unsigned FIFO_DEPTH = 9;
+  localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WIDE_W = PROD_W - 15;
   localparam int unsigned MAG_W = REC_SMP_W - 1;
