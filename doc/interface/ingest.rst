@@ -360,11 +360,11 @@ chain has left the datapath and the best chain is chosen, about 16 cycles.
 At line rate the backlog grows by the zero-filled bins of each chain and by
 these gaps.
 
-Samples reach ``out`` through a FIFO of nine entries in flops. A bin spends
-eight cycles between its issue by the walk and the FIFO's output (four
+Samples reach ``out`` through a FIFO of eight entries in flops. A bin spends
+seven cycles between its issue by the walk and the FIFO's output (three
 coefficient stages, three multiplier stages, and the rounding as it enters
-the FIFO), and the walk issues a bin only while fewer than nine are in
-flight. Nine entries are therefore the fewest that keep one sample per cycle
+the FIFO), and the walk issues a bin only while fewer than eight are in
+flight. Eight entries are therefore the fewest that keep one sample per cycle
 moving, and they hold every sample in flight when the IFFT stalls. The last
 beat of a block waits one cycle after its own sample entered the FIFO, so
 that ``sat`` and ``peak`` include it.
