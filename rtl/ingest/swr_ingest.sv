@@ -163,6 +163,7 @@ module swr_ingest
   logic iss_take;
   logic [BEAT_W-1:0] iss_data;
   logic [ANGLE_W-1:0] iss_phase;
+  logic [7:0] iss_octant;
   logic iss_flat;
   logic [ANGLE_W-1:0] iss_theta;
   logic rec_rd_en;
@@ -203,6 +204,7 @@ module swr_ingest
       .iss_take        (iss_take),
       .iss_data        (iss_data),
       .iss_phase       (iss_phase),
+      .iss_octant      (iss_octant),
       .iss_flat        (iss_flat),
       .iss_theta       (iss_theta),
       .rec_rd_en       (rec_rd_en),
@@ -241,6 +243,7 @@ module swr_ingest
       .iss_take   (iss_take),
       .iss_data   (iss_data),
       .iss_phase  (iss_phase),
+      .iss_octant (iss_octant),
       .iss_flat   (iss_flat),
       .iss_theta  (iss_theta),
       .rec_data   (rec_rd_data),

@@ -18,6 +18,7 @@ module swr_ingest_coef
     input logic [       31:0] iss_data,
     /* verilator lint_off UNUSEDSIGNAL */  // the lowest angle bits are below the table's resolution
     input logic [ANGLE_W-1:0] iss_phase,
+    input logic [        7:0] iss_octant,
     input logic               iss_flat,
     input logic [ANGLE_W-1:0] iss_theta,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,10 +36,13 @@ module swr_ingest_coef
   localparam int unsigned FINE_W = 11;
   localparam int unsigned PART_W = 20;
   localparam int unsigned WEIGHT_W = 9;
-  localparam int unsigned WEIGHT_SHIFT = 9;
-  localparam int unsigned WPROD_W = OP_W + WEIGHT_W + 1;
+  localparam int unsigned TAPER_W = 8;
+  localparam int unsigned FRACTION_W = WEIGHT_W - 1;
+  localparam int unsigned WPROD_W = ROM_W + WEIGHT_W - 1;
+  localparam int unsigned SUM_W = WPROD_W + 1;
+  localparam int unsigned ROUND_HALF = 128;
   localparam logic [WEIGHT_W-1:0] WEIGHT_UNITY = WEIGHT_W'(256);
-  localparam int unsigned WEIGHT_BIAS = 65536 + 256;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(128);
 
   logic [3:1] valid;
 
@@ -50,44 +54,43 @@ module swr_ingest_coef
     end
   end
 
-  // Split the phase into quadrant, coarse index and fine part
-  logic [7:0] coarse0;
+  // Split the phase into quadrant, octant half and fine part
+  logic swap0;
   logic [8:0] fine_high0;
   logic [FINE_W-1:0] fine0;
-  assign coarse0 = iss_phase[ANGLE_W-3-:8];
+  assign swap0 = iss_phase[ANGLE_W-3];
   assign fine_high0 = iss_phase[13:5];
   assign fine0 = FINE_W'({fine_high0, 1'b0}) + FINE_W'(fine_high0) + FINE_W'(fine_high0 >> 3) +
       FINE_W'(fine_high0 >> 6);
 
-  // Fold the coarse index into the first octant, past it the tables swap roles
-  logic [7:0] octant0;
+  // Look up the coarse index folded into the first octant, past it the
+  // tables swap roles
   logic [ROM_W-1:0] octant_sine0;
   logic [ROM_W-1:0] octant_cosine0;
   logic [ROM_W-1:0] sin_base0;
   logic [ROM_W-1:0] cos_base0;
-  assign octant0 = coarse0[7] ? -coarse0 : coarse0;
 
   swr_ingest_sine_rom u_phase_rom (
-      .index (octant0),
+      .index (iss_octant),
       .sine  (octant_sine0),
       .cosine(octant_cosine0)
   );
 
-  assign sin_base0 = coarse0[7] ? octant_cosine0 : octant_sine0;
-  assign cos_base0 = coarse0[7] ? octant_sine0 : octant_cosine0;
+  assign sin_base0 = swap0 ? octant_cosine0 : octant_sine0;
+  assign cos_base0 = swap0 ? octant_sine0 : octant_cosine0;
 
-  // Look up the coarse cosine of the taper angle
+  // Look up the coarse cosine of the taper angle in weight steps
   logic [1:0] taper_quadrant0;
   logic [7:0] taper_coarse0;
   logic [7:0] taper_octant0;
-  logic [ROM_W-1:0] taper_sine0;
-  logic [ROM_W-1:0] taper_cosine0;
-  logic [ROM_W-1:0] taper_rom0;
+  logic [TAPER_W-1:0] taper_sine0;
+  logic [TAPER_W-1:0] taper_cosine0;
+  logic [TAPER_W-1:0] taper_rom0;
   assign taper_quadrant0 = iss_theta[ANGLE_W-1-:2];
   assign taper_coarse0   = iss_theta[ANGLE_W-3-:8];
   assign taper_octant0   = taper_coarse0[7] ? -taper_coarse0 : taper_coarse0;
 
-  swr_ingest_sine_rom u_taper_rom (
+  swr_ingest_taper_rom u_taper_rom (
       .index (taper_octant0),
       .sine  (taper_sine0),
       .cosine(taper_cosine0)
@@ -95,21 +98,29 @@ module swr_ingest_coef
 
   assign taper_rom0 = (taper_quadrant0[0] == taper_coarse0[7]) ? taper_cosine0 : taper_sine0;
 
-  // Form the fine products from the coarse values
+  // Form the fine products from the table values, then swap them, which
+  // keeps the swap off the multipliers' inputs
+  logic [PART_W-1:0] sine_part0;
+  logic [PART_W-1:0] cosine_part0;
   logic [PART_W-1:0] sin_part0;
   logic [PART_W-1:0] cos_part0;
-  assign sin_part0 = PART_W'(cos_base0[ROM_W-1:8]) * PART_W'(fine0);
-  assign cos_part0 = PART_W'(sin_base0[ROM_W-1:8]) * PART_W'(fine0);
+  assign sine_part0 = PART_W'(octant_sine0[ROM_W-1:8]) * PART_W'(fine0);
+  assign cosine_part0 = PART_W'(octant_cosine0[ROM_W-1:8]) * PART_W'(fine0);
+  assign sin_part0 = swap0 ? sine_part0 : cosine_part0;
+  assign cos_part0 = swap0 ? cosine_part0 : sine_part0;
 
-  // Form the window weight from the taper cosine, 0 to 256, rounded
+  // Form the window weight, half of one minus the taper cosine
   logic taper_negative0;
-  logic [OP_W:0] weight_sum0;
   logic [WEIGHT_W-1:0] weight0;
   always_comb begin
     taper_negative0 = (taper_quadrant0 == 2'd1) || (taper_quadrant0 == 2'd2);
-    weight_sum0 = taper_negative0 ? (OP_W + 1)'(WEIGHT_BIAS) + (OP_W + 1)'(taper_rom0) :
-        (OP_W + 1)'(WEIGHT_BIAS) - (OP_W + 1)'(taper_rom0);
-    weight0 = iss_flat ? WEIGHT_UNITY : WEIGHT_W'(weight_sum0 >> WEIGHT_SHIFT);
+    if (iss_flat) begin
+      weight0 = WEIGHT_UNITY;
+    end else if (taper_negative0) begin
+      weight0 = WEIGHT_HALF + WEIGHT_W'(taper_rom0);
+    end else begin
+      weight0 = WEIGHT_HALF - WEIGHT_W'(taper_rom0);
+    end
   end
 
   // Stage 1: table values, fine products and the operand
@@ -171,84 +182,81 @@ module swr_ingest_coef
     end
   end
 
-  // Correct the coarse values and unfold the quadrant
+  // Correct the coarse values; the quadrant is unfolded after the weight
   logic [ROM_W:0] sin_sum1;
   logic [ROM_W-1:0] sin_fold1;
   logic [ROM_W-1:0] cos_fold1;
-  logic signed [OP_W-1:0] sin_a1;
-  logic signed [OP_W-1:0] cos_a1;
-  logic signed [OP_W-1:0] cos_psi1;
-  logic signed [OP_W-1:0] sin_psi1;
 
   always_comb begin
     sin_sum1  = (ROM_W + 1)'(sin_base1) + (ROM_W + 1)'(sin_part1 >> 10);
     sin_fold1 = (sin_sum1 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum1);
     cos_fold1 = (ROM_W'(cos_part1 >> 10) > cos_base1) ? '0 : cos_base1 - ROM_W'(cos_part1 >> 10);
-    sin_a1    = OP_W'(sin_fold1);
-    cos_a1    = OP_W'(cos_fold1);
-    unique case (quadrant1)
-      2'd0: begin
-        cos_psi1 = cos_a1;
-        sin_psi1 = sin_a1;
-      end
-      2'd1: begin
-        cos_psi1 = -sin_a1;
-        sin_psi1 = cos_a1;
-      end
-      2'd2: begin
-        cos_psi1 = -cos_a1;
-        sin_psi1 = -sin_a1;
-      end
-      default: begin
-        cos_psi1 = sin_a1;
-        sin_psi1 = -cos_a1;
-      end
-    endcase
   end
 
-  // Stage 2: rotation and weight
+  // Stage 2: first-quadrant values and weight
   logic signed [TONE_W-1:0] x_re2;
   logic signed [TONE_W-1:0] x_im2;
-  logic signed [OP_W-1:0] cos_psi2;
-  logic signed [OP_W-1:0] sin_psi2;
+  logic [1:0] quadrant2;
+  logic [ROM_W-1:0] sin_fold2;
+  logic [ROM_W-1:0] cos_fold2;
   logic [WEIGHT_W-1:0] weight2;
 
   always_ff @(posedge clk) begin
-    x_re2    <= x_re1;
-    x_im2    <= x_im1;
-    cos_psi2 <= cos_psi1;
-    sin_psi2 <= sin_psi1;
-    weight2  <= weight1;
+    x_re2     <= x_re1;
+    x_im2     <= x_im1;
+    quadrant2 <= quadrant1;
+    sin_fold2 <= sin_fold1;
+    cos_fold2 <= cos_fold1;
+    weight2   <= weight1;
   end
 
-  // Stage 3: weight times rotation
+  // Stage 3: weight times the unsigned values; a weight of 256 is a shift,
+  // so the products only need the weight's low eight bits
   logic signed [TONE_W-1:0] x_re3;
   logic signed [TONE_W-1:0] x_im3;
-  logic signed [WEIGHT_W:0] weight_factor2;
-  logic signed [WPROD_W-1:0] weighted_re3;
-  logic signed [WPROD_W-1:0] weighted_im3;
-
-  assign weight_factor2 = {1'b0, weight2};
+  logic [1:0] quadrant3;
+  logic [WPROD_W-1:0] sin_weighted3;
+  logic [WPROD_W-1:0] cos_weighted3;
 
   always_ff @(posedge clk) begin
-    x_re3        <= x_re2;
-    x_im3        <= x_im2;
-    weighted_re3 <= WPROD_W'(weight_factor2) * WPROD_W'(cos_psi2);
-    weighted_im3 <= WPROD_W'(weight_factor2) * WPROD_W'(sin_psi2);
+    x_re3     <= x_re2;
+    x_im3     <= x_im2;
+    quadrant3 <= quadrant2;
+    if (weight2[FRACTION_W]) begin
+      sin_weighted3 <= WPROD_W'(sin_fold2) << FRACTION_W;
+      cos_weighted3 <= WPROD_W'(cos_fold2) << FRACTION_W;
+    end else begin
+      sin_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(sin_fold2);
+      cos_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(cos_fold2);
+    end
   end
 
-  // Round the coefficient; the multiplier registers the result
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [WPROD_W-1:0] round_re3;
-  logic signed [WPROD_W-1:0] round_im3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign round_re3 = (weighted_re3 + WPROD_W'(128)) >>> 8;
-  assign round_im3 = (weighted_im3 + WPROD_W'(128)) >>> 8;
+  // Unfold the quadrant and round the coefficient, a negative one as the
+  // complement plus one; the multiplier registers the result
+  function automatic logic signed [OP_W-1:0] round_coefficient(logic negative,
+                                                                logic [WPROD_W-1:0] magnitude);
+    logic signed [SUM_W-1:0] term;
+    /* verilator lint_off UNUSEDSIGNAL */  // a coefficient fits 18 bits
+    logic signed [SUM_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    term = negative ? ~SUM_W'(magnitude) : SUM_W'(magnitude);
+    rounded = (term + (negative ? SUM_W'(ROUND_HALF + 1) : SUM_W'(ROUND_HALF))) >>> FRACTION_W;
+    return OP_W'(rounded);
+  endfunction
+
+  logic cos_negative3;
+  logic sin_negative3;
+  logic [WPROD_W-1:0] cos_magnitude3;
+  logic [WPROD_W-1:0] sin_magnitude3;
+  assign cos_negative3 = (quadrant3 == 2'd1) || (quadrant3 == 2'd2);
+  assign sin_negative3 = quadrant3[1];
+  assign cos_magnitude3 = quadrant3[0] ? sin_weighted3 : cos_weighted3;
+  assign sin_magnitude3 = quadrant3[0] ? cos_weighted3 : sin_weighted3;
 
   assign mul_valid = valid[3];
   assign mul_a_re = OP_W'(x_re3);
   assign mul_a_im = OP_W'(x_im3);
-  assign mul_b_re = OP_W'(round_re3);
-  assign mul_b_im = OP_W'(round_im3);
+  assign mul_b_re = round_coefficient(cos_negative3, cos_magnitude3);
+  assign mul_b_im = round_coefficient(sin_negative3, sin_magnitude3);
 
 endmodule

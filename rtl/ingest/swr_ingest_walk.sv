@@ -35,6 +35,7 @@ module swr_ingest_walk
     output logic               iss_take,
     output logic [       31:0] iss_data,
     output logic [ANGLE_W-1:0] iss_phase,
+    output logic [        7:0] iss_octant,
     output logic               iss_flat,
     output logic [ANGLE_W-1:0] iss_theta,
     output logic               rec_rd_en,
@@ -97,6 +98,7 @@ module swr_ingest_walk
   logic [IDX_W-1:0] bin;
   logic [COUNT_W-1:0] taken;
   logic [ANGLE_W-1:0] psi;
+  logic [7:0] psi_octant;
   logic [ANGLE_W-1:0] psi_step;
   logic [ANGLE_W-1:0] theta;
   logic taper_rise;
@@ -195,6 +197,7 @@ module swr_ingest_walk
   assign iss_take = walk_issue && take;
   assign iss_data = backlog_data;
   assign iss_phase = psi;
+  assign iss_octant = psi_octant;
   assign iss_flat = zoom_issue || (taper == '0) ||
       ((taken >= COUNT_W'(taper)) && (taken < tail_start));
   assign iss_theta = theta;
@@ -389,19 +392,34 @@ module swr_ingest_walk
     end
   end
 
+  // Form the next phase and fold its coarse index into the first octant
+  // here, which keeps the negation off the coefficient's table path
+  logic [ANGLE_W-1:0] psi_next;
+  logic [7:0] coarse_next;
+  always_comb begin
+    if (state == ST_START) begin
+      psi_next = ANGLE_W'(0) - (toff_wide << 13);
+    end else if (state == ST_ZOOM_START) begin
+      psi_next = zoom_wide << 20;
+    end else begin
+      psi_next = psi + psi_step;
+    end
+    coarse_next = psi_next[ANGLE_W-3-:8];
+  end
+
   // Advance the phase accumulators
   always_ff @(posedge clk) begin
+    if ((state == ST_START) || (state == ST_ZOOM_START) || iss_valid) begin
+      psi        <= psi_next;
+      psi_octant <= coarse_next[7] ? -coarse_next : coarse_next;
+    end
     if (state == ST_START) begin
-      psi        <= ANGLE_W'(0) - (toff_wide << 13);
       psi_step   <= toff_wide << (4'd14 - log2n);
       theta      <= ANGLE_W'(taper_step);
       taper_rise <= (COUNT_W'(taper) > COUNT_W'(1));
       taper_fall <= (tail_start == '0);
     end else if (state == ST_ZOOM_START) begin
-      psi      <= zoom_wide << 20;
       psi_step <= ANGLE_W'(0) - (zoom_wide << (5'd21 - 5'(log2n)));
-    end else if (iss_valid) begin
-      psi <= psi + psi_step;
     end
 
     // Move the taper angle by two steps per beat taken; it rests on the last
