@@ -3,7 +3,8 @@
 module swr_fifo_chk #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned CAPACITY = 4,
-    parameter int unsigned LEVEL_W = 3
+    parameter int unsigned LEVEL_W = 3,
+    parameter bit HELD_HEAD = 1'b0
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -27,8 +28,14 @@ module swr_fifo_chk #(
   a_full_not_ready :
   assert property ((level == LEVEL_W'(CAPACITY)) |-> !in_ready);
 
-  a_head_holds :
-  assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(out_data));
+  // A held-head FIFO may withdraw its head while the head goes to the RAM
+  if (HELD_HEAD) begin : g_held
+    a_head_stable :
+    assert property (out_valid && !out_ready && !flush |=> !out_valid || $stable(out_data));
+  end else begin : g_buffered
+    a_head_holds :
+    assert property (out_valid && !out_ready && !flush |=> out_valid && $stable(out_data));
+  end
 
   a_level_step :
   assert property (!flush |=> level <= $past(level) + 1);
@@ -43,6 +50,7 @@ bind swr_fifo swr_fifo_chk #(
 
 bind swr_fifo_ram swr_fifo_chk #(
     .WIDTH(WIDTH),
-    .CAPACITY(DEPTH + 5),
-    .LEVEL_W(LEVEL_W)
+    .CAPACITY(HELD_HEAD ? DEPTH + 5 : DEPTH + 7),
+    .LEVEL_W(LEVEL_W),
+    .HELD_HEAD(HELD_HEAD)
 ) u_swr_fifo_chk (.*);

@@ -116,8 +116,9 @@ module swr_ingest
   /* verilator lint_on UNUSEDSIGNAL */
 
   swr_fifo_ram #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BACKLOG_DEPTH)
+      .WIDTH    (BEAT_W),
+      .DEPTH    (BACKLOG_DEPTH),
+      .HELD_HEAD(1'b1)
   ) u_backlog (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -407,15 +407,21 @@ module swr_ingest_admit
     mark_taken  = (QUEUE_LEVEL_W'(mark_count) <= queue_free) ? mark_count : 2'(queue_free);
   end
 
+  // Count lost marks a cycle later, which keeps the counter's carry chain
+  // off the frame-table lookup
+  logic [1:0] marks_lost;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head    <= '0;
       queue_level   <= '0;
+      marks_lost    <= '0;
       cnt_mark_lost <= '0;
     end else begin
       queue_head    <= queue_head + QUEUE_PTR_W'(queue_pop);
       queue_level   <= queue_level - QUEUE_LEVEL_W'(queue_pop) + QUEUE_LEVEL_W'(mark_taken);
-      cnt_mark_lost <= cnt_mark_lost + COUNTER_W'(mark_count - mark_taken);
+      marks_lost    <= mark_count - mark_taken;
+      cnt_mark_lost <= cnt_mark_lost + COUNTER_W'(marks_lost);
     end
   end
 

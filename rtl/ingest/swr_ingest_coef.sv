@@ -35,6 +35,10 @@ module swr_ingest_coef
   localparam int unsigned ROM_W = 17;
   localparam int unsigned FINE_W = 11;
   localparam int unsigned PART_W = 20;
+  localparam int unsigned TABLE_HIGH_W = 9;
+  localparam int unsigned FINE_LOW_W = 6;
+  localparam int unsigned HIGH_PART_W = TABLE_HIGH_W + FINE_W - FINE_LOW_W;
+  localparam int unsigned LOW_PART_W = TABLE_HIGH_W + FINE_LOW_W;
   localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned TAPER_W = 8;
   localparam int unsigned FRACTION_W = WEIGHT_W - 1;
@@ -43,6 +47,11 @@ module swr_ingest_coef
   localparam int unsigned ROUND_HALF = 128;
   localparam logic [WEIGHT_W-1:0] WEIGHT_UNITY = WEIGHT_W'(256);
   localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(128);
+
+  typedef struct packed {
+    logic [HIGH_PART_W-1:0] high;
+    logic [LOW_PART_W-1:0]  low;
+  } part_t;
 
   logic [3:1] valid;
 
@@ -99,13 +108,22 @@ module swr_ingest_coef
   assign taper_rom0 = (taper_quadrant0[0] == taper_coarse0[7]) ? taper_cosine0 : taper_sine0;
 
   // Form the fine products from the table values, then swap them, which
-  // keeps the swap off the multipliers' inputs
-  logic [PART_W-1:0] sine_part0;
-  logic [PART_W-1:0] cosine_part0;
-  logic [PART_W-1:0] sin_part0;
-  logic [PART_W-1:0] cos_part0;
-  assign sine_part0 = PART_W'(octant_sine0[ROM_W-1:8]) * PART_W'(fine0);
-  assign cosine_part0 = PART_W'(octant_cosine0[ROM_W-1:8]) * PART_W'(fine0);
+  // keeps the swap off the multipliers' inputs. Each product is split on the
+  // fine part into two halves that are added a stage later, because the
+  // table and a whole product do not fit one cycle.
+  function automatic part_t fine_product(logic [TABLE_HIGH_W-1:0] coarse, logic [FINE_W-1:0] fine);
+    return '{
+        high: HIGH_PART_W'(coarse) * HIGH_PART_W'(fine[FINE_W-1:FINE_LOW_W]),
+        low: LOW_PART_W'(coarse) * LOW_PART_W'(fine[FINE_LOW_W-1:0])
+    };
+  endfunction
+
+  part_t sine_part0;
+  part_t cosine_part0;
+  part_t sin_part0;
+  part_t cos_part0;
+  assign sine_part0 = fine_product(octant_sine0[ROM_W-1:8], fine0);
+  assign cosine_part0 = fine_product(octant_cosine0[ROM_W-1:8], fine0);
   assign sin_part0 = swap0 ? sine_part0 : cosine_part0;
   assign cos_part0 = swap0 ? cosine_part0 : sine_part0;
 
@@ -131,8 +149,8 @@ module swr_ingest_coef
   logic [1:0] quadrant1;
   logic [ROM_W-1:0] sin_base1;
   logic [ROM_W-1:0] cos_base1;
-  logic [PART_W-1:0] sin_part1;
-  logic [PART_W-1:0] cos_part1;
+  part_t sin_part1;
+  part_t cos_part1;
   logic [WEIGHT_W-1:0] weight1;
 
   always_ff @(posedge clk) begin
@@ -182,15 +200,26 @@ module swr_ingest_coef
     end
   end
 
-  // Correct the coarse values; the quadrant is unfolded after the weight
+  // Join the fine product halves and correct the coarse values; the
+  // quadrant is unfolded after the weight
+  function automatic logic [PART_W-1:0] joined(part_t part);
+    return (PART_W'(part.high) << FINE_LOW_W) + PART_W'(part.low);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the lowest bits are below the table's resolution
+  logic [PART_W-1:0] sin_join1;
+  logic [PART_W-1:0] cos_join1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ROM_W:0] sin_sum1;
   logic [ROM_W-1:0] sin_fold1;
   logic [ROM_W-1:0] cos_fold1;
 
   always_comb begin
-    sin_sum1  = (ROM_W + 1)'(sin_base1) + (ROM_W + 1)'(sin_part1 >> 10);
+    sin_join1 = joined(sin_part1);
+    cos_join1 = joined(cos_part1);
+    sin_sum1  = (ROM_W + 1)'(sin_base1) + (ROM_W + 1)'(sin_join1 >> 10);
     sin_fold1 = (sin_sum1 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum1);
-    cos_fold1 = (ROM_W'(cos_part1 >> 10) > cos_base1) ? '0 : cos_base1 - ROM_W'(cos_part1 >> 10);
+    cos_fold1 = (ROM_W'(cos_join1 >> 10) > cos_base1) ? '0 : cos_base1 - ROM_W'(cos_join1 >> 10);
   end
 
   // Stage 2: first-quadrant values and weight

@@ -14,7 +14,11 @@ module tb_common_fifo (
     output logic        ram_in_ready,
     output logic        ram_out_valid,
     output logic [15:0] ram_out_data,
-    output logic [ 6:0] ram_level
+    output logic [ 6:0] ram_level,
+    output logic        held_in_ready,
+    output logic        held_out_valid,
+    output logic [15:0] held_out_data,
+    output logic [ 6:0] held_level
 );
 
   swr_fifo #(
@@ -47,6 +51,23 @@ module tb_common_fifo (
       .out_ready(out_ready),
       .out_data (ram_out_data),
       .level    (ram_level)
+  );
+
+  swr_fifo_ram #(
+      .WIDTH    (16),
+      .DEPTH    (64),
+      .HELD_HEAD(1'b1)
+  ) u_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (in_valid),
+      .in_ready (held_in_ready),
+      .in_data  (in_data),
+      .out_valid(held_out_valid),
+      .out_ready(out_ready),
+      .out_data (held_out_data),
+      .level    (held_level)
   );
 
 endmodule

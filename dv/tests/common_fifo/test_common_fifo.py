@@ -1,4 +1,4 @@
-"""Random traffic through the flop FIFO and the RAM-backed FIFO."""
+"""Random traffic through the flop FIFO and both forms of the RAM-backed FIFO."""
 import random
 from collections import deque
 
@@ -19,8 +19,8 @@ async def reset(dut):
 
 async def run_traffic(dut, models, cycles, in_rate, out_rate, flush_rate, seed):
     rng = random.Random(seed)
-    counts = {"flop": 0, "ram": 0}
-    high = {"flop": 0, "ram": 0}
+    counts = {name: 0 for name in models}
+    high = {name: 0 for name in models}
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
         flush = rng.random() < flush_rate
@@ -59,15 +59,14 @@ async def fifo_random(dut):
     """Random push and pop rates with occasional flush."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await reset(dut)
-    models = {"flop": deque(), "ram": deque()}
+    models = {"flop": deque(), "ram": deque(), "held": deque()}
     for index, (in_rate, out_rate) in enumerate([(0.5, 0.5), (0.9, 0.3), (0.3, 0.9), (1.0, 1.0)]):
         dut._log.info("phase %d: push rate %.1f, pop rate %.1f", index, in_rate, out_rate)
         await run_traffic(dut, models, 3000, in_rate, out_rate, 0.002, 100 + index)
 
 
-@cocotb.test()
-async def fifo_full_rate(dut):
-    """The RAM-backed FIFO sustains one push and one pop per cycle."""
+async def full_rate(dut, name):
+    """Fill 40 entries, then push and pop one entry a cycle for 2000 cycles"""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await reset(dut)
     dut.out_ready.value = 0
@@ -84,13 +83,25 @@ async def fifo_full_rate(dut):
         dut.in_valid.value = 1
         dut.in_data.value = value & 0xFFFF
         await RisingEdge(dut.clk)
-        if int(dut.ram_in_ready.value):
+        if int(getattr(dut, f"{name}_in_ready").value):
             value += 1
         else:
             stalls += 1
-        if int(dut.ram_out_valid.value):
-            popped.append(int(dut.ram_out_data.value))
+        if int(getattr(dut, f"{name}_out_valid").value):
+            popped.append(int(getattr(dut, f"{name}_out_data").value))
         await FallingEdge(dut.clk)
-    assert popped == list(range(len(popped))), "RAM FIFO reordered data"
-    dut._log.info("pushed %d, popped %d, input stalls %d", value, len(popped), stalls)
-    assert stalls == 0, f"RAM FIFO refused {stalls} pushes at one per cycle"
+    assert popped == list(range(len(popped))), f"{name} FIFO reordered data"
+    dut._log.info("%s: pushed %d, popped %d, input stalls %d", name, value, len(popped), stalls)
+    assert stalls == 0, f"{name} FIFO refused {stalls} pushes at one per cycle"
+
+
+@cocotb.test()
+async def fifo_full_rate(dut):
+    """The RAM-backed FIFO sustains one push and one pop per cycle."""
+    await full_rate(dut, "ram")
+
+
+@cocotb.test()
+async def fifo_held_full_rate(dut):
+    """The held-head RAM-backed FIFO sustains one push and one pop per cycle."""
+    await full_rate(dut, "held")
