@@ -237,7 +237,9 @@ pairs of beats in a 256 x 64 one-port RAM, so the port serves one push and
 one pop per cycle. Three beats wait in flops for their pair to be written,
 and the RAM's read data, which holds between reads, is the head pair. A
 beat that finds the FIFO empty goes straight from the write entries to the
-walk.
+walk. Such a beat is withdrawn for two cycles when the walk leaves it until
+two more beats wait behind it, because it then goes to the RAM with its
+pair. The FIFO is the held-head form of the shared ``swr_fifo_ram``.
 
 Walk and coefficients
 ~~~~~~~~~~~~~~~~~~~~~

@@ -421,12 +421,12 @@ in RTL but not the rest of the path.
      - 95th percentile (ns)
      - Invalid
    * - AP-full top, 4 chains (``make accuracy``)
-     - 0.216
-     - 0.302
+     - 0.218
+     - 0.303
      - 0
    * - AP-lite top, 2 chains (``make accuracy``)
-     - 0.106
-     - 0.214
+     - 0.108
+     - 0.215
      - 0
    * - Refinement alone, 4 chains, before the fit's cap
      - 0.118
@@ -437,7 +437,9 @@ in RTL but not the rest of the path.
      - 0.255
      - 0
 
-The top-level figures are those of the fit as specified here. The runs of
+The top-level figures are those of the fit as specified here, with the
+ingest's 9-bit window weight (0.216 and 0.302 ns with four chains, 0.106 and
+0.214 ns with two, before it). The runs of
 the refinement alone were made before the cap on the fit's work and the
 64-value pulse tables, and have not been repeated. Each top-level run takes
 15 to 20 minutes of simulation, so neither is in the unit test suite.
