@@ -328,7 +328,7 @@ with its reason. Failing tests stay in the suite and are listed in
    * - AP-full has 100,112 standard cells against a target of under 80,000
        (``make synth``, clock gating on)
      - Per unit, against the allocation of the area plan: IFFT 29,214
-       (31,000), matcher 19,596 (6,500), ingest 13,088 (7,500), refinement
+       (31,000), matcher 19,596 (6,500), ingest 12,044 (7,500), refinement
        8,543 (6,000), time base 7,432 (4,000), host 7,035 (5,000), averaging
        4,729 (4,500), scheduler 3,065 (3,500), CIR power 3,018 (4,500),
        detector 2,387 (2,800), divider 769 (800), top 1,236 (1,000). The
@@ -343,9 +343,11 @@ with its reason. Failing tests stay in the suite and are listed in
        calibration table and tone-map descriptors in flops because the
        units read every field at once, and the refinement keeps its
        five-path list in flops because its 8 kbit of macros hold the pulse
-       tables. A 9-bit window weight in the ingest saved about 600 more cells
-       but moves result bits, and was not taken because ``make accuracy``
-       was not run on it.
+       tables. The ingest made two more attempts after taking a 9-bit window
+       weight, which ``make accuracy`` measured within the targets: one
+       coefficient stage and one output FIFO entry fewer, and an 8-bit
+       window table of its own. Its fine products were then split in halves
+       to meet the clock, which cost about 150 cells.
    * - Setup slack before layout is negative at 425 MHz (``make synth``:
        AP-full -193.5 ps with 312 failing endpoints, AP-lite -129.0 ps with
        15)
