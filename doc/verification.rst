@@ -39,8 +39,9 @@ Test suites
      - model self-tests, including the accuracy run of the model on the
        target channels
    * - ``common_fifo``, ``common_ram``, ``common_arith``
-     - 5
-     - FIFOs under random rates and flushes, RAM wrappers at several macro
+     - 7
+     - FIFOs (the RAM-backed one in its buffered and held-head forms) under
+       random rates and flushes, RAM wrappers at several macro
        shapes, shared divider and multiplier through the arbiter
    * - ``timebase_unit``
      - 8
@@ -49,7 +50,7 @@ Test suites
        answer backpressure, reset in mid-traffic, a timing event, CFO,
        result and ToD in one cycle followed by events at the least spacing
    * - ``ingest_unit``
-     - 7
+     - 8
      - line-rate chains bit-exact with the model, all eight zoom passes,
        interleaved tone maps of one size, every drop cause, backlog
        overflow, incomplete measurements by tag change and gap, reset
