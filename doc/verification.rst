@@ -415,11 +415,14 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
-   * - The ingest's backlog head can drop its valid for a cycle without
+   * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is
        lost or repeated, but the handshake between the two is not a plain
-       valid/ready one.
+       valid/ready one. The backlog is the held-head form of
+       ``swr_fifo_ram``, for which the FIFO checker asserts only that a
+       shown head keeps its data, and the host's buffered form keeps the
+       full check.
    * - ``swr_arith_arb`` is no longer instantiated by either build
      - The refinement now divides on its own, so the averaging unit is the
        divider's only client. The arbiter stays in ``rtl/common`` because
