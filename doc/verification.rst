@@ -39,8 +39,9 @@ Test suites
      - model self-tests, including the accuracy run of the model on the
        target channels
    * - ``common_fifo``, ``common_ram``, ``common_arith``
-     - 5
-     - FIFOs under random rates and flushes, RAM wrappers at several macro
+     - 7
+     - FIFOs (the RAM-backed one in its buffered and held-head forms) under
+       random rates and flushes, RAM wrappers at several macro
        shapes, shared divider and multiplier through the arbiter
    * - ``timebase_unit``
      - 9
@@ -50,7 +51,7 @@ Test suites
        result and ToD in one cycle followed by events at the least spacing,
        a TX event at every cycle of a result's arrival time
    * - ``ingest_unit``
-     - 7
+     - 8
      - line-rate chains bit-exact with the model, all eight zoom passes,
        interleaved tone maps of one size, every drop cause, backlog
        overflow, incomplete measurements by tag change and gap, reset
@@ -333,7 +334,7 @@ with its reason. Failing tests stay in the suite and are listed in
    * - AP-full has 100,112 standard cells against a target of under 80,000
        (``make synth``, clock gating on)
      - Per unit, against the allocation of the area plan: IFFT 29,214
-       (31,000), matcher 19,596 (6,500), ingest 13,088 (7,500), refinement
+       (31,000), matcher 19,596 (6,500), ingest 12,044 (7,500), refinement
        8,543 (6,000), time base 7,432 (4,000), host 7,035 (5,000), averaging
        4,729 (4,500), scheduler 3,065 (3,500), CIR power 3,018 (4,500),
        detector 2,387 (2,800), divider 769 (800), top 1,236 (1,000). The
@@ -348,9 +349,11 @@ with its reason. Failing tests stay in the suite and are listed in
        calibration table and tone-map descriptors in flops because the
        units read every field at once, and the refinement keeps its
        five-path list in flops because its 8 kbit of macros hold the pulse
-       tables. A 9-bit window weight in the ingest saved about 600 more cells
-       but moves result bits, and was not taken because ``make accuracy``
-       was not run on it.
+       tables. The ingest made two more attempts after taking a 9-bit window
+       weight, which ``make accuracy`` measured within the targets: one
+       coefficient stage and one output FIFO entry fewer, and an 8-bit
+       window table of its own. Its fine products were then split in halves
+       to meet the clock, which cost about 150 cells.
    * - Setup slack before layout is negative at 425 MHz (``make synth``:
        AP-full -193.5 ps with 312 failing endpoints, AP-lite -129.0 ps with
        15)
@@ -417,11 +420,14 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
-   * - The ingest's backlog head can drop its valid for a cycle without
+   * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is
        lost or repeated, but the handshake between the two is not a plain
-       valid/ready one.
+       valid/ready one. The backlog is the held-head form of
+       ``swr_fifo_ram``, for which the FIFO checker asserts only that a
+       shown head keeps its data, and the host's buffered form keeps the
+       full check.
    * - ``swr_arith_arb`` is no longer instantiated by either build
      - The refinement now divides on its own, so the averaging unit is the
        divider's only client. The arbiter stays in ``rtl/common`` because

@@ -237,7 +237,9 @@ pairs of beats in a 256 x 64 one-port RAM, so the port serves one push and
 one pop per cycle. Three beats wait in flops for their pair to be written,
 and the RAM's read data, which holds between reads, is the head pair. A
 beat that finds the FIFO empty goes straight from the write entries to the
-walk.
+walk. Such a beat is withdrawn for two cycles when the walk leaves it until
+two more beats wait behind it, because it then goes to the RAM with its
+pair. The FIFO is the held-head form of the shared ``swr_fifo_ram``.
 
 Walk and coefficients
 ~~~~~~~~~~~~~~~~~~~~~
@@ -261,26 +263,27 @@ sample per bin. Beats taken by codes 1 and 2 are numbered ``r = 0`` to
 ``(ca, sa)``, ``(-sa, ca)``, ``(-ca, -sa)`` or ``(sa, -ca)`` for ``q`` of 0,
 1, 2 or 3. The error against the true values is below 5 in 65536.
 
-**Window.** With ``L = 0`` the weight is ``w = 65536`` for every tone.
-Otherwise the ingest forms ``step = floor(2^22 / L)`` once per measurement
-(by shifts and subtracts) and uses
+**Window.** The weight ``w`` is a 9-bit value from 0 to 256, where 256 is
+unity. With ``L = 0`` it is ``w = 256`` for every tone. Otherwise the
+ingest forms ``step = floor(2^22 / L)`` once per measurement (by shifts and
+subtracts) and uses
 
-* ``w = 65536`` for ``L <= r < T - L``,
-* ``w = (65536 - cq(((2r + 1) x step) mod 2^24)) >> 1`` for ``r < L``,
+* ``w = 256`` for ``L <= r < T - L``,
+* ``w = (65536 + 256 - cq(((2r + 1) x step) mod 2^24)) >> 9`` for ``r < L``,
 * the same with ``r`` replaced by ``T - 1 - r`` for ``r >= T - L``,
 
 where ``cq(p)`` is the coarse cosine: ``Q[256 - k]``, ``-Q[k]``,
 ``-Q[256 - k]`` or ``Q[k]`` for ``q`` of 0 to 3 (no fine part). This is a
-raised-cosine taper, ``w / 65536 = sin^2(pi (r + 0.5) / (2L))`` at each
-band edge.
+raised-cosine taper, ``w / 256 = sin^2(pi (r + 0.5) / (2L))`` at each
+band edge, rounded to the nearest 1/256.
 
 **Phase slope.** The timing offset ``toff`` (signed, 1/1024 sample) from the
 RX event is the delay that the PHY's own timing left in the estimate. The
 ingest removes it with ``psi_j = ((j - N/2) x toff x 2^(14 - log2n)) mod
 2^24``, which moves the impulse response ``toff / 1024`` samples earlier.
 
-**Coefficient.** ``cr = (w x cos psi + 2^15) >> 16`` and
-``ci = (w x sin psi + 2^15) >> 16``, both in the range -65536 to 65536.
+**Coefficient.** ``cr = (w x cos psi + 2^7) >> 8`` and
+``ci = (w x sin psi + 2^7) >> 8``, both in the range -65536 to 65536.
 
 **Product.** ``pr = xr x cr - xi x ci`` and ``pi = xr x ci + xi x cr``
 exactly, then ``yr = clip((pr + 2^15) >> 16, 32767)`` and the same for
@@ -329,7 +332,7 @@ Replay for the zoom
 After the last chain's block has been sent, ``replay.req_ready`` is high
 while no pass runs. A request for pass ``m`` (0 to 7) sends the best chain
 again as one block of ``N`` beats. Bin ``j`` is ``x = (rr x 16, ri x 16)``
-from the best record buffer, with ``w = 65536`` and
+from the best record buffer, with ``w = 256`` and
 ``psi_j = ((N/2 - j) x m x 2^(21 - log2n)) mod 2^24``, which delays the
 response by ``m / 8`` sample. Pass 0 returns the recorded samples times 16
 unchanged. ``info`` is as above with the best chain's index, ``zoom = 1``,
@@ -359,11 +362,11 @@ chain has left the datapath and the best chain is chosen, about 16 cycles.
 At line rate the backlog grows by the zero-filled bins of each chain and by
 these gaps.
 
-Samples reach ``out`` through a FIFO of nine entries in flops. A bin spends
-eight cycles between its issue by the walk and the FIFO's output (four
+Samples reach ``out`` through a FIFO of eight entries in flops. A bin spends
+seven cycles between its issue by the walk and the FIFO's output (three
 coefficient stages, three multiplier stages, and the rounding as it enters
-the FIFO), and the walk issues a bin only while fewer than nine are in
-flight. Nine entries are therefore the fewest that keep one sample per cycle
+the FIFO), and the walk issues a bin only while fewer than eight are in
+flight. Eight entries are therefore the fewest that keep one sample per cycle
 moving, and they hold every sample in flight when the IFFT stalls. The last
 beat of a block waits one cycle after its own sample entered the FIFO, so
 that ``sat`` and ``peak`` include it.

@@ -115,9 +115,10 @@ module swr_ingest
   logic [$clog2(SIDE_DEPTH+1)-1:0] side_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  swr_ingest_backlog #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BACKLOG_DEPTH)
+  swr_fifo_ram #(
+      .WIDTH    (BEAT_W),
+      .DEPTH    (BACKLOG_DEPTH),
+      .HELD_HEAD(1'b1)
   ) u_backlog (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -163,6 +164,7 @@ module swr_ingest
   logic iss_take;
   logic [BEAT_W-1:0] iss_data;
   logic [ANGLE_W-1:0] iss_phase;
+  logic [7:0] iss_octant;
   logic iss_flat;
   logic [ANGLE_W-1:0] iss_theta;
   logic rec_rd_en;
@@ -203,6 +205,7 @@ module swr_ingest
       .iss_take        (iss_take),
       .iss_data        (iss_data),
       .iss_phase       (iss_phase),
+      .iss_octant      (iss_octant),
       .iss_flat        (iss_flat),
       .iss_theta       (iss_theta),
       .rec_rd_en       (rec_rd_en),
@@ -241,6 +244,7 @@ module swr_ingest
       .iss_take   (iss_take),
       .iss_data   (iss_data),
       .iss_phase  (iss_phase),
+      .iss_octant (iss_octant),
       .iss_flat   (iss_flat),
       .iss_theta  (iss_theta),
       .rec_data   (rec_rd_data),

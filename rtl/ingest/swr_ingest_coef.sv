@@ -18,6 +18,7 @@ module swr_ingest_coef
     input logic [       31:0] iss_data,
     /* verilator lint_off UNUSEDSIGNAL */  // the lowest angle bits are below the table's resolution
     input logic [ANGLE_W-1:0] iss_phase,
+    input logic [        7:0] iss_octant,
     input logic               iss_flat,
     input logic [ANGLE_W-1:0] iss_theta,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,58 +35,71 @@ module swr_ingest_coef
   localparam int unsigned ROM_W = 17;
   localparam int unsigned FINE_W = 11;
   localparam int unsigned PART_W = 20;
-  localparam int unsigned WPROD_W = 2 * OP_W;
-  localparam int unsigned WEIGHT_W = OP_W - 1;
-  localparam logic signed [OP_W-1:0] UNITY = OP_W'(65536);
+  localparam int unsigned TABLE_HIGH_W = 9;
+  localparam int unsigned FINE_LOW_W = 6;
+  localparam int unsigned HIGH_PART_W = TABLE_HIGH_W + FINE_W - FINE_LOW_W;
+  localparam int unsigned LOW_PART_W = TABLE_HIGH_W + FINE_LOW_W;
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned TAPER_W = 8;
+  localparam int unsigned FRACTION_W = WEIGHT_W - 1;
+  localparam int unsigned WPROD_W = ROM_W + WEIGHT_W - 1;
+  localparam int unsigned SUM_W = WPROD_W + 1;
+  localparam int unsigned ROUND_HALF = 128;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_UNITY = WEIGHT_W'(256);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_HALF = WEIGHT_W'(128);
 
-  logic [4:1] valid;
+  typedef struct packed {
+    logic [HIGH_PART_W-1:0] high;
+    logic [LOW_PART_W-1:0]  low;
+  } part_t;
+
+  logic [3:1] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       valid <= '0;
     end else begin
-      valid <= {valid[3:1], iss_valid};
+      valid <= {valid[2:1], iss_valid};
     end
   end
 
-  // Split the phase into quadrant, coarse index and fine part
-  logic [7:0] coarse0;
+  // Split the phase into quadrant, octant half and fine part
+  logic swap0;
   logic [8:0] fine_high0;
   logic [FINE_W-1:0] fine0;
-  assign coarse0 = iss_phase[ANGLE_W-3-:8];
+  assign swap0 = iss_phase[ANGLE_W-3];
   assign fine_high0 = iss_phase[13:5];
   assign fine0 = FINE_W'({fine_high0, 1'b0}) + FINE_W'(fine_high0) + FINE_W'(fine_high0 >> 3) +
       FINE_W'(fine_high0 >> 6);
 
-  // Fold the coarse index into the first octant, past it the tables swap roles
-  logic [7:0] octant0;
+  // Look up the coarse index folded into the first octant, past it the
+  // tables swap roles
   logic [ROM_W-1:0] octant_sine0;
   logic [ROM_W-1:0] octant_cosine0;
   logic [ROM_W-1:0] sin_base0;
   logic [ROM_W-1:0] cos_base0;
-  assign octant0 = coarse0[7] ? -coarse0 : coarse0;
 
   swr_ingest_sine_rom u_phase_rom (
-      .index (octant0),
+      .index (iss_octant),
       .sine  (octant_sine0),
       .cosine(octant_cosine0)
   );
 
-  assign sin_base0 = coarse0[7] ? octant_cosine0 : octant_sine0;
-  assign cos_base0 = coarse0[7] ? octant_sine0 : octant_cosine0;
+  assign sin_base0 = swap0 ? octant_cosine0 : octant_sine0;
+  assign cos_base0 = swap0 ? octant_sine0 : octant_cosine0;
 
-  // Look up the coarse cosine of the taper angle, its sign is applied a stage later
+  // Look up the coarse cosine of the taper angle in weight steps
   logic [1:0] taper_quadrant0;
   logic [7:0] taper_coarse0;
   logic [7:0] taper_octant0;
-  logic [ROM_W-1:0] taper_sine0;
-  logic [ROM_W-1:0] taper_cosine0;
-  logic [ROM_W-1:0] taper_rom0;
+  logic [TAPER_W-1:0] taper_sine0;
+  logic [TAPER_W-1:0] taper_cosine0;
+  logic [TAPER_W-1:0] taper_rom0;
   assign taper_quadrant0 = iss_theta[ANGLE_W-1-:2];
   assign taper_coarse0   = iss_theta[ANGLE_W-3-:8];
   assign taper_octant0   = taper_coarse0[7] ? -taper_coarse0 : taper_coarse0;
 
-  swr_ingest_sine_rom u_taper_rom (
+  swr_ingest_taper_rom u_taper_rom (
       .index (taper_octant0),
       .sine  (taper_sine0),
       .cosine(taper_cosine0)
@@ -93,7 +107,41 @@ module swr_ingest_coef
 
   assign taper_rom0 = (taper_quadrant0[0] == taper_coarse0[7]) ? taper_cosine0 : taper_sine0;
 
-  // Stage 1: table values and the operand
+  // Form the fine products from the table values, then swap them, which
+  // keeps the swap off the multipliers' inputs. Each product is split on the
+  // fine part into two halves that are added a stage later, because the
+  // table and a whole product do not fit one cycle.
+  function automatic part_t fine_product(logic [TABLE_HIGH_W-1:0] coarse, logic [FINE_W-1:0] fine);
+    return '{
+        high: HIGH_PART_W'(coarse) * HIGH_PART_W'(fine[FINE_W-1:FINE_LOW_W]),
+        low: LOW_PART_W'(coarse) * LOW_PART_W'(fine[FINE_LOW_W-1:0])
+    };
+  endfunction
+
+  part_t sine_part0;
+  part_t cosine_part0;
+  part_t sin_part0;
+  part_t cos_part0;
+  assign sine_part0 = fine_product(octant_sine0[ROM_W-1:8], fine0);
+  assign cosine_part0 = fine_product(octant_cosine0[ROM_W-1:8], fine0);
+  assign sin_part0 = swap0 ? sine_part0 : cosine_part0;
+  assign cos_part0 = swap0 ? cosine_part0 : sine_part0;
+
+  // Form the window weight, half of one minus the taper cosine
+  logic taper_negative0;
+  logic [WEIGHT_W-1:0] weight0;
+  always_comb begin
+    taper_negative0 = (taper_quadrant0 == 2'd1) || (taper_quadrant0 == 2'd2);
+    if (iss_flat) begin
+      weight0 = WEIGHT_UNITY;
+    end else if (taper_negative0) begin
+      weight0 = WEIGHT_HALF + WEIGHT_W'(taper_rom0);
+    end else begin
+      weight0 = WEIGHT_HALF - WEIGHT_W'(taper_rom0);
+    end
+  end
+
+  // Stage 1: table values, fine products and the operand
   logic zero1;
   logic record1;
   logic take1;
@@ -101,23 +149,21 @@ module swr_ingest_coef
   logic [1:0] quadrant1;
   logic [ROM_W-1:0] sin_base1;
   logic [ROM_W-1:0] cos_base1;
-  logic [FINE_W-1:0] fine1;
-  logic [ROM_W-1:0] taper_rom1;
-  logic taper_negative1;
-  logic flat1;
+  part_t sin_part1;
+  part_t cos_part1;
+  logic [WEIGHT_W-1:0] weight1;
 
   always_ff @(posedge clk) begin
-    zero1           <= iss_zero;
-    record1         <= iss_record;
-    take1           <= iss_take;
-    data1           <= iss_data;
-    quadrant1       <= iss_phase[ANGLE_W-1-:2];
-    sin_base1       <= sin_base0;
-    cos_base1       <= cos_base0;
-    fine1           <= fine0;
-    taper_rom1      <= taper_rom0;
-    taper_negative1 <= (taper_quadrant0 == 2'd1) || (taper_quadrant0 == 2'd2);
-    flat1           <= iss_flat;
+    zero1     <= iss_zero;
+    record1   <= iss_record;
+    take1     <= iss_take;
+    data1     <= iss_data;
+    quadrant1 <= iss_phase[ANGLE_W-1-:2];
+    sin_base1 <= sin_base0;
+    cos_base1 <= cos_base0;
+    sin_part1 <= sin_part0;
+    cos_part1 <= cos_part0;
+    weight1   <= weight0;
   end
 
   // Select the tone or the recorded sample
@@ -154,131 +200,92 @@ module swr_ingest_coef
     end
   end
 
-  // Form the window weight from the taper cosine, 0 to 65536
-  logic [OP_W:0] weight_sum1;
-  logic [WEIGHT_W-1:0] weight1;
+  // Join the fine product halves and correct the coarse values; the
+  // quadrant is unfolded after the weight
+  function automatic logic [PART_W-1:0] joined(part_t part);
+    return (PART_W'(part.high) << FINE_LOW_W) + PART_W'(part.low);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the lowest bits are below the table's resolution
+  logic [PART_W-1:0] sin_join1;
+  logic [PART_W-1:0] cos_join1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ROM_W:0] sin_sum1;
+  logic [ROM_W-1:0] sin_fold1;
+  logic [ROM_W-1:0] cos_fold1;
+
   always_comb begin
-    weight_sum1 = taper_negative1 ? (OP_W + 1)'(UNITY) + (OP_W + 1)'(taper_rom1) :
-        (OP_W + 1)'(UNITY) - (OP_W + 1)'(taper_rom1);
-    weight1 = flat1 ? WEIGHT_W'(UNITY) : WEIGHT_W'(weight_sum1 >> 1);
+    sin_join1 = joined(sin_part1);
+    cos_join1 = joined(cos_part1);
+    sin_sum1  = (ROM_W + 1)'(sin_base1) + (ROM_W + 1)'(sin_join1 >> 10);
+    sin_fold1 = (sin_sum1 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum1);
+    cos_fold1 = (ROM_W'(cos_join1 >> 10) > cos_base1) ? '0 : cos_base1 - ROM_W'(cos_join1 >> 10);
   end
 
-  // Stage 2: fine products
+  // Stage 2: first-quadrant values and weight
   logic signed [TONE_W-1:0] x_re2;
   logic signed [TONE_W-1:0] x_im2;
   logic [1:0] quadrant2;
-  logic [ROM_W-1:0] sin_base2;
-  logic [ROM_W-1:0] cos_base2;
-  logic [PART_W-1:0] sin_part2;
-  logic [PART_W-1:0] cos_part2;
+  logic [ROM_W-1:0] sin_fold2;
+  logic [ROM_W-1:0] cos_fold2;
   logic [WEIGHT_W-1:0] weight2;
 
   always_ff @(posedge clk) begin
     x_re2     <= x_re1;
     x_im2     <= x_im1;
     quadrant2 <= quadrant1;
-    sin_base2 <= sin_base1;
-    cos_base2 <= cos_base1;
-    sin_part2 <= PART_W'(cos_base1[ROM_W-1:8]) * PART_W'(fine1);
-    cos_part2 <= PART_W'(sin_base1[ROM_W-1:8]) * PART_W'(fine1);
+    sin_fold2 <= sin_fold1;
+    cos_fold2 <= cos_fold1;
     weight2   <= weight1;
   end
 
-  // Correct the coarse values and unfold the quadrant
-  logic [ROM_W:0] sin_sum2;
-  logic [ROM_W-1:0] sin_fold2;
-  logic [ROM_W-1:0] cos_fold2;
-  logic signed [OP_W-1:0] sin_a2;
-  logic signed [OP_W-1:0] cos_a2;
-  logic signed [OP_W-1:0] cos_psi2;
-  logic signed [OP_W-1:0] sin_psi2;
-
-  always_comb begin
-    sin_sum2  = (ROM_W + 1)'(sin_base2) + (ROM_W + 1)'(sin_part2 >> 10);
-    sin_fold2 = (sin_sum2 > (ROM_W + 1)'(65536)) ? ROM_W'(65536) : ROM_W'(sin_sum2);
-    cos_fold2 = (ROM_W'(cos_part2 >> 10) > cos_base2) ? '0 : cos_base2 - ROM_W'(cos_part2 >> 10);
-    sin_a2    = OP_W'(sin_fold2);
-    cos_a2    = OP_W'(cos_fold2);
-    unique case (quadrant2)
-      2'd0: begin
-        cos_psi2 = cos_a2;
-        sin_psi2 = sin_a2;
-      end
-      2'd1: begin
-        cos_psi2 = -sin_a2;
-        sin_psi2 = cos_a2;
-      end
-      2'd2: begin
-        cos_psi2 = -cos_a2;
-        sin_psi2 = -sin_a2;
-      end
-      default: begin
-        cos_psi2 = sin_a2;
-        sin_psi2 = -cos_a2;
-      end
-    endcase
-  end
-
-  // Stage 3: rotation and weight
+  // Stage 3: weight times the unsigned values; a weight of 256 is a shift,
+  // so the products only need the weight's low eight bits
   logic signed [TONE_W-1:0] x_re3;
   logic signed [TONE_W-1:0] x_im3;
-  logic signed [OP_W-1:0] cos_psi3;
-  logic signed [OP_W-1:0] sin_psi3;
-  logic [WEIGHT_W-1:0] weight3;
+  logic [1:0] quadrant3;
+  logic [WPROD_W-1:0] sin_weighted3;
+  logic [WPROD_W-1:0] cos_weighted3;
 
   always_ff @(posedge clk) begin
-    x_re3    <= x_re2;
-    x_im3    <= x_im2;
-    cos_psi3 <= cos_psi2;
-    sin_psi3 <= sin_psi2;
-    weight3  <= weight2;
+    x_re3     <= x_re2;
+    x_im3     <= x_im2;
+    quadrant3 <= quadrant2;
+    if (weight2[FRACTION_W]) begin
+      sin_weighted3 <= WPROD_W'(sin_fold2) << FRACTION_W;
+      cos_weighted3 <= WPROD_W'(cos_fold2) << FRACTION_W;
+    end else begin
+      sin_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(sin_fold2);
+      cos_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(cos_fold2);
+    end
   end
 
-  // Stage 4: weight times rotation, split on the rotation into two 18 x 9
-  // products because a full 18 x 18 product does not fit one cycle
-  localparam int unsigned LOW_W = OP_W / 2;
-  localparam int unsigned HIGH_W = OP_W - LOW_W;
-  localparam int unsigned LOW_PART_W = OP_W + LOW_W + 1;
-  localparam int unsigned HIGH_PART_W = OP_W + HIGH_W;
+  // Unfold the quadrant and round the coefficient, a negative one as the
+  // complement plus one; the multiplier registers the result
+  function automatic logic signed [OP_W-1:0] round_coefficient(logic negative,
+                                                                logic [WPROD_W-1:0] magnitude);
+    logic signed [SUM_W-1:0] term;
+    /* verilator lint_off UNUSEDSIGNAL */  // a coefficient fits 18 bits
+    logic signed [SUM_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    term = negative ? ~SUM_W'(magnitude) : SUM_W'(magnitude);
+    rounded = (term + (negative ? SUM_W'(ROUND_HALF + 1) : SUM_W'(ROUND_HALF))) >>> FRACTION_W;
+    return OP_W'(rounded);
+  endfunction
 
-  logic signed [TONE_W-1:0] x_re4;
-  logic signed [TONE_W-1:0] x_im4;
-  logic signed [OP_W-1:0] weight_factor3;
-  logic signed [HIGH_PART_W-1:0] weighted_re_high4;
-  logic signed [LOW_PART_W-1:0] weighted_re_low4;
-  logic signed [HIGH_PART_W-1:0] weighted_im_high4;
-  logic signed [LOW_PART_W-1:0] weighted_im_low4;
+  logic cos_negative3;
+  logic sin_negative3;
+  logic [WPROD_W-1:0] cos_magnitude3;
+  logic [WPROD_W-1:0] sin_magnitude3;
+  assign cos_negative3 = (quadrant3 == 2'd1) || (quadrant3 == 2'd2);
+  assign sin_negative3 = quadrant3[1];
+  assign cos_magnitude3 = quadrant3[0] ? sin_weighted3 : cos_weighted3;
+  assign sin_magnitude3 = quadrant3[0] ? cos_weighted3 : sin_weighted3;
 
-  assign weight_factor3 = {1'b0, weight3};
-
-  always_ff @(posedge clk) begin
-    x_re4 <= x_re3;
-    x_im4 <= x_im3;
-    weighted_re_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
-        cos_psi3[OP_W-1:LOW_W]
-    ));
-    weighted_re_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, cos_psi3[LOW_W-1:0]});
-    weighted_im_high4 <= HIGH_PART_W'(weight_factor3) * HIGH_PART_W'($signed(
-        sin_psi3[OP_W-1:LOW_W]
-    ));
-    weighted_im_low4 <= LOW_PART_W'(weight_factor3) * LOW_PART_W'({1'b0, sin_psi3[LOW_W-1:0]});
-  end
-
-  // Join the halves and round the coefficient, whose products stay below
-  // 2^33 in magnitude; the multiplier registers the result
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [WPROD_W-1:0] round_re4;
-  logic signed [WPROD_W-1:0] round_im4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign round_re4 = ((WPROD_W'(weighted_re_high4) <<< LOW_W) + WPROD_W'(weighted_re_low4) +
-                      WPROD_W'(32768)) >>> 16;
-  assign round_im4 = ((WPROD_W'(weighted_im_high4) <<< LOW_W) + WPROD_W'(weighted_im_low4) +
-                      WPROD_W'(32768)) >>> 16;
-
-  assign mul_valid = valid[4];
-  assign mul_a_re = OP_W'(x_re4);
-  assign mul_a_im = OP_W'(x_im4);
-  assign mul_b_re = OP_W'(round_re4);
-  assign mul_b_im = OP_W'(round_im4);
+  assign mul_valid = valid[3];
+  assign mul_a_re = OP_W'(x_re3);
+  assign mul_a_im = OP_W'(x_im3);
+  assign mul_b_re = round_coefficient(cos_negative3, cos_magnitude3);
+  assign mul_b_im = round_coefficient(sin_negative3, sin_magnitude3);
 
 endmodule
