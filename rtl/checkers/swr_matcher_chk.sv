@@ -39,7 +39,12 @@ module swr_matcher_chk
     input entry_t r2_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
-    input mburst_t [BURSTS-1:0] burst_q
+    input mburst_t [BURSTS-1:0] burst_q,
+    // Record ownership, from ports only
+    input session_t open_session,
+    input role_e open_role,
+    input logic open_retry,
+    input logic [REC_W-1:0] rec_port
 );
 
   default clocking cb @(posedge clk);
@@ -120,6 +125,78 @@ module swr_matcher_chk
                      !slot_q[i].rec_pend);
   end
 
+  // Record ownership
+  // Counted at the ports only, so the checks hold whatever the slots look like inside.
+  // A responder exchange is opened by an open without open_retry and owes exactly one record
+  // of its session. A retired responder slot returns one credit, a burst two.
+  localparam int unsigned OWE_W = $clog2(XCHG_SLOTS + 1) + 1;
+
+  xchg_rec_t owned_record;
+  logic owned_rec_fire;
+  logic owned_open;
+  logic owned_resp_open;
+  logic owned_resp_rec;
+  logic owned_resp_credit;
+  logic [OWE_W-1:0] owed_q[MAX_SESSIONS];
+  logic [OWE_W-1:0] owed_total_q;
+  logic [OWE_W-1:0] recorded_q;
+  logic [OWE_W-1:0] slots_out_q;
+  logic [MAX_SESSIONS-1:0] burst_seen_q;
+
+  assign owned_record = xchg_rec_t'(rec_port);
+  assign owned_rec_fire = rec_valid && rec_ready;
+  assign owned_open = open_valid && !open_retry;
+  assign owned_resp_open = owned_open && open_role == ROLE_RESPONDER;
+  assign owned_resp_rec = owned_rec_fire && owned_record.role == ROLE_RESPONDER;
+  assign owned_resp_credit = credit_valid && credit_count == 2'd1;
+
+  // Count owed records per session, records whose slot is still out, and slots out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MAX_SESSIONS; s++) begin
+        owed_q[s] <= '0;
+      end
+      owed_total_q <= '0;
+      recorded_q <= '0;
+      slots_out_q <= '0;
+      burst_seen_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_SESSIONS; s++) begin
+        owed_q[s] <= owed_q[s] + OWE_W'(owned_resp_open && 32'(open_session) == s) -
+            OWE_W'(owned_resp_rec && 32'(owned_record.session) == s);
+      end
+      owed_total_q <= owed_total_q + OWE_W'(owned_resp_open) - OWE_W'(owned_resp_rec);
+      recorded_q <= recorded_q + OWE_W'(owned_resp_rec) - OWE_W'(owned_resp_credit);
+      slots_out_q <= slots_out_q + (owned_open ? (open_role == ROLE_RESPONDER ? OWE_W'(1) :
+                                                  OWE_W'(2)) : '0) -
+          (credit_valid ? OWE_W'(credit_count) : '0);
+      if (owned_open && open_role == ROLE_INITIATOR) begin
+        burst_seen_q[open_session] <= 1'b1;
+      end
+    end
+  end
+
+  // A responder record names a session that owes one, so no exchange gives two
+  a_record_owned :
+  assert property (owned_resp_rec |-> owed_q[owned_record.session] != '0);
+
+  // An initiator record names a session that has opened a burst
+  a_record_burst :
+  assert property (owned_rec_fire && owned_record.role == ROLE_INITIATOR |->
+                   burst_seen_q[owned_record.session]);
+
+  // A responder slot comes back only after its record, so no exchange ends without one
+  a_credit_recorded :
+  assert property (owned_resp_credit |-> recorded_q != '0 || owned_resp_rec);
+
+  // With every slot back, no record is owed
+  a_all_recorded :
+  assert property (slots_out_q == '0 |-> owed_total_q == '0 && recorded_q == '0);
+
+  // Never more slots out than the matcher has
+  a_slots_out :
+  assert property (32'(slots_out_q) <= XCHG_SLOTS);
+
 endmodule
 
 bind swr_matcher swr_matcher_chk u_matcher_chk (
@@ -156,5 +233,9 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .r2_session  (r2_cmd.session),
     .r2_entry    (r2_entry),
     .slot_q      (slot_q),
-    .burst_q     (burst_q)
+    .burst_q     (burst_q),
+    .open_session(xchg.open_session),
+    .open_role   (xchg.open_role),
+    .open_retry  (xchg.open_retry),
+    .rec_port    (rec.data)
 );

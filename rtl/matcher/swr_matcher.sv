@@ -6,7 +6,9 @@ module swr_matcher
   import swr_matcher_pkg::*;
 #(
     parameter int unsigned NUM_SESSIONS = 256,
-    parameter bit HAS_INITIATOR = 1
+    parameter bit HAS_INITIATOR = 1,
+    // Fewer slots only for proofs, the builds use all of them
+    parameter int unsigned SLOTS = XCHG_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -190,7 +192,7 @@ module swr_matcher
     logic [XCHG_SLOTS-1:0] free;
     logic [XCHG_SLOTS-1:0] rest;
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      free[i] = !slot_q[i].busy;
+      free[i] = !slot_q[i].busy && i < SLOTS;
     end
     alloc_first = lowest(free);
     alloc_first_ok = |free;
@@ -803,6 +805,9 @@ module swr_matcher
       slot_q <= slot_d;
       eval_q <= eval_d;
       burst_q <= burst_d;
+      for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
+        slot_q[i] <= '0;
+      end
     end
   end
 
