@@ -25,6 +25,10 @@ Ports
    * - ``HAS_INITIATOR``
      - parameter
      - 1 builds the initiator role and the averaging port
+   * - ``SLOTS``
+     - parameter
+     - slots that opens may take (16, the default, in both builds; fewer
+       only in proofs)
    * - ``clk``, ``rst_n``
      - logic
      - clock, synchronous reset (active low)

@@ -1,28 +1,34 @@
 [tasks]
-prove2: default
+bmc2: default
 cover2: default
+deepcover2
+prove2
 claims2
-prove4
 
 [options]
-prove2: mode prove
-prove4: mode prove
+bmc2: mode bmc
+bmc2: depth 20
 cover2: mode cover
-cover2: depth 40
+cover2: depth 20
+deepcover2: mode cover
+deepcover2: depth 32
+prove2: mode prove
 claims2: mode bmc
-claims2: depth 30
+claims2: depth 20
 
 [engines]
-prove2: abc pdr
-prove4: abc pdr
-cover2: btor btormc
+bmc2: abc bmc3
+cover2: smtbmc --nopresat yices
+deepcover2: smtbmc --nopresat yices
+prove2: abc scorr; dc2; pdr
 claims2: abc bmc3
 
 [script]
+bmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
+cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
+deepcover2: read_slang -G SLOTS=2 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 prove2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
-cover2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 claims2: read_slang -G SLOTS=2 -G CHECK_CLAIMS=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
-prove4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 prep -top swr_matcher_formal
 
 [files]

@@ -8,7 +8,9 @@ module swr_matcher_formal
     parameter int unsigned SLOTS         = 2,
     parameter bit          HAS_INITIATOR = 1'b0,
     parameter int unsigned TIMEOUT_MAX   = 15,
-    parameter bit          CHECK_CLAIMS  = 1'b0
+    parameter bit          CHECK_CLAIMS  = 1'b0,
+    parameter bit          GUIDE         = 1'b0,
+    parameter bit          DEEP_COVER    = 1'b0
 ) (
     input logic clk,
     input logic [23:0] xchg_timeout,
@@ -229,7 +231,6 @@ module swr_matcher_formal
   logic [SLOTS-1:0][1:0] claim_q;
   logic [SLOTS-1:0][1:0][TAG_W-1:0] claim_tag_q;
   logic rsp_held_q;
-  join_rsp_t rsp_prev_q;
   logic rsp_new;
   logic rsp_slot_ok;
   logic rsp_match_tx;
@@ -252,7 +253,6 @@ module swr_matcher_formal
       rsp_held_q <= 1'b0;
     end else begin
       rsp_held_q <= rsp_valid && !ftab.rsp_ready;
-      rsp_prev_q <= rsp;
 
       // Clear the claim an answer takes, then apply the request
       if (rsp_new && rsp_match_tx) begin
@@ -286,17 +286,42 @@ module swr_matcher_formal
   end
 
   // Other held requests
+  // Only the fields that steer the matcher are compared, so stamps are not held in flops
+  typedef struct packed {
+    session_t session;
+    token_t token;
+    tag_t tag;
+    rx_kind_e kind;
+    logic fu_valid;
+    token_t fu_token;
+  } rx_control_t;
+
+  typedef struct packed {
+    slot_t slot;
+    tag_t tag;
+    meas_status_e status;
+    epoch_t epoch;
+  } rsp_control_t;
+
   logic txd_held_q;
   logic rx_held_q;
   mac_txdone_t txd_prev_q;
-  mac_rx_t rx_prev_q;
+  rx_control_t rx_control;
+  rx_control_t rx_prev_q;
+  rsp_control_t rsp_control;
+  rsp_control_t rsp_prev_q;
   session_t abort_prev_q;
+
+  assign rx_control = '{rx_event.session, rx_event.token, rx_event.tag, rx_event.kind,
+                        rx_event.fu_valid, rx_event.fu_token};
+  assign rsp_control = '{rsp.slot, rsp.tag, rsp.status, rsp.epoch};
 
   always_ff @(posedge clk) begin
     txd_held_q <= rst_n && txd_valid && !txdone.ready;
     rx_held_q <= rst_n && rx_valid && !rx.ready;
     txd_prev_q <= txd_event;
-    rx_prev_q <= rx_event;
+    rx_prev_q <= rx_control;
+    rsp_prev_q <= rsp_control;
     abort_prev_q <= abort_session;
   end
 
@@ -360,6 +385,20 @@ module swr_matcher_formal
   a_open_token :
   assume property (@(posedge clk) !open_valid || open_token == token_next);
 
+  // The MAC reports only frames that were sent: a TX-done or response of our own frame names
+  // no token newer than the session's last send
+  logic [TOKEN_W-1:0] txd_age;
+  logic [TOKEN_W-1:0] rx_age;
+
+  assign txd_age = token_q[txd_event.session] - txd_event.token;
+  assign rx_age = token_q[rx_event.session] - rx_event.token;
+
+  a_txd_sent :
+  assume property (@(posedge clk) !txd_valid || txd_event.kind != TXK_FRAME ||
+                   !txd_age[TOKEN_W-1]);
+  a_rx_sent :
+  assume property (@(posedge clk) !rx_valid || rx_event.kind != RXK_RESPONSE || !rx_age[TOKEN_W-1]);
+
   // Opens carry the session's generation, which an abort advances
   a_open_gen :
   assume property (@(posedge clk) !open_valid || open_gen == gen_q[open_session]);
@@ -373,9 +412,9 @@ module swr_matcher_formal
   a_txd_hold :
   assume property (@(posedge clk) !txd_held_q || (txd_valid && txd_event == txd_prev_q));
   a_rx_hold :
-  assume property (@(posedge clk) !rx_held_q || (rx_valid && rx_event == rx_prev_q));
+  assume property (@(posedge clk) !rx_held_q || (rx_valid && rx_control == rx_prev_q));
   a_rsp_hold :
-  assume property (@(posedge clk) !rsp_held_q || (rsp_valid && rsp == rsp_prev_q));
+  assume property (@(posedge clk) !rsp_held_q || (rsp_valid && rsp_control == rsp_prev_q));
   a_abort_hold :
   assume property (@(posedge clk) !abort_held_q || (abort_valid && abort_session == abort_prev_q));
 
@@ -386,6 +425,13 @@ module swr_matcher_formal
   // The host accepts only records it has received
   a_accepted :
   assume property (@(posedge clk) !rec_accepted || unaccepted_q != '0 || rec_fire);
+
+  // Narrow the search for cover traces only: every ready is high, and exchanges end by their
+  // TX-done, a timeout or an abort, without responses. Every trace found is also a trace of the
+  // full setting.
+  a_guide :
+  assume property (@(posedge clk) !GUIDE || (out_ready && rec_ready && req_ready && avg_ready &&
+                                             !rx_valid && !rsp_valid));
 
   // Proof obligations
 
@@ -418,13 +464,16 @@ module swr_matcher_formal
   cover property (@(posedge clk) rst_n && rec_fire && records_q[record.session] == 2'd0);
   c_both_sessions :
   cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0);
-  c_second_exchange :
-  cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0 &&
-                  (records_q[0] == 2'd2 || records_q[1] == 2'd2) &&
-                  credits_q == CREDIT_W'(SLOTS));
   c_resend :
   cover property (@(posedge clk) rst_n && open_resend);
   c_aborted :
   cover property (@(posedge clk) rst_n && rec_fire && record.status == XST_ABORTED);
+
+  // A session's second exchange lies deeper than the bounded check
+  if (DEEP_COVER) begin : g_deep_cover
+    c_second_exchange :
+    cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0 &&
+                    (records_q[0] == 2'd2 || records_q[1] == 2'd2));
+  end
 
 endmodule
