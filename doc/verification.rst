@@ -244,6 +244,70 @@ seconds on a loaded machine. The sizes, depths and results are given with
 the scheduler's specification. A task that fails, ends in an error or is
 still running after ``FORMAL_TIMEOUT`` seconds fails the target.
 
+The matcher's job (``formal/matcher``) checks that every responder exchange
+ends with exactly one record, and that the record names the exchange's own
+session. The harness drives the matcher through its ports only and counts
+at the ports, so it does not depend on the slot logic inside. For each
+session it counts the exchanges opened (an open without ``open_retry``) and
+the records sent, and it counts the records whose slot has not yet come
+back as a credit. Four obligations are checked.
+
+* A record names a session that still owes one.
+* A credit comes back only after a record, so no slot is freed by an
+  exchange without its record.
+* With every credit back, no session owes a record, and no record is
+  waiting for its credit.
+* Join requests name only the slots in use.
+
+The matcher is built with 2 sessions, without the initiator role (as in
+AP-lite), and with ``SLOTS = 2``, which lets opens take only the two lowest
+slots and holds the others cleared. Its register file is replaced by a
+stand-in with free read data, because no obligation reads a stamp. The
+harness follows the specification of the matcher's neighbours, and each
+rule carries its reason in the harness.
+
+* The scheduler opens only with a free credit, never a session already in
+  flight, and never a session whose abort it is holding. A re-send follows
+  the session's ``OUT_RETRY``. Every send takes the session's next token
+  (tokens skip 0), and opens carry the session's generation, which each
+  abort advances.
+* The MAC names configured sessions and reports only frames that were sent,
+  so a TX-done or response of our own frame never names a token newer than
+  the session's last send. Other fields, event kinds and statuses are free.
+* The frame table answers each outstanding claim once, in any order and
+  after any delay, with any status and epoch, and never answers a claim
+  whose cancel it has taken.
+* The host accepts only records it has received. Every valid and its
+  payload hold until ready.
+* Both timeouts lie between 0 and 15 cycles and may change in any cycle.
+  Reset is asserted in the first cycle only.
+
+The default tasks are a bounded check (``bmc2``, ABC ``bmc3``) of depth 20
+and a cover task (``cover2``) that shows, within the same depth, a re-send
+at step 10, an aborted record and a first record at step 12, and a record
+of each session at step 19. The cover task holds every ready high and sends
+no responses, to shorten its search, and each of its traces is also a trace
+of the full setting. With ``make formal`` both passed in 7 minutes 24
+seconds, side by side on a loaded machine (load average about 26 on 8
+cores), with 232 and 186 seconds of processor time.
+
+Four further tasks run with ``FORMAL_ALL=1`` only. ``deepcover2`` shows a
+session's second exchange, which waits for the first exchange's slot to
+retire. It was reached at step 25, in 13 minutes on the loaded machine.
+``deepbmc2`` checks the obligations to depth 26, which holds that second
+exchange. DEEPBMC_RESULT ``prove2`` is the unbounded proof (ABC ``pdr``
+after ``scorr`` and ``dc2``). It proved the join-request rule, but gave no
+verdict on the three record obligations in 21 minutes. ``claims2`` adds a
+check that a slot has at most one claim out in each direction, bounded to
+20 steps.
+
+The same rules run as concurrent assertions in ``swr_matcher_chk``, in
+their own section, so every simulation checks them at full size. There the
+counts cover both roles: a responder record must be owed by its session, an
+initiator record must name a session that has opened a burst, a credit of
+one slot needs a responder record before it, and with no slot out (bursts
+count two) no record is owed.
+
 Synthesis and layout
 --------------------
 
@@ -391,11 +455,16 @@ with its reason. Failing tests stay in the suite and are listed in
        small size by step 59 and were not searched for at 4 sessions. The
        unbounded proof (PDR) gave no verdict at either size. The properties
        also run as concurrent assertions in every simulation.
-   * - There is no formal proof that the matcher ends every exchange with
-       exactly one record credited to its own session
-     - Not written. The rule is checked in every top-level and matcher test
-       against the model, and the Murphi models of the matcher's pipeline
-       and lanes check ownership and order.
+   * - The formal check that the matcher ends every exchange with exactly
+       one record credited to its own session is bounded, covers the
+       responder role only, and does not reach a session's second exchange
+       (``make formal``)
+     - It is checked to depth 20 at 2 sessions and 2 slots, which holds an
+       exchange of each session (step 19). RESULT_ISSUE_MATCHER The
+       initiator role is left out because its exchanges are opened by peer
+       frames, which the ports do not count as opens, so only the checker's
+       weaker rule (a burst was opened) covers its records. Sizes of 3 and 4
+       slots were not run.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing

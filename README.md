@@ -35,7 +35,7 @@ test plan with the known-issues list in `doc/verification.rst`.
 make lint      # Verilator -Wall and slang on both builds and the common blocks
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make test      # reference-model self-tests and every cocotb test
-make formal    # SymbiYosys proofs of the scheduler
+make formal    # SymbiYosys proofs of the scheduler and the matcher
 make coverage  # line and branch coverage of the same tests on Verilator
 make mutants   # deliberate test bugs from dv/mutants/mutants.tsv
 make accuracy  # the 60 target channels through both tops (outside CI)
