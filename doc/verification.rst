@@ -460,11 +460,14 @@ with its reason. Failing tests stay in the suite and are listed in
        responder role only, and does not reach a session's second exchange
        (``make formal``)
      - It is checked to depth 20 at 2 sessions and 2 slots, which holds an
-       exchange of each session (step 19). RESULT_ISSUE_MATCHER The
-       initiator role is left out because its exchanges are opened by peer
-       frames, which the ports do not count as opens, so only the checker's
-       weaker rule (a burst was opened) covers its records. Sizes of 3 and 4
-       slots were not run.
+       exchange of each session (step 19). A session's second exchange is
+       reached at step 25, so the default depth does not hold it. The
+       deeper check (``deepbmc2``, depth 26) and the unbounded proof are too
+       slow for CI and run only with ``FORMAL_ALL=1``, and the unbounded
+       proof gave no verdict. The initiator role is left out because its
+       exchanges are opened by peer frames, which the ports do not count as
+       opens, so only the checker's weaker rule (a burst was opened) covers
+       its records. Sizes of 3 and 4 slots were not run.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing

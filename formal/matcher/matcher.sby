@@ -3,6 +3,7 @@ bmc2: default
 cover2: default
 deepcover2
 deepbmc2
+bmc4
 prove2
 claims2
 
@@ -15,6 +16,8 @@ deepcover2: mode cover
 deepcover2: depth 32
 deepbmc2: mode bmc
 deepbmc2: depth 26
+bmc4: mode bmc
+bmc4: depth 20
 prove2: mode prove
 claims2: mode bmc
 claims2: depth 20
@@ -24,12 +27,14 @@ bmc2: abc bmc3
 cover2: smtbmc --nopresat yices
 deepcover2: smtbmc --nopresat yices
 deepbmc2: abc bmc3
+bmc4: abc bmc3
 prove2: abc scorr; dc2; pdr
 claims2: abc bmc3
 
 [script]
 bmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 deepbmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
+bmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 deepcover2: read_slang -G SLOTS=2 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv
 prove2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_matcher_formal.sv

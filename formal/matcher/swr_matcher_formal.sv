@@ -165,7 +165,6 @@ module swr_matcher_formal
   logic out_fire;
   logic rec_fire;
   logic req_fire;
-  logic rsp_fire;
   logic abort_done;
 
   assign open_new = open_valid && !open_retry;
@@ -173,7 +172,6 @@ module swr_matcher_formal
   assign out_fire = xchg.out_valid && out_ready;
   assign rec_fire = rec.valid && rec_ready;
   assign req_fire = ftab.req_valid && req_ready;
-  assign rsp_fire = rsp_valid && ftab.rsp_ready;
   assign abort_done = abort_valid && xchg.abort_ready;
 
   // Scheduler view: credits, sessions in flight, re-sends owed, generations
