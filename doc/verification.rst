@@ -291,15 +291,19 @@ of the full setting. With ``make formal`` both passed in 7 minutes 24
 seconds, side by side on a loaded machine (load average about 26 on 8
 cores), with 232 and 186 seconds of processor time.
 
-Four further tasks run with ``FORMAL_ALL=1`` only. ``deepcover2`` shows a
+Five further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
+check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
 session's second exchange, which waits for the first exchange's slot to
 retire. It was reached at step 25, in 13 minutes on the loaded machine.
 ``deepbmc2`` checks the obligations to depth 26, which holds that second
-exchange. DEEPBMC_RESULT ``prove2`` is the unbounded proof (ABC ``pdr``
+exchange. It passed in 8 minutes 57 seconds, with 512 seconds of processor
+time. ``prove2`` is the unbounded proof (ABC ``pdr``
 after ``scorr`` and ``dc2``). It proved the join-request rule, but gave no
 verdict on the three record obligations in 21 minutes. ``claims2`` adds a
 check that a slot has at most one claim out in each direction, bounded to
-20 steps.
+20 steps. It fails at step 18 (see the known issues). ``bmc4``,
+``deepbmc2`` and ``claims2`` were run on a machine with a load average of
+about 17.
 
 The same rules run as concurrent assertions in ``swr_matcher_chk``, in
 their own section, so every simulation checks them at full size. There the
@@ -467,7 +471,24 @@ with its reason. Failing tests stay in the suite and are listed in
        proof gave no verdict. The initiator role is left out because its
        exchanges are opened by peer frames, which the ports do not count as
        opens, so only the checker's weaker rule (a burst was opened) covers
-       its records. Sizes of 3 and 4 slots were not run.
+       its records. At 4 slots the check ran to depth 20 only
+       (``bmc4``), and 3 slots were not run.
+   * - The matcher's ``claims2`` formal task fails: a cancel that is still
+       waiting to leave is replaced by the next claim of the same slot, so
+       the frame table is never told to drop the first claim
+       (``make formal FORMAL_ALL=1``)
+     - Stimulus at 2 sessions and 2 slots: a responder open with one
+       re-send left, its response (tag 0) and then a TX-done with no
+       acknowledgment, while ``req_ready`` is low. The RX claim leaves
+       after the TX-done, the re-send is opened, and its response (again
+       tag 0) arrives in the next cycle. Expected: ``JOIN_CANCEL`` for the
+       first claim before the second ``JOIN_CLAIM_RX``. Seen: a second
+       ``JOIN_CLAIM_RX`` of slot 0 with no cancel between. The frame table
+       answers the second claim as a miss, or the first claim's answer
+       arrives unmatched. The record count is not affected (``bmc2``
+       passes). The case needs a response within cycles of its re-send,
+       which the MAC's airtime rules out in practice but the specification
+       does not.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing
