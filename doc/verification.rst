@@ -478,12 +478,14 @@ with its reason. Failing tests stay in the suite and are listed in
        the frame table is never told to drop the first claim
        (``make formal FORMAL_ALL=1``)
      - Stimulus at 2 sessions and 2 slots: a responder open with one
-       re-send left, its response (tag 0) and then a TX-done with no
-       acknowledgment, while ``req_ready`` is low. The RX claim leaves
-       after the TX-done, the re-send is opened, and its response (again
-       tag 0) arrives in the next cycle. Expected: ``JOIN_CANCEL`` for the
-       first claim before the second ``JOIN_CLAIM_RX``. Seen: a second
-       ``JOIN_CLAIM_RX`` of slot 0 with no cancel between. The frame table
+       re-send left, its response (tag 0), then a TX-done with no
+       acknowledgment. ``req_ready`` stays low until the re-send is opened
+       and its response (tag 0 again) has arrived in the next cycle. The
+       first RX claim then leaves and must be cancelled, but the response
+       of the re-send writes a new claim over the waiting cancel. Expected:
+       ``JOIN_CANCEL`` for the first claim before the second
+       ``JOIN_CLAIM_RX``. Seen: a second ``JOIN_CLAIM_RX`` of slot 0 at step
+       17 with no cancel between. The frame table
        answers the second claim as a miss, or the first claim's answer
        arrives unmatched. The record count is not affected (``bmc2``
        passes). The case needs a response within cycles of its re-send,
