@@ -457,7 +457,7 @@ module swr_matcher_formal
                      !claim_q[ftab.req_slot][req_dir]);
   end
 
-  // Depth witnesses: an exchange of each session, a second of one, and every slot back
+  // Depth witnesses: a re-send, an abort and an exchange of each session
   c_record_first :
   cover property (@(posedge clk) rst_n && rec_fire && records_q[record.session] == 2'd0);
   c_both_sessions :
