@@ -287,9 +287,10 @@ and a cover task (``cover2``) that shows, within the same depth, a re-send
 at step 10, an aborted record and a first record at step 12, and a record
 of each session at step 19. The cover task holds every ready high and sends
 no responses, to shorten its search, and each of its traces is also a trace
-of the full setting. With ``make formal`` both passed in 7 minutes 24
-seconds, side by side on a loaded machine (load average about 26 on 8
-cores), with 232 and 186 seconds of processor time.
+of the full setting. With ``make formal`` both passed in 5 minutes 42
+seconds, side by side on a loaded machine (load average about 28 on 8
+cores), with 238 and 194 seconds of processor time, so on one core the job
+takes about 7 minutes.
 
 Five further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
 check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
