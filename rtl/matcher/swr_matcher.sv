@@ -99,6 +99,7 @@ module swr_matcher
   claim_op_t s2_tx_op;
   claim_op_t s2_rx_op;
   logic [XCHG_SLOTS-1:0] s2_target_hot;
+  slot_write_t s2_put;
   /* verilator lint_off UNUSEDSIGNAL */  // allocation and delivery fields are not written
   mslot_t s2_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -578,7 +579,6 @@ module swr_matcher
       .command_in(r2_cmd),
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
-      .slot_in   (slot_pre),
       .session_hit(session_hit_q),
       .follow_hit(follow_hit_q),
       .burst_in  (burst_q[r2_entry.bidx]),
@@ -587,6 +587,7 @@ module swr_matcher
       .write     (s2_write),
       .target    (s2_target),
       .target_hot(s2_target_hot),
+      .slot_write(s2_put),
       .slot_out  (s2_slot),
       .tx_op     (s2_tx_op),
       .rx_op     (s2_rx_op),
@@ -704,27 +705,73 @@ module swr_matcher
     endcase
   endfunction
 
-  // Write the fields a stage-2 step can change
+  // Write the fields a stage-2 step changes
   function automatic void write_stage2(slot_t index);
-    slot_d[index].xstate = s2_slot.xstate;
-    slot_d[index].request = s2_slot.request;
-    slot_d[index].status = s2_slot.status;
-    slot_d[index].gen = s2_slot.gen;
-    slot_d[index].role = s2_slot.role;
-    slot_d[index].token = s2_slot.token;
-    slot_d[index].retries = s2_slot.retries;
-    slot_d[index].txd_seen = s2_slot.txd_seen;
-    slot_d[index].rx_seen = s2_slot.rx_seen;
-    slot_d[index].report_seen = s2_slot.report_seen;
-    slot_d[index].local_done = s2_slot.local_done;
-    slot_d[index].tx = s2_slot.tx;
-    slot_d[index].rx = s2_slot.rx;
+    if (s2_put.xstate) begin
+      slot_d[index].xstate = s2_slot.xstate;
+    end
+    if (s2_put.request) begin
+      slot_d[index].request = s2_slot.request;
+    end
+    if (s2_put.status) begin
+      slot_d[index].status = s2_slot.status;
+    end
+    if (s2_put.gen) begin
+      slot_d[index].gen = s2_slot.gen;
+    end
+    if (s2_put.role) begin
+      slot_d[index].role = s2_slot.role;
+    end
+    if (s2_put.token) begin
+      slot_d[index].token = s2_slot.token;
+    end
+    if (s2_put.retries) begin
+      slot_d[index].retries = s2_slot.retries;
+    end
+    if (s2_put.txd_seen) begin
+      slot_d[index].txd_seen = s2_slot.txd_seen;
+    end
+    if (s2_put.rx_seen) begin
+      slot_d[index].rx_seen = s2_slot.rx_seen;
+    end
+    if (s2_put.report_seen) begin
+      slot_d[index].report_seen = s2_slot.report_seen;
+    end
+    if (s2_put.local_done) begin
+      slot_d[index].local_done = s2_slot.local_done;
+    end
+    if (s2_put.tx_tag) begin
+      slot_d[index].tx.tag = s2_slot.tx.tag;
+    end
+    if (s2_put.tx_joined) begin
+      slot_d[index].tx.joined = s2_slot.tx.joined;
+    end
+    if (s2_put.tx_ok) begin
+      slot_d[index].tx.ok = s2_slot.tx.ok;
+    end
+    if (s2_put.rx_tag) begin
+      slot_d[index].rx.tag = s2_slot.rx.tag;
+    end
+    if (s2_put.rx_joined) begin
+      slot_d[index].rx.joined = s2_slot.rx.joined;
+    end
+    if (s2_put.rx_ok) begin
+      slot_d[index].rx.ok = s2_slot.rx.ok;
+    end
+    if (s2_put.expired) begin
+      slot_d[index].expired = s2_slot.expired;
+    end
+    if (s2_put.rec_pend) begin
+      slot_d[index].rec_pend = s2_slot.rec_pend;
+    end
+    if (s2_put.out_pend) begin
+      slot_d[index].out_pend = s2_slot.out_pend;
+    end
+    if (s2_put.finish) begin
+      slot_d[index].finish = s2_slot.finish;
+    end
     slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
     slot_d[index].rx.state = claim_after(s2_rx_op, slot_pre[index].rx.state);
-    slot_d[index].expired = s2_slot.expired;
-    slot_d[index].rec_pend = s2_slot.rec_pend;
-    slot_d[index].out_pend = s2_slot.out_pend;
-    slot_d[index].finish = s2_slot.finish;
   endfunction
 
   // Free a slot, leaving its other fields for the next open to set

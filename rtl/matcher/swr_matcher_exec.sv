@@ -11,7 +11,6 @@ module swr_matcher_exec
     input cmd_t command_in,
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
-    input mslot_t [XCHG_SLOTS-1:0] slot_in,
     input logic [XCHG_SLOTS-1:0] session_hit,
     input logic [XCHG_SLOTS-1:0] follow_hit,
     input mburst_t burst_in,
@@ -20,6 +19,7 @@ module swr_matcher_exec
     output logic write,
     output slot_t target,
     output logic [XCHG_SLOTS-1:0] target_hot,
+    output slot_write_t slot_write,
     output mslot_t slot_out,
     output claim_op_t tx_op,
     output claim_op_t rx_op,
@@ -50,6 +50,13 @@ module swr_matcher_exec
   slot_t r0;
   slot_t r1;
   slot_t primary;
+  slot_t partner;
+  logic [XCHG_SLOTS-1:0] x_hot;
+  logic [XCHG_SLOTS-1:0] r0_hot;
+  logic [XCHG_SLOTS-1:0] r1_hot;
+  logic [XCHG_SLOTS-1:0] primary_hot;
+  logic [XCHG_SLOTS-1:0] partner_hot;
+  logic [XCHG_SLOTS-1:0] command_hot;
   logic x_ok;
   logic r0_ok;
   logic r1_ok;
@@ -57,16 +64,29 @@ module swr_matcher_exec
   slot_t pick;
   logic [XCHG_SLOTS-1:0] pick_hot;
   logic pick_write;
-  mslot_t chosen;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the decision fields are read
-  mslot_t current;
+  logic [XCHG_SLOTS-1:0] view_hot;
+  /* verilator lint_off UNUSEDSIGNAL */  // each read keeps only the fields its step needs
+  mslot_t view;
+  mslot_t owner;
+  mslot_t lane0;
+  mslot_t lane1;
+  mslot_t late;
   /* verilator lint_on UNUSEDSIGNAL */
   mslot_t next;
+  slot_write_t put;
   entry_t word;
   mburst_t burst;
   logic [XCHG_SLOTS-1:0] token_hit;
   logic [XCHG_SLOTS-1:0] txd_fits;
   logic [XCHG_SLOTS-1:0] follow_fits;
+  logic [XCHG_SLOTS-1:0] free;
+  logic [XCHG_SLOTS-1:0] partner_free;
+  logic txd_hit0;
+  logic txd_hit1;
+  logic follow_hit0;
+  logic follow_hit1;
+  logic keep_owner;
+  logic lane_free;
 
   assign entry = entry_in;
   assign command = command_in;
@@ -74,6 +94,25 @@ module swr_matcher_exec
   assign r0 = entry.rslot0;
   assign r1 = entry.rslot1;
   assign primary = entry.bslot;
+
+  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
+    logic [XCHG_SLOTS-1:0] vector;
+    vector = '0;
+    vector[index] = 1'b1;
+    return vector;
+  endfunction
+
+  // Read a slot through a one-hot choice
+  function automatic mslot_t read_slot(logic [XCHG_SLOTS-1:0] choice);
+    mslot_t value;
+    value = '0;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (choice[i]) begin
+        value = value | slot_q[i];
+      end
+    end
+    return value;
+  endfunction
 
   // Compare every slot with the command first, so that the table word only picks a bit
   // The session and follow-up token compares come registered from stage 1
@@ -85,52 +124,99 @@ module swr_matcher_exec
       follow_fits[i] = session_hit[i] &&
           (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
           follow_hit[i] && !slot_q[i].report_seen;
+      free[i] = slot_q[i].xstate == XS_FREE;
+    end
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      partner_free[i] = free[slot_q[i].partner];
     end
   end
+
+  // Decode the table word's slots
+  assign x_hot = hot(x);
+  assign r0_hot = hot(r0);
+  assign r1_hot = hot(r1);
+  assign primary_hot = hot(primary);
+  assign command_hot = hot(command.slot);
 
   assign x_ok = entry.xv && session_hit[x];
   assign r0_ok = entry.rv0 && session_hit[r0];
   assign r1_ok = entry.rv1 && session_hit[r1];
-  assign b_ok = entry.bv && session_hit[primary] && slot_q[primary].primary;
+  assign b_ok = entry.bv && |(primary_hot & session_hit) && owner.primary;
   assign burst_write = valid;
   assign burst_out = burst;
+
+  // Read the slots the table word names, each through its own decode
+  assign owner = read_slot(primary_hot);
+  assign lane0 = read_slot(r0_hot);
+  assign lane1 = read_slot(r1_hot);
+  assign partner = owner.partner;
+  assign partner_hot = hot(owner.partner);
+
+  // Find the report lanes that a TX-done or a follow-up fits
+  assign txd_hit0 = entry.rv0 && |(r0_hot & txd_fits);
+  assign txd_hit1 = entry.rv1 && |(r1_hot & txd_fits);
+  assign follow_hit0 = entry.rv0 && |(r0_hot & follow_fits);
+  assign follow_hit1 = entry.rv1 && |(r1_hot & follow_fits);
+
+  // Choose the lane a new exchange takes: the one no open exchange uses
+  // Its free state comes from the owner's and the partner's state directly, because
+  // reading it back through the chosen slot would put the choice on the path.
+  assign keep_owner = entry.rv0 ? r0 != primary : |(primary_hot & free);
+  assign lane_free = keep_owner ? |(primary_hot & free) : |(primary_hot & partner_free);
+
+  // Choose the slot that the early fields of the command name
+  always_comb begin
+    view_hot = x_hot;
+    case (command.kind)
+      CMD_OPEN, CMD_EVAL: begin
+        view_hot = command_hot;
+      end
+      CMD_ABORT: begin
+        case (phase)
+          STEP_EXCHANGE: view_hot = x_hot;
+          STEP_LANE0: view_hot = r0_hot;
+          STEP_LANE1: view_hot = r1_hot;
+          default: view_hot = primary_hot;
+        endcase
+      end
+      CMD_CLOSE: begin
+        view_hot = primary_hot;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign view = read_slot(view_hot);
+
+  // A report lane that a TX-done or a follow-up hit, the first lane when both hit
+  always_comb begin
+    if (command.kind == CMD_TXD) begin
+      late = txd_hit0 ? lane0 : lane1;
+    end else begin
+      late = follow_hit0 ? lane0 : lane1;
+    end
+  end
 
   // Choose the one slot this step may write
   // The choice is kept one-hot as well, from decoded table fields, so that the late hit
   // and lane decisions only steer the slot multiplexers and not their address decode.
-  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
-    logic [XCHG_SLOTS-1:0] vector;
-    vector = '0;
-    vector[index] = 1'b1;
-    return vector;
-  endfunction
-
   always_comb begin
-    logic hit0;
-    logic hit1;
-    logic keep_owner;
-    slot_t partner;
     pick = x;
-    pick_hot = hot(x);
+    pick_hot = x_hot;
     pick_write = 1'b0;
-    hit0 = 1'b0;
-    hit1 = 1'b0;
-    keep_owner = 1'b0;
-    partner = slot_q[primary].partner;
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
           pick = command.slot;
-          pick_hot = hot(command.slot);
+          pick_hot = command_hot;
         end
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
             pick_write = 1'b1;
           end else begin
-            hit0 = entry.rv0 && txd_fits[r0];
-            hit1 = entry.rv1 && txd_fits[r1];
-            pick = hit0 ? r0 : hit1 ? r1 : primary;
-            pick_hot = hit0 ? hot(r0) : hit1 ? hot(r1) : hot(primary);
+            pick = txd_hit0 ? r0 : txd_hit1 ? r1 : primary;
+            pick_hot = txd_hit0 ? r0_hot : txd_hit1 ? r1_hot : primary_hot;
             pick_write = HAS_INITIATOR;
           end
         end
@@ -139,49 +225,46 @@ module swr_matcher_exec
           if (command.event_kind != RXK_RESPONSE) begin
             pick_write = HAS_INITIATOR;
             if (command.fu_valid && phase == STEP_FOLLOW) begin
-              hit0 = entry.rv0 && follow_fits[r0];
-              pick = hit0 ? r0 : r1;
-              pick_hot = hit0 ? hot(r0) : hot(r1);
+              pick = follow_hit0 ? r0 : r1;
+              pick_hot = follow_hit0 ? r0_hot : r1_hot;
             end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
               pick = r0;
-              pick_hot = hot(r0);
+              pick_hot = r0_hot;
             end else begin
-              // Lane a new exchange takes: the one no open exchange uses
-              keep_owner = entry.rv0 ? r0 != primary : slot_q[primary].xstate == XS_FREE;
               pick = keep_owner ? primary : partner;
-              pick_hot = keep_owner ? hot(primary) : hot(partner);
+              pick_hot = keep_owner ? primary_hot : partner_hot;
             end
           end
         end
         CMD_EVAL: begin
           pick = command.slot;
-          pick_hot = hot(command.slot);
+          pick_hot = command_hot;
           pick_write = 1'b1;
         end
         CMD_ABORT: begin
           case (phase)
             STEP_EXCHANGE: begin
               pick = x;
-              pick_hot = hot(x);
+              pick_hot = x_hot;
             end
             STEP_LANE0: begin
               pick = r0;
-              pick_hot = hot(r0);
+              pick_hot = r0_hot;
             end
             STEP_LANE1: begin
               pick = r1;
-              pick_hot = hot(r1);
+              pick_hot = r1_hot;
             end
             default: begin
               pick = primary;
-              pick_hot = hot(primary);
+              pick_hot = primary_hot;
             end
           endcase
           pick_write = 1'b1;
         end
         CMD_CLOSE: begin
           pick = primary;
-          pick_hot = hot(primary);
+          pick_hot = primary_hot;
           pick_write = 1'b1;
         end
         default: begin
@@ -190,28 +273,14 @@ module swr_matcher_exec
     end
   end
 
-  // Read the chosen slot through its one-hot choice
-  always_comb begin
-    current = '0;
-    chosen = '0;
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (pick_hot[i]) begin
-        current = current | slot_q[i];
-        chosen = chosen | slot_in[i];
-      end
-    end
-  end
-
-
-
   // Decide one command against the registered slots
+  // Only the fields a step changes are written, each with its own enable, so the slot
+  // keeps every other field without a read of the chosen slot on the write path.
   always_comb begin
-    logic hit0;
-    logic hit1;
     logic accept;
-    logic lane_ok;
 
-    next = chosen;
+    next = '0;
+    put = '0;
     burst = burst_in;
     tx_op = CLAIM_KEEP;
     rx_op = CLAIM_KEEP;
@@ -225,10 +294,7 @@ module swr_matcher_exec
     abort_done = 1'b0;
     close_done = 1'b0;
     word = entry;
-    hit0 = 1'b0;
-    hit1 = 1'b0;
     accept = 1'b0;
-    lane_ok = 1'b0;
 
     if (valid) begin
       case (command.kind)
@@ -247,59 +313,62 @@ module swr_matcher_exec
 
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
-            if (entry.xv && txd_fits[x]) begin
-              refresh = 1'b1;
-              next.expired = 1'b0;
+            if (entry.xv && |(x_hot & txd_fits)) begin
+              restart();
               if (command.status == TXS_ACKED) begin
                 next.txd_seen = 1'b1;
-                if (current.request) begin
+                put.txd_seen = 1'b1;
+                if (view.request) begin
                   next.xstate = XS_FREE;
+                  put.xstate = 1'b1;
                   next.request = 1'b0;
+                  put.request = 1'b1;
                   burst.live = 1'b1;
                   word.xv = 1'b0;
                   eval_set = 1'b1;
                 end else begin
-                  next.tx.state = CL_REQ;
-                  next.tx.tag   = command.tag;
+                  next.tx.tag = command.tag;
+                  put.tx_tag = 1'b1;
                   tx_op = CLAIM_ASK;
                 end
               end else if (command.status == TXS_SENT) begin
                 bump.protocol = 1'b1;
               end else begin
-                next.rx_seen   = 1'b0;
+                next.rx_seen = 1'b0;
+                put.rx_seen = 1'b1;
                 next.rx.joined = 1'b0;
-                next.rx.state  = cancel_claim(next.rx.state);
+                put.rx_joined = 1'b1;
                 rx_op = CLAIM_CANCEL;
-                if (current.can_retry) begin
-                  next.xstate   = XS_RETRY;
+                if (view.can_retry) begin
+                  next.xstate = XS_RETRY;
+                  put.xstate = 1'b1;
                   next.out_pend = 1'b1;
+                  put.out_pend = 1'b1;
                 end else begin
-                  end_slot(XST_FAILED, !current.request);
-                  if (current.request) begin
+                  end_slot(XST_FAILED, !view.request, view.local_done);
+                  if (view.request) begin
                     burst.closed = 1'b1;
                   end
                   word.xv   = 1'b0;
-                  word.last = current.token;
+                  word.last = view.token;
                 end
               end
             end else begin
-              count_class(command.token, x_ok ? slot_q[x].token : word.last);
+              count_class(command.token, x_ok ? view.token : word.last);
             end
           end else if (HAS_INITIATOR) begin
-            hit0 = entry.rv0 && txd_fits[r0];
-            hit1 = entry.rv1 && txd_fits[r1];
-            if (hit0 || hit1) begin
-              refresh = 1'b1;
-              next.expired = 1'b0;
+            if (txd_hit0 || txd_hit1) begin
+              restart();
               if (command.status == TXS_SENT) begin
                 next.txd_seen = 1'b1;
-                next.tx.state = CL_REQ;
-                next.tx.tag   = command.tag;
+                put.txd_seen = 1'b1;
+                next.tx.tag = command.tag;
+                put.tx_tag = 1'b1;
                 tx_op = CLAIM_ASK;
               end else begin
-                end_slot(XST_FAILED, 1'b1);
+                end_slot(XST_FAILED, 1'b1, late.local_done);
                 drop_reference(pick);
-                word.last = current.token;
+                word.last = late.token;
               end
             end else if (b_ok && command.status == TXS_SENT && burst_in.live &&
                          !burst_in.closed &&
@@ -321,30 +390,29 @@ module swr_matcher_exec
 
         CMD_RX: begin
           if (command.event_kind == RXK_RESPONSE) begin
-            if (x_ok && current.xstate == XS_WAIT && current.role == ROLE_RESPONDER &&
-                token_hit[x] && !current.rx_seen) begin
+            if (x_ok && view.xstate == XS_WAIT && view.role == ROLE_RESPONDER &&
+                token_hit[x] && !view.rx_seen) begin
               next.rx_seen = 1'b1;
-              next.rx.state = CL_REQ;
+              put.rx_seen = 1'b1;
               next.rx.tag = command.tag;
+              put.rx_tag = 1'b1;
               rx_op = CLAIM_ASK;
-              refresh = 1'b1;
-              next.expired = 1'b0;
+              restart();
             end else begin
-              count_class(command.token, x_ok ? slot_q[x].token : word.last);
+              count_class(command.token, x_ok ? view.token : word.last);
             end
           end else if (!HAS_INITIATOR) begin
             bump.no_burst = 1'b1;
           end else if (command.fu_valid && phase == STEP_FOLLOW) begin
             // Follow-up first, once
-            hit0 = entry.rv0 && follow_fits[r0];
-            hit1 = entry.rv1 && follow_fits[r1];
-            if (hit0 || hit1) begin
+            if (follow_hit0 || follow_hit1) begin
               next.report_seen = 1'b1;
+              put.report_seen = 1'b1;
               fu_write = 1'b1;
-              if (current.xstate == XS_REPORT) begin
-                end_slot(XST_COMPLETE, 1'b0);
+              if (late.xstate == XS_REPORT) begin
+                end_slot(XST_COMPLETE, 1'b0, late.local_done);
                 drop_reference(pick);
-                word.last = current.token;
+                word.last = late.token;
               end
             end else begin
               count_class(command.fu_token, word.last);
@@ -363,43 +431,39 @@ module swr_matcher_exec
               bump.duplicate = 1'b1;
             end else if (word.rv0 && word.rv1 && phase != STEP_OPEN) begin
               // End the older open exchange first
-              end_slot(XST_NO_REPORT, 1'b1);
-              word.last = current.token;
+              end_slot(XST_NO_REPORT, 1'b1, lane0.local_done);
+              word.last = lane0.token;
               drop_reference(pick);
               stall = 1'b1;
               next_phase = STEP_OPEN;
+            end else if (!lane_free) begin
+              stall = 1'b1;
+              next_phase = STEP_OPEN;
             end else begin
-              lane_ok = current.xstate == XS_FREE;
-              if (!lane_ok) begin
-                stall = 1'b1;
-                next_phase = STEP_OPEN;
-              end else begin
-                open_lane(command.token, command.tag);
-                tx_op = CLAIM_CLEAR;
-                rx_op = CLAIM_ASK;
-                if (burst_in.ack_valid && burst_in.ack_token == command.token) begin
-                  next.txd_seen = 1'b1;
-                  next.tx.state = CL_REQ;
-                  next.tx.tag   = burst_in.ack_tag;
-                  tx_op = CLAIM_ASK;
-                end
-                if (word.rv0) begin
-                  word.rv1 = 1'b1;
-                  word.rslot1 = pick;
-                end else begin
-                  word.rv0 = 1'b1;
-                  word.rslot0 = pick;
-                end
-                burst.ack_valid = 1'b0;
-                burst.count = burst_in.count + 1'b1;
-                burst.newest = command.token;
+              open_lane(command.token, command.tag);
+              tx_op = CLAIM_CLEAR;
+              rx_op = CLAIM_ASK;
+              if (burst_in.ack_valid && burst_in.ack_token == command.token) begin
+                next.txd_seen = 1'b1;
+                next.tx.tag   = burst_in.ack_tag;
+                tx_op = CLAIM_ASK;
               end
+              if (word.rv0) begin
+                word.rv1 = 1'b1;
+                word.rslot1 = pick;
+              end else begin
+                word.rv0 = 1'b1;
+                word.rslot0 = pick;
+              end
+              burst.ack_valid = 1'b0;
+              burst.count = burst_in.count + 1'b1;
+              burst.newest = command.token;
             end
           end
         end
 
         CMD_EVAL: begin
-          if (current.busy && current.session == command.session) begin
+          if (view.busy && view.session == command.session) begin
             evaluate();
           end
         end
@@ -459,26 +523,36 @@ module swr_matcher_exec
   assign write = pick_write;
   assign target = pick;
   assign target_hot = pick_hot;
+  assign slot_write = put;
   assign slot_out = next;
 
+  // Restart the timeout of the target slot
+  function automatic void restart();
+    refresh = 1'b1;
+    next.expired = 1'b0;
+    put.expired = 1'b1;
+  endfunction
+
   // Move the target slot to the end state
-  function automatic void end_slot(xchg_status_e status, logic give_outcome);
-    next.xstate   = XS_END;
-    next.status   = status;
+  function automatic void end_slot(xchg_status_e status, logic give_outcome, logic local_done);
+    next.xstate = XS_END;
+    put.xstate = 1'b1;
+    next.status = status;
+    put.status = 1'b1;
     next.rec_pend = 1'b1;
-    next.tx.state = cancel_claim(next.tx.state);
-    next.rx.state = cancel_claim(next.rx.state);
+    put.rec_pend = 1'b1;
     tx_op = CLAIM_CANCEL;
     rx_op = CLAIM_CANCEL;
-    if (give_outcome && !current.local_done) begin
+    if (give_outcome && !local_done) begin
       next.out_pend = 1'b1;
+      put.out_pend = 1'b1;
     end
   endfunction
 
   function automatic void abort_slot();
-    if (current.xstate != XS_END && current.xstate != XS_FREE) begin
-      end_slot(XST_ABORTED, 1'b0);
-      if (current.request) begin
+    if (view.xstate != XS_END && view.xstate != XS_FREE) begin
+      end_slot(XST_ABORTED, 1'b0, view.local_done);
+      if (view.request) begin
         burst.closed = 1'b1;
       end
     end
@@ -504,60 +578,83 @@ module swr_matcher_exec
     endcase
   endfunction
 
+  // Start a new exchange in the chosen lane
   function automatic void open_lane(token_t token, tag_t tag);
     lane_open = 1'b1;
     next.xstate = XS_WAIT;
+    put.xstate = 1'b1;
     next.request = 1'b0;
+    put.request = 1'b1;
     next.role = ROLE_INITIATOR;
+    put.role = 1'b1;
     next.token = token;
-    next.gen = slot_q[primary].gen;
+    put.token = 1'b1;
+    next.gen = owner.gen;
+    put.gen = 1'b1;
     next.retries = '0;
+    put.retries = 1'b1;
     next.txd_seen = 1'b0;
+    put.txd_seen = 1'b1;
     next.rx_seen = 1'b1;
+    put.rx_seen = 1'b1;
     next.report_seen = 1'b0;
+    put.report_seen = 1'b1;
     next.local_done = 1'b0;
-    next.tx = '0;
-    next.rx = '0;
-    next.rx.state = CL_REQ;
+    put.local_done = 1'b1;
+    next.tx.tag = '0;
+    put.tx_tag = 1'b1;
+    next.tx.joined = 1'b0;
+    put.tx_joined = 1'b1;
+    next.tx.ok = 1'b0;
+    put.tx_ok = 1'b1;
     next.rx.tag = tag;
-    refresh = 1'b1;
-    next.expired = 1'b0;
+    put.rx_tag = 1'b1;
+    next.rx.joined = 1'b0;
+    put.rx_joined = 1'b1;
+    next.rx.ok = 1'b0;
+    put.rx_ok = 1'b1;
+    restart();
   endfunction
 
   // Look at one slot after a join answer, a timeout or a lane retiring
   function automatic void evaluate();
     xchg_status_e status;
-    if (current.tx.joined && current.tx.ok && current.rx.joined && current.rx.ok) begin
-      status = current.step ? XST_TB_STEP : XST_COMPLETE;
+    if (view.tx.joined && view.tx.ok && view.rx.joined && view.rx.ok) begin
+      status = view.step ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
-    if (current.xstate == XS_WAIT && current.expired) begin
-      end_slot(XST_TIMEOUT, !current.request);
-      if (current.request) begin
+    if (view.xstate == XS_WAIT && view.expired) begin
+      end_slot(XST_TIMEOUT, !view.request, view.local_done);
+      if (view.request) begin
         burst.closed = 1'b1;
       end
       forget();
-    end else if (current.xstate == XS_REPORT && current.expired) begin
-      end_slot(XST_NO_REPORT, 1'b0);
+    end else if (view.xstate == XS_REPORT && view.expired) begin
+      end_slot(XST_NO_REPORT, 1'b0, view.local_done);
       forget();
-    end else if (current.xstate == XS_WAIT && current.tx.joined && current.rx.joined &&
-                 current.tx.state == CL_NONE && current.rx.state == CL_NONE) begin
-      if (current.role == ROLE_RESPONDER || status != XST_COMPLETE || current.report_seen) begin
-        end_slot(status, 1'b1);
+    end else if (view.xstate == XS_WAIT && view.tx.joined && view.rx.joined &&
+                 view.tx.state == CL_NONE && view.rx.state == CL_NONE) begin
+      if (view.role == ROLE_RESPONDER || status != XST_COMPLETE || view.report_seen) begin
+        end_slot(status, 1'b1, view.local_done);
         forget();
       end else begin
         next.xstate = XS_REPORT;
+        put.xstate = 1'b1;
         next.local_done = 1'b1;
+        put.local_done = 1'b1;
         next.out_pend = 1'b1;
-        refresh = 1'b1;
-        next.expired = 1'b0;
+        put.out_pend = 1'b1;
+        restart();
       end
-    end else if (current.primary && burst_in.closed && !current.finish &&
-                 current.xstate == XS_FREE && slot_q[current.partner].xstate == XS_FREE) begin
-      next.xstate   = XS_END;
-      next.finish   = 1'b1;
+    end else if (view.primary && burst_in.closed && !view.finish && view.xstate == XS_FREE &&
+                 |(command_hot & partner_free)) begin
+      next.xstate = XS_END;
+      put.xstate = 1'b1;
+      next.finish = 1'b1;
+      put.finish = 1'b1;
       next.out_pend = !burst_in.aborted;
+      put.out_pend = 1'b1;
       if (word.bv && word.bslot == command.slot) begin
         word.bv = 1'b0;
       end
@@ -570,7 +667,7 @@ module swr_matcher_exec
       word.xv = 1'b0;
     end
     drop_reference(command.slot);
-    word.last = current.token;
+    word.last = view.token;
   endfunction
 
 endmodule

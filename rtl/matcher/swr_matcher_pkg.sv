@@ -124,6 +124,31 @@ package swr_matcher_pkg;
     logic finish;
   } mslot_t;
 
+  // Slot fields a stage-2 step writes, one enable a field
+  typedef struct packed {
+    logic xstate;
+    logic request;
+    logic status;
+    logic gen;
+    logic role;
+    logic token;
+    logic retries;
+    logic txd_seen;
+    logic rx_seen;
+    logic report_seen;
+    logic local_done;
+    logic tx_tag;
+    logic tx_joined;
+    logic tx_ok;
+    logic rx_tag;
+    logic rx_joined;
+    logic rx_ok;
+    logic expired;
+    logic rec_pend;
+    logic out_pend;
+    logic finish;
+  } slot_write_t;
+
   // Burst state, indexed from the table word and the burst's slots
   typedef struct packed {
     logic used;
