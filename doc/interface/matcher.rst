@@ -455,7 +455,9 @@ and compares every slot, as it will stand in the next cycle, with the
 session of the command that stage 2 holds next and with the follow-up token
 of a command that enters stage 2.
 Stage 2 reads the slots, decides, writes one slot, the burst table entry
-named by the word, and the word. A command that must change more than one
+named by the word, and the word. It writes only the slot fields that its
+step changes, so the slot's other fields keep what the same cycle's join
+answers, sweep marks and deliveries wrote. A command that must change more than one
 slot takes one stage-2 step for each, and stage 2 holds it, with stages 0
 and 1 behind it, until its last step. Commands are taken in this priority:
 opens marked in the slots, the abort, the close, slot checks, then RX and
