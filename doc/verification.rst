@@ -173,10 +173,17 @@ record reserved and the whole result space free again.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
-The ``host_lite`` and ``sched_lite`` suites reuse the testbench wrapper of
-``host_full`` and ``sched_unit``. Their file lists put ``lite_build.sv``
-ahead of it, which defines ``SWR_TB_LITE`` and so selects the AP-lite module
-name and parameters.
+
+Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
+``top_lite``) reuses the testbench wrapper of its AP-full suite
+(``host_full``, ``sched_unit``, ``matcher_unit`` and ``top_full``). Its file
+list puts ``lite_build.sv`` ahead of the wrapper, which defines
+``SWR_TB_LITE`` and so selects the AP-lite module name, parameters and ports.
+``top_perf`` does the same with ``perf_build.sv``, which defines
+``SWR_TB_PERF`` and adds the cycle-count probes to the AP-full wrapper. The
+tests of ``top_full`` and ``top_lite`` are defined once in
+``dv/tb/topsuite.py``, each with the builds it runs on, and keep their
+``top_full_`` and ``top_lite_`` names.
 
 The specification does not bound how long a peer frame waits at the RX port.
 The MAC ports are not ordered against the host's close, and a frame that needs

@@ -1,3 +1,4 @@
 -F ../../rtl/swr_ftm_lite.f
 -F ../../rtl/sim.f
-../tests/top_lite/tb_top_lite.sv
+../tests/top_lite/lite_build.sv
+../tests/top_full/tb_top_full.sv

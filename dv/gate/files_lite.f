@@ -1,2 +1,3 @@
 -F ../../rtl/ram/ram_models.f
-../tests/top_lite/tb_top_lite.sv
+../tests/top_lite/lite_build.sv
+../tests/top_full/tb_top_full.sv

@@ -6,5 +6,5 @@
 ../../../rtl/checkers/swr_matcher_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
+lite_build.sv
 ../matcher_unit/tb_matcher_unit.sv
-tb_matcher_lite.sv

@@ -13,7 +13,7 @@ from matcher_env import (MASK48, MEAS_DONE, MEAS_TX, OUT_NEXT, OUT_RETRY, RXK_FR
 
 
 async def setup(dut, **kwargs):
-    env = MatcherEnv(dut, core=dut.u_tb.u_dut, **kwargs)
+    env = MatcherEnv(dut, **kwargs)
     await env.start()
     await env.wait_sweep()
     return env

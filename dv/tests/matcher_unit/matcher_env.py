@@ -65,10 +65,9 @@ def decode_counters(value):
 class MatcherEnv:
     """Drives every port once per cycle at the falling edge and samples transfers."""
 
-    def __init__(self, dut, seed=1, ready_prob=1.0, answer_delay=(2, 2), accept_delay=(1, 4),
-                 core=None):
+    def __init__(self, dut, seed=1, ready_prob=1.0, answer_delay=(2, 2), accept_delay=(1, 4)):
         self.dut = dut
-        self.core = core if core is not None else dut.u_dut
+        self.core = dut.u_dut
         self.rng = random.Random(seed)
         self.ready_prob = ready_prob
         self.answer_delay = answer_delay

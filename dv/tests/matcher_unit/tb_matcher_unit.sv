@@ -1,11 +1,20 @@
-// Matcher test wrapper
+// Matcher test wrapper, full and responder-only builds
 
-module tb_matcher_unit
+// Pick the build from the define that the responder-only file list sets
+`ifdef SWR_TB_LITE
+`define SWR_TB_TOP tb_matcher_lite
+`define SWR_TB_FULL 1'b0
+`else
+`define SWR_TB_TOP tb_matcher_unit
+`define SWR_TB_FULL 1'b1
+`endif
+
+module `SWR_TB_TOP
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 #(
-    parameter int unsigned NUM_SESSIONS = 16,
-    parameter bit HAS_INITIATOR = 1
+    parameter int unsigned NUM_SESSIONS = `SWR_TB_FULL ? 16 : 64,
+    parameter bit HAS_INITIATOR = `SWR_TB_FULL
 ) (
     input logic clk,
     input logic rst_n,

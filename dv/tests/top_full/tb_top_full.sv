@@ -1,6 +1,17 @@
-// AP-full top-level testbench wrapper
+// Top-level testbench wrapper, AP-full, AP-lite and latency builds
+// Pick the build from the define that the suite's file list sets
+`ifdef SWR_TB_LITE
+`define SWR_TB_TOP tb_top_lite
+`define SWR_TB_DUT swr_ftm_lite
+`elsif SWR_TB_PERF
+`define SWR_TB_TOP tb_top_perf
+`define SWR_TB_DUT swr_ftm_full
+`else
+`define SWR_TB_TOP tb_top_full
+`define SWR_TB_DUT swr_ftm_full
+`endif
 
-module tb_top_full (
+module `SWR_TB_TOP (
     input logic clk,
     input logic rst_n,
     input logic s_tone_tvalid,
@@ -65,7 +76,7 @@ module tb_top_full (
     output logic [1:0] s_axil_rresp,
     output logic s_axil_rvalid,
     input logic s_axil_rready,
-    output logic irq,
+`ifndef SWR_TB_LITE
     output logic [63:0] m_axi_awaddr,
     output logic [7:0] m_axi_awlen,
     output logic [2:0] m_axi_awsize,
@@ -84,14 +95,35 @@ module tb_top_full (
     output logic m_axi_bready,
     output logic m_axi_awid,
     /* verilator lint_off UNUSEDSIGNAL */  // the memory model drives an ID the master ignores
-    input logic m_axi_bid
+    input logic m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
+`ifdef SWR_TB_PERF
+    output logic probe_result_fire,
+    output logic [7:0] probe_result_tag,
+    output logic probe_result_valid,
+    output logic probe_record_fire,
+    output logic [255:0] probe_record_data,
+`endif
+`endif
+    output logic irq
 );
 
+`ifndef SWR_TB_LITE
   // The memory model needs ID signals, which the ring master does not have
   assign m_axi_awid = 1'b0;
+`endif
 
-  swr_ftm_full dut (
+`ifdef SWR_TB_PERF
+  // Tap the result handshake into the time base and the exchange record
+  // handshake into the host, for cycle counts only
+  assign probe_result_fire = dut.u_core.meas_result.valid && dut.u_core.meas_result.ready;
+  assign probe_result_tag = dut.u_core.meas_result.data.tag;
+  assign probe_result_valid = dut.u_core.meas_result.data.valid;
+  assign probe_record_fire = dut.u_core.xchg_rec.valid && dut.u_core.xchg_rec.ready;
+  assign probe_record_data = dut.u_core.xchg_rec.data;
+`endif
+
+  `SWR_TB_DUT dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_tone_tvalid(s_tone_tvalid),
@@ -156,7 +188,7 @@ module tb_top_full (
       .s_axil_rresp(s_axil_rresp),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
-      .irq(irq),
+`ifndef SWR_TB_LITE
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),
@@ -172,7 +204,9 @@ module tb_top_full (
       .m_axi_wready(m_axi_wready),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready)
+      .m_axi_bready(m_axi_bready),
+`endif
+      .irq(irq)
   );
 
 endmodule

@@ -1,3 +1,4 @@
 -F ../../../rtl/swr_ftm_lite.f
 -F ../../../rtl/sim.f
-tb_top_lite.sv
+lite_build.sv
+../top_full/tb_top_full.sv

@@ -1,3 +1,4 @@
 -F ../../../rtl/swr_ftm_full.f
 -F ../../../rtl/sim_full.f
-tb_top_perf.sv
+perf_build.sv
+../top_full/tb_top_full.sv

@@ -1,0 +1,99 @@
+"""Top-level test suite of both builds"""
+
+import cocotb
+
+from . import exchtests, hosttests, meastests, ringtests
+from .env import Env
+
+FULL = "full"
+LITE = "lite"
+BOTH = (FULL, LITE)
+
+
+async def registers(env):
+    await hosttests.check_identity(env)
+    await hosttests.check_reset_values(env)
+    await hosttests.check_write_rules(env)
+    await hosttests.check_sweep(env)
+
+
+async def first_cycle_after_reset(env):
+    await env.host.wait_sweep()
+    await hosttests.first_cycle_after_reset(env)
+
+
+async def reset_in_traffic(env):
+    await env.host.wait_sweep()
+    await hosttests.reset_in_traffic(env)
+
+
+async def ring_slverr(env):
+    await ringtests.ring_error(env, 2, 2)
+
+
+async def ring_decerr(env):
+    await ringtests.ring_error(env, 3, 0)
+
+
+# Tests in run order: name, body, builds, environment options.
+# The AP-lite environment has no ring and ignores ring_ready.
+SUITE = (
+    ("registers", registers, BOTH, {}),
+    ("time_base", hosttests.check_time_moves, BOTH, {}),
+    ("first_cycle_after_reset", first_cycle_after_reset, BOTH, {}),
+    ("reset_in_traffic", reset_in_traffic, BOTH, {"req_ready": 0.5, "event_valid": 0.7}),
+    ("admission", meastests.admission_drops, BOTH, {}),
+    ("responder_exchange", exchtests.responder_exchange, BOTH, {}),
+    ("many_sessions", exchtests.many_sessions, (FULL,), {}),
+    ("undetectable_path", exchtests.undetectable_path, BOTH, {}),
+    ("wrapped_first_path", exchtests.wrapped_first_path, (FULL,), {}),
+    ("saturated_estimate", exchtests.saturated_estimate, (FULL,), {}),
+    ("timestamp_wrap", exchtests.timestamp_wrap, (FULL,), {}),
+    ("missing_acknowledgments", exchtests.missing_acknowledgments, (FULL,), {}),
+    ("backpressure", exchtests.backpressure, BOTH,
+     {"req_ready": 0.3, "event_valid": 0.4, "beat_probability": 0.8, "ring_ready": 0.3,
+      "axil_ready": 0.5}),
+    ("delete_in_flight", exchtests.delete_in_flight, BOTH, {}),
+    ("full_ring", exchtests.full_ring, (FULL,), {"ring_ready": 0.6}),
+    ("initiator_burst", exchtests.initiator_burst, (FULL,), {}),
+    ("initiator_missing_report", exchtests.initiator_missing_report, (FULL,), {}),
+    ("accuracy_channel", exchtests.accuracy_channel_exchange, BOTH, {}),
+    ("reset_during_exchanges", exchtests.reset_during_exchanges, BOTH, {}),
+    ("wrapped_first_path_accuracy", exchtests.wrapped_first_path_accuracy, BOTH, {}),
+    ("ring_slverr", ring_slverr, (FULL,), {}),
+    ("ring_decerr", ring_decerr, (FULL,), {}),
+    ("ring_stray", ringtests.ring_stray, (FULL,), {}),
+    ("ring_stop", ringtests.ring_stop, (FULL,), {}),
+    ("time_step", exchtests.time_step, BOTH, {}),
+    ("exchange_timeout", exchtests.exchange_timeout, BOTH, {}),
+    ("abort_in_flight", exchtests.abort_in_flight, BOTH, {}),
+    ("initiator_abort", exchtests.initiator_abort, (FULL,), {}),
+    ("initiator_invalid_summary", exchtests.initiator_invalid_summary, (FULL,), {}),
+    ("drop_no_event", meastests.drop_no_event, BOTH, {}),
+    ("backlog_overflow", meastests.backlog_overflow, BOTH, {}),
+    ("faded_direct_path", exchtests.faded_direct_path, (FULL,), {}),
+    ("size_beyond_build", meastests.size_beyond_build, (LITE,), {}),
+)
+
+
+def top_test(body, options):
+    async def run(dut):
+        env = Env(dut, int(cocotb.RANDOM_SEED), **options)
+        await env.start()
+        await body(env)
+        env.check_ports()
+
+    return run
+
+
+def add_tests(namespace, build):
+    """Define the build's tests, named top_<build>_<test>, in a test module's namespace"""
+    for name, body, builds, options in SUITE:
+        if build not in builds:
+            continue
+        test = top_test(body, options)
+
+        # Set the names that cocotb reports and the results file keeps
+        test.__name__ = test.__qualname__ = f"top_{build}_{name}"
+        test.__module__ = namespace["__name__"]
+        namespace[test.__name__] = cocotb.test(test)

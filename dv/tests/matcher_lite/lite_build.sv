@@ -1,0 +1,3 @@
+// Responder-only build of the matcher test wrapper
+
+`define SWR_TB_LITE
