@@ -41,7 +41,8 @@ Test suites
    * - ``common_fifo``, ``common_ram``, ``common_arith``
      - 5
      - FIFOs under random rates and flushes, RAM wrappers at several macro
-       shapes, shared divider and multiplier through the arbiter
+       shapes, the sequential divider and multiplier against Python
+       integers
    * - ``timebase_unit``
      - 8
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
@@ -424,9 +425,3 @@ with its reason. Failing tests stay in the suite and are listed in
      - The walk behind it does not rely on the head holding, so no beat is
        lost or repeated, but the handshake between the two is not a plain
        valid/ready one.
-   * - ``swr_arith_arb`` is no longer instantiated by either build
-     - The refinement now divides on its own, so the averaging unit is the
-       divider's only client. The arbiter stays in ``rtl/common`` because
-       ``common_arith`` and ``rtt_unit`` still share the divider between two
-       clients through it. It should be removed together with those test
-       benches' second client.

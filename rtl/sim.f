@@ -1,5 +1,4 @@
 -F ram/ram_models.f
-checkers/swr_arith_chk.sv
 checkers/swr_cir_power_chk.sv
 checkers/swr_fifo_chk.sv
 checkers/swr_fp_detect_chk.sv

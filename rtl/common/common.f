@@ -3,4 +3,3 @@ swr_ram_1r1w.sv
 swr_fifo.sv
 swr_fifo_ram.sv
 swr_mult_seq.sv
-swr_arith_arb.sv

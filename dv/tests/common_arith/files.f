@@ -2,5 +2,4 @@
 ../../../rtl/if/swr_arith_if.sv
 -F ../../../rtl/common/common.f
 ../../../rtl/common/swr_divider.sv
-../../../rtl/checkers/swr_arith_chk.sv
 tb_common_arith.sv

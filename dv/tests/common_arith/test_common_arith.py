@@ -1,4 +1,4 @@
-"""Shared divider through the arbiter, and the sequential multiplier."""
+"""Sequential divider and multiplier."""
 import random
 
 import cocotb
@@ -29,9 +29,9 @@ def divide(a, b, is_signed):
 
 
 async def reset(dut):
-    for name in ("div0_valid", "div1_valid", "mul_valid", "div0_signed", "div1_signed", "mul_signed"):
+    for name in ("div_valid", "mul_valid", "div_signed", "mul_signed"):
         getattr(dut, name).value = 0
-    for name in ("div0_a", "div0_b", "div1_a", "div1_b", "mul_a", "mul_b"):
+    for name in ("div_a", "div_b", "mul_a", "mul_b"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -70,16 +70,13 @@ async def divider_client(dut, port, rng, count, results, cases=None):
 
 
 @cocotb.test()
-async def divider_shared(dut):
-    """Two clients share one divider; every answer goes to the client that asked."""
+async def divider_random(dut):
+    """Signed and unsigned quotients and remainders, some by zero, against Python integers."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await reset(dut)
-    results = {"div0": 0, "div1": 0}
-    first = cocotb.start_soon(divider_client(dut, "div0", random.Random(1), 150, results))
-    second = cocotb.start_soon(divider_client(dut, "div1", random.Random(2), 150, results))
-    await first
-    await second
-    dut._log.info("divisions checked: %s", results)
+    results = {"div": 0}
+    await divider_client(dut, "div", random.Random(1), 300, results)
+    dut._log.info("%d divisions checked", results["div"])
 
 
 @cocotb.test()
@@ -91,9 +88,9 @@ async def divider_signed_edges(dut):
     for a in (-(1 << 24), -(1 << 47), -(3 << 30), -1, (1 << 47) - 1, -(1 << 24) - 1):
         for b in (-(1 << 16), -(1 << 31), -(5 << 16), -1, 7, (1 << 31) - 1):
             cases.append((a & MASK48, b & 0xFFFFFFFF, True))
-    results = {"div0": 0}
-    await divider_client(dut, "div0", None, 0, results, cases)
-    dut._log.info("%d signed edge divisions checked", results["div0"])
+    results = {"div": 0}
+    await divider_client(dut, "div", None, 0, results, cases)
+    dut._log.info("%d signed edge divisions checked", results["div"])
 
 
 @cocotb.test()

@@ -3,7 +3,6 @@
 -F ../../../rtl/ram/ram_models.f
 -F ../../../rtl/common/common.f
 -F ../../../rtl/rtt/rtt.f
-../../../rtl/checkers/swr_arith_chk.sv
 ../../../rtl/checkers/swr_rtt_avg_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv

@@ -35,21 +35,17 @@ class Exchange:
 class RttEnv:
     """Drives inputs at the falling edge and samples transfers before the rising edge."""
 
-    def __init__(self, dut, seed=1, sum_ready_prob=1.0, other_load=0.0):
+    def __init__(self, dut, seed=1, sum_ready_prob=1.0):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
         self.sum_ready_prob = sum_ready_prob
-        self.other_load = other_load
         self.cycle = 0
         self.pulses = deque()
         self.pulse_results = {}
         self.exchanges = deque()
         self.taken = []
         self.summaries = []
-        self.other_answers = 0
-        self.other_expect = deque()
-        self.other_pending = None
         self.in_reset = True
         self.reset_left = 0
         self.trim_frac = 0
@@ -79,9 +75,6 @@ class RttEnv:
         for name in ("xin_t1", "xin_t2", "xin_t3", "xin_t4", "xin_cfo"):
             getattr(dut, name).value = 0
         dut.sum_ready.value = 0
-        dut.other_valid.value = 0
-        dut.other_a.value = 0
-        dut.other_b.value = 1
 
     def set_config(self, trim_frac=None, recip=None):
         if trim_frac is not None:
@@ -96,8 +89,6 @@ class RttEnv:
         self.reset_left = cycles
         self.exchanges.clear()
         await self.wait_for(lambda: self.in_reset, 100, "reset start")
-        self.other_pending = None
-        self.other_expect.clear()
         await self.wait_for(lambda: not self.in_reset, 100, "reset end")
 
     async def _loop(self):
@@ -111,8 +102,6 @@ class RttEnv:
                 self.in_reset = True
                 dut.rst_n.value = 0
                 self._apply_idle()
-                self.other_pending = None
-                self.other_expect.clear()
                 continue
             if self.in_reset:
                 dut.rst_n.value = 1
@@ -145,18 +134,6 @@ class RttEnv:
             ready = 1 if self.rng.random() < self.sum_ready_prob else 0
             dut.sum_ready.value = ready
 
-            # Other divider client
-            if self.other_pending is None and self.rng.random() < self.other_load:
-                a = self.rng.randrange(1 << 40)
-                b = self.rng.randrange(1, 1 << 20)
-                self.other_pending = (a, b)
-            if self.other_pending is not None:
-                dut.other_valid.value = 1
-                dut.other_a.value = self.other_pending[0]
-                dut.other_b.value = self.other_pending[1]
-            else:
-                dut.other_valid.value = 0
-
             await ReadOnly()
             if xin_shown is not None and int(dut.xin_ready.value):
                 xin_shown.taken_cycle = self.cycle
@@ -168,15 +145,6 @@ class RttEnv:
                 self.log.info("summary %s", short(record))
             if pulse is not None and pulse[0] is not None:
                 self.pulse_results[pulse[0]] = (int(dut.claim_ready.value), int(dut.claim_slot.value))
-            if self.other_pending is not None and int(dut.other_ready.value):
-                a, b = self.other_pending
-                self.other_expect.append(a // b)
-                self.other_pending = None
-            if int(dut.other_rsp_valid.value):
-                assert self.other_expect, "divider answer with no request"
-                expected = self.other_expect.popleft()
-                assert int(dut.other_r0.value) == expected, "other divider client got a wrong quotient"
-                self.other_answers += 1
 
     # Control pulses, one per cycle in the order given
     async def pulse(self, key=None, **fields):

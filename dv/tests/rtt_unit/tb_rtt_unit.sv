@@ -51,13 +51,6 @@ module tb_rtt_unit
     input  logic         sum_ready,
     output logic [255:0] sum_data,
 
-    input  logic        other_valid,
-    output logic        other_ready,
-    input  logic [47:0] other_a,
-    input  logic [31:0] other_b,
-    output logic        other_rsp_valid,
-    output logic [47:0] other_r0,
-
     output logic [31:0] cnt_bursts,
     output logic [31:0] cnt_orphans
 );
@@ -88,22 +81,6 @@ module tb_rtt_unit
       .BW(48),
       .RW(56)
   ) mult (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) avg_div (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  swr_arith_if #(
-      .AW(48),
-      .BW(32),
-      .RW(48)
-  ) other_div (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -163,15 +140,6 @@ module tb_rtt_unit
   assign sum_data = summary.data;
   assign summary.ready = sum_ready;
 
-  // Second divider client standing in for the refinement
-  assign other_div.req_valid = other_valid;
-  assign other_div.req_signed = 1'b0;
-  assign other_div.a = other_a;
-  assign other_div.b = other_b;
-  assign other_ready = other_div.req_ready;
-  assign other_rsp_valid = other_div.rsp_valid;
-  assign other_r0 = other_div.r0;
-
   swr_rtt_avg u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -183,7 +151,7 @@ module tb_rtt_unit
       .avg_free_slot  (free_slot),
       .xchg           (xchg),
       .xchg_in        (xchg_in),
-      .div            (avg_div),
+      .div            (div),
       .mult           (mult),
       .summary        (summary),
       .cnt_bursts     (cnt_bursts),
@@ -198,14 +166,6 @@ module tb_rtt_unit
       .clk  (clk),
       .rst_n(rst_n),
       .port (mult)
-  );
-
-  swr_arith_arb u_div_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client0(other_div),
-      .client1(avg_div),
-      .server (div)
   );
 
   swr_divider #(

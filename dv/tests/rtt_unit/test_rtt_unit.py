@@ -229,7 +229,7 @@ TRIM_FRACTIONS = [0, 32, 64, 100, 128, 200, 255]
 async def test_trim_fractions(dut):
     """Bursts of 0, 1, 2, 7, 10 and 32 stored values at several trim fractions."""
     rng = random.Random(cocotb.RANDOM_SEED + 31)
-    env = await setup(dut, other_load=0.2)
+    env = await setup(dut)
     seq = 0
     for fraction in TRIM_FRACTIONS:
         env.set_config(trim_frac=fraction)
@@ -258,8 +258,6 @@ async def test_trim_fractions(dut):
             record = find(env, session, burst_seq)
             check_summary(env, record, values, session, burst_seq, dropped=dropped)
         env.log.info("trim fraction %d/256: %d bursts match", fraction, len(bursts))
-    env.log.info("the other divider client got %d answers", env.other_answers)
-    assert env.other_answers > 0
 
 
 @cocotb.test()
@@ -388,7 +386,7 @@ async def test_summary_after_last_exchange(dut):
 async def test_summary_backpressure(dut):
     """Eight bursts end together while the host takes summaries slowly."""
     rng = random.Random(cocotb.RANDOM_SEED + 53)
-    env = await setup(dut, trim_frac=40, sum_ready_prob=0.05, other_load=0.5)
+    env = await setup(dut, trim_frac=40, sum_ready_prob=0.05)
     for round_index in range(2):
         bursts = []
         for index in range(8):
@@ -591,12 +589,12 @@ async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Random bursts, claims, frees, aborts, backpressure and divider load against the reference."""
+    """Random bursts, claims, frees, aborts and backpressure against the reference."""
     rng = random.Random(cocotb.RANDOM_SEED + 67)
     carrier = 5.975e9
     recip = rtt_ref.recip_for(carrier)
     trim_frac = rng.choice([0, 20, 32, 51, 64])
-    env = await setup(dut, trim_frac=trim_frac, recip=recip, sum_ready_prob=0.3, other_load=0.3)
+    env = await setup(dut, trim_frac=trim_frac, recip=recip, sum_ready_prob=0.3)
     expected = {}
     tasks = []
     for index in range(40):
@@ -713,7 +711,7 @@ async def test_sixteen_back_to_back(dut):
     carrier = 2.412e9
     recip = rtt_ref.recip_for(carrier)
     trim_frac = 51
-    env = await setup(dut, trim_frac=trim_frac, recip=recip, other_load=0.3)
+    env = await setup(dut, trim_frac=trim_frac, recip=recip)
     for round_index in range(2):
         session = 170 + round_index
         slot = await start_burst(env, session, seq=round_index + 1)
