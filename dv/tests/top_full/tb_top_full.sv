@@ -1,4 +1,5 @@
 // Top-level testbench wrapper, AP-full, AP-lite and latency builds
+
 // Pick the build from the define that the suite's file list sets
 `ifdef SWR_TB_LITE
 `define SWR_TB_TOP tb_top_lite
