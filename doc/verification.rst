@@ -220,8 +220,8 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1) gave 95.6% of lines (5654 of
-5912) and 96.0% of branches (2965 of 3087), with all 36 functional cover
+last full run (``make coverage``, seed 1) gave 95.7% of lines (5637 of
+5893) and 96.0% of branches (2953 of 3075), with all 36 functional cover
 points hit.
 
 The functional cover points of the top are ``cover property`` statements in
