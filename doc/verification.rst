@@ -42,7 +42,8 @@ Test suites
      - 7
      - FIFOs (the RAM-backed one in its buffered and held-head forms) under
        random rates and flushes, RAM wrappers at several macro
-       shapes, shared divider and multiplier through the arbiter
+       shapes, the sequential divider and multiplier against Python
+       integers
    * - ``timebase_unit``
      - 9
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
@@ -175,10 +176,17 @@ record reserved and the whole result space free again.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
-The ``host_lite`` and ``sched_lite`` suites reuse the testbench wrapper of
-``host_full`` and ``sched_unit``. Their file lists put ``lite_build.sv``
-ahead of it, which defines ``SWR_TB_LITE`` and so selects the AP-lite module
-name and parameters.
+
+Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
+``top_lite``) reuses the testbench wrapper of its AP-full suite
+(``host_full``, ``sched_unit``, ``matcher_unit`` and ``top_full``). Its file
+list puts ``lite_build.sv`` ahead of the wrapper, which defines
+``SWR_TB_LITE`` and so selects the AP-lite module name, parameters and ports.
+``top_perf`` does the same with ``perf_build.sv``, which defines
+``SWR_TB_PERF`` and adds the cycle-count probes to the AP-full wrapper. The
+tests of ``top_full`` and ``top_lite`` are defined once in
+``dv/tb/topsuite.py``, each with the builds it runs on, and keep their
+``top_full_`` and ``top_lite_`` names.
 
 The specification does not bound how long a peer frame waits at the RX port.
 The MAC ports are not ordered against the host's close, and a frame that needs
@@ -214,8 +222,8 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1) gave 95.6% of lines (5654 of
-5912) and 96.0% of branches (2965 of 3087), with all 36 functional cover
+last full run (``make coverage``, seed 1) gave 95.7% of lines (5637 of
+5893) and 96.0% of branches (2953 of 3075), with all 36 functional cover
 points hit.
 
 The functional cover points of the top are ``cover property`` statements in
@@ -524,9 +532,3 @@ with its reason. Failing tests stay in the suite and are listed in
        ``swr_fifo_ram``, for which the FIFO checker asserts only that a
        shown head keeps its data, and the host's buffered form keeps the
        full check.
-   * - ``swr_arith_arb`` is no longer instantiated by either build
-     - The refinement now divides on its own, so the averaging unit is the
-       divider's only client. The arbiter stays in ``rtl/common`` because
-       ``common_arith`` and ``rtt_unit`` still share the divider between two
-       clients through it. It should be removed together with those test
-       benches' second client.
