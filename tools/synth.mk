@@ -165,9 +165,11 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
-# unknown state on the simulator, and the responder exchange on Verilator, which runs the
-# netlist far faster
+# unknown state, then the responder exchange of the top-level suite, both on Poppy. Verilator
+# did not finish building a whole netlist in an hour, while Poppy runs the exchange in about
+# 45 minutes, so GATE_WALL_S bounds each exchange and a run past it fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_WALL_S ?= 7200
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
 gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
 
@@ -180,8 +182,14 @@ $(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
 	test -f $$netlist || { echo "gate $*: no netlist $$netlist, run make synth first"; exit 1; }; \
 	test -n "$(GATE_CELL_MODELS)" || { echo "gate $*: no cell models in $(FLOW_HOME)"; exit 1; }; \
 	status=0; \
-	COCOTB_TEST_FILTER=gate_reset_from_unknown $(SIM_COCOTB) $(BUILD)/gate/$*/reset $(call gate_bench,$*) \
-	  test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist $(GATE_CELL_MODELS) || status=1; \
-	scripts/gate_test.sh $(BUILD)/gate/$*/exchange $(call gate_bench,$*) $(call gate_files,$*) \
-	  $$netlist $(SEED) $(GATE_CELL_MODELS) || status=1; \
+	for test in gate_reset_from_unknown gate_responder_exchange; do \
+	  start=$$(date +%s); \
+	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
+	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist \
+	    $(GATE_CELL_MODELS); \
+	  rc=$$?; \
+	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
+	  test $$rc -eq 0 || status=1; \
+	  echo "gate $*: $$test exit $$rc in $$(( $$(date +%s) - start )) s"; \
+	done; \
 	exit $$status
