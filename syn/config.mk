@@ -28,7 +28,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL = $(SWR_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT = 100
 
 # Repair hold with 10 ps to spare, so that routing parasitics do not undo it
 export HOLD_SLACK_MARGIN ?= 10
+
+# Repair setup and hold after the clock tree and again on global-route parasitics
+export SKIP_CTS_REPAIR_TIMING = 0
+export SKIP_INCREMENTAL_REPAIR = 0
