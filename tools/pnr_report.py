@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Summarize one layout run: slack per corner, DRC, routing, cells, area, macros."""
+"""Layout summary of one build or unit"""
 import json
 import re
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+SLACKS = ("setup", "hold", "setup_tns", "hold_tns")
 
 
 class ReportError(Exception):
@@ -16,11 +17,15 @@ def fail(message):
     raise ReportError(message)
 
 
-def metrics(path):
+def read_text(path):
     if not path.is_file():
         fail(f"missing report {path}")
+    return path.read_text(encoding="utf-8", errors="replace")
+
+
+def metrics(path):
     try:
-        return json.loads(path.read_text(encoding="utf-8"))
+        return json.loads(read_text(path))
     except json.JSONDecodeError as error:
         fail(f"{path}: {error}")
 
@@ -31,30 +36,46 @@ def need(table, key, source):
     return table[key]
 
 
-# Read the corner timing lines of the post-route timing run
+# Read the slack lines that corner_slack.tcl prints for one corner
 def corner_slack(path, corner):
-    if not path.is_file():
-        fail(f"missing report {path}")
     found = {}
-    for line in path.read_text(encoding="utf-8").splitlines():
-        match = re.fullmatch(rf"corner {corner} (setup|hold|setup_tns|hold_tns) (-?\d+(?:\.\d+)?)", line)
+    for line in read_text(path).splitlines():
+        match = re.fullmatch(rf"corner {corner} (\w+) (-?\d+(?:\.\d+)?)", line.strip())
         if match:
             found[match.group(1)] = float(match.group(2))
-    for key in ("setup", "hold", "setup_tns", "hold_tns"):
+    for key in SLACKS:
         if key not in found:
             fail(f"{path}: no {key} slack for corner {corner}")
     return found
 
 
-def summarize(name, flow, timing_dir):
+# Read the net count that route_check.tcl prints
+def route_count(path):
+    for line in read_text(path).splitlines():
+        match = re.fullmatch(r"route signal_nets (\d+) unrouted (\d+) routed_check (\d)", line.strip())
+        if match:
+            return int(match.group(1)), int(match.group(2)), match.group(3) == "1"
+    fail(f"{path}: no route count")
+
+
+# Count macro pins that the power grid left unconnected
+def grid_faults(path):
+    text = read_text(path)
+    if "check_power_grid" not in text and "PSM" not in text and "PDN-" not in text:
+        fail(f"{path}: no power grid step")
+    return len(re.findall(r"\[WARNING PSM-0039\]", text))
+
+
+def summarize(name, flow, out):
     logs = flow / "logs" / "asap7" / name / "base"
     reports = flow / "reports" / "asap7" / name / "base"
     results = flow / "results" / "asap7" / name / "base"
     finish = metrics(logs / "6_report.json")
     route = metrics(logs / "5_2_route.json")
     source = "6_report.json"
-
     problems = []
+
+    # Routing
     if not (results / "6_final.gds").is_file():
         problems.append("no GDS")
     drc_file = reports / "5_route_drc.rpt"
@@ -64,13 +85,14 @@ def summarize(name, flow, timing_dir):
     antenna = int(need(route, "detailedroute__antenna__violating__nets", "5_2_route.json"))
     if drc or drc_file.stat().st_size:
         problems.append(f"{drc} router DRC violations")
-    route_log = logs / "5_2_route.log"
-    if not route_log.is_file():
-        fail(f"missing log {route_log}")
-    unrouted = "Design has unrouted nets" in route_log.read_text(encoding="utf-8", errors="replace")
-    if unrouted:
-        problems.append("unrouted nets")
+    nets, unrouted, routed = route_count(out / "route.txt")
+    if unrouted or not routed:
+        problems.append(f"{unrouted} unrouted nets")
+    grid = grid_faults(logs / "2_4_floorplan_pdn.log")
+    if grid:
+        problems.append(f"{grid} macro pins off the power grid")
 
+    # Size
     lines = [f"{name}: layout at the WC and BC corners"]
     lines.append(f"  cells {int(need(finish, 'finish__design__instance__count__stdcell', source))} "
                  f"(all instances {int(need(finish, 'finish__design__instance__count', source))}), "
@@ -79,31 +101,44 @@ def summarize(name, flow, timing_dir):
                  f"macro area {need(finish, 'finish__design__instance__area__macros', source):.0f} um2, "
                  f"core {need(finish, 'finish__design__core__area', source):.0f} um2, "
                  f"utilization {100 * need(finish, 'finish__design__instance__utilization', source):.1f}%")
-    lines.append(f"  routing: {'unrouted nets' if unrouted else 'every net routed'}, "
-                 f"{drc} DRC violations, {antenna} nets with antenna violations")
-    for key in ("setup_violation_count", "hold_violation_count", "max_slew", "max_cap"):
+    lines.append(f"  routing: {unrouted} of {nets} signal nets unrouted, {drc} DRC violations, "
+                 f"{antenna} nets with antenna violations")
+    lines.append(f"  power grid: {grid} macro pins unconnected")
+
+    # Timing per corner, from the routed netlist and its parasitics
+    for key in ("max_slew", "max_cap"):
         count = int(need(finish, f"finish__timing__drv__{key}", source))
         if count:
-            problems.append(f"{count} {key.replace('_', ' ')}")
+            problems.append(f"{count} {key.replace('_', ' ')} violations")
     for corner in CORNERS:
-        slack = corner_slack(timing_dir / f"corner_{corner}.txt", corner)
+        slack = corner_slack(out / f"corner_{corner}.txt", corner)
         lines.append(f"  {corner}: setup slack {slack['setup']:.1f} ps (total {slack['setup_tns']:.1f}), "
                      f"hold slack {slack['hold']:.1f} ps (total {slack['hold_tns']:.1f})")
-        if slack["setup"] < 0 or slack["hold"] < 0:
-            problems.append(f"negative slack at {corner}")
+        for check in ("setup", "hold"):
+            if slack[check] < 0:
+                problems.append(f"{check} slack {slack[check]:.1f} ps at {corner}")
+
+    # Run time of the layout flow
+    elapsed = read_text(out / "layout_seconds.txt").strip()
+    if not elapsed.isdigit():
+        fail(f"{out / 'layout_seconds.txt'}: no run time")
+    lines.append(f"  layout run time {int(elapsed) // 60} min {int(elapsed) % 60} s")
     lines.append("  verdict: " + ("passed" if not problems else "FAILED: " + ", ".join(problems)))
     return "\n".join(lines) + "\n", not problems
 
 
 def main():
-    name, flow = sys.argv[1], Path(sys.argv[2])
-    timing_dir = Path(sys.argv[3]) if len(sys.argv) > 3 else flow.parent
+    if len(sys.argv) != 4:
+        print("usage: pnr_report.py NAME FLOW_DIR OUT_DIR")
+        return 1
+    name, flow, out = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
+    print(f"pnr {name}: reading {flow}")
     try:
-        text, passed = summarize(name, flow, timing_dir)
-    except (ReportError, OSError, ValueError) as error:
+        text, passed = summarize(name, flow, out)
+    except (ReportError, OSError, ValueError, TypeError) as error:
         print(f"pnr {name}: report FAILED: {error}")
         return 1
-    (flow.parent / "summary.txt").write_text(text, encoding="utf-8")
+    (out / "summary.txt").write_text(text, encoding="utf-8")
     print(text, end="")
     return 0 if passed else 1
 

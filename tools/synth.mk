@@ -106,8 +106,9 @@ PNR_WC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
 PNR_BC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=swr_ftm_lite print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-# pnr_corners(name, out): time the routed netlist with its parasitics at each corner
-define pnr_corners
+# pnr_checks(name, out): time the routed netlist with its parasitics at each corner, then
+# count the unrouted nets of the final database
+define pnr_checks
 	base=$(2)/flow/results/asap7/$(1)/base; \
 	for corner in WC BC; do \
 	  libs="$(PNR_WC_LIBS)"; test $$corner = WC || libs="$(PNR_BC_LIBS)"; \
@@ -115,7 +116,10 @@ define pnr_corners
 	    SWR_SPEF=$$base/6_final.spef SWR_CORNER=$$corner \
 	    sta -no_init -no_splash -exit syn/corner_slack.tcl >$(2)/corner_$$corner.txt 2>&1 \
 	    || echo "pnr $(1): corner $$corner timing failed, see $(2)/corner_$$corner.txt"; \
-	done
+	done; \
+	( cd $(2) && SWR_ODB=$$base/6_final.odb $(PNR_EXE) -no_init -no_splash -exit \
+	    $(CURDIR)/syn/route_check.tcl ) >$(2)/route.txt 2>&1 \
+	  || echo "pnr $(1): route check failed, see $(2)/route.txt"
 endef
 
 # Source list and kept modules of each layout: a build is flat, a unit is kept whole
@@ -142,8 +146,9 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	  DESIGN_NAME=$* VERILOG_FILES=$$out/$*.v SYNTH_NETLIST_FILES=$$out/$*.v \
 	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) $(PNR_DONT_USE) >$$out/flow.log 2>&1 \
 	  || { echo "pnr $*: flow failed, see $$out/flow.log"; tail -n 20 $$out/flow.log; exit 1; }; \
-	echo "pnr $*: layout in $$(( $$(date +%s) - start )) s"; \
-	$(call pnr_corners,$*,$$out); \
+	echo "$$(( $$(date +%s) - start ))" >$$out/layout_seconds.txt; \
+	echo "pnr $*: layout in $$(cat $$out/layout_seconds.txt) s"; \
+	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME
@@ -161,7 +166,7 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
 	test -d $$out/flow || { echo "pnr $*: no layout in $$out"; exit 1; }; \
-	$(call pnr_corners,$*,$$out); \
+	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
