@@ -151,7 +151,11 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME
+# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
+# EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
+# minutes for the reference.
+EQUIV_WALL_S ?= 900
+
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
@@ -159,7 +163,9 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
 	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
-	tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
+	test -f $$out/flow/results/asap7/$*/base/6_final.v || { echo "eqcheck $*: no layout, run make pnr-$* first"; exit 1; }; \
+	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
+	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
 
 # Time and summarize a finished layout again, after make pnr-NAME
