@@ -19,10 +19,12 @@ add_pdn_connect -grid {top} -layers {M5 M6}
 # Macro straps
 #
 # The narrowest macros (fakeram_512x8, 4.2 um) can sit between two M5 pairs
-# of the 5.4 um mesh and lose a supply. Each macro therefore gets its own M5
-# pairs at 2.16 um, tied to its M4 pins and to the M6 mesh above.
+# of the 5.4 um mesh and lose a supply, so each macro gets its own M5 pairs
+# at 2.16 um, tied to its M4 pins and to the M6 mesh above. The halo is kept
+# to 0.5 um because a wider one cuts the mesh away from short rows beside
+# the macros.
 define_pdn_grid -name {macro} -voltage_domains {CORE} -macro -default \
-  -halo {2.0 2.0 2.0 2.0}
+  -halo {0.5 0.5 0.5 0.5}
 add_pdn_stripe -grid {macro} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.16} -offset {0.300}
 add_pdn_connect -grid {macro} -layers {M4 M5}
 add_pdn_connect -grid {macro} -layers {M5 M6}
