@@ -58,11 +58,11 @@ def route_count(path):
     fail(f"{path}: no route count")
 
 
-# Count macro pins that the power grid left unconnected
+# Count instances that the power grid left unconnected
 def grid_faults(path):
     text = read_text(path)
-    if "check_power_grid" not in text and "PSM" not in text and "PDN-" not in text:
-        fail(f"{path}: no power grid step")
+    if "[INFO PDN-0001] Inserting grid" not in text:
+        fail(f"{path}: no power grid inserted")
     return len(re.findall(r"\[WARNING PSM-0039\]", text))
 
 
@@ -90,7 +90,7 @@ def summarize(name, flow, out):
         problems.append(f"{unrouted} unrouted nets")
     grid = grid_faults(logs / "2_4_floorplan_pdn.log")
     if grid:
-        problems.append(f"{grid} macro pins off the power grid")
+        problems.append(f"{grid} instances off the power grid")
 
     # Size
     lines = [f"{name}: layout at the WC and BC corners"]
@@ -103,7 +103,7 @@ def summarize(name, flow, out):
                  f"utilization {100 * need(finish, 'finish__design__instance__utilization', source):.1f}%")
     lines.append(f"  routing: {unrouted} of {nets} signal nets unrouted, {drc} DRC violations, "
                  f"{antenna} nets with antenna violations")
-    lines.append(f"  power grid: {grid} macro pins unconnected")
+    lines.append(f"  power grid: {grid} instances unconnected")
 
     # Timing per corner, from the routed netlist and its parasitics
     for key in ("max_slew", "max_cap"):
