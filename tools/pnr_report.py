@@ -83,8 +83,10 @@ def summarize(name, flow, out):
         fail(f"missing report {drc_file}")
     drc = int(need(route, "detailedroute__route__drc_errors", "5_2_route.json"))
     antenna = int(need(route, "detailedroute__antenna__violating__nets", "5_2_route.json"))
-    if drc or drc_file.stat().st_size:
+    if drc:
         problems.append(f"{drc} router DRC violations")
+    elif drc_file.stat().st_size:
+        problems.append(f"router DRC report {drc_file.name} is not empty")
     nets, unrouted, routed = route_count(out / "route.txt")
     if unrouted or not routed:
         problems.append(f"{unrouted} unrouted nets")
