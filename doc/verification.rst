@@ -259,26 +259,112 @@ before any repair, so it is pessimistic compared with a layout.
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
 the same constraints and takes it through the stock OpenROAD-flow-scripts
-with ``syn/config.mk`` to a routed GDS. The routed netlist is then timed
-with its extracted parasitics at the WC and BC corners by
-``syn/corner_slack.tcl``, and a summary per build (slack per corner, DRC
-count, unrouted nets, cells, area and macros) is written to
+with ``syn/config.mk`` to a routed GDS. Setup and hold are repaired after
+the clock tree and again on global-route parasitics, with 10 ps of hold
+margin. Every port but the clock carries both a minimum and a maximum input
+or output delay in ``syn/constraints.sdc``, so hold is timed at the ports
+too. The power grid of ``syn/pdn.tcl`` gives each RAM macro its own M5
+straps, because the narrowest macro can fall between two pairs of the core
+mesh. The routed netlist is then timed with its extracted parasitics at the
+WC and BC corners by ``syn/corner_slack.tcl``, ``syn/route_check.tcl``
+counts the signal nets of the final database that have no wire, and a
+summary per build (slack per corner, DRC count, unrouted nets, instances off
+the power grid, cells, area, macros and run time) is written to
 ``build/pnr/<top>/summary.txt``. The target fails on any router DRC
-violation, unrouted net or negative slack, and on a report or a section it
-cannot read. ``make pnr-units`` lays out each unit alone in the same way, the
-IFFT at 128 points and the matcher at 64 sessions without the initiator
-role. Unit ports carry the top-level port delays, so paths between units
-are timed only by the whole build. ``make equiv-NAME`` proves the
-synthesized and the routed netlist of a layout equal to its RTL.
+violation, unrouted net, instance off the power grid or negative slack, and
+on a report or a section it cannot read. ``make pnr-report-NAME`` reads a
+finished layout again. ``make pnr-units`` lays out each unit alone in the
+same way, the IFFT at 128 points and the matcher at 64 sessions without the
+initiator role. Unit ports carry the top-level port delays, so paths
+between units are timed only by the whole build.
 
-``make gate`` runs the synthesized netlist of each build, with the ASAP7
-cell models and the macro models. On the simulator it starts from an
-unknown state and checks that ``mac_req_valid``, ``mac_txd_ready``,
-``mac_rx_ready``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
-``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and, on AP-full,
-``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are known for 64
-cycles after reset. On Verilator, which runs a netlist far faster, it runs
-one responder exchange checked against the model.
+``make equiv-NAME`` proves the synthesized and the routed netlist of a
+layout equal to its RTL, with the hints that synthesis writes for its clock
+gates. Each proof has a wall-clock budget of ``EQUIV_WALL_S`` seconds (900
+by default), and a proof that runs out of it fails.
+
+``make gate`` runs the synthesized netlist of each build from ``make
+synth`` on the simulator, with the ASAP7 cell models and the macro models,
+in two tests. The first starts from an unknown state and checks that
+``mac_req_valid``, ``mac_txd_ready``, ``mac_rx_ready``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``,
+``irq`` and, on AP-full, ``m_axi_awvalid``, ``m_axi_wvalid`` and
+``m_axi_bready`` are known for 64 cycles after reset. The second is the
+responder exchange of the top-level suite (``top_full_responder_exchange``
+and its AP-lite twin). It runs three exchanges of one session at 64 points,
+the smallest size of the specification, and checks every record against
+the Python model and the port rules of the testbench on every cycle. The
+exchange takes about 70 minutes on a loaded machine (14 s for the RTL), so
+each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and then
+fails. Verilator was tried first and had not finished building a netlist
+after an hour.
+
+The figures below were measured on the RTL of commit 79bbff7, with the
+layout settings and power grid described above, four layout threads and a
+machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - AP-full
+     - AP-lite
+     - Make target
+   * - Setup slack at WC / BC
+     - +84.8 ps / +531.2 ps, no failing endpoint
+     - +218.8 ps / +579.9 ps, no failing endpoint
+     - ``make pnr``
+   * - Hold slack at WC / BC
+     - +31.4 ps / +12.2 ps, no failing endpoint
+     - +27.8 ps / +12.4 ps, no failing endpoint
+     - ``make pnr``
+   * - Router DRC violations, unrouted nets, antenna violations
+     - 0, 0 of 131,512 signal nets, 0
+     - 0, 0 of 108,497 signal nets, 0
+     - ``make pnr``
+   * - Instances off the power grid
+     - 0
+     - 0
+     - ``make pnr``
+   * - Standard cells after layout (of them tap cells and repair buffers)
+     - 133,003 (9,998 taps, 20,232 buffers, mostly for hold)
+     - 110,840 (9,544 taps, 12,469 buffers)
+     - ``make pnr``
+   * - Standard-cell, macro and core area, utilization
+     - 16,348, 16,199 and 74,601 um2, 43.6%
+     - 14,031, 12,444 and 61,207 um2, 43.3%
+     - ``make pnr``
+   * - Macros
+     - 63
+     - 59
+     - ``make pnr``
+   * - Run time of the layout flow (of the whole target, with synthesis and
+       corner timing)
+     - 25 min 34 s (56 min)
+     - 21 min 55 s (37 min)
+     - ``make pnr``
+   * - Equivalence of the synthesized netlist with the RTL
+     - not proved: the 900 s budget ran out
+     - not run, for lack of time
+     - ``make equiv-swr_ftm_full``
+   * - Equivalence of the routed netlist with the RTL
+     - no result yet: the proof was still running
+     - no result yet: the proof was still running
+     - ``tools/eqcheck.sh`` as ``make equiv-NAME`` calls it, routed netlist only, 2,400 s (AP-full) and 2,100 s (AP-lite) budgets
+   * - Reset from an unknown state
+     - passed
+     - passed
+     - ``make gate``
+   * - Responder exchange on the synthesized netlist
+     - failed: 3 records matched the model, 5 port-rule errors at the first
+       clock edge
+     - failed: 3 records matched the model, 3 port-rule errors at the first
+       clock edge
+     - ``make gate``
+
+The layout slack is timed with the extracted parasitics of the final
+layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
+uncertainty of the constraints kept after the clock tree is built.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -357,22 +443,47 @@ with its reason. Failing tests stay in the suite and are listed in
        by 18 ps. Results move
        by more than 100 ps between runs of nearly the same RTL (the
        matcher's own last run had no failing endpoint). Timing closure has
-       not been done.
-   * - The whole builds have not been laid out, and no routed netlist of the
-       final RTL has been proved equivalent
-     - ``make pnr`` now lays out each build whole with a summary per
-       corner, but it was not run on the final RTL, which fails timing
-       before layout. Two gated units (``make pnr-swr_fp_detect``, ``make
-       pnr-swr_host``) were laid out and proved equal to their RTL before the
-       area rework.
-   * - The gate-level responder exchange has not been run (``make gate``)
-     - The reset check from an unknown state passed on the final synthesized
-       netlists of both builds, with the control outputs named in
-       "Synthesis and layout". The exchange on Verilator did not finish
-       building a netlist within the session (on the 171,000-cell AP-lite
-       netlist of the RTL before the area rework, Verilator ran for over an
-       hour before its C++ compile), so no top-level test has passed on a
-       synthesized netlist.
+       not been done. The layout of the same RTL (``make pnr``) met setup
+       at WC with +84.8 ps on AP-full and +218.8 ps on AP-lite, so these
+       paths did not survive the flat synthesis, placement and repair of
+       the layout.
+   * - No netlist of a whole build has been proved equivalent to its RTL
+       (``make equiv-swr_ftm_full``)
+     - Both builds were laid out whole (``make pnr``) and met setup and hold
+       at WC and BC with no DRC violation. The proof of the synthesized
+       AP-full netlist ran out of its 900 s budget on a machine loaded about
+       four times over, and the routed netlists were then proved alone with
+       a longer budget: neither proof had ended when this list was written. The checker's figure of about a
+       minute for 100,000 cells was taken on an idle machine. A build can
+       also be proved unit by unit (``make equiv-UNIT`` after ``make
+       pnr-UNIT``).
+   * - The gate-level responder exchange fails on both builds (``make gate``)
+     - The exchange ran to the end on each synthesized netlist, and its three
+       records matched the model bit for bit, but the port rules of the
+       testbench found outputs unknown at the first clock edge (AP-full
+       ``mac_req_valid``, ``m_axi_awvalid`` and ``m_axi_wvalid``, AP-lite
+       ``mac_req_valid``, ``s_axil_bvalid`` and ``s_axil_rvalid``). The
+       testbench drives ``rst_n`` low at the same instant as that edge, which
+       the RTL takes as a reset edge and the netlist, whose flops sample a D
+       input that has not yet seen the reset, does not. After the registers
+       were programmed, the netlist also fell about 160 cycles behind the
+       RTL run of the same seed, and all three records were invalid measurements
+       (one of the RTL run's three completed), so the exchange did not
+       check a completed measurement. The cause of the shift has not been
+       found. The reset check from an unknown state passed on both builds.
+       A run takes about 70 minutes, so no second run was made. The test is
+       not in ``dv/known_failures.txt``, which would let ``make gate`` pass.
+   * - Continuous assignments in the refinement call functions that read
+       module variables which are not their arguments
+     - ``assign pair_now = locate(point_at(slot), tau_at(path))`` in
+       ``swr_refine_eval.sv`` reads ``point``, ``tau``, ``u_re``, ``u_im``,
+       ``v_re``, ``v_im``, ``acc_re`` and ``acc_im`` inside functions, and
+       ``swr_refine_fit.sv`` reads ``tau`` and ``pw`` the same way. A
+       simulator re-evaluates such an assignment only when an argument
+       changes, while the netlist follows every input, so simulation can
+       differ from the netlist. The equivalence checker's reference step
+       reports these lines. Reading the variables through arguments or in
+       ``always_comb`` removes the hazard.
    * - The scheduler uses 77 kbit of macros against 64 kbit planned
      - A session holds 274 bits (232 that the session window shows and 42 of
        wheel and queue links), more than the 224 bits of a row of 256x32,
