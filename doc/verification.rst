@@ -350,7 +350,7 @@ machine shared with other jobs.
    * - Equivalence of the routed netlist with the RTL
      - no result yet: the proof was still running
      - no result yet: the proof was still running
-     - ``tools/eqcheck.sh`` as ``make equiv-NAME`` calls it, routed netlist only, 2,400 s (AP-full) and 2,100 s (AP-lite) budgets
+     - the script of ``make equiv-NAME`` on the routed netlist alone, with 2,400 s (AP-full) and 2,100 s (AP-lite) budgets
    * - Reset from an unknown state
      - passed
      - passed
