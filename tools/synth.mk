@@ -177,8 +177,8 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 
 # Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
 # unknown state, then the responder exchange of the top-level suite, both on Poppy. Verilator
-# did not finish building a whole netlist in an hour, while Poppy runs the exchange in about
-# 45 minutes, so GATE_WALL_S bounds each exchange and a run past it fails.
+# did not finish building a whole netlist in an hour, while Poppy ran the exchange in about
+# 70 minutes on a loaded machine. A test that runs past GATE_WALL_S fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
