@@ -348,8 +348,8 @@ machine shared with other jobs.
      - not run, for lack of time
      - ``make equiv-swr_ftm_full``
    * - Equivalence of the routed netlist with the RTL
-     - no result yet: the proof was still running
-     - no result yet: the proof was still running
+     - not proved: the budget ran out (2,395 s)
+     - not proved: the budget ran out (2,101 s)
      - the script of ``make equiv-NAME`` on the routed netlist alone, with 2,400 s (AP-full) and 2,100 s (AP-lite) budgets
    * - Reset from an unknown state
      - passed
@@ -453,7 +453,7 @@ with its reason. Failing tests stay in the suite and are listed in
        at WC and BC with no DRC violation. The proof of the synthesized
        AP-full netlist ran out of its 900 s budget on a machine loaded about
        four times over, and the routed netlists were then proved alone with
-       a longer budget: neither proof had ended when this list was written. The checker's figure of about a
+       a longer budget: both ran out of budget (2,400 s and 2,100 s) with no register correspondence found, and the checker suggested naming the reset (``rst_n`` low), which was not tried. The checker's figure of about a
        minute for 100,000 cells was taken on an idle machine. A build can
        also be proved unit by unit (``make equiv-UNIT`` after ``make
        pnr-UNIT``).
