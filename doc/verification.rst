@@ -452,8 +452,10 @@ with its reason. Failing tests stay in the suite and are listed in
      - Both builds were laid out whole (``make pnr``) and met setup and hold
        at WC and BC with no DRC violation. The proof of the synthesized
        AP-full netlist ran out of its 900 s budget on a machine loaded about
-       four times over, and the routed netlists were then proved alone with
-       a longer budget: both ran out of budget (2,400 s and 2,100 s) with no register correspondence found, and the checker suggested naming the reset (``rst_n`` low), which was not tried. The checker's figure of about a
+       four times over. The routed netlists were then checked alone with
+       budgets of 2,400 s and 2,100 s, and both ran out with no register
+       correspondence found. The checker suggested naming the reset
+       (``rst_n`` low), which was not tried. The checker's figure of about a
        minute for 100,000 cells was taken on an idle machine. A build can
        also be proved unit by unit (``make equiv-UNIT`` after ``make
        pnr-UNIT``).
