@@ -106,8 +106,9 @@ PNR_WC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
 PNR_BC_LIBS = $(shell $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=swr_ftm_lite print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-# pnr_corners(name, out): time the routed netlist with its parasitics at each corner
-define pnr_corners
+# pnr_checks(name, out): time the routed netlist with its parasitics at each corner, then
+# count the unrouted nets of the final database
+define pnr_checks
 	base=$(2)/flow/results/asap7/$(1)/base; \
 	for corner in WC BC; do \
 	  libs="$(PNR_WC_LIBS)"; test $$corner = WC || libs="$(PNR_BC_LIBS)"; \
@@ -115,7 +116,10 @@ define pnr_corners
 	    SWR_SPEF=$$base/6_final.spef SWR_CORNER=$$corner \
 	    sta -no_init -no_splash -exit syn/corner_slack.tcl >$(2)/corner_$$corner.txt 2>&1 \
 	    || echo "pnr $(1): corner $$corner timing failed, see $(2)/corner_$$corner.txt"; \
-	done
+	done; \
+	( cd $(2) && SWR_ODB=$$base/6_final.odb $(PNR_EXE) -no_init -no_splash -exit \
+	    $(CURDIR)/syn/route_check.tcl ) >$(2)/route.txt 2>&1 \
+	  || echo "pnr $(1): route check failed, see $(2)/route.txt"
 endef
 
 # Source list and kept modules of each layout: a build is flat, a unit is kept whole
@@ -142,11 +146,16 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	  DESIGN_NAME=$* VERILOG_FILES=$$out/$*.v SYNTH_NETLIST_FILES=$$out/$*.v \
 	  OPENROAD_EXE=$(PNR_EXE) WORK_HOME=$$out/flow NUM_CORES=$(PNR_CORES) $(PNR_DONT_USE) >$$out/flow.log 2>&1 \
 	  || { echo "pnr $*: flow failed, see $$out/flow.log"; tail -n 20 $$out/flow.log; exit 1; }; \
-	echo "pnr $*: layout in $$(( $$(date +%s) - start )) s"; \
-	$(call pnr_corners,$*,$$out); \
+	echo "$$(( $$(date +%s) - start ))" >$$out/layout_seconds.txt; \
+	echo "pnr $*: layout in $$(cat $$out/layout_seconds.txt) s"; \
+	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME
+# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
+# EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
+# minutes for the reference.
+EQUIV_WALL_S ?= 900
+
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
@@ -154,20 +163,24 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
 	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
-	tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
+	test -f $$out/flow/results/asap7/$*/base/6_final.v || { echo "eqcheck $*: no layout, run make pnr-$* first"; exit 1; }; \
+	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
+	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
 
 # Time and summarize a finished layout again, after make pnr-NAME
 $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
 	test -d $$out/flow || { echo "pnr $*: no layout in $$out"; exit 1; }; \
-	$(call pnr_corners,$*,$$out); \
+	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
-# unknown state on the simulator, and the responder exchange on Verilator, which runs the
-# netlist far faster
+# unknown state, then the responder exchange of the top-level suite, both on Poppy. Verilator
+# did not finish building a whole netlist in an hour, while Poppy ran the exchange in about
+# 70 minutes on a loaded machine. A test that runs past GATE_WALL_S fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_WALL_S ?= 7200
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
 gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
 
@@ -180,8 +193,14 @@ $(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
 	test -f $$netlist || { echo "gate $*: no netlist $$netlist, run make synth first"; exit 1; }; \
 	test -n "$(GATE_CELL_MODELS)" || { echo "gate $*: no cell models in $(FLOW_HOME)"; exit 1; }; \
 	status=0; \
-	COCOTB_TEST_FILTER=gate_reset_from_unknown $(SIM_COCOTB) $(BUILD)/gate/$*/reset $(call gate_bench,$*) \
-	  test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist $(GATE_CELL_MODELS) || status=1; \
-	scripts/gate_test.sh $(BUILD)/gate/$*/exchange $(call gate_bench,$*) $(call gate_files,$*) \
-	  $$netlist $(SEED) $(GATE_CELL_MODELS) || status=1; \
+	for test in gate_reset_from_unknown gate_responder_exchange; do \
+	  start=$$(date +%s); \
+	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
+	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist \
+	    $(GATE_CELL_MODELS); \
+	  rc=$$?; \
+	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
+	  test $$rc -eq 0 || status=1; \
+	  echo "gate $*: $$test exit $$rc in $$(( $$(date +%s) - start )) s"; \
+	done; \
 	exit $$status
