@@ -192,7 +192,9 @@ module swr_refine_eval
   logic walk_low;
   logic walk_high;
 
-  assign pair_now  = locate(point_at(slot), tau_at(path));
+  // These reads use always_comb because the functions read module arrays that are not
+  // their arguments, and an assign would not wake when those arrays change.
+  always_comb pair_now = locate(point_at(slot), tau_at(path));
   assign walk_low  = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
 
@@ -231,7 +233,7 @@ module swr_refine_eval
   logic [SLOT_IW-1:0] read_slot;
 
   assign fine_rd   = (state == S_WALK) && slot_start;
-  assign fine_addr = point_at(slot);
+  always_comb fine_addr = point_at(slot);
 
   // Residual of every slot, clamped
   function automatic logic signed [SMP_W-1:0] residual(logic signed [ACC_W-1:0] sum);
@@ -259,7 +261,7 @@ module swr_refine_eval
 
   logic signed [2*ACC_W-1:0] picked;
 
-  assign picked = acc_at(pick);
+  always_comb picked = acc_at(pick);
   assign e_re   = residual(picked[2*ACC_W-1-:ACC_W]);
   assign e_im   = residual(picked[ACC_W-1:0]);
 
@@ -283,7 +285,7 @@ module swr_refine_eval
   logic signed [SMP_W-1:0] pulse_value;
 
   assign power_slot = lowest(todo);
-  assign power_acc = acc_at(power_slot);
+  always_comb power_acc = acc_at(power_slot);
   assign power_re = residual(power_acc[2*ACC_W-1-:ACC_W]);
   assign power_im = residual(power_acc[ACC_W-1:0]);
 
@@ -292,7 +294,7 @@ module swr_refine_eval
   assign term_second = walk_high ? low_swap : !high_swap;
   assign term_lane = walk_high ? low_index[1:0] : high_lane;
   assign term_zero = walk_high ? (low_index >= PT_W'(TABLE_LEN)) : high_zero;
-  assign coef = coef_at(term_path, term_second);
+  always_comb coef = coef_at(term_path, term_second);
   assign pulse_value = lane(pulse_data, term_lane, term_zero);
 
   always_comb begin

@@ -238,9 +238,11 @@ module swr_refine_fit
     end
   endfunction
 
-  assign p_minus = power_at(minus_slot);
-  assign p_centre = power_at(centre_slot);
-  assign p_plus = power_at(plus_slot);
+  // These reads use always_comb because the functions read module arrays that are not
+  // their arguments, and an assign would not wake when those arrays change.
+  always_comb p_minus = power_at(minus_slot);
+  always_comb p_centre = power_at(centre_slot);
+  always_comb p_plus = power_at(plus_slot);
   assign move_limit = refit ? PT_W'(ROUND_MOVES) : PT_W'(NEW_MOVES);
 
   // Move test after a local evaluation. The power compares are registered
@@ -320,7 +322,7 @@ module swr_refine_fit
   logic [  PT_W-1:0] round_start;
   logic [PIDX_W-1:0] max_next;
 
-  assign current_tau = tau_at(current);
+  always_comb current_tau = tau_at(current);
   assign tau_change = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
   assign round_start = PT_W'((15'(current_tau) + 15'(64)) >> FRAC_W);
   assign max_next = max_index + 1'b1;
@@ -331,8 +333,8 @@ module swr_refine_fit
   logic [TAU_W-1:0] select_tau;
   logic [POW_W-1:0] select_pw;
 
-  assign select_tau = tau_at(select_index);
-  assign select_pw  = pw_at(select_index);
+  always_comb select_tau = tau_at(select_index);
+  always_comb select_pw = pw_at(select_index);
 
   // Sequence the extraction
   always_ff @(posedge clk) begin
