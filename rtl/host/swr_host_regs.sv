@@ -579,13 +579,15 @@ module swr_host_regs
   for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
     if (HOST_CNT_LIVE[index]) begin : g_used
       logic [31:0] count_n_q;
-      logic [31:0] start;
+      logic [31:0] count_next;
 
-      assign start = bank_rst_n_q ? host_cnt[index] : '0;
+      // Add a constant one so that the event, which can come straight from a port, only
+      // enables the bank and stays out of the carry chain
+      assign count_next = bank_rst_n_q ? host_cnt[index] + 32'd1 : 32'(host_cnt_inc[index]);
 
       always_ff @(posedge clk) begin
         if (!bank_rst_n_q || host_cnt_inc[index]) begin
-          count_n_q <= ~(start + 32'(host_cnt_inc[index]));
+          count_n_q <= ~count_next;
         end
       end
 
