@@ -523,7 +523,14 @@ module swr_fp_detect
   logic [LOS_W-1:0] los_ratio;
   logic credible;
 
-  assign log_fp  = log_out;
+  // Keep the first path's log from the cycle that releases the chain, so the shared log unit
+  // and its state decode stay off the credibility compare
+  always_ff @(posedge clk) begin
+    if (state == S_DONE) begin
+      log_fp <= log_out;
+    end
+  end
+
   assign snr_sum = {1'b0, log_fp} + (LOG_W + 1)'(SNR_OFFSET);
 
   always_ff @(posedge clk) begin
