@@ -12,7 +12,9 @@ module swr_mult_seq #(
 
   localparam int unsigned PW = AW + BW;
   localparam int unsigned COUNT_W = $clog2(BW + 1);
-  localparam int unsigned HALF = PW / 2;
+  localparam int unsigned LOW_W = AW / 2;
+  localparam int unsigned HIGH_W = AW - LOW_W;
+  localparam int unsigned LOW_TOP = BW + LOW_W - 1;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -31,20 +33,42 @@ module swr_mult_seq #(
   logic negate_a;
   logic negate_b;
   logic carry;
-  logic [AW:0] partial;
 
   assign port.req_ready = (state == ST_IDLE);
-  assign partial = {1'b0, product[PW-1:BW]} + (product[0] ? {1'b0, multiplicand} : '0);
+
+  // Split the accumulator's add in two halves, the high half one step behind. A step adds
+  // the low half and the previous step's high half, whose carry in is the low half's carry
+  // of that step, so no carry crosses the halves within a cycle. Only the high half's
+  // bit 0, which the shift moves into the low half, is used in the same cycle.
+  logic mid_carry;
+  logic add_prev;
+  logic finish;
+  logic [HIGH_W:0] high_sum;
+  logic [LOW_W-1:0] low_in;
+  logic [LOW_W:0] low_sum;
+
+  assign high_sum = {1'b0, product[PW-1:LOW_TOP+1]} +
+      (add_prev ? {1'b0, multiplicand[AW-1:LOW_W]} : '0) + (HIGH_W + 1)'(mid_carry);
+  assign low_in = {high_sum[0], product[LOW_TOP-1:BW]};
+  assign low_sum = {1'b0, low_in} + (product[0] ? {1'b0, multiplicand[LOW_W-1:0]} : '0);
+
+  // Negate the bits that leave the accumulator as they leave, by flipping each after the
+  // first one, so that only the accumulator is left to negate in two halves. The carry into
+  // it stays set while every bit that left is zero.
+  logic out_bit;
+  assign out_bit = low_sum[0] ^ (negate && !carry);
 
   // Take the operands as they come and their magnitudes in the next cycle, which
   // keeps the negations off the clients' request paths. Then shift-add over the
-  // multiplier bits and negate the product in two halves.
+  // multiplier bits, finish the last high half, and negate the accumulator.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
+      finish <= 1'b0;
       port.rsp_valid <= 1'b0;
     end else begin
       port.rsp_valid <= 1'b0;
+      finish <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (port.req_valid) begin
@@ -53,6 +77,9 @@ module swr_mult_seq #(
             negate <= port.req_signed && (port.a[AW-1] ^ port.b[BW-1]);
             negate_a <= port.req_signed && port.a[AW-1];
             negate_b <= port.req_signed && port.b[BW-1];
+            mid_carry <= 1'b0;
+            add_prev <= 1'b0;
+            carry <= 1'b1;
             count <= COUNT_W'(BW);
             state <= ST_MAGNITUDE;
           end
@@ -67,18 +94,22 @@ module swr_mult_seq #(
           state <= ST_MULTIPLY;
         end
         ST_MULTIPLY: begin
-          product <= {partial, product[BW-1:1]};
-          count   <= count - 1'b1;
+          product <= {high_sum[HIGH_W:1], 1'b0, low_sum[LOW_W-1:1], out_bit, product[BW-1:1]};
+          mid_carry <= low_sum[LOW_W];
+          add_prev <= product[0];
+          carry <= carry && !low_sum[0];
+          count <= count - 1'b1;
           if (count == COUNT_W'(1)) begin
-            state <= negate ? ST_NEGATE_LOW : ST_DONE;
+            finish <= 1'b1;
+            state  <= negate ? ST_NEGATE_LOW : ST_DONE;
           end
         end
         ST_NEGATE_LOW: begin
-          {carry, product[HALF-1:0]} <= {1'b0, ~product[HALF-1:0]} + 1'b1;
+          {carry, product[LOW_TOP-1:BW]} <= {1'b0, ~product[LOW_TOP-1:BW]} + LOW_W'(carry);
           state <= ST_NEGATE_HIGH;
         end
         ST_NEGATE_HIGH: begin
-          product[PW-1:HALF] <= ~product[PW-1:HALF] + (PW - HALF)'(carry);
+          product[PW-1:LOW_TOP] <= ~product[PW-1:LOW_TOP] + (HIGH_W + 1)'(carry);
           state <= ST_DONE;
         end
         default: begin
@@ -86,6 +117,12 @@ module swr_mult_seq #(
           state <= ST_IDLE;
         end
       endcase
+
+      // Add the last high half in the cycle after the last step, above the accumulator's
+      // low half, which is the only part that the low negation takes
+      if (finish) begin
+        product[PW-1:LOW_TOP] <= high_sum;
+      end
     end
   end
 

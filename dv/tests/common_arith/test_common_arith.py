@@ -102,10 +102,22 @@ async def multiplier_random(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await reset(dut)
     rng = random.Random(3)
-    for index in range(300):
-        is_signed = rng.random() < 0.5
-        a = rng.getrandbits(48)
-        b = rng.getrandbits(32)
+    full_a = (1 << 48) - 1
+    full_b = (1 << 32) - 1
+    edges = [
+        (full_a, full_b, False),
+        (full_a, full_b, True),
+        (1 << 47, 1 << 31, True),
+        (1 << 47, full_b, True),
+        (full_a, 1, False),
+        ((1 << 24) - 1, full_b, False),
+        (full_a >> 1, full_b >> 1, True),
+        (0, full_b, True),
+    ]
+    cases = edges + [
+        (rng.getrandbits(48), rng.getrandbits(32), rng.random() < 0.5) for _ in range(300)
+    ]
+    for a, b, is_signed in cases:
         await FallingEdge(dut.clk)
         dut.mul_valid.value = 1
         dut.mul_signed.value = int(is_signed)
@@ -121,4 +133,4 @@ async def multiplier_random(dut):
         else:
             want = a * b
         assert product == want, f"{a:#x}*{b:#x} signed={is_signed}: {product:#x}, want {want:#x}"
-    dut._log.info("300 products checked")
+    dut._log.info("%d products checked, %d of them edge operands", len(cases), len(edges))
