@@ -48,6 +48,7 @@ module swr_timebase_toa
   localparam int unsigned DELAY_W = PROD_W - 4;
   localparam int unsigned LOW_W = TS_W / 2;
   localparam int unsigned HIGH_W = TS_W - LOW_W;
+  localparam int unsigned CAL_HIGH_W = DELAY_W - LOW_W;
 
   typedef enum logic [4:0] {
     T_IDLE,
@@ -171,11 +172,17 @@ module swr_timebase_toa
     end
   end
 
-  // Look up the RX calibration of the result's chain and the event's bandwidth
-  logic [CAL_IDX_W-1:0] rx_index;
+  // Look up the RX calibration of the result's chain and the event's bandwidth. The select is
+  // decoded once with the bandwidth, which keeps the decode off the subtraction.
+  logic [CAL_ENTRIES-1:0] cal_select;
   logic signed [CAL_W-1:0] rx_latency;
-  assign rx_index   = {held.chain, bw};
-  assign rx_latency = rx_cal[rx_index];
+
+  always_comb begin
+    rx_latency = '0;
+    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
+      rx_latency |= rx_cal[entry] & {CAL_W{cal_select[entry]}};
+    end
+  end
 
   // Form D = round(x x 3125 / 2^(6+bw)) as x times 5 five times, then rounded as
   // floor((floor(y / 2^(5+bw)) + 1) / 2), which is the same, less the calibration
@@ -187,7 +194,6 @@ module swr_timebase_toa
   assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(product);
 
   logic [PROD_W-1:0] times5;
-  logic [DELAY_W-1:0] less_cal;
   logic signed [PROD_W-1:0] scaled;
   logic signed [PROD_W-1:0] rounded;
   assign scaled  = product >>> (shift - 4'd1);
@@ -202,16 +208,16 @@ module swr_timebase_toa
       .sum(times5)
   );
 
-  // Subtract as the complement of the complement plus the calibration, on the
-  // 36 bits that hold D and D - rx_cal
-  swr_timebase_csadd #(
-      .WIDTH(DELAY_W),
-      .SPLIT(DELAY_W / 2)
-  ) u_less_cal (
-      .a  (~product[DELAY_W-1:0]),
-      .b  (DELAY_W'(rx_latency)),
-      .sum(less_cal)
-  );
+  // Subtract the calibration from the 36 bits of D in two halves. The high half is formed in
+  // the cycle of the time word's low add from the kept borrow and sign, so the table is still
+  // read only in the last cycle of the nine.
+  logic [LOW_W:0] cal_low;
+  logic [CAL_HIGH_W-1:0] cal_high;
+  logic cal_borrow;
+  logic cal_sign;
+
+  assign cal_low = {1'b0, product[LOW_W-1:0]} - {1'b0, LOW_W'(rx_latency)};
+  assign cal_high = product[DELAY_W-1:LOW_W] - {CAL_HIGH_W{cal_sign}} - CAL_HIGH_W'(cal_borrow);
 
   // Add D - rx_cal to the time word in two halves while the read data holds
   logic [LOW_W:0] sum_low;
@@ -234,14 +240,22 @@ module swr_timebase_toa
       end
       T_EPOCH: begin
         epoch <= read_epoch;
-        bw    <= entry_bw;
+        bw <= entry_bw;
+        cal_select <= CAL_ENTRIES'(1) << CAL_IDX_W'({held.chain, entry_bw});
       end
       T_TIME: acc <= TS_W'(position);
       T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= TS_W'($signed(times5));
       T_ROUND: acc <= TS_W'(scaled);
       T_SHIFT: acc <= TS_W'(rounded);
-      T_CAL: acc <= TS_W'($signed(~less_cal));
-      T_SUM_LOW: {sum_carry, acc[LOW_W-1:0]} <= sum_low;
+      T_CAL: begin
+        acc[LOW_W-1:0] <= cal_low[LOW_W-1:0];
+        cal_borrow <= cal_low[LOW_W];
+        cal_sign <= rx_latency[CAL_W-1];
+      end
+      T_SUM_LOW: begin
+        {sum_carry, acc[LOW_W-1:0]} <= sum_low;
+        acc[TS_W-1:LOW_W] <= HIGH_W'($signed(cal_high));
+      end
       T_SUM_HIGH: acc[TS_W-1:LOW_W] <= sum_high;
       default: ;
     endcase
