@@ -41,7 +41,12 @@ module swr_rtt_avg_chk
     input logic [4:0] finish_pending,
     input logic       close_busy,
     input logic [2:0] close_slot,
-    input logic [7:0] closing_mask
+    input logic [7:0] closing_mask,
+
+    input logic        burst_counted,
+    input logic        orphan_counted,
+    input logic [31:0] cnt_bursts,
+    input logic [31:0] cnt_orphans
 );
 
   default clocking cb @(posedge clk);
@@ -112,6 +117,13 @@ module swr_rtt_avg_chk
   a_closing_idle :
   assert property (!close_busy |-> closing_mask == '0);
 
+  // Step each counter by exactly its event, also where the upper bits take their sum
+  a_bursts_step :
+  assert property ($past(rst_n) |-> cnt_bursts == $past(cnt_bursts) + 32'($past(burst_counted)));
+
+  a_orphans_step :
+  assert property ($past(rst_n) |-> cnt_orphans == $past(cnt_orphans) + 32'($past(orphan_counted)));
+
 endmodule
 
 bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
@@ -149,5 +161,9 @@ bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
     .finish_pending (finish_pending),
     .close_busy     (close_busy),
     .close_slot     (close_slot),
-    .closing_mask   (closing_mask)
+    .closing_mask   (closing_mask),
+    .burst_counted  (close_done),
+    .orphan_counted (take && !known),
+    .cnt_bursts     (cnt_bursts),
+    .cnt_orphans    (cnt_orphans)
 );

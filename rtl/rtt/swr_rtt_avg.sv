@@ -418,6 +418,19 @@ module swr_rtt_avg
     end
   end
 
+  // Step the counters' upper bits to a sum formed in the cycle before, so that a late event
+  // only selects it and stays out of the long carry chain. The upper bits step at most once
+  // in 256 cycles, so the sum is always ready.
+  localparam int unsigned CNT_LOW_W = 8;
+
+  logic [31:CNT_LOW_W] bursts_high_next;
+  logic [31:CNT_LOW_W] orphans_high_next;
+
+  always_ff @(posedge clk) begin
+    bursts_high_next  <= cnt_bursts[31:CNT_LOW_W] + 1'b1;
+    orphans_high_next <= cnt_orphans[31:CNT_LOW_W] + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < AVG_SLOTS; i++) begin
@@ -444,10 +457,16 @@ module swr_rtt_avg
         close_next <= close_pick + 1'b1;
       end
       if (close_done) begin
-        cnt_bursts <= cnt_bursts + 1'b1;
+        cnt_bursts[CNT_LOW_W-1:0] <= cnt_bursts[CNT_LOW_W-1:0] + 1'b1;
+        if (&cnt_bursts[CNT_LOW_W-1:0]) begin
+          cnt_bursts[31:CNT_LOW_W] <= bursts_high_next;
+        end
       end
       if (take && !known) begin
-        cnt_orphans <= cnt_orphans + 1'b1;
+        cnt_orphans[CNT_LOW_W-1:0] <= cnt_orphans[CNT_LOW_W-1:0] + 1'b1;
+        if (&cnt_orphans[CNT_LOW_W-1:0]) begin
+          cnt_orphans[31:CNT_LOW_W] <= orphans_high_next;
+        end
       end
     end
   end
