@@ -33,12 +33,25 @@ module swr_divider #(
   (* keep *) logic [BW+1:0] trial_sub;
   logic [BW+1:0] trial;
 
+  // Negate an operand by flipping every bit above its lowest one, found by a prefix OR in
+  // log2 levels. Written as a subtraction, synthesis builds the carry as one long chain on
+  // the request path.
   function automatic logic [AW-1:0] magnitude_a(logic [AW-1:0] value, logic is_signed);
-    return (is_signed && value[AW-1]) ? -value : value;
+    logic [AW-1:0] ones_up_to;
+    ones_up_to = value;
+    for (int unsigned span = 1; span < AW; span *= 2) begin
+      ones_up_to = ones_up_to | (ones_up_to << span);
+    end
+    return value ^ ((ones_up_to << 1) & {AW{is_signed && value[AW-1]}});
   endfunction
 
   function automatic logic [BW-1:0] magnitude_b(logic [BW-1:0] value, logic is_signed);
-    return (is_signed && value[BW-1]) ? -value : value;
+    logic [BW-1:0] ones_up_to;
+    ones_up_to = value;
+    for (int unsigned span = 1; span < BW; span *= 2) begin
+      ones_up_to = ones_up_to | (ones_up_to << span);
+    end
+    return value ^ ((ones_up_to << 1) & {BW{is_signed && value[BW-1]}});
   endfunction
 
   assign port.req_ready = (state == ST_IDLE);
