@@ -502,6 +502,23 @@ async def test_orphans_and_counts(dut):
 
 
 @cocotb.test()
+async def test_orphan_count_past_low_byte(dut):
+    """The orphan counter carries into its upper bits exactly at the low byte's wrap."""
+    env = await setup(dut)
+    total = 300
+    for index in range(total):
+        env.send(plain(5, index % 8, 100 + index))
+        if index % 50 == 49:
+            await env.drain_exchanges()
+            env.log.info("%d orphan exchanges sent", index + 1)
+    await env.drain_exchanges()
+    await env.idle(5)
+    assert int(dut.cnt_orphans.value) == total
+    assert int(dut.cnt_bursts.value) == 0
+    env.log.info("orphan counter at %d past the low byte's wrap", total)
+
+
+@cocotb.test()
 async def test_latency(dut):
     """Cycles per exchange and per close, against the figures in the specification."""
     env = await setup(dut, recip=rtt_ref.recip_for(5.18e9))
