@@ -489,7 +489,7 @@ module swr_matcher
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.state = CL_NONE;
       end else begin
-        slot_pre[ftab.req_slot].rx.state = CL_NONE;
+        release_rx(ftab.req_slot);
       end
     end
 
@@ -517,8 +517,10 @@ module swr_matcher
         end
       end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
                    target.rx.tag == rsp.tag) begin
-        if (target.rx.state == CL_OUT || !locked_rx) begin
+        if (target.rx.state == CL_OUT) begin
           slot_pre[rsp.slot].rx.state = CL_NONE;
+        end else if (!locked_rx) begin
+          release_rx(rsp.slot);
         end
         if (rx_join) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
@@ -572,6 +574,17 @@ module swr_matcher
       end
     end
   end
+
+  // End an RX cancel, letting a claim held behind it go next
+  function automatic void release_rx(slot_t index);
+    if (slot_q[index].rx_held) begin
+      slot_pre[index].rx.state = CL_REQ;
+      slot_pre[index].rx.tag = slot_q[index].rx_held_tag;
+      slot_pre[index].rx_held = 1'b0;
+    end else begin
+      slot_pre[index].rx.state = CL_NONE;
+    end
+  endfunction
 
   swr_matcher_exec #(
       .HAS_INITIATOR(HAS_INITIATOR)
@@ -708,7 +721,11 @@ module swr_matcher
   endfunction
 
   // Write the fields a stage-2 step changes
+  // An RX claim asked while the slot's cancel still waits is held behind it, because the
+  // frame table must drop the old claim before it sees the new one.
   function automatic void write_stage2(slot_t index);
+    logic rx_behind;
+    rx_behind = s2_rx_op == CLAIM_ASK && slot_pre[index].rx.state == CL_CANCEL;
     if (s2_put.xstate) begin
       slot_d[index].xstate = s2_slot.xstate;
     end
@@ -751,8 +768,11 @@ module swr_matcher
     if (s2_put.tx_ok) begin
       slot_d[index].tx.ok = s2_slot.tx.ok;
     end
-    if (s2_put.rx_tag) begin
+    if (s2_put.rx_tag && !rx_behind) begin
       slot_d[index].rx.tag = s2_slot.rx.tag;
+    end
+    if (s2_put.rx_tag) begin
+      slot_d[index].rx_held_tag = s2_slot.rx.tag;
     end
     if (s2_put.rx_joined) begin
       slot_d[index].rx.joined = s2_slot.rx.joined;
@@ -773,7 +793,10 @@ module swr_matcher
       slot_d[index].finish = s2_slot.finish;
     end
     slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
-    slot_d[index].rx.state = claim_after(s2_rx_op, slot_pre[index].rx.state);
+    slot_d[index].rx.state = rx_behind ? CL_CANCEL : claim_after(s2_rx_op, slot_pre[index].rx.state);
+    if (s2_rx_op != CLAIM_KEEP) begin
+      slot_d[index].rx_held = rx_behind;
+    end
   endfunction
 
   // Free a slot, leaving its other fields for the next open to set
@@ -790,6 +813,7 @@ module swr_matcher
     slot_d[index].status = XST_COMPLETE;
     slot_d[index].tx = '0;
     slot_d[index].rx = '0;
+    slot_d[index].rx_held = 1'b0;
     slot_d[index].report_seen = 1'b0;
     slot_d[index].local_done = 1'b0;
     slot_d[index].expired = 1'b0;

@@ -113,6 +113,8 @@ package swr_matcher_pkg;
     logic local_done;
     claim_t tx;
     claim_t rx;
+    logic rx_held;
+    tag_t rx_held_tag;
     logic expired;
     epoch_t epoch;
     logic step;

@@ -96,6 +96,7 @@ class MatcherEnv:
         self.stall_cycles = 0
         self.cancel_withdraws = True
         self.hold_records = False
+        self.hold_requests = False
         self.log = dut._log
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
@@ -277,6 +278,8 @@ class MatcherEnv:
             getattr(dut, name).value = int(rng.random() < self.ready_prob)
         if self.hold_records:
             dut.rec_ready.value = 0
+        if self.hold_requests:
+            dut.join_req_ready.value = 0
         return state
 
     def _sample(self, state):

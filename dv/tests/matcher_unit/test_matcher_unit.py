@@ -616,3 +616,67 @@ async def test_lane_stall(dut):
     assert all(r["status"] == "COMPLETE" for r in env.records)
     assert [r["t1"] for r in env.records] == [7 * 31, 7 * 32, 7 * 33]
     assert len(env.avgs) == 3
+
+
+
+def join_requests(env, slot):
+    return [(item[2], item[4]) for item in env.join_log if item[0] == "request" and item[3] == slot]
+
+
+async def resend_behind_cancel(env, first_stamp, second_stamp, hold_claim):
+    """Open with one re-send left, its response and a TX-done with no acknowledgment, then the
+    re-send and its response with the same tag, all while the join port is held."""
+    session, tag = 1, 0x10
+    env.open(session, 1, retries_left=1)
+    env.frame(tag, MEAS_DONE, first_stamp, delay=60)
+    # Hold the port with the first claim in it, or only once the claim has gone
+    if hold_claim:
+        env.hold_requests = True
+    env.rx(session, 1, tag, delay=2)
+    if hold_claim:
+        await env.wait_for(lambda: int(env.dut.join_req_valid.value), what="first RX claim")
+    else:
+        await env.wait_for(lambda: any(item[0] == "request" for item in env.join_log),
+                           what="first RX claim")
+        env.hold_requests = True
+    env.txd(session, 1, 0x11, status=TXS_NO_ACK, delay=1)
+    await env.wait_for(lambda: len(env.outcomes) == 1, what="retry outcome")
+    assert env.outcomes[0]["kind"] == OUT_RETRY
+    env.open(session, 2, retry=1, retries_left=0)
+    env.rx(session, 2, tag, delay=1)
+    await env.wait_for(lambda: not env.rx_queue, what="re-send response taken")
+    await env.idle(6)
+    env.hold_requests = False
+    await env.idle(4)
+    env.frame(tag, MEAS_DONE, second_stamp)
+    env.frame(0x12, MEAS_TX, 500)
+    env.txd(session, 2, 0x12, status=TXS_ACKED, delay=4)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="record")
+    return env.records[0]
+
+
+async def check_resend(dut, hold_claim):
+    env = await setup(dut, xchg_timeout=600)
+    record = await resend_behind_cancel(env, 1111, 2222, hold_claim)
+    requests = join_requests(env, 0)
+    rx_requests = [item for item in requests if item[0] != 1]
+    env.log.info("expected: RX claim, cancel, RX claim of tag 0x10 in slot 0, then a COMPLETE "
+                 "record with t4 2222 from the re-send")
+    env.log.info("seen: RX requests %s, record %s t4 %d", rx_requests, record["status"],
+                 record["t4"])
+    assert rx_requests == [(0, 0x10), (JOIN_CANCEL, 0x10), (0, 0x10)], requests
+    assert record["status"] == "COMPLETE" and record["token"] == 2 and record["retries"] == 1
+    assert record["t4"] == 2222 and record["t1"] == 500
+
+
+@cocotb.test()
+async def test_resend_cancel_order(dut):
+    """The formal counterexample: the cancel waits behind its own claim in the held join port,
+    and the re-send's claim of the same tag must still follow the cancel."""
+    await check_resend(dut, hold_claim=True)
+
+
+@cocotb.test()
+async def test_resend_cancel_locked(dut):
+    """The cancel waits in the held join port, and the re-send's claim must not be lost."""
+    await check_resend(dut, hold_claim=False)
