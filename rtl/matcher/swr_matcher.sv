@@ -121,6 +121,10 @@ module swr_matcher
 
   // Join answers and follow-ups through the slot data port
   logic rsp_take;
+  logic locked_tx;
+  logic locked_rx;
+  logic tx_hit;
+  logic rx_hit;
   logic tx_join;
   logic rx_join;
   logic fu_busy;
@@ -442,32 +446,33 @@ module swr_matcher
       .expire_slot   (expire_slot_q)
   );
 
-  // Find whether a join answer joins its claim
+  // Find the claim a join answer belongs to
+  // An answer shown before its claim was taken belongs to an older claim, such as the late
+  // answer of a cancelled claim with the same tag, so it neither joins nor voids the claim.
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t answered;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic tx_hit;
     answered = slot_q[rsp.slot];
-    tx_hit = (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL) &&
-        answered.tx.tag == rsp.tag;
+    locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
+    locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
+        picked_rx[rsp.slot];
+    tx_hit = answered.tx.tag == rsp.tag && !answered.tx.early &&
+        ((answered.tx.state == CL_OUT && !locked_tx) || answered.tx.state == CL_CANCEL);
+    rx_hit = answered.rx.tag == rsp.tag && !answered.rx.early &&
+        ((answered.rx.state == CL_OUT && !locked_rx) || answered.rx.state == CL_CANCEL);
     tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
-    rx_join = !tx_hit && answered.rx.state == CL_OUT && answered.rx.tag == rsp.tag &&
-        answered.xstate != XS_END;
+    rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
   end
 
   // Slot updates ahead of stage 2
   always_comb begin
-    logic   locked_tx;
-    logic   locked_rx;
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t target;
     /* verilator lint_on UNUSEDSIGNAL */
 
     slot_pre = slot_q;
     eval_pre = '0;
-    locked_tx = 1'b0;
-    locked_rx = 1'b0;
     answer_unmatched = 1'b0;
 
     // Mark the slot found expired a cycle ago
@@ -493,14 +498,25 @@ module swr_matcher
       end
     end
 
+    // Mark a claim taken while an answer waits, until an answer is taken
+    if (rsp_take) begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        slot_pre[i].tx.early = 1'b0;
+        slot_pre[i].rx.early = 1'b0;
+      end
+    end
+    if (req_done && req_op != 2'd2) begin
+      if (req_is_tx) begin
+        slot_pre[ftab.req_slot].tx.early = ftab.rsp_valid && !rsp_take;
+      end else begin
+        slot_pre[ftab.req_slot].rx.early = ftab.rsp_valid && !rsp_take;
+      end
+    end
+
     // Take join answers, keeping the epoch of the first join to compare at the second
     target = slot_q[rsp.slot];
     if (rsp_take) begin
-      locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
-      locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
-          picked_rx[rsp.slot];
-      if ((target.tx.state == CL_OUT || target.tx.state == CL_CANCEL) &&
-          target.tx.tag == rsp.tag) begin
+      if (tx_hit) begin
         if (target.tx.state == CL_OUT || !locked_tx) begin
           slot_pre[rsp.slot].tx.state = CL_NONE;
         end
@@ -515,8 +531,7 @@ module swr_matcher
           end
           eval_pre[rsp.slot] = 1'b1;
         end
-      end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
-                   target.rx.tag == rsp.tag) begin
+      end else if (rx_hit) begin
         if (target.rx.state == CL_OUT) begin
           slot_pre[rsp.slot].rx.state = CL_NONE;
         end else if (!locked_rx) begin

@@ -45,9 +45,11 @@ package swr_matcher_pkg;
     endcase
   endfunction
 
+  // An early claim was taken by the frame table while an answer waited, which is not its own
   typedef struct packed {
     claim_e state;
     tag_t   tag;
+    logic   early;
     logic   joined;
     logic   ok;
   } claim_t;

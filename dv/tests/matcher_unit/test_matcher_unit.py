@@ -680,3 +680,39 @@ async def test_resend_cancel_order(dut):
 async def test_resend_cancel_locked(dut):
     """The cancel waits in the held join port, and the re-send's claim must not be lost."""
     await check_resend(dut, hold_claim=False)
+
+
+@cocotb.test()
+async def test_late_answer_after_cancel(dut):
+    """The frame table answers a cancelled claim after taking its cancel, while the re-send's
+    claim of the same tag waits in the held join port; the late answer must not join it."""
+    env = await setup(dut, xchg_timeout=600)
+    env.cancel_withdraws = False
+    session, tag = 1, 0x10
+    env.open(session, 1, retries_left=1)
+    env.frame(tag, MEAS_DONE, 1111, delay=80)
+    env.rx(session, 1, tag, delay=2)
+    await env.wait_for(lambda: any(item[0] == "request" for item in env.join_log),
+                       what="first RX claim")
+    env.txd(session, 1, 0x11, status=TXS_NO_ACK, delay=1)
+    await env.wait_for(lambda: (JOIN_CANCEL, tag) in join_requests(env, 0), what="cancel")
+    env.hold_requests = True
+    await env.wait_for(lambda: len(env.outcomes) == 1, what="retry outcome")
+    env.open(session, 2, retry=1, retries_left=0)
+    env.rx(session, 2, tag, delay=1)
+    await env.wait_for(lambda: int(env.dut.join_req_valid.value), what="re-send claim")
+    await env.wait_for(lambda: any(item[0] == "answer" for item in env.join_log), what="late answer")
+    env.frame(tag, MEAS_DONE, 2222)
+    env.frame(0x12, MEAS_TX, 500)
+    env.hold_requests = False
+    env.txd(session, 2, 0x12, status=TXS_ACKED, delay=4)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="record")
+    record = env.records[0]
+    env.log.info("expected: the late answer (t4 1111) is counted unmatched and the record "
+                 "takes t4 2222 from the re-send's own answer")
+    env.log.info("seen: record %s t4 %d, unmatched answers %d", record["status"], record["t4"],
+                 env.counters()["join_unmatched"])
+    assert [item for item in join_requests(env, 0) if item[0] != 1] == \
+        [(0, tag), (JOIN_CANCEL, tag), (0, tag)]
+    assert record["status"] == "COMPLETE" and record["t4"] == 2222 and record["t1"] == 500
+    assert env.counters()["join_unmatched"] == 1
