@@ -123,6 +123,9 @@ module swr_matcher_chk
     a_free_idle :
     assert property (!slot_q[i].busy |-> slot_q[i].xstate == XS_FREE && !slot_q[i].out_pend &&
                      !slot_q[i].rec_pend);
+    // Only a waiting cancel holds a claim back
+    a_held_claim :
+    assert property (slot_q[i].rx_held |-> slot_q[i].rx.state == CL_CANCEL);
   end
 
   // Record ownership

@@ -123,6 +123,8 @@ module swr_matcher
   logic rsp_take;
   logic locked_tx;
   logic locked_rx;
+  logic sent_tx;
+  logic sent_rx;
   logic tx_hit;
   logic rx_hit;
   logic tx_join;
@@ -457,10 +459,14 @@ module swr_matcher
     locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
     locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
         picked_rx[rsp.slot];
-    tx_hit = answered.tx.tag == rsp.tag && !answered.tx.early &&
-        ((answered.tx.state == CL_OUT && !locked_tx) || answered.tx.state == CL_CANCEL);
-    rx_hit = answered.rx.tag == rsp.tag && !answered.rx.early &&
-        ((answered.rx.state == CL_OUT && !locked_rx) || answered.rx.state == CL_CANCEL);
+    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+        !answered.tx.early;
+    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+        !answered.rx.early;
+    tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
+        (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
+    rx_hit = answered.rx.tag == rsp.tag && sent_rx &&
+        (answered.rx.state == CL_OUT || answered.rx.state == CL_CANCEL);
     tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
     rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
   end
