@@ -129,7 +129,7 @@ files, which hold 64 words and instantiate half the bits of the 128-word
 one-port macros.
 
 The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
-register file, four words a slot. The slots' control state (1,344 bits)
+register file, four words a slot. The slots' control state (1,520 bits)
 stays in flops, because the record, outcome, claim-request and retirement
 ports each choose among all 16 slots in every cycle, and a retry open finds
 its slot by comparing every slot at once. The burst table (544 bits) is in

@@ -444,11 +444,29 @@ metric, and the answer is taken in the second, which writes the CFO and the
 chain. A TX answer is taken in one cycle, and so is an answer that joins
 nothing. ``rsp_ready`` is also low during reset. An answer is taken as the TX answer when the
 slot's TX claim is out with the same tag, else as the RX answer on the same
-test, else it is discarded and counted as ``join_unmatched``. A claim that
-must be dropped before its answer leaves as ``JOIN_CANCEL`` with its tag. A
-cancel that has not yet left is void if the answer arrives first, because
-the answer releases the entry. A claim not yet sent is simply forgotten. The
-time base must not answer a claim after it has accepted that claim's cancel.
+test, else it is discarded and counted as ``join_unmatched``. A claim counts
+as out for an answer only if the time base took the claim before the answer
+was presented, because the time base cannot answer a claim it has not yet
+received.
+
+A claim that must be dropped before its answer leaves as ``JOIN_CANCEL``
+with its tag. A cancel that has not yet left is void if the answer arrives
+first, because the answer releases the entry. A claim not yet sent is simply
+forgotten. A cancel that waits always leaves before the next claim of the
+same slot and direction. This matters for a responder re-send, whose
+response can ask for an RX claim while the cancel of the previous attempt's
+RX claim still waits for the request port. The new claim is then held
+behind the cancel with its own tag, and it is requested once the cancel has
+left or an answer has voided it.
+
+The time base can still present the answer of a claim after it has accepted
+that claim's cancel, if the answer was already being fetched or loaded.
+Such a late answer comes before the answer of any claim accepted after the
+cancel. The matcher discards it and counts it as ``join_unmatched``, also
+when the slot has claimed the same tag again. That second claim is taken
+only after the late answer has been presented, because a tag comes back
+only after its entry has been allocated again, and an allocation ends a
+fetch that has not reached its load step.
 
 Pipeline
 ^^^^^^^^

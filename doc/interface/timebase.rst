@@ -387,7 +387,10 @@ so later lookups and claims of that tag miss. An answer is presented four
 cycles after its claim at the earliest. A timing event that reallocates the
 entry while its answer is being fetched ends the fetch, and the claim is
 counted as lost. A cancel does not withdraw an answer that is being fetched
-or was loaded.
+or was loaded, so that answer is still presented after the cancel has been
+accepted. Answers leave one at a time in fetch order, and a miss answer
+waits for the fetch, so such a late answer comes before the answer of any
+claim accepted after the cancel.
 
 When several things change one entry at the same edge, an allocation by a
 timing event overrides all others. Of the rest, a release by the answer

@@ -42,6 +42,7 @@ type
     rx_seen: boolean;
     txc: claim_t;
     rxc: claim_t;
+    rxheld: boolean;      -- RX claim held behind the RX cancel
     txj: boolean;
     rxj: boolean;
     status: status_t;
@@ -157,6 +158,17 @@ begin
   return c;
 end;
 
+-- End the RX cancel, letting a claim held behind it go next
+procedure release_rx(var r: slot_rec_t);
+begin
+  if r.rxheld then
+    r.rxc := CL_REQ;
+    r.rxheld := false;
+  else
+    r.rxc := CL_NONE;
+  endif;
+end;
+
 procedure clear_word(var w: word_t);
 begin
   w.xv := false;
@@ -171,6 +183,7 @@ begin
   r.ev := false;
   r.txc := CL_NONE;
   r.rxc := CL_NONE;
+  r.rxheld := false;
   r.rec_pend := false;
   r.out_pend := false;
 end;
@@ -304,8 +317,9 @@ begin
       ft[p.reqslot][p.reqtx].claimed := false;
       undefine ft[p.reqslot][p.reqtx].gs;
       undefine ft[p.reqslot][p.reqtx].gx;
-      if p.reqtx then d.sl[p.reqslot].txc := CL_NONE; else d.sl[p.reqslot].rxc := CL_NONE; endif;
+      if p.reqtx then d.sl[p.reqslot].txc := CL_NONE; else release_rx(d.sl[p.reqslot]); endif;
     else
+      assert !ft[p.reqslot][p.reqtx].claimed "claim ahead of the cancel of the last one";
       ft[p.reqslot][p.reqtx].claimed := true;
       ft[p.reqslot][p.reqtx].gs := p.sl[p.reqslot].s;
       ft[p.reqslot][p.reqtx].gx := p.sl[p.reqslot].xid;
@@ -346,7 +360,11 @@ begin
         d.sl[k].ev := true;
       endif;
     elsif !rsp_in.tx & p.sl[k].busy & (p.sl[k].rxc = CL_OUT | p.sl[k].rxc = CL_CANCEL) then
-      if p.sl[k].rxc = CL_OUT | !locked then d.sl[k].rxc := CL_NONE; endif;
+      if p.sl[k].rxc = CL_OUT then
+        d.sl[k].rxc := CL_NONE;
+      elsif !locked then
+        release_rx(d.sl[k]);
+      endif;
       if p.sl[k].rxc = CL_OUT & p.sl[k].xs != XS_END then
         assert rsp_in.gs = p.sl[k].s & rsp_in.gx = p.sl[k].xid "t4 of another exchange";
         d.wrote := true;
@@ -409,6 +427,7 @@ begin
           d.sl[x].rx_seen := false;
           d.sl[x].rxj := false;
           d.sl[x].rxc := cancel_claim(d.sl[x].rxc, pickv & picks = x & !pickt);
+          d.sl[x].rxheld := false;
           if p.sl[x].retries > 0 then
             d.sl[x].xs := XS_RETRY;
             d.sl[x].out_pend := true;
@@ -429,7 +448,11 @@ begin
       if xok & p.sl[x].xs = XS_WAIT & p.sl[x].tok = sc.tok & !p.sl[x].rx_seen then
         assert sc.gx = p.sl[x].xid "response credited to another exchange";
         d.sl[x].rx_seen := true;
-        d.sl[x].rxc := CL_REQ;
+        if d.sl[x].rxc = CL_CANCEL then
+          d.sl[x].rxheld := true;
+        else
+          d.sl[x].rxc := CL_REQ;
+        endif;
       endif;
     case C_EVAL:
       k := sc.slot;
@@ -455,6 +478,7 @@ begin
           d.sl[x].rec_pend := true;
           d.sl[x].txc := cancel_claim(d.sl[x].txc, pickv & picks = x & pickt);
           d.sl[x].rxc := cancel_claim(d.sl[x].rxc, pickv & picks = x & !pickt);
+          d.sl[x].rxheld := false;
         endif;
         w.xv := false;
         undefine w.xslot;
