@@ -265,6 +265,13 @@ back as a credit. Four obligations are checked.
   waiting for its credit.
 * Join requests name only the slots in use.
 
+The ``claims2`` task adds two checks of the join port. A slot has at most
+one claim out with the frame table in each direction, so a waiting cancel
+leaves before the slot's next claim. A late answer, which the frame table
+sends for a claim after taking its cancel, joins nothing and is counted in
+``join_unmatched`` (unless the slot's other direction has a claim out with
+the same tag, because an answer does not name its direction).
+
 The matcher is built with 2 sessions, without the initiator role (as in
 AP-lite), and with ``SLOTS = 2``, which lets opens take only the two lowest
 slots and holds the others cleared. Its register file is replaced by a
@@ -281,24 +288,32 @@ rule carries its reason in the harness.
   so a TX-done or response of our own frame never names a token newer than
   the session's last send. Other fields, event kinds and statuses are free.
 * The frame table answers each outstanding claim once, in any order and
-  after any delay, with any status and epoch, and never answers a claim
-  whose cancel it has taken.
+  after any delay, with any status and epoch. After taking a cancel it can
+  still answer that claim once, ahead of the answers of the claims taken
+  after the cancel, and it takes a claim of the same slot, direction and tag
+  only after that late answer has been presented. The harness keeps one late
+  answer at a time, and a cancel whose tag the slot's last claims of both
+  directions carry leaves none, because a cancel does not name its
+  direction.
 * The host accepts only records it has received. Every valid and its
   payload hold until ready.
 * Both timeouts lie between 0 and 15 cycles and may change in any cycle.
   Reset is asserted in the first cycle only.
 
-The default tasks are a bounded check (``bmc2``, ABC ``bmc3``) of depth 20
-and a cover task (``cover2``) that shows, within the same depth, a re-send
+The default tasks are a bounded check (``bmc2``, ABC ``bmc3``) of depth 20,
+the bounded check of the join port (``claims2``, ABC ``bmc3``, depth 20) and
+a cover task (``cover2``) that shows, within the same depth, a re-send
 at step 10, an aborted record and a first record at step 12, and a record
 of each session at step 19. The cover task holds every ready high and sends
 no responses, to shorten its search, and each of its traces is also a trace
-of the full setting. With ``make formal`` both passed in 5 minutes 42
-seconds, side by side on a loaded machine (load average about 28 on 8
-cores), with 238 and 194 seconds of processor time, so on one core the job
-takes about 7 minutes.
+of the full setting. With ``make formal`` the three passed in 8
+minutes 25 seconds, side by side on a machine loaded by other jobs (load
+average about 22 on 8 cores), with 268 seconds of processor time for
+``bmc2``, 356 for ``cover2`` and 427 for ``claims2``, so on one core the
+job takes about 18 minutes. The whole target, with the scheduler's job
+beside it, took 9 minutes 6 seconds.
 
-Five further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
+Four further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
 check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
 session's second exchange, which waits for the first exchange's slot to
 retire. It was reached at step 25, in 13 minutes on the loaded machine.
@@ -306,11 +321,9 @@ retire. It was reached at step 25, in 13 minutes on the loaded machine.
 exchange. It passed in 8 minutes 57 seconds, with 512 seconds of processor
 time. ``prove2`` is the unbounded proof (ABC ``pdr``
 after ``scorr`` and ``dc2``). It proved the join-request rule, but gave no
-verdict on the three record obligations in 21 minutes. ``claims2`` adds a
-check that a slot has at most one claim out in each direction, bounded to
-20 steps. It fails at step 18 (see the known issues). ``bmc4``,
-``deepbmc2`` and ``claims2`` were run on a machine with a load average of
-about 17.
+verdict on the three record obligations in 21 minutes. ``bmc4`` and
+``deepbmc2`` were run on a machine with a load average of about 17, before
+the harness modelled late answers.
 
 The same rules run as concurrent assertions in ``swr_matcher_chk``, in
 their own section, so every simulation checks them at full size. There the
@@ -482,24 +495,6 @@ with its reason. Failing tests stay in the suite and are listed in
        opens, so only the checker's weaker rule (a burst was opened) covers
        its records. At 4 slots the check ran to depth 20 only
        (``bmc4``), and 3 slots were not run.
-   * - The matcher's ``claims2`` formal task fails: a cancel that is still
-       waiting to leave is replaced by the next claim of the same slot, so
-       the frame table is never told to drop the first claim
-       (``make formal FORMAL_ALL=1``)
-     - Stimulus at 2 sessions and 2 slots: a responder open with one
-       re-send left, its response (tag 0), then a TX-done with no
-       acknowledgment. ``req_ready`` stays low until the re-send is opened
-       and its response (tag 0 again) has arrived in the next cycle. The
-       first RX claim then leaves and must be cancelled, but the response
-       of the re-send writes a new claim over the waiting cancel. Expected:
-       ``JOIN_CANCEL`` for the first claim before the second
-       ``JOIN_CLAIM_RX``. Seen: a second ``JOIN_CLAIM_RX`` of slot 0 at step
-       17 with no cancel between. The frame table
-       answers the second claim as a miss, or the first claim's answer
-       arrives unmatched. The record count is not affected (``bmc2``
-       passes). The case needs a response within cycles of its re-send,
-       which the MAC's airtime rules out in practice but the specification
-       does not.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing

@@ -553,7 +553,11 @@ applied only to the slot of its own exchange, that every outcome names an
 exchange in flight and comes once, that ``OUT_BURST_END`` follows every
 exchange of its burst, that credits come back once, that a table word names
 only live slots of its own session, and that the pipeline never stops with
-work left. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
+work left. ``matcher_pipe.m`` also holds an RX claim behind the slot's
+waiting cancel and checks that no claim reaches the frame table before the
+cancel of the last one. Its join port is always ready, so it cannot reach
+the case in which the cancel waits long enough for a re-send's response to
+arrive, and the unit tests cover that case. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
 8,781,029 states in 159 seconds and ``matcher_lanes.m`` 948,436 states in
 27 seconds, on two threads of a shared machine, each plus about 20 seconds
 to compile.

@@ -5,7 +5,7 @@ deepcover2
 deepbmc2
 bmc4
 prove2
-claims2
+claims2: default
 
 [options]
 bmc2: mode bmc

@@ -32,6 +32,7 @@ module swr_matcher_formal
     input logic req_ready,
     input logic rsp_valid,
     input logic [$bits(join_rsp_t)-1:0] rsp_data,
+    input logic late_keep,
     input logic rec_ready,
     input logic rec_accepted,
     input logic avg_ready
@@ -50,8 +51,8 @@ module swr_matcher_formal
   mac_txdone_t txd_event;
   mac_rx_t rx_event;
   join_rsp_t rsp;
-  /* verilator lint_off UNUSEDSIGNAL */
   mtch_cnt_t counters;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic sweep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   xchg_rec_t record;
@@ -237,6 +238,23 @@ module swr_matcher_formal
   logic req_claim;
   logic req_dir;
 
+  // A cancel can leave one late answer of its claim, which comes before the answers of the
+  // claims taken after the cancel. A cancel does not name its direction, so a tag that the
+  // slot's last claims of both directions carry leaves no late answer.
+  logic late_q;
+  slot_t late_slot_q;
+  logic late_dir_q;
+  tag_t late_tag_q;
+  logic late_shown_q;
+  logic late_other_q;
+  logic [SLOTS-1:0][1:0] after_q;
+  logic rsp_late;
+  logic late_take;
+  logic late_other;
+  logic late_check_q;
+  logic rsp_after;
+  logic [15:0] unmatched_q;
+
   assign rsp_new = rsp_valid && !rsp_held_q;
   assign rsp_slot_ok = 32'(rsp.slot) < SLOTS;
   assign rsp_match_tx = rsp_slot_ok && claim_q[rsp.slot][1] && claim_tag_q[rsp.slot][1] == rsp.tag;
@@ -244,31 +262,62 @@ module swr_matcher_formal
   assign req_slot_ok = 32'(ftab.req_slot) < SLOTS;
   assign req_claim = 2'(ftab.req_op) == OP_CLAIM_TX || 2'(ftab.req_op) == OP_CLAIM_RX;
   assign req_dir = 2'(ftab.req_op) == OP_CLAIM_TX;
+  assign rsp_late = rsp_new && late_q && rsp.slot == late_slot_q && rsp.tag == late_tag_q;
+  assign late_take = rsp_valid && ftab.rsp_ready && (rsp_late || late_shown_q);
+  assign late_other = rsp_late ? (late_dir_q ? rsp_match_rx : rsp_match_tx) : late_other_q;
+  assign rsp_after = rsp_slot_ok &&
+      (rsp_match_tx ? after_q[rsp.slot][1] : rsp_match_rx && after_q[rsp.slot][0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       claim_q <= '0;
       rsp_held_q <= 1'b0;
+      late_q <= 1'b0;
+      late_shown_q <= 1'b0;
+      late_other_q <= 1'b0;
+      late_check_q <= 1'b0;
+      after_q <= '0;
     end else begin
       rsp_held_q <= rsp_valid && !ftab.rsp_ready;
 
       // Clear the claim an answer takes, then apply the request
-      if (rsp_new && rsp_match_tx) begin
+      if (rsp_new && !rsp_late && rsp_match_tx) begin
         claim_q[rsp.slot][1] <= 1'b0;
-      end else if (rsp_new && rsp_match_rx) begin
+      end else if (rsp_new && !rsp_late && rsp_match_rx) begin
         claim_q[rsp.slot][0] <= 1'b0;
       end
       if (req_fire && req_slot_ok && req_claim) begin
         claim_q[ftab.req_slot][req_dir] <= 1'b1;
         claim_tag_q[ftab.req_slot][req_dir] <= ftab.req_tag;
+        after_q[ftab.req_slot][req_dir] <= late_q;
       end
       if (req_fire && req_slot_ok && 2'(ftab.req_op) == OP_CANCEL) begin
         for (int d = 0; d < 2; d++) begin
-          if (claim_tag_q[ftab.req_slot][d] == ftab.req_tag) begin
+          if (claim_q[ftab.req_slot][d] && claim_tag_q[ftab.req_slot][d] == ftab.req_tag) begin
             claim_q[ftab.req_slot][d] <= 1'b0;
+            if (late_keep && !late_q && claim_tag_q[ftab.req_slot][!d] != ftab.req_tag) begin
+              late_q <= 1'b1;
+              late_slot_q <= ftab.req_slot;
+              late_dir_q <= d[0];
+              late_tag_q <= ftab.req_tag;
+            end
           end
         end
       end
+
+      // End the late answer when it is shown, and follow it until it is taken
+      if (rsp_late) begin
+        late_q <= 1'b0;
+        after_q <= '0;
+        late_other_q <= late_other;
+      end
+      if (late_take) begin
+        late_shown_q <= 1'b0;
+      end else if (rsp_late) begin
+        late_shown_q <= 1'b1;
+      end
+      late_check_q <= late_take && !late_other;
+      unmatched_q <= counters.join_unmatched;
     end
   end
 
@@ -416,9 +465,19 @@ module swr_matcher_formal
   a_abort_hold :
   assume property (@(posedge clk) !abort_held_q || (abort_valid && abort_session == abort_prev_q));
 
-  // The frame table answers each outstanding claim once, and no claim whose cancel it took
+  // The frame table answers each outstanding claim once. After taking a cancel it answers
+  // the claim only if it was already fetching the answer, once, and ahead of the answers to
+  // claims taken after the cancel. A tag comes back only after its entry has been allocated
+  // again, which ends a fetch that has not reached its load step, so a claim of the same slot,
+  // direction and tag is taken only after the late answer has been shown.
   a_rsp_claimed :
-  assume property (@(posedge clk) !rsp_new || rsp_match_tx || rsp_match_rx);
+  assume property (@(posedge clk) !rsp_new || rsp_late || rsp_match_tx || rsp_match_rx);
+  a_rsp_late_first :
+  assume property (@(posedge clk) !(rsp_new && late_q && !rsp_late && rsp_after));
+  a_late_tag :
+  assume property (@(posedge clk) !(req_fire && req_claim && late_q && !rsp_late &&
+                                    ftab.req_slot == late_slot_q && req_dir == late_dir_q &&
+                                    ftab.req_tag == late_tag_q));
 
   // The host accepts only records it has received
   a_accepted :
@@ -455,6 +514,13 @@ module swr_matcher_formal
     p_claim_once :
     assert property (@(posedge clk) !(rst_n && req_fire && req_claim && req_slot_ok) ||
                      !claim_q[ftab.req_slot][req_dir]);
+
+    // A late answer joins nothing, so it is counted as unmatched. An outstanding claim of the
+    // other direction with the same tag is left out, because the answer does not say which
+    // direction it is for.
+    p_late_unmatched :
+    assert property (@(posedge clk) !(rst_n && late_check_q) ||
+                     counters.join_unmatched == unmatched_q + 16'd1);
   end
 
   // Depth witnesses: a re-send, an abort and an exchange of each session
