@@ -81,10 +81,12 @@ Test suites
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep
    * - ``matcher_unit``, ``matcher_lite``
-     - 21
+     - 24
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
-       across the wrap, random traffic with backpressure, reset
+       across the wrap, random traffic with backpressure, reset, a re-send's
+       claim behind a waiting cancel (the formal counterexample), a late
+       answer after a cancel
    * - ``rtt_unit``
      - 15
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
