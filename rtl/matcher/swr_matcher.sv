@@ -121,6 +121,12 @@ module swr_matcher
 
   // Join answers and follow-ups through the slot data port
   logic rsp_take;
+  logic locked_tx;
+  logic locked_rx;
+  logic sent_tx;
+  logic sent_rx;
+  logic tx_hit;
+  logic rx_hit;
   logic tx_join;
   logic rx_join;
   logic fu_busy;
@@ -442,32 +448,37 @@ module swr_matcher
       .expire_slot   (expire_slot_q)
   );
 
-  // Find whether a join answer joins its claim
+  // Find the claim a join answer belongs to
+  // An answer shown before its claim was taken belongs to an older claim, such as the late
+  // answer of a cancelled claim with the same tag, so it neither joins nor voids the claim.
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t answered;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic tx_hit;
     answered = slot_q[rsp.slot];
-    tx_hit = (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL) &&
-        answered.tx.tag == rsp.tag;
+    locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
+    locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
+        picked_rx[rsp.slot];
+    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+        !answered.tx.early;
+    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+        !answered.rx.early;
+    tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
+        (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
+    rx_hit = answered.rx.tag == rsp.tag && sent_rx &&
+        (answered.rx.state == CL_OUT || answered.rx.state == CL_CANCEL);
     tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
-    rx_join = !tx_hit && answered.rx.state == CL_OUT && answered.rx.tag == rsp.tag &&
-        answered.xstate != XS_END;
+    rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
   end
 
   // Slot updates ahead of stage 2
   always_comb begin
-    logic   locked_tx;
-    logic   locked_rx;
     /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
     mslot_t target;
     /* verilator lint_on UNUSEDSIGNAL */
 
     slot_pre = slot_q;
     eval_pre = '0;
-    locked_tx = 1'b0;
-    locked_rx = 1'b0;
     answer_unmatched = 1'b0;
 
     // Mark the slot found expired a cycle ago
@@ -489,18 +500,29 @@ module swr_matcher
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.state = CL_NONE;
       end else begin
-        slot_pre[ftab.req_slot].rx.state = CL_NONE;
+        release_rx(ftab.req_slot);
+      end
+    end
+
+    // Mark a claim taken while an answer waits, until an answer is taken
+    if (rsp_take) begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        slot_pre[i].tx.early = 1'b0;
+        slot_pre[i].rx.early = 1'b0;
+      end
+    end
+    if (req_done && req_op != 2'd2) begin
+      if (req_is_tx) begin
+        slot_pre[ftab.req_slot].tx.early = ftab.rsp_valid && !rsp_take;
+      end else begin
+        slot_pre[ftab.req_slot].rx.early = ftab.rsp_valid && !rsp_take;
       end
     end
 
     // Take join answers, keeping the epoch of the first join to compare at the second
     target = slot_q[rsp.slot];
     if (rsp_take) begin
-      locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
-      locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
-          picked_rx[rsp.slot];
-      if ((target.tx.state == CL_OUT || target.tx.state == CL_CANCEL) &&
-          target.tx.tag == rsp.tag) begin
+      if (tx_hit) begin
         if (target.tx.state == CL_OUT || !locked_tx) begin
           slot_pre[rsp.slot].tx.state = CL_NONE;
         end
@@ -515,10 +537,11 @@ module swr_matcher
           end
           eval_pre[rsp.slot] = 1'b1;
         end
-      end else if ((target.rx.state == CL_OUT || target.rx.state == CL_CANCEL) &&
-                   target.rx.tag == rsp.tag) begin
-        if (target.rx.state == CL_OUT || !locked_rx) begin
+      end else if (rx_hit) begin
+        if (target.rx.state == CL_OUT) begin
           slot_pre[rsp.slot].rx.state = CL_NONE;
+        end else if (!locked_rx) begin
+          release_rx(rsp.slot);
         end
         if (rx_join) begin
           slot_pre[rsp.slot].rx.joined = 1'b1;
@@ -572,6 +595,17 @@ module swr_matcher
       end
     end
   end
+
+  // End an RX cancel, letting a claim held behind it go next
+  function automatic void release_rx(slot_t index);
+    if (slot_q[index].rx_held) begin
+      slot_pre[index].rx.state = CL_REQ;
+      slot_pre[index].rx.tag = slot_q[index].rx_held_tag;
+      slot_pre[index].rx_held = 1'b0;
+    end else begin
+      slot_pre[index].rx.state = CL_NONE;
+    end
+  endfunction
 
   swr_matcher_exec #(
       .HAS_INITIATOR(HAS_INITIATOR)
@@ -708,7 +742,11 @@ module swr_matcher
   endfunction
 
   // Write the fields a stage-2 step changes
+  // An RX claim asked while the slot's cancel still waits is held behind it, because the
+  // frame table must drop the old claim before it sees the new one.
   function automatic void write_stage2(slot_t index);
+    logic rx_behind;
+    rx_behind = s2_rx_op == CLAIM_ASK && slot_pre[index].rx.state == CL_CANCEL;
     if (s2_put.xstate) begin
       slot_d[index].xstate = s2_slot.xstate;
     end
@@ -751,8 +789,11 @@ module swr_matcher
     if (s2_put.tx_ok) begin
       slot_d[index].tx.ok = s2_slot.tx.ok;
     end
-    if (s2_put.rx_tag) begin
+    if (s2_put.rx_tag && !rx_behind) begin
       slot_d[index].rx.tag = s2_slot.rx.tag;
+    end
+    if (s2_put.rx_tag) begin
+      slot_d[index].rx_held_tag = s2_slot.rx.tag;
     end
     if (s2_put.rx_joined) begin
       slot_d[index].rx.joined = s2_slot.rx.joined;
@@ -773,7 +814,10 @@ module swr_matcher
       slot_d[index].finish = s2_slot.finish;
     end
     slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
-    slot_d[index].rx.state = claim_after(s2_rx_op, slot_pre[index].rx.state);
+    slot_d[index].rx.state = rx_behind ? CL_CANCEL : claim_after(s2_rx_op, slot_pre[index].rx.state);
+    if (s2_rx_op != CLAIM_KEEP) begin
+      slot_d[index].rx_held = rx_behind;
+    end
   endfunction
 
   // Free a slot, leaving its other fields for the next open to set
@@ -790,6 +834,7 @@ module swr_matcher
     slot_d[index].status = XST_COMPLETE;
     slot_d[index].tx = '0;
     slot_d[index].rx = '0;
+    slot_d[index].rx_held = 1'b0;
     slot_d[index].report_seen = 1'b0;
     slot_d[index].local_done = 1'b0;
     slot_d[index].expired = 1'b0;
