@@ -18,6 +18,11 @@ set_thread_count $threads
 set_keep_hierarchy $units
 set_design_rules -same_polarity
 
+# Aim at 94% of the period. gatesyn trades all spare time for area against its
+# layout estimate, which left the ideal-clock timing of the netlist (the slack
+# that make synth reports) up to 200 ps short; this keeps that margin instead.
+set_layout_estimate -figures {aim 0.94}
+
 # Read the design and its constraints
 set options {}
 foreach param $params {
