@@ -150,17 +150,25 @@ module swr_ram_sp #(
       end
     end
 
-    // Select the row that was read
+    // Select the row that was read. The row is kept one-hot, so that the
+    // select is a single AND-OR level behind the macros' read data.
     if (ROWS > 1) begin : g_rmux
-      logic [ROW_W-1:0] read_row;
+      logic [ROWS-1:0] read_hot;
 
       always_ff @(posedge clk) begin
         if (en && !we) begin
-          read_row <= row;
+          for (int r = 0; r < ROWS; r++) begin
+            read_hot[r] <= (row == ROW_W'(r));
+          end
         end
       end
 
-      assign wide_rdata = row_rdata[read_row];
+      always_comb begin
+        wide_rdata = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          wide_rdata = wide_rdata | ({PAD_WIDTH{read_hot[r]}} & row_rdata[r]);
+        end
+      end
     end else begin : g_rone
       assign wide_rdata = row_rdata[0];
     end
