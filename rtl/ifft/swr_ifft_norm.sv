@@ -26,6 +26,8 @@ module swr_ifft_norm #(
     output logic                                 out_sat
 );
 
+  localparam int unsigned SHIFTS = 4;
+
   typedef logic signed [W_IN-1:0] wide_t;
   typedef logic signed [W_OUT-1:0] word_t;
 
@@ -33,22 +35,30 @@ module swr_ifft_norm #(
   logic [SEQ_W-1:0] seq;
   logic [SEQ_W-1:0] seq_load;
   logic [L_W-1:0] size;
-  logic [1:0] shift;
+  logic [SHIFTS-1:0] shift_hot;
   logic clip_re;
   logic clip_im;
 
-  // Round half to even by the block's shift, then saturate. The increment
-  // comes from the bits below the quotient and its lowest bit.
-  function automatic word_t scale(wide_t value, logic [1:0] bits, output logic clipped);
-    logic signed [W_IN:0] increment;
+  // Round half to even by the block's shift, then saturate. The value is
+  // shifted before the rounding adds its one, so that the wide shift select
+  // stays off the carry chain. The bits shifted out and the quotient's lowest
+  // bit decide the round-up.
+  function automatic word_t scale(wide_t value, logic [SHIFTS-1:0] hot, output logic clipped);
+    wide_t shifted;
+    wide_t half;
+    wide_t quarter;
+    wide_t eighth;
+    logic round_up;
     logic signed [W_IN:0] quotient;
-    unique case (bits)
-      2'd1: increment = (W_IN + 1)'(value[1]);
-      2'd2: increment = (W_IN + 1)'(1) + (W_IN + 1)'(value[2]);
-      2'd3: increment = (W_IN + 1)'(3) + (W_IN + 1)'(value[3]);
-      default: increment = '0;
-    endcase
-    quotient = ((W_IN + 1)'(value) + increment) >>> bits;
+    half = value >>> 1;
+    quarter = value >>> 2;
+    eighth = value >>> 3;
+    shifted = ({W_IN{hot[0]}} & value) | ({W_IN{hot[1]}} & half) | ({W_IN{hot[2]}} & quarter) |
+        ({W_IN{hot[3]}} & eighth);
+    round_up = (hot[1] && value[0] && value[1]) || (hot[2] && value[1] && (value[0] || value[2])) ||
+        (hot[3] && value[2] && (value[0] || value[1] || value[3]));
+    quotient = (W_IN + 1)'(shifted);
+    quotient = quotient + (W_IN + 1)'(round_up);
     clipped = (quotient[W_IN:W_OUT-1] != '0) && (quotient[W_IN:W_OUT-1] != '1);
     if (clipped) begin
       return quotient[W_IN] ? word_t'({1'b1, {(W_OUT - 1) {1'b0}}}) : word_t'({1'b0, {(W_OUT - 1) {1'b1}}});
@@ -75,7 +85,9 @@ module swr_ifft_norm #(
   always_ff @(posedge clk) begin
     seq   <= seq_load;
     size  <= sizes[seq_load];
-    shift <= shifts[seq_load];
+    for (int bits = 0; bits < SHIFTS; bits++) begin
+      shift_hot[bits] <= (shifts[seq_load] == 2'(bits));
+    end
   end
 
   assign out_seq = seq;
@@ -90,8 +102,8 @@ module swr_ifft_norm #(
   end
 
   always_comb begin
-    out_re = scale(in_re, shift, clip_re);
-    out_im = scale(in_im, shift, clip_im);
+    out_re = scale(in_re, shift_hot, clip_re);
+    out_im = scale(in_im, shift_hot, clip_im);
   end
   assign out_sat = in_valid && (clip_re || clip_im);
 
