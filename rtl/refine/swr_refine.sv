@@ -276,11 +276,15 @@ module swr_refine
 
   // Fine response in the power RAM, written by the zoom and read by the fit.
   // A kept beat is written a cycle after it arrives, so that the IFFT's
-  // output queue does not reach the RAM enables in the same cycle. The fit
-  // starts at least two cycles after the last beat.
+  // output queue does not reach the RAM enables in the same cycle. The beat
+  // is held as it came with its exponent difference, and aligned on the way
+  // to the RAM, because the block's exponent is looked up behind the queue.
+  // The fit starts at least two cycles after the last beat.
   logic fine_write;
   logic [PT_W-1:0] fine_write_point;
-  logic [FINE_W-1:0] fine_write_data;
+  logic signed [SMP_W-1:0] fine_write_re;
+  logic signed [SMP_W-1:0] fine_write_im;
+  logic signed [BEXP_D_W-1:0] fine_write_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -293,14 +297,16 @@ module swr_refine
   always_ff @(posedge clk) begin
     if (capture) begin
       fine_write_point <= fine_point;
-      fine_write_data  <= {align(zoom_in.re, exp_diff), align(zoom_in.im, exp_diff)};
+      fine_write_re    <= zoom_in.re;
+      fine_write_im    <= zoom_in.im;
+      fine_write_shift <= exp_diff;
     end
   end
 
   assign fine.en = fine_write || fit_fine_rd;
   assign fine.we = fine_write;
   assign fine.addr = fine_write ? fine_write_point : fit_fine_addr;
-  assign fine.wdata = fine_write_data;
+  assign fine.wdata = {align(fine_write_re, fine_write_shift), align(fine_write_im, fine_write_shift)};
   assign fine_rdata = fine.rdata;
 
   // Pulse tables, shared by the fit and the host window
