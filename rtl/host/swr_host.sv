@@ -448,7 +448,7 @@ module swr_host
   logic fifo_pop;
   logic ring_enable;
   logic [63:0] ring_base;
-  logic [4:0] ring_log2;
+  logic [RING_IDX_W-1:0] ring_mask;
   logic [RING_IDX_W-1:0] ring_rd_index;
   logic [3:0] ring_cache;
   logic [2:0] ring_prot;
@@ -481,7 +481,7 @@ module swr_host
         .held         (held),
         .enable       (ring_enable),
         .base         (ring_base),
-        .log2_size    (ring_log2),
+        .mask         (ring_mask),
         .rd_index     (ring_rd_index),
         .cache        (ring_cache),
         .prot         (ring_prot),
@@ -615,7 +615,7 @@ module swr_host
       .fifo_pop        (fifo_pop),
       .ring_enable     (ring_enable),
       .ring_base       (ring_base),
-      .ring_log2       (ring_log2),
+      .ring_mask       (ring_mask),
       .ring_rd_index   (ring_rd_index),
       .ring_cache      (ring_cache),
       .ring_prot       (ring_prot),

@@ -60,7 +60,7 @@ module swr_host_regs
     // Ring writer
     output logic                  ring_enable,
     output logic [          63:0] ring_base,
-    output logic [           4:0] ring_log2,
+    output logic [RING_IDX_W-1:0] ring_mask,
     output logic [RING_IDX_W-1:0] ring_rd_index,
     output logic [           3:0] ring_cache,
     output logic [           2:0] ring_prot,
@@ -281,13 +281,11 @@ module swr_host_regs
   logic [31:0] merged;
   logic ring_locked;
   logic [31:0] rd_plain;
-  logic [RING_IDX_W-1:0] ring_mask;
 
   assign byte_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
   assign wsel = plain_select(wr_addr[ADDR_W-1:2]);
   assign rsel = plain_select(rd_addr[ADDR_W-1:2]);
   assign ring_locked = ring_enable || !ring_idle;
-  assign ring_mask = RING_IDX_W'((17'd1 << ring_log2_q) - 17'd1);
 
   // Classify the write and refuse what the map forbids
   always_comb begin
@@ -451,8 +449,10 @@ module swr_host_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_log2_q <= RING_LOG2_RESET;
+      ring_mask <= RING_IDX_W'((17'd1 << RING_LOG2_RESET) - 17'd1);
     end else if (write_kind == W_RING_SIZE) begin
       ring_log2_q <= merged[4:0];
+      ring_mask <= RING_IDX_W'((17'd1 << merged[4:0]) - 17'd1);
     end
   end
 
@@ -710,7 +710,6 @@ module swr_host_regs
   assign ring_cache = plain_q[P_RING_CTRL][RING_CACHE_LSB+:4];
   assign ring_prot = plain_q[P_RING_CTRL][RING_PROT_LSB+:3];
   assign ring_base = {plain_q[P_RING_BASE_HI], plain_q[P_RING_BASE_LO]};
-  assign ring_log2 = ring_log2_q;
   assign ring_rd_index = plain_q[P_RING_RD_INDEX][RING_IDX_W-1:0] & ring_mask;
 
   // Configuration to the units

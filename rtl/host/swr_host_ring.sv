@@ -23,7 +23,7 @@ module swr_host_ring
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [          63:0] base,         // bits below a slot are ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [           4:0] log2_size,
+    input logic [RING_IDX_W-1:0] mask,
     input logic [RING_IDX_W-1:0] rd_index,
     input logic [           3:0] cache,
     input logic [           2:0] prot,
@@ -100,7 +100,6 @@ module swr_host_ring
   word_idx_t fetch_word_q;
   logic [HELD_W-1:0] beat_n_q;
 
-  logic [RING_IDX_W-1:0] mask;
   logic [RING_IDX_W-1:0] next_slot;
   logic slot_free;
   logic start;
@@ -114,7 +113,6 @@ module swr_host_ring
   logic [WORD_W-1:0] copy_data;
   logic [WORD_W-1:0] read_data;
 
-  assign mask = RING_IDX_W'((17'd1 << log2_size) - 17'd1);
   assign next_slot = (issue_slot_q + 1'b1) & mask;
   assign slot_free = next_slot != rd_index;
   assign bursting = awvalid_q || beat_state_q != BEAT_IDLE;
