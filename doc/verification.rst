@@ -353,7 +353,13 @@ and failing endpoints are counted per unit. The figures are written to
 ``build/synth/<top>/summary.txt``. The target fails on a synthesis error, on
 a constraint that was not applied, and on a report that is missing or cannot
 be read. Slack is timed with an ideal clock and wires estimated from fan-out,
-before any repair, so it is pessimistic compared with a layout.
+before any repair, so it is pessimistic compared with a layout. Synthesis
+aims at 94% of the period. It otherwise trades all spare time for area
+against its own estimate of the layout, which left this reported slack up to
+200 ps short while the layout met timing. On the final RTL both builds meet
+the clock with no failing endpoint (AP-full +63.5 ps, AP-lite +29.0 ps).
+Slack still moves by tens of picoseconds between runs of nearly the same
+RTL, because a change in one unit moves the area recovery of the others.
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
 the same constraints and takes it through the stock OpenROAD-flow-scripts
@@ -397,9 +403,10 @@ each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and then
 fails. Verilator was tried first and had not finished building a netlist
 after an hour.
 
-The figures below were measured on the RTL of commit 79bbff7, with the
-layout settings and power grid described above, four layout threads and a
-machine shared with other jobs.
+The layout figures below were measured on the RTL of commit 8292300, the
+RTL of release 1.0, with the layout settings and power grid described above,
+three layout threads for AP-full and two for AP-lite, on a machine shared
+with other jobs. The equivalence and gate-level rows name their own commit.
 
 .. list-table::
    :header-rows: 1
@@ -409,37 +416,36 @@ machine shared with other jobs.
      - AP-lite
      - Make target
    * - Setup slack at WC / BC
-     - +84.8 ps / +531.2 ps, no failing endpoint
-     - +218.8 ps / +579.9 ps, no failing endpoint
+     - +135.1 ps / +533.8 ps, no failing endpoint
+     - +222.1 ps / +612.5 ps, no failing endpoint
      - ``make pnr``
    * - Hold slack at WC / BC
-     - +31.4 ps / +12.2 ps, no failing endpoint
-     - +27.8 ps / +12.4 ps, no failing endpoint
+     - +39.6 ps / +9.5 ps, no failing endpoint
+     - +41.5 ps / +12.7 ps, no failing endpoint
      - ``make pnr``
    * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0 of 131,512 signal nets, 0
-     - 0, 0 of 108,497 signal nets, 0
+     - 0, 0 of 126,391 signal nets, 0
+     - 0, 0 of 106,244 signal nets, 0
      - ``make pnr``
    * - Instances off the power grid
      - 0
      - 0
      - ``make pnr``
-   * - Standard cells after layout (of them tap cells and repair buffers)
-     - 133,003 (9,998 taps, 20,232 buffers, mostly for hold)
-     - 110,840 (9,544 taps, 12,469 buffers)
+   * - Standard cells after layout, with tap cells and repair buffers
+     - 129,467
+     - 106,499
      - ``make pnr``
    * - Standard-cell, macro and core area, utilization
-     - 16,348, 16,199 and 74,601 um2, 43.6%
-     - 14,031, 12,444 and 61,207 um2, 43.3%
+     - 16,075, 16,199 and 75,000 um2, 43.0%
+     - 13,647, 12,444 and 60,794 um2, 42.9%
      - ``make pnr``
    * - Macros
      - 63
      - 59
      - ``make pnr``
-   * - Run time of the layout flow (of the whole target, with synthesis and
-       corner timing)
-     - 25 min 34 s (56 min)
-     - 21 min 55 s (37 min)
+   * - Run time of the layout flow, without synthesis and corner timing
+     - 9 min 39 s
+     - 10 min 6 s
      - ``make pnr``
    * - Equivalence of the synthesized netlist with the RTL
      - not proved: the 900 s budget ran out
@@ -509,44 +515,26 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 100,112 standard cells against a target of under 80,000
+   * - AP-full has 100,325 standard cells against a target of under 80,000
        (``make synth``, clock gating on)
-     - Per unit, against the allocation of the area plan: IFFT 29,214
-       (31,000), matcher 19,596 (6,500), ingest 12,044 (7,500), refinement
-       8,543 (6,000), time base 7,432 (4,000), host 7,035 (5,000), averaging
-       4,729 (4,500), scheduler 3,065 (3,500), CIR power 3,018 (4,500),
-       detector 2,387 (2,800), divider 769 (800), top 1,236 (1,000). The
-       matcher, ingest and host were reworked in two rounds, and the time
-       base, refinement and averaging made two attempts in one round.
-       The register bits (16,757 against about 12,300 planned) are the main
-       cause: the matcher's slot control is 84 bits a slot (64 planned) and
-       its burst table is read by three ports in one cycle, the time base
-       keeps the 368 bits that the ingest's admission lookup needs in the
-       cycle of a first beat, the ingest's lent multiplier, counters and
-       output FIFO are fixed by their interfaces, the host keeps the
-       calibration table and tone-map descriptors in flops because the
-       units read every field at once, and the refinement keeps its
-       five-path list in flops because its 8 kbit of macros hold the pulse
-       tables. The ingest made two more attempts after taking a 9-bit window
-       weight, which ``make accuracy`` measured within the targets: one
-       coefficient stage and one output FIFO entry fewer, and an 8-bit
-       window table of its own. Its fine products were then split in halves
-       to meet the clock, which cost about 150 cells.
-   * - Setup slack before layout is negative at 425 MHz (``make synth``:
-       AP-full -193.5 ps with 312 failing endpoints, AP-lite -129.0 ps with
-       15)
-     - In AP-full 310 endpoints start at the matcher's stage-2 command
-       register and end in the slot state and the session table, and two
-       are in the IFFT's rotator after stage 2. In AP-lite the same rotator
-       fails by 129 ps, the path from the IFFT's output pointer to the
-       power RAM's row select by 116 ps, and a path in the refinement's fit
-       by 18 ps. Results move
-       by more than 100 ps between runs of nearly the same RTL (the
-       matcher's own last run had no failing endpoint). Timing closure has
-       not been done. The layout of the same RTL (``make pnr``) met setup
-       at WC with +84.8 ps on AP-full and +218.8 ps on AP-lite, so these
-       paths did not survive the flat synthesis, placement and repair of
-       the layout.
+     - Per unit, against the allocation of the area plan: IFFT 29,512
+       (31,000), matcher 21,057 (6,500), ingest 12,146 (7,500), refinement
+       9,003 (6,000), time base 7,053 (4,000), host 6,388 (5,000), averaging
+       4,774 (4,500), scheduler 3,067 (3,500), CIR power 3,032 (4,500),
+       detector 2,409 (2,800), divider 734 (800), top 1,150 (1,000). Every
+       unit over its allocation was reworked in at least two attempts. The
+       register bits (16,731 against about 12,300 planned) are the main
+       cause. The matcher's slot control is 95 bits a slot (64 planned),
+       with the claim held behind a waiting cancel, and its burst table is
+       read by three ports in one cycle. The time base keeps the 368 bits
+       that the ingest's admission lookup needs in the cycle of a first
+       beat. The ingest's lent multiplier, counters and output FIFO are
+       fixed by their interfaces. The host keeps the RX calibration table
+       and tone-map descriptors in flops because the units read every field
+       at once, and the refinement keeps its five-path list in flops
+       because its 8 kbit of macros hold the pulse tables. Closing the
+       setup paths added about 1,500 cells of split products and
+       registered selects.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-swr_ftm_full``)
      - Both builds were laid out whole (``make pnr``) and met setup and hold
@@ -575,26 +563,18 @@ with its reason. Failing tests stay in the suite and are listed in
        found. The reset check from an unknown state passed on both builds.
        A run takes about 70 minutes, so no second run was made. The test is
        not in ``dv/known_failures.txt``, which would let ``make gate`` pass.
-   * - Continuous assignments in the refinement call functions that read
-       module variables which are not their arguments
-     - ``assign pair_now = locate(point_at(slot), tau_at(path))`` in
-       ``swr_refine_eval.sv`` reads ``point``, ``tau``, ``u_re``, ``u_im``,
-       ``v_re``, ``v_im``, ``acc_re`` and ``acc_im`` inside functions, and
-       ``swr_refine_fit.sv`` reads ``tau`` and ``pw`` the same way. A
-       simulator re-evaluates such an assignment only when an argument
-       changes, while the netlist follows every input, so simulation can
-       differ from the netlist. The equivalence checker's reference step
-       reports these lines. Reading the variables through arguments or in
-       ``always_comb`` removes the hazard.
    * - The scheduler uses 77 kbit of macros against 64 kbit planned
      - A session holds 274 bits (232 that the session window shows and 42 of
        wheel and queue links), more than the 224 bits of a row of 256x32,
        256x64 and 256x128 macros. The block stays under 360 kbit because the
        other units use less than planned.
-   * - The calibration table stays in the host's flops instead of a 32x46
-       register file in the time base
-     - The detector and the refinement read it combinationally, so a move
-       needs a read port with request and acknowledge in both units.
+   * - The RX half of the calibration table stays in the host's flops
+       instead of a register file
+     - The TX half now sits in a spare word of the frame table's register
+       file, which the host reaches through a request and acknowledge port.
+       The detector, the refinement and the arrival time take the RX
+       entries in a fixed cycle with no handshake, so moving them needs a
+       read port with request and acknowledge in each of the three.
    * - The formal proofs of the scheduler cover the responder role only, at
        2 sessions and 2 wheel slots and at 4 sessions and 8 wheel slots
        (``make formal``)

@@ -51,6 +51,13 @@ make gate      # gate-level runs of the synthesized builds (outside CI)
 by the formal, coverage and mutant targets. Tools and their versions are
 listed in `tools/README.rst`.
 
+## Release
+
+This is release 1.0 of the block and of its register map (`VERSION` reads
+0x00010000). Every feature listed above is in the RTL of both builds and is
+exercised by the top-level suites. The targets that are missed, and every
+other known issue, are listed in `doc/verification.rst`.
+
 ## Measured results
 
 Each figure names the make target that measured it. Targets are the
@@ -59,18 +66,19 @@ target that is missed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.216 ns RMS, 0.302 ns 95th percentile, no invalid result | `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.106 ns RMS, 0.214 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.218 ns RMS, 0.303 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.108 ns RMS, 0.215 ns 95th percentile, no invalid result | `make accuracy` |
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | 29,985 to 34,806 cycles on four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% | 95.6% of lines, 96.0% of branches, 36 of 36 cover points | `make coverage` |
-| Standard cells, AP-full | under 80,000 | 100,112 (missed), with clock gating | `make synth` |
+| Line and branch coverage of the RTL by every test | 90% | 95.7% of lines, 96.0% of branches, 36 of 36 cover points | `make coverage` |
+| Standard cells, AP-full | under 80,000 | 100,325 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 359.1 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | -193.5 ps, 312 failing endpoints (missed) | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | -129.0 ps, 15 failing endpoints (missed) | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 88,882 cells, 267.5 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +63.5 ps, no failing endpoint | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +29.0 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 88,487 cells, 267.5 kbit | `make synth` |
+| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
 
-The synthesis figures count clock gating, which two units have been taken
-through layout and the equivalence check with. The whole builds have not been
-laid out yet (see the known-issues list).
+The synthesis figures count clock gating. The layout figures and the
+equivalence and gate-level results, with the commit each was measured on,
+are in the "Synthesis and layout" section of `doc/verification.rst`.
