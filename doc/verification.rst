@@ -224,9 +224,9 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1) gave 95.7% of lines (5637 of
-5893) and 96.0% of branches (2953 of 3075), with all 36 functional cover
-points hit.
+last full run (``make coverage``, seed 1, on the RTL of release 1.0) gave
+96.3% of lines (6619 of 6874) and 97.0% of branches (3839 of 3959), with all
+36 functional cover points hit.
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage
@@ -496,12 +496,14 @@ equivalent at the unit's ports are listed with their reason in
 ``dv/mutants/waivers.tsv``.
 
 The area rework removed or rewrote the lines of rows 2, 7, 10, 11, 12, 14,
-17, 22, 23, 24, 25, 26, 30, 33, 35, 37, 38, 41, 44 and 45, which therefore
-left the table. Rows 46 to 53 were drawn for the units that lost rows, so
-the table keeps 30 live rows, 15 on control lines. These eight rows were run
-once against their tests before the table was committed, and that run did
-not change the table: row 52 survived and is waived as equivalent. The last
-full run (``make mutants``) killed the other 29 rows.
+17, 22, 23, 24, 25, 26, 30, 33, 35, 37, 38, 41, 44, 45 and 49, which
+therefore left the table. Rows 46 to 53 were drawn for the units that lost
+rows in the first rework, and row 54 for the averaging unit after row 49
+went, so the table keeps 30 live rows, 15 on control lines. Rows that only
+moved carry their current line. Row 52 survived and row 54 survived, and
+both are waived as equivalent with their reasons (row 54 narrows a width
+cast that is still wider than its value). The last full run (``make
+mutants``, on the RTL of release 1.0) killed the other 28 rows.
 
 Known issues
 ------------
