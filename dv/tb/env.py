@@ -18,8 +18,8 @@ class PortWatch:
     """Checks the global port rules every cycle
 
     No ready output is high while reset is asserted, every control output is
-    known once reset has been seen, and a MAC request holds its payload
-    until it is taken.
+    known from the first edge that samples reset low, and a MAC request holds
+    its payload until it is taken.
     """
 
     CONTROL_OUTPUTS = ("mac_req_valid", "mac_txd_ready", "mac_rx_ready", "s_axil_awready",
@@ -45,12 +45,16 @@ class PortWatch:
         self.errors.append(text)
 
     async def _loop(self):
+        # Outputs are checked from the first edge that samples rst_n low. The edge at which
+        # rst_n is first driven low sees the reset of a gate netlist still unknown.
         seen_reset = False
+        reset = False
         while True:
             await RisingEdge(self.dut.clk)
+            sampled_reset = reset
             await ReadOnly()
-            reset = read(self.dut.rst_n) == 0
-            if reset:
+            reset = read(self.dut.rst_n) == 0 and known(self.dut.rst_n)
+            if sampled_reset:
                 seen_reset = True
             if not seen_reset:
                 continue
