@@ -175,10 +175,12 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
-# unknown state, then the responder exchange of the top-level suite, both on Poppy. Verilator
-# did not finish building a whole netlist in an hour, while Poppy ran the exchange in about
-# 70 minutes on a loaded machine. A test that runs past GATE_WALL_S fails.
+# Gate-level runs of a synthesized build, after make synth (outside CI), both on Poppy: the
+# reset from an unknown state in four states, then the responder exchange of the top-level
+# suite from a random two-state start of the netlist (--two-state=random:SEED on the build's
+# module), as silicon starts. Datapath registers have no reset, so a four-state start turns
+# their x into unknown control where the RTL picks a branch. Verilator did not finish building
+# a whole netlist in an hour. A test that runs past GATE_WALL_S fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
@@ -195,8 +197,11 @@ $(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
 	status=0; \
 	for test in gate_reset_from_unknown gate_responder_exchange; do \
 	  start=$$(date +%s); \
+	  states=""; test $$test = gate_reset_from_unknown || \
+	    states="--two-state=random:$(SEED) --two-state-module $*"; \
+	  echo "gate $*: $$test$${states:+ ($$states)}"; \
 	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
-	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist \
+	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$states $$netlist \
 	    $(GATE_CELL_MODELS); \
 	  rc=$$?; \
 	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
