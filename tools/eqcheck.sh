@@ -37,6 +37,14 @@ if [ -n "$hints" ]; then
   hint_line="hints: ['in/hints']"
 fi
 
+# Name the reset (EQCHECK_RESET as NAME=VALUE), held for EQCHECK_RESET_CYCLES ticks
+reset_lines=""
+if [ -n "${EQCHECK_RESET:-}" ]; then
+  reset_lines="reset: {${EQCHECK_RESET%%=*}: ${EQCHECK_RESET#*=}}
+reset_cycles: ${EQCHECK_RESET_CYCLES:-1}"
+  echo "eqcheck $top: reset ${EQCHECK_RESET} for ${EQCHECK_RESET_CYCLES:-1} cycles"
+fi
+
 status=0
 for netlist in "${netlists[@]}"; do
   name=$(basename "$netlist" .v)
@@ -54,6 +62,7 @@ golden_x: free
 coarse_cells: true
 clock_gates: as_enables
 clock: ['clk']
+$reset_lines
 budget_wall_s: ${EQCHECK_WALL_S:-1800}
 $hint_line
 JOB

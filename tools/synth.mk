@@ -153,8 +153,13 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 
 # Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
 # EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
-# minutes for the reference.
+# minutes for the reference. The job names the reset (EQUIV_RESET, held for
+# EQUIV_RESET_CYCLES), without which the checker found no register match on a whole build.
 EQUIV_WALL_S ?= 900
+EQUIV_RESET ?= rst_n=0
+EQUIV_RESET_CYCLES ?= 1
+export EQCHECK_RESET := $(EQUIV_RESET)
+export EQCHECK_RESET_CYCLES := $(EQUIV_RESET_CYCLES)
 
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
@@ -167,6 +172,17 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
 	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
+
+# Equivalence of a build's netlist from make synth alone, with one budget for the proof
+.PHONY: $(addprefix equiv-synth-,$(SYNTH_BUILDS))
+
+$(addprefix equiv-synth-,$(SYNTH_BUILDS)): equiv-synth-%:
+	@out=$(abspath $(SYNTH_DIR))/$*; \
+	test -f $$out/$*.v || { echo "eqcheck $*: no netlist $$out/$*.v, run make synth first"; exit 1; }; \
+	files=$$($(FLIST) rtl/$*.f) || exit 1; \
+	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
+	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( $(EQUIV_WALL_S) + 600 )) \
+	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v -- $$files
 
 # Time and summarize a finished layout again, after make pnr-NAME
 $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
