@@ -3,6 +3,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import tb  # noqa: F401  (puts the model on the path)
+from swrmodel import exchange as ex
 from tb import exchtests
 from tb.env import Env
 
@@ -38,5 +39,11 @@ async def gate_responder_exchange(dut):
     """One responder session, ToA and ToD bit for bit with the model"""
     env = Env(dut, seed())
     await env.start()
-    await exchtests.responder_exchange(env)
+    _, records = await exchtests.run_responders(env, [0], exchanges=3)
     env.check_ports()
+
+    # An invalid record carries no time, so at least one measurement must complete
+    complete = [record for record in records
+                if isinstance(record, ex.Record) and record.status_name == "XST_COMPLETE"]
+    assert complete, "no exchange completed a measurement"
+    env.log(f"{len(complete)} completed measurements checked against the model")
