@@ -199,6 +199,10 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 # a whole netlist in an hour. A test that runs past GATE_WALL_S fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
+
+# Seed 1 gives channels whose three measurements are all invalid, in the RTL as well, so the
+# exchange would check no time
+GATE_SEED ?= 2
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
 gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
 
@@ -214,10 +218,10 @@ $(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
 	for test in gate_reset_from_unknown gate_responder_exchange; do \
 	  start=$$(date +%s); \
 	  states=""; test $$test = gate_reset_from_unknown || \
-	    states="--two-state=random:$(SEED) --two-state-module $*"; \
+	    states="--two-state=random:$(GATE_SEED) --two-state-module $*"; \
 	  echo "gate $*: $$test$${states:+ ($$states)}"; \
 	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
-	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$states $$netlist \
+	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(GATE_SEED) -nospecify $$states $$netlist \
 	    $(GATE_CELL_MODELS); \
 	  rc=$$?; \
 	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
