@@ -45,6 +45,13 @@ reset_cycles: ${EQCHECK_RESET_CYCLES:-1}"
   echo "eqcheck $top: reset ${EQCHECK_RESET} for ${EQCHECK_RESET_CYCLES:-1} cycles"
 fi
 
+# What registers with no reset may power up as (EQCHECK_UNSET_REGISTERS), which the pass line names
+if [ -n "${EQCHECK_UNSET_REGISTERS:-}" ]; then
+  reset_lines="$reset_lines
+unset_registers: ${EQCHECK_UNSET_REGISTERS}"
+  echo "eqcheck $top: unset registers ${EQCHECK_UNSET_REGISTERS}"
+fi
+
 status=0
 for netlist in "${netlists[@]}"; do
   name=$(basename "$netlist" .v)

@@ -161,6 +161,11 @@ EQUIV_RESET_CYCLES ?= 1
 export EQCHECK_RESET := $(EQUIV_RESET)
 export EQCHECK_RESET_CYCLES := $(EQUIV_RESET_CYCLES)
 
+# chosen_after_reset lets the registers with no reset take any value after it (empty: the
+# checker's default)
+EQUIV_UNSET_REGISTERS ?=
+export EQCHECK_UNSET_REGISTERS := $(EQUIV_UNSET_REGISTERS)
+
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
