@@ -363,24 +363,51 @@ between units are timed only by the whole build.
 
 ``make equiv-NAME`` proves the synthesized and the routed netlist of a
 layout equal to its RTL, with the hints that synthesis writes for its clock
-gates. Each proof has a wall-clock budget of ``EQUIV_WALL_S`` seconds (900
+gates, from a reset with ``rst_n`` low for one cycle. ``make
+equiv-synth-NAME`` proves the netlist of ``make synth`` alone in the same
+way. Each proof has a wall-clock budget of ``EQUIV_WALL_S`` seconds (900
 by default), and a proof that runs out of it fails.
 
 ``make gate`` runs the synthesized netlist of each build from ``make
 synth`` on the simulator, with the ASAP7 cell models and the macro models,
-in two tests. The first starts from an unknown state and checks that
-``mac_req_valid``, ``mac_txd_ready``, ``mac_rx_ready``, ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``,
-``irq`` and, on AP-full, ``m_axi_awvalid``, ``m_axi_wvalid`` and
-``m_axi_bready`` are known for 64 cycles after reset. The second is the
-responder exchange of the top-level suite (``top_full_responder_exchange``
-and its AP-lite twin). It runs three exchanges of one session at 64 points,
-the smallest size of the specification, and checks every record against
-the Python model and the port rules of the testbench on every cycle. The
-exchange takes about 70 minutes on a loaded machine (14 s for the RTL), so
-each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and then
-fails. Verilator was tried first and had not finished building a netlist
-after an hour.
+in two tests. The first starts every register of the netlist unknown (four
+states) and checks that the control outputs in the table below are known
+for 64 cycles after reset. The second is the responder exchange of the
+top-level suite (``top_full_responder_exchange`` and its AP-lite twin). It
+runs three exchanges of one session at 64 points, the smallest size of the
+specification, checks every record against the Python model and the port
+rules of the testbench on every cycle, and fails unless at least one
+exchange completes its measurement. The exchange starts the netlist from a
+random two-state power-up state drawn from the seed, as silicon does.
+Datapath registers have no reset, so a netlist started from x would turn
+their unknown values into unknown control where the RTL picks a branch.
+Both tests run on seed 2 (``GATE_SEED``), because the channels of seed 1
+give three invalid measurements in the RTL as well, which leaves no time to
+check. Each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and
+then fails. Verilator was tried first and had not finished building a
+netlist after an hour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control output
+     - Builds
+   * - ``mac_req_valid``, ``mac_txd_ready``, ``mac_rx_ready``
+     - both
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+       ``s_axil_arready``, ``s_axil_rvalid``
+     - both
+   * - ``irq``
+     - both
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``
+     - AP-full
+
+The port rules of the testbench check the control outputs from the first
+clock edge that samples ``rst_n`` low. The testbench drives ``rst_n`` low at
+the instant of the first rising edge, and a netlist's flops sample the
+reset there before it has reached them, so their outputs are legitimately
+unknown until the next edge. The cycle numbering that the models use is
+unchanged.
 
 The figures below were measured on the RTL of commit 79bbff7, with the
 layout settings and power grid described above, four layout threads and a
@@ -426,28 +453,69 @@ machine shared with other jobs.
      - 25 min 34 s (56 min)
      - 21 min 55 s (37 min)
      - ``make pnr``
-   * - Equivalence of the synthesized netlist with the RTL
-     - not proved: the 900 s budget ran out
-     - not run, for lack of time
-     - ``make equiv-swr_ftm_full``
-   * - Equivalence of the routed netlist with the RTL
+   * - Equivalence of the routed netlist with the RTL, without the reset
+       named
      - not proved: the budget ran out (2,395 s)
      - not proved: the budget ran out (2,101 s)
      - the script of ``make equiv-NAME`` on the routed netlist alone, with 2,400 s (AP-full) and 2,100 s (AP-lite) budgets
-   * - Reset from an unknown state
-     - passed
-     - passed
-     - ``make gate``
-   * - Responder exchange on the synthesized netlist
-     - failed: 3 records matched the model, 5 port-rule errors at the first
-       clock edge
-     - failed: 3 records matched the model, 3 port-rule errors at the first
-       clock edge
-     - ``make gate``
 
 The layout slack is timed with the extracted parasitics of the final
 layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
 uncertainty of the constraints kept after the clock tree is built.
+
+The gate-level and equivalence figures below were measured on the RTL of
+commit b542d68, with the netlists of ``make synth`` (98,537 standard cells
+on AP-full and 86,431 on AP-lite), the tests and make include of commit
+e564f6e for ``make gate`` and of commit 541320e for the equivalence runs,
+on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - AP-full
+     - AP-lite
+     - Make target
+   * - Reset from an unknown state, control outputs known for 64 cycles
+     - passed, 12 outputs, 14 s
+     - passed, 9 outputs, 14 s
+     - ``make gate``
+   * - Responder exchange from a random two-state start (seed 2)
+     - passed: 3 completed measurements matched the model, no port-rule
+       error, 44.8 us simulated in 17 min
+     - passed: 3 completed measurements matched the model, no port-rule
+       error, 44.6 us simulated in 17 min
+     - ``make gate``
+   * - Equivalence of the synthesized netlist, reset named
+     - not proved: the 1,200 s budget ran out, 2,058 registers without a
+       partner
+     - not proved: the 1,200 s budget ran out, 103,543 compare points
+       undecided
+     - ``make equiv-synth-NAME EQUIV_WALL_S=1200``
+   * - Equivalence of the synthesized netlist, reset named, registers with
+       no reset chosen after it
+     - not run, for lack of time
+     - not proved: the 1,200 s budget ran out, 103,543 compare points
+       undecided
+     - ``make equiv-synth-swr_ftm_lite EQUIV_WALL_S=1200 EQUIV_UNSET_REGISTERS=chosen_after_reset``
+   * - Equivalence of the routed netlist, reset named
+     - not run: no synthesized netlist was proved, and a layout takes 25 to
+       55 minutes
+     - not run, as for AP-full
+     - ``make equiv-NAME`` after ``make pnr-NAME``
+
+Each gate-level run was compared with the RTL running the same test on the
+same seed. Every AXI4-Lite transfer (time, address and data) and every ring
+write logged by the testbench matched, on seed 2 and on seed 1. On seed 1
+both netlists also passed the exchange as it then stood (51.9 us simulated
+in 26 minutes each), but its three records were invalid measurements in the
+RTL as well, which is why the test now requires a completed measurement and
+runs on seed 2. The earlier runs from x had been compared with the exchange
+of the top-level suite, which runs after five other tests and completed one
+of its three measurements. The test run alone on the RTL from time zero
+gives three invalid records on seed 1, so the 160-cycle lag seen then may
+come from that comparison as much as from x in the unreset datapath
+registers. The exchange from x was not run again.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -533,44 +601,42 @@ with its reason. Failing tests stay in the suite and are listed in
        paths did not survive the flat synthesis, placement and repair of
        the layout.
    * - No netlist of a whole build has been proved equivalent to its RTL
-       (``make equiv-swr_ftm_full``)
-     - Both builds were laid out whole (``make pnr``) and met setup and hold
-       at WC and BC with no DRC violation. The proof of the synthesized
-       AP-full netlist ran out of its 900 s budget on a machine loaded about
-       four times over. The routed netlists were then checked alone with
-       budgets of 2,400 s and 2,100 s, and both ran out with no register
-       correspondence found. The checker suggested naming the reset
-       (``rst_n`` low), which was not tried. The checker's figure of about a
-       minute for 100,000 cells was taken on an idle machine. A build can
-       also be proved unit by unit (``make equiv-UNIT`` after ``make
-       pnr-UNIT``).
-   * - The gate-level responder exchange fails on both builds (``make gate``)
-     - The exchange ran to the end on each synthesized netlist, and its three
-       records matched the model bit for bit, but the port rules of the
-       testbench found outputs unknown at the first clock edge (AP-full
-       ``mac_req_valid``, ``m_axi_awvalid`` and ``m_axi_wvalid``, AP-lite
-       ``mac_req_valid``, ``s_axil_bvalid`` and ``s_axil_rvalid``). The
-       testbench drives ``rst_n`` low at the same instant as that edge, which
-       the RTL takes as a reset edge and the netlist, whose flops sample a D
-       input that has not yet seen the reset, does not. After the registers
-       were programmed, the netlist also fell about 160 cycles behind the
-       RTL run of the same seed, and all three records were invalid measurements
-       (one of the RTL run's three completed), so the exchange did not
-       check a completed measurement. The cause of the shift has not been
-       found. The reset check from an unknown state passed on both builds.
-       A run takes about 70 minutes, so no second run was made. The test is
-       not in ``dv/known_failures.txt``, which would let ``make gate`` pass.
-   * - Continuous assignments in the refinement call functions that read
-       module variables which are not their arguments
-     - ``assign pair_now = locate(point_at(slot), tau_at(path))`` in
-       ``swr_refine_eval.sv`` reads ``point``, ``tau``, ``u_re``, ``u_im``,
-       ``v_re``, ``v_im``, ``acc_re`` and ``acc_im`` inside functions, and
-       ``swr_refine_fit.sv`` reads ``tau`` and ``pw`` the same way. A
-       simulator re-evaluates such an assignment only when an argument
-       changes, while the netlist follows every input, so simulation can
-       differ from the netlist. The equivalence checker's reference step
-       reports these lines. Reading the variables through arguments or in
-       ``always_comb`` removes the hazard.
+       (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
+     - The jobs now name the reset (``rst_n`` low for one cycle), as the
+       checker had asked when the routed netlists ran out of their 2,400 s
+       and 2,100 s budgets with no register correspondence found. With the
+       reset named, the synthesized netlists of ``make synth`` ran out of a
+       1,200 s budget each. On AP-lite 103,543 compare points were left
+       undecided. On AP-full the checker again found no register
+       correspondence, left 2,058 registers without a partner, and suggested
+       letting the registers that the reset leaves unset take any value
+       after it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``), which
+       weakens the claim for the datapath registers that have no reset by
+       design. A second AP-lite run with that let-off ran out of its
+       1,200 s in the same way. The routed netlists were not checked again,
+       because no synthesized netlist passed and a layout takes 25 to 55
+       minutes. The checker's figure of about a minute for 100,000 cells
+       was taken on an idle machine. A build can also be proved unit by unit
+       (``make equiv-UNIT`` after ``make pnr-UNIT``).
+   * - The gate-level exchange runs from a random two-state start, on one
+       seed, on the synthesized netlists only (``make gate``)
+     - From an unknown start the unreset datapath registers make control
+       unknown in the netlist where the RTL picks a branch, so only the reset
+       check runs in four states. One seed takes 17 to 26 minutes per build,
+       and the routed netlists have not been simulated.
+   * - Continuous assignments in the matcher call a function that reads a
+       module variable which is not its argument
+     - ``assign owner = read_slot(primary_hot)`` and the three other reads
+       of ``read_slot`` in ``swr_matcher_exec.sv`` read ``slot_q`` inside the
+       function. A simulator re-evaluates such an assignment only when an
+       argument changes, while the netlist follows every input, so simulation
+       can differ from the netlist. The equivalence checker's reference step
+       reports the line on the RTL of commit b542d68, where the refinement's
+       reads of the same kind have been moved into ``always_comb``. Reading
+       ``slot_q`` through an argument or in ``always_comb`` removes the
+       hazard. The reference step also warns that the read of ``row_rdata``
+       in ``swr_ram_1r1w.sv`` can index past the single row of a one-row
+       instance, where simulation gives x and the netlist any value.
    * - The scheduler uses 77 kbit of macros against 64 kbit planned
      - A session holds 274 bits (232 that the session window shows and 42 of
        wheel and queue links), more than the 224 bits of a row of 256x32,
