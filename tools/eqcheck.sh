@@ -37,6 +37,21 @@ if [ -n "$hints" ]; then
   hint_line="hints: ['in/hints']"
 fi
 
+# Name the reset (EQCHECK_RESET as NAME=VALUE), held for EQCHECK_RESET_CYCLES ticks
+reset_lines=""
+if [ -n "${EQCHECK_RESET:-}" ]; then
+  reset_lines="reset: {${EQCHECK_RESET%%=*}: ${EQCHECK_RESET#*=}}
+reset_cycles: ${EQCHECK_RESET_CYCLES:-1}"
+  echo "eqcheck $top: reset ${EQCHECK_RESET} for ${EQCHECK_RESET_CYCLES:-1} cycles"
+fi
+
+# What registers with no reset may power up as (EQCHECK_UNSET_REGISTERS), which the pass line names
+if [ -n "${EQCHECK_UNSET_REGISTERS:-}" ]; then
+  reset_lines="$reset_lines
+unset_registers: ${EQCHECK_UNSET_REGISTERS}"
+  echo "eqcheck $top: unset registers ${EQCHECK_UNSET_REGISTERS}"
+fi
+
 status=0
 for netlist in "${netlists[@]}"; do
   name=$(basename "$netlist" .v)
@@ -54,6 +69,7 @@ golden_x: free
 coarse_cells: true
 clock_gates: as_enables
 clock: ['clk']
+$reset_lines
 budget_wall_s: ${EQCHECK_WALL_S:-1800}
 $hint_line
 JOB

@@ -153,8 +153,18 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 
 # Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
 # EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
-# minutes for the reference.
+# minutes for the reference. The job names the reset (EQUIV_RESET, held for
+# EQUIV_RESET_CYCLES), without which the checker found no register match on a whole build.
 EQUIV_WALL_S ?= 900
+EQUIV_RESET ?= rst_n=0
+EQUIV_RESET_CYCLES ?= 1
+export EQCHECK_RESET := $(EQUIV_RESET)
+export EQCHECK_RESET_CYCLES := $(EQUIV_RESET_CYCLES)
+
+# chosen_after_reset lets the registers with no reset take any value after it (empty: the
+# checker's default)
+EQUIV_UNSET_REGISTERS ?=
+export EQCHECK_UNSET_REGISTERS := $(EQUIV_UNSET_REGISTERS)
 
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
@@ -168,6 +178,17 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
 
+# Equivalence of a build's netlist from make synth alone, with one budget for the proof
+.PHONY: $(addprefix equiv-synth-,$(SYNTH_BUILDS))
+
+$(addprefix equiv-synth-,$(SYNTH_BUILDS)): equiv-synth-%:
+	@out=$(abspath $(SYNTH_DIR))/$*; \
+	test -f $$out/$*.v || { echo "eqcheck $*: no netlist $$out/$*.v, run make synth first"; exit 1; }; \
+	files=$$($(FLIST) rtl/$*.f) || exit 1; \
+	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
+	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( $(EQUIV_WALL_S) + 600 )) \
+	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v -- $$files
+
 # Time and summarize a finished layout again, after make pnr-NAME
 $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
@@ -175,12 +196,18 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Gate-level runs of a synthesized build, after make synth (outside CI): the reset from an
-# unknown state, then the responder exchange of the top-level suite, both on Poppy. Verilator
-# did not finish building a whole netlist in an hour, while Poppy ran the exchange in about
-# 70 minutes on a loaded machine. A test that runs past GATE_WALL_S fails.
+# Gate-level runs of a synthesized build, after make synth (outside CI), both on Poppy: the
+# reset from an unknown state in four states, then the responder exchange of the top-level
+# suite from a random two-state start of the netlist (--two-state=random:SEED on the build's
+# module), as silicon starts. Datapath registers have no reset, so a four-state start turns
+# their x into unknown control where the RTL picks a branch. Verilator did not finish building
+# a whole netlist in an hour. A test that runs past GATE_WALL_S fails.
 GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
+
+# Seed 1 gives channels whose three measurements are all invalid, in the RTL as well, so the
+# exchange would check no time
+GATE_SEED ?= 2
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
 gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
 
@@ -195,8 +222,11 @@ $(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
 	status=0; \
 	for test in gate_reset_from_unknown gate_responder_exchange; do \
 	  start=$$(date +%s); \
+	  states=""; test $$test = gate_reset_from_unknown || \
+	    states="--two-state=random:$(GATE_SEED) --two-state-module $*"; \
+	  echo "gate $*: $$test$${states:+ ($$states)}"; \
 	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
-	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(SEED) -nospecify $$netlist \
+	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(GATE_SEED) -nospecify $$states $$netlist \
 	    $(GATE_CELL_MODELS); \
 	  rc=$$?; \
 	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
