@@ -475,7 +475,7 @@ with other jobs. The equivalence and gate-level rows name their own commit.
      - 10 min 6 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL, without the reset
-       named
+       named (layout of the RTL of commit 79bbff7)
      - not proved: the budget ran out (2,395 s)
      - not proved: the budget ran out (2,101 s)
      - the script of ``make equiv-NAME`` on the routed netlist alone, with 2,400 s (AP-full) and 2,100 s (AP-lite) budgets

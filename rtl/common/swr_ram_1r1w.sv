@@ -115,7 +115,7 @@ module swr_ram_1r1w #(
       end
     end
 
-    assign rdata = WIDTH'(row_rdata[last_read_row]);
+    assign rdata = WIDTH'(row_rdata[(ROWS > 1) ? last_read_row : ROW_W'(0)]);
 
   end
 

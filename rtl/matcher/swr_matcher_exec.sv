@@ -145,10 +145,11 @@ module swr_matcher_exec
   assign burst_write = valid;
   assign burst_out = burst;
 
-  // Read the slots the table word names, each through its own decode
-  assign owner = read_slot(primary_hot);
-  assign lane0 = read_slot(r0_hot);
-  assign lane1 = read_slot(r1_hot);
+  // Read the slots the table word names, each through its own decode. These use
+  // always_comb because read_slot reads slot_q, which is not its argument.
+  always_comb owner = read_slot(primary_hot);
+  always_comb lane0 = read_slot(r0_hot);
+  always_comb lane1 = read_slot(r1_hot);
   assign partner = owner.partner;
   assign partner_hot = hot(owner.partner);
 
@@ -187,7 +188,7 @@ module swr_matcher_exec
     endcase
   end
 
-  assign view = read_slot(view_hot);
+  always_comb view = read_slot(view_hot);
 
   // A report lane that a TX-done or a follow-up hit, the first lane when both hit
   always_comb begin
