@@ -78,6 +78,8 @@ target that is missed.
 | Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +29.0 ps, no failing endpoint | `make synth` |
 | Standard cells and SRAM, AP-lite | none given | 88,487 cells, 267.5 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
+| Routed and synthesized netlists equal to the RTL | proved | not proved (missed): every proof ran out of its time budget | `make equiv-NAME` |
+| Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
 
 The synthesis figures count clock gating. The layout figures and the
 equivalence and gate-level results, with the commit each was measured on,
