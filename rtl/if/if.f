@@ -11,3 +11,4 @@ swr_replay_if.sv
 swr_vr_if.sv
 swr_win_if.sv
 swr_xchg_if.sv
+swr_tbl_rd_if.sv

@@ -34,6 +34,14 @@ package swr_cfg_pkg;
     logic [IDX_W-1:0] taper_len;
   } tone_map_cfg_t;
 
+  // Host table: RX calibration at {chain, bw}, then one descriptor per tone map
+  localparam int unsigned TBL_ENTRIES = CAL_ENTRIES + NUM_TONE_MAPS;
+  localparam int unsigned TBL_AW = $clog2(TBL_ENTRIES);
+  localparam int unsigned TBL_DW = 46;
+  localparam int unsigned TBL_RX_CAL_BASE = 0;
+  localparam int unsigned TBL_MAP_BASE = CAL_ENTRIES;
+  localparam int unsigned TBL_RD_LATENCY = 2;
+
   typedef struct packed {
     logic enable;
     logic [15:0] gap_limit;
