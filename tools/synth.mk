@@ -29,7 +29,8 @@ SYNTH_MACRO_LIBS := \
 	fakeregfile_128x64.lib \
 	fakeregfile_64x64.lib \
 	fakeregfile_32x46.lib \
-	fakeram_64x20.lib
+	fakeram_64x20.lib \
+	fakeram7_256x256.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 
 # Clock gating by synthesis (SWR_CLOCK_GATING=1) frees the ICG cells
