@@ -11,7 +11,8 @@ export SDC_FILE = $(SWR_ROOT)/syn/constraints.sdc
 
 # RAM macros of the RAM wrappers
 SWR_MACROS = fakeram_512x8 fakeram_256x64 fakeram_256x128 fakeram7_256x32 \
-	fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram_64x20
+	fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram_64x20 \
+	fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach macro,$(SWR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SWR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

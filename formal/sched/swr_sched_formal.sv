@@ -268,24 +268,26 @@ module swr_sched_formal
   } link_t;
 
   typedef struct packed {
-    logic [SESS_AW-1:0] qnext;
+    sess_cfg_t cfg;
+    sess_kept_t st;
     tick_t due;
     link_t prev;
     link_t next;
-    sess_state_t st;
-  } ctx_view_t;
+    logic [SESS_AW-1:0] qnext;
+    fu_kept_t fu;
+  } row_view_t;
 
   typedef struct packed {
     link_t tail;
     link_t head;
   } slot_view_t;
 
-  localparam int unsigned CTX_VIEW_W = $bits(ctx_view_t);
   localparam int unsigned SLOT_VIEW_W = $bits(slot_view_t);
 
-  ctx_view_t ctx_mem[NUM_SESSIONS];
+  row_view_t row_mem[NUM_SESSIONS];
   slot_view_t wheel_mem[WHEEL_SLOTS];
   link_t [NUM_SESSIONS-1:0] next_of;
+  logic [NUM_SESSIONS-1:0] linked;
   sess_state_t eff_st[NUM_SESSIONS];
   logic [4:0] seq;
   logic list_op;
@@ -294,10 +296,10 @@ module swr_sched_formal
   logic hd_valid;
   logic [SESS_AW-1:0] hd_sess;
 
-  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_ctx_view
-    assign ctx_mem[s] =
-        ctx_view_t'(u_sched.u_ctx_ram.g_one_port.u_ram.g_flops.mem[s][CTX_VIEW_W-1:0]);
-    assign next_of[s] = ctx_mem[s].next;
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_row_view
+    assign row_mem[s] = row_view_t'(u_sched.u_row_ram.g_one_port.u_ram.g_flops.mem[s]);
+    assign next_of[s] = row_mem[s].next;
+    assign linked[s]  = linked_of(row_mem[s].st.state, row_mem[s].cfg.burst_duration);
   end
 
   for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_wheel_view
@@ -310,10 +312,9 @@ module swr_sched_formal
   assign hd_valid = u_sched.u_head.valid_q;
   assign hd_sess = SESS_AW'(u_sched.u_head.req_q.session);
 
-  // A session's state as the next operation will see it: the held word while the sequencer
-  // changes its lists, else the table
+  // A session's state as the table holds it, which a decision writes at once
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_eff_st
-    assign eff_st[s] = (list_op && 32'(u_sched.op_sess_q) == s) ? u_sched.ax_q.st : ctx_mem[s].st;
+    assign eff_st[s] = state_view(row_mem[s].st, linked[s]);
   end
 
   assign sweep   = seq == SEQ_SWEEP;
@@ -323,7 +324,7 @@ module swr_sched_formal
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_sweep_lemma
     l_sweep_cleared :
     assert property (@(posedge clk) !rst_n || !sweep || 32'(u_sched.sweep_idx_q) <= s ||
-                     ctx_mem[s] == '0);
+                     row_mem[s] == '0);
   end
 
   for (genvar w = 0; w < WHEEL_SLOTS; w++) begin : g_sweep_wheel_lemma
@@ -483,30 +484,29 @@ module swr_sched_formal
 
   // A session is on the wheel exactly while it waits
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_list_lemma
-    ctx_view_t c;
+    row_view_t c;
     logic [WHEEL_AW-1:0] slot;
     link_t self_link;
 
-    assign c = ctx_mem[s];
+    assign c = row_mem[s];
     assign self_link = '{valid: 1'b1, ptr: SESS_AW'(s)};
     assign slot = WHEEL_AW'(c.due);
 
     l_linked_waits :
-    assert property (@(posedge clk) !rst_n || !checkpoint ||
-                     c.st.linked == (c.st.state == SS_WAIT));
+    assert property (@(posedge clk) !rst_n || !checkpoint || linked[s] == (c.st.state == SS_WAIT));
 
     l_prev :
-    assert property (@(posedge clk) !rst_n || !checkpoint || !c.st.linked ||
+    assert property (@(posedge clk) !rst_n || !checkpoint || !linked[s] ||
                      (c.prev.valid ?
-                      (ctx_mem[c.prev.ptr].st.linked && ctx_mem[c.prev.ptr].next == self_link &&
-                       WHEEL_AW'(ctx_mem[c.prev.ptr].due) == slot) :
+                      (linked[c.prev.ptr] && row_mem[c.prev.ptr].next == self_link &&
+                       WHEEL_AW'(row_mem[c.prev.ptr].due) == slot) :
                       wheel_mem[slot].head == self_link));
 
     l_next :
-    assert property (@(posedge clk) !rst_n || !checkpoint || !c.st.linked ||
+    assert property (@(posedge clk) !rst_n || !checkpoint || !linked[s] ||
                      (c.next.valid ?
-                      (ctx_mem[c.next.ptr].st.linked && ctx_mem[c.next.ptr].prev == self_link &&
-                       WHEEL_AW'(ctx_mem[c.next.ptr].due) == slot) :
+                      (linked[c.next.ptr] && row_mem[c.next.ptr].prev == self_link &&
+                       WHEEL_AW'(row_mem[c.next.ptr].due) == slot) :
                       wheel_mem[slot].tail == self_link));
   end
 
@@ -525,27 +525,27 @@ module swr_sched_formal
 
     l_slot_head :
     assert property (@(posedge clk) !rst_n || !checkpoint || !ws.head.valid ||
-                     (ctx_mem[ws.head.ptr].st.linked && !ctx_mem[ws.head.ptr].prev.valid &&
-                      32'(WHEEL_AW'(ctx_mem[ws.head.ptr].due)) == w));
+                     (linked[ws.head.ptr] && !row_mem[ws.head.ptr].prev.valid &&
+                      32'(WHEEL_AW'(row_mem[ws.head.ptr].due)) == w));
 
     l_slot_tail :
     assert property (@(posedge clk) !rst_n || !checkpoint || !ws.tail.valid ||
-                     (ctx_mem[ws.tail.ptr].st.linked && !ctx_mem[ws.tail.ptr].next.valid &&
-                      32'(WHEEL_AW'(ctx_mem[ws.tail.ptr].due)) == w));
+                     (linked[ws.tail.ptr] && !row_mem[ws.tail.ptr].next.valid &&
+                      32'(WHEEL_AW'(row_mem[ws.tail.ptr].due)) == w));
   end
 
   // The walk stays on the list of the slot it walks
   l_walk_session :
   assert property (@(posedge clk) !rst_n || sweep || !(seq == SEQ_DEC && walking) ||
-                   (ctx_mem[u_sched.op_sess_q].st.linked &&
-                    WHEEL_AW'(ctx_mem[u_sched.op_sess_q].due) == now_slot &&
+                   (linked[u_sched.op_sess_q] &&
+                    WHEEL_AW'(row_mem[u_sched.op_sess_q].due) == now_slot &&
                     32'(len_op_sess) <= NUM_SESSIONS));
 
   l_walk_next :
   assert property (@(posedge clk) !rst_n || sweep || !walking || !u_sched.walk_next_q.valid ||
                    !(list_op || seq == SEQ_WALK_NEXT) ||
-                   (ctx_mem[u_sched.walk_next_q.ptr].st.linked &&
-                    WHEEL_AW'(ctx_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
+                   (linked[u_sched.walk_next_q.ptr] &&
+                    WHEEL_AW'(row_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
                     32'(len_walk_next) <= NUM_SESSIONS));
 
   // While a loaded request waits to be taken, the count stays at 2 or less

@@ -37,7 +37,11 @@ module swr_sched_chk
     input logic disp_out_valid,
     input logic disp_pop,
     input logic close_push,
-    input logic close_in_ready
+    input logic close_in_ready,
+    input logic row_decided,
+    input logic decided_linked,
+    input sess_state_e decided_state,
+    input logic [11:0] decided_duration
 );
 
   localparam int unsigned DISPATCH_BOUND = 12 * NUM_SESSIONS + 8;
@@ -124,6 +128,15 @@ module swr_sched_chk
   a_token_nonzero :
   assert property (mac_valid |-> mac_data.token != '0);
 
+  // A request without follow-up carries no stamps
+  a_fu_zero :
+  assert property (mac_valid && !mac_data.fu_valid |->
+                   mac_data.fu_token == '0 && mac_data.fu_t1 == '0 && mac_data.fu_t4 == '0);
+
+  // The row keeps no linked bit, so every decision must agree with the state it derives from
+  a_linked_derived :
+  assert property (row_decided |-> decided_linked == linked_of(decided_state, decided_duration));
+
   // Dispatch within the bound while credits and the MAC allow it
   a_dispatch_bound :
   assert property (32'(wait_q) < DISPATCH_BOUND);
@@ -154,34 +167,38 @@ endmodule
 bind swr_sched swr_sched_chk #(
     .NUM_SESSIONS(NUM_SESSIONS)
 ) u_sched_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable        (cfg.enable),
-    .sweep_busy    (sweep_busy),
-    .mac_valid     (mac_req.valid),
-    .mac_ready     (mac_req.ready),
-    .mac_data      (mac_req.data),
-    .open_valid    (xchg.open_valid),
-    .open_retry    (xchg.open_retry),
-    .open_gen      (xchg.open_gen),
-    .out_valid     (xchg.out_valid),
-    .out_ready     (xchg.out_ready),
-    .out_session   (xchg.out_session),
-    .out_gen       (xchg.out_gen),
-    .out_kind      (xchg.out_kind),
-    .abort_valid   (xchg.abort_valid),
-    .abort_ready   (xchg.abort_ready),
-    .abort_session (xchg.abort_session),
-    .close_valid   (xchg.close_valid),
-    .close_ready   (xchg.close_ready),
-    .close_session (xchg.close_session),
-    .win_req       (win.req),
-    .win_ack       (win.ack),
-    .reserve_valid (credit.reserve_valid),
-    .space         (12'(credit.space)),
-    .mcred         (mcred),
-    .disp_out_valid(disp_out_valid),
-    .disp_pop      (disp_pop),
-    .close_push    (close_push),
-    .close_in_ready(close_in_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .enable          (cfg.enable),
+    .sweep_busy      (sweep_busy),
+    .mac_valid       (mac_req.valid),
+    .mac_ready       (mac_req.ready),
+    .mac_data        (mac_req.data),
+    .open_valid      (xchg.open_valid),
+    .open_retry      (xchg.open_retry),
+    .open_gen        (xchg.open_gen),
+    .out_valid       (xchg.out_valid),
+    .out_ready       (xchg.out_ready),
+    .out_session     (xchg.out_session),
+    .out_gen         (xchg.out_gen),
+    .out_kind        (xchg.out_kind),
+    .abort_valid     (xchg.abort_valid),
+    .abort_ready     (xchg.abort_ready),
+    .abort_session   (xchg.abort_session),
+    .close_valid     (xchg.close_valid),
+    .close_ready     (xchg.close_ready),
+    .close_session   (xchg.close_session),
+    .win_req         (win.req),
+    .win_ack         (win.ack),
+    .reserve_valid   (credit.reserve_valid),
+    .space           (12'(credit.space)),
+    .mcred           (mcred),
+    .disp_out_valid  (disp_out_valid),
+    .disp_pop        (disp_pop),
+    .close_push      (close_push),
+    .close_in_ready  (close_in_ready),
+    .row_decided     (seq_q == SQ_DEC && row_en && row_we),
+    .decided_linked  (st_new.linked),
+    .decided_state   (st_new.state),
+    .decided_duration(cfg_new.burst_duration)
 );

@@ -14,12 +14,12 @@ module swr_ram_sp #(
 );
 
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam int unsigned NUM_SHAPES = 6;
+  localparam int unsigned NUM_SHAPES = 7;
 
-  // Macro shapes: 512x8, 256x64, 256x128, 256x32, 128x64, 64x20
+  // Macro shapes: 512x8, 256x64, 256x128, 256x32, 128x64, 64x20, 256x256
   typedef int unsigned shape_t[NUM_SHAPES];
-  localparam shape_t SHAPE_DEPTH = '{512, 256, 256, 256, 128, 64};
-  localparam shape_t SHAPE_WIDTH = '{8, 64, 128, 32, 64, 20};
+  localparam shape_t SHAPE_DEPTH = '{512, 256, 256, 256, 128, 64, 256};
+  localparam shape_t SHAPE_WIDTH = '{8, 64, 128, 32, 64, 20, 256};
 
   function automatic int unsigned tiles(logic [2:0] shape);
     return ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
@@ -137,8 +137,17 @@ module swr_ram_sp #(
               .clk    (clk),
               .ce_in  (tile_ce)
           );
-        end else begin : g_64x20
+        end else if (SHAPE == 5) begin : g_64x20
           fakeram_64x20 u_tile (
+              .rd_out (tile_rd),
+              .addr_in(tile_addr),
+              .we_in  (we),
+              .wd_in  (tile_wd),
+              .clk    (clk),
+              .ce_in  (tile_ce)
+          );
+        end else begin : g_256x256
+          fakeram7_256x256 u_tile (
               .rd_out (tile_rd),
               .addr_in(tile_addr),
               .we_in  (we),

@@ -3,6 +3,7 @@ fakeram_256x64.sv
 fakeram_256x128.sv
 fakeram7_256x32.sv
 fakeram7_128x64.sv
+fakeram7_256x256.sv
 fakeregfile_128x64.sv
 fakeregfile_64x64.sv
 fakeregfile_32x46.sv

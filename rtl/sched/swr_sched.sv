@@ -34,16 +34,11 @@ module swr_sched
   localparam int unsigned CLOSE_DEPTH = XCHG_SLOTS / 2;
   localparam int unsigned TICK_CNT_W = $bits(cfg.tick_cycles);
 
-  // The configuration fills the session and follow-up words up to whole 32-bit columns,
-  // and only the rest of it needs a RAM of its own
-  localparam int unsigned CFG_W = $bits(sess_cfg_t);
-  localparam int unsigned CTX_RAW_W = $bits(sess_state_t) + TICK_W + 3 * SESS_AW + 2;
-  localparam int unsigned CTX_CFG_W = ((CTX_RAW_W + 31) / 32) * 32 - CTX_RAW_W;
-  localparam int unsigned FU_STAMP_W = 2 * TS_W + TOKEN_W + 1;
-  localparam int unsigned FU_CFG_W = $bits(sess_fu_t) - FU_STAMP_W;
-  localparam int unsigned CFG_RAM_W = CFG_W - CTX_CFG_W - FU_CFG_W;
+  localparam int unsigned ROW_LIMIT_W = 256;
+
+  // Pad the wheel slot to whole 64x20 macros, which also keeps AP-lite's slots out of flops
   localparam int unsigned WHEEL_RAW_W = 2 * SESS_AW + 2;
-  localparam int unsigned WHEEL_PAD_W = ((WHEEL_RAW_W + 31) / 32) * 32 - WHEEL_RAW_W;
+  localparam int unsigned WHEEL_PAD_W = ((WHEEL_RAW_W + 19) / 20) * 20 - WHEEL_RAW_W;
 
   typedef logic [SESS_AW-1:0] sess_idx_t;
   typedef logic [WHEEL_AW-1:0] wheel_idx_t;
@@ -53,24 +48,23 @@ module swr_sched
     sess_idx_t ptr;
   } link_t;
 
-  // Session word: state, wheel links, the dispatch queue link and configuration bits
+  // Session row: configuration, state, wheel and queue links, follow-up stamps
   typedef struct packed {
-    logic [CTX_CFG_W-1:0] cfg;
-    sess_idx_t            qnext;
-    tick_t                due;
-    link_t                prev;
-    link_t                next;
-    sess_state_t          st;
-  } ctx_t;
+    sess_cfg_t  cfg;
+    sess_kept_t st;
+    tick_t      due;
+    link_t      prev;
+    link_t      next;
+    sess_idx_t  qnext;
+    fu_kept_t   fu;
+  } row_t;
 
-  // Follow-up word: stamps and configuration bits
+  // Wheel links of the session being moved
   typedef struct packed {
-    logic [FU_CFG_W-1:0] cfg;
-    ts_t                 t4;
-    ts_t                 t1;
-    logic                valid;
-    token_t              token;
-  } fu_word_t;
+    tick_t due;
+    link_t prev;
+    link_t next;
+  } links_t;
 
   // Wheel slot: a list appended at its tail, so a slot keeps start order
   typedef struct packed {
@@ -104,7 +98,7 @@ module swr_sched
   seq_e seq_q;
   sched_op_e op_q;
   sess_idx_t op_sess_q;
-  ctx_t ax_q;
+  links_t ax_q;
   wheel_slot_t wh_q;
   wheel_idx_t unl_slot_q;
   link_t walk_next_q;
@@ -128,7 +122,7 @@ module swr_sched
   sess_idx_t hd_sess;
   mac_req_t hd_req;
   tick_t hd_start_q;
-  ctx_t commit_ctx;
+  row_t commit_row;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
   logic [MCREDIT_W-1:0] mcred;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -149,14 +143,12 @@ module swr_sched
   logic [COUNT_W-1:0] unres_count_q;
 
   // RAM ports
-  logic ctx_en, ctx_we, cfg_en, cfg_we, fu_en, fu_we, wheel_en, wheel_we;
-  sess_idx_t ctx_addr, cfg_addr, fu_addr;
+  logic row_en, row_we, wheel_en, wheel_we;
+  sess_idx_t  row_addr;
   wheel_idx_t wheel_addr;
-  ctx_t ctx_wdata, ctx_rd;
+  row_t row_wdata, row_rd;
   sess_state_t st_rd;
-  logic [CFG_RAM_W-1:0] cfg_wdata, cfg_ram_rd;
   sess_cfg_t cfg_rd;
-  fu_word_t fu_wdata, fu_rd;
   sess_fu_t fu_view;
   wheel_slot_t wheel_wdata, wheel_rd;
 
@@ -175,7 +167,8 @@ module swr_sched
   tick_t dec_link_delta;
   sess_state_t st_new;
   sess_cfg_t cfg_new;
-  ctx_t ax_new;
+  fu_kept_t fu_new;
+  row_t row_new;
   logic dec_push_disp, dec_push_close, dec_out_ready, dec_claim, dec_free;
   logic dec_unres;
   logic [COUNT_W-1:0] dec_unres_count;
@@ -193,40 +186,21 @@ module swr_sched
 
   logic is_init;
 
-  swr_sched_ram #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(ctx_t))
-  ) u_ctx_ram (
-      .clk  (clk),
-      .en   (ctx_en),
-      .we   (ctx_we),
-      .addr (ctx_addr),
-      .wdata(ctx_wdata),
-      .rdata(ctx_rd)
-  );
+  // One row a session
+  if ($bits(row_t) > ROW_LIMIT_W) begin : g_row_check
+    $error("session row of %0d bits is wider than %0d", $bits(row_t), ROW_LIMIT_W);
+  end
 
   swr_sched_ram #(
       .DEPTH(NUM_SESSIONS),
-      .WIDTH(CFG_RAM_W)
-  ) u_cfg_ram (
+      .WIDTH($bits(row_t))
+  ) u_row_ram (
       .clk  (clk),
-      .en   (cfg_en),
-      .we   (cfg_we),
-      .addr (cfg_addr),
-      .wdata(cfg_wdata),
-      .rdata(cfg_ram_rd)
-  );
-
-  swr_sched_ram #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH($bits(fu_word_t))
-  ) u_fu_ram (
-      .clk  (clk),
-      .en   (fu_en),
-      .we   (fu_we),
-      .addr (fu_addr),
-      .wdata(fu_wdata),
-      .rdata(fu_rd)
+      .en   (row_en),
+      .we   (row_we),
+      .addr (row_addr),
+      .wdata(row_wdata),
+      .rdata(row_rd)
   );
 
   swr_sched_ram #(
@@ -261,17 +235,11 @@ module swr_sched
   );
 
   assign xchg.close_session = close_out;
-  assign st_rd = ctx_rd.st;
 
-  // Gather the configuration and the window view of the stamps
-  assign cfg_rd = sess_cfg_t'({cfg_ram_rd, fu_rd.cfg, ctx_rd.cfg});
-  assign fu_view = '{
-          t4: fu_rd.t4,
-          t1: fu_rd.t1,
-          spare: '0,
-          valid: fu_rd.valid,
-          token: fu_rd.token
-      };
+  // Expand the row read
+  assign cfg_rd = row_rd.cfg;
+  assign st_rd = state_view(row_rd.st, linked_of(row_rd.st.state, row_rd.cfg.burst_duration));
+  assign fu_view = fu_view_of(row_rd.fu);
 
   // Decode the host request
   assign win_session = win.addr[WORD_SEL_W+:SESSION_W];
@@ -334,13 +302,34 @@ module swr_sched
       .dec_load       (dec_load)
   );
 
-  assign walk_due = (ctx_rd.due == now_q);
+  assign walk_due = (row_rd.due == now_q);
 
-  // Session word after the decision
+  // Follow-up stamps after the decision
   always_comb begin
-    ax_new = ctx_rd;
-    ax_new.st = st_new;
-    ax_new.cfg = cfg_new[CTX_CFG_W-1:0];
+    fu_new = row_rd.fu;
+    if (seq_q == SQ_DEC && op_q == OP_OUT && !is_init && xchg.out_gen == st_rd.gen &&
+        xchg.out_kind == OUT_NEXT && st_rd.state == SS_FLIGHT) begin
+      fu_new = fu_keep(xchg.out_fu_valid, xchg.out_token, xchg.out_fu_t1, xchg.out_fu_t4);
+    end else if (dec_abort) begin
+      fu_new = '0;
+    end
+  end
+
+  // Session row after the decision. A session that changes lists leaves them here, and a
+  // new link is completed after the wheel slot's tail is known. Outside a decision this is
+  // the row read, which every other write starts from.
+  always_comb begin
+    row_new = row_rd;
+    row_new.cfg = cfg_new;
+    row_new.st = state_keep(st_new);
+    row_new.fu = fu_new;
+    if (dec_unlink || dec_link) begin
+      row_new.prev = '0;
+      row_new.next = '0;
+    end
+    if (dec_link) begin
+      row_new.due = now_q + dec_link_delta;
+    end
   end
 
   // Sequencer next state
@@ -363,7 +352,7 @@ module swr_sched
       end
       SQ_DEC: begin
         if (op_q == OP_WALK && !walk_due) begin
-          seq_d = ctx_rd.next.valid ? SQ_DEC : SQ_IDLE;
+          seq_d = row_rd.next.valid ? SQ_DEC : SQ_IDLE;
         end else if (dec_unlink) begin
           seq_d = SQ_UNL_P;
         end else if (dec_link) begin
@@ -381,16 +370,24 @@ module swr_sched
       SQ_UNL_HW: begin
         if (need_link_q) begin
           seq_d = SQ_LNK_H;
+        end else if (need_enq_q) begin
+          seq_d = SQ_ENQ;
         end else begin
-          seq_d = need_enq_q ? SQ_ENQ : SQ_X_WR;
+          seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
         end
       end
       SQ_LNK_H: seq_d = SQ_LNK_T;
       SQ_LNK_T: seq_d = wheel_rd.tail.valid ? SQ_LNK_TW : SQ_LNK_HW;
       SQ_LNK_TW: seq_d = SQ_LNK_HW;
-      SQ_LNK_HW: seq_d = need_enq_q ? SQ_ENQ : SQ_X_WR;
-      SQ_ENQ: seq_d = q_empty_q ? SQ_X_WR : SQ_ENQ_W;
-      SQ_ENQ_W: seq_d = SQ_X_WR;
+      SQ_LNK_HW: seq_d = SQ_X_WR;
+      SQ_ENQ: begin
+        if (!q_empty_q) begin
+          seq_d = SQ_ENQ_W;
+        end else begin
+          seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
+        end
+      end
+      SQ_ENQ_W: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
       SQ_X_WR: seq_d = (op_q == OP_WALK) ? SQ_WALK_NEXT : SQ_IDLE;
       SQ_WALK_HD: seq_d = wheel_rd.head.valid ? SQ_DEC : SQ_IDLE;
       SQ_WALK_NEXT: seq_d = walk_next_q.valid ? SQ_DEC : SQ_IDLE;
@@ -410,64 +407,48 @@ module swr_sched
   // Drive the RAM ports
   always_comb begin
     sess_idx_t read_sess;
-    logic read_ctx;
-    ctx_t neighbor;
+    logic read_row;
+    row_t neighbor;
 
-    ctx_en = 1'b0;
-    ctx_we = 1'b0;
-    ctx_addr = op_sess_q;
-    ctx_wdata = ax_new;
-    cfg_en = 1'b0;
-    cfg_we = 1'b0;
-    cfg_addr = op_sess_q;
-    cfg_wdata = cfg_new[CFG_W-1-:CFG_RAM_W];
-    fu_en = 1'b0;
-    fu_we = 1'b0;
-    fu_addr = op_sess_q;
-    fu_wdata = fu_rd;
+    row_en = 1'b0;
+    row_we = 1'b0;
+    row_addr = op_sess_q;
+    row_wdata = row_new;
     wheel_en = 1'b0;
     wheel_we = 1'b0;
     wheel_addr = wheel_idx_t'(now_q);
     wheel_wdata = wh_q;
-    read_ctx = 1'b0;
+    read_row = 1'b0;
     read_sess = op_sess_q;
-    neighbor = ctx_rd;
+    neighbor = row_new;
 
     unique case (seq_q)
 
-      // Clear session words and wheel slots
+      // Clear session rows and wheel slots
       SQ_SWEEP: begin
-        ctx_en = (32'(sweep_idx_q) < NUM_SESSIONS);
-        ctx_we = 1'b1;
-        ctx_addr = sess_idx_t'(sweep_idx_q);
-        ctx_wdata = '0;
-        cfg_en = ctx_en;
-        cfg_we = 1'b1;
-        cfg_addr = sess_idx_t'(sweep_idx_q);
-        cfg_wdata = '0;
-        fu_en = ctx_en;
-        fu_we = 1'b1;
-        fu_addr = sess_idx_t'(sweep_idx_q);
-        fu_wdata = '0;
+        row_en = (32'(sweep_idx_q) < NUM_SESSIONS);
+        row_we = 1'b1;
+        row_addr = sess_idx_t'(sweep_idx_q);
+        row_wdata = '0;
         wheel_en = (32'(sweep_idx_q) < WHEEL_SLOTS);
         wheel_we = 1'b1;
         wheel_addr = wheel_idx_t'(sweep_idx_q);
         wheel_wdata = '0;
       end
 
-      // Read the context of the request the MAC took, or start an operation
+      // Read the row of the request the MAC took, or start an operation
       SQ_IDLE: begin
         if (commit_read) begin
-          read_ctx  = 1'b1;
+          read_row  = 1'b1;
           read_sess = hd_sess;
         end else if (take_out) begin
-          read_ctx  = 1'b1;
+          read_row  = 1'b1;
           read_sess = sess_idx_t'(xchg.out_session);
         end else if (take_host) begin
-          read_ctx  = 1'b1;
+          read_row  = 1'b1;
           read_sess = sess_idx_t'(win_session);
         end else if (take_load) begin
-          read_ctx  = 1'b1;
+          read_row  = 1'b1;
           read_sess = qhead_q;
         end else if (take_walk) begin
           wheel_en   = 1'b1;
@@ -475,68 +456,50 @@ module swr_sched
         end
       end
 
-      // Write the decided context, or start its list changes
+      // Write the decided row, and start its list changes
       SQ_DEC: begin
-        cfg_en = (op_q == OP_HOST) && (win.op == WIN_WRITE) && !dec_err;
-        cfg_we = 1'b1;
-        fu_en = cfg_en;
-        fu_we = 1'b1;
-        fu_wdata.cfg = cfg_new[CTX_CFG_W+:FU_CFG_W];
-        if (op_q == OP_OUT && !is_init && xchg.out_gen == st_rd.gen &&
-            xchg.out_kind == OUT_NEXT && st_rd.state == SS_FLIGHT) begin
-          fu_en = 1'b1;
-          fu_wdata.t4 = xchg.out_fu_t4;
-          fu_wdata.t1 = xchg.out_fu_t1;
-          fu_wdata.valid = xchg.out_fu_valid;
-          fu_wdata.token = xchg.out_token;
-        end else if (dec_abort) begin
-          fu_en = 1'b1;
-          fu_wdata.t4 = '0;
-          fu_wdata.t1 = '0;
-          fu_wdata.valid = 1'b0;
-          fu_wdata.token = '0;
-        end
         if (op_q == OP_WALK && !walk_due) begin
-          read_ctx  = ctx_rd.next.valid;
-          read_sess = ctx_rd.next.ptr;
-        end else if (dec_unlink) begin
-          wheel_en   = 1'b1;
-          wheel_addr = wheel_idx_t'(ctx_rd.due);
-        end else if (dec_link) begin
-          wheel_en   = 1'b1;
-          wheel_addr = wheel_idx_t'(now_q + dec_link_delta);
-        end else if (!dec_push_disp && !(op_q == OP_HOST && dec_err) && !dec_load) begin
-          ctx_en = 1'b1;
-          ctx_we = 1'b1;
+          read_row  = row_rd.next.valid;
+          read_sess = row_rd.next.ptr;
+        end else begin
+          row_en = !(op_q == OP_HOST && dec_err) && !dec_load;
+          row_we = 1'b1;
+          if (dec_unlink) begin
+            wheel_en   = 1'b1;
+            wheel_addr = wheel_idx_t'(row_rd.due);
+          end else if (dec_link) begin
+            wheel_en   = 1'b1;
+            wheel_addr = wheel_idx_t'(now_q + dec_link_delta);
+          end
         end
       end
 
       // Unlink: the previous session skips this one
       SQ_UNL_P: begin
-        ctx_en   = ax_q.prev.valid;
-        ctx_addr = ax_q.prev.ptr;
+        row_en   = ax_q.prev.valid;
+        row_addr = ax_q.prev.ptr;
       end
 
       SQ_UNL_PW: begin
         neighbor.next = ax_q.next;
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_addr = ax_q.prev.ptr;
-        ctx_wdata = neighbor;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_addr = ax_q.prev.ptr;
+        row_wdata = neighbor;
       end
 
       // Unlink: the next session points back past this one
       SQ_UNL_N: begin
-        ctx_en   = ax_q.next.valid;
-        ctx_addr = ax_q.next.ptr;
+        row_en   = ax_q.next.valid;
+        row_addr = ax_q.next.ptr;
       end
 
       SQ_UNL_NW: begin
         neighbor.prev = ax_q.prev;
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_addr = ax_q.next.ptr;
-        ctx_wdata = neighbor;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_addr = ax_q.next.ptr;
+        row_wdata = neighbor;
       end
 
       SQ_UNL_HW: begin
@@ -556,78 +519,77 @@ module swr_sched
       end
 
       SQ_LNK_T: begin
-        ctx_en   = wheel_rd.tail.valid;
-        ctx_addr = wheel_rd.tail.ptr;
+        row_en   = wheel_rd.tail.valid;
+        row_addr = wheel_rd.tail.ptr;
       end
 
       SQ_LNK_TW: begin
         neighbor.next = '{valid: 1'b1, ptr: op_sess_q};
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_addr = wh_q.tail.ptr;
-        ctx_wdata = neighbor;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_addr = wh_q.tail.ptr;
+        row_wdata = neighbor;
       end
 
+      // Write the slot, and read this session's row again for its new links
       SQ_LNK_HW: begin
         wheel_en = 1'b1;
         wheel_we = 1'b1;
         wheel_addr = wheel_idx_t'(ax_q.due);
         wheel_wdata.tail = '{valid: 1'b1, ptr: op_sess_q};
         wheel_wdata.head = wh_q.head.valid ? wh_q.head : '{valid: 1'b1, ptr: op_sess_q};
+        read_row = 1'b1;
       end
 
       // Append to the dispatch queue
       SQ_ENQ: begin
-        ctx_en   = !q_empty_q;
-        ctx_addr = qtail_q;
+        row_en   = !q_empty_q;
+        row_addr = qtail_q;
       end
 
       SQ_ENQ_W: begin
         neighbor.qnext = op_sess_q;
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_addr = qtail_q;
-        ctx_wdata = neighbor;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_addr = qtail_q;
+        row_wdata = neighbor;
       end
 
       SQ_X_WR: begin
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_wdata = ax_q;
+        neighbor.due = ax_q.due;
+        neighbor.prev = ax_q.prev;
+        neighbor.next = ax_q.next;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_wdata = neighbor;
       end
 
       SQ_WALK_HD: begin
-        read_ctx  = wheel_rd.head.valid;
+        read_row  = wheel_rd.head.valid;
         read_sess = wheel_rd.head.ptr;
       end
 
       SQ_WALK_NEXT: begin
-        read_ctx  = walk_next_q.valid;
+        read_row  = walk_next_q.valid;
         read_sess = walk_next_q.ptr;
       end
 
       // Commit the request
       SQ_COMMIT: begin
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
-        ctx_addr = hd_sess;
-        ctx_wdata = commit_ctx;
+        row_en = 1'b1;
+        row_we = 1'b1;
+        row_addr = hd_sess;
+        row_wdata = commit_row;
       end
 
       default: ;
     endcase
 
-    // Read a whole context
-    if (read_ctx) begin
-      ctx_en = 1'b1;
-      ctx_we = 1'b0;
-      ctx_addr = read_sess;
-      cfg_en = 1'b1;
-      cfg_we = 1'b0;
-      cfg_addr = read_sess;
-      fu_en = 1'b1;
-      fu_we = 1'b0;
-      fu_addr = read_sess;
+    // Read a whole row
+    if (read_row) begin
+      row_en   = 1'b1;
+      row_we   = 1'b0;
+      row_addr = read_sess;
     end
   end
 
@@ -667,22 +629,21 @@ module swr_sched
       if (seq_q == SQ_DEC) begin
         need_link_q <= dec_link;
         need_enq_q  <= dec_push_disp;
-        walk_next_q <= ctx_rd.next;
+        walk_next_q <= row_rd.next;
         if (op_q == OP_WALK && !walk_due) begin
-          op_sess_q <= ctx_rd.next.ptr;
+          op_sess_q <= row_rd.next.ptr;
         end
       end
     end
   end
 
-  // Session word and wheel slot held through the list changes
+  // Links and wheel slot held through the list changes
   always_ff @(posedge clk) begin
     if (seq_q == SQ_DEC) begin
-      ax_q <= ax_new;
-      if (dec_link) begin
-        ax_q.due <= now_q + dec_link_delta;
-      end
-      unl_slot_q <= wheel_idx_t'(ctx_rd.due);
+      ax_q.due   <= row_new.due;
+      ax_q.prev  <= row_rd.prev;
+      ax_q.next  <= row_rd.next;
+      unl_slot_q <= wheel_idx_t'(row_rd.due);
     end
     if (seq_q == SQ_UNL_P) begin
       wh_q <= wh_unl;
@@ -713,7 +674,7 @@ module swr_sched
       qtail_q   <= '0;
     end else begin
       if (disp_pop) begin
-        qhead_q <= ctx_rd.qnext;
+        qhead_q <= row_rd.qnext;
         if (op_sess_q == qtail_q) begin
           q_empty_q <= 1'b1;
         end
@@ -796,8 +757,8 @@ module swr_sched
   assign credit.unreserve_valid = unres_q;
   assign credit.unreserve_count = unres_count_q;
 
-  // Commit the request into the context read again. Nothing else writes a loaded session's
-  // context, so only the burst start needs keeping from the load.
+  // Commit the request into the row read again. Nothing else writes a loaded session's
+  // row, so only the burst start needs keeping from the load.
   always_ff @(posedge clk) begin
     if (dec_load) begin
       hd_start_q <= (st_rd.count == '0 && !st_rd.retry) ? now_q : st_rd.burst_start;
@@ -805,13 +766,13 @@ module swr_sched
   end
 
   always_comb begin
-    commit_ctx = ctx_rd;
-    commit_ctx.st.state = SS_FLIGHT;
-    commit_ctx.st.queued = 1'b0;
-    commit_ctx.st.retry = 1'b0;
-    commit_ctx.st.token = hd_req.token;
-    commit_ctx.st.burst_seq = xchg.open_burst_seq;
-    commit_ctx.st.burst_start = hd_start_q;
+    commit_row = row_new;
+    commit_row.st.state = SS_FLIGHT;
+    commit_row.st.queued = 1'b0;
+    commit_row.st.retry = 1'b0;
+    commit_row.st.token = hd_req.token;
+    commit_row.st.burst_seq = xchg.open_burst_seq;
+    commit_row.st.burst_start = hd_start_q;
   end
 
   // Host window answers

@@ -58,6 +58,7 @@ module swr_sched_head
   logic [MCREDIT_W-1:0] mcred_q;
 
   logic credits_ok;
+  logic fu_send;
   logic reserve_fire;
   logic req_fire;
 
@@ -109,6 +110,9 @@ module swr_sched_head
     end
   end
 
+  // Send stamps only with a responder's follow-up, else zeros
+  assign fu_send = !is_init && fu_view.valid;
+
   // Build the request
   always_ff @(posedge clk) begin
     if (load) begin
@@ -124,10 +128,10 @@ module swr_sched_head
           token: next_token(st_rd.token),
           role: is_init ? ROLE_INITIATOR : ROLE_RESPONDER,
           format: cfg_rd.format,
-          fu_valid: !is_init && fu_view.valid,
-          fu_token: fu_view.token,
-          fu_t1: fu_view.t1,
-          fu_t4: fu_view.t4
+          fu_valid: fu_send,
+          fu_token: fu_send ? fu_view.token : '0,
+          fu_t1: fu_send ? fu_view.t1 : '0,
+          fu_t4: fu_send ? fu_view.t4 : '0
       };
       burst_seq_q <= st_rd.burst_seq;
       if (st_rd.count == '0 && !st_rd.retry) begin

@@ -11,6 +11,7 @@ package swr_sched_pkg;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned WORD_SEL_W = 3;
   localparam int unsigned MCREDIT_W = $clog2(XCHG_SLOTS + 1);
+  localparam int unsigned FU_DELTA_W = 32;
 
   typedef logic [TICK_W-1:0] tick_t;
 
@@ -78,11 +79,100 @@ package swr_sched_pkg;
     token_t      token;
   } sess_fu_t;
 
+  // State as kept in the session row, without linked
+  typedef struct packed {
+    tick_t                 burst_start;
+    logic [SEQ_W-1:0]      burst_seq;
+    logic [AVG_SLOT_W-1:0] avg_slot;
+    logic                  retry;
+    logic [RETRY_W-1:0]    retries_left;
+    logic [COUNT_W-1:0]    count;
+    token_t                token;
+    logic                  queued;
+    gen_t                  gen;
+    sess_state_e           state;
+  } sess_kept_t;
+
+  // Follow-up stamps as kept in the session row, all zero when none are held
+  typedef struct packed {
+    token_t                token;
+    ts_t                   t1;
+    logic [FU_DELTA_W-1:0] delta;
+  } fu_kept_t;
+
   // Dispatch queue entry
   typedef struct packed {
     session_t session;
     gen_t     gen;
   } disp_entry_t;
+
+  // On the wheel: every waiting session, and a live one with a burst duration
+  function automatic logic linked_of(sess_state_e state, logic [11:0] burst_duration);
+    return (state == SS_WAIT) || (state == SS_LIVE && burst_duration != '0);
+  endfunction
+
+  // Expand a kept state
+  function automatic sess_state_t state_view(sess_kept_t kept, logic linked);
+    return
+    '{
+        burst_start: kept.burst_start,
+        burst_seq: kept.burst_seq,
+        spare: 1'b0,
+        linked: linked,
+        avg_slot: kept.avg_slot,
+        retry: kept.retry,
+        retries_left: kept.retries_left,
+        count: kept.count,
+        token: kept.token,
+        queued: kept.queued,
+        gen: kept.gen,
+        state: kept.state
+    }
+    ;
+  endfunction
+
+  // Drop the derived bits of a state
+  /* verilator lint_off UNUSEDSIGNAL */  // linked and spare are not kept
+  function automatic sess_kept_t state_keep(sess_state_t st);
+    return
+    '{
+        burst_start: st.burst_start,
+        burst_seq: st.burst_seq,
+        avg_slot: st.avg_slot,
+        retry: st.retry,
+        retries_left: st.retries_left,
+        count: st.count,
+        token: st.token,
+        queued: st.queued,
+        gen: st.gen,
+        state: st.state
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Keep t1 and the turnaround t4 - t1, or nothing if it needs more than 32 bits
+  function automatic fu_kept_t fu_keep(logic valid, token_t token, ts_t t1, ts_t t4);
+    ts_t delta;
+    delta = t4 - t1;
+    if (!valid || delta[TS_W-1:FU_DELTA_W] != '0) begin
+      return '0;
+    end
+    return '{token: token, t1: t1, delta: delta[FU_DELTA_W-1:0]};
+  endfunction
+
+  // Expand kept stamps, with t4 = t1 + delta modulo 2^48
+  function automatic sess_fu_t fu_view_of(fu_kept_t kept);
+    return
+    '{
+        t4: kept.t1 + TS_W'(kept.delta),
+        t1: kept.t1,
+        spare: '0,
+        valid: kept.token != '0,
+        token: kept.token
+    }
+    ;
+  endfunction
 
   // Token after t, skipping 0
   function automatic token_t next_token(token_t t);

@@ -48,3 +48,9 @@ async def test_reset_mid_traffic(dut):
 async def test_backpressure_random(dut):
     """Random losses, aborts and MAC backpressure keep every rule."""
     await scenario.run_backpressure_random(dut)
+
+
+@cocotb.test()
+async def test_follow_up_turnaround(dut):
+    """Turnarounds just under and at or over 2^32 ps keep or drop the follow-up stamps."""
+    await scenario.run_follow_up_turnaround(dut)

@@ -13,6 +13,7 @@ SS_FREE, SS_IDLE, SS_WAIT, SS_QUEUED, SS_FLIGHT, SS_LIVE, SS_CLOSE = range(7)
 XCHG_SLOTS = 16
 AVG_SLOTS = 8
 MASK48 = (1 << 48) - 1
+FU_DELTA_LIMIT = 1 << 32
 
 
 def next_token(token):
@@ -25,6 +26,23 @@ def cfg_words(period=100, duration=0, retry_limit=2, spacing=2, exchanges=2, rol
     word1 = ((spacing & 0xFF) | ((exchanges & 0x3F) << 8) | ((role & 1) << 14)
              | ((asap & 1) << 15) | ((bursts & 0xFF) << 16) | ((fmt & 0xFF) << 24))
     return word0, word1
+
+
+def kept_follow_up(fu):
+    """The stamps a session keeps: none once t4 - t1 needs more than 32 bits."""
+    if fu is None or (fu[2] - fu[1]) & MASK48 >= FU_DELTA_LIMIT:
+        return None
+    return fu
+
+
+def decode_follow_up(word4, word5, word6, word7):
+    return {
+        "token": word4 & 0xFF,
+        "valid": (word4 >> 8) & 1,
+        "spare": word4 >> 9,
+        "t1": word5 | ((word6 & 0xFFFF) << 32),
+        "t4": (word6 >> 16) | (word7 << 16),
+    }
 
 
 def decode_state(word2, word3):
@@ -94,6 +112,8 @@ class SchedEnv:
         self.requests = []
         self.opens = 0
         self.running = False
+        # Responder stamps (t1, t4 - t1) to answer with, in order, before random ones
+        self.turnarounds = deque()
 
     # Start and reset
     async def start(self, tick_cycles=64):
@@ -168,6 +188,10 @@ class SchedEnv:
         word3, _ = await self.win(WIN_READ, session, 3)
         return decode_state(word2, word3)
 
+    async def read_follow_up(self, session):
+        words = [(await self.win(WIN_READ, session, word))[0] for word in range(4, 8)]
+        return decode_follow_up(*words)
+
     async def wait_for(self, condition, limit=200000, what="condition"):
         for _ in range(limit):
             if condition():
@@ -209,6 +233,9 @@ class SchedEnv:
         self.check(entry.running, f"session {session} issued while stopped")
         self.check(data["format"] == cfg["fmt"], f"session {session} format {data['format']}")
         self.check(role == cfg["role"], f"session {session} role {role}")
+        if not data["fu_valid"]:
+            self.check((data["fu_token"], data["fu_t1"], data["fu_t4"]) == (0, 0, 0),
+                       f"session {session} request without follow-up carries stamps")
         if retry:
             ex = self.live.get(session)
             self.check(ex is not None and ex["state"] == "retry",
@@ -260,9 +287,13 @@ class SchedEnv:
                 ex["closed"] = True
                 self._schedule(when, {"kind": OUT_BURST_END, "ex": ex, "end": True})
         elif ex["role"] == 0:
-            t1 = self.rng.getrandbits(48)
-            t4 = (t1 + self.rng.randint(1000, 100000)) & MASK48
-            fu = (ex["token"], t1, t4) if self.rng.random() < 0.9 else None
+            if self.turnarounds:
+                t1, delta = self.turnarounds.popleft()
+                fu = (ex["token"], t1, (t1 + delta) & MASK48)
+            else:
+                t1 = self.rng.getrandbits(48)
+                t4 = (t1 + self.rng.randint(1000, 100000)) & MASK48
+                fu = (ex["token"], t1, t4) if self.rng.random() < 0.9 else None
             self._schedule(when, {"kind": OUT_NEXT, "ex": ex, "fu": fu, "end": True})
         else:
             # Peer frames of a live burst, each with its local outcome
@@ -284,10 +315,7 @@ class SchedEnv:
         elif kind == OUT_NEXT and ex["role"] == 0:
             entry.exchanges_done += 1
             entry.count += 1
-            if outcome["fu"] is not None:
-                entry.fu = outcome["fu"]
-            else:
-                entry.fu = None
+            entry.fu = kept_follow_up(outcome["fu"])
             self._retire(ex)
         elif kind == OUT_NEXT:
             ex["pending"] -= 1

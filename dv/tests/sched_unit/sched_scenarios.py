@@ -2,8 +2,9 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, OUT_NEXT, SS_FLIGHT, SS_FREE, SS_IDLE,
-                       SS_QUEUED, SS_WAIT, WIN_ACTION, WIN_READ, WIN_WRITE, SchedEnv)
+from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, FU_DELTA_LIMIT, MASK48, OUT_NEXT,
+                       SS_FLIGHT, SS_FREE, SS_IDLE, SS_QUEUED, SS_WAIT, WIN_ACTION, WIN_READ,
+                       WIN_WRITE, SchedEnv)
 
 
 def seed_of(dut):
@@ -312,4 +313,66 @@ async def run_backpressure_random(dut):
     await wait_quiet(env, sessions, limit=800000)
     env.log.info("%d requests, %d re-sends", len(env.requests),
                  sum(1 for _, data in env.requests if data["retry"]))
+    env.assert_clean()
+
+
+# Turnarounds (t1, t4 - t1) around the 32-bit limit, with t1 and t4 across the 48-bit wrap
+TURNAROUND_CASES = [
+    (0x0000_1234_5678, FU_DELTA_LIMIT - 1),
+    (0x0000_1234_5678, FU_DELTA_LIMIT),
+    (0x7FFF_0000_0001, 0),
+    (0x8000_0000_0000, FU_DELTA_LIMIT + 1),
+    (MASK48 - 999, 5000),
+    (MASK48 - 9, FU_DELTA_LIMIT - 1),
+    (0x0000_0000_0100, MASK48 - 4),
+    (0x0123_4567_89AB, 0x0000_8000_0000),
+    (0x0FED_CBA9_8765, 0x4000_0000_0000),
+    (0x0000_0000_0000, FU_DELTA_LIMIT - 2),
+]
+
+
+async def run_follow_up_turnaround(dut):
+    """A turnaround under 2^32 ps is kept as follow-up stamps, one at or over it is not."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 11, delay=(20, 60))
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    session = 3
+    env.turnarounds.extend(TURNAROUND_CASES)
+    await start_sessions(env, [session], exchanges=len(TURNAROUND_CASES), bursts=1, spacing=1)
+    await wait_quiet(env, [session])
+    assert env.sessions[session].exchanges_done == len(TURNAROUND_CASES)
+
+    # Each request carries the stamps of the exchange before it, or none
+    requests = [data for _, data in env.requests if data["session"] == session]
+    assert len(requests) == len(TURNAROUND_CASES), f"{len(requests)} requests"
+    assert requests[0]["fu_valid"] == 0
+    for index, (t1, delta) in enumerate(TURNAROUND_CASES[:-1]):
+        seen = requests[index + 1]
+        kept = delta < FU_DELTA_LIMIT
+        wanted = (1, requests[index]["token"], t1, (t1 + delta) & MASK48) if kept else (0, 0, 0, 0)
+        got = (seen["fu_valid"], seen["fu_token"], seen["fu_t1"], seen["fu_t4"])
+        env.log.info("turnaround %#014x: request %d follow-up %s", delta, index + 1,
+                     "kept" if got[0] else "none")
+        assert got == wanted, f"case {index}: follow-up {got}, expected {wanted}"
+
+    # The last exchange's stamps stay in the session window
+    t1, delta = TURNAROUND_CASES[-1]
+    follow_up = await env.read_follow_up(session)
+    wanted = dict(token=requests[-1]["token"], valid=1, spare=0, t1=t1, t4=(t1 + delta) & MASK48)
+    assert follow_up == wanted, f"window follow-up {follow_up}, expected {wanted}"
+    env.assert_clean()
+
+
+async def run_follow_up_dropped_in_window(dut):
+    """A turnaround of 2^32 ps leaves the window's follow-up words at zero."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 12, delay=(20, 60))
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    session = 4
+    env.turnarounds.extend([(0x0000_1234_5678, 100), (0x0000_1234_5678, FU_DELTA_LIMIT)])
+    await start_sessions(env, [session], exchanges=2, bursts=1, spacing=1)
+    await wait_quiet(env, [session])
+    follow_up = await env.read_follow_up(session)
+    env.log.info("window follow-up after a turnaround of 2^32 ps: %s", follow_up)
+    assert follow_up == dict(token=0, valid=0, spare=0, t1=0, t4=0), f"{follow_up}"
     env.assert_clean()
