@@ -117,16 +117,15 @@ until their write responses sit in a 32x46 register file, six words a record,
 and the last word of a beat is sent straight from the register file's read
 port.
 
-The scheduler keeps a session in three words at one address: the session
-word (state, wheel links, dispatch link and 22 configuration bits, 128 bits),
-the follow-up word (stamps and 23 configuration bits, 128 bits) and the last
-19 configuration bits, which take a 256x32 macro. The wheel slots take another
-256x32 macro, so AP-full uses 80 kbit. A session holds 274 bits of its own
-(232 that the session window shows, 42 of wheel and queue links), more than
-the 224 bits of a 256x32, 256x64 and 256x128 row, so 64 kbit would need
-fewer bits per session. The 64 sessions of AP-lite sit in 64x64 register
-files, which hold 64 words and instantiate half the bits of the 128-word
-one-port macros.
+The scheduler keeps a session in one 256-bit row of a 256x256 macro, with
+its configuration, state, wheel and dispatch links and follow-up stamps.
+The row keeps t4 as its 32-bit difference from t1, and the follow-up valid
+bit and the wheel's linked bit are formed when the row is read, so a
+session needs 256 bits instead of 274. A responder exchange whose
+turnaround reaches 2^32 ps (about 4.29 ms) leaves no follow-up. The wheel
+slots take four 64x20 macros, so AP-full uses 69 kbit. The 64 sessions of
+AP-lite sit in 64x64 register files, which hold 64 words and instantiate a
+quarter of the bits of a 256-word macro.
 
 The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
 register file, four words a slot. The slots' control state (1,520 bits)

@@ -8,7 +8,8 @@ plan added the cases at the end of the table. The last column names the test
 or run that covers the finding. Where that test is not yet in the suite, the
 known-issues list in the verification guide says so. A review of the area
 plan, which cut every unit to a cell, register-bit and macro allocation,
-added the last five rows.
+added the next five rows, and a review of the second area plan the rows
+after them.
 
 .. list-table::
    :header-rows: 1
@@ -231,3 +232,19 @@ added the last five rows.
        a join is answered only from written words.
      - ``timebase_unit`` event, CFO, result and ToD in one cycle, then
        events at the least spacing (``same_cycle_writes_and_least_spacing``)
+   * - A session needs 274 bits (configuration 64, state 63, wheel and
+       queue links 42, follow-up token, valid bit and stamps 105). Keeping
+       t4 as its 32-bit difference from t1 leaves 258, which does not fit a
+       256-bit row, and 72 or 77 kbit of session macros take AP-full to 363
+       or 368 kbit.
+     - medium
+     - Three fields are formed when the row is read instead of stored: t4
+       as t1 plus the 32-bit difference (a turnaround of 2^32 ps or more
+       keeps no follow-up), the follow-up valid bit as a follow-up token
+       other than 0, and ``linked`` from the state and the burst duration.
+       The specification lists the 256-bit row. It fills one 256x256 macro,
+       and the wheel slots take four 64x20 macros, 69 kbit in all.
+     - ``make synth`` macro bits (scheduler 69.0 kbit, AP-full 351.1 kbit);
+       ``sched_unit`` and ``sched_lite`` ``test_follow_up_turnaround``
+       (turnarounds of 2^32 - 1, 2^32 and more ps, across the 48-bit wrap);
+       the scheduler's formal tasks

@@ -160,7 +160,8 @@ AP-lite top has no ``m_axi_*`` ports.
    * - ``mac_req_fu_valid``
      - out
      - 1
-     - follow-up stamps present
+     - follow-up stamps present (kept only for a turnaround t4 - t1 under
+       2^32 ps). With 0, the three fields below are 0
    * - ``mac_req_fu_token``
      - out
      - 8

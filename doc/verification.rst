@@ -76,11 +76,12 @@ Test suites
        measurements back to back with the fine-port accesses checked, the
        pulse window
    * - ``sched_unit``, ``sched_lite``
-     - 18
+     - 21
      - bursts, spacing, retries, all sessions due in one tick, nine and
        sixteen initiator sessions started together, abort, delete and
        re-create while queued and in flight, the protocol model's
-       counterexamples, backpressure, the first access after the sweep
+       counterexamples, backpressure, the first access after the sweep,
+       follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
      - 24
      - joins in either order, timestamp wrap, retries, timeouts, abort in
@@ -629,11 +630,11 @@ with its reason. Failing tests stay in the suite and are listed in
        unknown in the netlist where the RTL picks a branch, so only the reset
        check runs in four states. One seed takes 17 to 26 minutes per build,
        and the routed netlists have not been simulated.
-   * - The scheduler uses 77 kbit of macros against 64 kbit planned
-     - A session holds 274 bits (232 that the session window shows and 42 of
-       wheel and queue links), more than the 224 bits of a row of 256x32,
-       256x64 and 256x128 macros. The block stays under 360 kbit because the
-       other units use less than planned.
+   * - The scheduler uses 69 kbit of macros against 64 kbit planned
+     - The session rows fill one 256x256 macro (64 kbit), and the wheel
+       slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
+       the spare bits of a session row would need a read before every slot
+       write, because the macro has no write mask, and a longer list change.
    * - The RX half of the calibration table stays in the host's flops
        instead of a register file
      - The TX half now sits in a spare word of the frame table's register

@@ -10,8 +10,8 @@ and writes one record per exchange. They talk over ``swr_xchg_if``.
 Session scheduler
 ~~~~~~~~~~~~~~~~~
 
-Every session has a context in one-port RAM, and every waiting session sits
-on a timing wheel. The wheel has ``WHEEL_SLOTS`` slots (256), each the head
+Every session has a context in one row of a one-port RAM (see Session
+row), and every waiting session sits on a timing wheel. The wheel has ``WHEEL_SLOTS`` slots (256), each the head
 and tail of a doubly linked list of sessions. A session is appended at the
 tail, so sessions due in one tick are handled in the order they were
 placed. Time is counted in ticks of
@@ -177,7 +177,9 @@ Periods are in ticks.
    * - 4
      - 7:0, 8
      - ``fu_token``, ``fu_valid``
-     - follow-up stamps held for the next request
+     - follow-up stamps held for the next request. ``fu_valid`` is 1
+       exactly when ``fu_token`` is not 0, and with ``fu_valid = 0`` words
+       4 to 7 read 0
    * - 5
      - 31:0
      - ``fu_t1[31:0]``
@@ -218,6 +220,103 @@ Periods are in ticks.
    * - 6
      - close
      - initiator burst closed, waiting for ``OUT_BURST_END``
+
+Session row
+^^^^^^^^^^^
+
+The context is kept in the row below. Three fields of the window are not
+stored but formed when the row is read:
+
+* ``linked`` is 1 in the wait state, and in the live state when
+  ``burst_duration`` is not 0.
+* ``fu_valid`` is 1 when ``fu_token`` is not 0. Tokens are never 0, so a
+  held follow-up always has a token other than 0.
+* ``fu_t4`` is ``(fu_t1 + fu_delta) mod 2^48``.
+
+The row also holds the session's wheel and queue links. A link is a valid
+bit and a session number, 8 bits in AP-full and 6 in AP-lite, so the row
+is 256 bits in AP-full and 250 bits in AP-lite. The table gives the AP-full
+bit positions.
+
+.. list-table:: Session row (AP-full)
+   :header-rows: 1
+
+   * - Bits
+     - Width
+     - Field
+     - Meaning
+   * - 255:192
+     - 64
+     - configuration
+     - words 1 and 0 of the window, in the same order
+   * - 191:176
+     - 16
+     - ``burst_start``
+     - as in word 3
+   * - 175:160
+     - 16
+     - ``burst_seq``
+     - as in word 3
+   * - 159:157
+     - 3
+     - ``avg_slot``
+     - as in word 2
+   * - 156
+     - 1
+     - ``retry``
+     - as in word 2
+   * - 155:152
+     - 4
+     - ``retries_left``
+     - as in word 2
+   * - 151:146
+     - 6
+     - ``count``
+     - as in word 2
+   * - 145:138
+     - 8
+     - ``token``
+     - as in word 2
+   * - 137
+     - 1
+     - ``queued``
+     - as in word 2
+   * - 136:133
+     - 4
+     - ``gen``
+     - as in word 2
+   * - 132:130
+     - 3
+     - ``state``
+     - as in word 2
+   * - 129:114
+     - 16
+     - ``due``
+     - due tick of a session on the wheel
+   * - 113:105
+     - 9
+     - ``prev``
+     - valid bit (113) and session before this one in its wheel slot
+   * - 104:96
+     - 9
+     - ``next``
+     - valid bit (104) and session after this one in its wheel slot
+   * - 95:88
+     - 8
+     - ``qnext``
+     - session after this one in the dispatch queue
+   * - 87:80
+     - 8
+     - ``fu_token``
+     - token of the exchange the stamps belong to, 0 for none
+   * - 79:32
+     - 48
+     - ``fu_t1``
+     - t1 of that exchange
+   * - 31:0
+     - 32
+     - ``fu_delta``
+     - ``(t4 - t1) mod 2^48`` of that exchange, which is below 2^32
 
 Session window
 ^^^^^^^^^^^^^^
@@ -303,7 +402,9 @@ longer queued, is dropped, and the session's ``queued`` bit is cleared.
 
 The request holds the session, the next token, the role and ``format``.
 A responder request also carries the session's follow-up stamps, if it has
-them. Tokens are per-session 8-bit counters that skip 0. They are cleared
+them, with ``fu_t4 = (fu_t1 + fu_delta) mod 2^48``. A request with
+``fu_valid = 0`` carries ``fu_token``, ``fu_t1`` and ``fu_t4`` at 0, and an
+initiator request always does. Tokens are per-session 8-bit counters that skip 0. They are cleared
 only by the reset sweep, never by an abort, delete or start. In the cycle
 the MAC takes the request, ``open_valid`` pulses with the fields below, and
 the session moves to the flight state.
@@ -347,14 +448,47 @@ taken before the next abort of its session is carried out.
      - ``retries_left`` drops by 1, the next request is a re-send, and the
        session is placed ``min_spacing`` ticks ahead
    * - ``OUT_NEXT``
-     - the follow-up stamps are replaced by ``out_fu_valid``, ``out_token``,
-       ``out_fu_t1`` and ``out_fu_t4``, and ``count`` rises by 1. If the
+     - the follow-up stamps are replaced as described below, and ``count``
+       rises by 1. If the
        burst has reached ``exchanges``, or ``burst_duration`` is not 0 and
        ``now - burst_start`` has reached it, the burst ends. Otherwise the
        session is placed ``min_spacing`` ticks ahead and ``retries_left``
        is reloaded
    * - ``OUT_BURST_END``
      - dropped
+
+On ``OUT_NEXT`` the session takes t1 = ``out_fu_t1`` and t4 =
+``out_fu_t4`` and forms d = (t4 - t1) mod 2^48. If ``out_fu_valid`` is 1
+and d is below 2^32 ps, it keeps ``out_token``, t1 and d, and its next
+request carries ``fu_valid = 1``, ``fu_token = out_token``, ``fu_t1`` = t1
+and ``fu_t4`` = (t1 + d) mod 2^48, which equals t4. Otherwise, with no
+stamps or with a turnaround of 2^32 ps (about 4.29 ms) or more, it keeps no
+follow-up, and its next request carries ``fu_valid = 0`` with ``fu_token``,
+``fu_t1`` and ``fu_t4`` at 0.
+
+.. list-table:: Follow-up kept after ``OUT_NEXT`` (examples)
+   :header-rows: 1
+
+   * - ``out_fu_t1``
+     - ``out_fu_t4``
+     - d
+     - Next request
+   * - 0x0000_1234_5678
+     - 0x0001_1234_5677
+     - 2^32 - 1
+     - ``fu_valid = 1``, ``fu_t1`` and ``fu_t4`` as given
+   * - 0x0000_1234_5678
+     - 0x0001_1234_5678
+     - 2^32
+     - ``fu_valid = 0``, zeros
+   * - 0xFFFF_FFFF_FC18
+     - 0x0000_0000_0FA0
+     - 5,000
+     - ``fu_valid = 1``, ``fu_t1`` and ``fu_t4`` as given
+   * - 0x0000_0000_0100
+     - 0x0000_0000_00FB
+     - 2^48 - 5
+     - ``fu_valid = 0``, zeros
 
 The follow-up stamps stay with the session until the next ``OUT_NEXT``, so
 a re-send carries the same stamps as the request it repeats, and the stamps
@@ -430,9 +564,10 @@ Reset
 
 Reset clears the control state, the dispatch and close queues and the
 credit counts, so exchanges in flight are forgotten. The RAM contents are
-not reset. The scheduler therefore writes every context to the free state
-with token 0 and generation 0, and every wheel slot to empty, one session
-and one slot per cycle, for ``max(NUM_SESSIONS, WHEEL_SLOTS)`` cycles.
+not reset. The scheduler therefore writes every row to 0 (the free state
+with token 0, generation 0 and no follow-up), and every wheel slot to empty,
+one session and one slot per cycle, for ``max(NUM_SESSIONS, WHEEL_SLOTS)``
+cycles.
 During the sweep ``sweep_busy`` is high, ``mac_req.valid``, ``ack``,
 ``out_ready``, ``avg_claim_valid`` and ``reserve_valid`` stay low, and
 ticks are not counted. The first window request after the sweep is served
@@ -441,7 +576,7 @@ normally.
 Throughput
 ^^^^^^^^^^
 
-The context RAMs have one port, so the scheduler does one thing at a time,
+The session RAM has one port, so the scheduler does one thing at a time,
 in this priority: committing the request the MAC has taken, an outcome, a
 host request, loading the queue head, and the walk of a wheel slot. A walk
 runs to its end once started. It takes 1 cycle per session that is not due
@@ -453,9 +588,10 @@ average. With all 256 sessions due in one tick and queued, the walk takes
 about 2,300 cycles. A commit takes 1 cycle, and an outcome or a host
 request 2 to 16 cycles.
 
-The contexts take four one-port macros in AP-full: the session word (state,
-wheel links and queue link, 256 x 128), the follow-up stamps (256 x 128),
-the configuration (256 x 64) and the wheel slots (256 x 32).
+The session rows take one 256x256 macro in AP-full and four 64x64 register
+files in AP-lite. A wheel slot (head and tail, 18 bits in AP-full and 14 in
+AP-lite) is padded to 20 bits, so the slots take four 64x20 macros in both
+builds. The scheduler's macros hold 69 kbit in AP-full.
 
 Formal proofs
 ^^^^^^^^^^^^^
@@ -467,8 +603,9 @@ exchange in flight, with its own generation, holds each outcome until
 ``out_ready``, waits for the re-send after ``OUT_RETRY``, pulses
 ``abort_ready`` only while ``abort_valid`` is high, and gives slot credits
 back at any time but never past its 16 slots. Result space takes any value.
-The token and stamps of an outcome are tied to zero, because the scheduler
-only stores them and sends them on. Each assumption is commented in the
+The token and stamps of an outcome are tied to zero, because no control
+decision of the scheduler depends on them. The follow-up rule is covered by
+the unit tests instead. Each assumption is commented in the
 harness with its reason.
 
 .. list-table:: Harness parameters
@@ -517,12 +654,16 @@ from its tick to its request.
 
 The properties are proved unbounded by k-induction. The harness reads the
 scheduler's tables and registers by hierarchical names and adds the lemmas
-below as assertions, which make the properties inductive. A session's state
-is read from the held session word while the sequencer changes its lists,
-and from the table otherwise. The list lemmas hold between list changes
-only, so the induction must look back over the longest change (a walk's
-unlink and relink, 11 cycles) and the read before it. At 2 sessions and 2
-wheel slots it passes with a depth of 14 and fails with 13. The
+below as assertions, which make the properties inductive. It reads each
+session row with the layout of Session row, at the harness's link width,
+and forms ``linked`` as the scheduler does. A decision writes its session's
+row at once, so a session's state is always read from the table. A session
+that is linked again gets its new links in a last write, after its row is
+read once more. The list lemmas hold between list changes only, so the
+induction must look back over the longest change (a walk's unlink and
+relink, 11 cycles) and the read before it. At 2 sessions and 2 wheel
+slots it passes with a depth of 12 and fails with 11, and the proof tasks
+use 14. The
 hierarchical names reach the tables through the RAM wrapper's flop branch,
 which it uses for tables of 4,096 bits or less, so the harness builds
 only at such sizes.

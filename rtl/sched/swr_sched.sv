@@ -408,7 +408,7 @@ module swr_sched
   always_comb begin
     sess_idx_t read_sess;
     logic read_row;
-    row_t neighbor;
+    row_t edit_row;
 
     row_en = 1'b0;
     row_we = 1'b0;
@@ -420,7 +420,7 @@ module swr_sched
     wheel_wdata = wh_q;
     read_row = 1'b0;
     read_sess = op_sess_q;
-    neighbor = row_new;
+    edit_row = row_new;
 
     unique case (seq_q)
 
@@ -481,11 +481,11 @@ module swr_sched
       end
 
       SQ_UNL_PW: begin
-        neighbor.next = ax_q.next;
+        edit_row.next = ax_q.next;
         row_en = 1'b1;
         row_we = 1'b1;
         row_addr = ax_q.prev.ptr;
-        row_wdata = neighbor;
+        row_wdata = edit_row;
       end
 
       // Unlink: the next session points back past this one
@@ -495,11 +495,11 @@ module swr_sched
       end
 
       SQ_UNL_NW: begin
-        neighbor.prev = ax_q.prev;
+        edit_row.prev = ax_q.prev;
         row_en = 1'b1;
         row_we = 1'b1;
         row_addr = ax_q.next.ptr;
-        row_wdata = neighbor;
+        row_wdata = edit_row;
       end
 
       SQ_UNL_HW: begin
@@ -524,11 +524,11 @@ module swr_sched
       end
 
       SQ_LNK_TW: begin
-        neighbor.next = '{valid: 1'b1, ptr: op_sess_q};
+        edit_row.next = '{valid: 1'b1, ptr: op_sess_q};
         row_en = 1'b1;
         row_we = 1'b1;
         row_addr = wh_q.tail.ptr;
-        row_wdata = neighbor;
+        row_wdata = edit_row;
       end
 
       // Write the slot, and read this session's row again for its new links
@@ -548,20 +548,20 @@ module swr_sched
       end
 
       SQ_ENQ_W: begin
-        neighbor.qnext = op_sess_q;
+        edit_row.qnext = op_sess_q;
         row_en = 1'b1;
         row_we = 1'b1;
         row_addr = qtail_q;
-        row_wdata = neighbor;
+        row_wdata = edit_row;
       end
 
       SQ_X_WR: begin
-        neighbor.due = ax_q.due;
-        neighbor.prev = ax_q.prev;
-        neighbor.next = ax_q.next;
+        edit_row.due = ax_q.due;
+        edit_row.prev = ax_q.prev;
+        edit_row.next = ax_q.next;
         row_en = 1'b1;
         row_we = 1'b1;
-        row_wdata = neighbor;
+        row_wdata = edit_row;
       end
 
       SQ_WALK_HD: begin
