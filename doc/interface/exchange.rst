@@ -11,10 +11,10 @@ Session scheduler
 ~~~~~~~~~~~~~~~~~
 
 Every session has a context in one row of a one-port RAM (see Session
-row), and every waiting session sits on a timing wheel. The wheel has ``WHEEL_SLOTS`` slots (256), each the head
-and tail of a doubly linked list of sessions. A session is appended at the
-tail, so sessions due in one tick are handled in the order they were
-placed. Time is counted in ticks of
+row), and every waiting session sits on a timing wheel. The wheel has
+``WHEEL_SLOTS`` slots (256), each the head and tail of a doubly linked list
+of sessions. A session is appended at the tail, so sessions due in one
+tick are handled in the order they were placed. Time is counted in ticks of
 ``tick_cycles`` clock cycles. The wheel position ``now`` is a 16-bit tick
 count, and slot ``now mod WHEEL_SLOTS`` is walked once per tick. A session
 placed ``d`` ticks ahead (1 to 65,535) is linked into slot
@@ -248,7 +248,7 @@ bit positions.
    * - 255:192
      - 64
      - configuration
-     - words 1 and 0 of the window, in the same order
+     - word 1 of the window in 255:224, word 0 in 223:192
    * - 191:176
      - 16
      - ``burst_start``
@@ -404,10 +404,10 @@ The request holds the session, the next token, the role and ``format``.
 A responder request also carries the session's follow-up stamps, if it has
 them, with ``fu_t4 = (fu_t1 + fu_delta) mod 2^48``. A request with
 ``fu_valid = 0`` carries ``fu_token``, ``fu_t1`` and ``fu_t4`` at 0, and an
-initiator request always does. Tokens are per-session 8-bit counters that skip 0. They are cleared
-only by the reset sweep, never by an abort, delete or start. In the cycle
-the MAC takes the request, ``open_valid`` pulses with the fields below, and
-the session moves to the flight state.
+initiator request always does. Tokens are per-session 8-bit counters that
+skip 0. They are cleared only by the reset sweep, never by an abort, delete
+or start. In the cycle the MAC takes the request, ``open_valid`` pulses with
+the fields below, and the session moves to the flight state.
 
 .. list-table:: Open fields
    :header-rows: 1
