@@ -255,8 +255,8 @@ length and any configuration, with lemmas on the session states, the wheel
 lists and the walk written as assertions in the harness. A cover task at
 each size finds a request, a re-send and a session's second request in a
 narrower setting, which shows that the proofs' assumptions leave these
-behaviors in. The four tasks run side by side and took 5 minutes 57 seconds
-on a machine loaded by other jobs. The lemmas, sizes, engines and results
+behaviors in. The four tasks run side by side and took 6 minutes 58 seconds
+on a machine loaded by other jobs (load average about 15 on 8 cores). The lemmas, sizes, engines and results
 are given with the scheduler's specification. A task that fails, ends in an
 error or is still running after ``FORMAL_TIMEOUT`` seconds (1,200 by
 default) fails the target.
