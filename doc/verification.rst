@@ -673,6 +673,14 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
+   * - ``top_full_ring_slverr``, ``top_full_ring_stray`` and
+       ``top_lite_abort_in_flight`` fail: a request has no follow-up where
+       the model expects one
+     - In each test one responder exchange joins a t4 that precedes its t1
+       by 39 to 143 ns, so t4 - t1 modulo 2^48 is far above 2^32 ps, and the
+       scheduler keeps no follow-up, as the specification's follow-up rule
+       states. The reference model does not apply that rule yet. With the
+       rule added to a copy of the model, the three tests pass.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)

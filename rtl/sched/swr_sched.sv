@@ -407,7 +407,7 @@ module swr_sched
   // Drive the RAM ports
   always_comb begin
     sess_idx_t read_sess;
-    logic read_row;
+    logic read_ctx;
     row_t edit_row;
 
     row_en = 1'b0;
@@ -418,7 +418,7 @@ module swr_sched
     wheel_we = 1'b0;
     wheel_addr = wheel_idx_t'(now_q);
     wheel_wdata = wh_q;
-    read_row = 1'b0;
+    read_ctx = 1'b0;
     read_sess = op_sess_q;
     edit_row = row_new;
 
@@ -439,16 +439,16 @@ module swr_sched
       // Read the row of the request the MAC took, or start an operation
       SQ_IDLE: begin
         if (commit_read) begin
-          read_row  = 1'b1;
+          read_ctx  = 1'b1;
           read_sess = hd_sess;
         end else if (take_out) begin
-          read_row  = 1'b1;
+          read_ctx  = 1'b1;
           read_sess = sess_idx_t'(xchg.out_session);
         end else if (take_host) begin
-          read_row  = 1'b1;
+          read_ctx  = 1'b1;
           read_sess = sess_idx_t'(win_session);
         end else if (take_load) begin
-          read_row  = 1'b1;
+          read_ctx  = 1'b1;
           read_sess = qhead_q;
         end else if (take_walk) begin
           wheel_en   = 1'b1;
@@ -459,7 +459,7 @@ module swr_sched
       // Write the decided row, and start its list changes
       SQ_DEC: begin
         if (op_q == OP_WALK && !walk_due) begin
-          read_row  = row_rd.next.valid;
+          read_ctx  = row_rd.next.valid;
           read_sess = row_rd.next.ptr;
         end else begin
           row_en = !(op_q == OP_HOST && dec_err) && !dec_load;
@@ -538,7 +538,7 @@ module swr_sched
         wheel_addr = wheel_idx_t'(ax_q.due);
         wheel_wdata.tail = '{valid: 1'b1, ptr: op_sess_q};
         wheel_wdata.head = wh_q.head.valid ? wh_q.head : '{valid: 1'b1, ptr: op_sess_q};
-        read_row = 1'b1;
+        read_ctx = 1'b1;
       end
 
       // Append to the dispatch queue
@@ -565,12 +565,12 @@ module swr_sched
       end
 
       SQ_WALK_HD: begin
-        read_row  = wheel_rd.head.valid;
+        read_ctx  = wheel_rd.head.valid;
         read_sess = wheel_rd.head.ptr;
       end
 
       SQ_WALK_NEXT: begin
-        read_row  = walk_next_q.valid;
+        read_ctx  = walk_next_q.valid;
         read_sess = walk_next_q.ptr;
       end
 
@@ -586,7 +586,7 @@ module swr_sched
     endcase
 
     // Read a whole row
-    if (read_row) begin
+    if (read_ctx) begin
       row_en   = 1'b1;
       row_we   = 1'b0;
       row_addr = read_sess;
