@@ -267,7 +267,8 @@ module swr_ifft
     chain[LOG2N_MAX] = '{valid: head_valid, re: WMAX'(head_re), im: WMAX'(head_im), sat: 1'b0};
   end
 
-  // Butterfly stages from the longest delay down, with a rotator after every even stage from 2
+  // Butterfly stages from the longest delay down, with a rotator after every even stage from 2.
+  // The rotator after stage 2 turns by sixteenths only and multiplies by constants.
   for (genvar k = LOG2N_MAX - 1; k >= 0; k--) begin : g_stage
     logic stage_valid;
     logic signed [WMAX-1:0] stage_re;
@@ -302,7 +303,28 @@ module swr_ifft
         .ovf_seq  (ovf_seq[k])
     );
 
-    if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
+    if (k == 2) begin : g_twiddle_const
+      swr_ifft_twiddle_const #(
+          .LOG2N_MAX(LOG2N_MAX),
+          .K        (k),
+          .W        (width_after(k)),
+          .WMAX     (WMAX)
+      ) u_twiddle (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (abort),
+          .adv      (adv),
+          .form_pos (form_pos),
+          .form_l   (form_l),
+          .in_valid (stage_valid),
+          .in_re    (stage_re),
+          .in_im    (stage_im),
+          .out_valid(chain[k].valid),
+          .out_re   (chain[k].re),
+          .out_im   (chain[k].im),
+          .out_sat  (chain[k].sat)
+      );
+    end else if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
       swr_ifft_twiddle #(
           .LOG2N_MAX(LOG2N_MAX),
           .K        (k),

@@ -1,12 +1,11 @@
 // IFFT delay line on a one-port RAM
 
 module swr_ifft_dline #(
-    parameter  int unsigned DEPTH     = 256,
-    parameter  int unsigned WIDTH     = 32,
-    parameter  int unsigned RAM_WORDS = DEPTH / 2,
-    localparam int unsigned WORDS     = DEPTH / 2,
-    localparam int unsigned ADDR_W    = $clog2(WORDS),
-    localparam int unsigned RAM_AW    = $clog2(RAM_WORDS)
+    parameter  int unsigned DEPTH       = 256,
+    parameter  int unsigned WIDTH       = 32,
+    localparam int unsigned WORDS       = DEPTH / 2,
+    localparam int unsigned ADDR_W      = $clog2(WORDS),
+    localparam bit          SMALL_ARRAY = WORDS * 2 * WIDTH <= 4096
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -26,8 +25,6 @@ module swr_ifft_dline #(
   logic [ADDR_W:0] stored_words;
   logic do_write;
   logic do_read;
-  logic ram_en;
-  logic [RAM_AW-1:0] ram_addr;
   logic [2*WIDTH-1:0] ram_rdata;
 
   // Head: a spare sample ahead of the word on the read port
@@ -42,20 +39,36 @@ module swr_ifft_dline #(
   assign do_write = push && pair_valid;
   assign after_pop = 2'(spare_valid) + word_left - 2'(pop);
   assign do_read = !do_write && (stored_words != '0) && (after_pop <= 2'd1);
-  assign ram_en = do_write || do_read;
-  assign ram_addr = RAM_AW'(do_write ? write_addr : read_addr);
 
-  swr_ram_sp #(
-      .DEPTH(RAM_WORDS),
-      .WIDTH(2 * WIDTH)
-  ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (do_write),
-      .addr (ram_addr),
-      .wdata({push_data, pair_low}),
-      .rdata(ram_rdata)
-  );
+  // The RAM wrapper builds an array of 4,096 bits or less from flops, so such
+  // a line takes a register file macro instead
+  if (SMALL_ARRAY) begin : g_file
+    swr_ram_1r1w #(
+        .DEPTH(WORDS),
+        .WIDTH(2 * WIDTH),
+        .MACRO(1'b1)
+    ) u_ram (
+        .clk  (clk),
+        .re   (do_read),
+        .raddr(read_addr),
+        .rdata(ram_rdata),
+        .we   (do_write),
+        .waddr(write_addr),
+        .wdata({push_data, pair_low})
+    );
+  end else begin : g_ram
+    swr_ram_sp #(
+        .DEPTH(WORDS),
+        .WIDTH(2 * WIDTH)
+    ) u_ram (
+        .clk  (clk),
+        .en   (do_write || do_read),
+        .we   (do_write),
+        .addr (do_write ? write_addr : read_addr),
+        .wdata({push_data, pair_low}),
+        .rdata(ram_rdata)
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (push && !pair_valid) begin

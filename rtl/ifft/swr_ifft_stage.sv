@@ -252,17 +252,14 @@ module swr_ifft_stage #(
   assign line_data = do_butterfly ? {diff_im, diff_re} : {W_OUT'(x_im), W_OUT'(x_re)};
 
   if (DELAY >= 128) begin : g_ram_line
-    // Long lines on a one-port RAM. The 128-sample line is given a RAM of
-    // twice its size, because at 4,096 bits it would otherwise be built
-    // from flops.
+    // Long lines on a one-port RAM, two samples a word
     /* verilator lint_off UNUSEDSIGNAL */  // a pop always finds the head, see the checker
     logic nonempty;
     /* verilator lint_on UNUSEDSIGNAL */
 
     swr_ifft_dline #(
-        .DEPTH    (DELAY),
-        .WIDTH    (LINE_W),
-        .RAM_WORDS((DELAY == 128) ? DELAY : DELAY / 2)
+        .DEPTH(DELAY),
+        .WIDTH(LINE_W)
     ) u_line (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -274,8 +271,8 @@ module swr_ifft_stage #(
         .head_data (line_head),
         .nonempty  (nonempty)
     );
-  end else if (DELAY >= 16) begin : g_file_line
-    // Lines of 16 to 64 samples in a register file. The read runs one step
+  end else if (DELAY >= 8) begin : g_file_line
+    // Lines of 8 to 64 samples in a register file. The read runs one step
     // ahead at the entry after any pop, so the head is always on the read
     // port. An entry is popped at least DELAY steps after it was written.
     logic [K-1:0] write_addr;

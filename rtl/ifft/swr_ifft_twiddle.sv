@@ -2,7 +2,7 @@
 
 module swr_ifft_twiddle #(
     parameter  int unsigned LOG2N_MAX   = 11,
-    parameter  int unsigned K           = 2,
+    parameter  int unsigned K           = 4,
     parameter  int unsigned W           = 16,
     parameter  int unsigned WMAX        = 20,
     localparam int unsigned POS_W       = LOG2N_MAX,
@@ -56,33 +56,27 @@ module swr_ifft_twiddle #(
 
   // Angle of the sample being formed in the stage
   logic [ANGLE_W-1:0] angle;
-  logic pick_sin;
-  logic hold_negate;
-  logic smc_negate_cos;
-  logic smc_negate_sin;
-  logic cps_negate_cos;
-  logic cps_negate_sin;
-  logic [ROM_W-1:0] angle_index;
+  logic [ROM_W-1:0] octant_negated;
+  logic [1:0] quadrant;
+  logic second_octant;
+  logic [ROM_W-1:0] octant_addr;
 
-  // Coefficients and pre-added operands
-  rom_value_t rom_cos;
-  rom_value_t rom_sin;
+  // Coefficients and their pre-added forms
+  rom_value_t octant_cos;
+  rom_value_t octant_sin;
+  rom_value_t quarter_cos;
+  rom_value_t quarter_sin;
   coef_t table_cos;
   coef_t table_sin;
-  logic coef_valid;
   coef_t hold_next;
-  pair_t smc_cos;
-  pair_t smc_sin;
-  pair_t cps_cos;
-  pair_t cps_sin;
   pair_t smc_next;
   pair_t cps_next;
   coef_t cos_hold;
   pair_t sin_minus_cos;
   pair_t cos_plus_sin;
   logic signed [X_W-1:0] sum_x;
-  word_t re_hold;
-  word_t im_hold;
+  word_t data_re;
+  word_t data_im;
 
   // Products, joined from their registered parts
   logic part_valid;
@@ -110,82 +104,90 @@ module swr_ifft_twiddle #(
   assign in_re_link = in_re;
   assign in_im_link = in_im;
 
-  // Compute the angle index from the position and size of the sample formed
+  // Compute the angle index from the position and size of the sample formed,
+  // and its negative beside it, so that folding onto the octant takes no
+  // carry chain after the product
   always_comb begin
-    logic [POS_W-1:0] low;
+    logic [POS_W+1:0] low;
+    logic [POS_W+1:0] flipped;
     logic [1:0] factor;
     logic [POS_W+1:0] product;
-    low = form_pos & POS_W'((1 << K) - 1);
+    logic [POS_W+1:0] product_negated;
+    low = (POS_W + 2)'(form_pos & POS_W'((1 << K) - 1));
+    flipped = ~low;
     factor = {form_pos[K], form_pos[(K+1)%POS_W]};
-    product = (POS_W + 2)'(low) * (POS_W + 2)'(factor);
+    product = (factor[0] ? low : '0) + (factor[1] ? low << 1 : '0);
+    product_negated = (factor[0] ? flipped : '0) + (factor[1] ? flipped << 1 : '0) +
+        (POS_W + 2)'(factor);
     angle = '0;
+    octant_negated = '0;
     if (K + 1 < swr_pkg::MIN_LOG2N) begin
       angle = ANGLE_W'(product << PAIR_SHIFT);
+      octant_negated = ROM_W'(product_negated << PAIR_SHIFT);
     end else if (form_l == L_W'(K + 1)) begin
       if (form_pos[K]) begin
         angle = ANGLE_W'(low << SOLO_SHIFT);
+        octant_negated = ROM_W'((flipped + 1'b1) << SOLO_SHIFT);
       end
     end else if (form_l > L_W'(K + 1)) begin
       angle = ANGLE_W'(product << PAIR_SHIFT);
+      octant_negated = ROM_W'(product_negated << PAIR_SHIFT);
     end
   end
 
-  assign angle_index = angle[ROM_W-1:0];
+  // Fold the quarter turn onto the first octant. Past the octant the table
+  // is read at the mirrored index and its cosine and sine change places.
+  assign quadrant = angle[ANGLE_W-1-:2];
+  assign second_octant = angle[ROM_W-1];
+  assign octant_addr = second_octant ? octant_negated : angle[ROM_W-1:0];
 
-  // Read the quarter-wave cosine and sine tables at the index, in the step
-  // that forms the sample. The sine table is the cosine table mirrored, so
-  // no negated address sits ahead of it.
   swr_ifft_rom #(
       .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_cos (
-      .addr (angle_index),
-      .value(rom_cos)
-  );
-
-  swr_ifft_rom_sine #(
-      .LOG2N_MAX(LOG2N_MAX)
-  ) u_rom_sin (
-      .addr (angle_index),
-      .value(rom_sin)
+  ) u_rom (
+      .addr     (octant_addr),
+      .cos_value(octant_cos),
+      .sin_value(octant_sin)
   );
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      pick_sin <= angle[ANGLE_W-2];
-      hold_negate <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
-      smc_negate_cos <= angle[ANGLE_W-1] ~^ angle[ANGLE_W-2];
-      smc_negate_sin <= angle[ANGLE_W-1];
-      cps_negate_cos <= angle[ANGLE_W-1];
-      cps_negate_sin <= angle[ANGLE_W-1] ^ angle[ANGLE_W-2];
-      table_cos <= (angle == '0) ? coef_t'(32768) : coef_t'(rom_cos);
-      table_sin <= coef_t'(rom_sin);
+  assign quarter_cos = second_octant ? octant_sin : octant_cos;
+  assign quarter_sin = second_octant ? octant_cos : octant_sin;
+
+  always_comb begin
+    table_cos = coef_t'(quarter_cos);
+    table_sin = coef_t'(quarter_sin);
+    if (angle == '0) begin
+      table_cos = coef_t'(32768);
     end
   end
 
-  // Map the quadrant onto cosine and sine and pre-add the operands of the
-  // three-multiplier form. The quadrant's signs are decoded with the table
-  // read, and a negated operand is inverted and takes a carry-in.
+  // Map the quadrant onto cosine and sine and pre-add the coefficients of
+  // the three-multiplier form, in the step that forms the sample, so that
+  // they meet the sample at the multipliers
   function automatic pair_t signed_pair(coef_t value, logic negate);
     return pair_t'(value) ^ {Y_W{negate}};
   endfunction
 
-  assign hold_next = (coef_t'(pick_sin ? table_sin : table_cos) ^ {COEF_W{hold_negate}}) +
-      coef_t'(hold_negate);
-  assign smc_cos = signed_pair(table_cos, smc_negate_cos);
-  assign smc_sin = signed_pair(table_sin, smc_negate_sin);
-  assign cps_cos = signed_pair(table_cos, cps_negate_cos);
-  assign cps_sin = signed_pair(table_sin, cps_negate_sin);
-  assign smc_next = smc_cos + smc_sin + pair_t'(smc_negate_cos) + pair_t'(smc_negate_sin);
-  assign cps_next = cps_cos + cps_sin + pair_t'(cps_negate_cos) + pair_t'(cps_negate_sin);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      coef_valid <= 1'b0;
-    end else if (adv) begin
-      coef_valid <= in_valid;
-    end
+  always_comb begin
+    logic pick_sin;
+    logic hold_negate;
+    logic smc_negate_cos;
+    logic smc_negate_sin;
+    logic cps_negate_cos;
+    logic cps_negate_sin;
+    pick_sin = quadrant[0];
+    hold_negate = quadrant[1] ^ quadrant[0];
+    smc_negate_cos = quadrant[1] ~^ quadrant[0];
+    smc_negate_sin = quadrant[1];
+    cps_negate_cos = quadrant[1];
+    cps_negate_sin = quadrant[1] ^ quadrant[0];
+    hold_next = (coef_t'(pick_sin ? table_sin : table_cos) ^ {COEF_W{hold_negate}}) +
+        coef_t'(hold_negate);
+    smc_next = signed_pair(table_cos, smc_negate_cos) + signed_pair(table_sin, smc_negate_sin) +
+        pair_t'(smc_negate_cos) + pair_t'(smc_negate_sin);
+    cps_next = signed_pair(table_cos, cps_negate_cos) + signed_pair(table_sin, cps_negate_sin) +
+        pair_t'(cps_negate_cos) + pair_t'(cps_negate_sin);
   end
 
   always_ff @(posedge clk) begin
@@ -193,11 +195,13 @@ module swr_ifft_twiddle #(
       cos_hold <= hold_next;
       sin_minus_cos <= smc_next;
       cos_plus_sin <= cps_next;
-      sum_x <= X_W'($signed(in_re_link[W-1:0])) + X_W'($signed(in_im_link[W-1:0]));
-      re_hold <= in_re_link[W-1:0];
-      im_hold <= in_im_link[W-1:0];
     end
   end
+
+  // Pre-add the data straight from the stage's output register
+  assign data_re = in_re_link[W-1:0];
+  assign data_im = in_im_link[W-1:0];
+  assign sum_x = X_W'(data_re) + X_W'(data_im);
 
   // A full product misses the clock, so each product is formed as
   // registered partial products of about 20 bits, and the parts are joined
@@ -222,7 +226,7 @@ module swr_ifft_twiddle #(
       .clk (clk),
       .adv (adv),
       .coef(sin_minus_cos),
-      .data(re_hold),
+      .data(data_re),
       .low (k2_low),
       .high(k2_high)
   );
@@ -234,7 +238,7 @@ module swr_ifft_twiddle #(
       .clk (clk),
       .adv (adv),
       .coef(cos_plus_sin),
-      .data(im_hold),
+      .data(data_im),
       .low (k3_low),
       .high(k3_high)
   );
@@ -243,7 +247,7 @@ module swr_ifft_twiddle #(
     if (!rst_n || clear) begin
       part_valid <= 1'b0;
     end else if (adv) begin
-      part_valid <= coef_valid;
+      part_valid <= in_valid;
     end
   end
 
