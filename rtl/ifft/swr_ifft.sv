@@ -273,8 +273,8 @@ module swr_ifft
     logic stage_valid;
     logic signed [WMAX-1:0] stage_re;
     logic signed [WMAX-1:0] stage_im;
-    logic [POS_W-1:0] form_pos;
-    logic [L_W-1:0] form_l;
+    logic [POS_W-1:0] next_form_pos;
+    logic [L_W-1:0] next_form_l;
 
     swr_ifft_stage #(
         .LOG2N_MAX (LOG2N_MAX),
@@ -297,8 +297,8 @@ module swr_ifft
         .out_valid(stage_valid),
         .out_re   (stage_re),
         .out_im   (stage_im),
-        .form_pos (form_pos),
-        .form_l   (form_l),
+        .next_form_pos(next_form_pos),
+        .next_form_l  (next_form_l),
         .ovf_event(ovf_event[k]),
         .ovf_seq  (ovf_seq[k])
     );
@@ -314,8 +314,8 @@ module swr_ifft
           .rst_n    (rst_n),
           .clear    (abort),
           .adv      (adv),
-          .form_pos (form_pos),
-          .form_l   (form_l),
+          .next_form_pos(next_form_pos),
+          .next_form_l  (next_form_l),
           .in_valid (stage_valid),
           .in_re    (stage_re),
           .in_im    (stage_im),
@@ -335,8 +335,8 @@ module swr_ifft
           .rst_n    (rst_n),
           .clear    (abort),
           .adv      (adv),
-          .form_pos (form_pos),
-          .form_l   (form_l),
+          .next_form_pos(next_form_pos),
+          .next_form_l  (next_form_l),
           .in_valid (stage_valid),
           .in_re    (stage_re),
           .in_im    (stage_im),
@@ -348,7 +348,7 @@ module swr_ifft
     end else begin : g_direct
       /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position
       logic [POS_W+L_W-1:0] unused_form;
-      assign unused_form = {form_pos, form_l};
+      assign unused_form = {next_form_pos, next_form_l};
       /* verilator lint_on UNUSEDSIGNAL */
       assign chain[k] = '{valid: stage_valid, re: stage_re, im: stage_im, sat: 1'b0};
     end

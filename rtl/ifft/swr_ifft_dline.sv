@@ -93,7 +93,11 @@ module swr_ifft_dline #(
       if (do_read) begin
         read_addr <= (read_addr == ADDR_W'(WORDS - 1)) ? '0 : read_addr + 1'b1;
       end
-      stored_words <= stored_words + (ADDR_W + 1)'(do_write) - (ADDR_W + 1)'(do_read);
+      if (do_write) begin
+        stored_words <= stored_words + 1'b1;
+      end else if (do_read) begin
+        stored_words <= stored_words - 1'b1;
+      end
     end
   end
 

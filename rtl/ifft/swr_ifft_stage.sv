@@ -30,8 +30,8 @@ module swr_ifft_stage #(
     output logic                                 out_valid,
     output logic signed          [     WMAX-1:0] out_re,
     output logic signed          [     WMAX-1:0] out_im,
-    output logic                 [    POS_W-1:0] form_pos,
-    output logic                 [      L_W-1:0] form_l,
+    output logic                 [    POS_W-1:0] next_form_pos,
+    output logic                 [      L_W-1:0] next_form_l,
     output logic                                 ovf_event,
     output logic                 [    SEQ_W-1:0] ovf_seq
 );
@@ -59,6 +59,7 @@ module swr_ifft_stage #(
   logic [L_W-1:0] in_l;
   logic in_end;
   logic [POS_W-1:0] out_pos;
+  logic [POS_W-1:0] out_pos_next;
   logic [SEQ_W-1:0] out_seq;
   logic [SEQ_W-1:0] out_seq_next;
   logic [SEQ_W-1:0] out_seq_load;
@@ -158,16 +159,23 @@ module swr_ifft_stage #(
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      in_pos  <= '0;
-      out_pos <= '0;
-    end else if (adv) begin
-      if (in_valid) begin
-        in_pos <= in_end ? '0 : in_pos + 1'b1;
-      end
-      if (form) begin
-        out_pos <= out_end ? '0 : out_pos + 1'b1;
-      end
+      in_pos <= '0;
+    end else if (adv && in_valid) begin
+      in_pos <= in_end ? '0 : in_pos + 1'b1;
     end
+  end
+
+  always_comb begin
+    out_pos_next = out_pos;
+    if (!rst_n || clear) begin
+      out_pos_next = '0;
+    end else if (adv && form) begin
+      out_pos_next = out_end ? '0 : out_pos + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_pos <= out_pos_next;
   end
 
   // Look up the block sizes one step ahead, so that the decode starts at flops.
@@ -187,8 +195,10 @@ module swr_ifft_stage #(
     out_active <= USED || (out_size > L_W'(K));
   end
 
-  assign form_pos = out_pos;
-  assign form_l   = out_l;
+  // Give the rotator the position and size of the next step, so that it can
+  // register its angle ahead of the step that forms the sample
+  assign next_form_pos = out_pos_next;
+  assign next_form_l   = out_size;
 
   // Form the sum and difference; j b swaps the parts and the first stage
   // turns the difference round
@@ -271,10 +281,12 @@ module swr_ifft_stage #(
         .head_data (line_head),
         .nonempty  (nonempty)
     );
-  end else if (DELAY >= 8) begin : g_file_line
-    // Lines of 8 to 64 samples in a register file. The read runs one step
+  end else if (DELAY >= 4) begin : g_file_line
+    // Lines of 4 to 64 samples in a register file. The read runs one step
     // ahead at the entry after any pop, so the head is always on the read
     // port. An entry is popped at least DELAY steps after it was written.
+    // A read of the entry being written returns unknown data, which the read
+    // of the next step replaces well before the pop.
     logic [K-1:0] write_addr;
     logic [K-1:0] read_addr;
 

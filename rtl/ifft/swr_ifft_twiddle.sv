@@ -18,6 +18,7 @@ module swr_ifft_twiddle #(
     localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
     localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
     localparam int unsigned FRAC_BITS   = 15,
+    localparam int unsigned SPLIT       = W / 2,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
 ) (
@@ -25,8 +26,8 @@ module swr_ifft_twiddle #(
     input  logic                    rst_n,
     input  logic                    clear,
     input  logic                    adv,
-    input  logic        [POS_W-1:0] form_pos,
-    input  logic        [  L_W-1:0] form_l,
+    input  logic        [POS_W-1:0] next_form_pos,
+    input  logic        [  L_W-1:0] next_form_l,
     input  logic                    in_valid,
     input  logic signed [ WMAX-1:0] in_re,
     input  logic signed [ WMAX-1:0] in_im,
@@ -46,34 +47,49 @@ module swr_ifft_twiddle #(
   typedef logic signed [X_W+COEF_W-Y_LOW_W-1:0] k1_high_t;
   typedef logic signed [W+Y_LOW_W-1:0] pair_low_t;
   typedef logic signed [W+Y_W-Y_LOW_W-1:0] pair_high_t;
+  typedef logic signed [LOW_SUM_W-1:0] low_sum_t;
+  typedef logic signed [HIGH_SUM_W-1:0] high_sum_t;
+
+  // Signs of the products on one data part, which the multipliers apply
+  typedef struct packed {
+    logic k2;
+    logic k3;
+  } signs_t;
 
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
+  localparam coef_t UNIT = coef_t'(32768);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Angle of the sample being formed in the stage
+  // Angle of the sample the stage forms in the next step, then in this one
   logic [ANGLE_W-1:0] angle;
-  logic [ROM_W-1:0] octant_negated;
+  logic [1:0] quadrant_next;
+  logic second_octant_next;
+  logic [ROM_W-1:0] octant_addr_next;
+  logic zero_angle_next;
   logic [1:0] quadrant;
   logic second_octant;
   logic [ROM_W-1:0] octant_addr;
+  logic zero_angle;
 
-  // Coefficients and their pre-added forms
+  // Coefficients of the three-multiplier form, as magnitudes and signs
   rom_value_t octant_cos;
   rom_value_t octant_sin;
-  rom_value_t quarter_cos;
-  rom_value_t quarter_sin;
-  coef_t table_cos;
-  coef_t table_sin;
-  coef_t hold_next;
-  pair_t smc_next;
-  pair_t cps_next;
-  coef_t cos_hold;
-  pair_t sin_minus_cos;
+  rom_value_t minuend;
+  rom_value_t subtrahend;
   pair_t cos_plus_sin;
+  pair_t cos_minus_sin;
+  coef_t coef_k1_next;
+  pair_t coef_k2_next;
+  pair_t coef_k3_next;
+  signs_t signs_next;
+  coef_t coef_k1;
+  pair_t coef_k2;
+  pair_t coef_k3;
+  signs_t coef_signs;
   logic signed [X_W-1:0] sum_x;
   word_t data_re;
   word_t data_im;
@@ -86,10 +102,10 @@ module swr_ifft_twiddle #(
   pair_high_t k2_high;
   pair_low_t k3_low;
   pair_high_t k3_high;
-  logic signed [LOW_SUM_W-1:0] low_re;
-  logic signed [LOW_SUM_W-1:0] low_im;
-  logic signed [HIGH_SUM_W-1:0] high_re;
-  logic signed [HIGH_SUM_W-1:0] high_im;
+  low_sum_t low_re;
+  low_sum_t low_im;
+  high_sum_t high_re;
+  high_sum_t high_im;
   full_t full_re;
   full_t full_im;
   guard_t quotient_re;
@@ -104,42 +120,42 @@ module swr_ifft_twiddle #(
   assign in_re_link = in_re;
   assign in_im_link = in_im;
 
-  // Compute the angle index from the position and size of the sample formed,
-  // and its negative beside it, so that folding onto the octant takes no
-  // carry chain after the product
+  // Compute the angle index from the position and size of the sample formed
+  // in the next step
   always_comb begin
-    logic [POS_W+1:0] low;
-    logic [POS_W+1:0] flipped;
+    logic [POS_W-1:0] low;
     logic [1:0] factor;
     logic [POS_W+1:0] product;
-    logic [POS_W+1:0] product_negated;
-    low = (POS_W + 2)'(form_pos & POS_W'((1 << K) - 1));
-    flipped = ~low;
-    factor = {form_pos[K], form_pos[(K+1)%POS_W]};
-    product = (factor[0] ? low : '0) + (factor[1] ? low << 1 : '0);
-    product_negated = (factor[0] ? flipped : '0) + (factor[1] ? flipped << 1 : '0) +
-        (POS_W + 2)'(factor);
+    low = next_form_pos & POS_W'((1 << K) - 1);
+    factor = {next_form_pos[K], next_form_pos[(K+1)%POS_W]};
+    product = (POS_W + 2)'(low) * (POS_W + 2)'(factor);
     angle = '0;
-    octant_negated = '0;
     if (K + 1 < swr_pkg::MIN_LOG2N) begin
       angle = ANGLE_W'(product << PAIR_SHIFT);
-      octant_negated = ROM_W'(product_negated << PAIR_SHIFT);
-    end else if (form_l == L_W'(K + 1)) begin
-      if (form_pos[K]) begin
+    end else if (next_form_l == L_W'(K + 1)) begin
+      if (next_form_pos[K]) begin
         angle = ANGLE_W'(low << SOLO_SHIFT);
-        octant_negated = ROM_W'((flipped + 1'b1) << SOLO_SHIFT);
       end
-    end else if (form_l > L_W'(K + 1)) begin
+    end else if (next_form_l > L_W'(K + 1)) begin
       angle = ANGLE_W'(product << PAIR_SHIFT);
-      octant_negated = ROM_W'(product_negated << PAIR_SHIFT);
     end
   end
 
   // Fold the quarter turn onto the first octant. Past the octant the table
   // is read at the mirrored index and its cosine and sine change places.
-  assign quadrant = angle[ANGLE_W-1-:2];
-  assign second_octant = angle[ROM_W-1];
-  assign octant_addr = second_octant ? octant_negated : angle[ROM_W-1:0];
+  assign quadrant_next = angle[ANGLE_W-1-:2];
+  assign second_octant_next = angle[ROM_W-1];
+  assign octant_addr_next = second_octant_next ? ROM_W'(-angle[ROM_W-1:0]) : angle[ROM_W-1:0];
+  assign zero_angle_next = (angle == '0);
+
+  // Register the fold every cycle, as the stage registers its position, so
+  // that the table read starts at flops in the step that forms the sample
+  always_ff @(posedge clk) begin
+    quadrant <= quadrant_next;
+    second_octant <= second_octant_next;
+    octant_addr <= octant_addr_next;
+    zero_angle <= zero_angle_next;
+  end
 
   swr_ifft_rom #(
       .LOG2N_MAX(LOG2N_MAX)
@@ -149,98 +165,101 @@ module swr_ifft_twiddle #(
       .sin_value(octant_sin)
   );
 
+  // With c and s the quarter-turn cosine and sine, the products are
+  // k1 = (re + im) c, k2 = re (s - c) and k3 = im (c + s) up to their signs,
+  // where the quadrant takes c from c or s and the other two from c + s
+  // and c - s. The sign of k1 goes with its coefficient, and the k2 and k3
+  // multipliers apply theirs to the partial products, so that only a
+  // negation of the table value follows the table.
+  assign minuend = second_octant ? octant_sin : octant_cos;
+  assign subtrahend = second_octant ? octant_cos : octant_sin;
+  assign cos_plus_sin = pair_t'(octant_cos) + pair_t'(octant_sin);
+  assign cos_minus_sin = pair_t'(minuend) - pair_t'(subtrahend);
+
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
-  assign quarter_cos = second_octant ? octant_sin : octant_cos;
-  assign quarter_sin = second_octant ? octant_cos : octant_sin;
-
   always_comb begin
-    table_cos = coef_t'(quarter_cos);
-    table_sin = coef_t'(quarter_sin);
-    if (angle == '0) begin
-      table_cos = coef_t'(32768);
+    if (zero_angle) begin
+      coef_k1_next = UNIT;
+      coef_k2_next = pair_t'(UNIT);
+      coef_k3_next = pair_t'(UNIT);
+    end else begin
+      coef_k1_next = (quadrant[0] ^ second_octant) ? coef_t'(octant_sin) : coef_t'(octant_cos);
+      if (quadrant[1] ^ quadrant[0]) begin
+        coef_k1_next = -coef_k1_next;
+      end
+      coef_k2_next = quadrant[0] ? cos_plus_sin : cos_minus_sin;
+      coef_k3_next = quadrant[0] ? cos_minus_sin : cos_plus_sin;
     end
-  end
-
-  // Map the quadrant onto cosine and sine and pre-add the coefficients of
-  // the three-multiplier form, in the step that forms the sample, so that
-  // they meet the sample at the multipliers
-  function automatic pair_t signed_pair(coef_t value, logic negate);
-    return pair_t'(value) ^ {Y_W{negate}};
-  endfunction
-
-  always_comb begin
-    logic pick_sin;
-    logic hold_negate;
-    logic smc_negate_cos;
-    logic smc_negate_sin;
-    logic cps_negate_cos;
-    logic cps_negate_sin;
-    pick_sin = quadrant[0];
-    hold_negate = quadrant[1] ^ quadrant[0];
-    smc_negate_cos = quadrant[1] ~^ quadrant[0];
-    smc_negate_sin = quadrant[1];
-    cps_negate_cos = quadrant[1];
-    cps_negate_sin = quadrant[1] ^ quadrant[0];
-    hold_next = (coef_t'(pick_sin ? table_sin : table_cos) ^ {COEF_W{hold_negate}}) +
-        coef_t'(hold_negate);
-    smc_next = signed_pair(table_cos, smc_negate_cos) + signed_pair(table_sin, smc_negate_sin) +
-        pair_t'(smc_negate_cos) + pair_t'(smc_negate_sin);
-    cps_next = signed_pair(table_cos, cps_negate_cos) + signed_pair(table_sin, cps_negate_sin) +
-        pair_t'(cps_negate_cos) + pair_t'(cps_negate_sin);
+    signs_next.k2 = quadrant[1] ~^ quadrant[0];
+    signs_next.k3 = quadrant[1];
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      cos_hold <= hold_next;
-      sin_minus_cos <= smc_next;
-      cos_plus_sin <= cps_next;
+      coef_k1 <= coef_k1_next;
+      coef_k2 <= coef_k2_next;
+      coef_k3 <= coef_k3_next;
+      coef_signs <= signs_next;
     end
   end
 
-  // Pre-add the data straight from the stage's output register
+  // Pre-add the data straight from the stage's output register. The upper
+  // half is selected by the carry of the lower half, so that the sum reaches
+  // the multipliers in about half the carry chain.
   assign data_re = in_re_link[W-1:0];
   assign data_im = in_im_link[W-1:0];
-  assign sum_x = X_W'(data_re) + X_W'(data_im);
+
+  always_comb begin
+    logic [SPLIT:0] low_sum;
+    logic signed [X_W-SPLIT-1:0] high_plain;
+    logic signed [X_W-SPLIT-1:0] high_carried;
+    low_sum = {1'b0, data_re[SPLIT-1:0]} + {1'b0, data_im[SPLIT-1:0]};
+    high_plain = (X_W - SPLIT)'(data_re >>> SPLIT) + (X_W - SPLIT)'(data_im >>> SPLIT);
+    high_carried = (X_W - SPLIT)'(data_re >>> SPLIT) + (X_W - SPLIT)'(data_im >>> SPLIT) + 1'b1;
+    sum_x = {low_sum[SPLIT] ? high_carried : high_plain, low_sum[SPLIT-1:0]};
+  end
 
   // A full product misses the clock, so each product is formed as
   // registered partial products of about 20 bits, and the parts are joined
-  // in the next step. The products are post-added into re' = k1 - k3 and
-  // im' = k1 + k2.
+  // in the next step
   swr_ifft_twiddle_mult #(
       .COEF_W(COEF_W),
       .DATA_W(X_W)
   ) u_k1 (
-      .clk (clk),
-      .adv (adv),
-      .coef(cos_hold),
-      .data(sum_x),
-      .low (k1_low),
-      .high(k1_high)
+      .clk   (clk),
+      .adv   (adv),
+      .coef  (coef_k1),
+      .data  (sum_x),
+      .negate(1'b0),
+      .low   (k1_low),
+      .high  (k1_high)
   );
 
   swr_ifft_twiddle_mult #(
       .COEF_W(Y_W),
       .DATA_W(W)
   ) u_k2 (
-      .clk (clk),
-      .adv (adv),
-      .coef(sin_minus_cos),
-      .data(data_re),
-      .low (k2_low),
-      .high(k2_high)
+      .clk   (clk),
+      .adv   (adv),
+      .coef  (coef_k2),
+      .data  (data_re),
+      .negate(coef_signs.k2),
+      .low   (k2_low),
+      .high  (k2_high)
   );
 
   swr_ifft_twiddle_mult #(
       .COEF_W(Y_W),
       .DATA_W(W)
   ) u_k3 (
-      .clk (clk),
-      .adv (adv),
-      .coef(cos_plus_sin),
-      .data(data_im),
-      .low (k3_low),
-      .high(k3_high)
+      .clk   (clk),
+      .adv   (adv),
+      .coef  (coef_k3),
+      .data  (data_im),
+      .negate(!coef_signs.k3),
+      .low   (k3_low),
+      .high  (k3_high)
   );
 
   always_ff @(posedge clk) begin
@@ -251,13 +270,14 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Add the products with the rounding offset. A tie leaves all fraction
-  // bits zero after the offset, and then the quotient is made even. The
-  // rotated value stays below 2^(W+15) in magnitude, so the sums are kept
-  // modulo 2^(W+17), which keeps the carry chain short.
-  assign high_re = HIGH_SUM_W'(k1_high) - HIGH_SUM_W'(k3_high);
+  // Join the products into re' = k1 - k3 and im' = k1 + k2 with the rounding
+  // offset; the k3 multiplier gives -k3. The rotated value stays below
+  // 2^(W+15) in magnitude, so the sums are kept modulo 2^(W+17), which keeps
+  // the carry chain short. A tie leaves all fraction bits zero after the
+  // offset, and then the quotient is made even.
+  assign high_re = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k3_high);
   assign high_im = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k2_high);
-  assign low_re  = LOW_SUM_W'(k1_low) - LOW_SUM_W'(k3_low) + LOW_SUM_W'(ROUND_OFFSET);
+  assign low_re  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k3_low) + LOW_SUM_W'(ROUND_OFFSET);
   assign low_im  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k2_low) + LOW_SUM_W'(ROUND_OFFSET);
   assign full_re = (full_t'(high_re) <<< Y_LOW_W) + full_t'(low_re);
   assign full_im = (full_t'(high_im) <<< Y_LOW_W) + full_t'(low_im);

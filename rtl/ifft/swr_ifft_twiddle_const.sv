@@ -8,6 +8,7 @@ module swr_ifft_twiddle_const #(
     localparam int unsigned POS_W     = LOG2N_MAX,
     localparam int unsigned L_W       = swr_pkg::LOG2N_W,
     localparam int unsigned TURN_W    = 4,
+    localparam int unsigned SIDE_W    = W + 1,
     localparam int unsigned FULL_W    = W + 17,
     localparam int unsigned FRAC_BITS = 15
 ) (
@@ -15,8 +16,8 @@ module swr_ifft_twiddle_const #(
     input  logic                    rst_n,
     input  logic                    clear,
     input  logic                    adv,
-    input  logic        [POS_W-1:0] form_pos,
-    input  logic        [  L_W-1:0] form_l,
+    input  logic        [POS_W-1:0] next_form_pos,
+    input  logic        [  L_W-1:0] next_form_l,
     input  logic                    in_valid,
     input  logic signed [ WMAX-1:0] in_re,
     input  logic signed [ WMAX-1:0] in_im,
@@ -27,6 +28,7 @@ module swr_ifft_twiddle_const #(
 );
 
   typedef logic signed [W-1:0] word_t;
+  typedef logic signed [SIDE_W-1:0] side_t;
   typedef logic signed [FULL_W-1:0] full_t;
   typedef logic signed [W+1:0] guard_t;
 
@@ -56,17 +58,29 @@ module swr_ifft_twiddle_const #(
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
   logic [L_W-1:0] unused_form_l;
+  logic [POS_W-1:0] unused_form_pos;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Turn of the sample the stage forms, and the operands it selects
   logic [TURN_W-1:0] turn;
-  word_t data_re;
-  word_t data_im;
   scale_t scale_next;
   operands_t operands_re_next;
   operands_t operands_im_next;
   scale_t scale;
   operands_t operands_re;
   operands_t operands_im;
+
+  // Signed operands, then the sums
+  word_t data_re;
+  word_t data_im;
+  side_t minus_re;
+  side_t minus_im;
+  logic operand_valid;
+  scale_t operand_scale;
+  side_t first_re;
+  side_t second_re;
+  side_t first_im;
+  side_t second_im;
   full_t full_re;
   full_t full_im;
   guard_t quotient_re;
@@ -84,15 +98,14 @@ module swr_ifft_twiddle_const #(
 
   assign in_re_link = in_re;
   assign in_im_link = in_im;
-  assign unused_form_l = form_l;
+  assign unused_form_l = next_form_l;
+  assign unused_form_pos = next_form_pos;
 
-  // Count the turn in sixteenths: (p mod 4) x (2 bit_2 + bit_3), one of 0 to 4, 6 and 9
-  always_comb begin
-    logic [K-1:0] low;
-    logic [1:0] factor;
-    low = form_pos[K-1:0];
-    factor = {form_pos[K], form_pos[K+1]};
-    turn = TURN_W'(low) * TURN_W'(factor);
+  // Count the turn in sixteenths: (p mod 4) x (2 bit_2 + bit_3), one of 0 to
+  // 4, 6 and 9. It is registered every cycle from the stage's next position,
+  // as the stage registers the position itself.
+  always_ff @(posedge clk) begin
+    turn <= TURN_W'(next_form_pos[K-1:0]) * TURN_W'({next_form_pos[K], next_form_pos[K+1]});
   end
 
   // Choose the operands of the turn. With (c, s) the twiddle, re' = c re - s im
@@ -144,68 +157,86 @@ module swr_ifft_twiddle_const #(
     end
   end
 
-  assign data_re = in_re_link[W-1:0];
-  assign data_im = in_im_link[W-1:0];
+  // Select and negate the operands of both parts, and register them, so
+  // that the sums start at flops
+  assign data_re  = in_re_link[W-1:0];
+  assign data_im  = in_im_link[W-1:0];
+  assign minus_re = -side_t'(data_re);
+  assign minus_im = -side_t'(data_im);
+
+  function automatic side_t pick(logic take_im, logic negate, word_t re, word_t im, side_t re_negated,
+                                 side_t im_negated);
+    unique case ({take_im, negate})
+      2'b00: return side_t'(re);
+      2'b01: return re_negated;
+      2'b10: return side_t'(im);
+      default: return im_negated;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      operand_valid <= 1'b0;
+    end else if (adv) begin
+      operand_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      operand_scale <= scale;
+      first_re <= pick(operands_re.first_im, operands_re.first_negate, data_re, data_im, minus_re, minus_im);
+      second_re <= pick(operands_re.second_im, operands_re.second_negate, data_re, data_im, minus_re,
+                        minus_im);
+      first_im <= pick(operands_im.first_im, operands_im.first_negate, data_re, data_im, minus_re, minus_im);
+      second_im <= pick(operands_im.second_im, operands_im.second_negate, data_re, data_im, minus_re,
+                        minus_im);
+    end
+  end
 
   // Multiply by shifts and adds, in signed digits:
   //   32767 = 2^15 - 1
   //   T[Q/4] = 30274 = 2^15 - 2^11 - 2^9 + 2^6 + 2^1
   //   T[Q/2] = 23170 = 2^15 - 2^13 - 2^11 + 2^9 + 2^7 + 2^1
   //   T[3Q/4] = 12540 = 2^14 - 2^12 + 2^8 - 2^2
-  // A negated row is inverted, and the count of inverted rows is added with
-  // the rounding offset.
-  function automatic full_t turned(word_t re, word_t im, operands_t operands, scale_t scale_sel);
-    word_t first_part;
-    word_t second_part;
+  // A negative row is inverted, and its one is added with the rounding
+  // offset: one row at 32767, four at the other scales.
+  function automatic full_t turned(side_t first_part, side_t second_part, scale_t scale_sel);
     full_t first;
     full_t second;
     full_t rows[ROWS];
-    logic [ROWS-1:0] negative;
     full_t sum;
-    first_part = operands.first_im ? im : re;
-    second_part = operands.second_im ? im : re;
     first = full_t'(first_part);
     second = full_t'(second_part);
 
     // Rows of the first operand
     rows[0] = first <<< 15;
-    rows[1] = scale_sel.less ? first : scale_sel.turning ? first <<< 11 : '0;
-    rows[2] = scale_sel.sixteenth ? first <<< 9 : scale_sel.eighth ? first <<< 13 : '0;
+    rows[1] = scale_sel.less ? ~first : scale_sel.turning ? ~(first <<< 11) : '0;
+    rows[2] = scale_sel.sixteenth ? ~(first <<< 9) : scale_sel.eighth ? ~(first <<< 13) : '0;
     rows[3] = scale_sel.sixteenth ? first <<< 6 : scale_sel.eighth ? first <<< 9 : '0;
     rows[4] = scale_sel.turning ? first <<< 1 : '0;
     rows[5] = scale_sel.eighth ? first <<< 7 : '0;
-    negative[0] = operands.first_negate;
-    negative[1] = !operands.first_negate;
-    negative[2] = !operands.first_negate;
-    negative[3] = operands.first_negate;
-    negative[4] = operands.first_negate;
-    negative[5] = operands.first_negate;
 
     // Rows of the second operand
     rows[6] = scale_sel.second_eighth ? second <<< 15 : scale_sel.second_sixteenth ? second <<< 14 : '0;
-    rows[7] = scale_sel.second_eighth ? second <<< 13 : scale_sel.second_sixteenth ? second <<< 12 : '0;
-    rows[8] = scale_sel.second_eighth ? second <<< 11 : scale_sel.second_sixteenth ? second <<< 8 : '0;
-    rows[9] = scale_sel.second_eighth ? second <<< 9 : scale_sel.second_sixteenth ? second <<< 2 : '0;
+    rows[7] = scale_sel.second_eighth ? ~(second <<< 13) :
+        scale_sel.second_sixteenth ? ~(second <<< 12) : '0;
+    rows[8] = scale_sel.second_eighth ? ~(second <<< 11) :
+        scale_sel.second_sixteenth ? second <<< 8 : '0;
+    rows[9] = scale_sel.second_eighth ? second <<< 9 :
+        scale_sel.second_sixteenth ? ~(second <<< 2) : '0;
     rows[10] = scale_sel.second_eighth ? second <<< 7 : '0;
     rows[11] = scale_sel.second_eighth ? second <<< 1 : '0;
-    negative[6] = operands.second_negate;
-    negative[7] = !operands.second_negate;
-    negative[8] = operands.second_negate ^ scale_sel.second_eighth;
-    negative[9] = operands.second_negate ^ scale_sel.second_sixteenth;
-    negative[10] = operands.second_negate;
-    negative[11] = operands.second_negate;
 
-    // Sum the rows. A row that is not in use is zero, and inverted it still
-    // adds nothing once its carry is counted.
-    sum = ROUND_OFFSET + full_t'($countones(negative));
+    sum = ROUND_OFFSET + (scale_sel.less ? full_t'(1) : scale_sel.turning ? full_t'(4) : '0);
     for (int row = 0; row < ROWS; row++) begin
-      sum = sum + (rows[row] ^ {FULL_W{negative[row]}});
+      sum = sum + rows[row];
     end
     return sum;
   endfunction
 
-  assign full_re = turned(data_re, data_im, operands_re, scale);
-  assign full_im = turned(data_re, data_im, operands_im, scale);
+  assign full_re = turned(first_re, second_re, operand_scale);
+  assign full_im = turned(first_im, second_im, operand_scale);
 
   // Register the quotient with two guard bits and the tie flag; the rotated
   // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
@@ -214,7 +245,7 @@ module swr_ifft_twiddle_const #(
     if (!rst_n || clear) begin
       out_valid <= 1'b0;
     end else if (adv) begin
-      out_valid <= in_valid;
+      out_valid <= operand_valid;
     end
   end
 

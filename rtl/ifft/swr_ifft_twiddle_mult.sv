@@ -16,6 +16,7 @@ module swr_ifft_twiddle_mult #(
     input  logic                     adv,
     input  logic signed [COEF_W-1:0] coef,
     input  logic signed [DATA_W-1:0] data,
+    input  logic                     negate,
     output logic signed [ LOW_W-1:0] low,
     output logic signed [HIGH_W-1:0] high
 );
@@ -25,9 +26,11 @@ module swr_ifft_twiddle_mult #(
 
   low_t  low_term [DATA_PARTS];
   high_t high_term[DATA_PARTS];
+  logic  negated;
 
-  // Register one partial product per pair of parts. A low part is taken as
-  // unsigned and the top part carries the sign.
+  // Register one partial product per pair of parts, inverted when the product
+  // is negated. A low part is taken as unsigned and the top part carries the
+  // sign.
   for (genvar c = 0; c < COEF_PARTS; c++) begin : g_coef
     localparam int unsigned C_LSB = c * COEF_LOW_W;
     localparam int unsigned C_W = (c + 1 < COEF_PARTS) ? COEF_LOW_W : COEF_W - C_LSB;
@@ -58,7 +61,7 @@ module swr_ifft_twiddle_mult #(
 
       always_ff @(posedge clk) begin
         if (adv) begin
-          part <= PART_W'(PART_W'(coef_part) * PART_W'(data_part));
+          part <= PART_W'(PART_W'(coef_part) * PART_W'(data_part)) ^ {PART_W{negate}};
         end
       end
 
@@ -70,13 +73,20 @@ module swr_ifft_twiddle_mult #(
     end
   end
 
-  // Join the data parts of each coefficient part
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      negated <= negate;
+    end
+  end
+
+  // Join the data parts of each coefficient part, with the one that each
+  // inverted part lacks
   always_comb begin
     low  = '0;
     high = '0;
     for (int d = 0; d < DATA_PARTS; d++) begin
-      low  = low + low_term[d];
-      high = high + high_term[d];
+      low  = low + low_term[d] + (low_t'(negated) <<< (d * DATA_LOW_W));
+      high = high + high_term[d] + (high_t'(negated) <<< (d * DATA_LOW_W));
     end
   end
 
