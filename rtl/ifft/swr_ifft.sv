@@ -285,22 +285,22 @@ module swr_ifft
         .WMAX      (WMAX),
         .MAX_BLOCKS(MAX_BLOCKS)
     ) u_stage (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (abort),
-        .adv      (adv),
-        .sizes_next(sizes_next),
-        .in_valid (chain[k+1].valid),
-        .in_re    (chain[k+1].re),
-        .in_im    (chain[k+1].im),
-        .in_sat   (chain[k+1].sat),
-        .out_valid(stage_valid),
-        .out_re   (stage_re),
-        .out_im   (stage_im),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (abort),
+        .adv          (adv),
+        .sizes_next   (sizes_next),
+        .in_valid     (chain[k+1].valid),
+        .in_re        (chain[k+1].re),
+        .in_im        (chain[k+1].im),
+        .in_sat       (chain[k+1].sat),
+        .out_valid    (stage_valid),
+        .out_re       (stage_re),
+        .out_im       (stage_im),
         .next_form_pos(next_form_pos),
         .next_form_l  (next_form_l),
-        .ovf_event(ovf_event[k]),
-        .ovf_seq  (ovf_seq[k])
+        .ovf_event    (ovf_event[k]),
+        .ovf_seq      (ovf_seq[k])
     );
 
     if (k == 2) begin : g_twiddle_const
@@ -310,19 +310,19 @@ module swr_ifft
           .W        (width_after(k)),
           .WMAX     (WMAX)
       ) u_twiddle (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (abort),
-          .adv      (adv),
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (abort),
+          .adv          (adv),
           .next_form_pos(next_form_pos),
           .next_form_l  (next_form_l),
-          .in_valid (stage_valid),
-          .in_re    (stage_re),
-          .in_im    (stage_im),
-          .out_valid(chain[k].valid),
-          .out_re   (chain[k].re),
-          .out_im   (chain[k].im),
-          .out_sat  (chain[k].sat)
+          .in_valid     (stage_valid),
+          .in_re        (stage_re),
+          .in_im        (stage_im),
+          .out_valid    (chain[k].valid),
+          .out_re       (chain[k].re),
+          .out_im       (chain[k].im),
+          .out_sat      (chain[k].sat)
       );
     end else if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
       swr_ifft_twiddle #(
@@ -331,19 +331,19 @@ module swr_ifft
           .W        (width_after(k)),
           .WMAX     (WMAX)
       ) u_twiddle (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (abort),
-          .adv      (adv),
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (abort),
+          .adv          (adv),
           .next_form_pos(next_form_pos),
           .next_form_l  (next_form_l),
-          .in_valid (stage_valid),
-          .in_re    (stage_re),
-          .in_im    (stage_im),
-          .out_valid(chain[k].valid),
-          .out_re   (chain[k].re),
-          .out_im   (chain[k].im),
-          .out_sat  (chain[k].sat)
+          .in_valid     (stage_valid),
+          .in_re        (stage_re),
+          .in_im        (stage_im),
+          .out_valid    (chain[k].valid),
+          .out_re       (chain[k].re),
+          .out_im       (chain[k].im),
+          .out_sat      (chain[k].sat)
       );
     end else begin : g_direct
       /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position

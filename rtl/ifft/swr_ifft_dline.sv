@@ -36,9 +36,9 @@ module swr_ifft_dline #(
   // Write a pair as its second sample arrives; a read takes the other cycles.
   // Pairs complete at most every other cycle, and the spare lets a read wait
   // one cycle, so a steady pop never finds the head empty.
-  assign do_write = push && pair_valid;
+  assign do_write  = push && pair_valid;
   assign after_pop = 2'(spare_valid) + word_left - 2'(pop);
-  assign do_read = !do_write && (stored_words != '0) && (after_pop <= 2'd1);
+  assign do_read   = !do_write && (stored_words != '0) && (after_pop <= 2'd1);
 
   // The RAM wrapper builds an array of 4,096 bits or less from flops, so such
   // a line takes a register file macro instead

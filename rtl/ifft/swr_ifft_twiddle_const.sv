@@ -115,8 +115,18 @@ module swr_ifft_twiddle_const #(
   // in the step that forms the sample and registered with it.
   always_comb begin
     scale_next = '0;
-    operands_re_next = '{first_im: 1'b0, first_negate: 1'b0, second_im: 1'b1, second_negate: 1'b1};
-    operands_im_next = '{first_im: 1'b1, first_negate: 1'b0, second_im: 1'b0, second_negate: 1'b0};
+    operands_re_next = '{
+        first_im: 1'b0,
+        first_negate: 1'b0,
+        second_im: 1'b1,
+        second_negate: 1'b1
+    };
+    operands_im_next = '{
+        first_im: 1'b1,
+        first_negate: 1'b0,
+        second_im: 1'b0,
+        second_negate: 1'b0
+    };
     unique case (turn)
       4'd1: begin
         scale_next = '{sixteenth: 1'b1, turning: 1'b1, second_sixteenth: 1'b1, default: 1'b0};
@@ -126,23 +136,63 @@ module swr_ifft_twiddle_const #(
       end
       4'd3: begin
         scale_next = '{sixteenth: 1'b1, turning: 1'b1, second_sixteenth: 1'b1, default: 1'b0};
-        operands_re_next = '{first_im: 1'b1, first_negate: 1'b1, second_im: 1'b0, second_negate: 1'b0};
-        operands_im_next = '{first_im: 1'b0, first_negate: 1'b0, second_im: 1'b1, second_negate: 1'b0};
+        operands_re_next = '{
+            first_im: 1'b1,
+            first_negate: 1'b1,
+            second_im: 1'b0,
+            second_negate: 1'b0
+        };
+        operands_im_next = '{
+            first_im: 1'b0,
+            first_negate: 1'b0,
+            second_im: 1'b1,
+            second_negate: 1'b0
+        };
       end
       4'd4: begin
         scale_next = '{less: 1'b1, default: 1'b0};
-        operands_re_next = '{first_im: 1'b1, first_negate: 1'b1, second_im: 1'b0, second_negate: 1'b0};
-        operands_im_next = '{first_im: 1'b0, first_negate: 1'b0, second_im: 1'b0, second_negate: 1'b0};
+        operands_re_next = '{
+            first_im: 1'b1,
+            first_negate: 1'b1,
+            second_im: 1'b0,
+            second_negate: 1'b0
+        };
+        operands_im_next = '{
+            first_im: 1'b0,
+            first_negate: 1'b0,
+            second_im: 1'b0,
+            second_negate: 1'b0
+        };
       end
       4'd6: begin
         scale_next = '{eighth: 1'b1, turning: 1'b1, second_eighth: 1'b1, default: 1'b0};
-        operands_re_next = '{first_im: 1'b1, first_negate: 1'b1, second_im: 1'b0, second_negate: 1'b1};
-        operands_im_next = '{first_im: 1'b0, first_negate: 1'b0, second_im: 1'b1, second_negate: 1'b1};
+        operands_re_next = '{
+            first_im: 1'b1,
+            first_negate: 1'b1,
+            second_im: 1'b0,
+            second_negate: 1'b1
+        };
+        operands_im_next = '{
+            first_im: 1'b0,
+            first_negate: 1'b0,
+            second_im: 1'b1,
+            second_negate: 1'b1
+        };
       end
       4'd9: begin
         scale_next = '{sixteenth: 1'b1, turning: 1'b1, second_sixteenth: 1'b1, default: 1'b0};
-        operands_re_next = '{first_im: 1'b0, first_negate: 1'b1, second_im: 1'b1, second_negate: 1'b0};
-        operands_im_next = '{first_im: 1'b1, first_negate: 1'b1, second_im: 1'b0, second_negate: 1'b1};
+        operands_re_next = '{
+            first_im: 1'b0,
+            first_negate: 1'b1,
+            second_im: 1'b1,
+            second_negate: 1'b0
+        };
+        operands_im_next = '{
+            first_im: 1'b1,
+            first_negate: 1'b1,
+            second_im: 1'b0,
+            second_negate: 1'b1
+        };
       end
       default: begin
       end
@@ -164,12 +214,14 @@ module swr_ifft_twiddle_const #(
   assign minus_re = -side_t'(data_re);
   assign minus_im = -side_t'(data_im);
 
-  function automatic side_t pick(logic take_im, logic negate, word_t re, word_t im, side_t re_negated,
-                                 side_t im_negated);
-    unique case ({take_im, negate})
-      2'b00: return side_t'(re);
-      2'b01: return re_negated;
-      2'b10: return side_t'(im);
+  function automatic side_t pick(logic take_im, logic negate, word_t re, word_t im,
+                                 side_t re_negated, side_t im_negated);
+    unique case ({
+      take_im, negate
+    })
+      2'b00:   return side_t'(re);
+      2'b01:   return re_negated;
+      2'b10:   return side_t'(im);
       default: return im_negated;
     endcase
   endfunction
@@ -185,12 +237,18 @@ module swr_ifft_twiddle_const #(
   always_ff @(posedge clk) begin
     if (adv) begin
       operand_scale <= scale;
-      first_re <= pick(operands_re.first_im, operands_re.first_negate, data_re, data_im, minus_re, minus_im);
-      second_re <= pick(operands_re.second_im, operands_re.second_negate, data_re, data_im, minus_re,
-                        minus_im);
-      first_im <= pick(operands_im.first_im, operands_im.first_negate, data_re, data_im, minus_re, minus_im);
-      second_im <= pick(operands_im.second_im, operands_im.second_negate, data_re, data_im, minus_re,
-                        minus_im);
+      first_re <= pick(
+          operands_re.first_im, operands_re.first_negate, data_re, data_im, minus_re, minus_im
+      );
+      second_re <= pick(
+          operands_re.second_im, operands_re.second_negate, data_re, data_im, minus_re, minus_im
+      );
+      first_im <= pick(
+          operands_im.first_im, operands_im.first_negate, data_re, data_im, minus_re, minus_im
+      );
+      second_im <= pick(
+          operands_im.second_im, operands_im.second_negate, data_re, data_im, minus_re, minus_im
+      );
     end
   end
 
