@@ -184,9 +184,12 @@ to 32767. The hardware forms the products in the three-multiplier form
 ``k1 = c (re + im)``, ``k2 = re (s - c)``, ``k3 = im (c + s)``, ``re' = k1 -
 k3``, ``im' = k1 + k2``, with every sum and product kept at full width
 (``W + 17`` bits for the products), so the result is exactly the one above.
+After stage 2 every angle is a multiple of a sixteenth turn, and the
+products there are formed by shifts and adds of the same table values, with
+the same exact result.
 
-**Twiddle ROM.** The ROM holds a quarter wave of ``Q = 2^(LMAX-2) = 512``
-entries of 16 bits,
+**Twiddle ROM.** The twiddles are those of a quarter wave of ``Q =
+2^(LMAX-2) = 512`` entries of 16 bits,
 
 ``T[r] = min(32767, floor(32768 cos(2 pi r / 2^LMAX) + 0.5))`` for ``r = 0
 .. Q - 1``.
@@ -292,7 +295,7 @@ between measurements, when the path is idle anyway. At most four blocks are
 inside at once, and a fifth waits at its first beat. Blocks of one size never
 reach that limit, because a block has left before the third block after it
 starts. When neither side stalls, the last output beat of a block leaves
-``N + 27`` cycles after its last input beat (91 cycles at 64 points, 2075 at
+``N + 22`` cycles after its last input beat (86 cycles at 64 points, 2070 at
 2048 points).
 
 Abort and reset
