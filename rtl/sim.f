@@ -5,6 +5,7 @@ checkers/swr_fp_detect_chk.sv
 checkers/swr_host_chk.sv
 checkers/swr_ifft_chk.sv
 checkers/swr_ifft_stage_chk.sv
+checkers/swr_ifft_turn_chk.sv
 checkers/swr_ingest_chk.sv
 checkers/swr_matcher_chk.sv
 checkers/swr_ram_1r1w_chk.sv

@@ -5,6 +5,7 @@
 -F ../../../rtl/ifft/ifft.f
 ../../../rtl/checkers/swr_ifft_chk.sv
 ../../../rtl/checkers/swr_ifft_stage_chk.sv
+../../../rtl/checkers/swr_ifft_turn_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
 tb_ifft_core.sv
