@@ -267,13 +267,14 @@ module swr_ifft
     chain[LOG2N_MAX] = '{valid: head_valid, re: WMAX'(head_re), im: WMAX'(head_im), sat: 1'b0};
   end
 
-  // Butterfly stages from the longest delay down, with a rotator after every even stage from 2
+  // Butterfly stages from the longest delay down, with a rotator after every even stage from 2.
+  // The rotator after stage 2 turns by sixteenths only and multiplies by constants.
   for (genvar k = LOG2N_MAX - 1; k >= 0; k--) begin : g_stage
     logic stage_valid;
     logic signed [WMAX-1:0] stage_re;
     logic signed [WMAX-1:0] stage_im;
-    logic [POS_W-1:0] form_pos;
-    logic [L_W-1:0] form_l;
+    logic [POS_W-1:0] next_form_pos;
+    logic [L_W-1:0] next_form_l;
 
     swr_ifft_stage #(
         .LOG2N_MAX (LOG2N_MAX),
@@ -284,49 +285,70 @@ module swr_ifft
         .WMAX      (WMAX),
         .MAX_BLOCKS(MAX_BLOCKS)
     ) u_stage (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (abort),
-        .adv      (adv),
-        .sizes_next(sizes_next),
-        .in_valid (chain[k+1].valid),
-        .in_re    (chain[k+1].re),
-        .in_im    (chain[k+1].im),
-        .in_sat   (chain[k+1].sat),
-        .out_valid(stage_valid),
-        .out_re   (stage_re),
-        .out_im   (stage_im),
-        .form_pos (form_pos),
-        .form_l   (form_l),
-        .ovf_event(ovf_event[k]),
-        .ovf_seq  (ovf_seq[k])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (abort),
+        .adv          (adv),
+        .sizes_next   (sizes_next),
+        .in_valid     (chain[k+1].valid),
+        .in_re        (chain[k+1].re),
+        .in_im        (chain[k+1].im),
+        .in_sat       (chain[k+1].sat),
+        .out_valid    (stage_valid),
+        .out_re       (stage_re),
+        .out_im       (stage_im),
+        .next_form_pos(next_form_pos),
+        .next_form_l  (next_form_l),
+        .ovf_event    (ovf_event[k]),
+        .ovf_seq      (ovf_seq[k])
     );
 
-    if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
+    if (k == 2) begin : g_twiddle_const
+      swr_ifft_twiddle_const #(
+          .LOG2N_MAX(LOG2N_MAX),
+          .K        (k),
+          .W        (width_after(k)),
+          .WMAX     (WMAX)
+      ) u_twiddle (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (abort),
+          .adv          (adv),
+          .next_form_pos(next_form_pos),
+          .next_form_l  (next_form_l),
+          .in_valid     (stage_valid),
+          .in_re        (stage_re),
+          .in_im        (stage_im),
+          .out_valid    (chain[k].valid),
+          .out_re       (chain[k].re),
+          .out_im       (chain[k].im),
+          .out_sat      (chain[k].sat)
+      );
+    end else if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
       swr_ifft_twiddle #(
           .LOG2N_MAX(LOG2N_MAX),
           .K        (k),
           .W        (width_after(k)),
           .WMAX     (WMAX)
       ) u_twiddle (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (abort),
-          .adv      (adv),
-          .form_pos (form_pos),
-          .form_l   (form_l),
-          .in_valid (stage_valid),
-          .in_re    (stage_re),
-          .in_im    (stage_im),
-          .out_valid(chain[k].valid),
-          .out_re   (chain[k].re),
-          .out_im   (chain[k].im),
-          .out_sat  (chain[k].sat)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (abort),
+          .adv          (adv),
+          .next_form_pos(next_form_pos),
+          .next_form_l  (next_form_l),
+          .in_valid     (stage_valid),
+          .in_re        (stage_re),
+          .in_im        (stage_im),
+          .out_valid    (chain[k].valid),
+          .out_re       (chain[k].re),
+          .out_im       (chain[k].im),
+          .out_sat      (chain[k].sat)
       );
     end else begin : g_direct
       /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position
       logic [POS_W+L_W-1:0] unused_form;
-      assign unused_form = {form_pos, form_l};
+      assign unused_form = {next_form_pos, next_form_l};
       /* verilator lint_on UNUSEDSIGNAL */
       assign chain[k] = '{valid: stage_valid, re: stage_re, im: stage_im, sat: 1'b0};
     end
