@@ -27,7 +27,13 @@ module swr_refine_chk
     input logic         [1:0] move_flags,
     input logic         [1:0] move_compare,
     input logic               acc_read,
-    input logic               acc_borrow
+    input logic               acc_borrow,
+    input logic               list_fit_rd,
+    input logic               list_eval_rd,
+    input logic               list_re,
+    input logic         [4:0] list_raddr,
+    input logic               list_we,
+    input logic         [4:0] list_waddr
 );
 
   default clocking cb @(posedge clk);
@@ -74,6 +80,16 @@ module swr_refine_chk
   a_residual_settled :
   assert property (acc_read || eval_done |-> !acc_borrow);
 
+  // The register file returns an unknown word on a read of the word written in that cycle
+  a_list_no_read_of_write :
+  assert property (list_re && list_we |-> list_raddr != list_waddr);
+
+  a_list_one_reader :
+  assert property (!(list_fit_rd && list_eval_rd));
+
+  a_list_write_in_list :
+  assert property (list_we |-> list_waddr[4:2] < 3'd5 && list_waddr[1:0] != 2'd3);
+
   a_window_ack_single :
   assert property (win_ack |=> !win_ack);
 
@@ -113,5 +129,11 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .move_flags      ({u_fit.minus_above, u_fit.plus_above}),
     .move_compare    ({u_fit.p_minus > u_fit.p_centre, u_fit.p_plus > u_fit.p_centre}),
     .acc_read        (u_fit.u_eval.issue && u_fit.u_eval.issue_kind == 2'd1),
-    .acc_borrow      (|{u_fit.u_eval.borrow_re, u_fit.u_eval.borrow_im})
+    .acc_borrow      (|{u_fit.u_eval.borrow_re, u_fit.u_eval.borrow_im}),
+    .list_fit_rd     (u_fit.fit_list_rd),
+    .list_eval_rd    (u_fit.eval_list_rd),
+    .list_re         (u_fit.list_rd),
+    .list_raddr      (u_fit.list_raddr),
+    .list_we         (u_fit.list_we),
+    .list_waddr      (u_fit.list_waddr)
 );

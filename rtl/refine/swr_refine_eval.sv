@@ -14,7 +14,9 @@ module swr_refine_eval
     localparam int unsigned SLOT_IW  = $clog2(SLOTS),
     localparam int unsigned FINE_W   = 2 * SMP_W,
     localparam int unsigned PWORD_AW = 7,
-    localparam int unsigned PWORD_W  = 64
+    localparam int unsigned PWORD_W  = 64,
+    localparam int unsigned LIST_AW  = 5,
+    localparam int unsigned LIST_W   = 2 * SMP_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,14 +45,13 @@ module swr_refine_eval
     output logic signed [PROD_W-1:0] aux_p_re,
     output logic signed [PROD_W-1:0] aux_p_im,
 
-    // Path list
-    input logic        [PIDX_W-1:0]            held,
-    input logic        [ PATHS-1:0][TAU_W-1:0] tau,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] u_re,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] u_im,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] v_re,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] v_im,
-    input logic        [ MAP_W-1:0]            map,
+    // Path list: positions, and the coefficients read a cycle ahead
+    input  logic [ PIDX_W-1:0]            held,
+    input  logic [  PATHS-1:0][TAU_W-1:0] tau,
+    output logic                          list_rd,
+    output logic [LIST_AW-1:0]            list_addr,
+    input  logic [ LIST_W-1:0]            list_data,
+    input  logic [  MAP_W-1:0]            map,
 
     // Fine response and pulse table reads, data in the next cycle
     output logic                fine_rd,
@@ -109,15 +110,6 @@ module swr_refine_eval
     for (int k = 0; k < PATHS; k++) begin
       if (index == PIDX_W'(k)) begin
         tau_at = tau[k];
-      end
-    end
-  endfunction
-
-  function automatic logic signed [2*SMP_W-1:0] coef_at(logic [PIDX_W-1:0] index, logic second);
-    coef_at = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        coef_at = second ? {v_re[k], v_im[k]} : {u_re[k], u_im[k]};
       end
     end
   endfunction
@@ -203,14 +195,22 @@ module swr_refine_eval
   logic high_pending;
   logic [1:0] high_lane;
   logic high_zero;
-  logic high_swap;
   logic [SLOT_IW-1:0] high_slot;
-  logic [PIDX_W-1:0] high_path;
 
   assign high_index = low_index[NEXT_W-1:0] + 1'b1;
 
   assign pulse_rd   = walk_low || walk_high;
   assign pulse_addr = walk_low ? {map, pair_now.index[5:2]} : {map, high_index[5:2]};
+
+  // Read each product's coefficient in step with its table word: c0 of the
+  // pair (u, or v when swapped) with P[i], then c1 with P[i + 1]
+  logic second_now;
+  logic second_high;
+
+  assign second_now = pair_now.swap;
+  assign second_high = !low_swap;
+  assign list_rd = walk_low || walk_high;
+  assign list_addr = walk_low ? {path, 1'b0, second_now} : {low_path, 1'b0, second_high};
 
   always_ff @(posedge clk) begin
     if (walk_low) begin
@@ -222,9 +222,7 @@ module swr_refine_eval
     if (walk_high) begin
       high_lane <= high_index[1:0];
       high_zero <= low_index >= PT_W'(TABLE_LEN - 1);
-      high_swap <= low_swap;
       high_slot <= low_slot;
-      high_path <= low_path;
     end
   end
 
@@ -277,8 +275,6 @@ module swr_refine_eval
   logic signed [2*ACC_W-1:0] power_acc;
   logic signed [SMP_W-1:0] power_re;
   logic signed [SMP_W-1:0] power_im;
-  logic [PIDX_W-1:0] term_path;
-  logic term_second;
   logic [1:0] term_lane;
   logic term_zero;
   logic signed [2*SMP_W-1:0] coef;
@@ -290,11 +286,9 @@ module swr_refine_eval
   assign power_im = residual(power_acc[ACC_W-1:0]);
 
   // The low product of a pair goes in its second walk cycle, the high one a cycle later
-  assign term_path = walk_high ? low_path : high_path;
-  assign term_second = walk_high ? low_swap : !high_swap;
   assign term_lane = walk_high ? low_index[1:0] : high_lane;
   assign term_zero = walk_high ? (low_index >= PT_W'(TABLE_LEN)) : high_zero;
-  always_comb coef = coef_at(term_path, term_second);
+  assign coef = list_data;
   assign pulse_value = lane(pulse_data, term_lane, term_zero);
 
   always_comb begin

@@ -12,7 +12,9 @@ module swr_refine_fit
     localparam int unsigned PIDX_W   = $clog2(PATHS + 1),
     localparam int unsigned FINE_W   = 2 * SMP_W,
     localparam int unsigned PWORD_AW = 7,
-    localparam int unsigned PWORD_W  = 64
+    localparam int unsigned PWORD_W  = 64,
+    localparam int unsigned LIST_AW  = 5,
+    localparam int unsigned LIST_W   = 2 * SMP_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,10 +56,12 @@ module swr_refine_fit
   localparam int unsigned SLOT_IW = $clog2(SLOTS);
   localparam int unsigned PROD_W = 37;
   localparam int unsigned THRESH_SHIFT = 19;
+  localparam int unsigned FIELD_W = LIST_AW - PIDX_W;
   localparam logic [PT_W-1:0] FM_LOW = PT_W'(1);
   localparam logic [PT_W-1:0] FM_HIGH = PT_W'(126);
   localparam logic [PIDX_W-1:0] NO_PATH = PIDX_W'(PATHS);
   localparam logic [Q_BITS:0] Q_MAX = (Q_BITS + 1)'(64);
+  localparam logic [FIELD_W-1:0] FIELD_POWER = FIELD_W'(2);
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -74,10 +78,11 @@ module swr_refine_fit
     S_ROUND,
     S_NEXT,
     S_STRONGEST,
+    S_STRONGEST_LAST,
     S_THRESH,
     S_THRESH_WAIT,
     S_SELECT,
-    S_DONE
+    S_SELECT_LAST
   } state_e;
 
   typedef enum logic {
@@ -87,29 +92,19 @@ module swr_refine_fit
 
   state_e state;
 
-  // Path list
+  // Path list. The positions stay in flops, because the residual walk reads
+  // one path's position in the cycle that it reads another path's
+  // coefficient. Coefficients and powers sit in the list's register file.
   logic [PIDX_W-1:0] held;
   logic [PATHS-1:0][TAU_W-1:0] tau;
-  logic [PATHS-1:0][POW_W-1:0] pw;
-  logic signed [PATHS-1:0][SMP_W-1:0] u_re;
-  logic signed [PATHS-1:0][SMP_W-1:0] u_im;
-  logic signed [PATHS-1:0][SMP_W-1:0] v_re;
-  logic signed [PATHS-1:0][SMP_W-1:0] v_im;
 
-  // Guarded reads, so an index past the list reads zero
+  // Guarded read, so an index past the list reads zero
   function automatic logic [TAU_W-1:0] tau_at(logic [PIDX_W-1:0] index);
     tau_at = '0;
     for (int k = 0; k < PATHS; k++) begin
       if (index == PIDX_W'(k)) begin
         tau_at = tau[k];
       end
-    end
-  endfunction
-
-  function automatic logic [POW_W-1:0] pw_at(logic [PIDX_W-1:0] index);
-    pw_at = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      pw_at = pw_at | ({POW_W{index == PIDX_W'(k)}} & pw[k]);
     end
   endfunction
 
@@ -134,9 +129,11 @@ module swr_refine_fit
   logic [SLOT_IW-1:0] centre_slot;
   logic [SLOT_IW-1:0] plus_slot;
   after_max_e after_max;
-  logic [PIDX_W-1:0] max_index;
+  logic [PIDX_W-1:0] list_index;
 
-  // Candidate path; best_power is the scan's best, then the candidate's power
+  // Candidate path; best_power is the scan's best, then the candidate's
+  // power. new_re and new_im hold the amplitude a, then u = a - v once v is
+  // known.
   logic [TAU_W-1:0] new_tau;
   logic signed [SMP_W-1:0] new_re;
   logic signed [SMP_W-1:0] new_im;
@@ -161,6 +158,16 @@ module swr_refine_fit
   logic aux_done;
   logic signed [PROD_W-1:0] aux_p_re;
   logic signed [PROD_W-1:0] aux_p_im;
+  logic eval_list_rd;
+  logic [LIST_AW-1:0] eval_list_addr;
+
+  // Path list register file
+  logic list_rd;
+  logic [LIST_AW-1:0] list_raddr;
+  logic [LIST_W-1:0] list_rdata;
+  logic list_we;
+  logic [LIST_AW-1:0] list_waddr;
+  logic [LIST_W-1:0] list_wdata;
 
   swr_refine_eval #(
       .PATHS(PATHS),
@@ -190,10 +197,9 @@ module swr_refine_fit
       .aux_p_im    (aux_p_im),
       .held        (held),
       .tau         (tau),
-      .u_re        (u_re),
-      .u_im        (u_im),
-      .v_re        (v_re),
-      .v_im        (v_im),
+      .list_rd     (eval_list_rd),
+      .list_addr   (eval_list_addr),
+      .list_data   (list_rdata),
       .map         (map),
       .fine_rd     (fine_rd),
       .fine_addr   (fine_addr),
@@ -312,40 +318,106 @@ module swr_refine_fit
   assign aux_a_im  = (state == S_THRESH) ? '0 : new_im;
   assign aux_b_re  = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
 
+  // Second coefficient v = (a w + 64) >> 7, and u = a - v. The rounding bit
+  // enters u as the carry of one add: a - floor - bit = a + ~floor + !bit.
+  logic signed [SMP_W-1:0] floor_re;
+  logic signed [SMP_W-1:0] floor_im;
+  logic signed [SMP_W-1:0] v_re;
+  logic signed [SMP_W-1:0] v_im;
+  logic signed [SMP_W-1:0] u_re;
+  logic signed [SMP_W-1:0] u_im;
+
+  assign floor_re = aux_p_re[FRAC_W+:SMP_W];
+  assign floor_im = aux_p_im[FRAC_W+:SMP_W];
+  assign v_re = floor_re + SMP_W'(aux_p_re[FRAC_W-1]);
+  assign v_im = floor_im + SMP_W'(aux_p_im[FRAC_W-1]);
+  assign u_re = new_re + ~floor_re + SMP_W'(!aux_p_re[FRAC_W-1]);
+  assign u_im = new_im + ~floor_im + SMP_W'(!aux_p_im[FRAC_W-1]);
 
   // Round bookkeeping
   logic [PIDX_W-1:0] write_slot;
-
-  assign write_slot = refit ? current : held;
   logic [ TAU_W-1:0] current_tau;
   logic [ TAU_W-1:0] tau_change;
   logic [  PT_W-1:0] round_start;
-  logic [PIDX_W-1:0] max_next;
+  logic [PIDX_W-1:0] list_next;
+  logic              keep_path;
 
+  assign write_slot = refit ? current : held;
   always_comb current_tau = tau_at(current);
   assign tau_change = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
   assign round_start = PT_W'((15'(current_tau) + 15'(64)) >> FRAC_W);
-  assign max_next = max_index + 1'b1;
+  assign list_next = list_index + 1'b1;
+  assign keep_path = refit || held == '0 ||
+      {best_power, ORDER_SHIFT'(0)} >= {ORDER_SHIFT'(0), strongest};
+
+  // Write the list: the power with the coefficient request, v as its product
+  // lands, and u when the path is kept. An entry past the list is free, so a
+  // new path that is then dropped leaves nothing behind.
+  always_comb begin
+    list_we = 1'b0;
+    list_waddr = {write_slot, FIELD_W'(0)};
+    list_wdata = {new_re, new_im};
+    if (state == S_COEF) begin
+      list_we = 1'b1;
+      list_waddr = {write_slot, FIELD_POWER};
+      list_wdata = LIST_W'(best_power);
+    end else if (state == S_STORE && aux_done) begin
+      list_we = 1'b1;
+      list_waddr = {write_slot, FIELD_W'(1)};
+      list_wdata = {v_re, v_im};
+    end else if (state == S_ROUND && keep_path) begin
+      list_we = 1'b1;
+    end
+  end
+
+  // Read the list: the residual walk's coefficients, or one power a cycle
+  // for the strongest path and the selection
+  logic fit_list_rd;
+  logic list_back;
+  logic [PIDX_W-1:0] back_index;
+  logic [POW_W-1:0] back_power;
+
+  assign fit_list_rd = (state == S_STRONGEST) || (state == S_SELECT);
+  assign list_rd = fit_list_rd || eval_list_rd;
+  assign list_raddr = fit_list_rd ? {list_index, FIELD_POWER} : eval_list_addr;
+  assign back_power = POW_W'(list_rdata);
+
+  swr_ram_1r1w #(
+      .DEPTH(1 << LIST_AW),
+      .WIDTH(LIST_W),
+      .MACRO(1'b1)
+  ) u_list (
+      .clk  (clk),
+      .re   (list_rd),
+      .raddr(list_raddr),
+      .rdata(list_rdata),
+      .we   (list_we),
+      .waddr(list_waddr),
+      .wdata(list_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    back_index <= list_index;
+  end
 
   // First path selection
-  logic [PIDX_W-1:0] select_index;
   logic found;
-  logic [TAU_W-1:0] select_tau;
-  logic [POW_W-1:0] select_pw;
+  logic [TAU_W-1:0] back_tau;
 
-  always_comb select_tau = tau_at(select_index);
-  always_comb select_pw = pw_at(select_index);
+  always_comb back_tau = tau_at(back_index);
 
   // Sequence the extraction
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      state  <= S_IDLE;
-      done   <= 1'b0;
-      held   <= '0;
-      spread <= '0;
+      state     <= S_IDLE;
+      done      <= 1'b0;
+      held      <= '0;
+      spread    <= '0;
+      list_back <= 1'b0;
     end else begin
-      done   <= 1'b0;
-      spread <= {spread[1:0], 1'b0};
+      done      <= 1'b0;
+      spread    <= {spread[1:0], 1'b0};
+      list_back <= fit_list_rd;
       unique case (state)
         S_IDLE: begin
           if (start) begin
@@ -476,16 +548,10 @@ module swr_refine_fit
         end
         S_STORE: begin
           if (aux_done) begin
-            // The second coefficient goes straight into the list; a new path
-            // takes the free entry, which counts only once the path is appended
-            for (int k = 0; k < PATHS; k++) begin
-              if (write_slot == PIDX_W'(k)) begin
-                v_re[k] <= SMP_W'((aux_p_re + PROD_W'(64)) >>> FRAC_W);
-                v_im[k] <= SMP_W'((aux_p_im + PROD_W'(64)) >>> FRAC_W);
-              end
-            end
+            new_re <= u_re;
+            new_im <= u_im;
             if (!refit && held != '0) begin
-              max_index <= '0;
+              list_index <= '0;
               strongest <= '0;
               after_max <= M_FLOOR;
               state <= S_STRONGEST;
@@ -495,26 +561,22 @@ module swr_refine_fit
           end
         end
         S_STRONGEST: begin
-          if (above(pw_at(max_index), strongest)) begin
-            strongest <= pw_at(max_index);
-          end
-          max_index <= max_next;
-          if (max_next >= held) begin
-            state <= (after_max == M_FINISH) ? S_THRESH : S_ROUND;
+          list_index <= list_next;
+          if (list_next >= held) begin
+            state <= S_STRONGEST_LAST;
           end
         end
+        S_STRONGEST_LAST: begin
+          state <= (after_max == M_FINISH) ? S_THRESH : S_ROUND;
+        end
         S_ROUND: begin
-          if (!refit && held != '0 && {best_power, ORDER_SHIFT'(0)} < {ORDER_SHIFT'(0), strongest})
-          begin
+          if (!keep_path) begin
             state <= S_THRESH;
           end else begin
             logic any_moved;
             for (int k = 0; k < PATHS; k++) begin
               if (write_slot == PIDX_W'(k)) begin
-                tau[k]  <= new_tau;
-                pw[k]   <= best_power;
-                u_re[k] <= new_re - v_re[k];
-                u_im[k] <= new_im - v_im[k];
+                tau[k] <= new_tau;
               end
             end
             any_moved = refit ? (moved || tau_change >= TAU_W'(SETTLE)) : 1'b0;
@@ -535,7 +597,7 @@ module swr_refine_fit
               current <= '0;
               state   <= S_NEXT;
             end else if (held == NO_PATH) begin
-              max_index <= '0;
+              list_index <= '0;
               strongest <= '0;
               after_max <= M_FINISH;
               state <= S_STRONGEST;
@@ -565,7 +627,7 @@ module swr_refine_fit
             point[2] <= fm + 1'b1;
             state <= S_LOCAL;
           end else if (refits == ($clog2(REFITS + 1))'(REFITS)) begin
-            max_index <= '0;
+            list_index <= '0;
             strongest <= '0;
             after_max <= M_FINISH;
             state <= S_STRONGEST;
@@ -587,27 +649,37 @@ module swr_refine_fit
         S_THRESH_WAIT: begin
           if (aux_done) begin
             strongest <= POW_W'(aux_p_re);
-            select_index <= '0;
+            list_index <= '0;
             found <= 1'b0;
             state <= S_SELECT;
           end
         end
         S_SELECT: begin
-          if (!above(strongest, select_pw >> 3) && (!found || select_tau < first_tau)) begin
-            first_tau <= select_tau;
-            found <= 1'b1;
-          end
-          select_index <= select_index + 1'b1;
-          if (select_index + 1'b1 >= held) begin
-            state <= S_DONE;
+          list_index <= list_next;
+          if (list_next >= held) begin
+            state <= S_SELECT_LAST;
           end
         end
-        S_DONE: begin
+        S_SELECT_LAST: begin
           done  <= 1'b1;
           state <= S_IDLE;
         end
         default: state <= S_IDLE;
       endcase
+
+      // Take the power read in the cycle before: the strongest path, or the
+      // earliest credible one
+      if (list_back && (state == S_STRONGEST || state == S_STRONGEST_LAST)) begin
+        if (above(back_power, strongest)) begin
+          strongest <= back_power;
+        end
+      end
+      if (list_back && (state == S_SELECT || state == S_SELECT_LAST)) begin
+        if (!above(strongest, back_power >> 3) && (!found || back_tau < first_tau)) begin
+          first_tau <= back_tau;
+          found <= 1'b1;
+        end
+      end
 
       // Form the parabola terms in halves, a carry a cycle, under a flag off the state decode.
       // side holds p+ + p-, then 2 p0 - p- - p+ (den), then den normalized for the divide.
