@@ -24,8 +24,12 @@ module swr_refine_chk
     input logic               product_back,
     input logic               product_expected,
     input logic               eval_done,
+    input logic               local_done,
     input logic         [1:0] move_flags,
     input logic         [1:0] move_compare,
+    input logic               round_step,
+    input logic               settle_flag,
+    input logic               settle_compare,
     input logic               acc_read,
     input logic               acc_borrow,
     input logic               list_fit_rd,
@@ -75,7 +79,10 @@ module swr_refine_chk
   assert property (fitting |-> product_back == product_expected);
 
   a_move_flags_settled :
-  assert property (eval_done |-> move_flags == move_compare);
+  assert property (local_done |-> move_flags == move_compare);
+
+  a_settle_flag_settled :
+  assert property (round_step |-> settle_flag == settle_compare);
 
   a_residual_settled :
   assert property (acc_read || eval_done |-> !acc_borrow);
@@ -126,8 +133,12 @@ bind swr_refine swr_refine_chk u_swr_refine_chk (
     .product_back    (cmul.out_valid),
     .product_expected(u_fit.u_eval.tag_valid[2]),
     .eval_done       (u_fit.eval_done),
+    .local_done      (u_fit.eval_done && u_fit.state == u_fit.S_LOCAL_WAIT),
     .move_flags      ({u_fit.minus_above, u_fit.plus_above}),
     .move_compare    ({u_fit.p_minus > u_fit.p_centre, u_fit.p_plus > u_fit.p_centre}),
+    .round_step      (u_fit.state == u_fit.S_ROUND && u_fit.refit),
+    .settle_flag     (u_fit.far_move),
+    .settle_compare  (u_fit.tau_change >= 14'd16),
     .acc_read        (u_fit.u_eval.issue && u_fit.u_eval.issue_kind == 2'd1),
     .acc_borrow      (|{u_fit.u_eval.borrow_re, u_fit.u_eval.borrow_im}),
     .list_fit_rd     (u_fit.fit_list_rd),

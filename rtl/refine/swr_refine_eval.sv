@@ -23,18 +23,17 @@ module swr_refine_eval
     input logic abort,
 
     // Group request: points, the slots to evaluate and the path left out
-    input  logic                                 start,
-    input  logic        [  SLOTS-1:0][ PT_W-1:0] point,
-    input  logic        [  SLOTS-1:0]            mask,
-    input  logic        [ PIDX_W-1:0]            exclude,
-    output logic                                 done,
-    input  logic        [SLOT_IW-1:0]            pick,
-    output logic signed [  SMP_W-1:0]            e_re,
-    output logic signed [  SMP_W-1:0]            e_im,
-    output logic        [  SLOTS-1:0][POW_W-1:0] power,
-    output logic                                 landed,
-    output logic        [SLOT_IW-1:0]            landed_slot,
-    output logic        [  POW_W-1:0]            landed_power,
+    input  logic                                start,
+    input  logic        [  SLOTS-1:0][PT_W-1:0] point,
+    input  logic        [  SLOTS-1:0]           mask,
+    input  logic        [ PIDX_W-1:0]           exclude,
+    output logic                                done,
+    input  logic        [SLOT_IW-1:0]           pick,
+    output logic signed [  SMP_W-1:0]           e_re,
+    output logic signed [  SMP_W-1:0]           e_im,
+    output logic                                landed,
+    output logic        [SLOT_IW-1:0]           landed_slot,
+    output logic        [  POW_W-1:0]           landed_power,
 
     // Single real-by-complex product for the fit engine
     input  logic                     aux_start,
@@ -46,12 +45,13 @@ module swr_refine_eval
     output logic signed [PROD_W-1:0] aux_p_im,
 
     // Path list: positions, and the coefficients read a cycle ahead
-    input  logic [ PIDX_W-1:0]            held,
-    input  logic [  PATHS-1:0][TAU_W-1:0] tau,
-    output logic                          list_rd,
-    output logic [LIST_AW-1:0]            list_addr,
-    input  logic [ LIST_W-1:0]            list_data,
-    input  logic [  MAP_W-1:0]            map,
+    input  logic [ PIDX_W-1:0] held,
+    output logic [ PIDX_W-1:0] tau_index,
+    input  logic [  TAU_W-1:0] tau_value,
+    output logic               list_rd,
+    output logic [LIST_AW-1:0] list_addr,
+    input  logic [ LIST_W-1:0] list_data,
+    input  logic [  MAP_W-1:0] map,
 
     // Fine response and pulse table reads, data in the next cycle
     output logic                fine_rd,
@@ -103,16 +103,6 @@ module swr_refine_eval
   logic [PIDX_W-1:0] path;
   logic [PIDX_W-1:0] skip;
   logic slot_start;
-
-  // Guarded path list reads, so an index past the list reads zero
-  function automatic logic [TAU_W-1:0] tau_at(logic [PIDX_W-1:0] index);
-    tau_at = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        tau_at = tau[k];
-      end
-    end
-  endfunction
 
   function automatic logic [PT_W-1:0] point_at(logic [SLOT_IW-1:0] index);
     point_at = '0;
@@ -186,7 +176,8 @@ module swr_refine_eval
 
   // These reads use always_comb because the functions read module arrays that are not
   // their arguments, and an assign would not wake when those arrays change.
-  always_comb pair_now = locate(point_at(slot), tau_at(path));
+  assign tau_index = path;
+  always_comb pair_now = locate(point_at(slot), tau_value);
   assign walk_low  = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
 
@@ -230,7 +221,7 @@ module swr_refine_eval
   logic read_pending;
   logic [SLOT_IW-1:0] read_slot;
 
-  assign fine_rd   = (state == S_WALK) && slot_start;
+  assign fine_rd = (state == S_WALK) && slot_start;
   always_comb fine_addr = point_at(slot);
 
   // Residual of every slot, clamped
@@ -257,11 +248,14 @@ module swr_refine_eval
     end
   endfunction
 
+  // One residual read serves the power products and, outside them, the slot
+  // that the fit picks
+  logic [SLOT_IW-1:0] read_index;
   logic signed [2*ACC_W-1:0] picked;
 
-  always_comb picked = acc_at(pick);
-  assign e_re   = residual(picked[2*ACC_W-1-:ACC_W]);
-  assign e_im   = residual(picked[ACC_W-1:0]);
+  always_comb picked = acc_at(read_index);
+  assign e_re = residual(picked[2*ACC_W-1-:ACC_W]);
+  assign e_im = residual(picked[ACC_W-1:0]);
 
   // Choose what the multiplier takes this cycle
   logic issue;
@@ -272,18 +266,13 @@ module swr_refine_eval
   logic signed [SMP_W-1:0] issue_b_re;
   logic signed [SMP_W-1:0] issue_b_im;
   logic [SLOT_IW-1:0] power_slot;
-  logic signed [2*ACC_W-1:0] power_acc;
-  logic signed [SMP_W-1:0] power_re;
-  logic signed [SMP_W-1:0] power_im;
   logic [1:0] term_lane;
   logic term_zero;
   logic signed [2*SMP_W-1:0] coef;
   logic signed [SMP_W-1:0] pulse_value;
 
   assign power_slot = lowest(todo);
-  always_comb power_acc = acc_at(power_slot);
-  assign power_re = residual(power_acc[2*ACC_W-1-:ACC_W]);
-  assign power_im = residual(power_acc[ACC_W-1:0]);
+  assign read_index = (state == S_POWERS) ? power_slot : pick;
 
   // The low product of a pair goes in its second walk cycle, the high one a cycle later
   assign term_lane = walk_high ? low_index[1:0] : high_lane;
@@ -311,10 +300,10 @@ module swr_refine_eval
       issue = 1'b1;
       issue_kind = K_POWER;
       issue_slot = power_slot;
-      issue_a_re = power_re;
-      issue_a_im = power_im;
-      issue_b_re = power_re;
-      issue_b_im = -power_im;
+      issue_a_re = e_re;
+      issue_a_im = e_im;
+      issue_b_re = e_re;
+      issue_b_im = -e_im;
     end
   end
 
@@ -408,9 +397,6 @@ module swr_refine_eval
             {1'b0, term_re[ACC_LOW_W-1:0]};
         {borrow_im[s], acc_im[s][ACC_LOW_W-1:0]} <= {1'b0, acc_im[s][ACC_LOW_W-1:0]} -
             {1'b0, term_im[ACC_LOW_W-1:0]};
-      end
-      if (landed && back_slot == SLOT_IW'(s)) begin
-        power[s] <= landed_power;
       end
     end
   end

@@ -98,15 +98,22 @@ module swr_refine_fit
   logic [PIDX_W-1:0] held;
   logic [PATHS-1:0][TAU_W-1:0] tau;
 
-  // Guarded read, so an index past the list reads zero
-  function automatic logic [TAU_W-1:0] tau_at(logic [PIDX_W-1:0] index);
-    tau_at = '0;
+  // One position read, guarded so that an index past the list reads zero.
+  // The residual walk, the selection and the round each use it in states of
+  // their own.
+  logic [PIDX_W-1:0] tau_index;
+  logic [PIDX_W-1:0] eval_tau_index;
+  logic [PIDX_W-1:0] back_index;
+  logic [TAU_W-1:0] tau_read;
+
+  always_comb begin
+    tau_read = '0;
     for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        tau_at = tau[k];
+      if (tau_index == PIDX_W'(k)) begin
+        tau_read = tau[k];
       end
     end
-  endfunction
+  end
 
   // Compare powers in two halves, so that no carry chain spans the word
   function automatic logic above(logic [POW_W-1:0] a, logic [POW_W-1:0] b);
@@ -147,7 +154,6 @@ module swr_refine_fit
   logic eval_done;
   logic signed [SMP_W-1:0] eval_re;
   logic signed [SMP_W-1:0] eval_im;
-  logic [SLOTS-1:0][POW_W-1:0] eval_power;
   logic eval_landed;
   logic [SLOT_IW-1:0] eval_landed_slot;
   logic [POW_W-1:0] eval_landed_power;
@@ -159,6 +165,7 @@ module swr_refine_fit
   logic signed [PROD_W-1:0] aux_p_re;
   logic signed [PROD_W-1:0] aux_p_im;
   logic eval_list_rd;
+  logic selecting;
   logic [LIST_AW-1:0] eval_list_addr;
 
   // Path list register file
@@ -184,7 +191,6 @@ module swr_refine_fit
       .pick        (centre_slot),
       .e_re        (eval_re),
       .e_im        (eval_im),
-      .power       (eval_power),
       .landed      (eval_landed),
       .landed_slot (eval_landed_slot),
       .landed_power(eval_landed_power),
@@ -196,7 +202,8 @@ module swr_refine_fit
       .aux_p_re    (aux_p_re),
       .aux_p_im    (aux_p_im),
       .held        (held),
-      .tau         (tau),
+      .tau_index   (eval_tau_index),
+      .tau_value   (tau_read),
       .list_rd     (eval_list_rd),
       .list_addr   (eval_list_addr),
       .list_data   (list_rdata),
@@ -210,7 +217,10 @@ module swr_refine_fit
       .cmul        (cmul)
   );
 
-  assign eval_start   = (state == S_SCAN) || (state == S_LOCAL);
+  assign eval_start = (state == S_SCAN) || (state == S_LOCAL);
+  assign selecting = (state == S_SELECT) || (state == S_SELECT_LAST);
+  assign tau_index    = (state == S_SCAN_WAIT || state == S_LOCAL_WAIT) ? eval_tau_index :
+      selecting ? back_index : current;
   assign eval_exclude = refit ? current : NO_PATH;
 
   // Points and slots of the next group
@@ -220,20 +230,16 @@ module swr_refine_fit
   assign eval_point = point;
   assign eval_mask  = group_mask;
 
-  // Powers of the three points of a local fit
+  // Powers of the three points of a local fit, kept by their place around
+  // fm. A power lands in the place of its slot, and a move shifts the two
+  // powers that it keeps; the two never meet, because every power of a group
+  // has landed before the group's done.
   logic [POW_W-1:0] p_minus;
   logic [POW_W-1:0] p_centre;
   logic [POW_W-1:0] p_plus;
   logic [ PT_W-1:0] move_limit;
-
-  function automatic logic [POW_W-1:0] power_at(logic [SLOT_IW-1:0] index);
-    power_at = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (index == SLOT_IW'(s)) begin
-        power_at = eval_power[s];
-      end
-    end
-  endfunction
+  logic             move_left;
+  logic             move_right;
 
   function automatic logic [PT_W-1:0] point_at(logic [SLOT_IW-1:0] index);
     point_at = '0;
@@ -244,11 +250,6 @@ module swr_refine_fit
     end
   endfunction
 
-  // These reads use always_comb because the functions read module arrays that are not
-  // their arguments, and an assign would not wake when those arrays change.
-  always_comb p_minus = power_at(minus_slot);
-  always_comb p_centre = power_at(centre_slot);
-  always_comb p_plus = power_at(plus_slot);
   assign move_limit = refit ? PT_W'(ROUND_MOVES) : PT_W'(NEW_MOVES);
 
   // Move test after a local evaluation. The power compares are registered
@@ -264,8 +265,30 @@ module swr_refine_fit
     plus_above  <= p_plus > p_centre;
   end
 
-  assign go_left  = PT_W'(moves) < move_limit && minus_above && fm > FM_LOW;
+  assign go_left = PT_W'(moves) < move_limit && minus_above && fm > FM_LOW;
   assign go_right = PT_W'(moves) < move_limit && plus_above && fm < FM_HIGH;
+  assign move_left = (state == S_LOCAL_WAIT) && eval_done && go_left;
+  assign move_right = (state == S_LOCAL_WAIT) && eval_done && !go_left && go_right;
+
+  always_ff @(posedge clk) begin
+    if (move_left) begin
+      p_centre <= p_minus;
+      p_plus   <= p_centre;
+    end else if (move_right) begin
+      p_minus  <= p_centre;
+      p_centre <= p_plus;
+    end else if (eval_landed) begin
+      if (eval_landed_slot == minus_slot) begin
+        p_minus <= eval_landed_power;
+      end
+      if (eval_landed_slot == centre_slot) begin
+        p_centre <= eval_landed_power;
+      end
+      if (eval_landed_slot == plus_slot) begin
+        p_plus <= eval_landed_power;
+      end
+    end
+  end
 
   // Vertex of the parabola through the three powers, one add per stage
   logic signed [DEN_W-1:0] num;
@@ -342,9 +365,17 @@ module swr_refine_fit
   logic [PIDX_W-1:0] list_next;
   logic              keep_path;
 
-  assign write_slot = refit ? current : held;
-  always_comb current_tau = tau_at(current);
-  assign tau_change = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
+  assign write_slot  = refit ? current : held;
+  assign current_tau = tau_read;
+  assign tau_change  = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
+
+  // Register the settle test every cycle, a cycle ahead of the round: the
+  // cycle before a round reads the same path and candidate
+  logic far_move;
+
+  always_ff @(posedge clk) begin
+    far_move <= tau_change >= TAU_W'(SETTLE);
+  end
   assign round_start = PT_W'((15'(current_tau) + 15'(64)) >> FRAC_W);
   assign list_next = list_index + 1'b1;
   assign keep_path = refit || held == '0 ||
@@ -374,7 +405,6 @@ module swr_refine_fit
   // for the strongest path and the selection
   logic fit_list_rd;
   logic list_back;
-  logic [PIDX_W-1:0] back_index;
   logic [POW_W-1:0] back_power;
 
   assign fit_list_rd = (state == S_STRONGEST) || (state == S_SELECT);
@@ -402,9 +432,6 @@ module swr_refine_fit
 
   // First path selection
   logic found;
-  logic [TAU_W-1:0] back_tau;
-
-  always_comb back_tau = tau_at(back_index);
 
   // Sequence the extraction
   always_ff @(posedge clk) begin
@@ -579,7 +606,7 @@ module swr_refine_fit
                 tau[k] <= new_tau;
               end
             end
-            any_moved = refit ? (moved || tau_change >= TAU_W'(SETTLE)) : 1'b0;
+            any_moved = refit ? (moved || far_move) : 1'b0;
             if (!refit) begin
               held    <= held + 1'b1;
               round   <= '0;
@@ -674,9 +701,9 @@ module swr_refine_fit
           strongest <= back_power;
         end
       end
-      if (list_back && (state == S_SELECT || state == S_SELECT_LAST)) begin
-        if (!above(strongest, back_power >> 3) && (!found || back_tau < first_tau)) begin
-          first_tau <= back_tau;
+      if (list_back && selecting) begin
+        if (!above(strongest, back_power >> 3) && (!found || tau_read < first_tau)) begin
+          first_tau <= tau_read;
           found <= 1'b1;
         end
       end
