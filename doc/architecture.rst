@@ -71,9 +71,11 @@ Memories
 --------
 
 Arrays of 4,096 bits or less are built from flops. The refinement's path
-list (five paths of 122 bits) is one of them, because in one cycle the fit
-reads one path's position while the residual engine reads another path's
-coefficients, and the refinement's 8 kbit of macros hold its pulse tables.
+list is split. Its coefficients and powers (three 36-bit words a path) sit
+in a 32x46 register file, placed with ``MACRO``, because the fit reads one
+word a cycle. The five 14-bit positions stay in flops, because the residual
+engine reads one path's position in the cycle that it reads another path's
+coefficient. The refinement's pulse tables take 8 kbit of macros.
 Larger arrays go through
 ``swr_ram_sp`` or ``swr_ram_1r1w``, which tile them onto the ASAP7 fakeram
 and fakeregfile macros. The one-port wrapper picks the macro shape that

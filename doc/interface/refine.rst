@@ -365,7 +365,9 @@ no result and no ``path_release``. ``fp_in.ready`` is high in the cycle after
 ignored. Reset does the same and holds ``fp_in.ready`` low until the first
 cycle after reset. The fine response and the pulse tables are in RAMs and
 keep their contents, and the fine response is never read before the zoom
-has written it.
+has written it. The fit's path list (coefficients and powers in a register
+file, positions in flops) is not reset either, and the fit reads only words
+that it has written in the same fit.
 
 Timing
 ~~~~~~
@@ -375,6 +377,10 @@ group of ``c`` points with ``n`` paths in the sum takes ``2 c n + c + 11``
 cycles (a point with no path counts 1 instead of ``2 n``), and a move adds
 one point, ``2 n + 12`` cycles. A local fit adds 17 cycles for the vertex,
 the divide and the coefficients. The scan evaluates 32 points in 11 groups.
+The powers of the path list are read from a register file one a cycle, so
+a pass for the strongest path takes one cycle more than the number of paths
+held. There is one such pass after each new path with paths already held,
+and one before the selection.
 
 .. list-table:: Worst case of the fit
    :header-rows: 1
@@ -389,8 +395,10 @@ the divide and the coefficients. The scan evaluates 32 points in 11 groups.
      - 6,080
    * - Selection
      - 20
+   * - Register-file reads of the five passes for the strongest path
+     - 5
    * - Fit
-     - 8,100
+     - 8,105
 
 At 160 MHz with four chains the rest of the measurement, from the first
 tone beat to the start of the fit and from its end to the arrival time, is
