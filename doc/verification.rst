@@ -688,3 +688,9 @@ with its reason. Failing tests stay in the suite and are listed in
        ``swr_fifo_ram``, for which the FIFO checker asserts only that a
        shown head keeps its data, and the host's buffered form keeps the
        full check.
+   * - AP-full instantiates 360.5 kbit of macros against a target of under
+       360 kbit (``make synth``)
+     - The refinement's path list moved into a 32x46 register file (1,472
+       bits), as the area plan asks, which took the total from 359.1 kbit
+       past the target. The plan pays for it by keeping a scheduler session
+       in one 256-bit row (64 kbit instead of 77), which is not built yet.
