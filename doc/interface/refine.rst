@@ -408,7 +408,7 @@ result). The bound is therefore about 37,400 cycles against the target of
 40,000 and the plan of 38,000. ``make test-top_perf`` measures four channels
 at 160 MHz, one of which (seed 7008) reaches the cap of 80 re-estimations
 with five paths held, and checks each against 40,000 cycles. It measured
-30,107 to 34,928 cycles, the largest on seed 7008.
+29,978 to 34,802 cycles, the largest on seed 7008.
 
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
