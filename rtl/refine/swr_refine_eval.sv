@@ -44,7 +44,7 @@ module swr_refine_eval
     output logic signed [PROD_W-1:0] aux_p_re,
     output logic signed [PROD_W-1:0] aux_p_im,
 
-    // Path list: positions, and the coefficients read a cycle ahead
+    // Path list positions, and coefficients read a cycle ahead
     input  logic [ PIDX_W-1:0] held,
     output logic [ PIDX_W-1:0] tau_index,
     input  logic [  TAU_W-1:0] tau_value,
@@ -174,9 +174,10 @@ module swr_refine_eval
   logic walk_low;
   logic walk_high;
 
+  assign tau_index = path;
+
   // These reads use always_comb because the functions read module arrays that are not
   // their arguments, and an assign would not wake when those arrays change.
-  assign tau_index = path;
   always_comb pair_now = locate(point_at(slot), tau_value);
   assign walk_low  = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
@@ -193,8 +194,8 @@ module swr_refine_eval
   assign pulse_rd   = walk_low || walk_high;
   assign pulse_addr = walk_low ? {map, pair_now.index[5:2]} : {map, high_index[5:2]};
 
-  // Read each product's coefficient in step with its table word: c0 of the
-  // pair (u, or v when swapped) with P[i], then c1 with P[i + 1]
+  // Read each product's coefficient with its table word, c0 of the pair (u,
+  // or v when swapped) with P[i] and then c1 with P[i + 1]
   logic second_now;
   logic second_high;
 

@@ -138,7 +138,7 @@ module swr_refine_fit
   after_max_e after_max;
   logic [PIDX_W-1:0] list_index;
 
-  // Candidate path; best_power is the scan's best, then the candidate's
+  // Candidate path. best_power is the scan's best, then the candidate's
   // power. new_re and new_im hold the amplitude a, then u = a - v once v is
   // known.
   logic [TAU_W-1:0] new_tau;
@@ -230,10 +230,10 @@ module swr_refine_fit
   assign eval_point = point;
   assign eval_mask  = group_mask;
 
-  // Powers of the three points of a local fit, kept by their place around
-  // fm. A power lands in the place of its slot, and a move shifts the two
-  // powers that it keeps; the two never meet, because every power of a group
-  // has landed before the group's done.
+  // Keep the powers of a local fit by their place around fm. A power lands in
+  // the place of its slot, and a move shifts the two powers that it keeps.
+  // The two never meet, because every power of a group has landed before the
+  // group's done.
   logic [POW_W-1:0] p_minus;
   logic [POW_W-1:0] p_centre;
   logic [POW_W-1:0] p_plus;
@@ -341,8 +341,8 @@ module swr_refine_fit
   assign aux_a_im  = (state == S_THRESH) ? '0 : new_im;
   assign aux_b_re  = (state == S_THRESH) ? SMP_W'(path_thresh) : SMP_W'(weight);
 
-  // Second coefficient v = (a w + 64) >> 7, and u = a - v. The rounding bit
-  // enters u as the carry of one add: a - floor - bit = a + ~floor + !bit.
+  // Form v = (a w + 64) >> 7 and u = a - v. The rounding bit enters u as the
+  // carry in of a single add, because a - floor - bit equals a + ~floor + !bit.
   logic signed [SMP_W-1:0] floor_re;
   logic signed [SMP_W-1:0] floor_im;
   logic signed [SMP_W-1:0] v_re;
@@ -369,8 +369,8 @@ module swr_refine_fit
   assign current_tau = tau_read;
   assign tau_change  = (new_tau > current_tau) ? new_tau - current_tau : current_tau - new_tau;
 
-  // Register the settle test every cycle, a cycle ahead of the round: the
-  // cycle before a round reads the same path and candidate
+  // Register the settle test every cycle, a cycle ahead of its use, because
+  // the cycle before a round sees the same path and candidate
   logic far_move;
 
   always_ff @(posedge clk) begin
@@ -381,9 +381,9 @@ module swr_refine_fit
   assign keep_path = refit || held == '0 ||
       {best_power, ORDER_SHIFT'(0)} >= {ORDER_SHIFT'(0), strongest};
 
-  // Write the list: the power with the coefficient request, v as its product
-  // lands, and u when the path is kept. An entry past the list is free, so a
-  // new path that is then dropped leaves nothing behind.
+  // Write the power with the coefficient request, v when its product lands
+  // and u when the path is kept. A new path writes the free entry past the
+  // list, so a path that is then dropped leaves nothing behind.
   always_comb begin
     list_we = 1'b0;
     list_waddr = {write_slot, FIELD_W'(0)};
@@ -401,8 +401,8 @@ module swr_refine_fit
     end
   end
 
-  // Read the list: the residual walk's coefficients, or one power a cycle
-  // for the strongest path and the selection
+  // Read the walk's coefficients, or one power a cycle for the strongest path
+  // and the selection
   logic fit_list_rd;
   logic list_back;
   logic [POW_W-1:0] back_power;
@@ -694,8 +694,7 @@ module swr_refine_fit
         default: state <= S_IDLE;
       endcase
 
-      // Take the power read in the cycle before: the strongest path, or the
-      // earliest credible one
+      // Compare the power read in the cycle before
       if (list_back && (state == S_STRONGEST || state == S_STRONGEST_LAST)) begin
         if (above(back_power, strongest)) begin
           strongest <= back_power;
