@@ -14,25 +14,26 @@ module swr_refine_eval
     localparam int unsigned SLOT_IW  = $clog2(SLOTS),
     localparam int unsigned FINE_W   = 2 * SMP_W,
     localparam int unsigned PWORD_AW = 7,
-    localparam int unsigned PWORD_W  = 64
+    localparam int unsigned PWORD_W  = 64,
+    localparam int unsigned LIST_AW  = 5,
+    localparam int unsigned LIST_W   = 2 * SMP_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic abort,
 
     // Group request: points, the slots to evaluate and the path left out
-    input  logic                                 start,
-    input  logic        [  SLOTS-1:0][ PT_W-1:0] point,
-    input  logic        [  SLOTS-1:0]            mask,
-    input  logic        [ PIDX_W-1:0]            exclude,
-    output logic                                 done,
-    input  logic        [SLOT_IW-1:0]            pick,
-    output logic signed [  SMP_W-1:0]            e_re,
-    output logic signed [  SMP_W-1:0]            e_im,
-    output logic        [  SLOTS-1:0][POW_W-1:0] power,
-    output logic                                 landed,
-    output logic        [SLOT_IW-1:0]            landed_slot,
-    output logic        [  POW_W-1:0]            landed_power,
+    input  logic                                start,
+    input  logic        [  SLOTS-1:0][PT_W-1:0] point,
+    input  logic        [  SLOTS-1:0]           mask,
+    input  logic        [ PIDX_W-1:0]           exclude,
+    output logic                                done,
+    input  logic        [SLOT_IW-1:0]           pick,
+    output logic signed [  SMP_W-1:0]           e_re,
+    output logic signed [  SMP_W-1:0]           e_im,
+    output logic                                landed,
+    output logic        [SLOT_IW-1:0]           landed_slot,
+    output logic        [  POW_W-1:0]           landed_power,
 
     // Single real-by-complex product for the fit engine
     input  logic                     aux_start,
@@ -43,14 +44,14 @@ module swr_refine_eval
     output logic signed [PROD_W-1:0] aux_p_re,
     output logic signed [PROD_W-1:0] aux_p_im,
 
-    // Path list
-    input logic        [PIDX_W-1:0]            held,
-    input logic        [ PATHS-1:0][TAU_W-1:0] tau,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] u_re,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] u_im,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] v_re,
-    input logic signed [ PATHS-1:0][SMP_W-1:0] v_im,
-    input logic        [ MAP_W-1:0]            map,
+    // Path list positions, and coefficients read a cycle ahead
+    input  logic [ PIDX_W-1:0] held,
+    output logic [ PIDX_W-1:0] tau_index,
+    input  logic [  TAU_W-1:0] tau_value,
+    output logic               list_rd,
+    output logic [LIST_AW-1:0] list_addr,
+    input  logic [ LIST_W-1:0] list_data,
+    input  logic [  MAP_W-1:0] map,
 
     // Fine response and pulse table reads, data in the next cycle
     output logic                fine_rd,
@@ -102,25 +103,6 @@ module swr_refine_eval
   logic [PIDX_W-1:0] path;
   logic [PIDX_W-1:0] skip;
   logic slot_start;
-
-  // Guarded path list reads, so an index past the list reads zero
-  function automatic logic [TAU_W-1:0] tau_at(logic [PIDX_W-1:0] index);
-    tau_at = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        tau_at = tau[k];
-      end
-    end
-  endfunction
-
-  function automatic logic signed [2*SMP_W-1:0] coef_at(logic [PIDX_W-1:0] index, logic second);
-    coef_at = '0;
-    for (int k = 0; k < PATHS; k++) begin
-      if (index == PIDX_W'(k)) begin
-        coef_at = second ? {v_re[k], v_im[k]} : {u_re[k], u_im[k]};
-      end
-    end
-  endfunction
 
   function automatic logic [PT_W-1:0] point_at(logic [SLOT_IW-1:0] index);
     point_at = '0;
@@ -192,9 +174,11 @@ module swr_refine_eval
   logic walk_low;
   logic walk_high;
 
+  assign tau_index = path;
+
   // These reads use always_comb because the functions read module arrays that are not
   // their arguments, and an assign would not wake when those arrays change.
-  always_comb pair_now = locate(point_at(slot), tau_at(path));
+  always_comb pair_now = locate(point_at(slot), tau_value);
   assign walk_low  = (state == S_WALK) && (phase == P_LOW) && path_ok;
   assign walk_high = (state == S_WALK) && (phase == P_HIGH);
 
@@ -203,14 +187,22 @@ module swr_refine_eval
   logic high_pending;
   logic [1:0] high_lane;
   logic high_zero;
-  logic high_swap;
   logic [SLOT_IW-1:0] high_slot;
-  logic [PIDX_W-1:0] high_path;
 
   assign high_index = low_index[NEXT_W-1:0] + 1'b1;
 
   assign pulse_rd   = walk_low || walk_high;
   assign pulse_addr = walk_low ? {map, pair_now.index[5:2]} : {map, high_index[5:2]};
+
+  // Read each product's coefficient with its table word, c0 of the pair (u,
+  // or v when swapped) with P[i] and then c1 with P[i + 1]
+  logic second_now;
+  logic second_high;
+
+  assign second_now = pair_now.swap;
+  assign second_high = !low_swap;
+  assign list_rd = walk_low || walk_high;
+  assign list_addr = walk_low ? {path, 1'b0, second_now} : {low_path, 1'b0, second_high};
 
   always_ff @(posedge clk) begin
     if (walk_low) begin
@@ -222,9 +214,7 @@ module swr_refine_eval
     if (walk_high) begin
       high_lane <= high_index[1:0];
       high_zero <= low_index >= PT_W'(TABLE_LEN - 1);
-      high_swap <= low_swap;
       high_slot <= low_slot;
-      high_path <= low_path;
     end
   end
 
@@ -232,7 +222,7 @@ module swr_refine_eval
   logic read_pending;
   logic [SLOT_IW-1:0] read_slot;
 
-  assign fine_rd   = (state == S_WALK) && slot_start;
+  assign fine_rd = (state == S_WALK) && slot_start;
   always_comb fine_addr = point_at(slot);
 
   // Residual of every slot, clamped
@@ -259,11 +249,14 @@ module swr_refine_eval
     end
   endfunction
 
+  // One residual read serves the power products and, outside them, the slot
+  // that the fit picks
+  logic [SLOT_IW-1:0] read_index;
   logic signed [2*ACC_W-1:0] picked;
 
-  always_comb picked = acc_at(pick);
-  assign e_re   = residual(picked[2*ACC_W-1-:ACC_W]);
-  assign e_im   = residual(picked[ACC_W-1:0]);
+  always_comb picked = acc_at(read_index);
+  assign e_re = residual(picked[2*ACC_W-1-:ACC_W]);
+  assign e_im = residual(picked[ACC_W-1:0]);
 
   // Choose what the multiplier takes this cycle
   logic issue;
@@ -274,27 +267,18 @@ module swr_refine_eval
   logic signed [SMP_W-1:0] issue_b_re;
   logic signed [SMP_W-1:0] issue_b_im;
   logic [SLOT_IW-1:0] power_slot;
-  logic signed [2*ACC_W-1:0] power_acc;
-  logic signed [SMP_W-1:0] power_re;
-  logic signed [SMP_W-1:0] power_im;
-  logic [PIDX_W-1:0] term_path;
-  logic term_second;
   logic [1:0] term_lane;
   logic term_zero;
   logic signed [2*SMP_W-1:0] coef;
   logic signed [SMP_W-1:0] pulse_value;
 
   assign power_slot = lowest(todo);
-  always_comb power_acc = acc_at(power_slot);
-  assign power_re = residual(power_acc[2*ACC_W-1-:ACC_W]);
-  assign power_im = residual(power_acc[ACC_W-1:0]);
+  assign read_index = (state == S_POWERS) ? power_slot : pick;
 
   // The low product of a pair goes in its second walk cycle, the high one a cycle later
-  assign term_path = walk_high ? low_path : high_path;
-  assign term_second = walk_high ? low_swap : !high_swap;
   assign term_lane = walk_high ? low_index[1:0] : high_lane;
   assign term_zero = walk_high ? (low_index >= PT_W'(TABLE_LEN)) : high_zero;
-  always_comb coef = coef_at(term_path, term_second);
+  assign coef = list_data;
   assign pulse_value = lane(pulse_data, term_lane, term_zero);
 
   always_comb begin
@@ -317,10 +301,10 @@ module swr_refine_eval
       issue = 1'b1;
       issue_kind = K_POWER;
       issue_slot = power_slot;
-      issue_a_re = power_re;
-      issue_a_im = power_im;
-      issue_b_re = power_re;
-      issue_b_im = -power_im;
+      issue_a_re = e_re;
+      issue_a_im = e_im;
+      issue_b_re = e_re;
+      issue_b_im = -e_im;
     end
   end
 
@@ -414,9 +398,6 @@ module swr_refine_eval
             {1'b0, term_re[ACC_LOW_W-1:0]};
         {borrow_im[s], acc_im[s][ACC_LOW_W-1:0]} <= {1'b0, acc_im[s][ACC_LOW_W-1:0]} -
             {1'b0, term_im[ACC_LOW_W-1:0]};
-      end
-      if (landed && back_slot == SLOT_IW'(s)) begin
-        power[s] <= landed_power;
       end
     end
   end
