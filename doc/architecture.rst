@@ -99,18 +99,21 @@ super-block maxima above them in flops, because the detector compares all
 eight with its threshold in one cycle.
 
 The host interface keeps its configuration in flops, because the units read
-every field at once. That includes the RX half of the calibration table
-(256 bits) and the eight tone-map descriptors (328 bits).
+every field at once. The RX half of the calibration table (16 entries of
+16 bits) and the eight tone-map descriptors (41 bits each) are read one
+entry at a time, so they share a 32x46 register file in the host interface.
+Each reader has its own read port (``swr_tbl_rd_if``), and one fixed-priority
+arbiter serves the ingest's admission first, in the cycle it asks, then the
+arrival time, the detector, the refinement and the host's own register
+accesses. The host clears the 24 entries after reset, so every map reads as
+invalid until it is written. The register file adds 1,472 macro bits, which
+the packed session row of the scheduler pays for.
 
 The TX half of the calibration table sits in the fourth word of the frame
 table's 64x64 register file, which the frame table leaves unused, so it
 adds no macro bits. Its only reader is the time base, which reads a TX
 event's entry in the event's own cycle ahead of every other read, and the
-host reaches it through a request and acknowledge port. The RX half stays in
-flops. The detector, the refinement and the arrival time each take
-``rx_cal`` in a fixed cycle with no handshake, so moving it needs a request
-and acknowledge at each of these readers. A 32x46 register file of its own
-would also add 1,472 macro bits and take AP-full past 360 kbit.
+host reaches it through a request and acknowledge port.
 
 The records that the ring writer holds
 until their write responses sit in a 32x46 register file, six words a record,

@@ -8,7 +8,8 @@ plan added the cases at the end of the table. The last column names the test
 or run that covers the finding. Where that test is not yet in the suite, the
 known-issues list in the verification guide says so. A review of the area
 plan, which cut every unit to a cell, register-bit and macro allocation,
-added the last five rows.
+added the next five rows. A review of the second area plan and the
+integrity checks added the rows after those.
 
 .. list-table::
    :header-rows: 1
@@ -231,3 +232,15 @@ added the last five rows.
        a join is answered only from written words.
      - ``timebase_unit`` event, CFO, result and ToD in one cycle, then
        events at the least spacing (``same_cycle_writes_and_least_spacing``)
+   * - After reset the host loads tone maps 0 to 3, and an RX event names
+       map 5. With the descriptors in a register file, the entry of map 5
+       holds whatever the macro held, and the measurement is admitted
+       against wrong tone codes.
+     - medium
+     - The host interface clears every calibration and descriptor entry
+       after reset, and a unit read during the clear returns zero. A map
+       becomes valid only when the host writes its ``MAP_CTRL`` with the
+       valid bit set.
+     - ``top_*_unloaded_map_after_reset``: every map valid before a reset,
+       maps 0 to 3 loaded after it, map 5 dropped with ``DROP_MAP`` and map
+       3 measured; ``host_full`` ``test_table_clear``

@@ -96,12 +96,15 @@ Test suites
        behind a last value that moves every entry with its slot claimed
        again at once, sixteen exchanges back to back
    * - ``host_full``, ``host_lite``
-     - 23
+     - 26
      - registers and access types, coherent time read, windows, SLVERR
        cases, ring and FIFO delivery with backpressure, error and stray
-       responses, full ring, interrupt coalescing, reset in mid-burst
+       responses, full ring, interrupt coalescing, reset in mid-burst, the
+       calibration and tone-map table cleared after a reset with every entry
+       written, its read ports granted in priority order with the written
+       words, and a register access held off by the units
    * - ``top_full``, ``top_lite``
-     - 50
+     - 52
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
@@ -166,6 +169,11 @@ record reserved and the whole result space free again.
      - AP-full
      - Half of the values trimmed from each end leaves fewer than two, so
        the summary is ``SST_INVALID``.
+   * - ``unloaded_map_after_reset``
+     - both
+     - Every tone map is written valid, the block is reset, and maps 0 to 3
+       are loaded again. A measurement naming map 5 is dropped with
+       ``DROP_MAP``, and one naming map 3 completes.
    * - ``drop_no_event``, ``backlog_overflow``, ``size_beyond_build``
      - both, ``size_beyond_build`` AP-lite
      - Tones with no RX event, tones placed so that the backlog fills before

@@ -57,9 +57,10 @@ Ports
    * - ``cfg``
      - ``det_cfg_t``
      - threshold factors, search window, pre-cursor span, minimum SNR
-   * - ``cal``
-     - ``cal_cfg_t``
-     - RX latency calibration per chain and bandwidth
+   * - ``cal_rd``
+     - ``swr_tbl_rd_if.client``
+     - RX latency calibration per chain and bandwidth, one entry read per
+       chain from the host's table
    * - ``rd``
      - ``swr_cir_rd_if.reader``
      - chain summary, super-block maxima, power RAM and block-maximum reads
@@ -264,7 +265,10 @@ Calibrated time
 
       t = dc * Ts - rx_cal[4 * chain + bw],   Ts = 50000 >> bw
 
-   ``rx_cal`` entries are signed 16-bit values in picoseconds.
+   ``rx_cal`` entries are signed 16-bit values in picoseconds. The
+   detector reads the chain's entry in the cycle after it takes the chain,
+   so a calibration written while a chain is in the detector applies from
+   the next chain.
 
 Combining chains
 ~~~~~~~~~~~~~~~~

@@ -4,8 +4,9 @@ Host interface
 The host sees the engine through one AXI4-Lite slave with 32-bit data and a
 16-bit byte address, an interrupt line ``irq`` and, in AP-full, an AXI4
 master that writes result records into a ring in host memory. Configuration
-and status live in flops inside the host interface (``swr_host``). The
-session contexts, the tone-map codes and the pulse tables live in the RAMs
+and status live in flops inside the host interface (``swr_host``), except
+the RX calibration and the tone-map descriptors, which it keeps in a
+register file that the units read one entry at a time. The session contexts, the tone-map codes and the pulse tables live in the RAMs
 of the scheduler, the ingest and the refinement, and you reach them through
 address windows. Results are 256-bit records. AP-lite keeps them in a FIFO
 that you read over AXI4-Lite, and AP-full writes them into the ring.
@@ -105,6 +106,11 @@ ports.
    * - ``cal_win``
      - ``swr_cal_if.host``
      - the TX calibration table in the time base
+   * - ``tbl_admit``, ``tbl_toa``, ``tbl_detect``, ``tbl_refine``
+     - ``swr_tbl_rd_if.store``
+     - read ports of the calibration and tone-map table for the ingest's
+       admission, the time base's arrival time, the detector and the
+       refinement
    * - ``xrec``, ``srec``
      - ``swr_vr_if.dst``, 256 bits
      - exchange records from the matcher, burst summaries from the averaging
@@ -338,8 +344,8 @@ trim and the load do to the counter and the epoch.
      - 0
      - [15:0] signed RX latency in ps
 
-The ``RX_CAL`` entries drive ``cal_cfg.rx_cal`` at index 4 x chain + bw,
-and ``cal_cfg.tx_cal`` is zero. The ``TX_CAL`` entries are kept by the time
+The ``RX_CAL`` entries are entries 0 to 15 of the calibration and tone-map
+table below, at index 4 x chain + bw. The ``TX_CAL`` entries are kept by the time
 base. An access to ``TX_CAL`` takes byte strobes like a register but
 completes like a window access, as one request on ``cal_win`` that carries
 the entry index, the low 16 data bits and strobes 1 and 0, and the response
@@ -371,9 +377,123 @@ maps all four chains, and chains 2 and 3 are unused there.
      - 0
      - [11:0] tone count, [26:16] taper length in bins
 
-``MAP_CTRL`` and ``MAP_SIZE`` of map 0 to 7 drive ``ingest_cfg.map[map]``.
-Change a map only while no measurement uses it, because the ingest reads the
-descriptor throughout a measurement.
+``MAP_CTRL`` and ``MAP_SIZE`` of map m are the two halves of table entry
+16 + m, and they also drive ``ingest_cfg.map[m]`` from a copy in flops.
+Change a map only while no measurement uses it. A map is valid only after
+you write its ``MAP_CTRL`` with bit 0 set, because reset clears every
+descriptor.
+
+Calibration and tone-map table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RX calibration and the tone-map descriptors share one 32x46 register
+file of 24 entries. Each unit reads the one entry it needs through a read
+port of its own (``swr_tbl_rd_if``). Your register accesses to ``RX_CAL``,
+``MAP_CTRL`` and ``MAP_SIZE`` go through the same register file, so they
+keep their addresses, fields and byte strobes, but they complete like a
+window access.
+
+.. list-table:: Table entries
+   :header-rows: 1
+
+   * - Entry
+     - Bits
+     - Content
+   * - 4 x chain + bw (0 to 15)
+     - [15:0]
+     - signed RX latency in ps (``RX_CAL``)
+   * - 16 + map (16 to 23)
+     - [40:0]
+     - ``tone_map_cfg_t``: [40] valid, [39:36] log2 N, [35:23] base,
+       [22:11] tone count, [10:0] taper length
+
+Other bits read as zero. A write changes only the bits of the register
+fields whose byte strobe is set, so a write to ``MAP_SIZE`` leaves the
+``MAP_CTRL`` half of the entry as it was.
+
+.. list-table:: Read port ``swr_tbl_rd_if``
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``req``
+     - client
+     - 1
+     - read request, held with ``index`` until ``gnt``
+   * - ``index``
+     - client
+     - 5
+     - entry to read
+   * - ``gnt``
+     - store
+     - 1
+     - the request is taken in this cycle
+   * - ``rvalid``
+     - store
+     - 1
+     - ``rdata`` holds the entry, exactly ``TBL_RD_LATENCY`` = 1 cycle after
+       ``gnt``
+   * - ``rdata``
+     - store
+     - 46
+     - entry read, valid only with ``rvalid``
+
+One read is granted per cycle, by fixed priority. A client may raise its
+next request in the cycle after its grant. The worst waits below hold
+because no client asks more than twice in any six cycles (one admission
+read per measurement, one arrival-time read per result, one detector read
+per chain, two refinement reads per measurement).
+
+.. list-table:: Table clients
+   :header-rows: 1
+
+   * - Priority
+     - Client
+     - Read step
+     - Worst wait for the grant
+     - Cycles added
+   * - 1
+     - ingest admission (``tbl_admit``)
+     - one descriptor per measurement, during the input delay
+     - 0, ``gnt`` in the cycle of ``req``
+     - none
+   * - 2
+     - arrival time (``tbl_toa``)
+     - the cycle after the frame-table entry gives the bandwidth, for the
+       subtraction at least eight cycles later
+     - 1
+     - none
+   * - 3
+     - detector (``tbl_detect``)
+     - the cycle after it takes a chain, for the chain comparison after
+       the two threshold products
+     - 2
+     - none
+   * - 4
+     - refinement (``tbl_refine``)
+     - the detector's chain, then the best chain, once the best chain is
+       known
+     - 3 per read
+     - 3 per measurement, plus any wait
+   * - 5
+     - your register access
+     - one read or one write per access
+     - 5
+     - 2 on the response, against a plain register
+
+The refinement needs both entries before its first step, so the two reads
+lengthen its step T_BEST from one cycle to four when the port is free. A
+host write is granted only in a cycle with no unit read, so no read meets a
+write to the same entry.
+
+After reset the host interface clears the table, one entry per cycle, for
+24 cycles. A unit read in those cycles returns zero, so every calibration
+reads as zero and every tone map as invalid until you write it. A register
+access to the table waits for the clear to end. The clear does not show in
+``STATUS``, and it ends long before the initialization sweep of the
+scheduler and the matcher.
 
 .. list-table:: CIR, detector and refinement
    :header-rows: 1

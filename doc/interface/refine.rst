@@ -40,10 +40,11 @@ Ports
      - in
      - ``refine_cfg_t``
      - enable, fit tolerance and path threshold
-   * - ``cal``
-     - in
-     - ``cal_cfg_t``
-     - RX latency per chain and bandwidth
+   * - ``cal_rd``
+     - 
+     - ``swr_tbl_rd_if.client``
+     - RX latency per chain and bandwidth, two entries read per measurement
+       from the host's table
    * - ``fp_in``
      - 
      - ``swr_vr_if.dst``, ``T = fp_result_t``
@@ -95,8 +96,10 @@ Ports
      - smallest power of a credible path relative to the strongest path
        (-15 dB is 2072)
 
-``cfg`` is sampled when ``fp_in`` is accepted, and ``cal`` a few cycles
-later, when ``replay.best_valid`` is seen. Change them only between
+``cfg`` is sampled when ``fp_in`` is accepted. Once ``replay.best_valid``
+is seen, the unit reads the calibration of chain c and then of chain b
+through ``cal_rd``, one request at a time, and starts the conversion below
+in the cycle after the second entry arrives. Change them only between
 measurements.
 
 Operation
@@ -370,7 +373,10 @@ has written it.
 Timing
 ~~~~~~
 
-The zoom takes eight passes of N beats plus the IFFT's latency. A residual
+The two calibration reads take three cycles more than the step they
+replace when the table's port is free, and each can wait up to three more
+cycles behind the other readers of the table. The zoom takes eight passes
+of N beats plus the IFFT's latency. A residual
 group of ``c`` points with ``n`` paths in the sum takes ``2 c n + c + 11``
 cycles (a point with no path counts 1 instead of ``2 n``), and a move adds
 one point, ``2 n + 12`` cycles. A local fit adds 17 cycles for the vertex,

@@ -25,10 +25,11 @@ Ports
      - in
      - ``tb_cfg_t``
      - increment, rate trim, phase trim and counter load
-   * - ``cal``
-     - in
-     - ``cal_cfg_t``
-     - RX latency per chain and bandwidth (``tx_cal`` is not used)
+   * - ``cal_rd``
+     - 
+     - ``swr_tbl_rd_if.client``
+     - RX latency per chain and bandwidth, one entry read per result from
+       the host's table
    * - ``cal_port``
      - 
      - ``swr_cal_if.store``
@@ -332,7 +333,10 @@ Because ``Ts = 50000 / 2^bw`` ps and ``50000 = 3125 x 16``, ``D`` is
 ``x x Ts / 1024`` rounded to the nearest picosecond, with halves rounded up.
 The product by 3125 is formed as ``x x 5^5``, five steps of ``4x + x``, and
 the rounding as ``floor((floor(y / 2^(5+bw)) + 1) / 2)``, which is equal.
-``rx_cal`` is read in the last cycle of the nine.
+The time base asks for the ``rx_cal`` entry in the cycle after it reads
+the info word and holds it in a register for the last cycle of the nine.
+The entry arrives at most three cycles after the request, so the read adds
+no cycle.
 
 Joins
 ~~~~~

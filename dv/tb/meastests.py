@@ -55,6 +55,44 @@ async def send_measurement(env, tag, channel, bw, coarse=0, toff=0, phase=0,
     await env.phy.measurement(tag, channel, **kwargs)
 
 
+async def unloaded_map_after_reset(env):
+    """Every map valid before a reset, four loaded after it: map 5 is dropped with the map cause"""
+    log2n, bw = 6, 0
+    good = channels.single_path(4.25, n_fft=1 << log2n, bw_mhz=20, chains=2, seed=1,
+                                bins=channels.default_tones(1 << log2n))
+    await env.host.wait_sweep()
+    for index in range(8):
+        await env.host.write32(regs.MAP_CTRL + 8 * index, regs.map_ctrl(1, log2n, 0))
+        await env.host.write32(regs.MAP_SIZE + 8 * index, regs.map_size(120, 0))
+    env.log("every map written valid before the reset")
+
+    await env.reset()
+    config = BlockConfig()
+    config.detector.window = min(64, 1 << log2n)
+    config.detector.tail_start = (1 << log2n) // 2
+    config.detector.tail_log2len = log2n - 2
+    config.detector.precursor = (1 << log2n) // 4
+    for index in range(4):
+        config.add_map(index, standard_map(log2n))
+    await env.host.wait_sweep()
+    await program(env.host, config)
+    for index in range(4, 8):
+        ctrl = await env.host.read32(regs.MAP_CTRL + 8 * index)
+        assert ctrl == 0, f"MAP_CTRL {index} reads {ctrl:#x} after reset"
+    env.log("maps 0 to 3 loaded after the reset, maps 4 to 7 read as cleared")
+
+    tags = Tags()
+    before = await counters(env.host, ["DROP_MAP", "MEAS_DONE"])
+    await send_measurement(env, tags.take(), good, bw, tone_map=5)
+    await wait_counter(env, "DROP_MAP", before["DROP_MAP"] + 1)
+    env.log("measurement naming map 5 dropped with the map cause")
+    await send_measurement(env, tags.take(), good, bw, tone_map=3)
+    await wait_counter(env, "MEAS_DONE", before["MEAS_DONE"] + 1)
+    after = await counters(env.host, ["DROP_MAP"])
+    assert after["DROP_MAP"] == before["DROP_MAP"] + 1, "a loaded map was dropped"
+    env.log("measurement naming loaded map 3 completed")
+
+
 async def admission_drops(env):
     """Each drop cause once, then a good and an undetectable measurement"""
     log2n, bw = 6, 0

@@ -43,6 +43,7 @@ SUITE = (
     ("first_cycle_after_reset", first_cycle_after_reset, BOTH, {}),
     ("reset_in_traffic", reset_in_traffic, BOTH, {"req_ready": 0.5, "event_valid": 0.7}),
     ("admission", meastests.admission_drops, BOTH, {}),
+    ("unloaded_map_after_reset", meastests.unloaded_map_after_reset, BOTH, {}),
     ("responder_exchange", exchtests.responder_exchange, BOTH, {}),
     ("many_sessions", exchtests.many_sessions, (FULL,), {}),
     ("undetectable_path", exchtests.undetectable_path, BOTH, {}),

@@ -8,9 +8,7 @@ module swr_fp_detect
     input logic                rst_n,
     input logic                abort,
     input det_cfg_t            cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the RX half is used
-    input cal_cfg_t            cal,
-    /* verilator lint_on UNUSEDSIGNAL */
+          swr_tbl_rd_if.client cal_rd,
           swr_cir_rd_if.reader rd,
           swr_vr_if.src        out
 );
@@ -555,10 +553,25 @@ module swr_fp_detect
 
   logic earlier;
   logic signed [CAL_W-1:0] chain_rx_cal;
+  logic cal_pending;
+
+  // Read the chain's RX calibration as the chain starts, well before the product completes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_pending <= 1'b0;
+    end else if (take) begin
+      cal_pending <= 1'b1;
+    end else if (cal_rd.gnt) begin
+      cal_pending <= 1'b0;
+    end
+  end
+
+  assign cal_rd.req   = cal_pending;
+  assign cal_rd.index = TBL_AW'(TBL_RX_CAL_BASE) + TBL_AW'({chain_id, chain_bw});
 
   always_ff @(posedge clk) begin
-    if (state == S_DONE) begin
-      chain_rx_cal <= cal.rx_cal[{chain_id, chain_bw}];
+    if (cal_rd.rvalid) begin
+      chain_rx_cal <= cal_rd.rdata[CAL_W-1:0];
     end
   end
 

@@ -2,4 +2,5 @@ swr_host_regs.sv
 swr_host_records.sv
 swr_host_fifo.sv
 swr_host_ring.sv
+swr_host_table.sv
 swr_host.sv

@@ -79,6 +79,12 @@ module swr_host
     swr_win_if.host pulse_win,
     swr_cal_if.host cal_win,
 
+    // Calibration and tone-map table read ports, highest priority first
+    swr_tbl_rd_if.store tbl_admit,
+    swr_tbl_rd_if.store tbl_toa,
+    swr_tbl_rd_if.store tbl_detect,
+    swr_tbl_rd_if.store tbl_refine,
+
     // Records and result space
     swr_vr_if.dst xrec,
     swr_vr_if.dst srec,
@@ -93,12 +99,23 @@ module swr_host
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned WIN_AW = 16;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TGT_TONE,
     TGT_PULSE,
     TGT_SESSION,
-    TGT_CAL
+    TGT_CAL,
+    TGT_TABLE
   } win_target_e;
+
+  // Register behind a table entry
+  typedef enum logic [1:0] {
+    KIND_RX_CAL,
+    KIND_MAP_CTRL,
+    KIND_MAP_SIZE
+  } table_kind_e;
+
+  localparam int unsigned MAP_INDEX_W = $clog2(NUM_TONE_MAPS);
+  localparam int unsigned CAL_INDEX_W = $clog2(CAL_ENTRIES);
 
   typedef struct packed {
     logic hit;
@@ -134,6 +151,15 @@ module swr_host
     end else if (word[15:6] == REG_TX_CAL[15:6]) begin
       sel.target = TGT_CAL;
       sel.addr   = WIN_AW'(word[5:2]);
+    end else if (word[15:6] == REG_RX_CAL[15:6]) begin
+      sel.target = TGT_TABLE;
+      sel.addr = WIN_AW'({KIND_RX_CAL, TBL_AW'(TBL_RX_CAL_BASE) + TBL_AW'(word[CAL_INDEX_W+1:2])});
+    end else if (word[15:6] == REG_MAP_CTRL[15:6]) begin
+      sel.target = TGT_TABLE;
+      sel.addr = WIN_AW'({
+        word[2] ? KIND_MAP_SIZE : KIND_MAP_CTRL,
+        TBL_AW'(TBL_MAP_BASE) + TBL_AW'(word[MAP_INDEX_W+2:3])
+      });
     end else if (word[15:10] == WIN_ACTION_BASE[15:10]) begin
       sel.target = TGT_SESSION;
       sel.op     = WIN_ACTION;
@@ -206,11 +232,12 @@ module swr_host
   // Execute writes: registers at once, windows through the engine
   assign wr_ready = aw_full_q && w_full_q && !b_valid_q && !(win_busy && win_write_q);
   assign wr_reg = wr_ready && !wsel.hit;
-  // The calibration table takes byte strobes like a register, the other windows full words only
-  assign wr_refused = wr_ready && wsel.hit &&
-      (wsel.refuse || (w_strb_q != 4'hF && wsel.target != TGT_CAL));
-  assign wr_win_want = wr_ready && wsel.hit && !wsel.refuse &&
-      (w_strb_q == 4'hF || wsel.target == TGT_CAL);
+  // The calibration tables take byte strobes like a register, the other windows full words only
+  logic wr_strobed;
+
+  assign wr_strobed = wsel.target == TGT_CAL || wsel.target == TGT_TABLE;
+  assign wr_refused = wr_ready && wsel.hit && (wsel.refuse || (w_strb_q != 4'hF && !wr_strobed));
+  assign wr_win_want = wr_ready && wsel.hit && !wsel.refuse && (w_strb_q == 4'hF || wr_strobed);
 
   // Execute reads the same way
   assign rd_ready = ar_full_q && !r_valid_q && !(win_busy && !win_write_q);
@@ -304,7 +331,8 @@ module swr_host
   end
 
   // Window requests wait for the initialization sweep to end, except those of the
-  // calibration table, which the sweep does not touch
+  // calibration tables, which the sweep does not touch. The host's own table waits for its
+  // own clear instead.
   win_target_e start_target;
 
   assign start_target = start_write ? wsel.target : rsel.target;
@@ -317,7 +345,8 @@ module swr_host
       unique case (win_state_q)
         WIN_IDLE: begin
           if (start_write || start_read) begin
-            win_state_q <= (sweep_busy && start_target != TGT_CAL) ? WIN_HOLD : WIN_REQ;
+            win_state_q <= (sweep_busy && start_target != TGT_CAL && start_target != TGT_TABLE) ?
+                WIN_HOLD : WIN_REQ;
             win_write_q <= start_write;
           end
         end
@@ -361,6 +390,100 @@ module swr_host
   assign cal_win.wdata = w_data_q[CAL_W-1:0];
   assign cal_win.wstrb = w_strb_q[1:0];
 
+  // Calibration and tone-map table
+  function automatic logic [TBL_DW-1:0] table_word(table_kind_e kind, logic [DATA_W-1:0] value);
+    tone_map_cfg_t map;
+    map = '0;
+    unique case (kind)
+      KIND_MAP_CTRL: begin
+        map.valid = value[MAP_VALID_BIT];
+        map.log2n = value[MAP_LOG2N_LSB+:LOG2N_W];
+        map.base  = value[MAP_BASE_LSB+:TONE_CODE_AW];
+      end
+      KIND_MAP_SIZE: begin
+        map.tone_count = value[MAP_TONES_LSB+:IDX_W+1];
+        map.taper_len  = value[MAP_TAPER_LSB+:IDX_W];
+      end
+      default: return TBL_DW'(value[CAL_W-1:0]);
+    endcase
+    return TBL_DW'(map);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the spare bits above a descriptor
+  function automatic logic [DATA_W-1:0] table_register(table_kind_e kind, logic [TBL_DW-1:0] word);
+    tone_map_cfg_t map;
+    logic [DATA_W-1:0] value;
+    map   = tone_map_cfg_t'(word[$bits(tone_map_cfg_t)-1:0]);
+    value = '0;
+    unique case (kind)
+      KIND_MAP_CTRL: begin
+        value[MAP_VALID_BIT] = map.valid;
+        value[MAP_LOG2N_LSB+:LOG2N_W] = map.log2n;
+        value[MAP_BASE_LSB+:TONE_CODE_AW] = map.base;
+      end
+      KIND_MAP_SIZE: begin
+        value[MAP_TONES_LSB+:IDX_W+1] = map.tone_count;
+        value[MAP_TAPER_LSB+:IDX_W]   = map.taper_len;
+      end
+      default: value[CAL_W-1:0] = word[CAL_W-1:0];
+    endcase
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  table_kind_e table_kind;
+  logic [TBL_AW-1:0] table_index;
+  logic [DATA_W-1:0] table_strobes;
+  logic [TBL_DW-1:0] table_wdata;
+  logic [TBL_DW-1:0] table_wmask;
+  logic table_ack;
+  logic [TBL_DW-1:0] table_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // the clear shows only in the bound checker
+  logic table_sweeping;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign table_kind = table_kind_e'(win_addr[TBL_AW+:2]);
+  assign table_index = win_addr[TBL_AW-1:0];
+  assign table_strobes = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
+  assign table_wdata = table_word(table_kind, w_data_q);
+  assign table_wmask = table_word(table_kind, table_strobes);
+
+  swr_host_table u_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .admit     (tbl_admit),
+      .toa       (tbl_toa),
+      .detect    (tbl_detect),
+      .refine    (tbl_refine),
+      .host_req  (win_state_q == WIN_REQ && win_target == TGT_TABLE),
+      .host_write(win_write_q),
+      .host_index(table_index),
+      .host_wdata(table_wdata),
+      .host_wmask(table_wmask),
+      .host_ack  (table_ack),
+      .host_rdata(table_rdata),
+      .sweeping  (table_sweeping)
+  );
+
+  // Tone-map copy for the ingest, which reads every descriptor as configuration
+  tone_map_cfg_t [NUM_TONE_MAPS-1:0] map_copy;
+  logic map_copy_write;
+  logic [MAP_INDEX_W-1:0] map_copy_index;
+
+  assign map_copy_write = win_done && win_write_q && win_target == TGT_TABLE &&
+      table_kind != KIND_RX_CAL;
+  assign map_copy_index = MAP_INDEX_W'(table_index - TBL_AW'(TBL_MAP_BASE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_copy <= '0;
+    end else if (map_copy_write) begin
+      map_copy[map_copy_index] <= tone_map_cfg_t
+          '((map_copy[map_copy_index] & ~table_wmask[$bits(tone_map_cfg_t)-1:0]) |
+            (table_wdata[$bits(tone_map_cfg_t)-1:0] & table_wmask[$bits(tone_map_cfg_t)-1:0]));
+    end
+  end
+
   always_comb begin
     unique case (win_target)
       TGT_PULSE: begin
@@ -377,6 +500,11 @@ module swr_host
         win_ack   = cal_win.ack;
         win_err   = 1'b0;
         win_rdata = DATA_W'(cal_win.rdata);
+      end
+      TGT_TABLE: begin
+        win_ack   = table_ack;
+        win_err   = 1'b0;
+        win_rdata = table_register(table_kind, table_rdata);
       end
       default: begin
         win_ack   = tone_win.ack;
@@ -572,7 +700,14 @@ module swr_host
     assign m_axi_bready = 1'b0;
   end
 
-  // Registers
+  // Registers, with the tone maps from the copy
+  core_cfg_t regs_cfg;
+
+  always_comb begin
+    cfg = regs_cfg;
+    cfg.ingest.map = map_copy;
+  end
+
   swr_host_regs #(
       .NUM_CHAINS  (NUM_CHAINS),
       .LOG2N_MAX   (LOG2N_MAX),
@@ -595,7 +730,7 @@ module swr_host
       .rd_data         (reg_rd_data),
       .rd_err          (reg_rd_err),
       .rd_wait         (reg_rd_wait),
-      .cfg             (cfg),
+      .cfg             (regs_cfg),
       .irq             (irq),
       .time_now        (time_now),
       .time_epoch      (time_epoch),

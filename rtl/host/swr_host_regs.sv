@@ -101,10 +101,7 @@ module swr_host_regs
   localparam int unsigned P_RING_BASE_LO = 21;
   localparam int unsigned P_RING_BASE_HI = 22;
   localparam int unsigned P_RING_RD_INDEX = 23;
-  localparam int unsigned P_RX_CAL = 24;
-  localparam int unsigned P_MAP_CTRL = P_RX_CAL + CAL_ENTRIES;
-  localparam int unsigned P_MAP_SIZE = P_MAP_CTRL + NUM_TONE_MAPS;
-  localparam int unsigned P_NUM = P_MAP_SIZE + NUM_TONE_MAPS;
+  localparam int unsigned P_NUM = 24;
 
   typedef logic [P_NUM-1:0][31:0] plain_words_t;
   typedef logic [P_NUM-1:0][ADDR_W-1:0] plain_addrs_t;
@@ -135,13 +132,6 @@ module swr_host_regs
     masks[P_RING_BASE_LO] = 32'hFFFF_FFFF;
     masks[P_RING_BASE_HI] = 32'hFFFF_FFFF;
     masks[P_RING_RD_INDEX] = 32'(RING_IDX_W'('1));
-    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      masks[P_RX_CAL+entry] = 32'h0000_FFFF;
-    end
-    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
-      masks[P_MAP_CTRL+map] = 32'h1FFF_00F1;
-      masks[P_MAP_SIZE+map] = 32'h07FF_0FFF;
-    end
     return masks;
   endfunction
 
@@ -204,13 +194,6 @@ module swr_host_regs
     addrs[P_RING_BASE_LO] = REG_RING_BASE_LO;
     addrs[P_RING_BASE_HI] = REG_RING_BASE_HI;
     addrs[P_RING_RD_INDEX] = REG_RING_RD_INDEX;
-    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      addrs[P_RX_CAL+entry] = REG_RX_CAL + ADDR_W'(4 * entry);
-    end
-    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
-      addrs[P_MAP_CTRL+map] = REG_MAP_CTRL + ADDR_W'(8 * map);
-      addrs[P_MAP_SIZE+map] = REG_MAP_SIZE + ADDR_W'(8 * map);
-    end
     return addrs;
   endfunction
 
@@ -725,18 +708,8 @@ module swr_host_regs
     cfg.tb.load_stb = load_stb_q;
     // TB_LOAD_LO cannot change between a TB_LOAD_HI write and its strobe, so it is not copied
     cfg.tb.load_value = {load_hi, plain_q[P_TB_LOAD_LO]};
-    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      cfg.cal.rx_cal[entry] = plain_q[P_RX_CAL+entry][CAL_W-1:0];
-    end
     cfg.ingest.enable = plain_q[P_CTRL][CTRL_INGEST_EN_BIT];
     cfg.ingest.gap_limit = plain_q[P_INGEST_CTRL][15:0];
-    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
-      cfg.ingest.map[map].valid = plain_q[P_MAP_CTRL+map][MAP_VALID_BIT];
-      cfg.ingest.map[map].log2n = plain_q[P_MAP_CTRL+map][MAP_LOG2N_LSB+:LOG2N_W];
-      cfg.ingest.map[map].base = plain_q[P_MAP_CTRL+map][MAP_BASE_LSB+:TONE_CODE_AW];
-      cfg.ingest.map[map].tone_count = plain_q[P_MAP_SIZE+map][MAP_TONES_LSB+:IDX_W+1];
-      cfg.ingest.map[map].taper_len = plain_q[P_MAP_SIZE+map][MAP_TAPER_LSB+:IDX_W];
-    end
     cfg.cir.tail_start = plain_q[P_CIR_TAIL][IDX_W-1:0];
     cfg.cir.tail_log2len = plain_q[P_CIR_TAIL][19:16];
     cfg.det.noise_k = plain_q[P_DET_NOISE_K][15:0];

@@ -12,7 +12,9 @@ interface swr_tbl_rd_if (
   logic [TBL_AW-1:0]    index;
   logic                 gnt;
   logic                 rvalid;
+  /* verilator lint_off UNUSEDSIGNAL */  // each client takes the fields of its own entries
   logic [TBL_DW-1:0]    rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport client(output req, output index, input gnt, input rvalid, input rdata);
   modport store(input req, input index, output gnt, output rvalid, output rdata);

@@ -19,12 +19,6 @@ package swr_cfg_pkg;
     ts_t load_value;
   } tb_cfg_t;
 
-  // Per-chain, per-bandwidth latency calibration, index {chain, bw}
-  typedef struct packed {
-    logic signed [CAL_ENTRIES-1:0][CAL_W-1:0] tx_cal;
-    logic signed [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal;
-  } cal_cfg_t;
-
   // One tone map
   typedef struct packed {
     logic valid;
@@ -34,13 +28,13 @@ package swr_cfg_pkg;
     logic [IDX_W-1:0] taper_len;
   } tone_map_cfg_t;
 
-  // Host table: RX calibration at {chain, bw}, then one descriptor per tone map
+  // Host table: RX calibration at {chain, bw} in bits [15:0], then one tone_map_cfg_t per map
   localparam int unsigned TBL_ENTRIES = CAL_ENTRIES + NUM_TONE_MAPS;
   localparam int unsigned TBL_AW = $clog2(TBL_ENTRIES);
   localparam int unsigned TBL_DW = 46;
   localparam int unsigned TBL_RX_CAL_BASE = 0;
   localparam int unsigned TBL_MAP_BASE = CAL_ENTRIES;
-  localparam int unsigned TBL_RD_LATENCY = 2;
+  localparam int unsigned TBL_RD_LATENCY = 1;
 
   typedef struct packed {
     logic enable;
@@ -86,7 +80,6 @@ package swr_cfg_pkg;
 
   typedef struct packed {
     tb_cfg_t tb;
-    cal_cfg_t cal;
     ingest_cfg_t ingest;
     cir_cfg_t cir;
     det_cfg_t det;

@@ -8,9 +8,7 @@ module swr_refine
     input  logic                rst_n,
     input  logic                abort,
     input  refine_cfg_t         cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the RX half is used
-    input  cal_cfg_t            cal,
-    /* verilator lint_on UNUSEDSIGNAL */
+           swr_tbl_rd_if.client cal_rd,
            swr_vr_if.dst        fp_in,
            swr_replay_if.refine replay,
            swr_cplx_if.dst      zoom_in,
@@ -103,11 +101,32 @@ module swr_refine
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
 
-  assign cal_next = DIFF_W'($signed(
-      cal.rx_cal[{replay.best_chain, first_bw}]
-  )) - DIFF_W'($signed(
-      cal.rx_cal[{first_chain, first_bw}]
-  ));
+  // Read the RX calibration of the detector's chain, then of the best chain
+  logic [1:0] cal_asked;
+  logic [1:0] cal_taken;
+  logic signed [DIFF_W-1:0] cal_word;
+
+  assign cal_rd.req = (state == T_BEST) && replay.best_valid && (cal_asked != 2'd2);
+  assign cal_rd.index = TBL_AW'(TBL_RX_CAL_BASE) +
+      TBL_AW'(cal_asked[0] ? {replay.best_chain, first_bw} : {first_chain, first_bw});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != T_BEST) begin
+      cal_asked <= '0;
+      cal_taken <= '0;
+    end else begin
+      if (cal_rd.gnt) begin
+        cal_asked <= cal_asked + 1'b1;
+      end
+      if (cal_rd.rvalid) begin
+        cal_taken <= cal_taken + 1'b1;
+      end
+    end
+  end
+
+  // Form the difference in the difference register as the two words arrive
+  assign cal_word = DIFF_W'($signed(cal_rd.rdata[CAL_W-1:0]));
+  assign cal_next = !cal_rd.rvalid ? cal_diff : (cal_taken == '0) ? -cal_word : cal_diff + cal_word;
   assign cal_sum = cal_high + cal_term;
   assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
 
@@ -441,7 +460,7 @@ module swr_refine
           end
         end
         T_BEST: begin
-          if (replay.best_valid) begin
+          if (cal_taken == 2'd2) begin
             state <= T_SCALE;
           end
         end

@@ -7,9 +7,7 @@ module swr_timebase
     input logic     clk,
     input logic     rst_n,
     input tb_cfg_t  cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // the TX half is kept in the frame table's register file
-    input cal_cfg_t cal,
-    /* verilator lint_on UNUSEDSIGNAL */
+    swr_tbl_rd_if.client cal_rd,
     swr_cal_if.store cal_port,
 
     input logic     phy_evt_valid,
@@ -114,7 +112,7 @@ module swr_timebase
   swr_timebase_toa u_toa (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rx_cal       (cal.rx_cal),
+      .cal_rd       (cal_rd),
       .in_valid     (result.valid),
       .in_ready     (result.ready),
       .in_result    (result.data),

@@ -4,9 +4,9 @@ module swr_timebase_toa
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [CAL_ENTRIES-1:0][CAL_W-1:0] rx_cal,
+    input logic                clk,
+    input logic                rst_n,
+          swr_tbl_rd_if.client cal_rd,
 
     input  logic         in_valid,
     output logic         in_ready,
@@ -42,7 +42,6 @@ module swr_timebase_toa
     output logic done_written
 );
 
-  localparam int unsigned CAL_IDX_W = $clog2(CAL_ENTRIES);
   localparam int unsigned POS_W = COARSE_W + FP_FRAC_W + 1;
   localparam int unsigned PROD_W = POS_W + 13;
   localparam int unsigned DELAY_W = PROD_W - 4;
@@ -172,15 +171,27 @@ module swr_timebase_toa
     end
   end
 
-  // Look up the RX calibration of the result's chain and the event's bandwidth. The select is
-  // decoded once with the bandwidth, which keeps the decode off the subtraction.
-  logic [CAL_ENTRIES-1:0] cal_select;
+  // Read the RX calibration of the result's chain and the event's bandwidth once the event is
+  // known. The word arrives long before the subtraction in T_CAL needs it.
+  logic cal_pending;
   logic signed [CAL_W-1:0] rx_latency;
 
-  always_comb begin
-    rx_latency = '0;
-    for (int unsigned entry = 0; entry < CAL_ENTRIES; entry++) begin
-      rx_latency |= rx_cal[entry] & {CAL_W{cal_select[entry]}};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_pending <= 1'b0;
+    end else if (state == T_EPOCH) begin
+      cal_pending <= 1'b1;
+    end else if (cal_rd.gnt) begin
+      cal_pending <= 1'b0;
+    end
+  end
+
+  assign cal_rd.req   = cal_pending;
+  assign cal_rd.index = TBL_AW'(TBL_RX_CAL_BASE) + TBL_AW'({held.chain, bw});
+
+  always_ff @(posedge clk) begin
+    if (cal_rd.rvalid) begin
+      rx_latency <= cal_rd.rdata[CAL_W-1:0];
     end
   end
 
@@ -241,7 +252,6 @@ module swr_timebase_toa
       T_EPOCH: begin
         epoch <= read_epoch;
         bw <= entry_bw;
-        cal_select <= CAL_ENTRIES'(1) << CAL_IDX_W'({held.chain, entry_bw});
       end
       T_TIME: acc <= TS_W'(position);
       T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= TS_W'($signed(times5));

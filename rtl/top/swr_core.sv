@@ -198,6 +198,22 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_tbl_rd_if tbl_admit (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_tbl_rd_if tbl_toa (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_tbl_rd_if tbl_detect (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_tbl_rd_if tbl_refine (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   swr_vr_if #(
       .T(mac_req_t)
   ) mac_req (
@@ -308,7 +324,7 @@ module swr_core
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg.tb),
-      .cal             (cfg.cal),
+      .cal_rd          (tbl_toa),
       .cal_port        (cal_win),
       .phy_evt_valid   (phy_evt_valid && !sweep_busy),
       .phy_evt         (phy_evt),
@@ -328,7 +344,10 @@ module swr_core
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Ingest
+  // Ingest, whose admission read port is not yet in use
+  assign tbl_admit.req   = 1'b0;
+  assign tbl_admit.index = '0;
+
   logic [6:0][31:0] drop_count;
   logic [31:0] cnt_mark_lost;
 
@@ -410,8 +429,8 @@ module swr_core
       .clk  (clk),
       .rst_n(rst_n),
       .abort(meas_abort),
-      .cfg  (cfg.det),
-      .cal  (cfg.cal),
+      .cfg   (cfg.det),
+      .cal_rd(tbl_detect),
       .rd   (cir_rd),
       .out  (fp_result)
   );
@@ -423,7 +442,7 @@ module swr_core
       .rst_n       (rst_n),
       .abort       (meas_abort),
       .cfg         (cfg.refine),
-      .cal         (cfg.cal),
+      .cal_rd      (tbl_refine),
       .fp_in       (fp_result),
       .replay      (replay),
       .zoom_in     (zoom_in),
@@ -651,6 +670,10 @@ module swr_core
       .tone_win         (tone_win),
       .pulse_win        (pulse_win),
       .cal_win          (cal_win),
+      .tbl_admit        (tbl_admit),
+      .tbl_toa          (tbl_toa),
+      .tbl_detect       (tbl_detect),
+      .tbl_refine       (tbl_refine),
       .xrec             (xchg_rec),
       .srec             (summary_rec),
       .xrec_done_valid  (xrec_done_valid),

@@ -67,7 +67,6 @@ module tb_fpdet_path
   );
   cir_cfg_t cir_cfg;
   det_cfg_t det_cfg;
-  cal_cfg_t cal;
 
   assign cir_cfg.tail_start = tail_start;
   assign cir_cfg.tail_log2len = tail_log2len;
@@ -76,8 +75,29 @@ module tb_fpdet_path
   assign det_cfg.window = window;
   assign det_cfg.precursor = precursor;
   assign det_cfg.min_snr = min_snr;
-  assign cal.tx_cal = '0;
-  assign cal.rx_cal = rx_cal;
+
+  // RX calibration behind its read port. Grants are withheld in a pseudo-random quarter of the
+  // cycles, so the unit's request is seen to wait.
+  swr_tbl_rd_if cal_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  logic [4:0] cal_lfsr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_lfsr <= 5'h1F;
+    end else begin
+      cal_lfsr <= {cal_lfsr[3:0], cal_lfsr[4] ^ cal_lfsr[2]};
+    end
+  end
+
+  assign cal_rd.gnt = cal_rd.req && cal_lfsr[1:0] != 2'b00;
+
+  always_ff @(posedge clk) begin
+    cal_rd.rvalid <= rst_n && cal_rd.gnt;
+    cal_rd.rdata  <= TBL_DW'(rx_cal[int'(cal_rd.index)*CAL_W+:CAL_W]);
+  end
 
   assign cir.valid = in_valid;
   assign in_ready = cir.ready;
@@ -144,7 +164,7 @@ module tb_fpdet_path
       .rst_n(rst_n),
       .abort(abort),
       .cfg  (det_cfg),
-      .cal  (cal),
+      .cal_rd(cal_rd),
       .rd   (store),
       .out  (result)
   );

@@ -258,6 +258,8 @@ class HostEnv:
         dut.reserve_count.value = 0
         dut.unreserve_valid.value = 0
         dut.unreserve_count.value = 0
+        dut.tbl_req.value = 0
+        dut.tbl_index.value = 0
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._time())
 
@@ -341,3 +343,61 @@ class HostEnv:
     def set_counter(self, index, value):
         self.counters[index] = value & 0xFFFFFFFF
         self.dut.counters.value = sum(v << (32 * i) for i, v in enumerate(self.counters))
+
+
+# Calibration and tone-map table: RX calibration entries, then one descriptor per map
+TBL_MAP_BASE = 16
+TBL_ENTRIES = 24
+TBL_CLEAR_CYCLES = 24
+TBL_PORTS = ("admission", "arrival time", "detector", "refinement")
+
+
+def map_word(ctrl, size):
+    """Table word of a tone map from its MAP_CTRL and MAP_SIZE values"""
+    valid = ctrl & 1
+    log2n = (ctrl >> 4) & 0xF
+    base = (ctrl >> 16) & 0x1FFF
+    tones = size & 0xFFF
+    taper = (size >> 16) & 0x7FF
+    return (valid << 40) | (log2n << 36) | (base << 23) | (tones << 11) | taper
+
+
+async def table_reads(dut, requests, limit=200):
+    """Hold each (port, entry) request until granted and take the word that follows.
+
+    Returns {port: (grant cycle, entry word)} with cycles counted from the call.
+    """
+    pending = dict(requests)
+    granted = {}
+    results = {}
+    for cycle in range(limit):
+        if not pending and not granted:
+            break
+        request = 0
+        index = 0
+        for port, entry in pending.items():
+            request |= 1 << port
+            index |= entry << (5 * port)
+        dut.tbl_req.value = request
+        dut.tbl_index.value = index
+        await ReadOnly()
+        grant = value_of(dut.tbl_gnt)
+        rvalid = value_of(dut.tbl_rvalid)
+        rdata = value_of(dut.tbl_rdata)
+        assert grant & ~request == 0, f"grant {grant:#x} without a request {request:#x}"
+        assert bin(grant).count("1") <= 1, f"two grants in one cycle {grant:#x}"
+        assert rvalid == sum(1 << port for port in granted), \
+            f"read data valid {rvalid:#x} one cycle after grants {sorted(granted)}"
+        for port, grant_cycle in granted.items():
+            results[port] = (grant_cycle, (rdata >> (46 * port)) & ((1 << 46) - 1))
+        granted = {}
+        for port in list(pending):
+            if grant >> port & 1:
+                granted[port] = cycle
+                del pending[port]
+        await RisingEdge(dut.clk)
+    else:
+        raise AssertionError(f"table reads still waiting: {pending}")
+    dut.tbl_req.value = 0
+    dut.tbl_index.value = 0
+    return results

@@ -93,6 +93,13 @@ module `SWR_TB_TOP
     input  logic [31:0] pulse_rdata,
     input  logic        pulse_err,
 
+    // Table read ports, admission, arrival time, detector and refinement in that order
+    input  logic [3:0]             tbl_req,
+    input  logic [3:0][TBL_AW-1:0] tbl_index,
+    output logic [3:0]             tbl_gnt,
+    output logic [3:0]             tbl_rvalid,
+    output logic [3:0][TBL_DW-1:0] tbl_rdata,
+
     input  logic             xrec_valid,
     output logic             xrec_ready,
     input  logic [REC_W-1:0] xrec_data,
@@ -117,7 +124,6 @@ module `SWR_TB_TOP
     output logic         cfg_load_stb,
     output logic [ 47:0] cfg_load_value,
     output logic [255:0] cfg_tx_cal,
-    output logic [255:0] cfg_rx_cal,
     output logic         cfg_ingest_enable,
     output logic         cfg_refine_enable,
     output logic         cfg_xchg_enable,
@@ -167,6 +173,18 @@ module `SWR_TB_TOP
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_tbl_rd_if tbl_port[4] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  for (genvar port = 0; port < 4; port++) begin : g_tbl
+    assign tbl_port[port].req = tbl_req[port];
+    assign tbl_port[port].index = tbl_index[port];
+    assign tbl_gnt[port] = tbl_port[port].gnt;
+    assign tbl_rvalid[port] = tbl_port[port].rvalid;
+    assign tbl_rdata[port] = tbl_port[port].rdata;
+  end
 
   // TX calibration table behind its port, as the time base keeps it, with every row access
   // granted at once
@@ -251,7 +269,6 @@ module `SWR_TB_TOP
       cfg_tx_cal[entry*CAL_W+:CAL_W] = cal_written[entry] ? cal_rows[entry] : '0;
     end
   end
-  assign cfg_rx_cal = cfg.cal.rx_cal;
   assign cfg_ingest_enable = cfg.ingest.enable;
   assign cfg_refine_enable = cfg.refine.enable;
   assign cfg_xchg_enable = cfg.xchg.enable;
@@ -321,6 +338,10 @@ module `SWR_TB_TOP
       .tone_win         (tone_win),
       .pulse_win        (pulse_win),
       .cal_win          (cal_win.host),
+      .tbl_admit        (tbl_port[0]),
+      .tbl_toa          (tbl_port[1]),
+      .tbl_detect       (tbl_port[2]),
+      .tbl_refine       (tbl_port[3]),
       .xrec             (xrec),
       .srec             (srec),
       .xrec_done_valid  (xrec_done_valid),

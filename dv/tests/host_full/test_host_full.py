@@ -641,3 +641,110 @@ async def test_random_traffic(dut):
     for word, expected in windows.items():
         assert await host.read32(env.WIN_PULSE + 4 * word) == expected
     dut._log.info("300 concurrent accesses under random stalls, state matches")
+
+
+@cocotb.test()
+async def test_table_clear(dut):
+    """The table reads as cleared after reset, and a host access waits for the clear"""
+    host = HostEnv(dut, seed=env.seed(), full=True)
+    rng = random.Random(env.seed())
+    await host.reset()
+    # Give every entry a value, then reset again with the table full
+    for entry in range(16):
+        await host.write32(env.RX_CAL + 4 * entry, rng.getrandbits(16))
+    for number in range(8):
+        await host.write32(env.MAP_CTRL + 8 * number, 0x1FFF00F1)
+        await host.write32(env.MAP_SIZE + 8 * number, rng.getrandbits(32))
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    dut._log.info("reset with every entry written")
+
+    # A register read issued at once completes only after the clear
+    start_cycle = host.cycle
+    access = cocotb.start_soon(host.read(env.MAP_CTRL + 8 * 5))
+    entries = list(range(env.TBL_ENTRIES))
+    rng.shuffle(entries)
+    while entries:
+        requests = {port: entries.pop() for port in range(4) if entries}
+        results = await env.table_reads(dut, requests)
+        for port, (_, word) in results.items():
+            assert word == 0, f"{env.TBL_PORTS[port]} read {word:#x} from entry {requests[port]}"
+    value, resp = await with_timeout(access, 2000, "ns")
+    assert resp == env.OKAY and value == 0, f"MAP_CTRL 5 read {value:#x} resp {resp}"
+    assert host.cycle - start_cycle >= env.TBL_CLEAR_CYCLES, "register read ahead of the clear"
+    for entry in range(16):
+        assert await host.read32(env.RX_CAL + 4 * entry) == 0
+    for number in range(8):
+        assert await host.read32(env.MAP_CTRL + 8 * number) == 0
+        assert await host.read32(env.MAP_SIZE + 8 * number) == 0
+    dut._log.info("every entry cleared, every map invalid")
+
+
+@cocotb.test()
+async def test_table_ports(dut):
+    """Register writes reach the read ports, in priority order, one cycle after each grant"""
+    host = await start(dut)
+    rng = random.Random(env.seed() + 7)
+    expected = [0] * env.TBL_ENTRIES
+    ctrl = [0] * 8
+    size = [0] * 8
+    await ClockCycles(dut.clk, env.TBL_CLEAR_CYCLES)
+
+    # Write every register, some through partial strobes
+    for entry in range(16):
+        value = rng.getrandbits(32)
+        strobe = rng.choice([0xF, 0x1, 0x2, 0x3, 0xC])
+        resp = await host.write(env.RX_CAL + 4 * entry, value, strobe)
+        assert resp == env.OKAY
+        mask = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1) & 0xFFFF
+        expected[entry] = value & mask
+    for number in range(8):
+        for _ in range(2):
+            value = rng.getrandbits(32)
+            strobe = rng.choice([0xF, 0x1, 0x4, 0x8, 0x3, 0xC])
+            mask = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+            assert await host.write(env.MAP_CTRL + 8 * number, value, strobe) == env.OKAY
+            ctrl[number] = (ctrl[number] & ~mask | value & mask) & 0x1FFF00F1
+            value = rng.getrandbits(32)
+            assert await host.write(env.MAP_SIZE + 8 * number, value, strobe) == env.OKAY
+            size[number] = (size[number] & ~mask | value & mask) & 0x07FF0FFF
+        expected[env.TBL_MAP_BASE + number] = env.map_word(ctrl[number], size[number])
+    for entry in range(16):
+        assert await host.read32(env.RX_CAL + 4 * entry) == expected[entry]
+    for number in range(8):
+        assert await host.read32(env.MAP_CTRL + 8 * number) == ctrl[number]
+        assert await host.read32(env.MAP_SIZE + 8 * number) == size[number]
+    dut._log.info("registers read back through the table")
+
+    # Requests raised together are granted one a cycle, admission first
+    for _ in range(40):
+        requests = {port: rng.randrange(env.TBL_ENTRIES) for port in range(4)
+                    if rng.random() < 0.7}
+        if not requests:
+            continue
+        results = await env.table_reads(dut, requests)
+        order = sorted(requests)
+        for rank, port in enumerate(order):
+            grant_cycle, word = results[port]
+            assert grant_cycle == rank, f"{env.TBL_PORTS[port]} granted in cycle {grant_cycle}"
+            assert word == expected[requests[port]], \
+                f"{env.TBL_PORTS[port]} read {word:#x} from entry {requests[port]}"
+        await ClockCycles(dut.clk, rng.randint(0, 2))
+    dut._log.info("grants in priority order with the written words")
+
+    # A register read waits while the units keep the port busy
+    access = cocotb.start_soon(host.read(env.RX_CAL + 4 * 3))
+    dut.tbl_req.value = 0b0001
+    dut.tbl_index.value = 1
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert value_of(dut.tbl_gnt) == 1, "admission not granted in the cycle it asked"
+    await RisingEdge(dut.clk)
+    assert not access.done(), "register read granted over the units"
+    dut.tbl_req.value = 0
+    value, resp = await with_timeout(access, 2000, "ns")
+    assert resp == env.OKAY and value == expected[3]
+    dut._log.info("host access served after the units")

@@ -107,7 +107,6 @@ module tb_refine_unit
   );
 
   refine_cfg_t cfg;
-  cal_cfg_t cal;
   fp_result_t fp_data;
   blk_info_t info;
   meas_result_t res;
@@ -116,8 +115,29 @@ module tb_refine_unit
   assign cfg.enable = cfg_enable;
   assign cfg.fit_tol = cfg_fit_tol;
   assign cfg.path_thresh = cfg_path_thresh;
-  assign cal.rx_cal = rx_cal;
-  assign cal.tx_cal = '0;
+
+  // RX calibration behind its read port. Grants are withheld in a pseudo-random quarter of the
+  // cycles, so the unit's request is seen to wait.
+  swr_tbl_rd_if cal_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  logic [4:0] cal_lfsr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_lfsr <= 5'h1F;
+    end else begin
+      cal_lfsr <= {cal_lfsr[3:0], cal_lfsr[4] ^ cal_lfsr[2]};
+    end
+  end
+
+  assign cal_rd.gnt = cal_rd.req && cal_lfsr[1:0] != 2'b00;
+
+  always_ff @(posedge clk) begin
+    cal_rd.rvalid <= rst_n && cal_rd.gnt;
+    cal_rd.rdata  <= TBL_DW'(rx_cal[int'(cal_rd.index)*CAL_W+:CAL_W]);
+  end
 
   // Detector result
   always_comb begin
@@ -243,7 +263,7 @@ module tb_refine_unit
       .rst_n       (rst_n),
       .abort       (abort),
       .cfg         (cfg),
-      .cal         (cal),
+      .cal_rd      (cal_rd),
       .fp_in       (fp_in),
       .replay      (replay),
       .zoom_in     (zoom_in),

@@ -81,7 +81,6 @@ module tb_timebase_unit
 );
 
   tb_cfg_t  cfg;
-  cal_cfg_t cal;
   phy_evt_t evt;
   phy_cfo_t cfo;
 
@@ -94,8 +93,6 @@ module tb_timebase_unit
     cfg.phase_trim_ps  = phase_trim_ps;
     cfg.load_stb       = load_stb;
     cfg.load_value     = load_value;
-    cal.tx_cal         = tx_cal;
-    cal.rx_cal         = rx_cal;
     evt.kind           = evt_kind_e'(evt_kind);
     evt.tag            = evt_tag;
     evt.bw             = bw_e'(evt_bw);
@@ -106,6 +103,29 @@ module tb_timebase_unit
     evt.phase          = evt_phase;
     cfo.tag            = cfo_tag;
     cfo.cfo_hz         = cfo_hz;
+  end
+
+  // RX calibration behind its read port. Grants are withheld in a pseudo-random quarter of the
+  // cycles, so the unit's request is seen to wait.
+  swr_tbl_rd_if cal_rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  logic [4:0] cal_lfsr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_lfsr <= 5'h1F;
+    end else begin
+      cal_lfsr <= {cal_lfsr[3:0], cal_lfsr[4] ^ cal_lfsr[2]};
+    end
+  end
+
+  assign cal_rd.gnt = cal_rd.req && cal_lfsr[1:0] != 2'b00;
+
+  always_ff @(posedge clk) begin
+    cal_rd.rvalid <= rst_n && cal_rd.gnt;
+    cal_rd.rdata  <= TBL_DW'(rx_cal[int'(cal_rd.index)*CAL_W+:CAL_W]);
   end
 
   // Load the TX calibration table through its port whenever the input differs from what was
@@ -214,7 +234,7 @@ module tb_timebase_unit
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
-      .cal             (cal),
+      .cal_rd          (cal_rd),
       .cal_port        (cal_if.store),
       .phy_evt_valid   (evt_valid),
       .phy_evt         (evt),
