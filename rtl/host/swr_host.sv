@@ -465,22 +465,34 @@ module swr_host
       .sweeping  (table_sweeping)
   );
 
-  // Tone-map copy for the ingest, which reads every descriptor as configuration
-  tone_map_cfg_t [NUM_TONE_MAPS-1:0] map_copy;
-  logic map_copy_write;
-  logic [MAP_INDEX_W-1:0] map_copy_index;
+  // Tone-map copy for the ingest, which reads every descriptor as configuration. It is stored
+  // inverted and reset through a registered copy of rst_n like the register bank, so that
+  // synthesis can gate its clock by map and byte lane.
+  localparam int unsigned MAP_BITS = $bits(tone_map_cfg_t);
 
-  assign map_copy_write = win_done && win_write_q && win_target == TGT_TABLE &&
-      table_kind != KIND_RX_CAL;
-  assign map_copy_index = MAP_INDEX_W'(table_index - TBL_AW'(TBL_MAP_BASE));
+  logic copy_rst_n_q;
+  logic [NUM_TONE_MAPS-1:0][MAP_BITS-1:0] map_copy_n;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      map_copy <= '0;
-    end else if (map_copy_write) begin
-      map_copy[map_copy_index] <= tone_map_cfg_t
-          '((map_copy[map_copy_index] & ~table_wmask[$bits(tone_map_cfg_t)-1:0]) |
-            (table_wdata[$bits(tone_map_cfg_t)-1:0] & table_wmask[$bits(tone_map_cfg_t)-1:0]));
+    copy_rst_n_q <= rst_n;
+  end
+
+  for (genvar map = 0; map < NUM_TONE_MAPS; map++) begin : g_map_copy
+    logic copy_write;
+
+    assign copy_write = win_done && win_write_q && win_target == TGT_TABLE &&
+        table_index == TBL_AW'(TBL_MAP_BASE + map);
+
+    always_ff @(posedge clk) begin
+      if (!copy_rst_n_q) begin
+        map_copy_n[map] <= '1;
+      end else begin
+        for (int unsigned index = 0; index < MAP_BITS; index++) begin
+          if (copy_write && table_wmask[index]) begin
+            map_copy_n[map][index] <= ~table_wdata[index];
+          end
+        end
+      end
     end
   end
 
@@ -705,7 +717,9 @@ module swr_host
 
   always_comb begin
     cfg = regs_cfg;
-    cfg.ingest.map = map_copy;
+    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
+      cfg.ingest.map[map] = tone_map_cfg_t'(~map_copy_n[map]);
+    end
   end
 
   swr_host_regs #(
