@@ -101,9 +101,9 @@ module swr_refine
   logic signed [POS_W-1:0] xref;
   logic signed [BASE_W-1:0] base;
 
-  // Read the RX calibration of the detector's chain, then of the best chain
+  // Read the RX calibration of the detector's chain, then of the best chain. Each word comes
+  // in the cycle after its grant, when the count of grants already includes it.
   logic [1:0] cal_asked;
-  logic [1:0] cal_taken;
   logic signed [DIFF_W-1:0] cal_word;
 
   assign cal_rd.req = (state == T_BEST) && replay.best_valid && (cal_asked != 2'd2);
@@ -113,20 +113,15 @@ module swr_refine
   always_ff @(posedge clk) begin
     if (!rst_n || state != T_BEST) begin
       cal_asked <= '0;
-      cal_taken <= '0;
-    end else begin
-      if (cal_rd.gnt) begin
-        cal_asked <= cal_asked + 1'b1;
-      end
-      if (cal_rd.rvalid) begin
-        cal_taken <= cal_taken + 1'b1;
-      end
+    end else if (cal_rd.gnt) begin
+      cal_asked <= cal_asked + 1'b1;
     end
   end
 
   // Form the difference in the difference register as the two words arrive
   assign cal_word = DIFF_W'($signed(cal_rd.rdata[CAL_W-1:0]));
-  assign cal_next = !cal_rd.rvalid ? cal_diff : (cal_taken == '0) ? -cal_word : cal_diff + cal_word;
+  assign cal_next = !cal_rd.rvalid ? cal_diff :
+      (cal_asked == 2'd1) ? -cal_word : cal_diff + cal_word;
   assign cal_sum = cal_high + cal_term;
   assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
 
@@ -460,7 +455,7 @@ module swr_refine
           end
         end
         T_BEST: begin
-          if (cal_taken == 2'd2) begin
+          if (cal_asked == 2'd2 && !cal_rd.rvalid) begin
             state <= T_SCALE;
           end
         end
