@@ -65,8 +65,33 @@ module swr_ingest
   tag_t admit_tag;
   bw_e admit_bw;
   logic [CHAIN_W-1:0] admit_chains_m1;
+  logic [MAP_W-1:0] admit_map;
   logic signed [TOFF_W-1:0] admit_toff;
   tone_map_cfg_t admit_desc;
+  logic desc_req;
+  logic [MAP_W-1:0] desc_map;
+  logic desc_valid;
+  tone_map_cfg_t desc_word;
+
+  // Serve the descriptor reads from the configuration, two cycles after the ask
+  logic [1:0] desc_asked;
+  logic [MAP_W-1:0] desc_asked_map[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_asked <= '0;
+    end else begin
+      desc_asked <= {desc_asked[0], desc_req};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc_asked_map[0] <= desc_map;
+    desc_asked_map[1] <= desc_asked_map[0];
+  end
+
+  assign desc_valid = desc_asked[1];
+  assign desc_word  = cfg.map[desc_asked_map[1]];
 
   swr_ingest_admit #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -92,11 +117,16 @@ module swr_ingest
       .admit_tag      (admit_tag),
       .admit_bw       (admit_bw),
       .admit_chains_m1(admit_chains_m1),
+      .admit_map      (admit_map),
       .admit_toff     (admit_toff),
       .admit_desc     (admit_desc),
       .abandon        (abort),
       .drop_count     (drop_count),
-      .cnt_mark_lost  (cnt_mark_lost)
+      .cnt_mark_lost  (cnt_mark_lost),
+      .desc_req       (desc_req),
+      .desc_map       (desc_map),
+      .desc_valid     (desc_valid),
+      .desc_word      (desc_word)
   );
 
   // Empty the path on abandonment and on release
@@ -188,7 +218,7 @@ module swr_ingest
       .admit           (admit),
       .admit_tag       (admit_tag),
       .admit_bw        (admit_bw),
-      .admit_map       (ftab.lookup_map),
+      .admit_map       (admit_map),
       .admit_chains_m1 (admit_chains_m1),
       .admit_toff      (admit_toff),
       .admit_desc      (admit_desc),

@@ -13,7 +13,9 @@ module swr_ingest_admit
 ) (
     input logic        clk,
     input logic        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the descriptors are read through their own port
     input ingest_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                    tone_valid,
     input logic       [BEAT_W-1:0] tone_data,
@@ -35,11 +37,18 @@ module swr_ingest_admit
     output tag_t                                         admit_tag,
     output bw_e                                          admit_bw,
     output logic          [  CHAIN_W-1:0]                admit_chains_m1,
+    output logic          [    MAP_W-1:0]                admit_map,
     output logic signed   [   TOFF_W-1:0]                admit_toff,
     output tone_map_cfg_t                                admit_desc,
     output logic                                         abandon,
     output logic          [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
-    output logic          [COUNTER_W-1:0]                cnt_mark_lost
+    output logic          [COUNTER_W-1:0]                cnt_mark_lost,
+
+    // Descriptor read: asked at step 2 of the input delay, the word at step 4
+    output logic                      desc_req,
+    output logic          [MAP_W-1:0] desc_map,
+    input  logic                      desc_valid,
+    input  tone_map_cfg_t             desc_word
 );
 
   localparam int unsigned COUNT_W = IDX_W + 1;
@@ -47,6 +56,7 @@ module swr_ingest_admit
   localparam int unsigned SIZE_W = 16;
   localparam int unsigned CODE_SPACE = 8192;
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned DELAY = 4;
 
   // Drop counter index per cause
   localparam int unsigned CNT_BUSY = 0;
@@ -68,7 +78,26 @@ module swr_ingest_admit
     meas_status_e status;
   } mark_t;
 
-  // Registered beat
+  // Parameters of the entry as read for a beat
+  typedef struct packed {
+    logic failed;
+    logic live;
+    bw_e bw;
+    logic [MAP_W-1:0] tone_map;
+    logic [CHAIN_W-1:0] chains_m1;
+    logic signed [TOFF_W-1:0] toff;
+  } param_t;
+
+  // One step of the input delay
+  typedef struct packed {
+    logic valid;
+    logic expire;
+    logic [BEAT_W-1:0] data;
+    tone_user_t user;
+    logic last;
+  } step_t;
+
+  // Registered beat, step 0 of the input delay
   logic beat_valid;
   logic [BEAT_W-1:0] beat_data;
   tone_user_t beat_user;
@@ -88,6 +117,147 @@ module swr_ingest_admit
     beat_last <= tone_last;
   end
 
+  // Count idle cycles at the entry; a gap of gap_limit travels down the delay as a marker
+  logic [GAP_W-1:0] idle;
+  logic expire0;
+  logic seen;
+  logic gap_seen;
+  logic after_last;
+  tag_t last_tag;
+  logic need0;
+
+  assign expire0 = !beat_valid && (cfg.gap_limit != '0) && (idle + 1'b1 >= cfg.gap_limit);
+  assign need0   = beat_valid && (!seen || gap_seen || (beat_user.tag != last_tag));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle       <= '0;
+      seen       <= 1'b0;
+      gap_seen   <= 1'b0;
+      after_last <= 1'b0;
+      last_tag   <= '0;
+    end else if (beat_valid) begin
+      idle       <= '0;
+      seen       <= 1'b1;
+      gap_seen   <= 1'b0;
+      after_last <= beat_last;
+      last_tag   <= beat_user.tag;
+    end else begin
+      idle <= (idle == '1) ? idle : idle + 1'b1;
+      if (expire0) begin
+        gap_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Shift the beats through four more steps
+  step_t step[1:DELAY];
+  logic pending1;
+  logic late2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned index = 1; index <= DELAY; index++) begin
+        step[index].valid  <= 1'b0;
+        step[index].expire <= 1'b0;
+      end
+    end else begin
+      step[1].valid  <= beat_valid;
+      step[1].expire <= expire0;
+      for (int unsigned index = 2; index <= DELAY; index++) begin
+        step[index].valid  <= step[index-1].valid;
+        step[index].expire <= step[index-1].expire;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step[1].data <= beat_data;
+    step[1].user <= beat_user;
+    step[1].last <= beat_last;
+    for (int unsigned index = 2; index <= DELAY; index++) begin
+      step[index].data <= step[index-1].data;
+      step[index].user <= step[index-1].user;
+      step[index].last <= step[index-1].last;
+    end
+  end
+
+  // Read the entry's parameters at step 0, or at step 1 when the port was taken, the
+  // older beat first
+  logic ask0;
+  logic early1;
+  logic retry_failed;
+  assign ftab.param_req = pending1 || need0;
+  assign ftab.param_tag = pending1 ? step[1].user.tag : beat_user.tag;
+  assign retry_failed = pending1 && !ftab.param_gnt;
+  assign ask0 = need0 || (beat_valid && after_last);
+
+  // Keep the parameters of the newest beat at or past each step; a beat that was not read
+  // has the tag of the beat before it and takes its parameters
+  param_t read_param;
+  param_t param2;
+  param_t param3;
+  param_t param4;
+  param_t current2;
+  logic   ask1;
+  logic   ask2;
+
+  assign read_param = '{
+          failed: 1'b0,
+          live: ftab.param_live,
+          bw: ftab.param_bw,
+          tone_map: ftab.param_map,
+          chains_m1: ftab.param_chains_m1,
+          toff: ftab.param_toff
+      };
+  assign current2 = late2 ? read_param : param2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending1 <= 1'b0;
+      early1   <= 1'b0;
+      late2    <= 1'b0;
+      ask1     <= 1'b0;
+      ask2     <= 1'b0;
+    end else begin
+      pending1 <= need0 && !(ftab.param_gnt && !pending1);
+      early1   <= need0 && ftab.param_gnt && !pending1;
+      late2    <= pending1 && ftab.param_gnt;
+      ask1     <= ask0;
+      ask2     <= ask1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retry_failed) begin
+      param2 <= '{failed: 1'b1, live: 1'b0, bw: BW_20, tone_map: '0, chains_m1: '0, toff: '0};
+    end else if (early1 || late2) begin
+      param2 <= read_param;
+    end
+    if (step[2].valid) begin
+      param3 <= current2;
+    end
+    if (step[3].valid) begin
+      param4 <= param3;
+    end
+  end
+
+  // Ask for the descriptor of a beat that may start a measurement
+  assign desc_req = step[2].valid && ask2;
+  assign desc_map = current2.tone_map;
+
+  // Decide each beat at the end of the delay
+  logic exit_valid;
+  logic exit_expire;
+  logic [BEAT_W-1:0] exit_data;
+  tone_user_t exit_user;
+  logic exit_last;
+  assign exit_valid  = step[DELAY].valid;
+  assign exit_expire = step[DELAY].expire;
+  assign exit_data   = step[DELAY].data;
+  assign exit_user   = step[DELAY].user;
+  assign exit_last   = step[DELAY].last;
+
   // Open measurement
   logic open;
   mode_e mode;
@@ -97,19 +267,9 @@ module swr_ingest_admit
   logic [CHAIN_W-1:0] expect_chain;
   logic [COUNT_W-1:0] beat_count;
   logic [COUNT_W-1:0] tone_count;
-  logic [GAP_W-1:0] gap;
   logic chain_sat;
 
-  // Check the descriptors ahead of use, two maps per cycle, so admission only
-  // selects a flag
-  localparam int unsigned CHECKERS = 2;
-  localparam int unsigned ROUNDS = NUM_TONE_MAPS / CHECKERS;
-  localparam int unsigned ROUND_W = $clog2(ROUNDS);
-
-  tone_map_cfg_t desc;
-  logic [NUM_TONE_MAPS-1:0] map_bad_q;
-  logic [NUM_TONE_MAPS-1:0] map_big_q;
-  logic [ROUND_W-1:0] check_round;
+  // Check the descriptor as it arrives
   logic map_bad;
   logic size_bad;
 
@@ -124,34 +284,15 @@ module swr_ingest_admit
         (map_end > SIZE_W'(CODE_SPACE));
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      check_round <= '0;
-      map_bad_q   <= '1;
-      map_big_q   <= '1;
-    end else begin
-      check_round <= check_round + 1'b1;
-      for (int half = 0; half < CHECKERS; half++) begin
-        map_bad_q[half*ROUNDS+int'(check_round)] <= descriptor_bad(
-            cfg.map[half*ROUNDS+int'(check_round)]
-        );
-        map_big_q[half*ROUNDS+int'(check_round)] <=
-            (cfg.map[half*ROUNDS+int'(check_round)].log2n > LOG2N_W'(LOG2N_MAX));
-      end
-    end
-  end
-
-  assign ftab.lookup_tag = beat_user.tag;
-  assign desc = cfg.map[ftab.lookup_map];
-  assign map_bad = map_bad_q[ftab.lookup_map];
+  assign ftab.lookup_tag = exit_user.tag;
+  assign map_bad = descriptor_bad(desc_word);
 
   // The chain and bandwidth checks are constant in the full build
   /* verilator lint_off CMPCONST */
-  assign size_bad = map_big_q[ftab.lookup_map] ||
-      (32'(ftab.lookup_chains_m1) >= NUM_CHAINS) || (32'(ftab.lookup_bw) > BW_MAX);
+  assign size_bad = (desc_word.log2n > LOG2N_W'(LOG2N_MAX)) ||
+      (32'(param4.chains_m1) >= NUM_CHAINS) || (32'(param4.bw) > BW_MAX);
   /* verilator lint_on CMPCONST */
 
-  // Decide what each beat does
   logic first;
   logic open_next;
   mode_e mode_next;
@@ -161,7 +302,6 @@ module swr_ingest_admit
   logic [CHAIN_W-1:0] expect_next;
   logic [COUNT_W-1:0] count_next;
   logic [COUNT_W-1:0] tones_next;
-  logic [GAP_W-1:0] gap_next;
   logic chain_sat_next;
   logic push;
   logic side_push;
@@ -174,13 +314,13 @@ module swr_ingest_admit
   logic mark_a_valid;
   logic mark_b_valid;
 
-  function automatic logic count_bad(logic [CHAIN_W-1:0] want, logic [COUNT_W-1:0] seen,
+  function automatic logic count_bad(logic [CHAIN_W-1:0] want, logic [COUNT_W-1:0] seen_count,
                                      logic [COUNT_W-1:0] tones, chain_t chain, logic last);
-    return (chain != want) || (seen >= tones) || (last && (seen + 1'b1 != tones));
+    return (chain != want) || (seen_count >= tones) || (last && (seen_count + 1'b1 != tones));
   endfunction
 
   always_comb begin
-    first = beat_valid && (!open || (beat_user.tag != open_tag));
+    first = exit_valid && (!open || (exit_user.tag != open_tag));
     open_next = open;
     mode_next = mode;
     open_tag_next = open_tag;
@@ -189,7 +329,6 @@ module swr_ingest_admit
     expect_next = expect_chain;
     count_next = beat_count;
     tones_next = tone_count;
-    gap_next = gap;
     chain_sat_next = chain_sat;
     push = 1'b0;
     side_push = 1'b0;
@@ -198,16 +337,15 @@ module swr_ingest_admit
     abandon_now = 1'b0;
     count_inc = '0;
     mark_a = '{tag: open_tag, status: MEAS_NONE};
-    mark_b = '{tag: beat_user.tag, status: MEAS_NONE};
+    mark_b = '{tag: exit_user.tag, status: MEAS_NONE};
     mark_a_valid = 1'b0;
     mark_b_valid = 1'b0;
 
     // Continue the open measurement
     if (open && !first) begin
-      if (beat_valid) begin
-        gap_next = '0;
+      if (exit_valid) begin
         if (mode == MODE_ADMIT) begin
-          if (count_bad(expect_chain, beat_count, tone_count, beat_user.chain, beat_last)) begin
+          if (count_bad(expect_chain, beat_count, tone_count, exit_user.chain, exit_last)) begin
             abandon_now = 1'b1;
             mark_a.status = MEAS_DROP_COUNT;
             count_inc[CNT_COUNT] = 1'b1;
@@ -218,33 +356,30 @@ module swr_ingest_admit
           end else begin
             push = 1'b1;
             count_next = beat_count + 1'b1;
-            chain_sat_next = chain_sat || beat_user.sat;
-            if (beat_last) begin
+            chain_sat_next = chain_sat || exit_user.sat;
+            if (exit_last) begin
               side_push = 1'b1;
-              side_push_sat = chain_sat || beat_user.sat;
+              side_push_sat = chain_sat || exit_user.sat;
               chain_sat_next = 1'b0;
               count_next = '0;
               expect_next = expect_chain + 1'b1;
-              if (beat_user.chain == chains_m1) begin
+              if (exit_user.chain == chains_m1) begin
                 open_next = 1'b0;
               end
             end
           end
           mark_a_valid = abandon_now;
-        end else if (chains_known && beat_last && (beat_user.chain == chains_m1)) begin
+        end else if (chains_known && exit_last && (exit_user.chain == chains_m1)) begin
           open_next = 1'b0;
         end
-      end else begin
-        gap_next = (gap == '1) ? gap : gap + 1'b1;
-        if ((cfg.gap_limit != '0) && (gap + 1'b1 >= cfg.gap_limit)) begin
-          if (mode == MODE_ADMIT) begin
-            abandon_now = 1'b1;
-            mark_a_valid = 1'b1;
-            mark_a.status = MEAS_DROP_INCMP;
-            count_inc[CNT_INCMP] = 1'b1;
-          end
-          open_next = 1'b0;
+      end else if (exit_expire) begin
+        if (mode == MODE_ADMIT) begin
+          abandon_now = 1'b1;
+          mark_a_valid = 1'b1;
+          mark_a.status = MEAS_DROP_INCMP;
+          count_inc[CNT_INCMP] = 1'b1;
         end
+        open_next = 1'b0;
       end
     end
 
@@ -257,19 +392,18 @@ module swr_ingest_admit
         count_inc[CNT_INCMP] = 1'b1;
       end
       open_next = 1'b1;
-      open_tag_next = beat_user.tag;
+      open_tag_next = exit_user.tag;
       mode_next = MODE_DISCARD;
-      chains_known_next = ftab.lookup_hit;
-      chains_m1_next = ftab.lookup_chains_m1;
-      gap_next = '0;
+      chains_known_next = 1'b0;
+      chains_m1_next = param4.chains_m1;
       if (!cfg.enable) begin
         mode_next = MODE_IGNORE;
-        chains_known_next = 1'b0;
-      end else if (!ftab.lookup_hit) begin
+      end else if (!ftab.lookup_hit || (!param4.failed && !param4.live)) begin
         count_inc[CNT_NOEVT] = 1'b1;
       end else begin
         mark_b_valid = 1'b1;
-        if (busy || abandon_now) begin
+        chains_known_next = !param4.failed;
+        if (busy || abandon_now || param4.failed || !desc_valid) begin
           mark_b.status = MEAS_DROP_BUSY;
           count_inc[CNT_BUSY] = 1'b1;
         end else if (map_bad) begin
@@ -278,16 +412,16 @@ module swr_ingest_admit
         end else if (size_bad) begin
           mark_b.status = MEAS_DROP_SIZE;
           count_inc[CNT_SIZE] = 1'b1;
-        end else if (beat_user.chain != '0) begin
+        end else if (exit_user.chain != '0) begin
           mark_b.status = MEAS_DROP_COUNT;
           count_inc[CNT_COUNT] = 1'b1;
         end else begin
           // Admit, then check the first beat like any other
-          mark_a = '{tag: beat_user.tag, status: MEAS_PENDING};
+          mark_a = '{tag: exit_user.tag, status: MEAS_PENDING};
           mark_a_valid = 1'b1;
           mark_b_valid = 1'b0;
-          tones_next = desc.tone_count;
-          if (beat_last && (desc.tone_count != COUNT_W'(1))) begin
+          tones_next = desc_word.tone_count;
+          if (exit_last && (desc_word.tone_count != COUNT_W'(1))) begin
             abandon_now = 1'b1;
             mark_b_valid = 1'b1;
             mark_b.status = MEAS_DROP_COUNT;
@@ -303,14 +437,14 @@ module swr_ingest_admit
             push = 1'b1;
             count_next = COUNT_W'(1);
             expect_next = '0;
-            chain_sat_next = beat_user.sat;
-            if (beat_last) begin
+            chain_sat_next = exit_user.sat;
+            if (exit_last) begin
               side_push = 1'b1;
-              side_push_sat = beat_user.sat;
+              side_push_sat = exit_user.sat;
               chain_sat_next = 1'b0;
               count_next = '0;
               expect_next = CHAIN_W'(1);
-              if (ftab.lookup_chains_m1 == '0) begin
+              if (param4.chains_m1 == '0) begin
                 open_next = 1'b0;
               end
             end
@@ -341,7 +475,6 @@ module swr_ingest_admit
       expect_chain <= '0;
       beat_count   <= '0;
       tone_count   <= '0;
-      gap          <= '0;
       chain_sat    <= 1'b0;
       abandon      <= 1'b0;
     end else begin
@@ -353,7 +486,6 @@ module swr_ingest_admit
       expect_chain <= expect_next;
       beat_count   <= count_next;
       tone_count   <= tones_next;
-      gap          <= gap_next;
       chain_sat    <= chain_sat_next;
       abandon      <= abandon_now;
     end
@@ -361,15 +493,16 @@ module swr_ingest_admit
 
   // Hand beats and chain flags to the path
   assign backlog_valid   = push;
-  assign backlog_data    = beat_data;
+  assign backlog_data    = exit_data;
   assign side_valid      = side_push;
   assign side_sat        = side_push_sat;
   assign admit           = admit_now;
-  assign admit_tag       = beat_user.tag;
-  assign admit_bw        = ftab.lookup_bw;
-  assign admit_chains_m1 = ftab.lookup_chains_m1;
-  assign admit_toff      = ftab.lookup_toff;
-  assign admit_desc      = desc;
+  assign admit_tag       = exit_user.tag;
+  assign admit_bw        = param4.bw;
+  assign admit_map       = param4.tone_map;
+  assign admit_chains_m1 = param4.chains_m1;
+  assign admit_toff      = param4.toff;
+  assign admit_desc      = desc_word;
 
   // Count drops
   always_ff @(posedge clk) begin

@@ -35,6 +35,10 @@ module swr_timebase
   logic stamp_valid;
   logic [FTAB_IDX_W-1:0] stamp_index;
   epoch_t stamp_epoch;
+  bw_e stamp_bw;
+  logic [MAP_W-1:0] stamp_map;
+  logic [CHAIN_W-1:0] stamp_chain_field;
+  logic signed [TOFF_W-1:0] stamp_toff;
   logic word_valid;
   logic [FTAB_IDX_W-1:0] word_index;
   logic signed [COARSE_W-1:0] word_coarse;
@@ -94,6 +98,10 @@ module swr_timebase
       .stamp_valid(stamp_valid),
       .stamp_index(stamp_index),
       .stamp_epoch(stamp_epoch),
+      .stamp_bw   (stamp_bw),
+      .stamp_map  (stamp_map),
+      .stamp_chain(stamp_chain_field),
+      .stamp_toff (stamp_toff),
       .word_valid (word_valid),
       .word_index (word_index),
       .word_coarse(word_coarse),
@@ -166,6 +174,10 @@ module swr_timebase
       .stamp_valid         (stamp_valid),
       .stamp_index         (stamp_index),
       .stamp_epoch         (stamp_epoch),
+      .stamp_bw            (stamp_bw),
+      .stamp_map           (stamp_map),
+      .stamp_chain_field   (stamp_chain_field),
+      .stamp_toff          (stamp_toff),
       .word_valid          (word_valid),
       .word_index          (word_index),
       .word_coarse         (word_coarse),

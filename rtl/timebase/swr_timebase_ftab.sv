@@ -15,9 +15,13 @@ module swr_timebase_ftab
     input phy_evt_t alloc_evt,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic            stamp_valid,
-    input logic   [IW-1:0] stamp_index,
-    input epoch_t          stamp_epoch,
+    input logic                      stamp_valid,
+    input logic        [     IW-1:0] stamp_index,
+    input epoch_t                    stamp_epoch,
+    input bw_e                       stamp_bw,
+    input logic        [  MAP_W-1:0] stamp_map,
+    input logic        [CHAIN_W-1:0] stamp_chain_field,
+    input logic signed [ TOFF_W-1:0] stamp_toff,
 
     input logic                       word_valid,
     input logic        [      IW-1:0] word_index,
@@ -49,22 +53,22 @@ module swr_timebase_ftab
     input  logic      [SNR_W-1:0] write_snr,
     input  logic      [LOS_W-1:0] write_los,
 
-    input logic result_done,
-    input logic result_done_valid,
-    input logic result_written,
+    input  logic result_done,
+    input  logic result_done_valid,
+    input  logic result_written,
     output logic result_read_lost,
 
     // TX calibration rows, the fourth word of each entry's address
-    input  logic                         cal_read_req,
-    input  logic       [  CAL_IDX_W-1:0] cal_read_index,
-    output logic                         cal_read_grant,
-    input  logic                         cal_write_req,
-    input  logic       [  CAL_IDX_W-1:0] cal_write_index,
-    input  logic       [      CAL_W-1:0] cal_write_data,
-    output logic                         cal_write_grant,
-    input  logic       [CAL_ENTRIES-1:0] cal_written,
-    output logic       [      CAL_W-1:0] cal_rdata,
-    output logic                         tx_cal_use,
+    input  logic                   cal_read_req,
+    input  logic [  CAL_IDX_W-1:0] cal_read_index,
+    output logic                   cal_read_grant,
+    input  logic                   cal_write_req,
+    input  logic [  CAL_IDX_W-1:0] cal_write_index,
+    input  logic [      CAL_W-1:0] cal_write_data,
+    output logic                   cal_write_grant,
+    input  logic [CAL_ENTRIES-1:0] cal_written,
+    output logic [      CAL_W-1:0] cal_rdata,
+    output logic                   tx_cal_use,
 
     swr_ftab_meas_if.ftab meas,
     swr_ftab_join_if.ftab matcher,
@@ -99,8 +103,18 @@ module swr_timebase_ftab
     ts_t stamp;
   } time_word_t;
 
+  localparam int unsigned INFO_USED_W = EPOCH_W + CHAIN_W + $bits(
+      fp_flags_t
+  ) + BW_W + MAP_W + CHAIN_W + TOFF_W;
+
+  // The event's RX parameters share the info word with the epoch, and the result's write
+  // clears them, because nothing reads them after the arrival time has taken the bandwidth
   typedef struct packed {
-    logic [WORD_W-EPOCH_W-CHAIN_W-$bits(fp_flags_t)-1:0] spare;
+    logic [WORD_W-INFO_USED_W-1:0] spare;
+    logic signed [TOFF_W-1:0] toff;
+    logic [CHAIN_W-1:0] chain_field;
+    logic [MAP_W-1:0] tone_map;
+    bw_e bw;
     fp_flags_t flags;
     chain_t chain;
     epoch_t epoch;
@@ -122,16 +136,13 @@ module swr_timebase_ftab
   // Control state per entry
   logic [N-1:0] live;
   logic [N-1:0] claimed;
+  logic [N-1:0] due;
   meas_status_e status[N];
 
   // Fields kept in flops: the lookup answers from them in the cycle it is asked.
   // An entry's index is the low part of its tag, so only the high part is kept.
   logic [TAG_HIGH_W-1:0] tag_high[N];
   evt_kind_e kind[N];
-  bw_e bw[N];
-  logic [MAP_W-1:0] tone_map[N];
-  logic [CHAIN_W-1:0] chain_field[N];
-  logic signed [TOFF_W-1:0] toff[N];
   logic signed [CFO_W-1:0] cfo_hz[N];
   slot_t slot_n[N];
 
@@ -166,17 +177,12 @@ module swr_timebase_ftab
   assign lookup_hit = live[lookup_index] && (tag_high[lookup_index] == meas.lookup_tag[TAG_W-1:IW]) &&
       (kind[lookup_index] == EVT_RX) && (status[lookup_index] == MEAS_NONE);
   assign meas.lookup_hit = lookup_hit;
-  assign meas.lookup_bw = lookup_hit ? bw[lookup_index] : BW_20;
-  assign meas.lookup_map = lookup_hit ? tone_map[lookup_index] : '0;
-  assign meas.lookup_chains_m1 = lookup_hit ? chain_field[lookup_index] : '0;
-  assign meas.lookup_toff = lookup_hit ? toff[lookup_index] : '0;
 
   // Qualify the result against its entry
   logic [IW-1:0] result_index;
   assign result_index = result_tag[IW-1:0];
   assign result_match = live[result_index] && (tag_high[result_index] == result_tag[TAG_W-1:IW]) &&
       (kind[result_index] == EVT_RX) && (status[result_index] == MEAS_PENDING);
-  assign result_bw = bw[result_index];
 
   // Decode the join request
   logic [IW-1:0] join_index;
@@ -198,17 +204,13 @@ module swr_timebase_ftab
   assign matcher.req_ready = rst_n && !miss_valid;
   assign join_fire = matcher.req_valid && matcher.req_ready;
 
-  // Pick the lowest claimed entry with a final status
-  logic [N-1:0] due;
+  // Pick the lowest entry whose answer is due
   logic pick_any;
   logic [IW-1:0] pick_index;
 
   always_comb begin
     pick_any   = 1'b0;
     pick_index = '0;
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      due[entry] = live[entry] && claimed[entry] && is_final(status[entry]);
-    end
     for (int entry = N - 1; entry >= 0; entry--) begin
       if (due[entry]) begin
         pick_any   = 1'b1;
@@ -242,9 +244,27 @@ module swr_timebase_ftab
   info_word_t result_info;
   toa_word_t result_toa;
 
-  assign event_info  = '{spare: '0, flags: '0, chain: '0, epoch: stamp_epoch};
-  assign result_info = '{spare: '0, flags: write_flags, chain: write_chain, epoch: write_epoch};
-  assign result_toa  = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
+  assign event_info = '{
+          spare: '0,
+          toff: stamp_toff,
+          chain_field: stamp_chain_field,
+          tone_map: stamp_map,
+          bw: stamp_bw,
+          flags: '0,
+          chain: '0,
+          epoch: stamp_epoch
+      };
+  assign result_info = '{
+          spare: '0,
+          toff: '0,
+          chain_field: '0,
+          tone_map: '0,
+          bw: BW_20,
+          flags: write_flags,
+          chain: write_chain,
+          epoch: write_epoch
+      };
+  assign result_toa = '{los_ratio: write_los, snr: write_snr, toa: write_toa};
 
   always_comb begin
     ram_we = time_write || info_write || result_write_grant || cal_write_grant;
@@ -271,6 +291,17 @@ module swr_timebase_ftab
         (word_now && (word_at == index));
   endfunction
 
+  // Read the admission's parameters ahead of the answer and the result, but never an info
+  // word that is written in the same cycle, because the macro gives no data for it
+  logic [IW-1:0] param_index;
+  logic param_grant;
+  logic info_written_now;
+  assign param_index = meas.param_tag[IW-1:0];
+  assign info_written_now = (info_write && (stamp_index == param_index)) ||
+      (result_write_grant && result_write_quality && (result_index == param_index));
+  assign param_grant = meas.param_req && !phy_cal_read && !info_written_now;
+  assign meas.param_gnt = param_grant;
+
   // Read for the answer first, then for the result, and leave the read data
   // alone while the result adds it in two halves
   logic fetch_read_req;
@@ -283,21 +314,25 @@ module swr_timebase_ftab
   logic [WORD_W-1:0] ram_rdata;
 
   assign result_read_word = result_read_time ? WORD_TIME : WORD_INFO;
-  assign fetch_read_grant = fetch_read_req && !phy_cal_read && !result_read_hold && !read_blocked(
+  assign fetch_read_grant = fetch_read_req && !phy_cal_read && !param_grant && !result_read_hold &&
+      !read_blocked(
       fetch_read_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
-  assign result_read_grant = result_read_req && !phy_cal_read && !fetch_read_grant &&
+  assign result_read_grant = result_read_req && !phy_cal_read && !param_grant && !fetch_read_grant &&
       !read_blocked(
       result_index, alloc_valid, alloc_index, stamp_valid, stamp_index, word_valid, word_index
   );
-  assign cal_read_grant = cal_read_req && !phy_cal_read && !fetch_read_grant &&
+  assign cal_read_grant = cal_read_req && !phy_cal_read && !param_grant && !fetch_read_grant &&
       !result_read_grant && !result_read_hold;
-  assign result_read_lost = result_read_hold && phy_cal_read;
-  assign ram_re = phy_cal_read || fetch_read_grant || result_read_grant || cal_read_grant;
+  assign result_read_lost = result_read_hold && (phy_cal_read || param_grant);
+  assign ram_re = phy_cal_read || param_grant || fetch_read_grant || result_read_grant ||
+      cal_read_grant;
 
   always_comb begin
     if (phy_cal_read) begin
       ram_raddr = {phy_cal_index, WORD_CAL};
+    end else if (param_grant) begin
+      ram_raddr = {param_index, WORD_INFO};
     end else if (fetch_read_grant) begin
       ram_raddr = {fetch_read_index, fetch_read_word};
     end else if (result_read_grant) begin
@@ -307,12 +342,18 @@ module swr_timebase_ftab
     end
   end
 
-  // Tell the stamp whether the row on the read port is a written calibration entry
+  // Tell the stamp whether the row on the read port is a written calibration entry, and the
+  // admission whether its entry was a live RX entry of its tag when read
+  logic param_live;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tx_cal_use <= 1'b0;
+      param_live <= 1'b0;
     end else begin
       tx_cal_use <= phy_cal_read && cal_written[phy_cal_index];
+      param_live <= param_grant && live[param_index] && (kind[param_index] == EVT_RX) &&
+          (tag_high[param_index] == meas.param_tag[TAG_W-1:IW]);
     end
   end
 
@@ -343,6 +384,13 @@ module swr_timebase_ftab
   assign read_stamp = read_time_word.stamp;
   assign read_coarse = read_time_word.coarse;
   assign read_epoch = read_info_word.epoch;
+  assign result_bw = read_info_word.bw;
+
+  assign meas.param_live = param_live;
+  assign meas.param_bw = read_info_word.bw;
+  assign meas.param_map = read_info_word.tone_map;
+  assign meas.param_chains_m1 = read_info_word.chain_field;
+  assign meas.param_toff = read_info_word.toff;
 
   // Fetch the words of the picked entry, then load the answer
   logic rsp_free;
@@ -445,7 +493,7 @@ module swr_timebase_ftab
         rsp_n.chain <= ~read_info_word.chain;
         rsp_n.flags <= ~read_info_word.flags;
       end else begin
-        rsp_n.chain <= (fetch_status == MEAS_TX) ? ~chain_field[fetch_index] : '1;
+        rsp_n.chain <= (fetch_status == MEAS_TX) ? ~read_info_word.chain_field : '1;
         rsp_n.flags <= '1;
       end
     end else if (load_pick) begin
@@ -487,47 +535,71 @@ module swr_timebase_ftab
   assign alloc_over_live = alloc_valid && live[alloc_index] &&
       !(load_pick && (fetch_index == alloc_index));
 
-  // Update the control state, allocation last so that it overrides
+  // Form each entry's next state, allocation last so that it overrides
+  logic [N-1:0] live_next;
+  logic [N-1:0] claimed_next;
+  logic [N-1:0] due_next;
+  meas_status_e status_next[N];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      live_next[entry] = live[entry];
+      claimed_next[entry] = claimed[entry];
+      status_next[entry] = status[entry];
+
+      if (join_fire && (join_index == IW'(entry)) && claim_hit) begin
+        claimed_next[entry] = 1'b1;
+      end
+      if (join_fire && (join_index == IW'(entry)) && cancel_hit) begin
+        claimed_next[entry] = 1'b0;
+      end
+
+      if (mark_match && (mark_index == IW'(entry))) begin
+        if (meas.mark_status == MEAS_PENDING && status[entry] == MEAS_NONE) begin
+          status_next[entry] = MEAS_PENDING;
+        end else if (is_drop(
+                meas.mark_status
+            ) && (status[entry] inside {MEAS_NONE, MEAS_PENDING})) begin
+          status_next[entry] = meas.mark_status;
+        end
+      end
+
+      if (result_written && (result_index == IW'(entry))) begin
+        status_next[entry] = result_done_valid ? MEAS_DONE : MEAS_INVALID;
+      end
+
+      // Release the entry as its answer is loaded, which marks it answered
+      if (load_pick && (fetch_index == IW'(entry))) begin
+        live_next[entry]    = 1'b0;
+        claimed_next[entry] = 1'b0;
+      end
+
+      if (alloc_valid && (alloc_index == IW'(entry))) begin
+        live_next[entry]    = 1'b1;
+        claimed_next[entry] = 1'b0;
+        status_next[entry]  = (alloc_evt.kind == EVT_TX) ? MEAS_TX : MEAS_NONE;
+      end
+
+      // Decide the answer from the next state, so a claim and a result at one edge make it
+      // due at that edge, once
+      due_next[entry] = live_next[entry] && claimed_next[entry] && is_final(status_next[entry]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live    <= '0;
       claimed <= '0;
+      due     <= '0;
       for (int unsigned entry = 0; entry < N; entry++) begin
         status[entry] <= MEAS_NONE;
       end
     end else begin
+      live    <= live_next;
+      claimed <= claimed_next;
+      due     <= due_next;
       for (int unsigned entry = 0; entry < N; entry++) begin
-        if (join_fire && (join_index == IW'(entry)) && claim_hit) begin
-          claimed[entry] <= 1'b1;
-        end
-        if (join_fire && (join_index == IW'(entry)) && cancel_hit) begin
-          claimed[entry] <= 1'b0;
-        end
-
-        if (mark_match && (mark_index == IW'(entry))) begin
-          if (meas.mark_status == MEAS_PENDING && status[entry] == MEAS_NONE) begin
-            status[entry] <= MEAS_PENDING;
-          end else if (is_drop(
-                  meas.mark_status
-              ) && (status[entry] inside {MEAS_NONE, MEAS_PENDING})) begin
-            status[entry] <= meas.mark_status;
-          end
-        end
-
-        if (result_written && (result_index == IW'(entry))) begin
-          status[entry] <= result_done_valid ? MEAS_DONE : MEAS_INVALID;
-        end
-
-        if (load_pick && (fetch_index == IW'(entry))) begin
-          live[entry]    <= 1'b0;
-          claimed[entry] <= 1'b0;
-        end
-
-        if (alloc_valid && (alloc_index == IW'(entry))) begin
-          live[entry]    <= 1'b1;
-          claimed[entry] <= 1'b0;
-          status[entry]  <= (alloc_evt.kind == EVT_TX) ? MEAS_TX : MEAS_NONE;
-        end
+        status[entry] <= status_next[entry];
       end
     end
   end
@@ -544,13 +616,9 @@ module swr_timebase_ftab
       end
 
       if (alloc_valid && (alloc_index == IW'(entry))) begin
-        tag_high[entry]    <= alloc_evt.tag[TAG_W-1:IW];
-        kind[entry]        <= alloc_evt.kind;
-        bw[entry]          <= alloc_evt.bw;
-        tone_map[entry]    <= alloc_evt.tone_map;
-        chain_field[entry] <= alloc_evt.chain_field;
-        toff[entry]        <= alloc_evt.toff;
-        cfo_hz[entry]      <= cfo_merge ? cfo.cfo_hz : '0;
+        tag_high[entry] <= alloc_evt.tag[TAG_W-1:IW];
+        kind[entry]     <= alloc_evt.kind;
+        cfo_hz[entry]   <= cfo_merge ? cfo.cfo_hz : '0;
       end
     end
   end

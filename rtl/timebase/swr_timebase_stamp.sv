@@ -4,23 +4,27 @@ module swr_timebase_stamp
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     tx_cal_use,
-    input  logic signed [      CAL_W-1:0]            tx_cal_data,
-    input  ts_t                                      time_now,
-    input  epoch_t                                   epoch_now,
-    input  logic                                     evt_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the lookup fields go to the frame table
-    input  phy_evt_t                                 evt,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         tx_cal_use,
+    input  logic signed [     CAL_W-1:0] tx_cal_data,
+    input  ts_t                          time_now,
+    input  epoch_t                       epoch_now,
+    input  logic                         evt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the kind and the tag's high bits go to the frame table
+    input  phy_evt_t                     evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                     stamp_valid,
-    output logic        [ FTAB_IDX_W-1:0]            stamp_index,
-    output epoch_t                                   stamp_epoch,
-    output logic                                     word_valid,
-    output logic        [ FTAB_IDX_W-1:0]            word_index,
-    output logic signed [   COARSE_W-1:0]            word_coarse,
-    output ts_t                                      word_time
+    output logic                         stamp_valid,
+    output logic        [FTAB_IDX_W-1:0] stamp_index,
+    output epoch_t                       stamp_epoch,
+    output bw_e                          stamp_bw,
+    output logic        [     MAP_W-1:0] stamp_map,
+    output logic        [   CHAIN_W-1:0] stamp_chain,
+    output logic signed [    TOFF_W-1:0] stamp_toff,
+    output logic                         word_valid,
+    output logic        [FTAB_IDX_W-1:0] word_index,
+    output logic signed [  COARSE_W-1:0] word_coarse,
+    output ts_t                          word_time
 );
 
   localparam int unsigned LOW_W = 24;
@@ -35,6 +39,10 @@ module swr_timebase_stamp
   logic stage_carry;
   logic [HIGH_W-1:0] stage_high;
   epoch_t stage_epoch;
+  bw_e stage_bw;
+  logic [MAP_W-1:0] stage_map;
+  logic [CHAIN_W-1:0] stage_chain_field;
+  logic signed [TOFF_W-1:0] stage_toff;
 
   // The frame table reads a TX event's calibration row in the event's cycle, so the entry is on
   // the read port in the cycle after, zero for RX and for an entry never written
@@ -55,6 +63,10 @@ module swr_timebase_stamp
     {stage_carry, stage_low} <= {1'b0, time_now[LOW_W-1:0]} + (LOW_W + 1)'(evt.phase);
     stage_high <= time_now[TS_W-1:LOW_W];
     stage_epoch <= epoch_now;
+    stage_bw <= evt.bw;
+    stage_map <= evt.tone_map;
+    stage_chain_field <= evt.chain_field;
+    stage_toff <= evt.toff;
   end
 
   // Add the calibration to the low half, and move the high half by both
@@ -85,10 +97,14 @@ module swr_timebase_stamp
     word_step   <= high_step;
   end
 
-  assign word_time   = {word_high + HIGH_W'(word_step), word_low};
+  assign word_time = {word_high + HIGH_W'(word_step), word_low};
 
   assign stamp_valid = stage_valid;
   assign stamp_index = stage_index;
   assign stamp_epoch = stage_epoch;
+  assign stamp_bw = stage_bw;
+  assign stamp_map = stage_map;
+  assign stamp_chain = stage_chain_field;
+  assign stamp_toff = stage_toff;
 
 endmodule

@@ -34,10 +34,14 @@ module tb_timebase_unit
 
     input  logic [ 7:0] lookup_tag,
     output logic        lookup_hit,
-    output logic [ 1:0] lookup_bw,
-    output logic [ 2:0] lookup_map,
-    output logic [ 1:0] lookup_chains_m1,
-    output logic [15:0] lookup_toff,
+    input  logic        param_req,
+    input  logic [ 7:0] param_tag,
+    output logic        param_gnt,
+    output logic        param_live,
+    output logic [ 1:0] param_bw,
+    output logic [ 2:0] param_map,
+    output logic [ 1:0] param_chains_m1,
+    output logic [15:0] param_toff,
     input  logic        mark_valid,
     input  logic [ 7:0] mark_tag,
     input  logic [ 3:0] mark_status,
@@ -166,10 +170,14 @@ module tb_timebase_unit
   // Connect the lookup and marks
   assign meas_if.lookup_tag  = lookup_tag;
   assign lookup_hit          = meas_if.lookup_hit;
-  assign lookup_bw           = meas_if.lookup_bw;
-  assign lookup_map          = meas_if.lookup_map;
-  assign lookup_chains_m1    = meas_if.lookup_chains_m1;
-  assign lookup_toff         = meas_if.lookup_toff;
+  assign meas_if.param_req   = param_req;
+  assign meas_if.param_tag   = param_tag;
+  assign param_gnt           = meas_if.param_gnt;
+  assign param_live          = meas_if.param_live;
+  assign param_bw            = meas_if.param_bw;
+  assign param_map           = meas_if.param_map;
+  assign param_chains_m1     = meas_if.param_chains_m1;
+  assign param_toff          = meas_if.param_toff;
   assign meas_if.mark_valid  = mark_valid;
   assign meas_if.mark_tag    = mark_tag;
   assign meas_if.mark_status = meas_status_e'(mark_status);

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from swrmodel import timebase as tbmodel
 
 M32 = (1 << 32) - 1
@@ -113,7 +113,7 @@ class Env:
         self.dut.rst_n.value = 0
         for name in PULSES:
             getattr(self.dut, name).value = 0
-        for name in ("lookup_tag", "mark_tag", "mark_status", "req_op", "req_tag", "req_slot",
+        for name in ("lookup_tag", "param_req", "param_tag", "mark_tag", "mark_status", "req_op", "req_tag", "req_slot",
                      "res_tag", "res_ok", "res_chain", "res_fp_pos", "res_snr", "res_los",
                      "res_flags", "cfo_tag", "cfo_hz", "evt_kind", "evt_tag", "evt_bw", "evt_map",
                      "evt_chain", "evt_coarse", "evt_toff", "evt_phase"):
@@ -243,6 +243,24 @@ class Env:
     def lookup(self, tag):
         self.dut.lookup_tag.value = tag
 
+    async def params(self, tag):
+        """Read an entry's RX parameters as the admission does, one cycle after the grant."""
+        dut = self.dut
+        for _ in range(4):
+            dut.param_req.value = 1
+            dut.param_tag.value = tag
+            await Timer(1, "ns")
+            granted = int(dut.param_gnt.value)
+            await self.step()
+            if granted:
+                break
+        else:
+            raise AssertionError(f"parameter read of {tag:#x} not granted")
+        dut.param_req.value = 0
+        return {"live": int(dut.param_live.value), "bw": int(dut.param_bw.value),
+                "map": int(dut.param_map.value), "chains_m1": int(dut.param_chains_m1.value),
+                "toff": sext(int(dut.param_toff.value), 16)}
+
     async def take_answer(self, limit=20):
         for _ in range(limit):
             if self.answers:
@@ -365,8 +383,9 @@ async def toa_join_orders(dut):
         env.lookup(tag)
         await env.step()
         assert int(dut.lookup_hit.value) == 1, f"lookup of {tag} missed"
-        assert int(dut.lookup_bw.value) == frames[tag]["bw"]
-        assert int(dut.lookup_chains_m1.value) == 3
+        param = await env.params(tag)
+        assert param["live"] == 1 and param["bw"] == frames[tag]["bw"], param
+        assert param["chains_m1"] == 3, param
         await env.mark(tag, MEAS_PENDING)
     done = invalid = 0
     for index, tag in enumerate(frames):
@@ -422,8 +441,10 @@ async def lookup_and_marks(dut):
     env.lookup(0x23)
     await env.step()
     assert int(dut.lookup_hit.value) == 1
-    assert (int(dut.lookup_bw.value), int(dut.lookup_map.value)) == (2, 5)
-    assert sext(int(dut.lookup_toff.value), 16) == -77
+    param = await env.params(0x23)
+    assert (param["live"], param["bw"], param["map"], param["toff"]) == (1, 2, 5, -77), param
+    assert (await env.params(0x24))["live"] == 0, "a TX entry must not read as a live RX entry"
+    assert (await env.params(0x33))["live"] == 0, "another tag must not read as live"
     for tag in (0x24, 0x13, 0x33):
         env.lookup(tag)
         await env.step()
@@ -652,8 +673,9 @@ async def same_cycle_writes_and_least_spacing(dut):
             env.lookup(tag)
             await env.step()
             assert int(dut.lookup_hit.value) == 1, f"lookup of {tag:#x} missed"
-            got = (int(dut.lookup_bw.value), int(dut.lookup_map.value),
-                   int(dut.lookup_chains_m1.value), sext(int(dut.lookup_toff.value), 16))
+            param = await env.params(tag)
+            got = (param["bw"], param["map"], param["chains_m1"], param["toff"])
+            assert param["live"] == 1, (tag, param)
             assert got == (entry.bw, entry.tone_map, entry.chain_field, entry.toff), (tag, got)
             await env.mark(tag, MEAS_DROP_BUSY)
             await env.request(CLAIM_RX, tag, slot)
@@ -732,3 +754,66 @@ async def tx_event_during_result(dut):
 
     assert lost["cycles"] >= 1, "no TX event took the port from the held time word"
     dut._log.info("the held time word was read again %d times", lost["cycles"])
+
+
+@cocotb.test()
+async def claim_meets_result(dut):
+    """A claim taken at the edge that writes the result, or with a drop mark, is answered once."""
+    env = Env(dut, 20)
+    await env.start()
+    rng = env.rng
+    ftab = dut.u_dut.u_ftab
+
+    def present_claim(tag, slot):
+        dut.req_valid.value = 1
+        dut.req_op.value = CLAIM_RX
+        dut.req_tag.value = tag
+        dut.req_slot.value = slot
+        env.req_driven = 1
+
+    # Claim a cycle before, at and after the edge that writes the result's status
+    for number, offset in enumerate((-1, 0, 1)):
+        tag, slot, bw = 0x70 + number, rng.randrange(16), rng.randrange(4)
+        coarse = rng.randrange(-2000, 2000)
+        fp_pos = rng.randrange(-(1 << 22), 1 << 22)
+        base, _ = await env.event(EVT_RX, tag, bw=bw, coarse=coarse)
+        await env.mark(tag, MEAS_PENDING)
+        await env.result(tag, 1, fp_pos=fp_pos)
+        for _ in range(40):
+            toa_write = (int(ftab.result_write_req.value) and int(ftab.result_write_grant.value)
+                         and not int(ftab.result_write_quality.value))
+            if (offset < 0 and toa_write) or (offset >= 0 and int(ftab.result_written.value)):
+                break
+            await env.step()
+        else:
+            raise AssertionError("the result's writes never came")
+        if offset > 0:
+            await env.step()
+        written_now = int(ftab.result_written.value)
+        taken = env.taken
+        present_claim(tag, slot)
+        await env.step()
+        assert env.taken == taken + 1, "the claim must be taken in the chosen cycle"
+        assert written_now == int(offset == 0)
+        await env.step(30)
+        got = [(a["tag"], a["slot"], a["status"]) for a in env.answers]
+        assert got == [(tag, slot, MEAS_DONE)], f"claim {offset:+d} cycles from the write: {got}"
+        expected = toa_model(base, coarse, fp_pos, bw, 0)
+        assert env.answers[0]["stamp"] == expected, env.answers[0]
+        env.answers.clear()
+        dut._log.info("claim %+d cycles from the result write: answered once, slot %d", offset,
+                      slot)
+
+    # A drop mark in the cycle of the claim
+    tag, slot = 0x78, rng.randrange(16)
+    await env.event(EVT_RX, tag)
+    await env.step(2)
+    dut.mark_valid.value = 1
+    dut.mark_tag.value = tag
+    dut.mark_status.value = MEAS_DROP_BUSY
+    present_claim(tag, slot)
+    await env.step()
+    await env.step(30)
+    got = [(a["tag"], a["slot"], a["status"]) for a in env.answers]
+    assert got == [(tag, slot, MEAS_DROP_BUSY)], f"claim with a drop mark: {got}"
+    dut._log.info("claim in the cycle of a drop mark: answered once, slot %d", slot)
