@@ -45,17 +45,22 @@ Test suites
        shapes, the sequential divider and multiplier against Python
        integers
    * - ``timebase_unit``
-     - 9
+     - 10
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
        either order, frame-table reuse after 16 frames and after a tag wrap,
-       answer backpressure, reset in mid-traffic, a timing event, CFO,
-       result and ToD in one cycle followed by events at the least spacing,
-       a TX event at every cycle of a result's arrival time
+       parameter reads of live, TX and other-tag entries, answer
+       backpressure, reset in mid-traffic, a timing event, CFO, result and
+       ToD in one cycle followed by events at the least spacing, a TX event
+       at every cycle of a result's arrival time, and a claim taken a cycle
+       before, at and after the edge that writes the result's status, and
+       with a drop mark, each answered exactly once with its slot
    * - ``ingest_unit``
      - 8
      - line-rate chains bit-exact with the model, all eight zoom passes,
        interleaved tone maps of one size, every drop cause, backlog
-       overflow, incomplete measurements by tag change and gap, reset
+       overflow, incomplete measurements by tag change and gap, reset,
+       one-beat measurements with a new tag every cycle through the input
+       delay
    * - ``ifft_core``
      - 9
      - SQNR against NumPy at every size, bit-exact blocks with size changes
@@ -596,9 +601,7 @@ with its reason. Failing tests stay in the suite and are listed in
        register bits (16,731 against about 12,300 planned) are the main
        cause. The matcher's slot control is 95 bits a slot (64 planned),
        with the claim held behind a waiting cancel, and its burst table is
-       read by three ports in one cycle. The time base keeps the 368 bits
-       that the ingest's admission lookup needs in the cycle of a first
-       beat. The ingest's lent multiplier, counters and output FIFO are
+       read by three ports in one cycle. The ingest's lent multiplier, counters and output FIFO are
        fixed by their interfaces. The host keeps the RX calibration table
        and tone-map descriptors in flops because the units read every field
        at once, and the refinement keeps its five-path list in flops

@@ -39,7 +39,7 @@ Ports
    * - ``ftab``
      - 
      - ``swr_ftab_meas_if.client``
-     - admission lookup and status marks
+     - admission lookup, parameter reads and status marks
    * - ``win``
      - 
      - ``swr_win_if.unit``, ``AW = 16``, ``DW = 32``
@@ -154,10 +154,41 @@ Admission
 ~~~~~~~~~
 
 A measurement is the chains of one received frame, chain 0 first, each
-ending with ``tone_last``. A beat starts a new measurement when no
-measurement is open or when its tag differs from the open one. The ingest
-looks the tag up in the frame table on that first beat and decides, in
-this order of priority:
+ending with ``tone_last``. Every beat passes through an input delay of
+four cycles before the admission sees it, so that the entry's RX parameters
+and the tone map's descriptor can be read while the beat waits. The delay
+is a fixed shift, never stalled, and it keeps the beats, the gaps between
+them and their order.
+
+.. list-table:: Input delay of a beat presented in cycle n
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+     - Action
+   * - 0
+     - n+1
+     - the beat is registered, the entry's parameters are read
+       (``param_req``) when the beat's tag differs from the beat before it,
+       when it is the first beat since reset, or when a gap of
+       ``gap_limit`` cycles came before it
+   * - 1
+     - n+2
+     - a read that the frame table did not grant at step 0 is asked again,
+       ahead of the read of a newer beat
+   * - 2
+     - n+3
+     - the descriptor of the entry's tone map is asked for, for a beat read
+       at step 0 or 1 and for the beat after every ``tone_last``
+   * - 4
+     - n+5
+     - the descriptor arrives, and the admission decides as below
+
+A beat whose parameters were not read takes those of the beat before it,
+which has the same tag. A beat starts a new measurement when no
+measurement is open or when its tag differs from the open one. On that
+first beat the ingest looks the tag up in the frame table at step 4 and
+decides, in this order of priority:
 
 .. list-table:: Admission
    :header-rows: 1
@@ -166,9 +197,11 @@ this order of priority:
      - Status
    * - ``cfg.enable`` low
      - the measurement is ignored, with no mark and no count
-   * - ``lookup_hit`` low
+   * - ``lookup_hit`` low, or ``param_live`` was low when the parameters
+       were read
      - ``MEAS_DROP_NOEVT`` (counted, no mark because there is no entry)
-   * - a measurement is in the path
+   * - a measurement is in the path, the parameters could not be read at
+       step 0 or 1, or no descriptor arrived
      - ``MEAS_DROP_BUSY``
    * - map not valid, ``log2n`` outside 6 to 11, ``T`` of 0 or above ``N``,
        ``2L > T``, or ``base + N`` above 8,192
@@ -181,19 +214,27 @@ this order of priority:
    * - otherwise
      - admitted, ``MEAS_PENDING``
 
-The map, bandwidth, chain count and timing offset come from the lookup.
-The descriptor checks are made ahead of use, two maps per cycle in turn
-(maps 0 and 4, then 1 and 5, and so on), so a descriptor must be stable for
-five cycles before the first beat that uses it. The same holds for the first
-five cycles after reset, in which every map reads as not valid.
+The map, bandwidth, chain count and timing offset come from the parameter
+read, and the descriptor is ``cfg.map`` of that map as it stands at step 4.
+The walk keeps the descriptor, the parameters and the tag for the admitted
+measurement only. The RX event must arrive at least one cycle before the
+first tone, so that its info word is written before step 0. A TX event in
+the cycle of step 0 takes the read port, and the read then comes at step 1.
+A read misses both steps only when first beats of two measurements enter
+the delay in consecutive cycles around a TX event. Such a measurement is
+dropped with ``MEAS_DROP_BUSY`` and its chain count is not known.
+
 Every beat of a dropped measurement is consumed and discarded, its entry is
 marked with the status, and the counter of the cause increments. A dropped
 measurement stays open until a beat with another tag, the ``tone_last`` of
 its last chain (when the chain count is known), or ``gap_limit`` cycles
-without a beat.
+without a beat. The gap is counted where beats enter the delay, and its
+end travels down the delay with the beats.
 
 The path is busy from the admitted first beat until ``path_release`` or an
-abandonment. An admitted measurement is abandoned whole in these cases:
+abandonment. The input delay adds four cycles to the latency of every
+measurement, from the first beat at the port to the arrival time, and the
+path's latency bound grows by the same four cycles. An admitted measurement is abandoned whole in these cases:
 
 .. list-table:: Abandonment
    :header-rows: 1
@@ -374,8 +415,9 @@ that ``sat`` and ``peak`` include it.
 Reset
 ~~~~~
 
-Reset empties the backlog, the mark queue and the datapath, clears the
-counters, the best chain and the high-water mark, and leaves the path idle
-with ``grant`` low. Beats presented during reset are ignored, and a beat in
-the first cycle after reset is the first beat of a measurement. The tone-map
-codes and the record buffers are RAMs and keep their contents.
+Reset empties the input delay, the backlog, the mark queue and the
+datapath, clears the counters, the best chain and the high-water mark, and
+leaves the path idle with ``grant`` low. Beats presented during reset are
+ignored, and a beat in the first cycle after reset is the first beat of a
+measurement. The tone-map codes and the record buffers are RAMs and keep
+their contents.

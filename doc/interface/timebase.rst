@@ -44,7 +44,7 @@ Ports
    * - ``meas``
      - 
      - ``swr_ftab_meas_if.ftab``
-     - admission lookup and status marks from the ingest
+     - admission lookup, parameter reads and status marks from the ingest
    * - ``join``
      - 
      - ``swr_ftab_join_if.ftab``
@@ -162,8 +162,9 @@ extended.
 
 The event allocates its frame-table entry at the edge that ends cycle n, so
 the entry is visible to lookups, marks and claims from cycle n+1. Its epoch
-is written to the register file at the edge that ends cycle n+1 and its time
-word at the edge that ends cycle n+2 (see the storage below).
+and RX parameters are written to the register file at the edge that ends
+cycle n+1 and its time word at the edge that ends cycle n+2 (see the storage
+below).
 
 TX calibration
 ~~~~~~~~~~~~~~
@@ -235,11 +236,10 @@ matcher slot gets no answer and ends by its own timeout.
      - matcher
      - claim and the matcher slot that holds it
 
-**Storage.** Live, tag, kind, status, claim, slot, CFO and the fields that
-the lookup returns (bw, tone map, chain field, toff) are in flops. The other
-fields are in a 64x64 register file with one read and one write port, four
-words per entry. The fourth word of each entry holds the TX calibration
-table.
+**Storage.** Live, tag, kind, status, claim, slot, the answer's due bit and
+the CFO are in flops. The other fields are in a 64x64 register file with one
+read and one write port, four words per entry, and no field is kept in both.
+The fourth word of each entry holds the TX calibration table.
 
 .. list-table:: Register file words of entry ``e`` (address ``4e + w``)
    :header-rows: 1
@@ -251,8 +251,10 @@ table.
      - [47:0] ``t_base`` or ToD, [63:48] coarse
      - timing event
    * - 1, info
-     - [3:0] epoch, [5:4] result chain, [13:6] flags
-     - timing event (epoch, rest zero), then the result
+     - [3:0] epoch, [5:4] result chain, [13:6] flags, [15:14] bw, [18:16]
+       tone map, [20:19] chain field, [36:21] toff
+     - timing event (epoch and the event's fields, rest zero), then the
+       result (epoch, result chain and flags, rest zero)
    * - 2, arrival
      - [47:0] ToA, [55:48] SNR, [63:56] LOS ratio
      - result
@@ -277,13 +279,36 @@ event with the same tag allocates at that edge. It may arrive in the same
 cycle as its RX event or later. A CFO value that finds no such entry is
 dropped and counted in ``cnt_orphan``.
 
-**Admission lookup.** The ingest drives ``lookup_tag``, and the outputs
-answer in the same cycle from the flops. ``lookup_hit`` is set only for a
-live RX entry with that tag whose status is ``MEAS_NONE``. A TX entry, an
-entry of another tag, a released entry and an entry whose measurement was
-already admitted or dropped all miss, so an RX event is admitted at most
-once. On a hit the lookup returns the event's bandwidth, tone map, chain
-count minus one and timing offset. On a miss these outputs are zero.
+**Admission lookup.** The ingest drives ``lookup_tag``, and ``lookup_hit``
+answers in the same cycle from the flops. It is set only for a live RX entry
+with that tag whose status is ``MEAS_NONE``. A TX entry, an entry of another
+tag, a released entry and an entry whose measurement was already admitted or
+dropped all miss, so an RX event is admitted at most once.
+
+**Parameter reads.** The ingest reads an entry's RX parameters from its info
+word. It holds ``param_req`` with ``param_tag`` in a cycle, and the read is
+granted (``param_gnt``) in that cycle unless a TX event reads its
+calibration row in it, or the entry's info word is written at the end of it
+(the event's own word in the cycle after the event, or the result's). The
+fields follow in the cycle after the grant, as the table shows. They are
+valid only in that cycle, because the next read of the port replaces them.
+
+.. list-table:: Parameter read, the cycle after the grant
+   :header-rows: 1
+
+   * - Output
+     - Content
+   * - ``param_live``
+     - the entry was a live RX entry with the tag of ``param_tag`` in the
+       cycle of the grant
+   * - ``param_bw``, ``param_map``, ``param_chains_m1``, ``param_toff``
+     - the event's bandwidth, tone map, chain count minus one and timing
+       offset, as the info word holds them
+
+The read port serves, in this order, a TX event's calibration read, a
+parameter read, the answer's reads, the arrival time's reads and the
+calibration accesses. A TX event that arrives one cycle before the first
+tone of a measurement therefore delays its parameter read by one cycle.
 
 **Status marks.** A mark is applied at the end of the cycle it is presented,
 to a live RX entry with the mark's tag. ``MEAS_PENDING`` is applied only
@@ -303,9 +328,9 @@ info and time words and forms ``D - rx_cal`` over nine cycles. It reads the
 time word again, adds it over two cycles, and then writes the arrival word
 and the info word, each in the first cycle that the PHY's writes leave free.
 The time word must stay on the read port for both halves of the add. A TX
-event in the cycle of the low half takes the port for its calibration read,
-so the time word is read once more before the high half, which adds a cycle
-or more.
+event's calibration read or a parameter read in the cycle of the low half
+takes the port, so the time word is read once more before the high half,
+which adds a cycle or more.
 At each of the two writes, the entry must still be a live RX entry with the
 result's tag and status ``MEAS_PENDING``. Otherwise the result is dropped
 there and counted in ``cnt_orphan``. The status is set at the edge of the second write, and the
@@ -377,10 +402,17 @@ zero otherwise, and the chain is the event's chain field for ``MEAS_TX``.
 A miss answer carries the request's slot and tag, status ``MEAS_NONE`` and
 zeros elsewhere.
 
+Each entry has a due bit, which is set when the entry is live, claimed and
+has a final status, and cleared when its answer is loaded. The bit is formed
+from the state that the entry takes at each edge, so a claim taken at the
+edge that writes the result's status, or that applies a drop mark, makes the
+answer due at that edge, and the answer is sent exactly once with the
+claiming slot.
+
 Answers leave through one answer register, which is held until
 ``rsp_ready``. When the register is free and no answer is being fetched, a
-waiting miss answer is loaded first. Otherwise the claimed entry with a
-final status and the lowest index is picked, and its info word and then its
+waiting miss answer is loaded first. Otherwise the entry with the due bit
+set and the lowest index is picked, and its info word and then its
 time or arrival word are read from the register file. The answer is loaded
 in the cycle after the last read, and the entry is released at that edge,
 so later lookups and claims of that tag miss. An answer is presented four

@@ -27,7 +27,13 @@ module swr_ingest_chk
     input logic             admit,
     input logic      [ 1:0] mark_level,
     input logic             pass_done,
-    input logic             chain_valid
+    input logic             chain_valid,
+    input logic             desc_req,
+    input logic             desc_valid,
+    input logic             param_req,
+    input logic             param_gnt,
+    input logic             param_retry,
+    input logic             param_failed
 );
 
   default clocking cb @(posedge clk);
@@ -75,6 +81,20 @@ module swr_ingest_chk
   a_admit_when_idle :
   assert property (admit |-> !busy);
 
+  // Input delay: the descriptor two cycles after its ask, a parameter read kept until granted
+  // or given up at step 1
+  a_desc_latency :
+  assert property (##2 (desc_valid == $past(desc_req, 2)));
+
+  a_param_retry_held :
+  assert property (param_req && !param_gnt && !param_failed |=> param_req);
+
+  c_param_retry :
+  cover property (param_retry && param_gnt);
+
+  c_param_failed :
+  cover property (param_failed);
+
   // Coverage
   c_pass_done :
   cover property (pass_done);
@@ -115,5 +135,11 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .admit        (admit),
     .mark_level   (u_admit.queue_level),
     .pass_done    (replay.pass_done),
-    .chain_valid  (chain_valid)
+    .chain_valid  (chain_valid),
+    .desc_req     (desc_req),
+    .desc_valid   (desc_valid),
+    .param_req    (ftab.param_req),
+    .param_gnt    (ftab.param_gnt),
+    .param_retry  (u_admit.pending1),
+    .param_failed (u_admit.retry_failed)
 );

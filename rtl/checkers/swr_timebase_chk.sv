@@ -40,7 +40,12 @@ module swr_timebase_chk
     input logic                            phy_cal_read,
     input logic                            cal_write_grant,
     input logic                            read_lost,
-    input logic                            result_read_hold
+    input logic                            result_read_hold,
+    input logic                            param_req,
+    input logic                            param_gnt,
+    input logic                            info_written_now,
+    input logic                            fetch_read_grant,
+    input logic                            result_read_grant
 );
 
   default clocking cb @(posedge clk);
@@ -98,6 +103,23 @@ module swr_timebase_chk
 
   c_read_lost :
   cover property (read_lost);
+
+  // Parameter reads: one read a cycle, never of a word being written
+  a_param_grant_asked :
+  assert property (param_gnt |-> param_req);
+
+  a_param_grant_alone :
+  assert property (param_gnt |-> !phy_cal_read && !info_written_now && !fetch_read_grant &&
+                   !result_read_grant);
+
+  a_param_waits_only_for_port :
+  assert property (param_req && !phy_cal_read && !info_written_now |-> param_gnt);
+
+  c_param_read_waits :
+  cover property (param_req && !param_gnt);
+
+  c_param_read_takes_held_word :
+  cover property (param_gnt && result_read_hold);
 
   c_cal_write :
   cover property (cal_ack && cal_write);
@@ -176,5 +198,10 @@ bind swr_timebase swr_timebase_chk u_swr_timebase_chk (
     .phy_cal_read      (u_ftab.phy_cal_read),
     .cal_write_grant   (u_ftab.cal_write_grant),
     .read_lost         (read_lost),
-    .result_read_hold  (u_ftab.result_read_hold)
+    .result_read_hold  (u_ftab.result_read_hold),
+    .param_req         (meas.param_req),
+    .param_gnt         (meas.param_gnt),
+    .info_written_now  (u_ftab.info_written_now),
+    .fetch_read_grant  (u_ftab.fetch_read_grant),
+    .result_read_grant (u_ftab.result_read_grant)
 );
