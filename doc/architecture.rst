@@ -225,23 +225,26 @@ Frame table
 The time base keeps a frame table of 16 entries, one per low four bits of
 the frame tag, so that PHY results and MAC events about one frame can meet
 in either order. The wide fields of an entry (event time or ToD, coarse
-index, epoch, ToA and the result's quality fields) are in a 64x64 register
-file, four words an entry, and the fourth word holds the TX calibration
-table. Tags, valid bits, join state, the CFO and the
+index, epoch, the RX event's bandwidth, tone map, chain count and timing
+offset, ToA and the result's quality fields) are in a 64x64 register file,
+four words an entry, and the fourth word holds the TX calibration table. Tags, valid bits, join state, the CFO and the
 measurement status are in flops (only the tag bits above the entry index,
 because the index is the tag's low four bits), because the CFO, the marks and the claims
 can all change an entry in the cycle in which a timing event writes the
-register file. The fields that the admission lookup returns (bandwidth,
-tone map, chain count and timing offset, 23 bits an entry) are in flops as
-well, because the ingest needs them in the cycle of a measurement's first
-beat and the tone stream cannot wait for a read.
+register file. The ingest does not need the RX event's fields in the cycle
+of a measurement's first beat: the beats wait in a four-cycle input delay
+while the ingest reads the entry's info word and then the tone map's
+descriptor, and the admission is decided at the end of the delay. An
+answer to the matcher is due when the entry's next state has a claimant and
+a final status, so a claim and a result at one edge are answered once.
 
 The PHY cannot be stalled, so its writes come first on the register file's
-one write port. A timing event writes its epoch in the next cycle and its
-time word in the cycle after, and these two pending words are the PHY's
-write buffer. Timing events must therefore be at least two cycles apart.
+one write port. A timing event writes its epoch and RX fields in the next
+cycle and its time word in the cycle after, and these two pending words are
+the PHY's write buffer. Timing events must therefore be at least two cycles apart.
 The result's two writes take the free cycles, and a calibration write from
 the host takes what they leave. A read waits while a buffered write to its
 entry has not retired, so the matcher is answered only from written words.
 A TX event reads its calibration word in its own cycle, ahead of the
-answer and arrival-time reads, which wait or read again.
+admission's parameter read, which is next, and of the answer and
+arrival-time reads, which wait or read again.
