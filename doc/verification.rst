@@ -55,12 +55,13 @@ Test suites
        before, at and after the edge that writes the result's status, and
        with a drop mark, each answered exactly once with its slot
    * - ``ingest_unit``
-     - 8
+     - 9
      - line-rate chains bit-exact with the model, all eight zoom passes,
        interleaved tone maps of one size, every drop cause, backlog
        overflow, incomplete measurements by tag change and gap, reset,
        one-beat measurements with a new tag every cycle through the input
-       delay
+       delay, a TX event that moves a parameter read to step 1, and first
+       beats in consecutive cycles whose second read misses both steps
    * - ``ifft_core``
      - 9
      - SQNR against NumPy at every size, bit-exact blocks with size changes

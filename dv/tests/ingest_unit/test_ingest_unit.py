@@ -38,6 +38,10 @@ class Bench:
         self.maps = {}
         self.descs = {}
         self.high = 0
+        self.tx_trigger = None
+        self.tx_offsets = ()
+        self.tx_cycles = set()
+        self.tx_driven = False
 
     async def start(self):
         dut = self.dut
@@ -81,10 +85,25 @@ class Bench:
             if int(dut.chain_valid.value):
                 self.chain_stats.append((int(dut.chain_index.value), int(dut.chain_energy.value),
                                          int(dut.chain_peak.value), int(dut.chain_sat.value)))
+            # TX timing events planned from the first beat of a chosen tag
+            if self.cycle in self.tx_cycles:
+                dut.evt_valid.value = 1
+                dut.evt_kind.value = 1
+                dut.evt_tag.value = 0xED + len(self.tx_cycles) % 2
+                dut.evt_bw.value = 0
+                dut.evt_chain.value = 0
+                self.tx_cycles.discard(self.cycle)
+                self.tx_driven = True
+            elif self.tx_driven:
+                dut.evt_valid.value = 0
+                self.tx_driven = False
             if self.beats:
                 beat = self.beats.pop(0)
             else:
                 beat = None
+            if beat is not None and beat[0] == self.tx_trigger:
+                self.tx_cycles |= {self.cycle + offset for offset in self.tx_offsets}
+                self.tx_trigger = None
             if beat is None:
                 dut.tone_valid.value = 0
             else:
@@ -600,3 +619,43 @@ async def long_taper(dut):
     await bench.run_measurement(0x61, 0, 1, 12000, toff=-300, replay=False)
     await bench.release(0x61)
     dut._log.info("2048 tones with a 1024-tone taper equal the model")
+
+
+@cocotb.test()
+async def tx_events_at_parameter_reads(dut):
+    """TX events that take the frame table's read port from the admission's parameter reads."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    tone_map = he_map(6, 26, 1, 2)
+    await bench.program_map(0, tone_map, 0)
+    admit = dut.u_dut.u_admit
+    late = {"reads": 0, "failed": 0}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            late["reads"] += int(admit.late2.value)
+            late["failed"] += int(admit.retry_failed.value)
+
+    cocotb.start_soon(watch())
+
+    # A TX event in the cycle of the first beat's read: the read comes a cycle later
+    bench.tx_trigger, bench.tx_offsets = 0x21, (1,)
+    await bench.run_measurement(0x21, 0, 2, 9000, toff=321, replay=False)
+    await bench.release(0x21)
+    assert late["reads"] == 1 and late["failed"] == 0, late
+    dut._log.info("TX event at the first beat: read at step 1, measurement equal to the model")
+
+    # First beats in consecutive cycles around two TX events: the second read misses both steps
+    await bench.rx_event(0x32, 0, 2)
+    bench.tx_trigger, bench.tx_offsets = 0x31, (1, 3)
+    bench.beats.append((0x31, 0, 100, -100, 0, 1))
+    bench.queue_measurement(0x32, [bench.chain_beats(tone_map, 1000) for _ in range(2)])
+    await bench.cycles(200)
+    assert late["failed"] == 1, late
+    assert bench.drops("NOEVT") == 1 and bench.drops("BUSY") == 1
+    assert await bench.claim(0x32) == DROP["BUSY"]
+    assert not int(dut.busy.value)
+    dut._log.info("parameter read missed at steps 0 and 1: dropped busy, as specified")
+    await bench.run_measurement(0x33, 0, 2, 9000, toff=-45, replay=False)
+    await bench.release(0x33)
