@@ -378,7 +378,7 @@ maps all four chains, and chains 2 and 3 are unused there.
      - [11:0] tone count, [26:16] taper length in bins
 
 ``MAP_CTRL`` and ``MAP_SIZE`` of map m are the two halves of table entry
-16 + m, and they also drive ``ingest_cfg.map[m]`` from a copy in flops.
+16 + m, which the ingest's admission reads once per measurement.
 Change a map only while no measurement uses it. A map is valid only after
 you write its ``MAP_CTRL`` with bit 0 set, because reset clears every
 descriptor.

@@ -31,7 +31,7 @@ Ports
    * - ``cfg``
      - in
      - ``ingest_cfg_t``
-     - enable, gap limit and the eight tone-map descriptors
+     - enable and gap limit
    * - ``tone_valid``, ``tone_data``, ``tone_user``, ``tone_last``
      - in
      - 1, 32, ``tone_user_t``, 1
@@ -40,6 +40,10 @@ Ports
      - 
      - ``swr_ftab_meas_if.client``
      - admission lookup, parameter reads and status marks
+   * - ``map_rd``
+     - 
+     - ``swr_tbl_rd_if.client``
+     - descriptor reads from the host's table, one per first beat
    * - ``win``
      - 
      - ``swr_win_if.unit``, ``AW = 16``, ``DW = 32``
@@ -97,8 +101,9 @@ The parameters are ``NUM_CHAINS`` (4), ``LOG2N_MAX`` (11) and ``BW_MAX``
 Tone maps
 ~~~~~~~~~
 
-There are eight tone maps. Map ``m`` is described by ``cfg.map[m]``
-(``tone_map_cfg_t``): a valid bit, ``log2n``, the code address ``base`` of
+There are eight tone maps. Map ``m`` is described by entry
+``TBL_MAP_BASE + m`` of the host's calibration and tone-map table
+(``tone_map_cfg_t`` in its low bits): a valid bit, ``log2n``, the code address ``base`` of
 its first bin, the tone count ``T`` and the taper length ``L``. The low four
 bits of ``base`` are ignored, so a map starts on a word. Code ``j`` of the
 map (``j`` from 0 to N-1) belongs to subcarrier ``j - N/2`` and is stored at
@@ -176,10 +181,11 @@ them and their order.
      - n+2
      - a read that the frame table did not grant at step 0 is asked again,
        ahead of the read of a newer beat
-   * - 2
-     - n+3
-     - the descriptor of the entry's tone map is asked for, for a beat read
-       at step 0 or 1 and for the beat after every ``tone_last``
+   * - 3
+     - n+4
+     - the descriptor of the entry's tone map is asked for on ``map_rd``,
+       for a beat read at step 0 or 1 and for the beat after every
+       ``tone_last``
    * - 4
      - n+5
      - the descriptor arrives, and the admission decides as below
@@ -215,7 +221,11 @@ decides, in this order of priority:
      - admitted, ``MEAS_PENDING``
 
 The map, bandwidth, chain count and timing offset come from the parameter
-read, and the descriptor is ``cfg.map`` of that map as it stands at step 4.
+read, and the descriptor from the host's table. The table grants the
+admission in the cycle it asks and gives the word in the next
+(``TBL_RD_LATENCY`` of 1), so it arrives exactly at step 4. Reset clears
+every descriptor, so a measurement that names a map the host has not
+written since reset is dropped with ``MEAS_DROP_MAP``.
 The walk keeps the descriptor, the parameters and the tag for the admitted
 measurement only. The RX event must arrive at least one cycle before the
 first tone, so that its info word is written before step 0. A TX event in

@@ -29,6 +29,7 @@ module swr_ingest_chk
     input logic             pass_done,
     input logic             chain_valid,
     input logic             desc_req,
+    input logic             desc_gnt,
     input logic             desc_valid,
     input logic             param_req,
     input logic             param_gnt,
@@ -81,10 +82,13 @@ module swr_ingest_chk
   a_admit_when_idle :
   assert property (admit |-> !busy);
 
-  // Input delay: the descriptor two cycles after its ask, a parameter read kept until granted
-  // or given up at step 1
+  // Input delay: the descriptor granted at once and its word a cycle later, a parameter read
+  // kept until granted or given up at step 1
+  a_desc_granted :
+  assert property (desc_req |-> desc_gnt);
+
   a_desc_latency :
-  assert property (##2 (desc_valid == $past(desc_req, 2)));
+  assert property (##1 (desc_valid == $past(desc_req)));
 
   a_param_retry_held :
   assert property (param_req && !param_gnt && !param_failed |=> param_req);
@@ -137,6 +141,7 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .pass_done    (replay.pass_done),
     .chain_valid  (chain_valid),
     .desc_req     (desc_req),
+    .desc_gnt     (map_rd.gnt),
     .desc_valid   (desc_valid),
     .param_req    (ftab.param_req),
     .param_gnt    (ftab.param_gnt),

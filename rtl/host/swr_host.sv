@@ -465,25 +465,6 @@ module swr_host
       .sweeping  (table_sweeping)
   );
 
-  // Tone-map copy for the ingest, which reads every descriptor as configuration
-  tone_map_cfg_t [NUM_TONE_MAPS-1:0] map_copy;
-  logic map_copy_write;
-  logic [MAP_INDEX_W-1:0] map_copy_index;
-
-  assign map_copy_write = win_done && win_write_q && win_target == TGT_TABLE &&
-      table_kind != KIND_RX_CAL;
-  assign map_copy_index = MAP_INDEX_W'(table_index - TBL_AW'(TBL_MAP_BASE));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      map_copy <= '0;
-    end else if (map_copy_write) begin
-      map_copy[map_copy_index] <= tone_map_cfg_t
-          '((map_copy[map_copy_index] & ~table_wmask[$bits(tone_map_cfg_t)-1:0]) |
-            (table_wdata[$bits(tone_map_cfg_t)-1:0] & table_wmask[$bits(tone_map_cfg_t)-1:0]));
-    end
-  end
-
   always_comb begin
     unique case (win_target)
       TGT_PULSE: begin
@@ -700,14 +681,7 @@ module swr_host
     assign m_axi_bready = 1'b0;
   end
 
-  // Registers, with the tone maps from the copy
-  core_cfg_t regs_cfg;
-
-  always_comb begin
-    cfg = regs_cfg;
-    cfg.ingest.map = map_copy;
-  end
-
+  // Registers
   swr_host_regs #(
       .NUM_CHAINS  (NUM_CHAINS),
       .LOG2N_MAX   (LOG2N_MAX),
@@ -730,7 +704,7 @@ module swr_host
       .rd_data         (reg_rd_data),
       .rd_err          (reg_rd_err),
       .rd_wait         (reg_rd_wait),
-      .cfg             (regs_cfg),
+      .cfg             (cfg),
       .irq             (irq),
       .time_now        (time_now),
       .time_epoch      (time_epoch),

@@ -23,6 +23,7 @@ module swr_ingest
     input logic                    tone_last,
 
     swr_ftab_meas_if.client ftab,
+    swr_tbl_rd_if.client    map_rd,
     swr_win_if.unit         win,
     swr_cplx_if.src         out,
     swr_replay_if.ingest    replay,
@@ -73,25 +74,11 @@ module swr_ingest
   logic desc_valid;
   tone_map_cfg_t desc_word;
 
-  // Serve the descriptor reads from the configuration, two cycles after the ask
-  logic [1:0] desc_asked;
-  logic [MAP_W-1:0] desc_asked_map[2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_asked <= '0;
-    end else begin
-      desc_asked <= {desc_asked[0], desc_req};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    desc_asked_map[0] <= desc_map;
-    desc_asked_map[1] <= desc_asked_map[0];
-  end
-
-  assign desc_valid = desc_asked[1];
-  assign desc_word  = cfg.map[desc_asked_map[1]];
+  // Read the descriptor from the host's table, which grants the admission at once
+  assign map_rd.req = desc_req;
+  assign map_rd.index = TBL_AW'(TBL_MAP_BASE) + TBL_AW'(desc_map);
+  assign desc_valid = map_rd.rvalid;
+  assign desc_word = tone_map_cfg_t'(map_rd.rdata[$bits(tone_map_cfg_t)-1:0]);
 
   swr_ingest_admit #(
       .NUM_CHAINS(NUM_CHAINS),

@@ -13,9 +13,7 @@ module swr_ingest_admit
 ) (
     input logic        clk,
     input logic        rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // the descriptors are read through their own port
     input ingest_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                    tone_valid,
     input logic       [BEAT_W-1:0] tone_data,
@@ -44,7 +42,7 @@ module swr_ingest_admit
     output logic          [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
     output logic          [COUNTER_W-1:0]                cnt_mark_lost,
 
-    // Descriptor read: asked at step 2 of the input delay, the word at step 4
+    // Descriptor read: asked at step 3 of the input delay, the word at step 4
     output logic                      desc_req,
     output logic          [MAP_W-1:0] desc_map,
     input  logic                      desc_valid,
@@ -201,6 +199,7 @@ module swr_ingest_admit
   param_t current2;
   logic   ask1;
   logic   ask2;
+  logic   ask3;
 
   assign read_param = '{
           failed: 1'b0,
@@ -219,12 +218,14 @@ module swr_ingest_admit
       late2    <= 1'b0;
       ask1     <= 1'b0;
       ask2     <= 1'b0;
+      ask3     <= 1'b0;
     end else begin
       pending1 <= need0 && !(ftab.param_gnt && !pending1);
       early1   <= need0 && ftab.param_gnt && !pending1;
       late2    <= pending1 && ftab.param_gnt;
       ask1     <= ask0;
       ask2     <= ask1;
+      ask3     <= ask2;
     end
   end
 
@@ -242,9 +243,10 @@ module swr_ingest_admit
     end
   end
 
-  // Ask for the descriptor of a beat that may start a measurement
-  assign desc_req = step[2].valid && ask2;
-  assign desc_map = current2.tone_map;
+  // Ask for the descriptor of a beat that may start a measurement, one cycle ahead of the
+  // decision
+  assign desc_req = step[3].valid && ask3;
+  assign desc_map = param3.tone_map;
 
   // Decide each beat at the end of the delay
   logic exit_valid;

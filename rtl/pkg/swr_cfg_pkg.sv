@@ -39,7 +39,6 @@ package swr_cfg_pkg;
   typedef struct packed {
     logic enable;
     logic [15:0] gap_limit;
-    tone_map_cfg_t [NUM_TONE_MAPS-1:0] map;
   } ingest_cfg_t;
 
   // CIR power and noise floor

@@ -344,10 +344,7 @@ module swr_core
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Ingest, whose admission read port is not yet in use
-  assign tbl_admit.req   = 1'b0;
-  assign tbl_admit.index = '0;
-
+  // Ingest
   logic [6:0][31:0] drop_count;
   logic [31:0] cnt_mark_lost;
 
@@ -366,6 +363,7 @@ module swr_core
       .tone_user    (tone_user),
       .tone_last    (s_tone_tlast),
       .ftab         (ftab_meas),
+      .map_rd       (tbl_admit),
       .win          (tone_win),
       .out          (ifft_in),
       .replay       (replay),

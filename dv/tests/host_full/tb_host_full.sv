@@ -128,7 +128,6 @@ module `SWR_TB_TOP
     output logic         cfg_refine_enable,
     output logic         cfg_xchg_enable,
     output logic [ 15:0] cfg_gap_limit,
-    output logic [ 40:0] cfg_map5,
     output logic [ 14:0] cfg_cir,
     output logic [ 61:0] cfg_det,
     output logic [ 24:0] cfg_refine,
@@ -273,7 +272,6 @@ module `SWR_TB_TOP
   assign cfg_refine_enable = cfg.refine.enable;
   assign cfg_xchg_enable = cfg.xchg.enable;
   assign cfg_gap_limit = cfg.ingest.gap_limit;
-  assign cfg_map5 = cfg.ingest.map[5];
   assign cfg_cir = cfg.cir;
   assign cfg_det = cfg.det;
   assign cfg_refine = cfg.refine;

@@ -96,25 +96,25 @@ module tb_ingest_unit
 
   ingest_cfg_t cfg;
   tb_cfg_t tb_cfg;
-  cal_cfg_t cal;
   phy_evt_t evt;
   phy_cfo_t cfo;
   tone_user_t user;
 
-  // Pack the configuration
+  tone_map_cfg_t map_desc[NUM_TONE_MAPS];
+
+  // Pack the configuration and the descriptors
   always_comb begin
     cfg.enable = enable;
     cfg.gap_limit = gap_limit;
     for (int m = 0; m < NUM_TONE_MAPS; m++) begin
-      cfg.map[m].valid = map_valid[m];
-      cfg.map[m].log2n = map_log2n[m*LOG2N_W+:LOG2N_W];
-      cfg.map[m].base = map_base[m*TONE_CODE_AW+:TONE_CODE_AW];
-      cfg.map[m].tone_count = map_tones[m*(IDX_W+1)+:(IDX_W+1)];
-      cfg.map[m].taper_len = map_taper[m*IDX_W+:IDX_W];
+      map_desc[m].valid = map_valid[m];
+      map_desc[m].log2n = map_log2n[m*LOG2N_W+:LOG2N_W];
+      map_desc[m].base = map_base[m*TONE_CODE_AW+:TONE_CODE_AW];
+      map_desc[m].tone_count = map_tones[m*(IDX_W+1)+:(IDX_W+1)];
+      map_desc[m].taper_len = map_taper[m*IDX_W+:IDX_W];
     end
     tb_cfg = '0;
     tb_cfg.incr_int = 16'd2352;
-    cal = '0;
     evt = '0;
     evt.kind = evt_kind_e'(evt_kind);
     evt.tag = evt_tag;
@@ -163,6 +163,32 @@ module tb_ingest_unit
       .clk  (clk),
       .rst_n(rst_n)
   );
+  swr_tbl_rd_if map_rd_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  swr_tbl_rd_if cal_rd_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Serve the arrival time's RX calibration reads with zero
+  assign cal_rd_if.gnt = cal_rd_if.req;
+
+  always_ff @(posedge clk) begin
+    cal_rd_if.rvalid <= rst_n && cal_rd_if.req;
+    cal_rd_if.rdata  <= '0;
+  end
+
+  // Serve the descriptor reads as the host's table does: granted at once, the word a cycle later
+  logic [MAP_W-1:0] map_rd_map;
+  assign map_rd_map = MAP_W'(map_rd_if.index - TBL_AW'(TBL_MAP_BASE));
+  assign map_rd_if.gnt = map_rd_if.req;
+
+  always_ff @(posedge clk) begin
+    map_rd_if.rvalid <= rst_n && map_rd_if.req;
+    map_rd_if.rdata  <= TBL_DW'(map_desc[map_rd_map]);
+  end
 
   // Claims by tag and results that release the path
   assign join_if.req_valid = req_valid;
@@ -245,7 +271,7 @@ module tb_ingest_unit
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (tb_cfg),
-      .cal             (cal),
+      .cal_rd          (cal_rd_if.client),
       .cal_port        (cal_if.store),
       .phy_evt_valid   (evt_valid),
       .phy_evt         (evt),
@@ -277,6 +303,7 @@ module tb_ingest_unit
       .tone_user    (user),
       .tone_last    (tone_last),
       .ftab         (meas_if.client),
+      .map_rd       (map_rd_if.client),
       .win          (win_if.unit),
       .out          (out_if.src),
       .replay       (replay_if.ingest),
