@@ -115,7 +115,7 @@ module swr_ingest_admit
     beat_last <= tone_last;
   end
 
-  // Count idle cycles at the entry; a gap of gap_limit travels down the delay as a marker
+  // Count idle cycles at the entry, and send the end of a long gap down the delay as a marker
   logic [GAP_W-1:0] idle;
   logic expire0;
   logic seen;
@@ -190,8 +190,8 @@ module swr_ingest_admit
   assign retry_failed = pending1 && !ftab.param_gnt;
   assign ask0 = need0 || (beat_valid && after_last);
 
-  // Keep the parameters of the newest beat at or past each step; a beat that was not read
-  // has the tag of the beat before it and takes its parameters
+  // Keep the parameters of the newest beat at or past each step. A beat that was not read has
+  // the tag of the beat before it and takes its parameters.
   param_t read_param;
   param_t param2;
   param_t param3;
