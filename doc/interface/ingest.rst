@@ -185,7 +185,7 @@ them and their order.
      - n+4
      - the descriptor of the entry's tone map is asked for on ``map_rd``,
        for a beat read at step 0 or 1 and for the beat after every
-       ``tone_last``
+       ``tone_last``, when the read found a live RX entry of the beat's tag
    * - 4
      - n+5
      - the descriptor arrives, and the admission decides as below

@@ -244,8 +244,9 @@ module swr_ingest_admit
   end
 
   // Ask for the descriptor of a beat that may start a measurement, one cycle ahead of the
-  // decision
-  assign desc_req = step[3].valid && ask3;
+  // decision. An entry that was not live may hold a word never written, so its map is not
+  // used as an index.
+  assign desc_req = step[3].valid && ask3 && param3.live;
   assign desc_map = param3.tone_map;
 
   // Decide each beat at the end of the delay
@@ -397,7 +398,6 @@ module swr_ingest_admit
       open_tag_next = exit_user.tag;
       mode_next = MODE_DISCARD;
       chains_known_next = 1'b0;
-      chains_m1_next = param4.chains_m1;
       if (!cfg.enable) begin
         mode_next = MODE_IGNORE;
       end else if (!ftab.lookup_hit || (!param4.failed && !param4.live)) begin
@@ -405,6 +405,7 @@ module swr_ingest_admit
       end else begin
         mark_b_valid = 1'b1;
         chains_known_next = !param4.failed;
+        chains_m1_next = param4.chains_m1;
         if (busy || abandon_now || param4.failed || !desc_valid) begin
           mark_b.status = MEAS_DROP_BUSY;
           count_inc[CNT_BUSY] = 1'b1;
