@@ -617,12 +617,12 @@ with its reason. Failing tests stay in the suite and are listed in
        because its 8 kbit of macros hold the pulse tables. Closing the
        setup paths added about 1,500 cells of split products and
        registered selects.
-   * - The time base has 6,515 standard cells and 1,426 register bits in
-       AP-full (6,441 and 1,426 in AP-lite) against its allocation of 4,500
+   * - The time base has 6,415 standard cells and 1,426 register bits in
+       AP-full (6,438 and 1,426 in AP-lite) against its allocation of 4,500
        and 1,100 (``make synth``)
      - The RX event's fields (368 bits) now sit in the frame table's register
        file and the RX calibration is read one entry at a time, which took
-       529 cells and 327 bits off release 1.0. What stays in flops is read
+       629 cells and 327 bits off release 1.0. What stays in flops is read
        or written in the same cycle as the register file by another port:
        the CFO of every entry (384 bits), because a CFO and the two writes of
        timing events at the least spacing would meet on its one write port,
@@ -630,8 +630,8 @@ with its reason. Failing tests stay in the suite and are listed in
        a timing event reuses the entry. The five 32-bit counters and the
        48-bit counter with its fraction are fixed by the specification. Only
        one rework was made in this round.
-   * - The ingest has 12,042 standard cells and 2,200 register bits in AP-full
-       (12,174 and 2,232 in AP-lite) against its allocation of 8,500 and
+   * - The ingest has 12,016 standard cells and 2,200 register bits in AP-full
+       (12,203 and 2,232 in AP-lite) against its allocation of 8,500 and
        1,300 (``make synth``)
      - The admission's input delay adds 259 register bits (four steps of
        beats and the parameters of the beats in steps 2 to 4), more than the
