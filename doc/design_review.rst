@@ -244,3 +244,15 @@ integrity checks added the rows after those.
      - ``top_*_unloaded_map_after_reset``: every map valid before a reset,
        maps 0 to 3 loaded after it, map 5 dropped with ``DROP_MAP`` and map
        3 measured; ``host_full`` ``test_table_clear``
+   * - The matcher records slot 3 as the claimant of frame-table entry 5 in
+       the cycle that entry 5's ToA is written. Each side sees the other
+       absent and waits, and slot 3 times out with t1 and t4 both present.
+     - high
+     - Each entry keeps a due bit formed from the state it takes at that
+       edge (live, claimed, final status). A claim and a result write, or a
+       claim and a drop mark, at one edge make the answer due at once, and
+       loading the answer releases the entry, so it is sent exactly once and
+       names the claiming slot.
+     - ``timebase_unit`` ``claim_meets_result``: claims a cycle before, at
+       and after the edge of the result write, and with a drop mark, each
+       answered exactly once with its slot
