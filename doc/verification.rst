@@ -45,17 +45,23 @@ Test suites
        shapes, the sequential divider and multiplier against Python
        integers
    * - ``timebase_unit``
-     - 9
+     - 10
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
        either order, frame-table reuse after 16 frames and after a tag wrap,
-       answer backpressure, reset in mid-traffic, a timing event, CFO,
-       result and ToD in one cycle followed by events at the least spacing,
-       a TX event at every cycle of a result's arrival time
+       parameter reads of live, TX and other-tag entries, answer
+       backpressure, reset in mid-traffic, a timing event, CFO, result and
+       ToD in one cycle followed by events at the least spacing, a TX event
+       at every cycle of a result's arrival time, and a claim taken a cycle
+       before, at and after the edge that writes the result's status, and
+       with a drop mark, each answered exactly once with its slot
    * - ``ingest_unit``
-     - 8
+     - 9
      - line-rate chains bit-exact with the model, all eight zoom passes,
        interleaved tone maps of one size, every drop cause, backlog
-       overflow, incomplete measurements by tag change and gap, reset
+       overflow, incomplete measurements by tag change and gap, reset,
+       one-beat measurements with a new tag every cycle through the input
+       delay, a TX event that moves a parameter read to step 1, and first
+       beats in consecutive cycles whose second read misses both steps
    * - ``ifft_core``
      - 9
      - SQNR against NumPy at every size, bit-exact blocks with size changes
@@ -605,15 +611,36 @@ with its reason. Failing tests stay in the suite and are listed in
        register bits (16,731 against about 12,300 planned) are the main
        cause. The matcher's slot control is 95 bits a slot (64 planned),
        with the claim held behind a waiting cancel, and its burst table is
-       read by three ports in one cycle. The time base keeps the 368 bits
-       that the ingest's admission lookup needs in the cycle of a first
-       beat. The ingest's lent multiplier, counters and output FIFO are
+       read by three ports in one cycle. The ingest's lent multiplier, counters and output FIFO are
        fixed by their interfaces. The host keeps the RX calibration table
        and tone-map descriptors in flops because the units read every field
        at once, and the refinement keeps its five-path list in flops
        because its 8 kbit of macros hold the pulse tables. Closing the
        setup paths added about 1,500 cells of split products and
        registered selects.
+   * - The time base has 6,415 standard cells and 1,426 register bits in
+       AP-full (6,438 and 1,426 in AP-lite) against its allocation of 4,500
+       and 1,100 (``make synth``)
+     - The RX event's fields (368 bits) now sit in the frame table's register
+       file and the RX calibration is read one entry at a time, which took
+       629 cells and 327 bits off release 1.0. What stays in flops is read
+       or written in the same cycle as the register file by another port:
+       the CFO of every entry (384 bits), because a CFO and the two writes of
+       timing events at the least spacing would meet on its one write port,
+       and the answer register (118 bits), which the matcher can hold while
+       a timing event reuses the entry. The five 32-bit counters and the
+       48-bit counter with its fraction are fixed by the specification. Only
+       one rework was made in this round.
+   * - The ingest has 12,016 standard cells and 2,200 register bits in AP-full
+       (12,203 and 2,232 in AP-lite) against its allocation of 8,500 and
+       1,300 (``make synth``)
+     - The admission's input delay adds 259 register bits (four steps of
+       beats and the parameters of the beats in steps 2 to 4), more than the
+       descriptor checks and the gap counter that it removed. The drop
+       counters (256 bits), the multiplier lent to the fit (352 bits) and the
+       output FIFO (256 bits) are fixed by their interfaces and the
+       pipeline's depth. A single coefficient path was not built. Only one
+       rework was made in this round.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

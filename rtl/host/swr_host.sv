@@ -465,37 +465,6 @@ module swr_host
       .sweeping  (table_sweeping)
   );
 
-  // Tone-map copy for the ingest, which reads every descriptor as configuration. It is stored
-  // inverted and reset through a registered copy of rst_n like the register bank, so that
-  // synthesis can gate its clock by map and byte lane.
-  localparam int unsigned MAP_BITS = $bits(tone_map_cfg_t);
-
-  logic copy_rst_n_q;
-  logic [NUM_TONE_MAPS-1:0][MAP_BITS-1:0] map_copy_n;
-
-  always_ff @(posedge clk) begin
-    copy_rst_n_q <= rst_n;
-  end
-
-  for (genvar map = 0; map < NUM_TONE_MAPS; map++) begin : g_map_copy
-    logic copy_write;
-
-    assign copy_write = win_done && win_write_q && win_target == TGT_TABLE &&
-        table_index == TBL_AW'(TBL_MAP_BASE + map);
-
-    always_ff @(posedge clk) begin
-      if (!copy_rst_n_q) begin
-        map_copy_n[map] <= '1;
-      end else begin
-        for (int unsigned index = 0; index < MAP_BITS; index++) begin
-          if (copy_write && table_wmask[index]) begin
-            map_copy_n[map][index] <= ~table_wdata[index];
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     unique case (win_target)
       TGT_PULSE: begin
@@ -712,16 +681,7 @@ module swr_host
     assign m_axi_bready = 1'b0;
   end
 
-  // Registers, with the tone maps from the copy
-  core_cfg_t regs_cfg;
-
-  always_comb begin
-    cfg = regs_cfg;
-    for (int unsigned map = 0; map < NUM_TONE_MAPS; map++) begin
-      cfg.ingest.map[map] = tone_map_cfg_t'(~map_copy_n[map]);
-    end
-  end
-
+  // Registers
   swr_host_regs #(
       .NUM_CHAINS  (NUM_CHAINS),
       .LOG2N_MAX   (LOG2N_MAX),
@@ -744,7 +704,7 @@ module swr_host
       .rd_data         (reg_rd_data),
       .rd_err          (reg_rd_err),
       .rd_wait         (reg_rd_wait),
-      .cfg             (regs_cfg),
+      .cfg             (cfg),
       .irq             (irq),
       .time_now        (time_now),
       .time_epoch      (time_epoch),

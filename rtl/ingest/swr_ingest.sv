@@ -23,6 +23,7 @@ module swr_ingest
     input logic                    tone_last,
 
     swr_ftab_meas_if.client ftab,
+    swr_tbl_rd_if.client    map_rd,
     swr_win_if.unit         win,
     swr_cplx_if.src         out,
     swr_replay_if.ingest    replay,
@@ -65,8 +66,19 @@ module swr_ingest
   tag_t admit_tag;
   bw_e admit_bw;
   logic [CHAIN_W-1:0] admit_chains_m1;
+  logic [MAP_W-1:0] admit_map;
   logic signed [TOFF_W-1:0] admit_toff;
   tone_map_cfg_t admit_desc;
+  logic desc_req;
+  logic [MAP_W-1:0] desc_map;
+  logic desc_valid;
+  tone_map_cfg_t desc_word;
+
+  // Read the descriptor from the host's table, which grants the admission at once
+  assign map_rd.req = desc_req;
+  assign map_rd.index = TBL_AW'(TBL_MAP_BASE) + TBL_AW'(desc_map);
+  assign desc_valid = map_rd.rvalid;
+  assign desc_word = tone_map_cfg_t'(map_rd.rdata[$bits(tone_map_cfg_t)-1:0]);
 
   swr_ingest_admit #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -92,11 +104,16 @@ module swr_ingest
       .admit_tag      (admit_tag),
       .admit_bw       (admit_bw),
       .admit_chains_m1(admit_chains_m1),
+      .admit_map      (admit_map),
       .admit_toff     (admit_toff),
       .admit_desc     (admit_desc),
       .abandon        (abort),
       .drop_count     (drop_count),
-      .cnt_mark_lost  (cnt_mark_lost)
+      .cnt_mark_lost  (cnt_mark_lost),
+      .desc_req       (desc_req),
+      .desc_map       (desc_map),
+      .desc_valid     (desc_valid),
+      .desc_word      (desc_word)
   );
 
   // Empty the path on abandonment and on release
@@ -188,7 +205,7 @@ module swr_ingest
       .admit           (admit),
       .admit_tag       (admit_tag),
       .admit_bw        (admit_bw),
-      .admit_map       (ftab.lookup_map),
+      .admit_map       (admit_map),
       .admit_chains_m1 (admit_chains_m1),
       .admit_toff      (admit_toff),
       .admit_desc      (admit_desc),
