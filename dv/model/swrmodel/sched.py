@@ -3,6 +3,25 @@
 from dataclasses import dataclass
 
 from .exchange import next_token
+from .timebase import TS_MOD
+
+# A session keeps t4 as its difference from t1 in 32 bits
+FU_DIFF_LIMIT = 1 << 32
+
+
+def kept_follow_up(fu):
+    """Follow-up stamps a session keeps from (token, t1, t4), None when none
+
+    Stamps whose turnaround (t4 - t1) mod 2^48 is 2^32 ps or more are not
+    kept, so the next request carries no follow-up.
+    """
+    if fu is None:
+        return None
+    token, t1, t4 = fu
+    difference = (int(t4) - int(t1)) % TS_MOD
+    if difference >= FU_DIFF_LIMIT:
+        return None
+    return token, int(t1), (int(t1) + difference) % TS_MOD
 
 
 @dataclass
@@ -77,7 +96,7 @@ class SessionModel:
 
     def outcome_next(self, fu=None):
         """An exchange ended; fu is (token, t1, t4) of a complete one"""
-        self.follow_up = fu
+        self.follow_up = kept_follow_up(fu)
         self.retry = False
         self.count += 1
         if self.count >= self.exchanges:

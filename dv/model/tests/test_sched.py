@@ -1,4 +1,5 @@
-from swrmodel.sched import SessionModel
+from swrmodel.sched import FU_DIFF_LIMIT, SessionModel, kept_follow_up
+from swrmodel.timebase import TS_MOD
 
 
 def test_tokens_follow_ups_and_bursts():
@@ -31,3 +32,41 @@ def test_tokens_skip_zero_and_survive_abort():
     model.abort()
     model.start()
     assert model.request().token == 1
+
+
+def follow_up_after(t1, t4):
+    model = SessionModel(2, exchanges=3)
+    model.start()
+    model.request()
+    model.outcome_next((1, t1, t4))
+    return model.request()
+
+
+def test_follow_up_kept_below_the_turnaround_limit():
+    t1 = 0x1234_5678_9ABC
+    request = follow_up_after(t1, t1 + FU_DIFF_LIMIT - 1)
+    assert (request.fu_valid, request.fu_token) == (1, 1)
+    assert (request.fu_t1, request.fu_t4) == (t1, t1 + FU_DIFF_LIMIT - 1)
+
+
+def test_follow_up_dropped_at_and_over_the_limit():
+    t1 = 0x0000_0010_0000
+    for difference in (FU_DIFF_LIMIT, FU_DIFF_LIMIT + 1, 1 << 47, TS_MOD - 1):
+        request = follow_up_after(t1, (t1 + difference) % TS_MOD)
+        fields = (request.fu_valid, request.fu_token, request.fu_t1, request.fu_t4)
+        assert fields == (0, 0, 0, 0), f"difference {difference:#x}: {fields}"
+
+
+def test_follow_up_limit_across_the_wrap():
+    t1 = TS_MOD - 1000
+    kept = follow_up_after(t1, FU_DIFF_LIMIT - 1001)
+    assert kept.fu_valid and kept.fu_t4 == FU_DIFF_LIMIT - 1001
+    assert not follow_up_after(t1, FU_DIFF_LIMIT - 1000).fu_valid
+    # a t4 before t1 is a modular turnaround near 2^48
+    assert not follow_up_after(5000, 4000).fu_valid
+
+
+def test_kept_follow_up_rule():
+    assert kept_follow_up(None) is None
+    assert kept_follow_up((7, 100, 200)) == (7, 100, 200)
+    assert kept_follow_up((7, 100, 100 + FU_DIFF_LIMIT)) is None
