@@ -60,20 +60,25 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
                          channel_for=None, ack=None, limit=400000, ring_log2=6, hook=None,
                          collect_every=500, context=None, coarse=None, drain=False, taper=0,
                          first_tag=1, toff=None, observe=None, after_tx=None, lose=None,
-                         xchg_timeout=None, service=None):
+                         xchg_timeout=None, service=None, adjust=None, predict_for=None,
+                         peer_options=None):
     """Responder sessions running until every exchange has a record"""
     config = exchange_config(log2n, tick=2000 << max(0, log2n - 6), taper=taper)
     if xchg_timeout is not None:
         config.xchg_timeout = xchg_timeout
+    if adjust is not None:
+        adjust(config)
     env.host.ring_log2 = ring_log2
     await env.host.wait_sweep()
     await program(env.host, config)
     if channel_for is None:
         def channel_for(request):
             return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
-    peer = ResponderPeer(env, config, predictor(config, bw, observe=observe), channel_for, bw,
+    predict = predictor(config, bw, observe=observe) if predict_for is None else predict_for(config)
+    peer = ResponderPeer(env, config, predict, channel_for, bw,
                          seed=env.seed, ack=ack or (lambda request: 0), hook=hook,
-                         tags=Tags(first_tag), after_tx=after_tx, lose=lose)
+                         tags=Tags(first_tag), after_tx=after_tx, lose=lose,
+                         **(peer_options or {}))
     if coarse is not None:
         peer.coarse = coarse
     if toff is not None:

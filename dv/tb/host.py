@@ -90,6 +90,14 @@ class Host:
         if timeline is not None:
             timeline.load(self.last_write_cycle + 1, value)
 
+    async def set_increment(self, whole_ps, fraction=0, timeline=None):
+        """Commit a new increment per cycle; the timeline learns the cycle it applies"""
+        await self.write32(regs.TB_INCR_FRAC, fraction & 0xFFFFFFFF)
+        await self.write32(regs.TB_INCR_INT, whole_ps & 0xFFFF)
+        if timeline is not None:
+            timeline.set_increment(self.last_write_cycle + 1, whole_ps & 0xFFFF,
+                                   fraction & 0xFFFFFFFF)
+
     async def trim_phase(self, picoseconds, timeline=None):
         await self.write32(regs.TB_PHASE_TRIM, picoseconds & 0xFFFFFFFF)
         if timeline is not None:

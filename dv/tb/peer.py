@@ -38,7 +38,7 @@ class ResponderPeer:
 
     def __init__(self, env, config, predict, channel_for, bw, tone_map=0, seed=1,
                  scoreboard=None, ack=lambda request: 0, tags=None, hook=None, after_tx=None,
-                 lose=None):
+                 lose=None, place_rx=None, before_rx=None, settle=None, txd_first=False):
         self.env = env
         self.config = config
         self.predict = predict  # (channel, rx_event, t_base, epoch) -> Stamp
@@ -52,6 +52,10 @@ class ResponderPeer:
         self.hook = hook  # awaited with the request before our frame leaves
         self.after_tx = after_tx  # awaited with the request once our frame has left
         self.lose = lose  # request -> True when the acknowledgment never arrives
+        self.place_rx = place_rx  # (request, tx, channel, toff) -> place function of the RX event
+        self.before_rx = before_rx  # awaited with the request and the MAC's RX event before it
+        self.settle = settle  # awaited with the request and the measurement count instead
+        self.txd_first = txd_first  # TX-done always before the acknowledgment's tones
         self.models = {}
         self.requests = 0
         self.errors = []
@@ -160,7 +164,7 @@ class ResponderPeer:
             return
         # the TX-done goes first when others wait for the path, so our frame's
         # entry is claimed long before sixteen newer frames could reuse it
-        early = self.path.locked() or rng.random() < 0.5
+        early = self.txd_first or self.path.locked() or rng.random() < 0.5
         if early:
             await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
         async with self.path:
@@ -177,8 +181,13 @@ class ResponderPeer:
         coarse = rng.randrange(*self.coarse)
         toff = rng.randrange(*self.toff)
         rx_phase = rng.randrange(2352)
-        rx_event = await env.phy.rx_event(rx_tag, self.bw, self.tone_map, channel.chains,
-                                          coarse, toff, rx_phase)
+        tone_map = self.tone_map(request) if callable(self.tone_map) else self.tone_map
+        place = None
+        if self.place_rx is not None:
+            place = self.place_rx(request, tx, channel, toff)
+        rx_event = await env.phy.rx_event(rx_tag, self.bw, tone_map, channel.chains,
+                                          coarse, toff, rx_phase, place=place)
+        rx_phase = rx_event.phase
         await env.phy.cfo(rx_tag, channel.cfo_hz)
         rx_stamp, rx_epoch = env.stamp(rx_event.cycle)
         rx = self.predict(channel, rx_event, tbm.ts_add(rx_stamp, rx_phase), rx_epoch)
@@ -194,6 +203,8 @@ class ResponderPeer:
         tones = cocotb.start_soon(env.phy.measurement(rx_tag, channel))
         rxe = RxEvent(request.session, request.token, rx_tag, 0)
         if early:
+            if self.before_rx is not None:
+                await self.before_rx(request, rxe)
             await env.mac.rx.send(rxe)
         elif rng.random() < 0.5:
             await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
@@ -202,7 +213,10 @@ class ResponderPeer:
             await env.mac.rx.send(rxe)
             await env.mac.txd.send(TxDone(request.session, request.token, tx_tag, 0, 0))
         await tones
-        await wait_measurements(env, finished + 1)
+        if self.settle is not None:
+            await self.settle(request, finished)
+        else:
+            await wait_measurements(env, finished + 1)
 
 
 class InitiatorPeer:

@@ -1,6 +1,6 @@
 """PHY drivers: tone stream, timing events and CFO"""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.queue import Queue
@@ -23,6 +23,8 @@ class TimingEvent:
     toff: int = 0
     phase: int = 0
     cycle: int = None  # cycle in which it was presented
+    # place(event, cycle) may set the fields for that cycle, or returns False to wait
+    place: object = field(default=None, repr=False, compare=False)
 
 
 class PhyDriver:
@@ -42,6 +44,7 @@ class PhyDriver:
         self.cfo_queue = Queue()
         self.beats_sent = 0
         self.events = []
+        self.first_beats = {}  # tag -> cycle of the latest measurement's first beat
         self._idle_all()
 
     def _idle_all(self):
@@ -77,8 +80,9 @@ class PhyDriver:
         self.events.append(item)
         return item
 
-    async def rx_event(self, tag, bw, tone_map, chains, coarse=0, toff=0, phase=0):
-        return await self.event(TimingEvent(0, tag, bw, tone_map, chains - 1, coarse, toff, phase))
+    async def rx_event(self, tag, bw, tone_map, chains, coarse=0, toff=0, phase=0, place=None):
+        return await self.event(TimingEvent(0, tag, bw, tone_map, chains - 1, coarse, toff, phase,
+                                            place=place))
 
     async def tx_event(self, tag, bw, chain=0, phase=0):
         return await self.event(TimingEvent(1, tag, bw, 0, chain, 0, 0, phase))
@@ -114,6 +118,8 @@ class PhyDriver:
                     dut.s_tone_tvalid.value = 0
                     continue
                 i, q, chain, tag, sat, last = beats[position]
+                if position == 0:
+                    self.first_beats[tag] = self.clock.now()
                 dut.s_tone_tvalid.value = 1
                 dut.s_tone_tdata.value = ((q & 0xFFFF) << 16) | (i & 0xFFFF)
                 dut.s_tone_tuser.value = (int(sat) << SAT_SHIFT) | (tag << TAG_SHIFT) | chain
@@ -130,6 +136,11 @@ class PhyDriver:
         while True:
             item, done = await self.event_queue.get()
             await RisingEdge(dut.clk)
+
+            # hold a placed event until the cycle its caller wants
+            if item.place is not None:
+                while not item.place(item, self.clock.now()):
+                    await RisingEdge(dut.clk)
             dut.phy_evt_valid.value = 1
             dut.phy_evt_kind.value = item.kind
             dut.phy_evt_tag.value = item.tag
