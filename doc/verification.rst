@@ -35,7 +35,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 95
+     - 99
      - model self-tests, including the accuracy run of the model on the
        target channels
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -101,7 +101,7 @@ Test suites
        cases, ring and FIFO delivery with backpressure, error and stray
        responses, full ring, interrupt coalescing, reset in mid-burst
    * - ``top_full``, ``top_lite``
-     - 50
+     - 56
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
@@ -178,6 +178,35 @@ record reserved and the whole result space free again.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
+   * - ``unloaded_map``
+     - both
+     - All eight tone maps are loaded and map 5 measured, then the block is
+       reset and maps 0 to 3 alone are loaded. ``MAP_CTRL`` of maps 4 to 7
+       reads zero, and a measurement naming map 5 is dropped
+       ``MEAS_DROP_MAP`` with ``DROP_MAP`` counted once and no result. A
+       responder exchange whose response names map 5 then ends
+       ``XST_INVALID`` with no ToA, and the next exchange, on map 0, is
+       complete and its request carries no follow-up.
+   * - ``claim_result_sweep``
+     - both
+     - One responder session of 36 exchanges on one channel, with TX-done
+       ahead of each response. The first exchange finds the cycle at which
+       ``MEAS_DONE`` steps, counted from the first tone beat, by reading it
+       back to back. Each later exchange places the MAC's RX event one cycle
+       further across a window from 24 cycles before that step to 8 after
+       it, so a claim lands in the cycle of the result write at one of them.
+       Every offset must be reached, the step must stay where the first
+       exchange found it, and every exchange must end once, complete, with
+       t1 and t4 equal to the model's, no timeout (``XCHG_TIMEOUT`` of
+       100,000 cycles) and no lost claim.
+   * - ``follow_up_limit``
+     - both
+     - The time base runs at 65,535 ps a cycle, and the response of each
+       exchange is placed by its cycle, coarse index and phase so that
+       t4 - t1 is 2^32 - 1, 2^32, 2^32 + 2^20 and 2^32 - 2^20 ps. The
+       records must show those turnarounds, and the next request must
+       carry t1 and t4 below 2^32 ps and ``fu_valid``, ``fu_token``,
+       ``fu_t1`` and ``fu_t4`` all zero at or above it.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
@@ -680,6 +709,13 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
+   * - ``top_full_follow_up_limit`` and ``top_lite_follow_up_limit`` fail:
+       after a turnaround of 2^32 ps or more the next request still carries
+       the follow-up stamps
+     - The limit comes with the packed session row, which keeps t4 as its
+       32-bit difference from t1, and the current RTL still sends the
+       stamps of every complete exchange. Turnarounds under the limit
+       (2^32 - 1 and 2^32 - 2^20 ps) already give the model's stamps.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is

@@ -1,6 +1,7 @@
 """Measurement admission checks seen through the counters"""
 
 from swrmodel import channels
+from swrmodel import exchange as ex
 from swrmodel import ingest
 from swrmodel.ingest import ToneMap
 
@@ -232,3 +233,92 @@ async def size_beyond_build(env):
     await check_drop_cause(env)
     await good_measurement(env, tags.take())
     return config
+
+
+# Descriptor of a map after the reset sweep, before the host writes it
+CLEARED_MAP = ToneMap(0, [], valid=False)
+LOADED_MAPS = 4
+UNLOADED_MAP = 5
+
+
+def all_maps_config(count):
+    config = BlockConfig()
+    config.detector.window = 64
+    config.detector.tail_start = 32
+    config.detector.tail_log2len = 4
+    config.detector.precursor = 16
+    for index in range(count):
+        config.add_map(index, standard_map(6))
+    return config
+
+
+async def unloaded_map(env):
+    """After a reset only the maps written since are valid, so an unloaded map drops"""
+    from . import exchtests
+    from .peer import wait_measurements
+
+    # every map valid before the reset, map 5 measured once
+    await env.host.wait_sweep()
+    await program(env.host, all_maps_config(8))
+    channel = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=2, seed=7,
+                                   bins=channels.default_tones(64))
+    await send_measurement(env, 0x71, channel, 0, tone_map=UNLOADED_MAP)
+    await wait_measurements(env, 1)
+    env.log(f"map {UNLOADED_MAP} measured while loaded")
+
+    # reset, then load maps 0 to 3 only
+    await env.reset()
+    await env.host.wait_sweep()
+    await program(env.host, all_maps_config(LOADED_MAPS))
+    for index in range(LOADED_MAPS, 8):
+        ctrl = await env.host.read32(regs.MAP_CTRL + 8 * index)
+        assert ctrl == 0, f"MAP_CTRL of map {index} reads {ctrl:#x} after reset"
+    expected = cause_counter(ingest.admission(CLEARED_MAP, 2, 0, limits=limits(env)))
+    assert expected == "DROP_MAP", f"the model says {expected}"
+    before = await counters(env.host, DROP_NAMES)
+    await send_measurement(env, 0x72, channel, 0, tone_map=UNLOADED_MAP)
+    await wait_counter(env, expected, before[expected] + 1)
+    await env.clock.cycles(3000)
+    steps = await counter_steps(env, before)
+    env.log(f"counter steps after a measurement on unloaded map {UNLOADED_MAP}: {steps}")
+    assert steps == {expected: 1}, f"counter steps {steps}, expected one {expected}"
+
+    # an exchange whose response names the unloaded map ends invalid without a ToA
+    def tone_map(request):
+        return UNLOADED_MAP if request.token == 1 else 0
+
+    def predict_for(config):
+        loaded = exchtests.predictor(config, 0)
+
+        def predict(channel, rx_event, t_base, epoch):
+            if rx_event.tone_map in config.maps:
+                return loaded(channel, rx_event, t_base, epoch)
+            status = ingest.admission(CLEARED_MAP, channel.chains, 0, limits=limits(env))
+            return ex.Stamp(status, 0, epoch, channel.cfo_hz)
+
+        return predict
+
+    async def settle(request, finished):
+        if request.token == 1:
+            await wait_counter(env, expected, exchange_before[expected] + 1)
+        else:
+            await wait_measurements(env, finished + 1)
+
+    def adjust(config):
+        for index in range(1, LOADED_MAPS):
+            config.add_map(index, standard_map(6))
+
+    exchange_before = await counters(env.host, DROP_NAMES)
+    peer, records = await exchtests.run_responders(
+        env, [21], exchanges=2, adjust=adjust, predict_for=predict_for,
+        peer_options=dict(tone_map=tone_map, settle=settle))
+    by_token = {r.token: r for r in records if isinstance(r, ex.Record)}
+    dropped = by_token[1]
+    assert (dropped.status_name, dropped.toa_valid, dropped.t4) == ("XST_INVALID", 0, 0), \
+        f"record of the exchange on the unloaded map: {dropped}"
+    follow = exchtests.request_of(env, 21, 2)
+    assert follow.fu_valid == 0, "the request after the dropped measurement carried stamps"
+    steps = await counter_steps(env, exchange_before)
+    env.log(f"counter steps over the two exchanges: {steps}")
+    results = steps.get("MEAS_DONE", 0) + steps.get("MEAS_INVALID", 0)
+    assert steps.get(expected) == 1 and results == 1, f"counter steps {steps}"

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from . import exchtests, hosttests, meastests, ringtests
+from . import exchtests, hosttests, jointests, meastests, ringtests
 from .env import Env
 
 FULL = "full"
@@ -73,6 +73,9 @@ SUITE = (
     ("backlog_overflow", meastests.backlog_overflow, BOTH, {}),
     ("faded_direct_path", exchtests.faded_direct_path, (FULL,), {}),
     ("size_beyond_build", meastests.size_beyond_build, (LITE,), {}),
+    ("unloaded_map", meastests.unloaded_map, BOTH, {}),
+    ("claim_result_sweep", jointests.claim_result_sweep, BOTH, {}),
+    ("follow_up_limit", jointests.follow_up_limit, BOTH, {}),
 )
 
 

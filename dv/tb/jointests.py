@@ -1,0 +1,211 @@
+"""Follow-up limit and claim timing at the top"""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from swrmodel import channels
+from swrmodel import exchange as ex
+from swrmodel import measure as meas
+from swrmodel.sched import FU_DIFF_LIMIT
+from swrmodel.timebase import SAMPLE_PERIOD_PS, TS_MOD, ts_diff
+
+from .exchtests import meas_config, request_of, run_responders, two_path_channel
+from .hosttests import read_time_exact
+from .peer import wait_measurements
+
+# Step of the time base in the limit test, so 2^32 ps pass in 65,538 cycles
+LIMIT_INCREMENT = 0xFFFF
+
+# The event phase stays below one clock period
+PHASE_LIMIT = 2352
+COARSE_LIMIT = 400
+
+# Turnaround of each exchange against 2^32 ps, None for an ordinary short one
+LIMIT_CASES = (-1, 0, 1 << 20, -(1 << 20), None)
+
+
+def turnaround(t1, t4):
+    return (t4 - t1) % TS_MOD
+
+
+async def follow_up_limit(env):
+    """Turnarounds just under, at and over 2^32 ps, with follow-up stamps only under it"""
+    session = 19
+    bw = 0
+    configs = []
+
+    # run the time base fast so a turnaround of 2^32 ps takes 65,538 cycles
+    await env.host.set_increment(LIMIT_INCREMENT, 0, env.timeline)
+    await env.clock.cycles(4)
+    await read_time_exact(env)
+
+    def place_rx(request, tx, channel, toff):
+        offset = LIMIT_CASES[request.token - 1]
+        if offset is None:
+            return None
+        target = (tx.stamp + FU_DIFF_LIMIT + offset) % TS_MOD
+        config = configs[0]
+        beats = [channel.beats(c) for c in range(channel.chains)]
+        result = meas.measure(meas_config(config), beats, toff, bw)
+        assert result.valid, f"token {request.token}: the model finds no first path"
+        # ToA of a zero base time and coarse index; both add to it linearly
+        base = meas.arrival(result, 0, 0, bw, config.rx_cal)
+        period = SAMPLE_PERIOD_PS[bw]
+
+        def place(event, cycle):
+            time, _ = env.stamp(cycle)
+            coarse, phase = divmod(ts_diff(target, time + base), period)
+            if coarse > COARSE_LIMIT or phase >= PHASE_LIMIT:
+                return False
+            assert coarse >= -COARSE_LIMIT, f"token {request.token}: no cycle fits the target"
+            event.coarse, event.phase = coarse, phase
+            env.log(f"token {request.token}: response placed in cycle {cycle}, coarse {coarse}, "
+                    f"phase {phase} ps")
+            return True
+
+        return place
+
+    # one clear path, so every response has a first path to place
+    def channel_for(request):
+        return channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
+                                    seed=1900 + request.token)
+
+    # report every case before the first error of the run fails the test
+    try:
+        await run_responders(
+            env, [session], exchanges=len(LIMIT_CASES), channel_for=channel_for,
+            adjust=configs.append, limit=1500000, collect_every=5000, toff=(0, 1),
+            peer_options=dict(place_rx=place_rx, txd_first=True))
+        run_error = None
+    except AssertionError as error:
+        run_error = error
+    records = [ex.decode(word) for word in env.host.records]
+
+    # every placed exchange has the turnaround it was given
+    stamps = {r.token: (r.t1, r.t4) for r in records if isinstance(r, ex.Record)}
+    failures = []
+    for token, offset in enumerate(LIMIT_CASES, start=1):
+        if offset is None:
+            continue
+        if token not in stamps:
+            failures.append(f"no record of token {token}")
+            continue
+        t1, t4 = stamps[token]
+        seen = turnaround(t1, t4)
+        env.log(f"token {token}: turnaround 2^32 {offset:+d} ps, record {seen:#x}")
+        if seen != FU_DIFF_LIMIT + offset:
+            failures.append(f"token {token}: turnaround {seen:#x} in the record")
+
+        # the next request carries the stamps only under the limit
+        request = request_of(env, session, token + 1)
+        fields = (request.fu_valid, request.fu_token, request.fu_t1, request.fu_t4)
+        wanted = (1, token, t1, t4) if offset < 0 else (0, 0, 0, 0)
+        env.log(f"request {token + 1}: follow-up {fields}, model {wanted}")
+        if fields != wanted:
+            failures.append(f"request {token + 1} after a turnaround of 2^32 {offset:+d} ps: "
+                            f"follow-up (valid, token, t1, t4) {fields}, expected {wanted}")
+    assert not failures, f"{len(failures)} follow-ups wrong, first: {failures[0]}"
+    if run_error is not None:
+        raise run_error
+
+
+# MAC RX events from this many cycles before to this many after the result is counted
+SWEEP_BEFORE = 24
+SWEEP_AFTER = 8
+SWEEP_SPARE = 2
+SWEEP_TICK = 500
+SWEEP_TIMEOUT = 100000
+
+
+class CompletionProbe:
+    """Brackets the cycle in which MEAS_DONE steps, by reading it back to back"""
+
+    def __init__(self, env):
+        self.env = env
+
+    async def bracket(self, before, limit=60000):
+        env = self.env
+        last_old = env.clock.now()
+        for _ in range(limit // 4):
+            issued = env.clock.now()
+            value = await env.host.counter("MEAS_DONE")
+            if value > before:
+                return last_old, env.clock.now()
+            last_old = issued
+        raise AssertionError("MEAS_DONE did not step")
+
+
+async def claim_result_sweep(env):
+    """The MAC's RX event moved one cycle at a time across the result write"""
+    session = 20
+    window = list(range(-SWEEP_BEFORE, SWEEP_AFTER + 1))
+    exchanges = 1 + len(window) + SWEEP_SPARE
+    probe = CompletionProbe(env)
+    channel = two_path_channel(np.random.default_rng(env.seed), 6, 0, 2)
+    state = dict(latency=None, bracket=None)
+    covered = {}
+    brackets = {}
+    pending = {}
+
+    async def first_beat(event):
+        while event.tag not in env.phy.first_beats:
+            await RisingEdge(env.dut.clk)
+        return env.phy.first_beats.pop(event.tag)
+
+    async def before_rx(request, event):
+        start = await first_beat(event)
+        before = await env.host.counter("MEAS_DONE")
+        if state["latency"] is None:
+            # first exchange: find the completion, then send the event late
+            low, high = await probe.bracket(before)
+            state["latency"] = high - start
+            state["bracket"] = (low - start, high - start)
+            env.log(f"MEAS_DONE steps {low - start} to {high - start} cycles after the "
+                    f"first beat")
+            return
+        missing = [offset for offset in window if offset not in covered]
+        offset = missing[0] if missing else env.rng.choice(window)
+        target = start + state["latency"] + offset
+        pending[request.token] = (start, cocotb.start_soon(probe.bracket(before)))
+        wait = target - 1 - env.clock.now()
+        assert wait > 0, f"token {request.token}: offset {offset} already passed"
+        await ClockCycles(env.dut.clk, wait)
+        await ReadOnly()
+
+    async def settle(request, finished):
+        if request.token in pending:
+            start, task = pending.pop(request.token)
+            low, high = await task
+            sent_cycle, item = env.mac.rx.sent[-1]
+            assert item.token == request.token
+            offset = sent_cycle - 1 - (start + state["latency"])
+            covered.setdefault(offset, []).append(request.token)
+            brackets[request.token] = (low - start, high - start)
+            env.log(f"token {request.token}: RX event {offset:+d} cycles from the completion, "
+                    f"MEAS_DONE stepped {low - start} to {high - start} cycles after the first "
+                    f"beat")
+        await wait_measurements(env, finished + 1)
+
+    def adjust(config):
+        config.tick = SWEEP_TICK
+
+    peer, records = await run_responders(
+        env, [session], exchanges=exchanges, channel_for=lambda request: channel, adjust=adjust,
+        xchg_timeout=SWEEP_TIMEOUT, limit=1800000, collect_every=4000, coarse=(0, 1),
+        toff=(0, 1), peer_options=dict(before_rx=before_rx, settle=settle, txd_first=True))
+
+    statuses = [r.status_name for r in records if isinstance(r, ex.Record)]
+    assert statuses == ["XST_COMPLETE"] * exchanges, f"record statuses {statuses}"
+    missing = [offset for offset in window if offset not in covered]
+    assert not missing, f"offsets never reached: {missing}"
+
+    # the completion must not move between exchanges, or the offsets mean nothing
+    bounds = [state["bracket"]] + list(brackets.values())
+    low = max(bound[0] for bound in bounds)
+    high = min(bound[1] for bound in bounds)
+    env.log(f"MEAS_DONE steps {low} to {high} cycles after the first beat in every exchange, "
+            f"offsets reached by tokens {dict(sorted(covered.items()))}")
+    assert low <= high, f"the completion moved between exchanges: {bounds}"
+    lost = await env.host.counter("FTAB_CLAIM_LOST")
+    assert lost == 0, f"{lost} frame-table claims lost"
