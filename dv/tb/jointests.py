@@ -66,7 +66,7 @@ async def follow_up_limit(env):
 
         return place
 
-    # one clear path, so every response has a first path to place
+    # give every response one clear path to place
     def channel_for(request):
         return channels.single_path(4.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
                                     seed=1900 + request.token)
@@ -82,7 +82,7 @@ async def follow_up_limit(env):
         run_error = error
     records = [ex.decode(word) for word in env.host.records]
 
-    # every placed exchange has the turnaround it was given
+    # check each placed turnaround and the request after it
     stamps = {r.token: (r.t1, r.t4) for r in records if isinstance(r, ex.Record)}
     failures = []
     for token, offset in enumerate(LIMIT_CASES, start=1):
@@ -97,7 +97,7 @@ async def follow_up_limit(env):
         if seen != FU_DIFF_LIMIT + offset:
             failures.append(f"token {token}: turnaround {seen:#x} in the record")
 
-        # the next request carries the stamps only under the limit
+        # expect stamps in the next request only under the limit
         request = request_of(env, session, token + 1)
         fields = (request.fu_valid, request.fu_token, request.fu_t1, request.fu_t4)
         wanted = (1, token, t1, t4) if offset < 0 else (0, 0, 0, 0)
@@ -157,7 +157,7 @@ async def claim_result_sweep(env):
         start = await first_beat(event)
         before = await env.host.counter("MEAS_DONE")
         if state["latency"] is None:
-            # first exchange: find the completion, then send the event late
+            # find the completion in the first exchange, then send the event late
             low, high = await probe.bracket(before)
             state["latency"] = high - start
             state["bracket"] = (low - start, high - start)
@@ -200,7 +200,7 @@ async def claim_result_sweep(env):
     missing = [offset for offset in window if offset not in covered]
     assert not missing, f"offsets never reached: {missing}"
 
-    # the completion must not move between exchanges, or the offsets mean nothing
+    # check that the completion stayed put, or the offsets mean nothing
     bounds = [state["bracket"]] + list(brackets.values())
     low = max(bound[0] for bound in bounds)
     high = min(bound[1] for bound in bounds)

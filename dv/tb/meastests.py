@@ -257,7 +257,7 @@ async def unloaded_map(env):
     from . import exchtests
     from .peer import wait_measurements
 
-    # every map valid before the reset, map 5 measured once
+    # load every map and measure map 5
     await env.host.wait_sweep()
     await program(env.host, all_maps_config(8))
     channel = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=2, seed=7,
@@ -283,7 +283,7 @@ async def unloaded_map(env):
     env.log(f"counter steps after a measurement on unloaded map {UNLOADED_MAP}: {steps}")
     assert steps == {expected: 1}, f"counter steps {steps}, expected one {expected}"
 
-    # an exchange whose response names the unloaded map ends invalid without a ToA
+    # run an exchange on the unloaded map, then one on map 0
     def tone_map(request):
         return UNLOADED_MAP if request.token == 1 else 0
 
