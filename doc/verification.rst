@@ -198,7 +198,12 @@ record reserved and the whole result space free again.
        Every offset must be reached, the step must stay where the first
        exchange found it, and every exchange must end once, complete, with
        t1 and t4 equal to the model's, no timeout (``XCHG_TIMEOUT`` of
-       100,000 cycles) and no lost claim.
+       100,000 cycles) and no lost claim. ``irq`` rises on every delivered
+       record (``COAL_COUNT`` of 1), and the delivery cycle must stay level
+       while the claim waits for the result and then rise with the offset,
+       which shows that the window spans the cycle in which the two meet.
+       On the current RTL the record time is level up to 10 cycles before
+       the step and rises one cycle per cycle after it.
    * - ``follow_up_limit``
      - both
      - The time base runs at 65,535 ps a cycle, and the response of each

@@ -10,9 +10,11 @@ from swrmodel import measure as meas
 from swrmodel.sched import FU_DIFF_LIMIT
 from swrmodel.timebase import SAMPLE_PERIOD_PS, TS_MOD, ts_diff
 
+from . import regs
 from .exchtests import meas_config, request_of, run_responders, two_path_channel
 from .hosttests import read_time_exact
 from .peer import wait_measurements
+from .signals import read
 
 # Step of the time base in the limit test, so 2^32 ps pass in 65,538 cycles
 LIMIT_INCREMENT = 0xFFFF
@@ -118,6 +120,18 @@ SWEEP_TICK = 500
 SWEEP_TIMEOUT = 100000
 
 
+async def watch_rises(env, rises):
+    """Append the cycle of every rising edge of irq"""
+    previous = 0
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        value = read(env.dut.irq)
+        if value and not previous:
+            rises.append(env.clock.now())
+        previous = value
+
+
 class CompletionProbe:
     """Brackets the cycle in which MEAS_DONE steps, by reading it back to back"""
 
@@ -147,6 +161,14 @@ async def claim_result_sweep(env):
     covered = {}
     brackets = {}
     pending = {}
+    deliveries = {}
+    rises = []
+
+    # raise irq on every delivered record, so its cycle is seen at the port
+    await env.host.write32(regs.COAL_COUNT, 1)
+    await env.host.write32(regs.COAL_TIME, 0)
+    await env.host.write32(regs.IRQ_ENABLE, regs.IRQ_RECORDS)
+    watcher = cocotb.start_soon(watch_rises(env, rises))
 
     async def first_beat(event):
         while event.tag not in env.phy.first_beats:
@@ -155,6 +177,7 @@ async def claim_result_sweep(env):
 
     async def before_rx(request, event):
         start = await first_beat(event)
+        await env.host.write32(regs.IRQ_STATUS, regs.IRQ_RECORDS)
         before = await env.host.counter("MEAS_DONE")
         if state["latency"] is None:
             # find the completion in the first exchange, then send the event late
@@ -173,6 +196,14 @@ async def claim_result_sweep(env):
         await ClockCycles(env.dut.clk, wait)
         await ReadOnly()
 
+    async def delivered(start, limit=20000):
+        for _ in range(limit // 50):
+            later = [cycle for cycle in rises if cycle > start]
+            if later:
+                return later[0] - start
+            await ClockCycles(env.dut.clk, 50)
+        raise AssertionError("no record delivered")
+
     async def settle(request, finished):
         if request.token in pending:
             start, task = pending.pop(request.token)
@@ -182,9 +213,13 @@ async def claim_result_sweep(env):
             offset = sent_cycle - 1 - (start + state["latency"])
             covered.setdefault(offset, []).append(request.token)
             brackets[request.token] = (low - start, high - start)
+            await wait_measurements(env, finished + 1)
+            delivery = await delivered(start)
+            deliveries.setdefault(offset, []).append(delivery)
             env.log(f"token {request.token}: RX event {offset:+d} cycles from the completion, "
-                    f"MEAS_DONE stepped {low - start} to {high - start} cycles after the first "
-                    f"beat")
+                    f"MEAS_DONE stepped {low - start} to {high - start} and the record was "
+                    f"delivered {delivery} cycles after the first beat")
+            return
         await wait_measurements(env, finished + 1)
 
     def adjust(config):
@@ -209,3 +244,14 @@ async def claim_result_sweep(env):
     assert low <= high, f"the completion moved between exchanges: {bounds}"
     lost = await env.host.counter("FTAB_CLAIM_LOST")
     assert lost == 0, f"{lost} frame-table claims lost"
+
+    # check that the claim crossed the result write inside the window
+    watcher.cancel()
+    earliest = max(deliveries[window[0]])
+    latest = min(deliveries[window[-1]])
+    waiting = [offset for offset in window if max(deliveries[offset]) == earliest]
+    env.log(f"record delivered {earliest} cycles after the first beat while the claim waits "
+            f"for the result (offsets {waiting[0]} to {waiting[-1]}), {latest} at "
+            f"{window[-1]:+d}")
+    assert latest > earliest + 1, \
+        f"the record time does not rise across the window: {dict(sorted(deliveries.items()))}"
