@@ -208,10 +208,11 @@ record reserved and the whole result space free again.
      - both
      - The time base runs at 65,535 ps a cycle, and the response of each
        exchange is placed by its cycle, coarse index and phase so that
-       t4 - t1 is 2^32 - 1, 2^32, 2^32 + 2^20 and 2^32 - 2^20 ps. The
-       records must show those turnarounds, and the next request must
-       carry t1 and t4 below 2^32 ps and ``fu_valid``, ``fu_token``,
-       ``fu_t1`` and ``fu_t4`` all zero at or above it.
+       t4 - t1 modulo 2^48 is 2^32 - 1, 2^32, 2^32 + 2^20, 2^32 - 2^20 and
+       2^48 - 1 ps (t4 a picosecond before t1). The records must show
+       those turnarounds, and the next request must carry t1 and t4 below
+       2^32 ps and ``fu_valid``, ``fu_token``, ``fu_t1`` and ``fu_t4`` all
+       zero at or above it.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
@@ -714,13 +715,18 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
-   * - ``top_full_follow_up_limit`` and ``top_lite_follow_up_limit`` fail:
-       after a turnaround of 2^32 ps or more the next request still carries
-       the follow-up stamps
+   * - ``top_full_follow_up_limit``, ``top_lite_follow_up_limit``,
+       ``top_full_ring_slverr``, ``top_full_ring_stray`` and
+       ``top_lite_abort_in_flight`` fail: after a turnaround t4 - t1 of
+       2^32 ps or more (modulo 2^48) the next request still carries the
+       follow-up stamps
      - The limit comes with the packed session row, which keeps t4 as its
        32-bit difference from t1, and the current RTL still sends the
        stamps of every complete exchange. Turnarounds under the limit
-       (2^32 - 1 and 2^32 - 2^20 ps) already give the model's stamps.
+       (2^32 - 1 and 2^32 - 2^20 ps) already give the model's stamps. The
+       three older tests draw the response's coarse index from -40 to 39
+       samples, so an early response can give a t4 before t1, which the
+       limit treats as a turnaround near 2^48 ps.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is

@@ -22,9 +22,12 @@ LIMIT_INCREMENT = 0xFFFF
 # The event phase stays below one clock period
 PHASE_LIMIT = 2352
 COARSE_LIMIT = 400
+COARSE_MIN = -(1 << 15)
 
-# Turnaround of each exchange against 2^32 ps, None for an ordinary short one
-LIMIT_CASES = (-1, 0, 1 << 20, -(1 << 20), None)
+# Turnaround t4 - t1 of each exchange modulo 2^48, None for an ordinary short one.
+# The last placed one has t4 a picosecond before t1.
+LIMIT_CASES = (FU_DIFF_LIMIT - 1, FU_DIFF_LIMIT, FU_DIFF_LIMIT + (1 << 20),
+               FU_DIFF_LIMIT - (1 << 20), TS_MOD - 1, None)
 
 
 def turnaround(t1, t4):
@@ -43,10 +46,10 @@ async def follow_up_limit(env):
     await read_time_exact(env)
 
     def place_rx(request, tx, channel, toff):
-        offset = LIMIT_CASES[request.token - 1]
-        if offset is None:
+        wanted = LIMIT_CASES[request.token - 1]
+        if wanted is None:
             return None
-        target = (tx.stamp + FU_DIFF_LIMIT + offset) % TS_MOD
+        target = (tx.stamp + wanted) % TS_MOD
         config = configs[0]
         beats = [channel.beats(c) for c in range(channel.chains)]
         result = meas.measure(meas_config(config), beats, toff, bw)
@@ -60,7 +63,7 @@ async def follow_up_limit(env):
             coarse, phase = divmod(ts_diff(target, time + base), period)
             if coarse > COARSE_LIMIT or phase >= PHASE_LIMIT:
                 return False
-            assert coarse >= -COARSE_LIMIT, f"token {request.token}: no cycle fits the target"
+            assert coarse >= COARSE_MIN, f"token {request.token}: no cycle fits the target"
             event.coarse, event.phase = coarse, phase
             env.log(f"token {request.token}: response placed in cycle {cycle}, coarse {coarse}, "
                     f"phase {phase} ps")
@@ -87,26 +90,26 @@ async def follow_up_limit(env):
     # check each placed turnaround and the request after it
     stamps = {r.token: (r.t1, r.t4) for r in records if isinstance(r, ex.Record)}
     failures = []
-    for token, offset in enumerate(LIMIT_CASES, start=1):
-        if offset is None:
+    for token, wanted in enumerate(LIMIT_CASES, start=1):
+        if wanted is None:
             continue
         if token not in stamps:
             failures.append(f"no record of token {token}")
             continue
         t1, t4 = stamps[token]
         seen = turnaround(t1, t4)
-        env.log(f"token {token}: turnaround 2^32 {offset:+d} ps, record {seen:#x}")
-        if seen != FU_DIFF_LIMIT + offset:
+        env.log(f"token {token}: turnaround {wanted:#x} ps placed, {seen:#x} in the record")
+        if seen != wanted:
             failures.append(f"token {token}: turnaround {seen:#x} in the record")
 
         # expect stamps in the next request only under the limit
         request = request_of(env, session, token + 1)
         fields = (request.fu_valid, request.fu_token, request.fu_t1, request.fu_t4)
-        wanted = (1, token, t1, t4) if offset < 0 else (0, 0, 0, 0)
-        env.log(f"request {token + 1}: follow-up {fields}, model {wanted}")
-        if fields != wanted:
-            failures.append(f"request {token + 1} after a turnaround of 2^32 {offset:+d} ps: "
-                            f"follow-up (valid, token, t1, t4) {fields}, expected {wanted}")
+        expected = (1, token, t1, t4) if wanted < FU_DIFF_LIMIT else (0, 0, 0, 0)
+        env.log(f"request {token + 1}: follow-up {fields}, model {expected}")
+        if fields != expected:
+            failures.append(f"request {token + 1} after a turnaround of {wanted:#x} ps: "
+                            f"follow-up (valid, token, t1, t4) {fields}, expected {expected}")
     assert not failures, f"{len(failures)} follow-ups wrong, first: {failures[0]}"
     if run_error is not None:
         raise run_error

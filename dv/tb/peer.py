@@ -109,8 +109,12 @@ class ResponderPeer:
             seen += (request.fu_token, request.fu_t1, request.fu_t4)
             wanted += (expected.fu_token, expected.fu_t1, expected.fu_t4)
         if seen != wanted:
-            self._error(f"session {request.session}: request (token, role, format, follow-up) "
-                        f"{seen}, expected {wanted}")
+            text = (f"session {request.session}: request (token, role, format, follow-up) "
+                    f"{seen}, expected {wanted}")
+            if request.fu_valid and not expected.fu_valid:
+                turnaround = (request.fu_t4 - request.fu_t1) % tbm.TS_MOD
+                text += f", stamps of token {request.fu_token} with t4 - t1 = {turnaround:#x} ps"
+            self._error(text)
         return expected
 
     async def exchange(self, request, expected):
