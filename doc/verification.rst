@@ -35,7 +35,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 95
+     - 99
      - model self-tests, including the accuracy run of the model on the
        target channels
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -111,7 +111,7 @@ Test suites
        written, its read ports granted in priority order with the written
        words, and a register access held off by the units
    * - ``top_full``, ``top_lite``
-     - 52
+     - 56
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
@@ -193,6 +193,41 @@ record reserved and the whole result space free again.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
+   * - ``unloaded_map``
+     - both
+     - All eight tone maps are loaded and map 5 measured, then the block is
+       reset and maps 0 to 3 alone are loaded. ``MAP_CTRL`` of maps 4 to 7
+       reads zero, and a measurement naming map 5 is dropped
+       ``MEAS_DROP_MAP`` with ``DROP_MAP`` counted once and no result. A
+       responder exchange whose response names map 5 then ends
+       ``XST_INVALID`` with no ToA, and the next exchange, on map 0, is
+       complete and its request carries no follow-up.
+   * - ``claim_result_sweep``
+     - both
+     - One responder session of 36 exchanges on one channel, with TX-done
+       ahead of each response. The first exchange finds the cycle at which
+       ``MEAS_DONE`` steps, counted from the first tone beat, by reading it
+       back to back. Each later exchange places the MAC's RX event one cycle
+       further across a window from 24 cycles before that step to 8 after
+       it, so a claim lands in the cycle of the result write at one of them.
+       Every offset must be reached, the step must stay where the first
+       exchange found it, and every exchange must end once, complete, with
+       t1 and t4 equal to the model's, no timeout (``XCHG_TIMEOUT`` of
+       100,000 cycles) and no lost claim. ``irq`` rises on every delivered
+       record (``COAL_COUNT`` of 1), and the delivery cycle must stay level
+       while the claim waits for the result and then rise with the offset,
+       which shows that the window spans the cycle in which the two meet.
+       On the current RTL the record time is level up to 10 cycles before
+       the step and rises one cycle per cycle after it.
+   * - ``follow_up_limit``
+     - both
+     - The time base runs at 65,535 ps a cycle, and the response of each
+       exchange is placed by its cycle, coarse index and phase so that
+       t4 - t1 modulo 2^48 is 2^32 - 1, 2^32, 2^32 + 2^20, 2^32 - 2^20 and
+       2^48 - 1 ps (t4 a picosecond before t1). The records must show
+       those turnarounds, and the next request must carry t1 and t4 below
+       2^32 ps and ``fu_valid``, ``fu_token``, ``fu_t1`` and ``fu_t4`` all
+       zero at or above it.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
@@ -708,14 +743,6 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
-   * - ``top_full_ring_slverr``, ``top_full_ring_stray`` and
-       ``top_lite_abort_in_flight`` fail: a request has no follow-up where
-       the model expects one
-     - In each test one responder exchange joins a t4 that precedes its t1
-       by 39 to 143 ns, so t4 - t1 modulo 2^48 is far above 2^32 ps, and the
-       scheduler keeps no follow-up, as the specification's follow-up rule
-       states. The reference model does not apply that rule yet. With the
-       rule added to a copy of the model, the three tests pass.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)
