@@ -157,7 +157,9 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] picked_rx;
   logic req_done;
   logic req_is_tx;
-  logic [1:0] req_op;
+  logic [1:0] req_bits;
+  join_op_t req_op;
+  join_op_t op_cancel;
   xchg_rec_t rec_record;
   avg_xchg_t avg_value;
 
@@ -459,9 +461,9 @@ module swr_matcher
     locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
     locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
         picked_rx[rsp.slot];
-    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
         !answered.tx.early;
-    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
         !answered.rx.early;
     tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
         (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
@@ -496,7 +498,7 @@ module swr_matcher
         slot_pre[i].rx.state = CL_OUT;
       end
     end
-    if (req_done && req_op == 2'd2) begin
+    if (req_done && req_op == op_cancel) begin
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.state = CL_NONE;
       end else begin
@@ -511,7 +513,7 @@ module swr_matcher
         slot_pre[i].rx.early = 1'b0;
       end
     end
-    if (req_done && req_op != 2'd2) begin
+    if (req_done && req_op != op_cancel) begin
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.early = ftab.rsp_valid && !rsp_take;
       end else begin
@@ -966,7 +968,7 @@ module swr_matcher
       .out_done    (out_done),
       .req_valid   (ftab.req_valid),
       .req_ready   (ftab.req_ready),
-      .req_op      (req_op),
+      .req_op      (req_bits),
       .req_tag     (ftab.req_tag),
       .req_slot    (ftab.req_slot),
       .picked_tx   (picked_tx),
@@ -975,7 +977,10 @@ module swr_matcher
       .req_is_tx   (req_is_tx)
   );
 
-  assign ftab.req_op = join_op_t'(req_op);
+  // Take the cancel opcode from the port's enum, whose last member it is
+  assign op_cancel = op_cancel.last();
+  assign req_op = join_op_t'(req_bits);
+  assign ftab.req_op = req_op;
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 
