@@ -716,3 +716,72 @@ async def test_late_answer_after_cancel(dut):
         [(0, tag), (JOIN_CANCEL, tag), (0, tag)]
     assert record["status"] == "COMPLETE" and record["t4"] == 2222 and record["t1"] == 500
     assert env.counters()["join_unmatched"] == 1
+
+
+async def count_eval_meets_answer(env, hits):
+    """Count cycles in which a joining answer sets the check of the slot whose check is taken."""
+    dut, core = env.dut, env.core
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.rst_n.value):
+            continue
+        joins = int(core.rsp_take.value) and (int(core.tx_join.value) or int(core.rx_join.value))
+        if joins and int(core.take_eval.value) and \
+                int(core.eval_pick.value) == int(dut.join_rsp_slot.value):
+            hits[0] += 1
+
+
+@cocotb.test()
+async def test_answer_meets_eval_clear(dut):
+    """A join answer sets a slot's check in the cycle that the pipeline takes the same slot's
+    check from the answer before it; the set must win, so the slot still ends COMPLETE."""
+    env = await setup(dut, answer_delay=(1, 1), xchg_timeout=5000)
+    hits = [0]
+    cocotb.start_soon(count_eval_meets_answer(env, hits))
+    session = 3
+    for index, gap in enumerate([0, 1, 2, 3, 4, 2, 2, 5]):
+        token = index + 1
+        tx_tag, rx_tag = 0x20 + 2 * index, 0x21 + 2 * index
+        # Both claims go out first, then the RX answer is taken just ahead of the TX answer
+        env.frame(rx_tag, MEAS_DONE, 9000 + index, delay=60)
+        env.frame(tx_tag, MEAS_TX, 1000 + index, delay=60 + gap)
+        env.open(session, token)
+        env.txd(session, token, tx_tag, delay=2)
+        env.rx(session, token, rx_tag, delay=4)
+        start = env.cycle
+        await env.wait_for(lambda: len(env.records) == index + 1 and env.credits == index + 1,
+                           what=f"record {index}")
+        record = env.records[-1]
+        env.log.info("exchange %d: TX answer %d cycles after the RX answer, record %s after %d "
+                     "cycles", index, gap, record["status"], env.cycle - start)
+        assert record["status"] == "COMPLETE" and record["token"] == token
+        assert record["t1"] == 1000 + index and record["t4"] == 9000 + index
+        assert env.cycle - start < 200, "the slot waited for its timeout"
+    env.log.info("expected: at least one answer taken in the cycle its slot's check was taken")
+    env.log.info("seen: %d such cycles", hits[0])
+    assert hits[0] > 0, "the answer never met the check clear"
+
+
+@cocotb.test()
+async def test_claim_meets_result(dut):
+    """The frame table answers each claim in the cycle after taking it, because the result was
+    written in the cycle of the claim; every exchange is answered once and ends COMPLETE."""
+    env = await setup(dut, answer_delay=(0, 0), xchg_timeout=5000)
+    hits = [0]
+    cocotb.start_soon(count_eval_meets_answer(env, hits))
+    for index in range(12):
+        session, token = 1 + index % 3, 1 + index
+        tx_tag, rx_tag = 0x60 + 2 * index, 0x61 + 2 * index
+        responder(env, session, token, tx_tag, rx_tag, 500 + index, 7000 + index,
+                  rx_first=bool(index & 1))
+        await env.wait_for(lambda: len(env.records) == index + 1 and env.credits == index + 1,
+                           what=f"record {index}")
+    answers = [item for item in env.join_log if item[0] == "answer"]
+    env.log.info("expected: 24 answers, each one cycle after its claim, and 12 COMPLETE records")
+    env.log.info("seen: %d answers, records %s, check collisions %d", len(answers),
+                 [r["status"] for r in env.records], hits[0])
+    assert len(answers) == 24
+    assert all(r["status"] == "COMPLETE" for r in env.records)
+    assert sorted(r["t4"] for r in env.records) == [7000 + i for i in range(12)]
+    assert env.counters()["join_unmatched"] == 0
