@@ -6,8 +6,8 @@ TX-done and RX events, claims the frames those events name in the time
 base's frame table, and turns every exchange into exactly one 256-bit
 record. It keeps the control state of 16 exchange slots in flops, their
 stamps and exchange data in a 64x64 register file, the state of up to eight
-initiator bursts in a small table, and a per-session table in a one-port
-RAM. Each table entry names the slots its session uses, so every event is
+initiator bursts in a small table, and a per-session table in a RAM used
+through one port. Each table entry names the slots its session uses, so every event is
 matched by a direct index and a compare of at most three tokens.
 
 Ports
@@ -117,7 +117,12 @@ five states.
    * - end
      - status decided, record and outcome not yet delivered
 
-The session table has one 31-bit word per session.
+The session table has one 31-bit word per session. With 256 sessions it
+is a one-port macro (``swr_ram_sp``). A table of 513 to 4,096 bits, such as
+AP-lite's 64 words, would be flops in that wrapper, so it is placed in a
+register file instead (``swr_ram_1r1w``, ``MACRO=1``, which takes two
+32x46 register files in AP-lite) and addressed through one port. Smaller tables (the testbench's 16
+sessions, the proofs' 2) stay in flops.
 
 .. list-table:: Session table word
    :header-rows: 1

@@ -10,6 +10,7 @@ const
   -- Rules of the pipeline under test
   BYPASS: true;        -- stage 2 forwards its word to stage 1
   DUPLICATES: false;   -- the MAC may repeat a response
+  CHECK_SET_WINS: true; -- a join answer's check set wins over the check taken that cycle
 
 type
   sess_t: scalarset(NSESS);
@@ -357,7 +358,7 @@ begin
         assert rsp_in.gs = p.sl[k].s & rsp_in.gx = p.sl[k].xid "t1 of another exchange";
         d.wrote := true;
         d.sl[k].txj := true;
-        d.sl[k].ev := true;
+        d.sl[k].ev := CHECK_SET_WINS | !(take_eval & evk = k);
       endif;
     elsif !rsp_in.tx & p.sl[k].busy & (p.sl[k].rxc = CL_OUT | p.sl[k].rxc = CL_CANCEL) then
       if p.sl[k].rxc = CL_OUT then
@@ -369,7 +370,7 @@ begin
         assert rsp_in.gs = p.sl[k].s & rsp_in.gx = p.sl[k].xid "t4 of another exchange";
         d.wrote := true;
         d.sl[k].rxj := true;
-        d.sl[k].ev := true;
+        d.sl[k].ev := CHECK_SET_WINS | !(take_eval & evk = k);
       endif;
     endif;
     rsp_in.v := false;

@@ -27,6 +27,8 @@ module swr_matcher
 );
 
   localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
+  localparam int unsigned TABLE_FLOP_BITS = 512;
+  localparam int unsigned TABLE_REGFILE_BITS = 4096;
 
   typedef ftab.join_op_e join_op_t;
 
@@ -348,17 +350,36 @@ module swr_matcher
     end
   end
 
-  swr_ram_sp #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH(ENTRY_W)
-  ) u_table (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  // Keep a table of 513 to 4,096 bits in a register file, which the one-port wrapper would
+  // leave in flops. Stage 0 reads only while nothing writes, so one address serves both ports.
+  if (NUM_SESSIONS * ENTRY_W > TABLE_FLOP_BITS && NUM_SESSIONS * ENTRY_W <= TABLE_REGFILE_BITS)
+  begin : g_table_regfile
+    swr_ram_1r1w #(
+        .DEPTH(NUM_SESSIONS),
+        .WIDTH(ENTRY_W),
+        .MACRO(1'b1)
+    ) u_table (
+        .clk  (clk),
+        .re   (ram_en && !ram_we),
+        .raddr(ram_addr),
+        .rdata(ram_rdata),
+        .we   (ram_we),
+        .waddr(ram_addr),
+        .wdata(ram_wdata)
+    );
+  end else begin : g_table_sp
+    swr_ram_sp #(
+        .DEPTH(NUM_SESSIONS),
+        .WIDTH(ENTRY_W)
+    ) u_table (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
+    );
+  end
 
   // Take the word written by stage 2 for the same session
   always_comb begin
