@@ -65,9 +65,14 @@ module swr_matcher
 
   // Burst table
   mburst_t [BURSTS-1:0] burst_q;
-  mburst_t [BURSTS-1:0] burst_d;
+  logic [BURSTS-1:0] burst_open;
+  logic [BURSTS-1:0] burst_retry;
+  logic [BURSTS-1:0] burst_end;
+  logic [BURSTS-1:0] burst_step;
   logic s2_burst_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // the open and the retry write the other fields
   mburst_t s2_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
   slot_t alloc_first;
   slot_t alloc_second;
   logic alloc_first_ok;
@@ -667,13 +672,6 @@ module swr_matcher
   always_comb begin
     slot_d = slot_pre;
     eval_d = eval_q;
-    burst_d = burst_q;
-    if (s2_burst_write) begin
-      burst_d[r2_entry.bidx] = s2_burst;
-    end
-    if (xchg.open_valid && xchg.open_retry && retry_found && slot_q[retry_slot].request) begin
-      burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
-    end
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (s2_write && s2_target_hot[i]) begin
         write_stage2(SLOT_W'(i));
@@ -697,7 +695,6 @@ module swr_matcher
       if (slot_q[retire_slot].finish) begin
         release_slot(retire_slot);
         release_slot(slot_q[retire_slot].partner);
-        burst_d[slot_q[retire_slot].burst].used = 1'b0;
       end else if (slot_q[retire_slot].member) begin
         clear_exchange(retire_slot);
         eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
@@ -743,12 +740,6 @@ module swr_matcher
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
-        burst_d[alloc_burst] = '0;
-        burst_d[alloc_burst].used = 1'b1;
-        burst_d[alloc_burst].limit = xchg.open_exchanges;
-        burst_d[alloc_burst].avg = xchg.open_avg_slot;
-        burst_d[alloc_burst].token = xchg.open_token;
-        burst_d[alloc_burst].burst_seq = xchg.open_burst_seq;
       end
     end
   end
@@ -911,18 +902,106 @@ module swr_matcher
       .rdata        (data_rdata)
   );
 
+  // Reset only the flags and states of the slots
+  // Session, tokens, tags, epoch and links are written by the open, the lane or the join
+  // that makes them valid, and nothing reads them before that.
+  always_ff @(posedge clk) begin
+    slot_q  <= slot_d;
+    for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
+      slot_q[i] <= '0;
+    end
+    if (!rst_n) begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        slot_q[i].busy <= 1'b0;
+        slot_q[i].opening <= 1'b0;
+        slot_q[i].primary <= 1'b0;
+        slot_q[i].member <= 1'b0;
+        slot_q[i].xstate <= XS_FREE;
+        slot_q[i].request <= 1'b0;
+        slot_q[i].txd_seen <= 1'b0;
+        slot_q[i].rx_seen <= 1'b0;
+        slot_q[i].report_seen <= 1'b0;
+        slot_q[i].local_done <= 1'b0;
+        slot_q[i].tx.state <= CL_NONE;
+        slot_q[i].tx.early <= 1'b0;
+        slot_q[i].tx.joined <= 1'b0;
+        slot_q[i].rx.state <= CL_NONE;
+        slot_q[i].rx.early <= 1'b0;
+        slot_q[i].rx.joined <= 1'b0;
+        slot_q[i].rx_held <= 1'b0;
+        slot_q[i].expired <= 1'b0;
+        slot_q[i].rec_pend <= 1'b0;
+        slot_q[i].acc_pend <= 1'b0;
+        slot_q[i].avg_pend <= 1'b0;
+        slot_q[i].out_pend <= 1'b0;
+        slot_q[i].finish <= 1'b0;
+      end
+    end
+  end
+
+  // Find the burst entries written this cycle
+  // Stage 2 writes back the entry its word names, and changes only the fields of the
+  // burst's progress. An open writes a free entry whole and goes last.
+  always_comb begin
+    for (int k = 0; k < BURSTS; k++) begin
+      burst_open[k] = open_push && open_burst && alloc_burst == BURST_W'(k);
+      burst_retry[k] = xchg.open_valid && xchg.open_retry && retry_found &&
+          slot_q[retry_slot].request && slot_q[retry_slot].burst == BURST_W'(k);
+      burst_end[k] = retire && slot_q[retire_slot].finish &&
+          slot_q[retire_slot].burst == BURST_W'(k);
+      burst_step[k] = s2_burst_write && r2_entry.bidx == BURST_W'(k);
+    end
+  end
+
+  // Write each group of burst fields under its own enable
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < BURSTS; k++) begin
+      if (burst_open[k]) begin
+        burst_q[k].limit <= xchg.open_exchanges;
+        burst_q[k].avg <= xchg.open_avg_slot;
+        burst_q[k].burst_seq <= xchg.open_burst_seq;
+      end
+      if (burst_open[k] || burst_retry[k]) begin
+        burst_q[k].token <= xchg.open_token;
+      end
+      if (burst_open[k]) begin
+        burst_q[k].count <= '0;
+        burst_q[k].newest <= '0;
+        burst_q[k].ack_token <= '0;
+        burst_q[k].ack_tag <= '0;
+      end else if (burst_step[k]) begin
+        burst_q[k].count <= s2_burst.count;
+        burst_q[k].newest <= s2_burst.newest;
+        burst_q[k].ack_token <= s2_burst.ack_token;
+        burst_q[k].ack_tag <= s2_burst.ack_tag;
+      end
+
+      if (!rst_n) begin
+        burst_q[k].used <= 1'b0;
+      end else if (burst_open[k]) begin
+        burst_q[k].used <= 1'b1;
+      end else if (burst_end[k]) begin
+        burst_q[k].used <= 1'b0;
+      end
+      if (!rst_n || burst_open[k]) begin
+        burst_q[k].live <= 1'b0;
+        burst_q[k].closed <= 1'b0;
+        burst_q[k].aborted <= 1'b0;
+        burst_q[k].ack_valid <= 1'b0;
+      end else if (burst_step[k]) begin
+        burst_q[k].live <= s2_burst.live;
+        burst_q[k].closed <= s2_burst.closed;
+        burst_q[k].aborted <= s2_burst.aborted;
+        burst_q[k].ack_valid <= s2_burst.ack_valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_q <= '0;
       eval_q <= '0;
-      burst_q <= '0;
     end else begin
-      slot_q <= slot_d;
       eval_q <= eval_d;
-      burst_q <= burst_d;
-      for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
-        slot_q[i] <= '0;
-      end
     end
   end
 
