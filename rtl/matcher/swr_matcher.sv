@@ -65,6 +65,7 @@ module swr_matcher
 
   // Burst table
   mburst_t [BURSTS-1:0] burst_q;
+  mburst_t [BURSTS-1:0] burst_table;
   logic [BURSTS-1:0] burst_open;
   logic [BURSTS-1:0] burst_retry;
   logic [BURSTS-1:0] burst_end;
@@ -953,46 +954,49 @@ module swr_matcher
     end
   end
 
+  // Read the burst table, which a build without the initiator role never fills
+  assign burst_q = HAS_INITIATOR ? burst_table : '0;
+
   // Write each group of burst fields under its own enable
   always_ff @(posedge clk) begin
     for (int k = 0; k < BURSTS; k++) begin
       if (burst_open[k]) begin
-        burst_q[k].limit <= xchg.open_exchanges;
-        burst_q[k].avg <= xchg.open_avg_slot;
-        burst_q[k].burst_seq <= xchg.open_burst_seq;
+        burst_table[k].limit <= xchg.open_exchanges;
+        burst_table[k].avg <= xchg.open_avg_slot;
+        burst_table[k].burst_seq <= xchg.open_burst_seq;
       end
       if (burst_open[k] || burst_retry[k]) begin
-        burst_q[k].token <= xchg.open_token;
+        burst_table[k].token <= xchg.open_token;
       end
       if (burst_open[k]) begin
-        burst_q[k].count <= '0;
-        burst_q[k].newest <= '0;
-        burst_q[k].ack_token <= '0;
-        burst_q[k].ack_tag <= '0;
+        burst_table[k].count <= '0;
+        burst_table[k].newest <= '0;
+        burst_table[k].ack_token <= '0;
+        burst_table[k].ack_tag <= '0;
       end else if (burst_step[k]) begin
-        burst_q[k].count <= s2_burst.count;
-        burst_q[k].newest <= s2_burst.newest;
-        burst_q[k].ack_token <= s2_burst.ack_token;
-        burst_q[k].ack_tag <= s2_burst.ack_tag;
+        burst_table[k].count <= s2_burst.count;
+        burst_table[k].newest <= s2_burst.newest;
+        burst_table[k].ack_token <= s2_burst.ack_token;
+        burst_table[k].ack_tag <= s2_burst.ack_tag;
       end
 
       if (!rst_n) begin
-        burst_q[k].used <= 1'b0;
+        burst_table[k].used <= 1'b0;
       end else if (burst_open[k]) begin
-        burst_q[k].used <= 1'b1;
+        burst_table[k].used <= 1'b1;
       end else if (burst_end[k]) begin
-        burst_q[k].used <= 1'b0;
+        burst_table[k].used <= 1'b0;
       end
       if (!rst_n || burst_open[k]) begin
-        burst_q[k].live <= 1'b0;
-        burst_q[k].closed <= 1'b0;
-        burst_q[k].aborted <= 1'b0;
-        burst_q[k].ack_valid <= 1'b0;
+        burst_table[k].live <= 1'b0;
+        burst_table[k].closed <= 1'b0;
+        burst_table[k].aborted <= 1'b0;
+        burst_table[k].ack_valid <= 1'b0;
       end else if (burst_step[k]) begin
-        burst_q[k].live <= s2_burst.live;
-        burst_q[k].closed <= s2_burst.closed;
-        burst_q[k].aborted <= s2_burst.aborted;
-        burst_q[k].ack_valid <= s2_burst.ack_valid;
+        burst_table[k].live <= s2_burst.live;
+        burst_table[k].closed <= s2_burst.closed;
+        burst_table[k].aborted <= s2_burst.aborted;
+        burst_table[k].ack_valid <= s2_burst.ack_valid;
       end
     end
   end
