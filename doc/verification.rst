@@ -82,12 +82,13 @@ Test suites
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep
    * - ``matcher_unit``, ``matcher_lite``
-     - 24
+     - 26
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
        claim behind a waiting cancel (the formal counterexample), a late
-       answer after a cancel
+       answer after a cancel, answers in the cycle after their claims, and
+       a join answer that meets its slot's check clear
    * - ``rtt_unit``
      - 15
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
@@ -605,6 +606,20 @@ with its reason. Failing tests stay in the suite and are listed in
        because its 8 kbit of macros hold the pulse tables. Closing the
        setup paths added about 1,500 cells of split products and
        registered selects.
+   * - The matcher has 18,128 standard cells and 3,208 register bits in
+       AP-full against an allocation of 7,000 and 1,200 (``make synth``),
+       and 12,940 cells and 2,201 register bits in AP-lite
+     - The slots' control state (95 bits a slot) and the burst table (544
+       bits) are still flops written from about ten places in one cycle. The
+       planned rework, in which every event that changes a slot is a
+       pipeline command and the slot words sit in a register file behind one
+       write port, has not been built, and the register-bit allocation
+       cannot be met without it. What has been done keeps the behaviour
+       cycle for cycle: the slot and burst values lost their reset, the
+       burst table is written by field group and left out of AP-lite, and
+       AP-lite's session table moved from flops into register files. This
+       took AP-full from 20,909 to 18,128 cells and AP-lite from 22,569
+       cells and 4,566 register bits to 12,940 and 2,201.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

@@ -98,8 +98,8 @@ a primary and a secondary, for its whole life. The primary holds the burst
 (live, closed, exchange count and limit, averaging slot) and first carries
 the burst request. Both slots then serve as the burst's two exchange lanes.
 The burst's own state (with its ``burst_seq``) sits in a burst table of eight
-entries, one for every two slots, which the table word and both slots name. Each slot has one of
-five states.
+entries, one for every two slots, which the table word and both slots name. A build
+without the initiator role has no burst table. Each slot has one of five states.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -562,7 +562,10 @@ work left. ``matcher_pipe.m`` also holds an RX claim behind the slot's
 waiting cancel and checks that no claim reaches the frame table before the
 cancel of the last one. Its join port is always ready, so it cannot reach
 the case in which the cancel waits long enough for a re-send's response to
-arrive, and the unit tests cover that case. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
+arrive, and the unit tests cover that case. Its join answers can come in the
+cycle after the claim is taken and in the cycle in which the pipeline takes
+the same slot's check, so it also holds a claim answered at once and an
+answer that meets the check clear. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
 8,781,029 states in 159 seconds and ``matcher_lanes.m`` 948,436 states in
 27 seconds, on two threads of a shared machine, each plus about 20 seconds
 to compile.
@@ -577,7 +580,8 @@ a burst, and bursts together with responder sessions. The models had to be
 cut to this size to finish in under five minutes, and the unit tests cover
 what they leave out.
 
-The models gave three counterexamples, each now a unit test.
+The models gave three counterexamples, each now a unit test. A fourth case
+gave none, and has a unit test too.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -600,6 +604,14 @@ The models gave three counterexamples, each now a unit test.
        before its record.
      - A frame waits in stage 2 until its lane is free.
      - ``test_lane_stall``
+   * - A join answer sets a slot's check in the cycle in which the pipeline
+       takes that slot's check, and the two meet on the check flag. With the
+       clear winning (``CHECK_SET_WINS`` false in ``matcher_pipe.m``) no
+       error is found, because stage 2 reads the slot two cycles after it
+       takes the check and so already sees the answer.
+     - The set wins over the clear, which keeps the slot checked again even
+       if stage 2 ever reads the slot earlier.
+     - ``test_answer_meets_eval_clear``, ``test_claim_meets_result``
 
 Stage 0 reads only while stage 2 is empty, so a read never meets a write on
 the RAM port and stage 2 is the only stage that can hold a newer word.
@@ -607,8 +619,11 @@ the RAM port and stage 2 is the only stage that can hold a newer word.
 Reset
 ^^^^^
 
-Reset clears the slots with their open marks, the burst table, the
-pipeline and the counters.
+Reset clears the states and flags of the slots with their open marks, the
+flags of the burst table, the pipeline and the counters. A slot's session,
+generation, token, retry count, tags, status and epoch and a burst's counts,
+tokens and values are not reset, because the open, the new lane or the join
+answer that makes each of them valid writes it before anything reads it.
 While ``rst_n`` is low every ready and valid output of the matcher is low,
 from the first cycle of reset on.
 Records, outcomes and credits of exchanges in flight are lost. The RAM is not
