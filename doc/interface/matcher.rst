@@ -566,9 +566,10 @@ arrive, and the unit tests cover that case. Its join answers can come in the
 cycle after the claim is taken and in the cycle in which the pipeline takes
 the same slot's check, so it also holds a claim answered at once and an
 answer that meets the check clear. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
-8,781,029 states in 159 seconds and ``matcher_lanes.m`` 948,436 states in
-27 seconds, on two threads of a shared machine, each plus about 20 seconds
-to compile.
+8,781,029 states in 265 seconds and ``matcher_lanes.m`` 948,436 states in
+12 seconds, on two threads of a shared machine, each plus about 20 seconds
+to compile. ``matcher_pipe.m`` with ``CHECK_SET_WINS`` false explored
+8,640,081 states in 309 seconds and found no error.
 
 They leave out the timer itself (a timeout is a choice of the model), the
 classification counters, duplicate responses (a switch in
