@@ -1082,7 +1082,7 @@ module swr_matcher
   );
 
   // Take the cancel opcode from the port's enum, whose last member it is
-  assign op_cancel = op_cancel.last();
+  assign op_cancel = req_op.last();
   assign req_op = join_op_t'(req_bits);
   assign ftab.req_op = req_op;
   assign rec.data = rec_record;
