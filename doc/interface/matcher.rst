@@ -7,8 +7,9 @@ base's frame table, and turns every exchange into exactly one 256-bit
 record. It keeps the control state of 16 exchange slots in flops, their
 stamps and exchange data in a 64x64 register file, the state of up to eight
 initiator bursts in a small table, and a per-session table in a RAM used
-through one port. Each table entry names the slots its session uses, so every event is
-matched by a direct index and a compare of at most three tokens.
+through one port. Each table entry names the slots its session uses, so
+every event is matched by a direct index and a compare of at most three
+tokens.
 
 Ports
 ^^^^^
@@ -93,13 +94,14 @@ Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
 Slots and the session table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A responder exchange takes one slot. An initiator burst takes two slots,
-a primary and a secondary, for its whole life. The primary holds the burst
+A responder exchange takes one slot. An initiator burst takes two slots, a
+primary and a secondary, for its whole life. The primary holds the burst
 (live, closed, exchange count and limit, averaging slot) and first carries
 the burst request. Both slots then serve as the burst's two exchange lanes.
-The burst's own state (with its ``burst_seq``) sits in a burst table of eight
-entries, one for every two slots, which the table word and both slots name. A build
-without the initiator role has no burst table. Each slot has one of five states.
+The burst's own state (with its ``burst_seq``) sits in a burst table of
+eight entries, one for every two slots, which the table word and both slots
+name. A build without the initiator role has no burst table. Each slot has
+one of five states.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -117,12 +119,12 @@ without the initiator role has no burst table. Each slot has one of five states.
    * - end
      - status decided, record and outcome not yet delivered
 
-The session table has one 31-bit word per session. With 256 sessions it
-is a one-port macro (``swr_ram_sp``). A table of 513 to 4,096 bits, such as
+The session table has one 31-bit word per session. With 256 sessions it is a
+one-port macro (``swr_ram_sp``). A table of 513 to 4,096 bits, such as
 AP-lite's 64 words, would be flops in that wrapper, so it is placed in a
-register file instead (``swr_ram_1r1w``, ``MACRO=1``, which takes two
-32x46 register files in AP-lite) and addressed through one port. Smaller tables (the testbench's 16
-sessions, the proofs' 2) stay in flops.
+register file instead (``swr_ram_1r1w``, ``MACRO=1``, which takes two 32x46
+register files in AP-lite) and addressed through one port. Smaller tables
+(the testbench's 16 sessions, the proofs' 2) stay in flops.
 
 .. list-table:: Session table word
    :header-rows: 1
@@ -565,11 +567,12 @@ the case in which the cancel waits long enough for a re-send's response to
 arrive, and the unit tests cover that case. Its join answers can come in the
 cycle after the claim is taken and in the cycle in which the pipeline takes
 the same slot's check, so it also holds a claim answered at once and an
-answer that meets the check clear. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
-8,781,029 states in 265 seconds and ``matcher_lanes.m`` 948,436 states in
-12 seconds, on two threads of a shared machine, each plus about 20 seconds
-to compile. ``matcher_pipe.m`` with ``CHECK_SET_WINS`` false explored
-8,640,081 states in 309 seconds and found no error.
+answer that meets the check clear. With ``MODEL_THREADS=2 make model``,
+``matcher_pipe.m`` explored 8,781,029 states in 265 seconds and
+``matcher_lanes.m`` 948,436 states in 12 seconds, on two threads of a shared
+machine, each plus about 20 seconds to compile. ``matcher_pipe.m`` with
+``CHECK_SET_WINS`` false explored 8,640,081 states in 309 seconds and found
+no error.
 
 They leave out the timer itself (a timeout is a choice of the model), the
 classification counters, duplicate responses (a switch in
