@@ -324,7 +324,7 @@ average about 22 on 8 cores), with 268 seconds of processor time for
 job takes about 18 minutes. The whole target, with the scheduler's job
 beside it, took 9 minutes 6 seconds. On the matcher with its slot values
 unreset and its burst table written by field group, the matcher's job alone
-passed its three tasks again in 7 minutes 43 seconds.
+passed its three tasks again in 8 minutes 22 seconds.
 
 Four further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
 check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
