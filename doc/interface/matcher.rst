@@ -6,9 +6,10 @@ TX-done and RX events, claims the frames those events name in the time
 base's frame table, and turns every exchange into exactly one 256-bit
 record. It keeps the control state of 16 exchange slots in flops, their
 stamps and exchange data in a 64x64 register file, the state of up to eight
-initiator bursts in a small table, and a per-session table in a one-port
-RAM. Each table entry names the slots its session uses, so every event is
-matched by a direct index and a compare of at most three tokens.
+initiator bursts in a small table, and a per-session table in a RAM used
+through one port. Each table entry names the slots its session uses, so
+every event is matched by a direct index and a compare of at most three
+tokens.
 
 Ports
 ^^^^^
@@ -93,13 +94,14 @@ Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
 Slots and the session table
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A responder exchange takes one slot. An initiator burst takes two slots,
-a primary and a secondary, for its whole life. The primary holds the burst
+A responder exchange takes one slot. An initiator burst takes two slots, a
+primary and a secondary, for its whole life. The primary holds the burst
 (live, closed, exchange count and limit, averaging slot) and first carries
 the burst request. Both slots then serve as the burst's two exchange lanes.
-The burst's own state (with its ``burst_seq``) sits in a burst table of eight
-entries, one for every two slots, which the table word and both slots name. Each slot has one of
-five states.
+The burst's own state (with its ``burst_seq``) sits in a burst table of
+eight entries, one for every two slots, which the table word and both slots
+name. A build without the initiator role has no burst table. Each slot has
+one of five states.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -117,7 +119,12 @@ five states.
    * - end
      - status decided, record and outcome not yet delivered
 
-The session table has one 31-bit word per session.
+The session table has one 31-bit word per session. With 256 sessions it is a
+one-port macro (``swr_ram_sp``). A table of 513 to 4,096 bits, such as
+AP-lite's 64 words, would be flops in that wrapper, so it is placed in a
+register file instead (``swr_ram_1r1w``, ``MACRO=1``, which takes two 32x46
+register files in AP-lite) and addressed through one port. Smaller tables
+(the testbench's 16 sessions, the proofs' 2) stay in flops.
 
 .. list-table:: Session table word
    :header-rows: 1
@@ -557,10 +564,15 @@ work left. ``matcher_pipe.m`` also holds an RX claim behind the slot's
 waiting cancel and checks that no claim reaches the frame table before the
 cancel of the last one. Its join port is always ready, so it cannot reach
 the case in which the cancel waits long enough for a re-send's response to
-arrive, and the unit tests cover that case. With ``MODEL_THREADS=2 make model``, ``matcher_pipe.m`` explored
-8,781,029 states in 159 seconds and ``matcher_lanes.m`` 948,436 states in
-27 seconds, on two threads of a shared machine, each plus about 20 seconds
-to compile.
+arrive, and the unit tests cover that case. Its join answers can come in the
+cycle after the claim is taken and in the cycle in which the pipeline takes
+the same slot's check, so it also holds a claim answered at once and an
+answer that meets the check clear. With ``MODEL_THREADS=2 make model``,
+``matcher_pipe.m`` explored 8,781,029 states in 265 seconds and
+``matcher_lanes.m`` 948,436 states in 12 seconds, on two threads of a shared
+machine, each plus about 20 seconds to compile. ``matcher_pipe.m`` with
+``CHECK_SET_WINS`` false explored 8,640,081 states in 309 seconds and found
+no error.
 
 They leave out the timer itself (a timeout is a choice of the model), the
 classification counters, duplicate responses (a switch in
@@ -572,7 +584,8 @@ a burst, and bursts together with responder sessions. The models had to be
 cut to this size to finish in under five minutes, and the unit tests cover
 what they leave out.
 
-The models gave three counterexamples, each now a unit test.
+The models gave three counterexamples, each now a unit test. A fourth case
+gave none, and has a unit test too.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -595,6 +608,14 @@ The models gave three counterexamples, each now a unit test.
        before its record.
      - A frame waits in stage 2 until its lane is free.
      - ``test_lane_stall``
+   * - A join answer sets a slot's check in the cycle in which the pipeline
+       takes that slot's check, and the two meet on the check flag. With the
+       clear winning (``CHECK_SET_WINS`` false in ``matcher_pipe.m``) no
+       error is found, because stage 2 reads the slot two cycles after it
+       takes the check and so already sees the answer.
+     - The set wins over the clear, which keeps the slot checked again even
+       if stage 2 ever reads the slot earlier.
+     - ``test_answer_meets_eval_clear``, ``test_claim_meets_result``
 
 Stage 0 reads only while stage 2 is empty, so a read never meets a write on
 the RAM port and stage 2 is the only stage that can hold a newer word.
@@ -602,8 +623,11 @@ the RAM port and stage 2 is the only stage that can hold a newer word.
 Reset
 ^^^^^
 
-Reset clears the slots with their open marks, the burst table, the
-pipeline and the counters.
+Reset clears the states and flags of the slots with their open marks, the
+flags of the burst table, the pipeline and the counters. A slot's session,
+generation, token, retry count, tags, status and epoch and a burst's counts,
+tokens and values are not reset, because the open, the new lane or the join
+answer that makes each of them valid writes it before anything reads it.
 While ``rst_n`` is low every ready and valid output of the matcher is low,
 from the first cycle of reset on.
 Records, outcomes and credits of exchanges in flight are lost. The RAM is not

@@ -27,6 +27,8 @@ module swr_matcher
 );
 
   localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
+  localparam int unsigned TABLE_FLOP_BITS = 512;
+  localparam int unsigned TABLE_REGFILE_BITS = 4096;
 
   typedef ftab.join_op_e join_op_t;
 
@@ -63,9 +65,15 @@ module swr_matcher
 
   // Burst table
   mburst_t [BURSTS-1:0] burst_q;
-  mburst_t [BURSTS-1:0] burst_d;
+  mburst_t [BURSTS-1:0] burst_table;
+  logic [BURSTS-1:0] burst_open;
+  logic [BURSTS-1:0] burst_retry;
+  logic [BURSTS-1:0] burst_end;
+  logic [BURSTS-1:0] burst_step;
   logic s2_burst_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // the open and the retry write the other fields
   mburst_t s2_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
   slot_t alloc_first;
   slot_t alloc_second;
   logic alloc_first_ok;
@@ -157,7 +165,9 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] picked_rx;
   logic req_done;
   logic req_is_tx;
-  logic [1:0] req_op;
+  logic [1:0] req_bits;
+  join_op_t req_op;
+  join_op_t op_cancel;
   xchg_rec_t rec_record;
   avg_xchg_t avg_value;
 
@@ -346,17 +356,36 @@ module swr_matcher
     end
   end
 
-  swr_ram_sp #(
-      .DEPTH(NUM_SESSIONS),
-      .WIDTH(ENTRY_W)
-  ) u_table (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  // Keep a table of 513 to 4,096 bits in a register file, which the one-port wrapper would
+  // leave in flops. Stage 0 reads only while nothing writes, so one address serves both ports.
+  if (NUM_SESSIONS * ENTRY_W > TABLE_FLOP_BITS && NUM_SESSIONS * ENTRY_W <= TABLE_REGFILE_BITS)
+  begin : g_table_regfile
+    swr_ram_1r1w #(
+        .DEPTH(NUM_SESSIONS),
+        .WIDTH(ENTRY_W),
+        .MACRO(1'b1)
+    ) u_table (
+        .clk  (clk),
+        .re   (ram_en && !ram_we),
+        .raddr(ram_addr),
+        .rdata(ram_rdata),
+        .we   (ram_we),
+        .waddr(ram_addr),
+        .wdata(ram_wdata)
+    );
+  end else begin : g_table_sp
+    swr_ram_sp #(
+        .DEPTH(NUM_SESSIONS),
+        .WIDTH(ENTRY_W)
+    ) u_table (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
+    );
+  end
 
   // Take the word written by stage 2 for the same session
   always_comb begin
@@ -459,9 +488,9 @@ module swr_matcher
     locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
     locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
         picked_rx[rsp.slot];
-    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
         !answered.tx.early;
-    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != 2'd2) &&
+    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
         !answered.rx.early;
     tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
         (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
@@ -496,7 +525,7 @@ module swr_matcher
         slot_pre[i].rx.state = CL_OUT;
       end
     end
-    if (req_done && req_op == 2'd2) begin
+    if (req_done && req_op == op_cancel) begin
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.state = CL_NONE;
       end else begin
@@ -511,7 +540,7 @@ module swr_matcher
         slot_pre[i].rx.early = 1'b0;
       end
     end
-    if (req_done && req_op != 2'd2) begin
+    if (req_done && req_op != op_cancel) begin
       if (req_is_tx) begin
         slot_pre[ftab.req_slot].tx.early = ftab.rsp_valid && !rsp_take;
       end else begin
@@ -644,13 +673,6 @@ module swr_matcher
   always_comb begin
     slot_d = slot_pre;
     eval_d = eval_q;
-    burst_d = burst_q;
-    if (s2_burst_write) begin
-      burst_d[r2_entry.bidx] = s2_burst;
-    end
-    if (xchg.open_valid && xchg.open_retry && retry_found && slot_q[retry_slot].request) begin
-      burst_d[slot_q[retry_slot].burst].token = xchg.open_token;
-    end
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (s2_write && s2_target_hot[i]) begin
         write_stage2(SLOT_W'(i));
@@ -674,7 +696,6 @@ module swr_matcher
       if (slot_q[retire_slot].finish) begin
         release_slot(retire_slot);
         release_slot(slot_q[retire_slot].partner);
-        burst_d[slot_q[retire_slot].burst].used = 1'b0;
       end else if (slot_q[retire_slot].member) begin
         clear_exchange(retire_slot);
         eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
@@ -720,12 +741,6 @@ module swr_matcher
         slot_d[alloc_second].session = xchg.open_session;
         slot_d[alloc_second].gen = xchg.open_gen;
         slot_d[alloc_second].role = ROLE_INITIATOR;
-        burst_d[alloc_burst] = '0;
-        burst_d[alloc_burst].used = 1'b1;
-        burst_d[alloc_burst].limit = xchg.open_exchanges;
-        burst_d[alloc_burst].avg = xchg.open_avg_slot;
-        burst_d[alloc_burst].token = xchg.open_token;
-        burst_d[alloc_burst].burst_seq = xchg.open_burst_seq;
       end
     end
   end
@@ -888,18 +903,109 @@ module swr_matcher
       .rdata        (data_rdata)
   );
 
+  // Reset only the flags and states of the slots
+  // Session, tokens, tags, epoch and links are written by the open, the lane or the join
+  // that makes them valid, and nothing reads them before that.
+  always_ff @(posedge clk) begin
+    slot_q  <= slot_d;
+    for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
+      slot_q[i] <= '0;
+    end
+    if (!rst_n) begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        slot_q[i].busy <= 1'b0;
+        slot_q[i].opening <= 1'b0;
+        slot_q[i].primary <= 1'b0;
+        slot_q[i].member <= 1'b0;
+        slot_q[i].xstate <= XS_FREE;
+        slot_q[i].request <= 1'b0;
+        slot_q[i].txd_seen <= 1'b0;
+        slot_q[i].rx_seen <= 1'b0;
+        slot_q[i].report_seen <= 1'b0;
+        slot_q[i].local_done <= 1'b0;
+        slot_q[i].tx.state <= CL_NONE;
+        slot_q[i].tx.early <= 1'b0;
+        slot_q[i].tx.joined <= 1'b0;
+        slot_q[i].rx.state <= CL_NONE;
+        slot_q[i].rx.early <= 1'b0;
+        slot_q[i].rx.joined <= 1'b0;
+        slot_q[i].rx_held <= 1'b0;
+        slot_q[i].expired <= 1'b0;
+        slot_q[i].rec_pend <= 1'b0;
+        slot_q[i].acc_pend <= 1'b0;
+        slot_q[i].avg_pend <= 1'b0;
+        slot_q[i].out_pend <= 1'b0;
+        slot_q[i].finish <= 1'b0;
+      end
+    end
+  end
+
+  // Find the burst entries written this cycle
+  // Stage 2 writes back the entry its word names, and changes only the fields of the
+  // burst's progress. An open writes a free entry whole and goes last.
+  always_comb begin
+    for (int k = 0; k < BURSTS; k++) begin
+      burst_open[k] = open_push && open_burst && alloc_burst == BURST_W'(k);
+      burst_retry[k] = xchg.open_valid && xchg.open_retry && retry_found &&
+          slot_q[retry_slot].request && slot_q[retry_slot].burst == BURST_W'(k);
+      burst_end[k] = retire && slot_q[retire_slot].finish &&
+          slot_q[retire_slot].burst == BURST_W'(k);
+      burst_step[k] = s2_burst_write && r2_entry.bidx == BURST_W'(k);
+    end
+  end
+
+  // Read the burst table, which a build without the initiator role never fills
+  assign burst_q = HAS_INITIATOR ? burst_table : '0;
+
+  // Write each group of burst fields under its own enable
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < BURSTS; k++) begin
+      if (burst_open[k]) begin
+        burst_table[k].limit <= xchg.open_exchanges;
+        burst_table[k].avg <= xchg.open_avg_slot;
+        burst_table[k].burst_seq <= xchg.open_burst_seq;
+      end
+      if (burst_open[k] || burst_retry[k]) begin
+        burst_table[k].token <= xchg.open_token;
+      end
+      if (burst_open[k]) begin
+        burst_table[k].count <= '0;
+        burst_table[k].newest <= '0;
+        burst_table[k].ack_token <= '0;
+        burst_table[k].ack_tag <= '0;
+      end else if (burst_step[k]) begin
+        burst_table[k].count <= s2_burst.count;
+        burst_table[k].newest <= s2_burst.newest;
+        burst_table[k].ack_token <= s2_burst.ack_token;
+        burst_table[k].ack_tag <= s2_burst.ack_tag;
+      end
+
+      if (!rst_n) begin
+        burst_table[k].used <= 1'b0;
+      end else if (burst_open[k]) begin
+        burst_table[k].used <= 1'b1;
+      end else if (burst_end[k]) begin
+        burst_table[k].used <= 1'b0;
+      end
+      if (!rst_n || burst_open[k]) begin
+        burst_table[k].live <= 1'b0;
+        burst_table[k].closed <= 1'b0;
+        burst_table[k].aborted <= 1'b0;
+        burst_table[k].ack_valid <= 1'b0;
+      end else if (burst_step[k]) begin
+        burst_table[k].live <= s2_burst.live;
+        burst_table[k].closed <= s2_burst.closed;
+        burst_table[k].aborted <= s2_burst.aborted;
+        burst_table[k].ack_valid <= s2_burst.ack_valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_q <= '0;
       eval_q <= '0;
-      burst_q <= '0;
     end else begin
-      slot_q <= slot_d;
       eval_q <= eval_d;
-      burst_q <= burst_d;
-      for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
-        slot_q[i] <= '0;
-      end
     end
   end
 
@@ -966,7 +1072,7 @@ module swr_matcher
       .out_done    (out_done),
       .req_valid   (ftab.req_valid),
       .req_ready   (ftab.req_ready),
-      .req_op      (req_op),
+      .req_op      (req_bits),
       .req_tag     (ftab.req_tag),
       .req_slot    (ftab.req_slot),
       .picked_tx   (picked_tx),
@@ -975,7 +1081,10 @@ module swr_matcher
       .req_is_tx   (req_is_tx)
   );
 
-  assign ftab.req_op = join_op_t'(req_op);
+  // Take the cancel opcode from the port's enum, whose last member it is
+  assign op_cancel = req_op.last();
+  assign req_op = join_op_t'(req_bits);
+  assign ftab.req_op = req_op;
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 
