@@ -202,8 +202,9 @@ record reserved and the whole result space free again.
        record (``COAL_COUNT`` of 1), and the delivery cycle must stay level
        while the claim waits for the result and then rise with the offset,
        which shows that the window spans the cycle in which the two meet.
-       On the current RTL the record time is level up to 10 cycles before
-       the step and rises one cycle per cycle after it.
+       On the current RTL the record time is level up to 10 cycles
+       (AP-lite) or 12 cycles (AP-full) before the step and then rises by
+       one cycle per cycle of offset.
    * - ``follow_up_limit``
      - both
      - The time base runs at 65,535 ps a cycle, and the response of each
