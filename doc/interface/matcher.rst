@@ -479,11 +479,12 @@ Pipeline
 ^^^^^^^^
 
 Every change to a table word goes through a three-stage pipeline. Stage 0
-picks one command and reads the session's word. Stage 1 receives the word
-and compares every slot, as it will stand in the next cycle, with the
-session of the command that stage 2 holds next and with the follow-up token
-of a command that enters stage 2.
-Stage 2 reads the slots, decides, writes one slot, the burst table entry
+picks one command and reads the session's word. Stage 1 receives the word.
+Stage 2 reads the slots that the word names, each through its own index,
+and compares only their tokens with the command. Only a slot check
+compares a session, to confirm that its slot still serves it. A slot named
+by a session's word needs no such compare, because it is always a live slot
+of that session. Stage 2 decides, writes one slot, the burst table entry
 named by the word, and the word. It writes only the slot fields that its
 step changes, so the slot's other fields keep what the same cycle's join
 answers, sweep marks and deliveries wrote. A command that must change more than one

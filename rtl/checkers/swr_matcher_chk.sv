@@ -35,7 +35,7 @@ module swr_matcher_chk
     input logic r2_valid,
     input logic s2_stall,
     input session_t r2_session,
-    /* verilator lint_off UNUSEDSIGNAL */  // the burst slot and last token are not checked
+    /* verilator lint_off UNUSEDSIGNAL */  // the last token is not checked
     input entry_t r2_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
@@ -106,6 +106,12 @@ module swr_matcher_chk
   // A live burst's table entry stays claimed
   a_word_burst :
   assert property (r2_valid && r2_entry.bv |-> burst_q[r2_entry.bidx].used);
+
+  // The burst's primary slot stays a live primary of its session
+  a_word_primary :
+  assert property (r2_valid && r2_entry.bv |->
+                   slot_q[r2_entry.bslot].busy && slot_q[r2_entry.bslot].primary &&
+                   slot_q[r2_entry.bslot].session == r2_session);
 
   // A lane stall ends
   a_stall_bound :

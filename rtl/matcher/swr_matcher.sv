@@ -114,9 +114,6 @@ module swr_matcher
   mslot_t s2_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_refresh;
-  logic [XCHG_SLOTS-1:0] session_hit_q;
-  logic [XCHG_SLOTS-1:0] follow_hit_q;
-  logic s2_lane;
   logic s2_eval;
   logic s2_fu;
   logic s2_done;
@@ -434,37 +431,6 @@ module swr_matcher
     end
   end
 
-  // Compare the slots with the session of the command that stage 2 holds next, a cycle
-  // early, because the compare would otherwise start the stage-2 path
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      session_hit_q <= '0;
-    end else begin
-      for (int i = 0; i < XCHG_SLOTS; i++) begin
-        if (r2_valid && s2_stall) begin
-          session_hit_q[i] <= slot_d[i].busy && slot_d[i].session == r2_cmd.session;
-        end else begin
-          session_hit_q[i] <= slot_d[i].busy && slot_d[i].session == r1_cmd.session;
-        end
-      end
-    end
-  end
-
-  // Compare the slots' next tokens with the follow-up token of the command in stage 1
-  // Only a command that enters stage 2 uses it, in its first step. A lane opened by
-  // stage 2 takes the command's token, and any other stage-2 write keeps the token.
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (open_push && alloc_first == SLOT_W'(i)) begin
-        follow_hit_q[i] <= xchg.open_token == r1_cmd.fu_token;
-      end else if (s2_write && s2_target_hot[i] && s2_lane) begin
-        follow_hit_q[i] <= r2_cmd.token == r1_cmd.fu_token;
-      end else begin
-        follow_hit_q[i] <= slot_pre[i].token == r1_cmd.fu_token;
-      end
-    end
-  end
-
   swr_matcher_sweep u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -644,8 +610,6 @@ module swr_matcher
       .command_in(r2_cmd),
       .entry_in  (r2_entry),
       .slot_q    (slot_q),
-      .session_hit(session_hit_q),
-      .follow_hit(follow_hit_q),
       .burst_in  (burst_q[r2_entry.bidx]),
       .burst_write(s2_burst_write),
       .burst_out (s2_burst),
@@ -657,7 +621,6 @@ module swr_matcher
       .tx_op     (s2_tx_op),
       .rx_op     (s2_rx_op),
 
-      .lane_open (s2_lane),
       .refresh   (s2_refresh),
       .eval_set  (s2_eval),
       .fu_write  (s2_fu),

@@ -231,13 +231,9 @@ module swr_matcher_emit
 
   assign staged = xfer_lock && read_next[2];
 
-  // Copy the chosen slot, which keeps the slot multiplexer off the averaging unit's path
-  // An ended slot changes only its delivery and claim flags until it retires.
-  always_ff @(posedge clk) begin
-    if (choose) begin
-      xfer_view <= slots[choose_slot];
-    end
-  end
+  // Read the locked slot, whose record fields stay fixed until it retires
+  // An ended slot changes only its delivery and claim flags until then.
+  always_comb xfer_view = slots[xfer_slot];
 
   always_ff @(posedge clk) begin
     if (capture_valid && capture_word != WORD_FU_HIGH) begin

@@ -11,8 +11,6 @@ module swr_matcher_exec
     input cmd_t command_in,
     input entry_t entry_in,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
-    input logic [XCHG_SLOTS-1:0] session_hit,
-    input logic [XCHG_SLOTS-1:0] follow_hit,
     input mburst_t burst_in,
     output logic burst_write,
     output mburst_t burst_out,
@@ -24,7 +22,6 @@ module swr_matcher_exec
     output claim_op_t tx_op,
     output claim_op_t rx_op,
 
-    output logic lane_open,
     output logic refresh,
     output logic eval_set,
     output logic fu_write,
@@ -76,11 +73,11 @@ module swr_matcher_exec
   slot_write_t put;
   entry_t word;
   mburst_t burst;
-  logic [XCHG_SLOTS-1:0] token_hit;
-  logic [XCHG_SLOTS-1:0] txd_fits;
-  logic [XCHG_SLOTS-1:0] follow_fits;
   logic [XCHG_SLOTS-1:0] free;
-  logic [XCHG_SLOTS-1:0] partner_free;
+  logic x_fits;
+  logic x_token_hit;
+  logic owner_partner_free;
+  logic view_partner_free;
   logic txd_hit0;
   logic txd_hit1;
   logic follow_hit0;
@@ -114,20 +111,10 @@ module swr_matcher_exec
     return value;
   endfunction
 
-  // Compare every slot with the command first, so that the table word only picks a bit
-  // The session and follow-up token compares come registered from stage 1
+  // Mark the free slots
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      token_hit[i] = slot_q[i].token == command.token;
-      txd_fits[i] = session_hit[i] && slot_q[i].xstate == XS_WAIT && token_hit[i] &&
-          !slot_q[i].txd_seen;
-      follow_fits[i] = session_hit[i] &&
-          (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
-          follow_hit[i] && !slot_q[i].report_seen;
       free[i] = slot_q[i].xstate == XS_FREE;
-    end
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      partner_free[i] = free[slot_q[i].partner];
     end
   end
 
@@ -138,10 +125,13 @@ module swr_matcher_exec
   assign primary_hot = hot(primary);
   assign command_hot = hot(command.slot);
 
-  assign x_ok = entry.xv && session_hit[x];
-  assign r0_ok = entry.rv0 && session_hit[r0];
-  assign r1_ok = entry.rv1 && session_hit[r1];
-  assign b_ok = entry.bv && |(primary_hot & session_hit) && owner.primary;
+  // Trust the table word's slots without a session compare
+  // A reference leaves the word in the step that ends its slot, so a named slot is
+  // always a live slot of the command's session (the checker asserts it).
+  assign x_ok = entry.xv;
+  assign r0_ok = entry.rv0;
+  assign r1_ok = entry.rv1;
+  assign b_ok = entry.bv && owner.primary;
   assign burst_write = valid;
   assign burst_out = burst;
 
@@ -154,16 +144,26 @@ module swr_matcher_exec
   assign partner_hot = hot(owner.partner);
 
   // Find the report lanes that a TX-done or a follow-up fits
-  assign txd_hit0 = entry.rv0 && |(r0_hot & txd_fits);
-  assign txd_hit1 = entry.rv1 && |(r1_hot & txd_fits);
-  assign follow_hit0 = entry.rv0 && |(r0_hot & follow_fits);
-  assign follow_hit1 = entry.rv1 && |(r1_hot & follow_fits);
+  assign txd_hit0 = entry.rv0 && lane0.xstate == XS_WAIT && lane0.token == command.token &&
+      !lane0.txd_seen;
+  assign txd_hit1 = entry.rv1 && lane1.xstate == XS_WAIT && lane1.token == command.token &&
+      !lane1.txd_seen;
+  assign follow_hit0 = entry.rv0 && (lane0.xstate == XS_WAIT || lane0.xstate == XS_REPORT) &&
+      lane0.token == command.fu_token && !lane0.report_seen;
+  assign follow_hit1 = entry.rv1 && (lane1.xstate == XS_WAIT || lane1.xstate == XS_REPORT) &&
+      lane1.token == command.fu_token && !lane1.report_seen;
+
+  // Match the exchange slot, which the view reads for every command that asks
+  assign x_token_hit = view.token == command.token;
+  assign x_fits = entry.xv && view.xstate == XS_WAIT && x_token_hit && !view.txd_seen;
+
+  // Read the partner's free state through the slot that names it
+  assign owner_partner_free = free[owner.partner];
+  assign view_partner_free = free[view.partner];
 
   // Choose the lane a new exchange takes: the one no open exchange uses
-  // Its free state comes from the owner's and the partner's state directly, because
-  // reading it back through the chosen slot would put the choice on the path.
   assign keep_owner = entry.rv0 ? r0 != primary : |(primary_hot & free);
-  assign lane_free = keep_owner ? |(primary_hot & free) : |(primary_hot & partner_free);
+  assign lane_free = keep_owner ? |(primary_hot & free) : owner_partner_free;
 
   // Choose the slot that the early fields of the command name
   always_comb begin
@@ -286,7 +286,6 @@ module swr_matcher_exec
     tx_op = CLAIM_KEEP;
     rx_op = CLAIM_KEEP;
     refresh = 1'b0;
-    lane_open = 1'b0;
     fu_write = 1'b0;
     eval_set = 1'b0;
     bump = '0;
@@ -314,7 +313,7 @@ module swr_matcher_exec
 
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
-            if (entry.xv && |(x_hot & txd_fits)) begin
+            if (x_fits) begin
               restart();
               if (command.status == TXS_ACKED) begin
                 next.txd_seen = 1'b1;
@@ -368,7 +367,7 @@ module swr_matcher_exec
                 tx_op = CLAIM_ASK;
               end else begin
                 end_slot(XST_FAILED, 1'b1, late.local_done);
-                drop_reference(pick);
+                drop_lane(txd_hit0);
                 word.last = late.token;
               end
             end else if (b_ok && command.status == TXS_SENT && burst_in.live &&
@@ -392,7 +391,7 @@ module swr_matcher_exec
         CMD_RX: begin
           if (command.event_kind == RXK_RESPONSE) begin
             if (x_ok && view.xstate == XS_WAIT && view.role == ROLE_RESPONDER &&
-                token_hit[x] && !view.rx_seen) begin
+                x_token_hit && !view.rx_seen) begin
               next.rx_seen = 1'b1;
               put.rx_seen = 1'b1;
               next.rx.tag = command.tag;
@@ -412,7 +411,7 @@ module swr_matcher_exec
               fu_write = 1'b1;
               if (late.xstate == XS_REPORT) begin
                 end_slot(XST_COMPLETE, 1'b0, late.local_done);
-                drop_reference(pick);
+                drop_lane(follow_hit0);
                 word.last = late.token;
               end
             end else begin
@@ -428,13 +427,14 @@ module swr_matcher_exec
             if (!accept) begin
               bump.no_burst = 1'b1;
             end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
-                         (entry.rv0 && token_hit[r0]) || (entry.rv1 && token_hit[r1])) begin
+                         (entry.rv0 && lane0.token == command.token) ||
+                         (entry.rv1 && lane1.token == command.token)) begin
               bump.duplicate = 1'b1;
             end else if (word.rv0 && word.rv1 && phase != STEP_OPEN) begin
               // End the older open exchange first
               end_slot(XST_NO_REPORT, 1'b1, lane0.local_done);
               word.last = lane0.token;
-              drop_reference(pick);
+              drop_lane(1'b1);
               stall = 1'b1;
               next_phase = STEP_OPEN;
             end else if (!lane_free) begin
@@ -559,6 +559,17 @@ module swr_matcher_exec
     end
   endfunction
 
+  // Drop the lane a hit chose, without comparing the chosen slot with the word
+  function automatic void drop_lane(logic first);
+    if (first) begin
+      word.rv0 = word.rv1;
+      word.rslot0 = word.rslot1;
+      word.rv1 = 1'b0;
+    end else begin
+      word.rv1 = 1'b0;
+    end
+  endfunction
+
   function automatic void drop_reference(slot_t index);
     if (word.rv0 && word.rslot0 == index) begin
       word.rv0 = word.rv1;
@@ -581,7 +592,6 @@ module swr_matcher_exec
 
   // Start a new exchange in the chosen lane
   function automatic void open_lane(token_t token, tag_t tag);
-    lane_open = 1'b1;
     next.xstate = XS_WAIT;
     put.xstate = 1'b1;
     next.request = 1'b0;
@@ -649,7 +659,7 @@ module swr_matcher_exec
         restart();
       end
     end else if (view.primary && burst_in.closed && !view.finish && view.xstate == XS_FREE &&
-                 |(command_hot & partner_free)) begin
+                 view_partner_free) begin
       next.xstate = XS_END;
       put.xstate = 1'b1;
       next.finish = 1'b1;
