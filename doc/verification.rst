@@ -324,7 +324,8 @@ average about 22 on 8 cores), with 268 seconds of processor time for
 job takes about 18 minutes. The whole target, with the scheduler's job
 beside it, took 9 minutes 6 seconds. On the matcher with its slot values
 unreset and its burst table written by field group, the matcher's job alone
-passed its three tasks again in 7 minutes 43 seconds.
+passed its three tasks again in 7 minutes 43 seconds. With stage 2 reading
+the table word's slots by index, it passed them in 5 minutes 48 seconds.
 
 Four further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
 check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
@@ -608,9 +609,9 @@ with its reason. Failing tests stay in the suite and are listed in
        because its 8 kbit of macros hold the pulse tables. Closing the
        setup paths added about 1,500 cells of split products and
        registered selects.
-   * - The matcher has 18,128 standard cells and 3,208 register bits in
+   * - The matcher has 16,720 standard cells and 3,141 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 12,940 cells and 2,201 register bits in AP-lite
+       and 11,672 cells and 2,151 register bits in AP-lite
      - The slots' control state (95 bits a slot) and the burst table (544
        bits) are still flops written from about ten places in one cycle. The
        planned rework, in which every event that changes a slot is a
@@ -618,10 +619,16 @@ with its reason. Failing tests stay in the suite and are listed in
        write port, has not been built, and the register-bit allocation
        cannot be met without it. What has been done keeps the behaviour
        cycle for cycle: the slot and burst values lost their reset, the
-       burst table is written by field group and left out of AP-lite, and
-       AP-lite's session table moved from flops into register files. This
-       took AP-full from 20,909 to 18,128 cells and AP-lite from 22,569
-       cells and 4,566 register bits to 12,940 and 2,201.
+       burst table is written by field group and left out of AP-lite,
+       AP-lite's session table moved from flops into register files, stage 2
+       reads the slots its table word names by index instead of comparing
+       every slot's session and token, and the record port reads its slot
+       instead of keeping a copy. This took AP-full from 20,909 to 16,720
+       cells and AP-lite from 22,569 cells and 4,566 register bits to 11,672
+       and 2,151. The matcher's worst setup path in AP-full, from stage 2's
+       command to the slot flops, has 15 ps to spare, and repeated runs of
+       ``make synth`` on nearly equal RTL differed by several hundred
+       matcher cells.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
