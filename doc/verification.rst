@@ -626,9 +626,7 @@ with its reason. Failing tests stay in the suite and are listed in
        instead of keeping a copy. This took AP-full from 20,909 to 16,720
        cells and AP-lite from 22,569 cells and 4,566 register bits to 11,672
        and 2,151. The matcher's worst setup path in AP-full, from stage 2's
-       command to the slot flops, has 15 ps to spare, and repeated runs of
-       ``make synth`` on nearly equal RTL differed by several hundred
-       matcher cells.
+       command to the slot flops, has 15 ps to spare.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
