@@ -247,7 +247,8 @@ integrity checks added the rows after those.
      - ``make synth`` macro bits (scheduler 69.0 kbit, AP-full 351.1 kbit);
        ``sched_unit`` and ``sched_lite`` ``test_follow_up_turnaround``
        (turnarounds of 2^32 - 1, 2^32 and more ps, across the 48-bit wrap);
-       the scheduler's formal tasks
+       ``top_*_follow_up_limit`` against the model; the scheduler's formal
+       tasks
    * - After reset the host loads tone maps 0 to 3, and an RX event names
        map 5. With the descriptors in a register file, the entry of map 5
        holds whatever the macro held, and the measurement is admitted
@@ -259,7 +260,9 @@ integrity checks added the rows after those.
        valid bit set.
      - ``top_*_unloaded_map_after_reset``: every map valid before a reset,
        maps 0 to 3 loaded after it, map 5 dropped with ``DROP_MAP`` and map
-       3 measured; ``host_full`` ``test_table_clear``
+       3 measured; ``top_*_unloaded_map``, which also checks that an
+       exchange whose response names map 5 ends invalid; ``host_full``
+       ``test_table_clear``
    * - The matcher records slot 3 as the claimant of frame-table entry 5 in
        the cycle that entry 5's ToA is written. Each side sees the other
        absent and waits, and slot 3 times out with t1 and t4 both present.
@@ -272,3 +275,7 @@ integrity checks added the rows after those.
      - ``timebase_unit`` ``claim_meets_result``: claims a cycle before, at
        and after the edge of the result write, and with a drop mark, each
        answered exactly once with its slot
+       ``matcher_unit`` ``test_claim_meets_result`` and
+       ``test_answer_meets_eval_clear``; the pipeline model's check-clear
+       case (``make model``); ``top_*_claim_result_sweep``, which moves the
+       MAC RX event one cycle at a time across the measurement's completion
