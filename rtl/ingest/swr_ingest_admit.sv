@@ -95,24 +95,24 @@ module swr_ingest_admit
     logic last;
   } step_t;
 
-  // Registered beat, step 0 of the input delay
-  logic beat_valid;
-  logic [BEAT_W-1:0] beat_data;
-  tone_user_t beat_user;
-  logic beat_last;
+  // Registered beat at the entry, step 0 of the input delay
+  logic entry_valid;
+  logic [BEAT_W-1:0] entry_data;
+  tone_user_t entry_user;
+  logic entry_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
+      entry_valid <= 1'b0;
     end else begin
-      beat_valid <= tone_valid;
+      entry_valid <= tone_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    beat_data <= tone_data;
-    beat_user <= tone_user;
-    beat_last <= tone_last;
+    entry_data <= tone_data;
+    entry_user <= tone_user;
+    entry_last <= tone_last;
   end
 
   // Count idle cycles at the entry, and send the end of a long gap down the delay as a marker
@@ -124,8 +124,8 @@ module swr_ingest_admit
   tag_t last_tag;
   logic need0;
 
-  assign expire0 = !beat_valid && (cfg.gap_limit != '0) && (idle + 1'b1 >= cfg.gap_limit);
-  assign need0   = beat_valid && (!seen || gap_seen || (beat_user.tag != last_tag));
+  assign expire0 = !entry_valid && (cfg.gap_limit != '0) && (idle + 1'b1 >= cfg.gap_limit);
+  assign need0   = entry_valid && (!seen || gap_seen || (entry_user.tag != last_tag));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,12 +134,12 @@ module swr_ingest_admit
       gap_seen   <= 1'b0;
       after_last <= 1'b0;
       last_tag   <= '0;
-    end else if (beat_valid) begin
+    end else if (entry_valid) begin
       idle       <= '0;
       seen       <= 1'b1;
       gap_seen   <= 1'b0;
-      after_last <= beat_last;
-      last_tag   <= beat_user.tag;
+      after_last <= entry_last;
+      last_tag   <= entry_user.tag;
     end else begin
       idle <= (idle == '1) ? idle : idle + 1'b1;
       if (expire0) begin
@@ -160,7 +160,7 @@ module swr_ingest_admit
         step[index].expire <= 1'b0;
       end
     end else begin
-      step[1].valid  <= beat_valid;
+      step[1].valid  <= entry_valid;
       step[1].expire <= expire0;
       for (int unsigned index = 2; index <= DELAY; index++) begin
         step[index].valid  <= step[index-1].valid;
@@ -170,9 +170,9 @@ module swr_ingest_admit
   end
 
   always_ff @(posedge clk) begin
-    step[1].data <= beat_data;
-    step[1].user <= beat_user;
-    step[1].last <= beat_last;
+    step[1].data <= entry_data;
+    step[1].user <= entry_user;
+    step[1].last <= entry_last;
     for (int unsigned index = 2; index <= DELAY; index++) begin
       step[index].data <= step[index-1].data;
       step[index].user <= step[index-1].user;
@@ -186,9 +186,9 @@ module swr_ingest_admit
   logic early1;
   logic retry_failed;
   assign ftab.param_req = pending1 || need0;
-  assign ftab.param_tag = pending1 ? step[1].user.tag : beat_user.tag;
+  assign ftab.param_tag = pending1 ? step[1].user.tag : entry_user.tag;
   assign retry_failed = pending1 && !ftab.param_gnt;
-  assign ask0 = need0 || (beat_valid && after_last);
+  assign ask0 = need0 || (entry_valid && after_last);
 
   // Keep the parameters of the newest beat at or past each step. A beat that was not read has
   // the tag of the beat before it and takes its parameters.
@@ -250,16 +250,16 @@ module swr_ingest_admit
   assign desc_map = param3.tone_map;
 
   // Decide each beat at the end of the delay
-  logic exit_valid;
-  logic exit_expire;
-  logic [BEAT_W-1:0] exit_data;
-  tone_user_t exit_user;
-  logic exit_last;
-  assign exit_valid  = step[DELAY].valid;
-  assign exit_expire = step[DELAY].expire;
-  assign exit_data   = step[DELAY].data;
-  assign exit_user   = step[DELAY].user;
-  assign exit_last   = step[DELAY].last;
+  logic beat_valid;
+  logic beat_expire;
+  logic [BEAT_W-1:0] beat_data;
+  tone_user_t beat_user;
+  logic beat_last;
+  assign beat_valid  = step[DELAY].valid;
+  assign beat_expire = step[DELAY].expire;
+  assign beat_data   = step[DELAY].data;
+  assign beat_user   = step[DELAY].user;
+  assign beat_last   = step[DELAY].last;
 
   // Open measurement
   logic open;
@@ -287,7 +287,7 @@ module swr_ingest_admit
         (map_end > SIZE_W'(CODE_SPACE));
   endfunction
 
-  assign ftab.lookup_tag = exit_user.tag;
+  assign ftab.lookup_tag = beat_user.tag;
   assign map_bad = descriptor_bad(desc_word);
 
   // The chain and bandwidth checks are constant in the full build
@@ -323,7 +323,7 @@ module swr_ingest_admit
   endfunction
 
   always_comb begin
-    first = exit_valid && (!open || (exit_user.tag != open_tag));
+    first = beat_valid && (!open || (beat_user.tag != open_tag));
     open_next = open;
     mode_next = mode;
     open_tag_next = open_tag;
@@ -340,15 +340,15 @@ module swr_ingest_admit
     abandon_now = 1'b0;
     count_inc = '0;
     mark_a = '{tag: open_tag, status: MEAS_NONE};
-    mark_b = '{tag: exit_user.tag, status: MEAS_NONE};
+    mark_b = '{tag: beat_user.tag, status: MEAS_NONE};
     mark_a_valid = 1'b0;
     mark_b_valid = 1'b0;
 
     // Continue the open measurement
     if (open && !first) begin
-      if (exit_valid) begin
+      if (beat_valid) begin
         if (mode == MODE_ADMIT) begin
-          if (count_bad(expect_chain, beat_count, tone_count, exit_user.chain, exit_last)) begin
+          if (count_bad(expect_chain, beat_count, tone_count, beat_user.chain, beat_last)) begin
             abandon_now = 1'b1;
             mark_a.status = MEAS_DROP_COUNT;
             count_inc[CNT_COUNT] = 1'b1;
@@ -359,23 +359,23 @@ module swr_ingest_admit
           end else begin
             push = 1'b1;
             count_next = beat_count + 1'b1;
-            chain_sat_next = chain_sat || exit_user.sat;
-            if (exit_last) begin
+            chain_sat_next = chain_sat || beat_user.sat;
+            if (beat_last) begin
               side_push = 1'b1;
-              side_push_sat = chain_sat || exit_user.sat;
+              side_push_sat = chain_sat || beat_user.sat;
               chain_sat_next = 1'b0;
               count_next = '0;
               expect_next = expect_chain + 1'b1;
-              if (exit_user.chain == chains_m1) begin
+              if (beat_user.chain == chains_m1) begin
                 open_next = 1'b0;
               end
             end
           end
           mark_a_valid = abandon_now;
-        end else if (chains_known && exit_last && (exit_user.chain == chains_m1)) begin
+        end else if (chains_known && beat_last && (beat_user.chain == chains_m1)) begin
           open_next = 1'b0;
         end
-      end else if (exit_expire) begin
+      end else if (beat_expire) begin
         if (mode == MODE_ADMIT) begin
           abandon_now = 1'b1;
           mark_a_valid = 1'b1;
@@ -395,7 +395,7 @@ module swr_ingest_admit
         count_inc[CNT_INCMP] = 1'b1;
       end
       open_next = 1'b1;
-      open_tag_next = exit_user.tag;
+      open_tag_next = beat_user.tag;
       mode_next = MODE_DISCARD;
       chains_known_next = 1'b0;
       if (!cfg.enable) begin
@@ -415,16 +415,16 @@ module swr_ingest_admit
         end else if (size_bad) begin
           mark_b.status = MEAS_DROP_SIZE;
           count_inc[CNT_SIZE] = 1'b1;
-        end else if (exit_user.chain != '0) begin
+        end else if (beat_user.chain != '0) begin
           mark_b.status = MEAS_DROP_COUNT;
           count_inc[CNT_COUNT] = 1'b1;
         end else begin
           // Admit, then check the first beat like any other
-          mark_a = '{tag: exit_user.tag, status: MEAS_PENDING};
+          mark_a = '{tag: beat_user.tag, status: MEAS_PENDING};
           mark_a_valid = 1'b1;
           mark_b_valid = 1'b0;
           tones_next = desc_word.tone_count;
-          if (exit_last && (desc_word.tone_count != COUNT_W'(1))) begin
+          if (beat_last && (desc_word.tone_count != COUNT_W'(1))) begin
             abandon_now = 1'b1;
             mark_b_valid = 1'b1;
             mark_b.status = MEAS_DROP_COUNT;
@@ -440,10 +440,10 @@ module swr_ingest_admit
             push = 1'b1;
             count_next = COUNT_W'(1);
             expect_next = '0;
-            chain_sat_next = exit_user.sat;
-            if (exit_last) begin
+            chain_sat_next = beat_user.sat;
+            if (beat_last) begin
               side_push = 1'b1;
-              side_push_sat = exit_user.sat;
+              side_push_sat = beat_user.sat;
               chain_sat_next = 1'b0;
               count_next = '0;
               expect_next = CHAIN_W'(1);
@@ -496,11 +496,11 @@ module swr_ingest_admit
 
   // Hand beats and chain flags to the path
   assign backlog_valid   = push;
-  assign backlog_data    = exit_data;
+  assign backlog_data    = beat_data;
   assign side_valid      = side_push;
   assign side_sat        = side_push_sat;
   assign admit           = admit_now;
-  assign admit_tag       = exit_user.tag;
+  assign admit_tag       = beat_user.tag;
   assign admit_bw        = param4.bw;
   assign admit_map       = param4.tone_map;
   assign admit_chains_m1 = param4.chains_m1;
