@@ -408,6 +408,9 @@ at 160 MHz, one of which (seed 7008) reaches the cap of 80 re-estimations
 with five paths held, and checks each against 40,000 cycles. It measured
 30,107 to 34,928 cycles, the largest on seed 7008.
 
+The bound includes the four cycles of the ingest's input delay, which the
+first beat of every measurement spends ahead of its admission.
+
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
 
