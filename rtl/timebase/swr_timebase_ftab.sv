@@ -143,8 +143,11 @@ module swr_timebase_ftab
   // An entry's index is the low part of its tag, so only the high part is kept.
   logic [TAG_HIGH_W-1:0] tag_high[N];
   evt_kind_e kind[N];
-  logic signed [CFO_W-1:0] cfo_hz[N];
   slot_t slot_n[N];
+
+  // The CFO values sit in a register file of their own, and a flag per entry tells whether
+  // the entry's value was written since its allocation, so that the allocation writes no zero
+  logic [N-1:0] cfo_set;
 
   // Answer, miss and fetch registers. The answer and the slots are stored inverted, because
   // the library's flop has only an inverted output and the answer leaves the unit as it is.
@@ -392,6 +395,21 @@ module swr_timebase_ftab
   assign meas.param_chains_m1 = read_info_word.chain_field;
   assign meas.param_toff = read_info_word.toff;
 
+  // Read the picked entry's CFO as its fetch starts, and take a CFO value written into the
+  // fetched entry while the fetch runs straight from the input, because the register file
+  // gives no data for a word written in the cycle it is read
+  logic cfo_write;
+  logic [IW-1:0] cfo_index;
+  logic cfo_pick_hit;
+  logic cfo_fetch_hit;
+  logic cfo_taken;
+  logic signed [CFO_W-1:0] cfo_rdata;
+  logic signed [CFO_W-1:0] cfo_entry;
+  assign cfo_index = cfo.tag[IW-1:0];
+  assign cfo_pick_hit = cfo_write && (cfo_index == pick_index);
+  assign cfo_fetch_hit = cfo_write && (cfo_index == fetch_index);
+  assign cfo_entry = cfo_set[fetch_index] ? cfo_rdata : '0;
+
   // Fetch the words of the picked entry, then load the answer
   logic rsp_free;
   logic load_miss;
@@ -500,7 +518,6 @@ module swr_timebase_ftab
       rsp_n.slot   <= slot_n[fetch_index];
       rsp_n.tag    <= ~{tag_high[fetch_index], fetch_index};
       rsp_n.status <= meas_status_e'(~fetch_status);
-      rsp_n.cfo_hz <= ~cfo_hz[fetch_index];
       if (fetch_status == MEAS_TX) begin
         rsp_n.stamp <= ~read_time_word.stamp;
       end else if (fetch_status == MEAS_DONE) begin
@@ -511,6 +528,31 @@ module swr_timebase_ftab
       rsp_n.snr       <= has_result(fetch_status) ? ~read_toa_word.snr : '1;
       rsp_n.los_ratio <= has_result(fetch_status) ? ~read_toa_word.los_ratio : '1;
     end
+
+    // Keep the fetched entry's CFO in the answer
+    if (fetch_state == F_IDLE) begin
+      cfo_taken <= cfo_pick_hit;
+    end
+    unique case (fetch_state)
+      F_IDLE: begin
+        if (fetch_read_grant && cfo_pick_hit) begin
+          rsp_n.cfo_hz <= ~cfo.cfo_hz;
+        end
+      end
+      F_INFO: begin
+        if (cfo_fetch_hit) begin
+          rsp_n.cfo_hz <= ~cfo.cfo_hz;
+        end else if (!cfo_taken) begin
+          rsp_n.cfo_hz <= ~cfo_entry;
+        end
+      end
+      F_STAMP: begin
+        if (cfo_fetch_hit) begin
+          rsp_n.cfo_hz <= ~cfo.cfo_hz;
+        end
+      end
+      default: ;
+    endcase
   end
 
   assign matcher.rsp_valid = rsp_valid;
@@ -519,7 +561,6 @@ module swr_timebase_ftab
   // Qualify the marks and CFO values against their entries
   logic [IW-1:0] mark_index;
   logic mark_match;
-  logic [IW-1:0] cfo_index;
   logic cfo_match;
   logic cfo_merge;
   logic alloc_over_live;
@@ -527,7 +568,6 @@ module swr_timebase_ftab
   assign mark_index = meas.mark_tag[IW-1:0];
   assign mark_match = meas.mark_valid && live[mark_index] &&
       (tag_high[mark_index] == meas.mark_tag[TAG_W-1:IW]) && (kind[mark_index] == EVT_RX);
-  assign cfo_index = cfo.tag[IW-1:0];
   assign cfo_match = cfo_valid && live[cfo_index] && (tag_high[cfo_index] == cfo.tag[TAG_W-1:IW]) &&
       (kind[cfo_index] == EVT_RX);
   assign cfo_merge = cfo_valid && alloc_valid && (alloc_evt.tag == cfo.tag) &&
@@ -611,17 +651,34 @@ module swr_timebase_ftab
         slot_n[entry] <= ~matcher.req_slot;
       end
 
-      if (cfo_match && (cfo_index == IW'(entry))) begin
-        cfo_hz[entry] <= cfo.cfo_hz;
+      if (cfo_write && (cfo_index == IW'(entry))) begin
+        cfo_set[entry] <= 1'b1;
       end
 
       if (alloc_valid && (alloc_index == IW'(entry))) begin
         tag_high[entry] <= alloc_evt.tag[TAG_W-1:IW];
         kind[entry]     <= alloc_evt.kind;
-        cfo_hz[entry]   <= cfo_merge ? cfo.cfo_hz : '0;
+        cfo_set[entry]  <= cfo_merge;
       end
     end
   end
+
+  // Write every CFO value that finds its entry through the one write port
+  assign cfo_write = cfo_match || cfo_merge;
+
+  swr_ram_1r1w #(
+      .DEPTH(N),
+      .WIDTH(CFO_W),
+      .MACRO(1'b1)
+  ) u_cfo (
+      .clk  (clk),
+      .re   (fetch_start),
+      .raddr(pick_index),
+      .rdata(cfo_rdata),
+      .we   (cfo_write),
+      .waddr(cfo_index),
+      .wdata(cfo.cfo_hz)
+  );
 
   // Count outcomes one cycle after they happen. The counters are kept as complements and
   // count down, so that the flops drive the count outputs without an inverter.
