@@ -165,8 +165,9 @@ module swr_timebase_ftab
                          MEAS_DROP_OVFL, MEAS_DROP_COUNT, MEAS_DROP_INCMP};
   endfunction
 
+  // Every status that an entry can hold is final but for these two
   function automatic logic is_final(meas_status_e value);
-    return is_drop(value) || value inside {MEAS_TX, MEAS_DONE, MEAS_INVALID};
+    return !(value inside {MEAS_NONE, MEAS_PENDING});
   endfunction
 
   function automatic logic has_result(meas_status_e value);

@@ -38,6 +38,7 @@ module swr_timebase_stamp
   logic [LOW_W-1:0] stage_low;
   logic stage_carry;
   logic [HIGH_W-1:0] stage_high;
+  logic signed [STEP_W-1:0] stage_step;
   epoch_t stage_epoch;
   bw_e stage_bw;
   logic [MAP_W-1:0] stage_map;
@@ -52,52 +53,44 @@ module swr_timebase_stamp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
+      word_valid  <= 1'b0;
     end else begin
       stage_valid <= evt_valid;
+      word_valid  <= stage_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    stage_index <= evt.tag[FTAB_IDX_W-1:0];
-    stage_coarse <= evt.coarse;
-    {stage_carry, stage_low} <= {1'b0, time_now[LOW_W-1:0]} + (LOW_W + 1)'(evt.phase);
-    stage_high <= time_now[TS_W-1:LOW_W];
-    stage_epoch <= epoch_now;
-    stage_bw <= evt.bw;
-    stage_map <= evt.tone_map;
-    stage_chain_field <= evt.chain_field;
-    stage_toff <= evt.toff;
-  end
-
-  // Add the calibration to the low half, and move the high half by both
-  // carries less the calibration's sign a cycle later, so no add spans all
+  // Add the calibration to the low half in place, and keep the high half's step by both
+  // carries less the calibration's sign for the write a cycle later, so no add spans all
   // 48 bits in one cycle
   logic [LOW_W:0] low_sum;
   logic signed [STEP_W-1:0] high_step;
-  logic [LOW_W-1:0] word_low;
-  logic [HIGH_W-1:0] word_high;
-  logic signed [STEP_W-1:0] word_step;
   assign low_sum = {1'b0, stage_low} + {1'b0, LOW_W'(stage_tx_cal)};
   assign high_step = STEP_W'(stage_carry) + STEP_W'(low_sum[LOW_W]) -
       STEP_W'(stage_tx_cal[CAL_W-1]);
 
+  // Hold the event's fields for both writes. The next event comes two cycles later at the
+  // earliest, so it replaces them only after the time word's write.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      word_valid <= 1'b0;
-    end else begin
-      word_valid <= stage_valid;
+    if (evt_valid) begin
+      stage_index <= evt.tag[FTAB_IDX_W-1:0];
+      stage_coarse <= evt.coarse;
+      {stage_carry, stage_low} <= {1'b0, time_now[LOW_W-1:0]} + (LOW_W + 1)'(evt.phase);
+      stage_high <= time_now[TS_W-1:LOW_W];
+      stage_epoch <= epoch_now;
+      stage_bw <= evt.bw;
+      stage_map <= evt.tone_map;
+      stage_chain_field <= evt.chain_field;
+      stage_toff <= evt.toff;
+    end else if (stage_valid) begin
+      stage_low  <= low_sum[LOW_W-1:0];
+      stage_step <= high_step;
     end
   end
 
-  always_ff @(posedge clk) begin
-    word_index  <= stage_index;
-    word_coarse <= stage_coarse;
-    word_low    <= low_sum[LOW_W-1:0];
-    word_high   <= stage_high;
-    word_step   <= high_step;
-  end
-
-  assign word_time = {word_high + HIGH_W'(word_step), word_low};
+  assign word_index = stage_index;
+  assign word_coarse = stage_coarse;
+  assign word_time = {stage_high + HIGH_W'(stage_step), stage_low};
 
   assign stamp_valid = stage_valid;
   assign stamp_index = stage_index;
