@@ -230,11 +230,13 @@ the frame tag, so that PHY results and MAC events about one frame can meet
 in either order. The wide fields of an entry (event time or ToD, coarse
 index, epoch, the RX event's bandwidth, tone map, chain count and timing
 offset, ToA and the result's quality fields) are in a 64x64 register file,
-four words an entry, and the fourth word holds the TX calibration table. Tags, valid bits, join state, the CFO and the
+four words an entry, and the fourth word holds the TX calibration table. Tags, valid bits, join state and the
 measurement status are in flops (only the tag bits above the entry index,
-because the index is the tag's low four bits), because the CFO, the marks and the claims
-can all change an entry in the cycle in which a timing event writes the
-register file. The ingest does not need the RX event's fields in the cycle
+because the index is the tag's low four bits), because the marks and the claims
+can change an entry in the cycle in which a timing event writes the
+register file. A CFO value can arrive in that cycle too, so the CFO values
+take a 32x46 register file of their own (1,472 macro bits), with a written
+flag per entry in flops. The ingest does not need the RX event's fields in the cycle
 of a measurement's first beat: the beats wait in a four-cycle input delay
 while the ingest reads the entry's info word and then the tone map's
 descriptor, and the admission is decided at the end of the delay. An
