@@ -45,7 +45,7 @@ Test suites
        shapes, the sequential divider and multiplier against Python
        integers
    * - ``timebase_unit``
-     - 10
+     - 11
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
        either order, frame-table reuse after 16 frames and after a tag wrap,
        parameter reads of live, TX and other-tag entries, answer
@@ -53,7 +53,9 @@ Test suites
        ToD in one cycle followed by events at the least spacing, a TX event
        at every cycle of a result's arrival time, and a claim taken a cycle
        before, at and after the edge that writes the result's status, and
-       with a drop mark, each answered exactly once with its slot
+       with a drop mark, each answered exactly once with its slot, and CFO
+       values at every cycle around an answer's fetch, with and without a
+       parameter read that delays it, checked against the cycle of the load
    * - ``ingest_unit``
      - 9
      - line-rate chains bit-exact with the model, all eight zoom passes,

@@ -91,6 +91,7 @@ class Env:
         self.tx_cal = [0] * 16
         self.rx_cal = [0] * 16
         self.answers = []
+        self.answer_cycles = []
         self.releases = 0
         self.taken = 0
         self.cycle = 0
@@ -149,6 +150,7 @@ class Env:
                     f"cycle {self.cycle}: epoch {int(dut.epoch_now.value)}, model {self.model.epoch}")
                 if int(dut.rsp_valid.value) and self.rsp_ready:
                     self.answers.append(self.read_answer())
+                    self.answer_cycles.append(self.cycle)
                 if self.req_driven and int(dut.req_ready.value):
                     self.taken += 1
                 self.releases += int(dut.path_release.value)
@@ -817,3 +819,76 @@ async def claim_meets_result(dut):
     got = [(a["tag"], a["slot"], a["status"]) for a in env.answers]
     assert got == [(tag, slot, MEAS_DROP_BUSY)], f"claim with a drop mark: {got}"
     dut._log.info("claim in the cycle of a drop mark: answered once, slot %d", slot)
+
+
+@cocotb.test()
+async def cfo_meets_answer_fetch(dut):
+    """CFO values presented around a claim's answer fetch, against the cycle of the load."""
+    env = Env(dut, 23)
+    rng = env.rng
+    await env.start()
+    await env.step(3)
+    counts = {"before": 0, "after": 0}
+    index = 0
+    for final in ("drop", "result"):
+        for stall in (None, 2, 3):
+            for offset in range(-1, 7):
+                tag = 0x40 + index % 0x40
+                slot = index % 16
+                index += 1
+                first = rng.randrange(-(1 << 23), 1 << 23) if index % 2 else None
+                await env.event(EVT_RX, tag)
+                await env.step(2)
+                if first is not None:
+                    await env.cfo(tag, first)
+                if final == "drop":
+                    await env.mark(tag, MEAS_DROP_MAP)
+                    status = MEAS_DROP_MAP
+                else:
+                    await env.mark(tag, MEAS_PENDING)
+                    ok = index % 3 != 0
+                    await env.result(tag, ok, fp_pos=index)
+                    while not int(dut.res_ready.value):
+                        await env.step()
+                    status = MEAS_DONE if ok else MEAS_INVALID
+                await env.step(2)
+                assert not env.answers, "no answer may wait before the claim"
+                env.answer_cycles.clear()
+
+                # Claim in cycle 1, the CFO value at the offset from the claim, and a parameter
+                # read that takes the read port in the stall cycle
+                value = rng.randrange(-(1 << 23), 1 << 23)
+                cfo_cycle = None
+                for step in range(12):
+                    if step == 1:
+                        assert int(dut.req_ready.value), "the claim must be taken at once"
+                        dut.req_valid.value = 1
+                        env.req_driven = 1
+                        dut.req_op.value = CLAIM_RX
+                        dut.req_tag.value = tag
+                        dut.req_slot.value = slot
+                    if step == offset + 1:
+                        dut.cfo_valid.value = 1
+                        dut.cfo_tag.value = tag
+                        dut.cfo_hz.value = value & 0xFFFFFF
+                        cfo_cycle = env.cycle
+                    if step == stall:
+                        dut.param_req.value = 1
+                        dut.param_tag.value = tag
+                    await env.step()
+                    dut.param_req.value = 0
+                answer = await env.take_answer()
+                answer_cycle = env.answer_cycles.pop(0)
+
+                # The answer is loaded at the edge before it shows, and carries every CFO value
+                # written at an earlier edge
+                late = cfo_cycle > answer_cycle - 2
+                expected = (first or 0) if late else value
+                assert (answer["tag"], answer["slot"], answer["status"]) == (tag, slot, status), answer
+                assert answer["cfo"] == expected, (
+                    f"{final}, stall {stall}, CFO {cfo_cycle - answer_cycle} cycles from the "
+                    f"answer: CFO {answer['cfo']}, expected {expected}")
+                counts["after" if late else "before"] += 1
+    assert counts["before"] and counts["after"], counts
+    dut._log.info("%d CFO values before the load and %d after it matched", counts["before"],
+                  counts["after"])
