@@ -6,6 +6,7 @@ module swr_timebase_csadd #(
 ) (
     input  logic [WIDTH-1:0] a,
     input  logic [WIDTH-1:0] b,
+    input  logic             carry,
     output logic [WIDTH-1:0] sum
 );
 
@@ -18,7 +19,7 @@ module swr_timebase_csadd #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Add both halves at once, the high half for either carry
-  assign low = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]};
+  assign low = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]} + (SPLIT + 1)'(carry);
   assign high_carry0 = a[WIDTH-1:SPLIT] + b[WIDTH-1:SPLIT];
   assign high_carry1 = {a[WIDTH-1:SPLIT], 1'b1} + {b[WIDTH-1:SPLIT], 1'b1};
 

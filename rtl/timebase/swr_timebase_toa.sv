@@ -199,41 +199,60 @@ module swr_timebase_toa
   // floor((floor(y / 2^(5+bw)) + 1) / 2), which is the same, less the calibration
   logic [3:0] shift;
   logic signed [PROD_W-1:0] product;
-  logic signed [POS_W-1:0] position;
-  assign shift = 4'd6 + 4'(bw);
-  assign product = acc[PROD_W-1:0];
-  assign position = (POS_W'(read_coarse) <<< FP_FRAC_W) + POS_W'(product);
-
-  logic [PROD_W-1:0] times5;
   logic signed [PROD_W-1:0] scaled;
-  logic signed [PROD_W-1:0] rounded;
+  assign shift   = 4'd6 + 4'(bw);
+  assign product = acc[PROD_W-1:0];
   assign scaled  = product >>> (shift - 4'd1);
-  assign rounded = (product + PROD_W'(1)) >>> 1;
+
+  // Share one adder between the position, the multiplies, the rounding, the calibration's low
+  // half and the time word's low half. The low halves leave the upper operand bits at zero, so
+  // their carry out is the sum's bit LOW_W.
+  logic low_step;
+  logic [PROD_W-1:0] add_a;
+  logic [PROD_W-1:0] add_b;
+  logic add_carry;
+  logic [PROD_W-1:0] add_sum;
+  logic signed [LOW_W-1:0] rx_latency_low;
+  assign low_step = (state == T_CAL) || (state == T_SUM_LOW);
+  assign add_a = low_step ? PROD_W'(acc[LOW_W-1:0]) : product;
+  assign rx_latency_low = LOW_W'(rx_latency);
+
+  always_comb begin
+    add_b = '0;
+    add_carry = 1'b0;
+    unique case (state)
+      T_TIME: add_b = PROD_W'(read_coarse) <<< FP_FRAC_W;
+      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: add_b = product <<< 2;
+      T_SHIFT: add_carry = 1'b1;
+      T_CAL: begin
+        add_b = {(PROD_W - LOW_W)'(0), ~rx_latency_low};
+        add_carry = 1'b1;
+      end
+      T_SUM_LOW: add_b = PROD_W'(read_stamp[LOW_W-1:0]);
+      default: ;
+    endcase
+  end
 
   swr_timebase_csadd #(
       .WIDTH(PROD_W),
       .SPLIT(PROD_W / 2)
-  ) u_times5 (
-      .a  (product),
-      .b  (product <<< 2),
-      .sum(times5)
+  ) u_adder (
+      .a    (add_a),
+      .b    (add_b),
+      .carry(add_carry),
+      .sum  (add_sum)
   );
 
   // Subtract the calibration from the 36 bits of D in two halves. The high half is formed in
   // the cycle of the time word's low add from the kept borrow and sign, so the table is still
   // read only in the last cycle of the nine.
-  logic [LOW_W:0] cal_low;
   logic [CAL_HIGH_W-1:0] cal_high;
   logic cal_borrow;
   logic cal_sign;
-
-  assign cal_low = {1'b0, product[LOW_W-1:0]} - {1'b0, LOW_W'(rx_latency)};
   assign cal_high = product[DELAY_W-1:LOW_W] - {CAL_HIGH_W{cal_sign}} - CAL_HIGH_W'(cal_borrow);
 
-  // Add D - rx_cal to the time word in two halves while the read data holds
-  logic [LOW_W:0] sum_low;
+  // Add the high half of D - rx_cal to the time word while the read data holds
   logic [HIGH_W-1:0] sum_high;
-  assign sum_low  = {1'b0, read_stamp[LOW_W-1:0]} + {1'b0, acc[LOW_W-1:0]};
   assign sum_high = read_stamp[TS_W-1:LOW_W] + acc[TS_W-1:LOW_W] + HIGH_W'(sum_carry);
 
   always_ff @(posedge clk) begin
@@ -253,17 +272,17 @@ module swr_timebase_toa
         epoch <= read_epoch;
         bw <= entry_bw;
       end
-      T_TIME: acc <= TS_W'(position);
-      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= TS_W'($signed(times5));
+      T_TIME: acc <= TS_W'($signed(add_sum[POS_W-1:0]));
+      T_MUL1, T_MUL2, T_MUL3, T_MUL4, T_MUL5: acc <= TS_W'($signed(add_sum));
       T_ROUND: acc <= TS_W'(scaled);
-      T_SHIFT: acc <= TS_W'(rounded);
+      T_SHIFT: acc <= TS_W'($signed(add_sum) >>> 1);
       T_CAL: begin
-        acc[LOW_W-1:0] <= cal_low[LOW_W-1:0];
-        cal_borrow <= cal_low[LOW_W];
+        acc[LOW_W-1:0] <= add_sum[LOW_W-1:0];
+        cal_borrow <= !add_sum[LOW_W];
         cal_sign <= rx_latency[CAL_W-1];
       end
       T_SUM_LOW: begin
-        {sum_carry, acc[LOW_W-1:0]} <= sum_low;
+        {sum_carry, acc[LOW_W-1:0]} <= add_sum[LOW_W:0];
         acc[TS_W-1:LOW_W] <= HIGH_W'($signed(cal_high));
       end
       T_SUM_HIGH: acc[TS_W-1:LOW_W] <= sum_high;
