@@ -238,12 +238,13 @@ matcher slot gets no answer and ends by its own timeout.
      - claim and the matcher slot that holds it
 
 **Storage.** Live, tag, kind, status, claim, slot and the answer's due bit
-are in flops. The CFO values are in a 32x46 register file of their own, one
-word per entry (bits [23:0]), beside a flag per entry in flops that is set
-when a CFO value is written and cleared by the allocation, so an entry whose
-flag is clear answers a CFO of 0. The other fields are in a 64x64 register
-file with one read and one write port, four words per entry, and no field is
-kept twice. The fourth word of each entry holds the TX calibration table.
+are in flops. The CFO values are in a 32x46 register
+file of their own, one word per entry (bits [23:0]), beside a flag per entry
+in flops that is set when a CFO value is written and cleared by the
+allocation, so an entry whose flag is clear answers a CFO of 0. The other
+fields are in a 64x64 register file with one read and one write port, four
+words per entry, and no field is kept twice. The fourth word of each entry
+holds the TX calibration table.
 
 .. list-table:: Register file words of entry ``e`` (address ``4e + w``)
    :header-rows: 1
