@@ -49,7 +49,7 @@ module swr_timebase_stamp
   // the read port in the cycle after, zero for RX and for an entry never written
   assign stage_tx_cal = tx_cal_use ? tx_cal_data : '0;
 
-  // Stamp the event and add the sub-cycle phase to the low half
+  // Track the event through its two writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
@@ -69,8 +69,9 @@ module swr_timebase_stamp
   assign high_step = STEP_W'(stage_carry) + STEP_W'(low_sum[LOW_W]) -
       STEP_W'(stage_tx_cal[CAL_W-1]);
 
-  // Hold the event's fields for both writes. The next event comes two cycles later at the
-  // earliest, so it replaces them only after the time word's write.
+  // Stamp the event with the sub-cycle phase added to the low half, and hold its fields for
+  // both writes. The next event comes two cycles later at the earliest, so it replaces them
+  // only after the time word's write.
   always_ff @(posedge clk) begin
     if (evt_valid) begin
       stage_index <= evt.tag[FTAB_IDX_W-1:0];
