@@ -619,19 +619,23 @@ with its reason. Failing tests stay in the suite and are listed in
        because its 8 kbit of macros hold the pulse tables. Closing the
        setup paths added about 1,500 cells of split products and
        registered selects.
-   * - The time base has 6,415 standard cells and 1,426 register bits in
-       AP-full (6,438 and 1,426 in AP-lite) against its allocation of 4,500
-       and 1,100 (``make synth``)
-     - The RX event's fields (368 bits) now sit in the frame table's register
-       file and the RX calibration is read one entry at a time, which took
-       629 cells and 327 bits off release 1.0. What stays in flops is read
-       or written in the same cycle as the register file by another port:
-       the CFO of every entry (384 bits), because a CFO and the two writes of
-       timing events at the least spacing would meet on its one write port,
-       and the answer register (118 bits), which the matcher can hold while
-       a timing event reuses the entry. The five 32-bit counters and the
-       48-bit counter with its fraction are fixed by the specification. Only
-       one rework was made in this round.
+   * - The time base has 5,190 standard cells in AP-full (5,209 in AP-lite)
+       against its allocation of 4,500 (``make synth``). Its 976 register
+       bits, in both builds, are within the allocation of 1,100.
+     - The CFO values moved from flops into a 32x46 register file of their
+       own with a written flag per entry (1,472 macro bits, 5.4 kbit in the
+       unit), the timing event's fields are held in one stage for both of
+       their register file writes, the arrival time's steps share one adder,
+       and the counter keeps its whole step once. This took 1,225 cells and
+       450 register bits off the first pass. Of the rest, the five 32-bit
+       outcome counters take about 710 cells, the 48-bit counter with its
+       fraction and step about 710, the answer register about 420, and the
+       per-entry state about 1,000, because the lookup, result, join, mark,
+       CFO, parameter and fetch ports each select the entry they address.
+       An answer's due bit formed from the entry's state without its own
+       flop cost 64 cells more than the 16 flops it saved, and an enable on
+       the outcome counters got no clock gate from synthesis and saved
+       nothing, so neither was kept.
    * - The ingest has 12,016 standard cells and 2,200 register bits in AP-full
        (12,203 and 2,232 in AP-lite) against its allocation of 8,500 and
        1,300 (``make synth``)
