@@ -86,19 +86,16 @@ module swr_ingest_admit
     logic signed [TOFF_W-1:0] toff;
   } param_t;
 
-  // One step of the input delay
+  // Beat as kept in the input delay
   typedef struct packed {
-    logic valid;
-    logic expire;
     logic [BEAT_W-1:0] data;
     tone_user_t user;
     logic last;
-  } step_t;
+  } beat_t;
 
   // Registered beat at the entry, step 0 of the input delay
   logic entry_valid;
-  logic [BEAT_W-1:0] entry_data;
-  tone_user_t entry_user;
+  tag_t entry_tag;
   logic entry_last;
 
   always_ff @(posedge clk) begin
@@ -110,8 +107,7 @@ module swr_ingest_admit
   end
 
   always_ff @(posedge clk) begin
-    entry_data <= tone_data;
-    entry_user <= tone_user;
+    entry_tag  <= tone_user.tag;
     entry_last <= tone_last;
   end
 
@@ -125,7 +121,7 @@ module swr_ingest_admit
   logic need0;
 
   assign expire0 = !entry_valid && (cfg.gap_limit != '0) && (idle + 1'b1 >= cfg.gap_limit);
-  assign need0   = entry_valid && (!seen || gap_seen || (entry_user.tag != last_tag));
+  assign need0   = entry_valid && (!seen || gap_seen || (entry_tag != last_tag));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,7 +135,7 @@ module swr_ingest_admit
       seen       <= 1'b1;
       gap_seen   <= 1'b0;
       after_last <= entry_last;
-      last_tag   <= entry_user.tag;
+      last_tag   <= entry_tag;
     end else begin
       idle <= (idle == '1) ? idle : idle + 1'b1;
       if (expire0) begin
@@ -148,37 +144,63 @@ module swr_ingest_admit
     end
   end
 
-  // Shift the beats through four more steps
-  step_t step[1:DELAY];
+  // Move the flags through four more steps
+  logic [DELAY:1] step_valid;
+  logic [DELAY:1] step_expire;
+  tag_t step1_tag;
   logic pending1;
   logic late2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned index = 1; index <= DELAY; index++) begin
-        step[index].valid  <= 1'b0;
-        step[index].expire <= 1'b0;
-      end
+      step_valid  <= '0;
+      step_expire <= '0;
     end else begin
-      step[1].valid  <= entry_valid;
-      step[1].expire <= expire0;
-      for (int unsigned index = 2; index <= DELAY; index++) begin
-        step[index].valid  <= step[index-1].valid;
-        step[index].expire <= step[index-1].expire;
-      end
+      step_valid  <= {step_valid[DELAY-1:1], entry_valid};
+      step_expire <= {step_expire[DELAY-1:1], expire0};
     end
   end
 
   always_ff @(posedge clk) begin
-    step[1].data <= entry_data;
-    step[1].user <= entry_user;
-    step[1].last <= entry_last;
-    for (int unsigned index = 2; index <= DELAY; index++) begin
-      step[index].data <= step[index-1].data;
-      step[index].user <= step[index-1].user;
-      step[index].last <= step[index-1].last;
+    step1_tag <= entry_tag;
+  end
+
+  // Keep the beats in a register file written at the port and read four cycles later, so the
+  // word reaches its read data at step 4. The read address is the write address four places on.
+  localparam int unsigned DELAY_SLOTS = 8;
+  localparam int unsigned DELAY_AW = $clog2(DELAY_SLOTS);
+
+  logic [DELAY_AW-1:0] write_slot;
+  logic [DELAY_AW-1:0] read_slot;
+  beat_t arriving;
+  beat_t delayed;
+
+  assign arriving = '{data: tone_data, user: tone_user, last: tone_last};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_slot <= '0;
+    end else begin
+      write_slot <= write_slot + 1'b1;
     end
   end
+
+  assign read_slot = write_slot + DELAY_AW'(DELAY);
+
+  swr_ram_1r1w #(
+      .DEPTH(DELAY_SLOTS),
+      .WIDTH($bits(beat_t)),
+      .MACRO(1'b1)
+  ) u_delay (
+      .clk  (clk),
+      .re   (step_valid[DELAY-1]),
+      .raddr(read_slot),
+      .rdata(delayed),
+      .we   (tone_valid),
+      .waddr(write_slot),
+      .wdata(arriving),
+      .wmask('1)
+  );
 
   // Read the entry's parameters at step 0, or at step 1 when the port was taken, the
   // older beat first
@@ -186,7 +208,7 @@ module swr_ingest_admit
   logic early1;
   logic retry_failed;
   assign ftab.param_req = pending1 || need0;
-  assign ftab.param_tag = pending1 ? step[1].user.tag : entry_user.tag;
+  assign ftab.param_tag = pending1 ? step1_tag : entry_tag;
   assign retry_failed = pending1 && !ftab.param_gnt;
   assign ask0 = need0 || (entry_valid && after_last);
 
@@ -235,10 +257,10 @@ module swr_ingest_admit
     end else if (early1 || late2) begin
       param2 <= read_param;
     end
-    if (step[2].valid) begin
+    if (step_valid[2]) begin
       param3 <= current2;
     end
-    if (step[3].valid) begin
+    if (step_valid[3]) begin
       param4 <= param3;
     end
   end
@@ -246,7 +268,7 @@ module swr_ingest_admit
   // Ask for the descriptor of a beat that may start a measurement, one cycle ahead of the
   // decision. An entry that was not live may hold a word never written, so its map is not
   // used as an index.
-  assign desc_req = step[3].valid && ask3 && param3.live;
+  assign desc_req = step_valid[3] && ask3 && param3.live;
   assign desc_map = param3.tone_map;
 
   // Decide each beat at the end of the delay
@@ -255,11 +277,11 @@ module swr_ingest_admit
   logic [BEAT_W-1:0] beat_data;
   tone_user_t beat_user;
   logic beat_last;
-  assign beat_valid  = step[DELAY].valid;
-  assign beat_expire = step[DELAY].expire;
-  assign beat_data   = step[DELAY].data;
-  assign beat_user   = step[DELAY].user;
-  assign beat_last   = step[DELAY].last;
+  assign beat_valid  = step_valid[DELAY];
+  assign beat_expire = step_expire[DELAY];
+  assign beat_data   = delayed.data;
+  assign beat_user   = delayed.user;
+  assign beat_last   = delayed.last;
 
   // Open measurement
   logic open;
