@@ -132,7 +132,7 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .side_push    (side_push),
     .side_ready   (side_ready),
     .fifo_push    (u_out.prod_valid),
-    .fifo_ready   (u_out.fifo_in_ready),
+    .fifo_ready   (u_out.queue_ready),
     .grant        (grant),
     .iss_valid    (iss_valid),
     .busy         (walk_busy),

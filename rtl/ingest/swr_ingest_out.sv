@@ -43,10 +43,12 @@ module swr_ingest_out
 );
 
   // A bin is issued, then spends seven cycles in the coefficient stages, the
-  // multiplier and the rounding before it can leave; eight entries keep one
-  // bin per cycle moving while the IFFT takes them
-  localparam int unsigned FIFO_DEPTH = 8;
-  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  // multiplier and the rounding, and one more in the queue's read, before it
+  // can leave. Nine credits keep one bin per cycle moving while the IFFT takes them.
+  localparam int unsigned CREDITS = 9;
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned WIDE_W = PROD_W - 15;
   localparam int unsigned MAG_W = REC_SMP_W - 1;
   localparam int unsigned SQ_W = 2 * MAG_W;
@@ -155,32 +157,55 @@ module swr_ingest_out
 
   assign rec_rd_data = buffer_rdata[best_buffer];
 
-  // Queue samples for the IFFT, the credit count keeps it from overflowing
-  /* verilator lint_off UNUSEDSIGNAL */  // ready and level are covered by the credit count
-  logic fifo_in_ready;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue samples for the IFFT in a register file, whose read data holds the
+  // head. The credit count keeps the queue from overflowing.
   logic fifo_valid;
   logic [FIFO_W-1:0] fifo_data;
   logic head_last;
   logic out_fire;
   logic [IDX_W-1:0] out_index;
+  logic [QUEUE_AW-1:0] write_slot;
+  logic [QUEUE_AW-1:0] head_slot;
+  logic [QUEUE_AW:0] stored;
+  /* verilator lint_off UNUSEDSIGNAL */  // the credit count keeps the queue from filling
+  logic queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_read;
+  logic [QUEUE_AW-1:0] read_slot;
 
-  swr_fifo #(
+  // Read the next head once the old one leaves, from words written before this cycle
+  assign read_slot = head_slot + QUEUE_AW'(out_fire);
+  assign head_read = (!fifo_valid || out_fire) && (stored > (QUEUE_AW + 1)'(out_fire));
+  assign queue_ready = (stored < (QUEUE_AW + 1)'(QUEUE_DEPTH));
+
+  swr_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
       .WIDTH(FIFO_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (prod_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  ({rounded_re[TONE_W-1:0], rounded_im[TONE_W-1:0]}),
-      .out_valid(fifo_valid),
-      .out_ready(out_fire),
-      .out_data (fifo_data),
-      .level    (fifo_level)
+      .MACRO(1'b1)
+  ) u_queue (
+      .clk  (clk),
+      .re   (head_read),
+      .raddr(read_slot),
+      .rdata(fifo_data),
+      .we   (prod_valid),
+      .waddr(write_slot),
+      .wdata({rounded_re[TONE_W-1:0], rounded_im[TONE_W-1:0]}),
+      .wmask('1)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_slot <= '0;
+      head_slot  <= '0;
+      stored     <= '0;
+      fifo_valid <= 1'b0;
+    end else begin
+      write_slot <= write_slot + QUEUE_AW'(prod_valid);
+      head_slot  <= read_slot;
+      stored     <= stored + (QUEUE_AW + 1)'(prod_valid) - (QUEUE_AW + 1)'(out_fire);
+      fifo_valid <= head_read || (fifo_valid && !out_fire);
+    end
+  end
 
   assign head_last = (out_index == last_index);
   // The last beat also waits for its own sample to reach the peak and clip flags
@@ -205,7 +230,7 @@ module swr_ingest_out
     end
   end
 
-  assign credit_ok = (in_flight < CREDIT_W'(FIFO_DEPTH));
+  assign credit_ok = (in_flight < CREDIT_W'(CREDITS));
 
   // Track the block's output peak, clips and index
   logic [TONE_W-1:0] abs_re1;
@@ -296,7 +321,6 @@ module swr_ingest_out
       best_buffer <= 1'b1;
       best_chain  <= '0;
       best_sat    <= 1'b0;
-      best_energy <= '0;
       decided     <= 1'b0;
       chain_valid <= 1'b0;
     end else begin
@@ -310,9 +334,15 @@ module swr_ingest_out
           best_buffer <= !best_buffer;
           best_chain  <= block_info.chain;
           best_sat    <= chain_saturated;
-          best_energy <= energy;
         end
       end
+    end
+  end
+
+  // Keep the best energy, read only once a best chain is valid
+  always_ff @(posedge clk) begin
+    if (decide && better) begin
+      best_energy <= energy;
     end
   end
 
