@@ -129,13 +129,11 @@ module swr_ingest_admit
       seen       <= 1'b0;
       gap_seen   <= 1'b0;
       after_last <= 1'b0;
-      last_tag   <= '0;
     end else if (entry_valid) begin
       idle       <= '0;
       seen       <= 1'b1;
       gap_seen   <= 1'b0;
       after_last <= entry_last;
-      last_tag   <= entry_tag;
     end else begin
       idle <= (idle == '1) ? idle : idle + 1'b1;
       if (expire0) begin
@@ -161,8 +159,12 @@ module swr_ingest_admit
     end
   end
 
+  // Keep the last tag without reset, read only once a beat was seen
   always_ff @(posedge clk) begin
     step1_tag <= entry_tag;
+    if (entry_valid) begin
+      last_tag <= entry_tag;
+    end
   end
 
   // Keep the beats in a register file written at the port and read four cycles later, so the
@@ -494,26 +496,25 @@ module swr_ingest_admit
     if (!rst_n) begin
       open         <= 1'b0;
       mode         <= MODE_IGNORE;
-      open_tag     <= '0;
       chains_known <= 1'b0;
-      chains_m1    <= '0;
-      expect_chain <= '0;
-      beat_count   <= '0;
-      tone_count   <= '0;
       chain_sat    <= 1'b0;
       abandon      <= 1'b0;
     end else begin
       open         <= open_next;
       mode         <= mode_next;
-      open_tag     <= open_tag_next;
       chains_known <= chains_known_next;
-      chains_m1    <= chains_m1_next;
-      expect_chain <= expect_next;
-      beat_count   <= count_next;
-      tone_count   <= tones_next;
       chain_sat    <= chain_sat_next;
       abandon      <= abandon_now;
     end
+  end
+
+  // Keep the open measurement's fields without reset, read only while it is open
+  always_ff @(posedge clk) begin
+    open_tag     <= open_tag_next;
+    chains_m1    <= chains_m1_next;
+    expect_chain <= expect_next;
+    beat_count   <= count_next;
+    tone_count   <= tones_next;
   end
 
   // Hand beats and chain flags to the path

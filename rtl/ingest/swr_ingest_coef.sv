@@ -53,13 +53,13 @@ module swr_ingest_coef
     logic [LOW_PART_W-1:0]  low;
   } part_t;
 
-  logic [3:1] valid;
+  logic [2:1] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       valid <= '0;
     end else begin
-      valid <= {valid[2:1], iss_valid};
+      valid <= {valid[1], iss_valid};
     end
   end
 
@@ -239,24 +239,19 @@ module swr_ingest_coef
     weight2   <= weight1;
   end
 
-  // Stage 3: weight times the unsigned values; a weight of 256 is a shift,
-  // so the products only need the weight's low eight bits
-  logic signed [TONE_W-1:0] x_re3;
-  logic signed [TONE_W-1:0] x_im3;
-  logic [1:0] quadrant3;
-  logic [WPROD_W-1:0] sin_weighted3;
-  logic [WPROD_W-1:0] cos_weighted3;
+  // Weight the unsigned values; a weight of 256 is a shift, so the products
+  // only need the weight's low eight bits. The multiplier's operand register
+  // takes the rounded coefficient, so the weighting has no stage of its own.
+  logic [WPROD_W-1:0] sin_weighted2;
+  logic [WPROD_W-1:0] cos_weighted2;
 
-  always_ff @(posedge clk) begin
-    x_re3     <= x_re2;
-    x_im3     <= x_im2;
-    quadrant3 <= quadrant2;
+  always_comb begin
     if (weight2[FRACTION_W]) begin
-      sin_weighted3 <= WPROD_W'(sin_fold2) << FRACTION_W;
-      cos_weighted3 <= WPROD_W'(cos_fold2) << FRACTION_W;
+      sin_weighted2 = WPROD_W'(sin_fold2) << FRACTION_W;
+      cos_weighted2 = WPROD_W'(cos_fold2) << FRACTION_W;
     end else begin
-      sin_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(sin_fold2);
-      cos_weighted3 <= WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(cos_fold2);
+      sin_weighted2 = WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(sin_fold2);
+      cos_weighted2 = WPROD_W'(weight2[FRACTION_W-1:0]) * WPROD_W'(cos_fold2);
     end
   end
 
@@ -273,19 +268,19 @@ module swr_ingest_coef
     return OP_W'(rounded);
   endfunction
 
-  logic cos_negative3;
-  logic sin_negative3;
-  logic [WPROD_W-1:0] cos_magnitude3;
-  logic [WPROD_W-1:0] sin_magnitude3;
-  assign cos_negative3 = (quadrant3 == 2'd1) || (quadrant3 == 2'd2);
-  assign sin_negative3 = quadrant3[1];
-  assign cos_magnitude3 = quadrant3[0] ? sin_weighted3 : cos_weighted3;
-  assign sin_magnitude3 = quadrant3[0] ? cos_weighted3 : sin_weighted3;
+  logic cos_negative2;
+  logic sin_negative2;
+  logic [WPROD_W-1:0] cos_magnitude2;
+  logic [WPROD_W-1:0] sin_magnitude2;
+  assign cos_negative2 = (quadrant2 == 2'd1) || (quadrant2 == 2'd2);
+  assign sin_negative2 = quadrant2[1];
+  assign cos_magnitude2 = quadrant2[0] ? sin_weighted2 : cos_weighted2;
+  assign sin_magnitude2 = quadrant2[0] ? cos_weighted2 : sin_weighted2;
 
-  assign mul_valid = valid[3];
-  assign mul_a_re = OP_W'(x_re3);
-  assign mul_a_im = OP_W'(x_im3);
-  assign mul_b_re = round_coefficient(cos_negative3, cos_magnitude3);
-  assign mul_b_im = round_coefficient(sin_negative3, sin_magnitude3);
+  assign mul_valid = valid[2];
+  assign mul_a_re = OP_W'(x_re2);
+  assign mul_a_im = OP_W'(x_im2);
+  assign mul_b_re = round_coefficient(cos_negative2, cos_magnitude2);
+  assign mul_b_im = round_coefficient(sin_negative2, sin_magnitude2);
 
 endmodule

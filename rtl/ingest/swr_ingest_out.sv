@@ -43,10 +43,10 @@ module swr_ingest_out
 );
 
   // A bin is issued, then spends seven cycles in the coefficient stages, the
-  // multiplier and the rounding, and one more in the queue's read, before it
-  // can leave. Nine credits keep one bin per cycle moving while the IFFT takes them.
-  localparam int unsigned CREDITS = 9;
-  localparam int unsigned QUEUE_DEPTH = 16;
+  // multiplier, the rounding and the queue's read before it can leave; eight
+  // credits keep one bin per cycle moving while the IFFT takes them
+  localparam int unsigned CREDITS = 8;
+  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned WIDE_W = PROD_W - 15;

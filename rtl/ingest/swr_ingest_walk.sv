@@ -239,7 +239,6 @@ module swr_ingest_walk
       blk_sat_valid <= 1'b0;
       blk_sat       <= 1'b0;
       div_count     <= '0;
-      div_rem       <= '0;
       zoom_pass     <= '0;
     end else begin
       unique case (state)
@@ -248,7 +247,6 @@ module swr_ingest_walk
             state     <= ST_STEP;
             chain     <= '0;
             div_count <= '0;
-            div_rem   <= '0;
           end
         end
 
@@ -258,7 +256,6 @@ module swr_ingest_walk
             state <= ST_START;
           end
           div_count <= div_count + 1'b1;
-          div_rem   <= div_fits ? IDX_W'(div_shifted - (IDX_W + 1)'(taper)) : IDX_W'(div_shifted);
         end
 
         ST_START: begin
@@ -387,7 +384,10 @@ module swr_ingest_walk
       chains_m1  <= admit_chains_m1;
       toff       <= admit_toff;
     end
-    if (state == ST_STEP) begin
+    if (state == ST_IDLE) begin
+      div_rem <= '0;
+    end else if (state == ST_STEP) begin
+      div_rem    <= div_fits ? IDX_W'(div_shifted - (IDX_W + 1)'(taper)) : IDX_W'(div_shifted);
       taper_step <= {taper_step[STEP_W-2:0], div_fits};
     end
   end
