@@ -630,16 +630,25 @@ with its reason. Failing tests stay in the suite and are listed in
        a timing event reuses the entry. The five 32-bit counters and the
        48-bit counter with its fraction are fixed by the specification. Only
        one rework was made in this round.
-   * - The ingest has 12,016 standard cells and 2,200 register bits in AP-full
-       (12,203 and 2,232 in AP-lite) against its allocation of 8,500 and
+   * - The ingest has 10,997 standard cells and 1,659 register bits in AP-full
+       (11,069 and 1,691 in AP-lite) against its allocation of 8,500 and
        1,300 (``make synth``)
-     - The admission's input delay adds 259 register bits (four steps of
-       beats and the parameters of the beats in steps 2 to 4), more than the
-       descriptor checks and the gap counter that it removed. The drop
-       counters (256 bits), the multiplier lent to the fit (352 bits) and the
-       output FIFO (256 bits) are fixed by their interfaces and the
-       pipeline's depth. A single coefficient path was not built. Only one
-       rework was made in this round.
+     - The input delay's beats and the output queue now sit in two 32x46
+       register files, and the window weight is rounded into the
+       multiplier's operand register, which took 1,019 cells and 541 bits
+       off the first pass and adds 2,944 macro bits (130.9 kbit in the
+       ingest). The window weight and the derotation already form one
+       complex coefficient, from one phase table and one taper table, for
+       the chains and the zoom alike. Of the bits left, the drop and
+       lost-mark counters (226) are fixed by the specification, the
+       multiplier lent to the fit (352) by its split products and the
+       clock, the backlog FIFO's write entries and pointers (125) by the
+       shared FIFO, and the parameters of the beats in steps 2 to 4 (75) by
+       the admission's reads. The walk keeps 312 bits (code words, phase and
+       taper accumulators, the measurement's fields), the coefficient path
+       203 and the output 224 (energy, best energy, peak, square and sample
+       stages). Taking the rounded sample straight into the record and the
+       energy sum missed setup by 223 ps and was not kept.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

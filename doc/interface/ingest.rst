@@ -162,8 +162,11 @@ A measurement is the chains of one received frame, chain 0 first, each
 ending with ``tone_last``. Every beat passes through an input delay of
 four cycles before the admission sees it, so that the entry's RX parameters
 and the tone map's descriptor can be read while the beat waits. The delay
-is a fixed shift, never stalled, and it keeps the beats, the gaps between
-them and their order.
+is never stalled, and it keeps the beats, the gaps between them and their
+order. A beat is written into a register file of eight words in the cycle
+it is presented and read back four cycles later, so that it reaches the
+read data at step 4. Only the valid bits, the gap marker and the tags that
+the parameter reads need travel through the steps in flops.
 
 .. list-table:: Input delay of a beat presented in cycle n
    :header-rows: 1
@@ -413,14 +416,16 @@ chain has left the datapath and the best chain is chosen, about 16 cycles.
 At line rate the backlog grows by the zero-filled bins of each chain and by
 these gaps.
 
-Samples reach ``out`` through a FIFO of eight entries in flops. A bin spends
-seven cycles between its issue by the walk and the FIFO's output (three
-coefficient stages, three multiplier stages, and the rounding as it enters
-the FIFO), and the walk issues a bin only while fewer than eight are in
-flight. Eight entries are therefore the fewest that keep one sample per cycle
-moving, and they hold every sample in flight when the IFFT stalls. The last
-beat of a block waits one cycle after its own sample entered the FIFO, so
-that ``sat`` and ``peak`` include it.
+Samples reach ``out`` through a queue of eight entries in a register file,
+whose read data holds the head until it is taken. A bin spends seven cycles
+between its issue by the walk and the queue's output (two coefficient
+stages, three multiplier stages, the rounding as it enters the queue, and
+the queue's read), and the walk issues a bin only while fewer than eight are
+in flight. Eight entries are therefore the fewest that keep one sample per
+cycle moving, and they hold every sample in flight when the IFFT stalls. The
+last beat of a block is shown only once its chain's saturation flag is in,
+and its own sample entered the queue at least two cycles before, so ``sat``
+and ``peak`` include it.
 
 Reset
 ~~~~~
