@@ -174,8 +174,8 @@ module swr_ingest_out
   logic [QUEUE_AW-1:0] read_slot;
 
   // Read the next head once the old one leaves, from words written before this cycle
-  assign read_slot = head_slot + QUEUE_AW'(out_fire);
-  assign head_read = (!fifo_valid || out_fire) && (stored > (QUEUE_AW + 1)'(out_fire));
+  assign read_slot   = head_slot + QUEUE_AW'(out_fire);
+  assign head_read   = (!fifo_valid || out_fire) && (stored > (QUEUE_AW + 1)'(out_fire));
   assign queue_ready = (stored < (QUEUE_AW + 1)'(QUEUE_DEPTH));
 
   swr_ram_1r1w #(
