@@ -427,6 +427,12 @@ last beat of a block is shown only once its chain's saturation flag is in,
 and its own sample entered the queue at least two cycles before, so ``sat``
 and ``peak`` include it.
 
+The record buffer, the output peak and the energy sum take each sample in
+the cycle after the multiplier gives it, six cycles after its issue. A
+chain's choice is made, and ``chain_valid`` pulses, ten cycles after the
+cycle in which the walk issues the chain's last bin, or later when the
+chain's saturation flag comes later.
+
 Reset
 ~~~~~
 
