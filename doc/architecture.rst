@@ -109,10 +109,15 @@ arbiter serves the ingest's admission first, in the cycle it asks, then the
 arrival time, the detector, the refinement and the host's own register
 accesses. The host clears the 24 entries after reset, so every map reads as
 invalid until it is written. The register file adds 1,472 macro bits, which
-the packed session row of the scheduler pays for. A copy of the eight
-descriptors in flops (328 bits) still drives the ingest's configuration,
-because the ingest's admission reads every map at once and does not use its
-read port.
+the packed session row of the scheduler pays for. The ingest's admission
+reads the one descriptor it needs during its input delay and keeps it for
+the measurement.
+
+The ingest holds the beats of its four-cycle input delay in a 32x46
+register file (eight words, written at the port and read four cycles
+later), and its output queue to the IFFT in another, whose read data holds
+the head. Only the valid bits, the gap marker and two tags of the delay stay
+in flops.
 
 The TX half of the calibration table sits in the fourth word of the frame
 table's 64x64 register file, which the frame table leaves unused, so it

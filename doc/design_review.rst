@@ -187,10 +187,10 @@ integrity checks added the rows after those.
        butterfly has one register. The measured IFFT meets its cells with
        clock gating and misses the register bits by about 1,100, because a
        full twiddle product misses the clock and its six partial products
-       are registered. Constant shift-add multipliers were not built. The
-       rotator after stage 2 sees seven coefficient pairs, and a count of
-       their shift-add terms came to about as many adder bits as its three
-       multipliers, so the change was not tried in synthesis.
+       are registered. The rotator after stage 2 sees only multiples of
+       2 pi/16, and it was later rebuilt from constant shift-add rows, with
+       the other rotators reading one octant table each, which took the
+       IFFT to 25,407 cells and 2,861 register bits.
      - ``make synth``: 29,214 cells, 3,740 register bits and 69.8 kbit in
        AP-full with clock gating; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
        78.6 dB at 64 points
