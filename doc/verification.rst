@@ -642,25 +642,20 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 100,325 standard cells against a target of under 80,000
+   * - AP-full has 85,338 standard cells against a target of under 80,000
        (``make synth``, clock gating on)
-     - Per unit, against the allocation of the area plan: IFFT 29,512
-       (31,000), matcher 21,057 (6,500), ingest 12,146 (7,500), refinement
-       9,003 (6,000), time base 7,053 (4,000), host 6,388 (5,000), averaging
-       4,774 (4,500), scheduler 3,067 (3,500), CIR power 3,032 (4,500),
-       detector 2,409 (2,800), divider 734 (800), top 1,150 (1,000). Every
-       unit over its allocation was reworked in at least two attempts. The
-       register bits (16,731 against about 12,300 planned) are the main
-       cause. The matcher's slot control is 95 bits a slot (64 planned),
-       with the claim held behind a waiting cancel, and its burst table is
-       read by three ports in one cycle. The ingest's lent multiplier, counters and output FIFO are
-       fixed by their interfaces. The host keeps the RX calibration table
-       and tone-map descriptors in flops because the units read every field
-       at once, and the refinement keeps its five-path list in flops
-       because its 8 kbit of macros hold the pulse tables. Closing the
-       setup paths added about 1,500 cells of split products and
-       registered selects.
-   * - The time base has 5,190 standard cells in AP-full (5,209 in AP-lite)
+     - Per unit, against the allocation of the area plan: IFFT 25,407
+       (27,000), matcher 16,645 (7,000), ingest 10,908 (8,500), refinement
+       6,708 (7,000), time base 5,210 (4,500), host 5,214 (5,000), averaging
+       4,857 (5,000), scheduler 3,262 (3,100), CIR power 3,026 (3,100),
+       detector 2,251 (2,900), divider 722 (750), top 1,128 (1,150). The
+       matcher alone is about 9,600 cells over its allocation, because its
+       one-writer slot pipeline is not built (see its own line). The host is
+       over by the register read paths, counters and drop comparators that
+       the specification fixes, and the scheduler by the 48-bit subtraction
+       and addition of the follow-up difference. Register bits are 13,388
+       against 11,830 planned.
+   * - The time base has 5,210 standard cells in AP-full (5,283 in AP-lite)
        against its allocation of 4,500 (``make synth``). Its 976 register
        bits, in both builds, are within the allocation of 1,100.
      - The CFO values moved from flops into a 32x46 register file of their
@@ -677,8 +672,8 @@ with its reason. Failing tests stay in the suite and are listed in
        flop cost 64 cells more than the 16 flops it saved, and an enable on
        the outcome counters got no clock gate from synthesis and saved
        nothing, so neither was kept.
-   * - The ingest has 10,997 standard cells and 1,659 register bits in AP-full
-       (11,069 and 1,691 in AP-lite) against its allocation of 8,500 and
+   * - The ingest has 10,908 standard cells and 1,659 register bits in AP-full
+       (11,130 and 1,690 in AP-lite) against its allocation of 8,500 and
        1,300 (``make synth``)
      - The input delay's beats and the output queue now sit in two 32x46
        register files, and the window weight is rounded into the
@@ -696,9 +691,9 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 16,720 standard cells and 3,141 register bits in
+   * - The matcher has 16,645 standard cells and 3,141 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 11,672 cells and 2,151 register bits in AP-lite
+       and 11,334 cells and 2,151 register bits in AP-lite
      - The slots' control state (95 bits a slot) and the burst table (544
        bits) are still flops written from about ten places in one cycle. The
        planned rework, in which every event that changes a slot is a
@@ -743,13 +738,6 @@ with its reason. Failing tests stay in the suite and are listed in
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
        the spare bits of a session row would need a read before every slot
        write, because the macro has no write mask, and a longer list change.
-   * - The RX half of the calibration table stays in the host's flops
-       instead of a register file
-     - The TX half now sits in a spare word of the frame table's register
-       file, which the host reaches through a request and acknowledge port.
-       The detector, the refinement and the arrival time take the RX
-       entries in a fixed cycle with no handshake, so moving them needs a
-       read port with request and acknowledge in each of the three.
    * - The formal proofs of the scheduler cover the responder role only, at
        2 sessions and 2 wheel slots and at 4 sessions and 8 wheel slots
        (``make formal``)
@@ -797,9 +785,25 @@ with its reason. Failing tests stay in the suite and are listed in
        ``swr_fifo_ram``, for which the FIFO checker asserts only that a
        shown head keeps its data, and the host's buffered form keeps the
        full check.
-   * - AP-full instantiates 360.5 kbit of macros against a target of under
-       360 kbit (``make synth``)
-     - The refinement's path list moved into a 32x46 register file (1,472
-       bits), as the area plan asks, which took the total from 359.1 kbit
-       past the target. The plan pays for it by keeping a scheduler session
-       in one 256-bit row (64 kbit instead of 77), which is not built yet.
+   * - Synthesis figures move between runs of nearly the same RTL
+     - Units whose RTL did not change moved by up to about 300 cells, and
+       the worst setup slack by up to about 100 ps, between runs during the
+       area rework. The figures in this guide are from one ``make synth``
+       run of the merged RTL, where AP-full's worst slack is +10.0 ps. The
+       ingest's multiplier operand paths and the matcher's stage-2 command
+       to the slot flops are the paths that have come closest to failing.
+   * - The matcher's B1 rule (a flag set wins over a clear in the same
+       cycle) is not needed by its current pipeline, so its tests cannot
+       tell the rule from its opposite
+     - Stage 2 reads a slot two cycles after it takes the check, so it
+       already sees the join answer. ``test_answer_meets_eval_clear`` and
+       the pipeline model pass with the clear winning as well. The rule is
+       kept as a safeguard for the one-writer pipeline.
+   * - A retry open still finds its slot by comparing every slot's session
+     - The scheduler's retry request carries no slot index, so the matcher
+       keeps one 16-way session compare against the area plan's rule that
+       no multi-bit field is compared across all slots.
+   * - The IFFT's stage-2 rotator holds its four constants in the RTL
+       instead of taking them from the generated table
+     - A change of the table's quantization would be seen only through the
+       bit-exact tests (``ifft_core``), which compare against the model.
