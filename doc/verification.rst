@@ -807,3 +807,9 @@ with its reason. Failing tests stay in the suite and are listed in
        instead of taking them from the generated table
      - A change of the table's quantization would be seen only through the
        bit-exact tests (``ifft_core``), which compare against the model.
+   * - The ingest's output holds the last sample of a chain while a
+       product is still in its last stage (``valid1`` in ``out.valid``),
+       a case that the output queue's timing no longer allows
+     - The term costs one gate and was left in when the queue moved into a
+       register file, because removing it needs the ingest and top-level
+       suites run again.
