@@ -413,10 +413,76 @@ be read. Slack is timed with an ideal clock and wires estimated from fan-out,
 before any repair, so it is pessimistic compared with a layout. Synthesis
 aims at 94% of the period. It otherwise trades all spare time for area
 against its own estimate of the layout, which left this reported slack up to
-200 ps short while the layout met timing. On the final RTL both builds meet
-the clock with no failing endpoint (AP-full +63.5 ps, AP-lite +29.0 ps).
-Slack still moves by tens of picoseconds between runs of nearly the same
-RTL, because a change in one unit moves the area recovery of the others.
+200 ps short while the layout met timing. On the area rework (commit
+068175d) both builds meet the clock with no failing endpoint (AP-full
++10.0 ps, AP-lite +52.3 ps). Slack still moves by tens of picoseconds
+between runs of nearly the same RTL, because a change in one unit moves the
+area recovery of the others.
+
+The area rework took AP-full from 100,030 to 85,338 cells (target under
+80,000, missed) and AP-lite from 88,544 to 67,932. The table gives each
+unit of AP-full from ``make synth`` on release 1.0 and on commit 068175d,
+against the allocation of the area plan.
+
+.. list-table:: AP-full per unit: cells / register bits / macro kbit
+   :header-rows: 1
+
+   * - Unit
+     - Release 1.0
+     - Area rework
+     - Allocation (cells / register bits)
+   * - Time base
+     - 7,044 / 1,753 / 4.0
+     - 5,210 / 976 / 5.4
+     - 4,500 / 1,100
+   * - Ingest
+     - 12,054 / 1,973 / 128.0
+     - 10,908 / 1,659 / 130.9
+     - 8,500 / 1,300
+   * - IFFT
+     - 29,408 / 3,837 / 69.8
+     - 25,407 / 2,861 / 68.6
+     - 27,000 / 3,000
+   * - CIR power
+     - 3,018 / 567 / 50.9
+     - 3,026 / 567 / 50.9
+     - 3,100 / 600
+   * - First-path detector
+     - 2,376 / 409 / 0
+     - 2,251 / 410 / 0
+     - 2,900 / 500
+   * - Refinement
+     - 9,064 / 1,604 / 8.0
+     - 6,708 / 1,064 / 9.4
+     - 7,000 / 1,200
+   * - Divider
+     - 734 / 104 / 0
+     - 722 / 104 / 0
+     - 750 / 110
+   * - Scheduler
+     - 3,026 / 548 / 77.0
+     - 3,262 / 454 / 69.0
+     - 3,100 / 560
+   * - Matcher
+     - 20,909 / 3,208 / 12.0
+     - 16,645 / 3,141 / 12.0
+     - 7,000 / 1,200
+   * - RTT and averaging
+     - 4,841 / 851 / 8.0
+     - 4,857 / 851 / 8.0
+     - 5,000 / 880
+   * - Host
+     - 6,409 / 1,697 / 1.4
+     - 5,214 / 1,124 / 2.9
+     - 5,000 / 1,200
+   * - Top
+     - 1,147 / 177 / 0
+     - 1,128 / 177 / 0
+     - 1,150 / 180
+   * - Total
+     - 100,030 / 16,728 / 359.1
+     - 85,338 / 13,388 / 357.1
+     - 75,000 / 11,830
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
 the same constraints and takes it through the stock OpenROAD-flow-scripts
@@ -627,8 +693,9 @@ rows in the first rework, and row 54 for the averaging unit after row 49
 went, so the table keeps 30 live rows, 15 on control lines. Rows that only
 moved carry their current line. Row 52 survived and row 54 survived, and
 both are waived as equivalent with their reasons (row 54 narrows a width
-cast that is still wider than its value). The last full run (``make
-mutants``, on the RTL of release 1.0) killed the other 28 rows.
+cast that is still wider than its value). The second area rework removed
+the line of row 3, which left the table, and row 55 was drawn in the time
+base in its place, so the table keeps 30 live rows.
 
 Known issues
 ------------

@@ -414,7 +414,7 @@ result). The bound is therefore about 37,400 cycles against the target of
 40,000 and the plan of 38,000. ``make test-top_perf`` measures four channels
 at 160 MHz, one of which (seed 7008) reaches the cap of 80 re-estimations
 with five paths held, and checks each against 40,000 cycles. It measured
-29,978 to 34,802 cycles, the largest on seed 7008.
+29,966 to 34,790 cycles on commit 068175d, the largest on seed 7008.
 
 The bound includes the four cycles of the ingest's input delay, which the
 first beat of every measurement spends ahead of its admission.

@@ -53,8 +53,12 @@ listed in `tools/README.rst`.
 
 ## Release
 
-This is release 1.0 of the block and of its register map (`VERSION` reads
-0x00010000). Every feature listed above is in the RTL of both builds and is
+The register map is that of release 1.0 (`VERSION` reads 0x00010000). Since
+that release every unit has been reworked for area. Two changes show at the
+ports, and `doc/interface.rst` gives both: a responder's follow-up stamps are
+dropped after a turnaround of 2^32 ps or more, and the calibration and
+tone-map registers answer two cycles later, because they now sit in a
+register file. Every feature listed above is in the RTL of both builds and is
 exercised by the top-level suites. The targets that are missed, and every
 other known issue, are listed in `doc/verification.rst`.
 
@@ -68,19 +72,20 @@ target that is missed.
 | --- | --- | --- | --- |
 | First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.218 ns RMS, 0.303 ns 95th percentile, no invalid result | `make accuracy` |
 | First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.108 ns RMS, 0.215 ns 95th percentile, no invalid result | `make accuracy` |
-| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,797 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
+| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,790 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% | 96.3% of lines, 97.0% of branches, 36 of 36 cover points | `make coverage` |
-| Standard cells, AP-full | under 80,000 | 100,325 (missed), with clock gating | `make synth` |
-| SRAM macro bits, AP-full | under 360 kbit | 359.1 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +63.5 ps, no failing endpoint | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +29.0 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 88,487 cells, 267.5 kbit | `make synth` |
+| Standard cells, AP-full | under 80,000 | 85,338 (missed), with clock gating | `make synth` |
+| SRAM macro bits, AP-full | under 360 kbit | 357.1 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +10.0 ps, no failing endpoint | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +52.3 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 67,932 cells, 270.6 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
 | Routed and synthesized netlists equal to the RTL | proved | not proved (missed): every proof ran out of its time budget | `make equiv-NAME` |
 | Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
 
-The synthesis figures count clock gating. The layout figures and the
-equivalence and gate-level results, with the commit each was measured on,
-are in the "Synthesis and layout" section of `doc/verification.rst`.
+The synthesis figures count clock gating and were measured on the area
+rework. The layout, equivalence and gate-level results were measured on the
+RTL of release 1.0 and have not been repeated since; they are given with
+their commit in the "Synthesis and layout" section of `doc/verification.rst`.
