@@ -7,4 +7,5 @@
 ../../../rtl/checkers/swr_fp_detect_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
+../../tb/tb_cal_store.sv
 tb_fpdet_path.sv

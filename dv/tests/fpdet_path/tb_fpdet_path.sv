@@ -76,28 +76,18 @@ module tb_fpdet_path
   assign det_cfg.precursor = precursor;
   assign det_cfg.min_snr = min_snr;
 
-  // RX calibration behind its read port. Grants are withheld in a pseudo-random quarter of the
-  // cycles, so the unit's request is seen to wait.
+  // RX calibration behind its read port
   swr_tbl_rd_if cal_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  logic [4:0] cal_lfsr;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cal_lfsr <= 5'h1F;
-    end else begin
-      cal_lfsr <= {cal_lfsr[3:0], cal_lfsr[4] ^ cal_lfsr[2]};
-    end
-  end
-
-  assign cal_rd.gnt = cal_rd.req && cal_lfsr[1:0] != 2'b00;
-
-  always_ff @(posedge clk) begin
-    cal_rd.rvalid <= rst_n && cal_rd.gnt;
-    cal_rd.rdata  <= TBL_DW'(rx_cal[int'(cal_rd.index)*CAL_W+:CAL_W]);
-  end
+  tb_cal_store u_cal_store (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rx_cal(rx_cal),
+      .port  (cal_rd.store)
+  );
 
   assign cir.valid = in_valid;
   assign in_ready = cir.ready;

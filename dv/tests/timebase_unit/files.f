@@ -6,4 +6,5 @@
 ../../../rtl/checkers/swr_timebase_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv
+../../tb/tb_cal_store.sv
 tb_timebase_unit.sv

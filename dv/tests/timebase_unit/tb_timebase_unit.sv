@@ -109,28 +109,18 @@ module tb_timebase_unit
     cfo.cfo_hz         = cfo_hz;
   end
 
-  // RX calibration behind its read port. Grants are withheld in a pseudo-random quarter of the
-  // cycles, so the unit's request is seen to wait.
+  // RX calibration behind its read port
   swr_tbl_rd_if cal_rd (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  logic [4:0] cal_lfsr;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cal_lfsr <= 5'h1F;
-    end else begin
-      cal_lfsr <= {cal_lfsr[3:0], cal_lfsr[4] ^ cal_lfsr[2]};
-    end
-  end
-
-  assign cal_rd.gnt = cal_rd.req && cal_lfsr[1:0] != 2'b00;
-
-  always_ff @(posedge clk) begin
-    cal_rd.rvalid <= rst_n && cal_rd.gnt;
-    cal_rd.rdata  <= TBL_DW'(rx_cal[int'(cal_rd.index)*CAL_W+:CAL_W]);
-  end
+  tb_cal_store u_cal_store (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rx_cal(rx_cal),
+      .port  (cal_rd.store)
+  );
 
   // Load the TX calibration table through its port whenever the input differs from what was
   // written, one entry at a time
