@@ -880,3 +880,9 @@ with its reason. Failing tests stay in the suite and are listed in
      - The term costs one gate and was left in when the queue moved into a
        register file, because removing it needs the ingest and top-level
        suites run again.
+   * - The IFFT's two rotators (``swr_ifft_twiddle`` and
+       ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
+       stage
+     - One shared output stage would serve both. It was left as it is
+       because the change needs the IFFT and top-level suites and a
+       synthesis run again.
