@@ -254,7 +254,10 @@ Run alone, it passes for seeds 1 to 20.
 
 ``make accuracy`` runs the 60 target channels through both tops and compares
 every record with the model. It takes about 20 minutes a top, so CI does not
-run it. ``make model`` runs the Murphi protocol models (``model/murphi``),
+run it. On commit 068175d it gave AP-full 0.218 ns RMS and 0.303 ns at the
+95th percentile, and AP-lite 0.108 ns and 0.215 ns, with no invalid result,
+the same as release 1.0, because the area rework keeps every result bit.
+``make model`` runs the Murphi protocol models (``model/murphi``),
 also outside CI.
 
 Coverage
