@@ -281,9 +281,9 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1, on the RTL of release 1.0) gave
-96.3% of lines (6619 of 6874) and 97.0% of branches (3839 of 3959), with all
-36 functional cover points hit.
+last full run (``make coverage``, seed 1, in ``.ci/run`` on commit 068175d)
+gave 96.2% of lines (6222 of 6469) and 96.4% of branches (3250 of 3370),
+with all 36 functional cover points hit.
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage
@@ -698,7 +698,9 @@ moved carry their current line. Row 52 survived and row 54 survived, and
 both are waived as equivalent with their reasons (row 54 narrows a width
 cast that is still wider than its value). The second area rework removed
 the line of row 3, which left the table, and row 55 was drawn in the time
-base in its place, so the table keeps 30 live rows.
+base in its place, so the table keeps 30 live rows. The last full run
+(``make mutants`` in ``.ci/run`` on commit 068175d) killed 28 rows, and
+rows 52 and 54 survived and are waived.
 
 Known issues
 ------------

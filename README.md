@@ -75,7 +75,7 @@ target that is missed.
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,790 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% | 96.3% of lines, 97.0% of branches, 36 of 36 cover points | `make coverage` |
+| Line and branch coverage of the RTL by every test | 90% | 96.2% of lines, 96.4% of branches, 36 of 36 cover points | `make coverage` |
 | Standard cells, AP-full | under 80,000 | 85,338 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 357.1 kbit | `make synth` |
 | Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +10.0 ps, no failing endpoint | `make synth` |
