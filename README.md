@@ -54,11 +54,12 @@ listed in `tools/README.rst`.
 ## Release
 
 The register map is that of release 1.0 (`VERSION` reads 0x00010000). Since
-that release every unit has been reworked for area. Two changes show at the
-ports, and `doc/interface.rst` gives both: a responder's follow-up stamps are
-dropped after a turnaround of 2^32 ps or more, and the calibration and
-tone-map registers answer two cycles later, because they now sit in a
-register file. Every feature listed above is in the RTL of both builds and is
+that release every unit has been reworked for area. Three changes show at
+the ports, and `doc/interface.rst` gives each: a responder's follow-up stamps
+are dropped after a turnaround of 2^32 ps or more, the calibration and
+tone-map registers answer two cycles later because they now sit in a
+register file, and a measurement whose frame-table read meets TX events in
+both of its read steps is dropped as busy. Every feature listed above is in the RTL of both builds and is
 exercised by the top-level suites. The targets that are missed, and every
 other known issue, are listed in `doc/verification.rst`.
 
