@@ -229,4 +229,5 @@ that arrive during reset or the sweep are ignored.
 .. include:: interface/refine.rst
 .. include:: interface/exchange.rst
 .. include:: interface/rtt.rst
+.. include:: interface/integrity.rst
 .. include:: interface/host.rst

@@ -631,7 +631,15 @@ module swr_fp_detect
     result.flags.no_credible = !best_valid;
     result.flags.sat = any_sat;
     result.flags.ovf = any_ovf;
+    result.integrity = '0;
   end
+
+  // Integrity checks are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_integrity;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_integrity = ^{cfg.lead_en, cfg.spread_en, cfg.prepath_en, cfg.lead_span,
+      cfg.spread_ps, cfg.prepath_span, cfg.prepath_guard, cfg.prepath_k};
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin

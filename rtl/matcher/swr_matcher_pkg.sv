@@ -268,7 +268,7 @@ package swr_matcher_pkg;
     record.session = slot.session;
     record.token = slot.token;
     record.role = slot.role;
-    record.burst_seq = slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W];
+    record.burst_seq = XREC_SEQ_W'(slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
       record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);

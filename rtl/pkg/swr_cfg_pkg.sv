@@ -47,6 +47,8 @@ package swr_cfg_pkg;
     logic [3:0] tail_log2len;
   } cir_cfg_t;
 
+  localparam int unsigned INTEG_SPREAD_W = 20;
+
   // First-path detector
   typedef struct packed {
     logic [15:0] noise_k;
@@ -54,6 +56,15 @@ package swr_cfg_pkg;
     logic [IDX_W-1:0] window;
     logic [IDX_W-1:0] precursor;
     logic [SNR_W-1:0] min_snr;
+    // Ranging integrity, checks 1 to 3
+    logic lead_en;
+    logic spread_en;
+    logic prepath_en;
+    logic [IDX_W-1:0] lead_span;
+    logic [INTEG_SPREAD_W-1:0] spread_ps;
+    logic [IDX_W-1:0] prepath_span;
+    logic [IDX_W-1:0] prepath_guard;
+    logic [15:0] prepath_k;
   } det_cfg_t;
 
   // Refinement
@@ -75,6 +86,9 @@ package swr_cfg_pkg;
   typedef struct packed {
     logic [7:0] trim_frac;
     logic [31:0] carrier_recip;
+    // Ranging integrity, check 4
+    logic rtt_floor_en;
+    logic signed [31:0] rtt_floor;
   } avg_cfg_t;
 
   typedef struct packed {

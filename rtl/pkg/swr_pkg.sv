@@ -162,6 +162,14 @@ package swr_pkg;
     logic [1:0] spare;
   } fp_flags_t;
 
+  // Ranging-integrity causes, one bit a check
+  typedef struct packed {
+    logic rtt_floor;
+    logic prepath;
+    logic spread;
+    logic lead;
+  } integ_t;
+
   // Combined first path from the detector
   typedef struct packed {
     tag_t tag;
@@ -177,6 +185,7 @@ package swr_pkg;
     logic [IDX_W-1:0] los_spacing;
     logic [BEXP_W-1:0] bexp;
     fp_flags_t flags;
+    integ_t integrity;
   } fp_result_t;
 
   // Measurement result written to the frame table
@@ -189,6 +198,7 @@ package swr_pkg;
     logic [LOS_W-1:0] los_ratio;
     logic [IDX_W-1:0] los_spacing;
     fp_flags_t flags;
+    integ_t integrity;
   } meas_result_t;
 
   // Frame-table join answer to the matcher
@@ -203,6 +213,7 @@ package swr_pkg;
     logic [LOS_W-1:0] los_ratio;
     fp_flags_t flags;
     chain_t chain;
+    integ_t integrity;
   } join_rsp_t;
 
   // MAC descriptors
@@ -271,8 +282,11 @@ package swr_pkg;
     XST_TB_STEP   = 4'd6
   } xchg_status_e;
 
+  localparam int unsigned XREC_SEQ_W = 12;
+
   typedef struct packed {
-    logic [15:0] burst_seq;
+    integ_t integrity;
+    logic [XREC_SEQ_W-1:0] burst_seq;
     logic [SNR_W-1:0] snr;
     logic [LOS_W-1:0] los_ratio;
     ts_t t4;
@@ -296,7 +310,9 @@ package swr_pkg;
   } summary_status_e;
 
   typedef struct packed {
-    logic [79:0] reserved;
+    logic [69:0] reserved;
+    logic [5:0] n_flagged;
+    integ_t integrity;
     logic [15:0] burst_seq;
     logic [47:0] variance;
     logic signed [31:0] rtt_min;
@@ -320,6 +336,7 @@ package swr_pkg;
     ts_t t3;
     ts_t t4;
     logic signed [CFO_W-1:0] cfo_hz;
+    integ_t integrity;
   } avg_xchg_t;
 
   // Matcher discard and error counters

@@ -53,6 +53,14 @@ package swr_reg_pkg;
   localparam reg_addr_t REG_DET_MIN_SNR = 16'h0410;
   localparam reg_addr_t REG_REFINE_CTRL = 16'h0420;
 
+  // Ranging integrity
+  localparam reg_addr_t REG_INTEG_CTRL = 16'h0440;
+  localparam reg_addr_t REG_INTEG_LEAD = 16'h0444;
+  localparam reg_addr_t REG_INTEG_SPREAD = 16'h0448;
+  localparam reg_addr_t REG_INTEG_PREPATH = 16'h044C;
+  localparam reg_addr_t REG_INTEG_PREPATH_K = 16'h0450;
+  localparam reg_addr_t REG_INTEG_RTT_FLOOR = 16'h0454;
+
   // Exchanges and averaging
   localparam reg_addr_t REG_XCHG_TICK = 16'h0480;
   localparam reg_addr_t REG_XCHG_TIMEOUT = 16'h0484;
@@ -110,7 +118,15 @@ package swr_reg_pkg;
   localparam int unsigned IRQ_STRAY_BIT = 3;
   localparam int unsigned IRQ_SWEEP_DONE_BIT = 4;
   localparam int unsigned IRQ_RING_IDLE_BIT = 5;
-  localparam int unsigned IRQ_CAUSES = 6;
+  localparam int unsigned IRQ_INTEGRITY_BIT = 6;
+  localparam int unsigned IRQ_CAUSES = 7;
+
+  // INTEG_CTRL fields, one enable a check in cause order
+  localparam int unsigned INTEG_LEAD_BIT = 0;
+  localparam int unsigned INTEG_SPREAD_BIT = 1;
+  localparam int unsigned INTEG_PREPATH_BIT = 2;
+  localparam int unsigned INTEG_RTT_FLOOR_BIT = 3;
+  localparam int unsigned INTEG_PREPATH_GUARD_LSB = 16;
 
   // MAP_CTRL and MAP_SIZE fields
   localparam int unsigned MAP_VALID_BIT = 0;
@@ -133,7 +149,7 @@ package swr_reg_pkg;
 
   // Counter inputs from the units, index into the counter block
   localparam int unsigned CNT_UNIT_NUM = 24;
-  localparam int unsigned CNT_NUM = 32;
+  localparam int unsigned CNT_NUM = 36;
   typedef enum int unsigned {
     CNT_DROP_BUSY        = 0,
     CNT_DROP_NOEVT       = 1,
@@ -160,7 +176,11 @@ package swr_reg_pkg;
     CNT_HOST_SUMMARIES   = 25,
     CNT_HOST_DELIVERED   = 26,
     CNT_HOST_RING_ERR    = 27,
-    CNT_HOST_STRAY       = 28
+    CNT_HOST_STRAY       = 28,
+    CNT_INTEG_LEAD       = 32,
+    CNT_INTEG_SPREAD     = 33,
+    CNT_INTEG_PREPATH    = 34,
+    CNT_INTEG_RTT_FLOOR  = 35
   } counter_e;
   localparam int unsigned CNT_DROP_FIRST = 0;
   localparam int unsigned CNT_DROP_NUM = 7;
@@ -191,5 +211,14 @@ package swr_reg_pkg;
   localparam logic [10:0] DET_PRECURSOR_RESET = 11'd64;
   localparam logic [7:0] DET_MIN_SNR_RESET = 8'd27;
   localparam logic [15:0] REFINE_PATH_THRESH_RESET = 16'd2072;
+
+  // Ranging-integrity defaults, which no accuracy channel trips
+  localparam logic [3:0] INTEG_CTRL_RESET = 4'hF;
+  localparam logic [10:0] INTEG_LEAD_RESET = 11'd24;
+  localparam logic [19:0] INTEG_SPREAD_RESET = 20'd50000;
+  localparam logic [10:0] INTEG_PREPATH_SPAN_RESET = 11'd64;
+  localparam logic [10:0] INTEG_PREPATH_GUARD_RESET = 11'd8;
+  localparam logic [15:0] INTEG_PREPATH_K_RESET = 16'd16384;
+  localparam logic [31:0] INTEG_RTT_FLOOR_RESET = 32'd0;
 
 endpackage

@@ -426,6 +426,7 @@ module swr_refine
       out.los_ratio <= first_in.los_ratio;
       out.los_spacing <= first_in.los_spacing;
       out.flags <= first_in.flags;
+      out.integrity <= first_in.integrity;
       out.flags.fit_fallback <= first_in.credible && !cfg.enable;
     end else if (state == T_CHECK) begin
       out.valid <= !reject;

@@ -133,6 +133,12 @@ module swr_rtt_avg
   logic [SLOT_IDX_W-1:0] calc_slot;
 
   assign incoming = xchg_in.data;
+
+  // The RTT floor is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_floor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_floor = ^{cfg.rtt_floor_en, cfg.rtt_floor, incoming.integrity};
   assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
   assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
