@@ -1,8 +1,11 @@
 // Host interface checker
 
 module swr_host_chk
+  import swr_pkg::*;
   import swr_reg_pkg::*;
-(
+#(
+    localparam int unsigned HOST_CNT_NUM = CNT_NUM - CNT_UNIT_NUM
+) (
     input logic clk,
     input logic rst_n,
 
@@ -56,7 +59,12 @@ module swr_host_chk
     input logic                  irq,
     input logic [IRQ_CAUSES-1:0] irq_status,
     input logic [IRQ_CAUSES-1:0] irq_enable,
-    input logic [IRQ_CAUSES-1:0] irq_set
+    input logic [IRQ_CAUSES-1:0] irq_set,
+
+    // Record counters that share one adder
+    input logic [HOST_CNT_NUM-1:0] count_load,
+    input logic [HOST_CNT_NUM-1:0] count_pending,
+    input logic [HOST_CNT_NUM-1:0] count_turn
 );
 
   // Nothing is accepted while in reset
@@ -148,8 +156,9 @@ module swr_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_out_valid)
   else $error("host: result FIFO popped while empty");
 
-  // Interrupt follows its causes
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  // Interrupt follows its causes. The reset is sampled here rather than used as a disable, so
+  // that a reset of a single cycle, released just after its edge, is still seen.
+  assert property (@(posedge clk) rst_n |-> irq == |(irq_status & irq_enable))
   else $error("host: irq does not match the enabled causes");
 
   // A cause set in the cycle it is cleared stays set
@@ -161,6 +170,27 @@ module swr_host_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status & irq_set_q) == irq_set_q)
   else $error("host: interrupt cause lost");
+
+  // The integrity cause follows every accepted exchange record with a cause, and nothing else
+  xchg_rec_t xrec;
+
+  assign xrec = xchg_rec_t'(xrec_data);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_set[IRQ_INTEGRITY_BIT] == (xrec_valid && xrec_ready && xrec.integrity != '0))
+  else $error("host: integrity cause does not match the accepted record");
+
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_INTEGRITY_BIT]);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[IRQ_INTEGRITY_BIT] && irq_status[IRQ_INTEGRITY_BIT]);
+
+  // A record count is never queued on top of one still waiting for the adder
+  assert property (@(posedge clk) disable iff (!rst_n) (count_load & count_pending & ~count_turn) == '0)
+  else $error("host: record count queued twice, one is lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(count_turn))
+  else $error("host: two record counters served at once");
 
 endmodule
 
@@ -206,5 +236,8 @@ bind swr_host swr_host_chk u_host_chk (
     .irq           (irq),
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable),
-    .irq_set       (u_regs.irq_set)
+    .irq_set       (u_regs.irq_set),
+    .count_load    (u_regs.count_load),
+    .count_pending (u_regs.count_pending_q),
+    .count_turn    (u_regs.count_turn)
 );

@@ -504,6 +504,7 @@ module swr_host
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REC_W-1:0] rec_data;
   logic acc_exchange;
+  integ_t acc_integrity;
   logic acc_summary;
   logic delivered;
   logic [COUNT_W-1:0] room;
@@ -531,6 +532,7 @@ module swr_host
       .rec_push         (rec_push),
       .rec_data         (rec_data),
       .acc_exchange     (acc_exchange),
+      .acc_integrity    (acc_integrity),
       .acc_summary      (acc_summary),
       .xrec_done_valid  (xrec_done_valid),
       .xrec_done_session(xrec_done_session),
@@ -715,6 +717,7 @@ module swr_host
       .reserved        (reserved),
       .res_held        (res_held),
       .acc_exchange    (acc_exchange),
+      .acc_integrity   (acc_integrity),
       .acc_summary     (acc_summary),
       .delivered       (delivered),
       .fifo_records    (fifo_records),

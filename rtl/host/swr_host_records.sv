@@ -25,6 +25,7 @@ module swr_host_records
     output logic                 rec_push,
     output logic     [REC_W-1:0] rec_data,
     output logic                 acc_exchange,
+    output integ_t               acc_integrity,
     output logic                 acc_summary,
     output logic                 xrec_done_valid,
     output session_t             xrec_done_session,
@@ -49,7 +50,7 @@ module swr_host_records
   logic lock_exchange_q;
   logic choose_exchange;
   /* verilator lint_off UNUSEDSIGNAL */
-  xchg_rec_t xrec;  // only session and token are passed on
+  xchg_rec_t xrec;  // only session, token and causes are passed on
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign summary_valid = HAS_AVG && srec_valid;
@@ -88,6 +89,7 @@ module swr_host_records
   end
 
   // Tell the averaging unit which exchange ended
+  assign acc_integrity     = xrec.integrity;
   assign xrec_done_valid   = acc_exchange;
   assign xrec_done_session = xrec.session;
   assign xrec_done_token   = xrec.token;

@@ -46,8 +46,9 @@ module swr_host_regs
     input logic   [            15:0]       res_held,
 
     // Record events
-    input logic acc_exchange,
-    input logic acc_summary,
+    input logic   acc_exchange,
+    input integ_t acc_integrity,
+    input logic   acc_summary,
     input logic delivered,
 
     // Result FIFO
@@ -101,7 +102,16 @@ module swr_host_regs
   localparam int unsigned P_RING_BASE_LO = 21;
   localparam int unsigned P_RING_BASE_HI = 22;
   localparam int unsigned P_RING_RD_INDEX = 23;
-  localparam int unsigned P_NUM = 24;
+  localparam int unsigned P_INTEG_CTRL = 24;
+  localparam int unsigned P_INTEG_LEAD = 25;
+  localparam int unsigned P_INTEG_SPREAD = 26;
+  localparam int unsigned P_INTEG_PREPATH = 27;
+  localparam int unsigned P_INTEG_PREPATH_K = 28;
+  localparam int unsigned P_INTEG_RTT_FLOOR = 29;
+  localparam int unsigned P_NUM = 30;
+
+  // The RTT floor is checked only on initiator exchanges in the averaging unit
+  localparam bit HAS_FLOOR = HAS_INIT && HAS_AVG;
 
   typedef logic [P_NUM-1:0][31:0] plain_words_t;
   typedef logic [P_NUM-1:0][ADDR_W-1:0] plain_addrs_t;
@@ -132,6 +142,12 @@ module swr_host_regs
     masks[P_RING_BASE_LO] = 32'hFFFF_FFFF;
     masks[P_RING_BASE_HI] = 32'hFFFF_FFFF;
     masks[P_RING_RD_INDEX] = 32'(RING_IDX_W'('1));
+    masks[P_INTEG_CTRL] = HAS_FLOOR ? 32'h0000_000F : 32'h0000_0007;
+    masks[P_INTEG_LEAD] = 32'(IDX_W'('1));
+    masks[P_INTEG_SPREAD] = 32'(INTEG_SPREAD_W'('1));
+    masks[P_INTEG_PREPATH] = (32'(IDX_W'('1)) << INTEG_PREPATH_GUARD_LSB) | 32'(IDX_W'('1));
+    masks[P_INTEG_PREPATH_K] = 32'h0000_FFFF;
+    masks[P_INTEG_RTT_FLOOR] = HAS_FLOOR ? 32'hFFFF_FFFF : 32'h0;
     return masks;
   endfunction
 
@@ -155,7 +171,14 @@ module swr_host_regs
     values[P_AVG_TRIM] = 32'(AVG_TRIM_RESET);
     values[P_AVG_RECIP] = CARRIER_RECIP_RESET;
     values[P_RING_CTRL] = 32'(RING_CACHE_RESET) << RING_CACHE_LSB;
-    return values;
+    values[P_INTEG_CTRL] = 32'(INTEG_CTRL_RESET);
+    values[P_INTEG_LEAD] = 32'(INTEG_LEAD_RESET);
+    values[P_INTEG_SPREAD] = 32'(INTEG_SPREAD_RESET);
+    values[P_INTEG_PREPATH] = (32'(INTEG_PREPATH_GUARD_RESET) << INTEG_PREPATH_GUARD_LSB) |
+        32'(INTEG_PREPATH_SPAN_RESET);
+    values[P_INTEG_PREPATH_K] = 32'(INTEG_PREPATH_K_RESET);
+    values[P_INTEG_RTT_FLOOR] = INTEG_RTT_FLOOR_RESET;
+    return values & plain_masks();
   endfunction
 
   // Registers that a unit or the ring writer uses in the first cycle after reset
@@ -194,6 +217,12 @@ module swr_host_regs
     addrs[P_RING_BASE_LO] = REG_RING_BASE_LO;
     addrs[P_RING_BASE_HI] = REG_RING_BASE_HI;
     addrs[P_RING_RD_INDEX] = REG_RING_RD_INDEX;
+    addrs[P_INTEG_CTRL] = REG_INTEG_CTRL;
+    addrs[P_INTEG_LEAD] = REG_INTEG_LEAD;
+    addrs[P_INTEG_SPREAD] = REG_INTEG_SPREAD;
+    addrs[P_INTEG_PREPATH] = REG_INTEG_PREPATH;
+    addrs[P_INTEG_PREPATH_K] = REG_INTEG_PREPATH_K;
+    addrs[P_INTEG_RTT_FLOOR] = REG_INTEG_RTT_FLOOR;
     return addrs;
   endfunction
 
@@ -344,7 +373,7 @@ module swr_host_regs
   end
 
   for (genvar index = 0; index < P_NUM; index++) begin : g_plain
-    if (!PLAIN_MAPPED[index]) begin : g_unmapped
+    if (!PLAIN_MAPPED[index] || PLAIN_MASK[index] == '0) begin : g_zero
       assign plain_q[index] = '0;
 
     end else if (PLAIN_DIRECT[index]) begin : g_direct
@@ -514,6 +543,7 @@ module swr_host_regs
     irq_set[IRQ_STRAY_BIT] = ring_stray;
     irq_set[IRQ_SWEEP_DONE_BIT] = sweep_q && !sweep_busy;
     irq_set[IRQ_RING_IDLE_BIT] = ring_idle_event;
+    irq_set[IRQ_INTEGRITY_BIT] = acc_exchange && acc_integrity != '0;
     irq_clear = (write_kind == W_IRQ_STATUS) ? IRQ_CAUSES'(wr_data & byte_mask) : '0;
   end
 
@@ -530,7 +560,7 @@ module swr_host_regs
   assign irq_enable = plain_q[P_IRQ_ENABLE][IRQ_CAUSES-1:0];
   assign irq = rst_n && |(irq_status_q & irq_enable);
 
-  // Host counters, those of the ring and the summaries only where the build has them
+  // Host counters, those of the ring, the summaries and the RTT floor only where the build has them
   function automatic logic [HOST_CNT_NUM-1:0] host_counts_live();
     logic [HOST_CNT_NUM-1:0] live = '0;
     live[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
@@ -538,12 +568,29 @@ module swr_host_regs
     live[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = 1'b1;
     live[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = HAS_RING;
     live[CNT_HOST_STRAY-CNT_UNIT_NUM] = HAS_RING;
+    live[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
+    live[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
+    live[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
+    live[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = HAS_FLOOR;
     return live;
   endfunction
 
-  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_LIVE = host_counts_live();
+  // Counters of accepted records, which take turns at one adder
+  function automatic logic [HOST_CNT_NUM-1:0] host_counts_shared();
+    logic [HOST_CNT_NUM-1:0] shared = '0;
+    shared[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
+    shared[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = 1'b1;
+    shared[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
+    shared[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
+    shared[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
+    shared[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = 1'b1;
+    return shared & host_counts_live();
+  endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */  // AP-lite leaves the ring and summary counts unused
+  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_LIVE = host_counts_live();
+  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_SHARED = host_counts_shared();
+
+  /* verilator lint_off UNUSEDSIGNAL */  // AP-lite leaves the ring, summary and floor counts unused
   logic [HOST_CNT_NUM-1:0] host_cnt_inc;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -554,13 +601,62 @@ module swr_host_regs
     host_cnt_inc[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = delivered;
     host_cnt_inc[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = ring_error_rsp;
     host_cnt_inc[CNT_HOST_STRAY-CNT_UNIT_NUM] = ring_stray;
+    host_cnt_inc[CNT_INTEG_LEAD-CNT_UNIT_NUM] = acc_exchange && acc_integrity.lead;
+    host_cnt_inc[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = acc_exchange && acc_integrity.spread;
+    host_cnt_inc[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = acc_exchange && acc_integrity.prepath;
+    host_cnt_inc[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = acc_exchange && acc_integrity.rtt_floor;
   end
+
+  // Queue the record counts and serve the lowest one each cycle. The store accepts at most one
+  // record every six cycles, and a record queues at most five counts, so the queue is empty
+  // again before the next record arrives and no count is lost.
+  logic [HOST_CNT_NUM-1:0] count_load;
+  logic [HOST_CNT_NUM-1:0] count_pending_q;
+  logic [HOST_CNT_NUM-1:0] count_turn;
+  logic [31:0] count_shared;
+  logic [31:0] count_shared_next;
+
+  assign count_load = host_cnt_inc & HOST_CNT_SHARED;
+  assign count_turn = count_pending_q & (~count_pending_q + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_pending_q <= '0;
+    end else begin
+      count_pending_q <= (count_pending_q & ~count_turn) | count_load;
+    end
+  end
+
+  always_comb begin
+    count_shared = '0;
+    for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
+      if (HOST_CNT_SHARED[index]) begin
+        count_shared = count_shared | ({32{count_turn[index]}} & host_cnt[index]);
+      end
+    end
+  end
+
+  assign count_shared_next = count_shared + 32'd1;
 
   // The counters sit in the bank, stored inverted like the plain registers. An event in the
   // first cycle after reset counts from zero, so no event is lost to the later reset.
 
   for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
-    if (HOST_CNT_LIVE[index]) begin : g_used
+    if (HOST_CNT_SHARED[index]) begin : g_shared
+      logic [31:0] count_n_q;
+
+      // Queued counts are served from the second cycle after reset, when the bank is out of it
+      always_ff @(posedge clk) begin
+        if (!bank_rst_n_q) begin
+          count_n_q <= '1;
+        end else if (count_turn[index]) begin
+          count_n_q <= ~count_shared_next;
+        end
+      end
+
+      assign host_cnt[index] = ~count_n_q;
+
+    end else if (HOST_CNT_LIVE[index]) begin : g_own
       logic [31:0] count_n_q;
       logic [31:0] count_next;
 
@@ -608,7 +704,7 @@ module swr_host_regs
   logic [31:0] rd_other;
 
   assign res_data_hit = !HAS_RING && rd_addr[15:5] == REG_RES_DATA[15:5];
-  assign counter_hit = rd_addr[15:7] == REG_COUNTER[15:7];
+  assign counter_hit = rd_addr[15:8] == REG_COUNTER[15:8] && rd_addr[7:2] < 6'(CNT_NUM);
   assign counter_all = {host_cnt, unit_cnt};
   assign rd_wait = res_data_hit && fifo_records != '0 && !fifo_out_valid;
   assign fifo_pop = rd_en && res_data_hit && fifo_records != '0;
@@ -624,7 +720,7 @@ module swr_host_regs
   always_comb begin
     rd_counter = '0;
     for (int unsigned index = 0; index < CNT_NUM; index++) begin
-      counter_sel[index] = counter_hit && rd_addr[6:2] == 5'(index);
+      counter_sel[index] = counter_hit && rd_addr[7:2] == 6'(index);
       rd_counter = rd_counter | ({32{counter_sel[index]}} & counter_all[index]);
     end
   end
@@ -717,6 +813,14 @@ module swr_host_regs
     cfg.det.window = plain_q[P_DET_WINDOW][IDX_W-1:0];
     cfg.det.precursor = plain_q[P_DET_WINDOW][16+:IDX_W];
     cfg.det.min_snr = plain_q[P_DET_MIN_SNR][SNR_W-1:0];
+    cfg.det.lead_en = plain_q[P_INTEG_CTRL][INTEG_LEAD_BIT];
+    cfg.det.spread_en = plain_q[P_INTEG_CTRL][INTEG_SPREAD_BIT];
+    cfg.det.prepath_en = plain_q[P_INTEG_CTRL][INTEG_PREPATH_BIT];
+    cfg.det.lead_span = plain_q[P_INTEG_LEAD][IDX_W-1:0];
+    cfg.det.spread_ps = plain_q[P_INTEG_SPREAD][INTEG_SPREAD_W-1:0];
+    cfg.det.prepath_span = plain_q[P_INTEG_PREPATH][IDX_W-1:0];
+    cfg.det.prepath_guard = plain_q[P_INTEG_PREPATH][INTEG_PREPATH_GUARD_LSB+:IDX_W];
+    cfg.det.prepath_k = plain_q[P_INTEG_PREPATH_K][15:0];
     cfg.refine.enable = plain_q[P_CTRL][CTRL_REFINE_EN_BIT];
     cfg.refine.fit_tol = plain_q[P_REFINE_CTRL][7:0];
     cfg.refine.path_thresh = plain_q[P_REFINE_CTRL][31:16];
@@ -726,6 +830,8 @@ module swr_host_regs
     cfg.xchg.report_timeout = plain_q[P_XCHG_REPORT][23:0];
     cfg.avg.trim_frac = plain_q[P_AVG_TRIM][7:0];
     cfg.avg.carrier_recip = plain_q[P_AVG_RECIP];
+    cfg.avg.rtt_floor_en = plain_q[P_INTEG_CTRL][INTEG_RTT_FLOOR_BIT];
+    cfg.avg.rtt_floor = plain_q[P_INTEG_RTT_FLOOR];
   end
 
 endmodule

@@ -39,6 +39,12 @@ DET_PEAK_F = 0x0408
 DET_WINDOW = 0x040C
 DET_MIN_SNR = 0x0410
 REFINE_CTRL = 0x0420
+INTEG_CTRL = 0x0440
+INTEG_LEAD = 0x0444
+INTEG_SPREAD = 0x0448
+INTEG_PREPATH = 0x044C
+INTEG_PREPATH_K = 0x0450
+INTEG_RTT_FLOOR = 0x0454
 XCHG_TICK = 0x0480
 XCHG_TIMEOUT = 0x0484
 XCHG_REPORT_TIMEOUT = 0x0488
@@ -65,12 +71,23 @@ IRQ_DROP = 1 << 2
 IRQ_STRAY = 1 << 3
 IRQ_SWEEP_DONE = 1 << 4
 IRQ_RING_IDLE = 1 << 5
+IRQ_INTEGRITY = 1 << 6
+IRQ_ALL = 0x7F
 
 CNT_HOST_EXCHANGES = 24
 CNT_HOST_SUMMARIES = 25
 CNT_HOST_DELIVERED = 26
 CNT_HOST_RING_ERR = 27
 CNT_HOST_STRAY = 28
+CNT_INTEG_LEAD = 32
+CNT_INTEG_SPREAD = 33
+CNT_INTEG_PREPATH = 34
+CNT_INTEG_RTT_FLOOR = 35
+CNT_NUM = 36
+INTEG_COUNTERS = (CNT_INTEG_LEAD, CNT_INTEG_SPREAD, CNT_INTEG_PREPATH, CNT_INTEG_RTT_FLOOR)
+
+# A read that executes this many cycles after a record is accepted sees its counts
+COUNT_LAG = 6
 
 OKAY = 0
 SLVERR = 2
@@ -85,7 +102,7 @@ REC_SUMMARY = 2
 # Plain registers: offset, writable mask, reset value
 PLAIN = {
     CTRL: (0x7, 0x3),
-    IRQ_ENABLE: (0x3F, 0),
+    IRQ_ENABLE: (IRQ_ALL, 0),
     COAL_COUNT: (0xFF, 8),
     COAL_TIME: (0xFFFFFF, 42500),
     DROP_THRESH: (0xFFFFFFFF, 1),
@@ -104,6 +121,21 @@ PLAIN = {
     XCHG_REPORT_TIMEOUT: (0xFFFFFF, 0xFFFFFF),
     AVG_TRIM: (0xFF, 32),
     AVG_CARRIER_RECIP: (0xFFFFFFFF, 0),
+    INTEG_CTRL: (0xF, 0xF),
+    INTEG_LEAD: (0x7FF, 24),
+    INTEG_SPREAD: (0xFFFFF, 50000),
+    INTEG_PREPATH: (0x07FF07FF, (8 << 16) | 64),
+    INTEG_PREPATH_K: (0xFFFF, 0x4000),
+    INTEG_RTT_FLOOR: (0xFFFFFFFF, 0),
+}
+# AP-lite has no RTT floor: its enable and threshold read zero and ignore writes
+INTEG_LITE = {
+    INTEG_CTRL: (0x7, 0x7),
+    INTEG_LEAD: PLAIN[INTEG_LEAD],
+    INTEG_SPREAD: PLAIN[INTEG_SPREAD],
+    INTEG_PREPATH: PLAIN[INTEG_PREPATH],
+    INTEG_PREPATH_K: PLAIN[INTEG_PREPATH_K],
+    INTEG_RTT_FLOOR: (0, 0),
 }
 for _entry in range(16):
     PLAIN[TX_CAL + 4 * _entry] = (0xFFFF, 0)
@@ -136,6 +168,47 @@ def make_record(rtype, session, token, rng):
     word = rng.getrandbits(256)
     word &= ~0xFFFFFF
     return word | rtype | (rng.getrandbits(4) << 4) | (session << 8) | (token << 16)
+
+
+# Integrity causes of an exchange record (bits 255:252) and of a summary (bits 179:176)
+XREC_INTEGRITY_LSB = 252
+SREC_INTEGRITY_LSB = 176
+
+
+def with_causes(record, causes, lsb=XREC_INTEGRITY_LSB):
+    """The record with its 4-bit integrity field replaced"""
+    return record & ~(0xF << lsb) | (causes & 0xF) << lsb
+
+
+def causes_of(record):
+    """Integrity causes of an exchange record"""
+    return record >> XREC_INTEGRITY_LSB & 0xF
+
+
+# Detector configuration fields, lowest first, as (name, width)
+DET_FIELDS = (
+    ("prepath_k", 16), ("prepath_guard", 11), ("prepath_span", 11), ("spread_ps", 20),
+    ("lead_span", 11), ("prepath_en", 1), ("spread_en", 1), ("lead_en", 1), ("min_snr", 8),
+    ("precursor", 11), ("window", 11), ("peak_f", 16), ("noise_k", 16))
+
+
+def det_fields(value):
+    """Split the detector configuration into its fields"""
+    fields = {}
+    for name, width in DET_FIELDS:
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+def integ_fields(ctrl, lead, spread, prepath, prepath_k):
+    """Detector fields that the integrity registers drive"""
+    return {
+        "lead_en": ctrl & 1, "spread_en": ctrl >> 1 & 1, "prepath_en": ctrl >> 2 & 1,
+        "lead_span": lead & 0x7FF, "spread_ps": spread & 0xFFFFF,
+        "prepath_span": prepath & 0x7FF, "prepath_guard": prepath >> 16 & 0x7FF,
+        "prepath_k": prepath_k & 0xFFFF,
+    }
 
 
 class WindowUnit:
@@ -242,6 +315,7 @@ class HostEnv:
         self.xrec = RecordSource(dut, "xrec", seed=seed + 4)
         self.srec = RecordSource(dut, "srec", seed=seed + 5)
         self.accepted = []
+        self.acceptances = []
         self.done = []
         self.delivered = []
         self.cycle = 0
@@ -279,8 +353,10 @@ class HostEnv:
                 continue
             if value_of(dut.xrec_valid) and value_of(dut.xrec_ready):
                 self.accepted.append(value_of(dut.xrec_data))
+                self.acceptances.append((self.cycle, REC_EXCHANGE, self.accepted[-1]))
             if value_of(dut.srec_valid) and value_of(dut.srec_ready):
                 self.accepted.append(value_of(dut.srec_data))
+                self.acceptances.append((self.cycle, REC_SUMMARY, self.accepted[-1]))
             if value_of(dut.u_host.delivered):
                 self.delivered.append(self.cycle)
             if value_of(dut.xrec_done_valid):
@@ -332,6 +408,11 @@ class HostEnv:
         await RisingEdge(dut.clk)
         dut.reserve_valid.value = 0
         dut.reserve_count.value = 0
+
+    def host_counter(self, index):
+        """A host-kept counter as the read multiplexer sees it in this cycle"""
+        value = value_of(self.dut.u_host.u_regs.host_cnt)
+        return value >> (32 * (index - 24)) & 0xFFFFFFFF
 
     async def wait_for(self, condition, limit=20000, what="condition"):
         for _ in range(limit):

@@ -129,13 +129,15 @@ module `SWR_TB_TOP
     output logic         cfg_xchg_enable,
     output logic [ 15:0] cfg_gap_limit,
     output logic [ 14:0] cfg_cir,
-    output logic [ 61:0] cfg_det,
+    output logic [$bits(det_cfg_t)-1:0] cfg_det,
     output logic [ 24:0] cfg_refine,
     output logic [ 19:0] cfg_tick,
     output logic [ 23:0] cfg_xchg_timeout,
     output logic [ 23:0] cfg_report_timeout,
     output logic [  7:0] cfg_trim_frac,
-    output logic [ 31:0] cfg_carrier_recip
+    output logic [ 31:0] cfg_carrier_recip,
+    output logic         cfg_rtt_floor_en,
+    output logic [ 31:0] cfg_rtt_floor
 );
 
   core_cfg_t cfg;
@@ -280,6 +282,8 @@ module `SWR_TB_TOP
   assign cfg_report_timeout = cfg.xchg.report_timeout;
   assign cfg_trim_frac = cfg.avg.trim_frac;
   assign cfg_carrier_recip = cfg.avg.carrier_recip;
+  assign cfg_rtt_floor_en = cfg.avg.rtt_floor_en;
+  assign cfg_rtt_floor = cfg.avg.rtt_floor;
 
   swr_host #(
       .NUM_CHAINS  (NUM_CHAINS),

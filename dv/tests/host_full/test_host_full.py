@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 from cocotbext.axi.axi_channels import AxiBTransaction
 
 import host_env as env
+import integ_checks
 from host_env import HostEnv, make_record, value_of
 
 RING_BASE = 0x40000
@@ -102,7 +103,11 @@ async def test_reset_values(dut):
     assert value_of(dut.cfg_gap_limit) == 4096 and value_of(dut.cfg_tick) == 42500
     assert value_of(dut.cfg_xchg_timeout) == 4250000
     assert value_of(dut.cfg_refine) == (1 << 24) | (8 << 16) | 2072
-    assert value_of(dut.cfg_det) >> 46 == 4096 and value_of(dut.cfg_cir) == (512 << 4) | 8
+    det = env.det_fields(value_of(dut.cfg_det))
+    assert det["noise_k"] == 4096 and value_of(dut.cfg_cir) == (512 << 4) | 8
+    expected = env.integ_fields(0xF, 24, 50000, (8 << 16) | 64, 0x4000)
+    assert {name: det[name] for name in expected} == expected, det
+    assert value_of(dut.cfg_rtt_floor_en) == 1 and value_of(dut.cfg_rtt_floor) == 0
     assert value_of(dut.irq) == 0
     dut._log.info("reset values match")
 
@@ -143,7 +148,8 @@ async def test_access_types(dut):
         assert await host.write(address, 0xFFFFFFFF) == env.SLVERR, f"{address:#06x}"
         if before is not None and address not in (env.STATUS, env.SPACE):
             assert await host.read32(address) == before
-    for address in (0x0050, 0x01F0, 0x0700, 0x1000, 0x2800, 0x6400, 0xFFFC, env.RES_DATA):
+    for address in (0x0050, 0x01F0, 0x0458, 0x0590, 0x05FC, 0x0700, 0x1000, 0x2800, 0x6400,
+                    0xFFFC, env.RES_DATA):
         value, resp = await host.read(address)
         assert resp == env.SLVERR and value == 0, f"read {address:#06x}"
         assert await host.write(address, 0) == env.SLVERR, f"write {address:#06x}"
@@ -151,7 +157,7 @@ async def test_access_types(dut):
     # Counters from the units at their widths, and the unused slots
     for index in range(24):
         host.set_counter(index, 0x1000 * index + 7 + (0xABC0_0000 if index >= 13 else 0))
-    for index in range(32):
+    for index in range(env.CNT_NUM):
         expected = 0x1000 * index + 7
         if 13 <= index <= 18:
             expected &= 0xFFFF
@@ -160,6 +166,7 @@ async def test_access_types(dut):
         elif index > 20:
             expected = 0
         assert await host.read32(env.COUNTER + 4 * index) == expected, f"counter {index}"
+        assert await host.write(env.COUNTER + 4 * index, 1) == env.SLVERR, f"counter {index}"
     dut._log.info("access types checked")
 
 
@@ -748,3 +755,26 @@ async def test_table_ports(dut):
     value, resp = await with_timeout(access, 2000, "ns")
     assert resp == env.OKAY and value == expected[3]
     dut._log.info("host access served after the units")
+
+
+@cocotb.test()
+async def test_integrity_registers(dut):
+    """Integrity thresholds and enables: reset values, read-back, strobes, detector and averaging fields"""
+    host = await start(dut)
+    await integ_checks.check_registers(host, full=True)
+
+
+@cocotb.test()
+async def test_integrity_counters(dut):
+    """Counters 32 to 35 count each cause of every accepted exchange record, not summaries"""
+    host = await start(dut)
+    await arm_ring(host, 7)
+    await integ_checks.check_counters(host, full=True)
+
+
+@cocotb.test()
+async def test_integrity_interrupt(dut):
+    """The INTEGRITY cause: set per flagged record, masked, cleared by writing one, reset"""
+    host = await start(dut)
+    await arm_ring(host, 7)
+    await integ_checks.check_interrupt(host, full=True)

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "host_full"))
 
 import host_env as env  # noqa: E402
+import integ_checks  # noqa: E402
 from host_env import HostEnv, make_record, value_of  # noqa: E402
 
 FIFO_RECORDS = 32
@@ -220,3 +221,31 @@ async def test_lite_reset_mid_traffic(dut):
     await ClockCycles(dut.clk, 40)
     assert [await read_record(host) for _ in range(3)] == sent
     dut._log.info("reset mid-traffic, first-cycle write and restart checked")
+
+
+async def drain_fifo(host):
+    """Read every whole record out of the FIFO"""
+    while await read_record(host) is not None:
+        pass
+
+
+@cocotb.test()
+async def test_lite_integrity_registers(dut):
+    """AP-lite integrity registers: no RTT floor, whose enable and threshold read zero"""
+    host = await start(dut)
+    await integ_checks.check_registers(host, full=False)
+
+
+@cocotb.test()
+async def test_lite_integrity_counters(dut):
+    """Counters 32 to 34 count each cause, counter 35 reads zero in AP-lite"""
+    host = await start(dut)
+    await integ_checks.check_counters(host, full=False, count=24,
+                                      drain=lambda: drain_fifo(host))
+
+
+@cocotb.test()
+async def test_lite_integrity_interrupt(dut):
+    """The INTEGRITY cause in AP-lite"""
+    host = await start(dut)
+    await integ_checks.check_interrupt(host, full=False, drain=lambda: drain_fifo(host))
