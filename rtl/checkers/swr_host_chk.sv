@@ -64,7 +64,9 @@ module swr_host_chk
     // Record counters that share one adder
     input logic [HOST_CNT_NUM-1:0] count_load,
     input logic [HOST_CNT_NUM-1:0] count_pending,
-    input logic [HOST_CNT_NUM-1:0] count_turn
+    input logic [HOST_CNT_NUM-1:0] count_turn,
+    input logic [HOST_CNT_NUM-1:0] count_write,
+    input logic [HOST_CNT_NUM-1:0] response_turn
 );
 
   // Nothing is accepted while in reset
@@ -192,6 +194,12 @@ module swr_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(count_turn))
   else $error("host: two record counters served at once");
 
+  assert property (@(posedge clk) disable iff (!rst_n) (count_turn & count_write) == '0)
+  else $error("host: record counter served again before its sum was written");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(response_turn))
+  else $error("host: two delivery or response counters served at once");
+
 endmodule
 
 bind swr_host swr_host_chk u_host_chk (
@@ -237,7 +245,9 @@ bind swr_host swr_host_chk u_host_chk (
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable),
     .irq_set       (u_regs.irq_set),
-    .count_load    (u_regs.count_load),
-    .count_pending (u_regs.count_pending_q),
-    .count_turn    (u_regs.count_turn)
+    .count_load    (u_regs.record_load),
+    .count_pending (u_regs.record_pending_q),
+    .count_turn    (u_regs.record_turn),
+    .count_write   (u_regs.record_write_q),
+    .response_turn (u_regs.response_turn_q)
 );

@@ -575,20 +575,22 @@ module swr_host_regs
     return live;
   endfunction
 
-  // Counters of accepted records, which take turns at one adder
-  function automatic logic [HOST_CNT_NUM-1:0] host_counts_shared();
-    logic [HOST_CNT_NUM-1:0] shared = '0;
-    shared[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
-    shared[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = 1'b1;
-    shared[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
-    shared[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
-    shared[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
-    shared[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = 1'b1;
-    return shared & host_counts_live();
+  // Counters of accepted records, which take turns at one adder. The others count deliveries
+  // and ring responses at a second adder.
+  function automatic logic [HOST_CNT_NUM-1:0] host_counts_record();
+    logic [HOST_CNT_NUM-1:0] record = '0;
+    record[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
+    record[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = 1'b1;
+    record[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
+    record[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
+    record[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
+    record[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = 1'b1;
+    return record & host_counts_live();
   endfunction
 
   localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_LIVE = host_counts_live();
-  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_SHARED = host_counts_shared();
+  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_RECORD = host_counts_record();
+  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_RESPONSE = HOST_CNT_LIVE & ~HOST_CNT_RECORD;
 
   /* verilator lint_off UNUSEDSIGNAL */  // AP-lite leaves the ring, summary and floor counts unused
   logic [HOST_CNT_NUM-1:0] host_cnt_inc;
@@ -607,66 +609,108 @@ module swr_host_regs
     host_cnt_inc[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = acc_exchange && acc_integrity.rtt_floor;
   end
 
-  // Queue the record counts and serve the lowest one each cycle. The store accepts at most one
+  // Queue the record counts and take the lowest one each cycle. The store accepts at most one
   // record every six cycles, and a record queues at most five counts, so the queue is empty
   // again before the next record arrives and no count is lost.
-  logic [HOST_CNT_NUM-1:0] count_load;
-  logic [HOST_CNT_NUM-1:0] count_pending_q;
-  logic [HOST_CNT_NUM-1:0] count_turn;
-  logic [31:0] count_shared;
-  logic [31:0] count_shared_next;
+  logic [HOST_CNT_NUM-1:0] record_load;
+  logic [HOST_CNT_NUM-1:0] record_pending_q;
+  logic [HOST_CNT_NUM-1:0] record_turn;
+  logic [31:0] record_value;
 
-  assign count_load = host_cnt_inc & HOST_CNT_SHARED;
-  assign count_turn = count_pending_q & (~count_pending_q + 1'b1);
+  assign record_load = host_cnt_inc & HOST_CNT_RECORD;
+  assign record_turn = record_pending_q & (~record_pending_q + 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_pending_q <= '0;
+      record_pending_q <= '0;
     end else begin
-      count_pending_q <= (count_pending_q & ~count_turn) | count_load;
+      record_pending_q <= (record_pending_q & ~record_turn) | record_load;
     end
   end
 
   always_comb begin
-    count_shared = '0;
+    record_value = '0;
     for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
-      if (HOST_CNT_SHARED[index]) begin
-        count_shared = count_shared | ({32{count_turn[index]}} & host_cnt[index]);
+      if (HOST_CNT_RECORD[index]) begin
+        record_value = record_value | ({32{record_turn[index]}} & host_cnt[index]);
       end
     end
   end
 
-  assign count_shared_next = count_shared + 32'd1;
+  // Add one and write the sum back in the next cycle. The register between keeps each
+  // counter's own value out of its input, so synthesis gates the counters' clocks instead of
+  // holding every bit with a multiplexer. No counter has two turns in a row, because a record
+  // queues each counter once.
+  logic [HOST_CNT_NUM-1:0] record_write_q;
+  logic [31:0] record_sum_q;
 
-  // The counters sit in the bank, stored inverted like the plain registers. An event in the
-  // first cycle after reset counts from zero, so no event is lost to the later reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_write_q <= '0;
+    end else begin
+      record_write_q <= record_turn;
+    end
+  end
 
-  for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
-    if (HOST_CNT_SHARED[index]) begin : g_shared
-      logic [31:0] count_n_q;
+  always_ff @(posedge clk) begin
+    record_sum_q <= record_value + 32'd1;
+  end
 
-      // Queued counts are served from the second cycle after reset, when the bank is out of it
-      always_ff @(posedge clk) begin
-        if (!bank_rst_n_q) begin
-          count_n_q <= '1;
-        end else if (count_turn[index]) begin
-          count_n_q <= ~count_shared_next;
-        end
+  // Count deliveries and ring responses the same way. At most one of them comes in a cycle, but
+  // one can come every cycle, so a sum still waiting to be written is passed straight to the
+  // next turn of its counter. The events are registered first, which keeps the response port
+  // out of the adder's path.
+  logic [HOST_CNT_NUM-1:0] response_turn_q;
+  logic [HOST_CNT_NUM-1:0] response_write_q;
+  logic [31:0] response_value;
+  logic [31:0] response_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_turn_q  <= '0;
+      response_write_q <= '0;
+    end else begin
+      response_turn_q  <= host_cnt_inc & HOST_CNT_RESPONSE;
+      response_write_q <= response_turn_q;
+    end
+  end
+
+  always_comb begin
+    response_value = '0;
+    for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
+      if (HOST_CNT_RESPONSE[index]) begin
+        response_value = response_value |
+            ({32{response_turn_q[index] && !response_write_q[index]}} & host_cnt[index]);
       end
+    end
+    if ((response_turn_q & response_write_q) != '0) begin
+      response_value = response_sum_q;
+    end
+  end
 
-      assign host_cnt[index] = ~count_n_q;
+  always_ff @(posedge clk) begin
+    response_sum_q <= response_value + 32'd1;
+  end
 
-    end else if (HOST_CNT_LIVE[index]) begin : g_own
+  // Write sums from the second cycle after reset, when the bank is out of it
+  /* verilator lint_off UNUSEDSIGNAL */  // indices 29 to 31 hold no counter
+  logic [HOST_CNT_NUM-1:0] count_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] record_d;
+  logic [31:0] response_d;
+
+  assign count_write = record_write_q | response_write_q | {HOST_CNT_NUM{!bank_rst_n_q}};
+  assign record_d = bank_rst_n_q ? ~record_sum_q : '1;
+  assign response_d = bank_rst_n_q ? ~response_sum_q : '1;
+
+  // The counters sit in the bank, stored inverted like the plain registers
+  for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
+    if (HOST_CNT_LIVE[index]) begin : g_live
       logic [31:0] count_n_q;
-      logic [31:0] count_next;
-
-      // Add a constant one so that the event, which can come straight from a port, only
-      // enables the bank and stays out of the carry chain
-      assign count_next = bank_rst_n_q ? host_cnt[index] + 32'd1 : 32'(host_cnt_inc[index]);
 
       always_ff @(posedge clk) begin
-        if (!bank_rst_n_q || host_cnt_inc[index]) begin
-          count_n_q <= ~count_next;
+        if (count_write[index]) begin
+          count_n_q <= HOST_CNT_RECORD[index] ? record_d : response_d;
         end
       end
 

@@ -87,7 +87,7 @@ CNT_NUM = 36
 INTEG_COUNTERS = (CNT_INTEG_LEAD, CNT_INTEG_SPREAD, CNT_INTEG_PREPATH, CNT_INTEG_RTT_FLOOR)
 
 # A read that executes this many cycles after a record is accepted sees its counts
-COUNT_LAG = 6
+COUNT_LAG = 7
 
 OKAY = 0
 SLVERR = 2

@@ -328,6 +328,37 @@ async def test_ring_delivery(dut):
 
 
 @cocotb.test()
+async def test_ring_responses_in_a_row(dut):
+    """Write responses held back and released together are each counted"""
+    host = await start(dut)
+    rng = random.Random(env.seed())
+
+    # Hold the responses for a while, then let every waiting one through back to back
+    def bursts():
+        while True:
+            for _ in range(rng.randint(20, 60)):
+                yield True
+            for _ in range(rng.randint(2, 8)):
+                yield False
+
+    host.ram.b_channel.set_pause_generator(bursts())
+    log2_size = 6
+    await arm_ring(host, log2_size)
+    reader = RingReader(host, log2_size)
+    producer = cocotb.start_soon(produce(host, 60, rng, summaries=False))
+    while not producer.done() or len(reader.records) < 60:
+        await ClockCycles(dut.clk, 50)
+        await reader.drain()
+    await producer
+    assert reader.records == host.accepted
+    in_a_row = sum(1 for first, second in zip(host.delivered, host.delivered[1:])
+                   if second == first + 1)
+    dut._log.info("%d of 60 deliveries in the cycle after another", in_a_row)
+    assert in_a_row >= 10, "too few deliveries in a row to test the counter's forwarding"
+    assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_DELIVERED) == 60
+
+
+@cocotb.test()
 async def test_ring_offer_during_copy(dut):
     """A summary offered while an exchange record is being copied waits for it, both intact"""
     host = await start(dut)
