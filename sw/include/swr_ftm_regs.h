@@ -48,6 +48,7 @@
 #define SWR_IRQ_STRAY               (1u << 3)
 #define SWR_IRQ_SWEEP_DONE          (1u << 4)
 #define SWR_IRQ_RING_IDLE           (1u << 5)
+#define SWR_IRQ_INTEGRITY           (1u << 6)
 
 /* Time base; TB_INCR_INT, TB_PHASE_TRIM and TB_LOAD_HI need full-word writes */
 #define SWR_TB_INCR_FRAC            0x0100u
@@ -85,6 +86,29 @@
 #define SWR_REFINE_CTRL_VALUE(fit_tol, path_thresh) \
     (((uint32_t)(fit_tol) & 0xFFu) | (((uint32_t)(path_thresh) & 0xFFFFu) << 16))
 
+/* Ranging integrity; the RTT floor exists in AP-full only and reads 0 in AP-lite */
+#define SWR_INTEG_CTRL              0x0440u
+#define SWR_INTEG_LEAD              0x0444u
+#define SWR_INTEG_SPREAD            0x0448u
+#define SWR_INTEG_PREPATH           0x044Cu
+#define SWR_INTEG_PREPATH_K         0x0450u
+#define SWR_INTEG_RTT_FLOOR         0x0454u
+#define SWR_INTEG_CTRL_LEAD_EN      (1u << 0)
+#define SWR_INTEG_CTRL_SPREAD_EN    (1u << 1)
+#define SWR_INTEG_CTRL_PREPATH_EN   (1u << 2)
+#define SWR_INTEG_CTRL_RTT_FLOOR_EN (1u << 3)
+#define SWR_INTEG_LEAD_VALUE(span)  ((uint32_t)(span) & 0x7FFu)
+#define SWR_INTEG_SPREAD_VALUE(ps)  ((uint32_t)(ps) & 0xFFFFFu)
+#define SWR_INTEG_PREPATH_VALUE(span, guard) \
+    (((uint32_t)(span) & 0x7FFu) | (((uint32_t)(guard) & 0x7FFu) << 16))
+#define SWR_INTEG_PREPATH_K_VALUE(k) ((uint32_t)(k) & 0xFFFFu)
+
+/* Integrity causes, in the records' integrity fields */
+#define SWR_INTEG_CAUSE_LEAD        (1u << 0)
+#define SWR_INTEG_CAUSE_SPREAD      (1u << 1)
+#define SWR_INTEG_CAUSE_PREPATH     (1u << 2)
+#define SWR_INTEG_CAUSE_RTT_FLOOR   (1u << 3)
+
 /* Exchanges and averaging */
 #define SWR_XCHG_TICK               0x0480u
 #define SWR_XCHG_TIMEOUT            0x0484u
@@ -120,6 +144,11 @@
 #define SWR_CNT_HOST_DELIVERED      26u
 #define SWR_CNT_HOST_RING_ERR       27u
 #define SWR_CNT_HOST_STRAY          28u
+#define SWR_CNT_INTEG_LEAD          32u
+#define SWR_CNT_INTEG_SPREAD        33u
+#define SWR_CNT_INTEG_PREPATH       34u
+#define SWR_CNT_INTEG_RTT_FLOOR     35u
+#define SWR_CNT_NUM                 36u
 
 /* Results */
 #define SWR_RES_STATUS              0x0600u
@@ -187,7 +216,8 @@
 #define SWR_XREC_T4                 176, 48
 #define SWR_XREC_LOS_RATIO          224, 8
 #define SWR_XREC_SNR                232, 8
-#define SWR_XREC_BURST_SEQ          240, 16
+#define SWR_XREC_BURST_SEQ          240, 12
+#define SWR_XREC_INTEGRITY          252, 4
 
 #define SWR_SREC_N_EXCHANGES        16, 6
 #define SWR_SREC_N_DROPPED          22, 6
@@ -197,6 +227,8 @@
 #define SWR_SREC_RTT_MIN            80, 32
 #define SWR_SREC_VARIANCE           112, 48
 #define SWR_SREC_BURST_SEQ          160, 16
+#define SWR_SREC_INTEGRITY          176, 4
+#define SWR_SREC_N_FLAGGED          180, 6
 
 /* Read a field of up to 64 bits from a record held as eight words */
 static inline uint64_t swr_record_field(const uint32_t record[8], unsigned lsb, unsigned width)
