@@ -267,6 +267,10 @@ reads back the last value written). Reset values are hexadecimal.
      - 1
      - drop counter value that raises the drop cause, 0 off
 
+``VERSION`` reads 00010000 with the integrity registers, counters and
+interrupt cause in place, and it keeps that value until this release of the
+register map is closed.
+
 ``TIME_LO`` and ``TIME_HI`` give a coherent 48-bit time. Read ``TIME_LO``
 first. It returns the low word of the time base's current time and, in the
 same cycle, copies the high 16 bits and the trim epoch into ``TIME_HI``.
@@ -542,6 +546,45 @@ samples, a minimum SNR of 10 dB, a credible path at -15 dB and a noise tail
 of 256 samples from index 512. The tail start is taken modulo N, so
 program ``CIR_TAIL`` for other transform sizes.
 
+.. list-table:: Ranging integrity
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Drives
+   * - 0x0440
+     - ``INTEG_CTRL``
+     - RW
+     - ``det_cfg.lead_en``, ``spread_en`` and ``prepath_en``,
+       ``avg_cfg.rtt_floor_en``
+   * - 0x0444
+     - ``INTEG_LEAD``
+     - RW
+     - ``det_cfg.lead_span``
+   * - 0x0448
+     - ``INTEG_SPREAD``
+     - RW
+     - ``det_cfg.spread_ps``
+   * - 0x044C
+     - ``INTEG_PREPATH``
+     - RW
+     - ``det_cfg.prepath_span`` and ``prepath_guard``
+   * - 0x0450
+     - ``INTEG_PREPATH_K``
+     - RW
+     - ``det_cfg.prepath_k``
+   * - 0x0454
+     - ``INTEG_RTT_FLOOR``
+     - RW
+     - ``avg_cfg.rtt_floor``
+
+The section Ranging integrity gives the fields, reset values and meaning of
+these registers. The fields drive ``det_cfg`` and ``avg_cfg`` unchanged. AP-lite
+has no RTT floor, so there bit 3 of ``INTEG_CTRL`` and the whole of
+``INTEG_RTT_FLOOR`` read as zero, writes to them complete with OKAY and
+change nothing, and ``rtt_floor_en`` and ``rtt_floor`` are zero.
+
 .. list-table:: Exchanges and averaging
    :header-rows: 1
 
@@ -582,11 +625,12 @@ turns the clock-ratio correction off, so program it for the channel in use.
 Counters
 ~~~~~~~~
 
-The counter block at 0x0500 holds 32 read-only 32-bit counters at
-0x0500 + 4 x index. Counters 0 to 23 are kept by the units and wired to the
-``counters`` input of ``swr_host``, and counters 24 to 31 are the host
-interface's own. Each counter wraps at 2^32 and is cleared only by reset.
-An index not listed reads zero. The host interface reads each unit counter at
+The counter block at 0x0500 holds 36 read-only 32-bit counters at
+0x0500 + 4 x index, up to 0x058C. Counters 0 to 23 are kept by the units and
+wired to the ``counters`` input of ``swr_host``, and counters 24 to 35 are
+the host interface's own. Each counter wraps at 2^32 and is cleared only by
+reset. An index not listed reads zero, and the addresses from 0x0590 to
+0x05FC are not mapped. The host interface reads each unit counter at
 the width given below, so the upper 16 bits of counters 13 to 18, counters 19
 and 20 in AP-lite and counters 21 to 23 read zero whatever ``counters``
 carries.
@@ -631,6 +675,20 @@ carries.
    * - 28
      - ``HOST_STRAY``
      - ring write responses with no write outstanding
+   * - 32 to 35
+     - ``INTEG_LEAD``, ``INTEG_SPREAD``, ``INTEG_PREPATH``,
+       ``INTEG_RTT_FLOOR``
+     - exchange records accepted with cause bit 0, 1, 2 or 3 of their
+       integrity field set, as given in Ranging integrity (counter 35 in
+       AP-full, zero in AP-lite)
+
+The host interface's counters take turns at two adders, so each shows its
+event a few cycles late. ``HOST_EXCHANGES``, ``HOST_SUMMARIES`` and counters
+32 to 35 include a record in every read that executes 7 or more cycles after
+the record is accepted. ``HOST_DELIVERED``, ``HOST_RING_ERR`` and
+``HOST_STRAY`` include an event in every read that executes 3 or more cycles
+after it. A counter can therefore trail the interrupt cause of the same
+event by those few cycles.
 
 Interrupts
 ~~~~~~~~~~
@@ -659,6 +717,10 @@ Interrupts
    * - 5
      - ``RING_IDLE``
      - the last ring burst in flight completes while the ring enable is clear
+   * - 6
+     - ``INTEGRITY``
+     - an exchange record with any cause bit of its integrity field set is
+       accepted, for every such record and without coalescing
 
 ``irq`` is high while any cause is set and enabled. It follows
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` without delay, so clearing the cause or the
@@ -911,9 +973,10 @@ Most configuration registers are reset through a registered copy of
 ``rst_n``, so they take their reset values one clock edge after the rest of
 the block. The registers reset directly are ``CTRL``, ``TB_INCR_INT`` with
 the fraction it commits, ``TB_RATE_TRIM``, ``RING_CTRL``, ``RING_SIZE``,
-``RING_RD_INDEX``, ``IRQ_STATUS``, the ring status and write index, and the
-counters. After a reset of a single edge, the delayed registers still drive
-their old values to the units in the first cycle after reset. No unit uses
-them in that cycle, because they only matter once a measurement, an exchange
-or a burst is under way, and a register read cannot execute before the
-second cycle.
+``RING_RD_INDEX``, ``IRQ_STATUS`` and the ring status and write index. After
+a reset of a single edge, the delayed registers still drive their old values
+to the units in the first cycle after reset. No unit uses them in that cycle,
+because they only matter once a measurement, an exchange or a burst is under
+way, and a register read cannot execute before the second cycle. The host
+interface's counters are cleared the same way, and an event in the first
+cycle after reset is still counted from zero.
