@@ -61,7 +61,7 @@ module swr_host_chk
     input logic [IRQ_CAUSES-1:0] irq_enable,
     input logic [IRQ_CAUSES-1:0] irq_set,
 
-    // Record counters that share one adder
+    // Counters that share an adder
     input logic [HOST_CNT_NUM-1:0] count_load,
     input logic [HOST_CNT_NUM-1:0] count_pending,
     input logic [HOST_CNT_NUM-1:0] count_turn,

@@ -88,11 +88,13 @@ module swr_host_records
     end
   end
 
+  // Pass on the accepted record's causes
+  assign acc_integrity = xrec.integrity;
+
   // Tell the averaging unit which exchange ended
-  assign acc_integrity     = xrec.integrity;
-  assign xrec_done_valid   = acc_exchange;
+  assign xrec_done_valid = acc_exchange;
   assign xrec_done_session = xrec.session;
-  assign xrec_done_token   = xrec.token;
+  assign xrec_done_token = xrec.token;
 
   // Reservations, never below zero. The scheduler's reservation arrives late in the cycle, so
   // both outcomes are formed and clamped before it selects one.

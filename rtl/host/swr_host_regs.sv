@@ -49,7 +49,7 @@ module swr_host_regs
     input logic   acc_exchange,
     input integ_t acc_integrity,
     input logic   acc_summary,
-    input logic delivered,
+    input logic   delivered,
 
     // Result FIFO
     input  logic [15:0] fifo_records,

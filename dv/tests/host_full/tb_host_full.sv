@@ -129,7 +129,6 @@ module `SWR_TB_TOP
     output logic         cfg_xchg_enable,
     output logic [ 15:0] cfg_gap_limit,
     output logic [ 14:0] cfg_cir,
-    output logic [$bits(det_cfg_t)-1:0] cfg_det,
     output logic [ 24:0] cfg_refine,
     output logic [ 19:0] cfg_tick,
     output logic [ 23:0] cfg_xchg_timeout,
@@ -137,7 +136,9 @@ module `SWR_TB_TOP
     output logic [  7:0] cfg_trim_frac,
     output logic [ 31:0] cfg_carrier_recip,
     output logic         cfg_rtt_floor_en,
-    output logic [ 31:0] cfg_rtt_floor
+    output logic [ 31:0] cfg_rtt_floor,
+
+    output logic [$bits(det_cfg_t)-1:0] cfg_det
 );
 
   core_cfg_t cfg;
