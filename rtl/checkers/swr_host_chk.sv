@@ -188,7 +188,8 @@ module swr_host_chk
       irq_set[IRQ_INTEGRITY_BIT] && irq_status[IRQ_INTEGRITY_BIT]);
 
   // A record count is never queued on top of one still waiting for the adder
-  assert property (@(posedge clk) disable iff (!rst_n) (count_load & count_pending & ~count_turn) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_load & count_pending & ~count_turn) == '0)
   else $error("host: record count queued twice, one is lost");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(count_turn))

@@ -58,7 +58,8 @@ async def check_registers(host, full):
             values[address] = word & mask
         for address in registers:
             seen = await host.read32(address)
-            assert seen == values[address], f"{address:#06x} reads {seen:#x}, expected {values[address]:#x}"
+            assert seen == values[address], \
+                f"{address:#06x} reads {seen:#x}, expected {values[address]:#x}"
         assert integ_config(dut) == expected_config(values, full), integ_config(dut)
     dut._log.info("integrity registers read back and drive their fields")
 
@@ -114,8 +115,8 @@ class CountChecker:
         await ReadOnly()
         for index, count in self.expected(upto).items():
             seen = self.host.host_counter(index)
-            assert seen == count, \
-                f"counter {index} is {seen} {env.COUNT_LAG} cycles after record {upto}, expected {count}"
+            assert seen == count, (f"counter {index} is {seen} {env.COUNT_LAG} cycles after "
+                                   f"record {upto}, expected {count}")
         self.checked += 1
 
     def stop(self):

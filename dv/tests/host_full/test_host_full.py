@@ -790,7 +790,7 @@ async def test_table_ports(dut):
 
 @cocotb.test()
 async def test_integrity_registers(dut):
-    """Integrity thresholds and enables: reset values, read-back, strobes, detector and averaging fields"""
+    """Integrity thresholds and enables: reset values, read-back, strobes and the fields driven"""
     host = await start(dut)
     await integ_checks.check_registers(host, full=True)
 
