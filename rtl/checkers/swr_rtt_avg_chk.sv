@@ -2,7 +2,9 @@
 
 module swr_rtt_avg_chk
   import swr_pkg::*;
-(
+#(
+    parameter int unsigned ANSWER_MAX = 163
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,6 +24,9 @@ module swr_rtt_avg_chk
     input avg_xchg_t       xin_data,
     input logic            calc_busy,
     input logic            xin_take,
+    input logic            xin_compute,
+    input logic            floor_valid,
+    input logic            floor_flag,
     input logic            calc_accept,
     input logic      [2:0] calc_slot,
     input logic            chain_request,
@@ -83,6 +88,38 @@ module swr_rtt_avg_chk
   a_exchange_held :
   assert property (xin_valid && !xin_ready |=> xin_valid && $stable(xin_data));
 
+  // Answer every transfer once, in order and within the bound
+  logic answer_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_owed <= 1'b0;
+    end else if (xin_take) begin
+      answer_owed <= 1'b1;
+    end else if (floor_valid) begin
+      answer_owed <= 1'b0;
+    end
+  end
+
+  a_answer_owed :
+  assert property (floor_valid |-> answer_owed);
+
+  a_answer_before_next :
+  assert property (xin_take |-> !answer_owed);
+
+  a_answer_in_time :
+  assert property (xin_take |-> ##[1:ANSWER_MAX] floor_valid);
+
+  a_flag_with_answer :
+  assert property (floor_flag |-> floor_valid);
+
+  // Answer a transfer without an RTT in the next cycle, with the flag clear
+  a_blank_answer :
+  assert property (xin_take && !xin_compute |=> floor_valid && !floor_flag);
+
+  c_floor_flag :
+  cover property (floor_valid && floor_flag);
+
   // Take the second RTT product in the cycle the first returns
   a_chain_taken :
   assert property (chain_request |-> mult_req_ready);
@@ -102,6 +139,20 @@ module swr_rtt_avg_chk
 
   a_summary_type :
   assert property (sum_valid |-> sum_data[3:0] == 4'd2);
+
+  // Set cause 4 of the summary exactly when an exchange was left out by the floor
+  summary_rec_t record;
+
+  assign record = sum_data;
+
+  a_summary_floor_cause :
+  assert property (sum_valid |-> record.integrity.rtt_floor == (record.n_flagged != '0));
+
+  a_summary_flagged_dropped :
+  assert property (sum_valid |-> record.n_flagged <= record.n_dropped);
+
+  c_summary_floor_cause :
+  cover property (sum_valid && sum_ready && record.integrity.rtt_floor);
 
   // Expect every burst credit return
   a_finish_expected :
@@ -144,6 +195,9 @@ bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
     .xin_data       (xchg_in.data),
     .calc_busy      (calc_busy),
     .xin_take       (take),
+    .xin_compute    (compute),
+    .floor_valid    (floor_valid),
+    .floor_flag     (floor_flag),
     .calc_accept    (calc_accept),
     .calc_slot      (calc_slot),
     .chain_request  (calc_mult.req_valid && calc_mult.rsp_valid),

@@ -22,6 +22,9 @@ module swr_rtt_avg
     swr_arith_if.client mult,
     swr_vr_if.src       summary,
 
+    output logic floor_valid,
+    output logic floor_flag,
+
     output logic [31:0] cnt_bursts,
     output logic [31:0] cnt_orphans
 );
@@ -54,6 +57,8 @@ module swr_rtt_avg
     logic [15:0] burst_seq;
     logic [COUNT_W-1:0] stored;
     logic [COUNT_W-1:0] dropped;
+    logic [COUNT_W-1:0] flagged;
+    logic [2:0] causes;
   } burst_slot_t;
 
   burst_slot_t slot_q[AVG_SLOTS];
@@ -132,22 +137,27 @@ module swr_rtt_avg
   logic compute;
   logic [SLOT_IDX_W-1:0] calc_slot;
 
+  logic calc_live;
+
   assign incoming = xchg_in.data;
 
-  // The RTT floor is not built yet
+  // The matcher sends bit 3 of the causes as 0, because this unit sets it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_floor;
+  logic unused_cause;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_floor = ^{cfg.rtt_floor_en, cfg.rtt_floor, incoming.integrity};
+  assign unused_cause = incoming.integrity.rtt_floor;
+
   assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
   assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
       slot_q[incoming.avg_slot].session == incoming.session;
-  assign compute = take && known && slot_q[incoming.avg_slot].state == SLOT_LIVE && incoming.stamps_valid;
+  assign compute = take && known && incoming.stamps_valid;
 
+  // A draining burst gets its RTT for the floor answer, but never stores it
   always_ff @(posedge clk) begin
     if (compute) begin
       calc_slot <= incoming.avg_slot;
+      calc_live <= (slot_q[incoming.avg_slot].state == SLOT_LIVE);
     end
   end
 
@@ -207,6 +217,8 @@ module swr_rtt_avg
   logic calc_accept;
   logic signed [RTT_W-1:0] calc_rtt;
   logic calc_in_range;
+  logic calc_answer;
+  logic calc_below;
 
   swr_rtt_calc #(
       .MULT_AW(MULT_AW),
@@ -224,6 +236,10 @@ module swr_rtt_avg
       .recip      (cfg.carrier_recip),
       .ready      (calc_ready),
       .start      (compute),
+      .floor_en   (cfg.rtt_floor_en),
+      .floor_ps   (cfg.rtt_floor),
+      .answer     (calc_answer),
+      .below      (calc_below),
       .busy       (calc_busy),
       .done       (calc_done),
       .accept     (calc_accept),
@@ -237,7 +253,8 @@ module swr_rtt_avg
   logic insert_busy;
   logic [SLOT_IDX_W-1:0] insert_slot;
 
-  assign store = calc_done && calc_in_range && slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
+  assign store = calc_done && calc_live && !calc_below && calc_in_range &&
+      slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
   assign calc_accept = calc_done && !(store && insert_busy);
 
   // Insert the value into the slot's sorted entries
@@ -249,6 +266,20 @@ module swr_rtt_avg
   logic signed [RTT_W-1:0] ram_rdata;
 
   assign insert_start = store && calc_accept;
+
+  // Answer the floor check once the RTT is known, or in the cycle after a transfer that has no RTT
+  logic answer_blank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_blank <= 1'b0;
+    end else begin
+      answer_blank <= take && !compute;
+    end
+  end
+
+  assign floor_valid = calc_answer || answer_blank;
+  assign floor_flag  = calc_answer && calc_below;
 
   // Drop at the transfer or when the RTT is ready, never both in one cycle
   logic drop;
@@ -332,6 +363,8 @@ module swr_rtt_avg
       .burst_seq (slot_q[close_slot].burst_seq),
       .stored    (slot_q[close_slot].stored),
       .dropped   (slot_q[close_slot].dropped),
+      .flagged   (slot_q[close_slot].flagged),
+      .causes    (slot_q[close_slot].causes),
       .rd_req    (close_rd_req),
       .rd_index  (close_rd_index),
       .rd_grant  (close_rd_grant),
@@ -408,7 +441,15 @@ module swr_rtt_avg
       end
     end
 
+    // Gather the causes of every exchange of the burst
+    if (take && known) begin
+      slot_d[incoming.avg_slot].causes = slot_q[incoming.avg_slot].causes | incoming.integrity[2:0];
+    end
+
     // Count stored values, and exchanges that leave no value
+    if (calc_accept && calc_below) begin
+      slot_d[calc_slot].flagged = bump(slot_q[calc_slot].flagged);
+    end
     if (store && calc_accept) begin
       slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
     end
@@ -422,19 +463,6 @@ module swr_rtt_avg
     if (close_done) begin
       slot_d[close_slot].state = SLOT_FREE;
     end
-  end
-
-  // Step the counters' upper bits to a sum formed in the cycle before, so that a late event
-  // only selects it and stays out of the long carry chain. The upper bits step at most once
-  // in 256 cycles, so the sum is always ready.
-  localparam int unsigned CNT_LOW_W = 8;
-
-  logic [31:CNT_LOW_W] bursts_high_next;
-  logic [31:CNT_LOW_W] orphans_high_next;
-
-  always_ff @(posedge clk) begin
-    bursts_high_next  <= cnt_bursts[31:CNT_LOW_W] + 1'b1;
-    orphans_high_next <= cnt_orphans[31:CNT_LOW_W] + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -463,16 +491,10 @@ module swr_rtt_avg
         close_next <= close_pick + 1'b1;
       end
       if (close_done) begin
-        cnt_bursts[CNT_LOW_W-1:0] <= cnt_bursts[CNT_LOW_W-1:0] + 1'b1;
-        if (&cnt_bursts[CNT_LOW_W-1:0]) begin
-          cnt_bursts[31:CNT_LOW_W] <= bursts_high_next;
-        end
+        cnt_bursts <= cnt_bursts + 1'b1;
       end
       if (take && !known) begin
-        cnt_orphans[CNT_LOW_W-1:0] <= cnt_orphans[CNT_LOW_W-1:0] + 1'b1;
-        if (&cnt_orphans[CNT_LOW_W-1:0]) begin
-          cnt_orphans[31:CNT_LOW_W] <= orphans_high_next;
-        end
+        cnt_orphans <= cnt_orphans + 1'b1;
       end
     end
   end

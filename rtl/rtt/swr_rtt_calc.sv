@@ -21,6 +21,12 @@ module swr_rtt_calc
     output logic                    ready,
     input  logic                    start,
 
+    // RTT floor, read in the cycle before the answer
+    input logic               floor_en,
+    input logic signed [31:0] floor_ps,
+    output logic              answer,
+    output logic              below,
+
     // Result, held until accepted
     output logic                    busy,
     output logic                    done,
@@ -52,6 +58,8 @@ module swr_rtt_calc
     ST_RATIO_WAIT,
     ST_CORR_WAIT,
     ST_CORR_HIGH,
+    ST_FLOOR,
+    ST_ANSWER,
     ST_DONE
   } state_e;
 
@@ -72,7 +80,8 @@ module swr_rtt_calc
 
   assign ready = rst_n && (state == ST_TAKE);
   assign busy = (state != ST_IDLE) && (state != ST_TAKE);
-  assign done = (state == ST_DONE);
+  assign done = (state == ST_ANSWER) || (state == ST_DONE);
+  assign answer = (state == ST_ANSWER);
 
   // Take both intervals modulo 2^48 in halves over the cycles before the transfer
   assign peer_low = {1'b0, t4[LOW_W-1:0]} - {1'b0, t1[LOW_W-1:0]};
@@ -153,7 +162,13 @@ module swr_rtt_calc
           end
         end
         ST_CORR_HIGH: begin
-          state <= ST_DONE;
+          state <= ST_FLOOR;
+        end
+        ST_FLOOR: begin
+          state <= ST_ANSWER;
+        end
+        ST_ANSWER: begin
+          state <= accept ? ST_IDLE : ST_DONE;
         end
         default: begin
           if (accept) begin
@@ -192,6 +207,13 @@ module swr_rtt_calc
       default: begin
       end
     endcase
+  end
+
+  // Compare the whole signed RTT with the floor, ahead of the 24-bit range check
+  always_ff @(posedge clk) begin
+    if (state == ST_FLOOR) begin
+      below <= floor_en && (span < SPAN_W'(floor_ps));
+    end
   end
 
   assign rtt = span[RTT_W-1:0];

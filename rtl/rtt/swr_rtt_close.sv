@@ -29,6 +29,8 @@ module swr_rtt_close
     input logic     [       15:0] burst_seq,
     input logic     [COUNT_W-1:0] stored,
     input logic     [COUNT_W-1:0] dropped,
+    input logic     [COUNT_W-1:0] flagged,
+    input logic     [        2:0] causes,
 
     // Slot RAM reads, granted while no insertion runs
     output logic                      rd_req,
@@ -85,8 +87,6 @@ module swr_rtt_close
   logic valid;
   logic saturated_q;
   logic carry;
-  logic divide_signed;
-  logic [2*COUNT_W-1:0] divisor;
 
   logic signed [RTT_W-1:0] minimum;
   logic [RTT_W-1:0] deviation;
@@ -282,12 +282,8 @@ module swr_rtt_close
       // Divide m x sum of squares minus the squared sum by m^2 unless it saturates
       ST_VAR_CHECK: begin
         saturated_q <= saturated;
-        divide_signed <= 1'b0;
-        divisor <= used_squared;
       end
       ST_MEAN_PREP: begin
-        divide_signed <= 1'b1;
-        divisor <= (2 * COUNT_W)'(used);
         if (sum < 0) begin
           acc <= ACC_W'(scaled_sum - half_used);
         end else begin
@@ -330,11 +326,14 @@ module swr_rtt_close
   end
   assign mult.req_signed = 1'b0;
 
-  // Request the divider from registers, the variance unsigned and the mean signed
-  assign div.req_valid = (state == ST_VAR_REQ && !saturated_q) || (state == ST_MEAN_REQ);
-  assign div.req_signed = divide_signed;
+  // Request the divider, the variance unsigned and the mean signed
+  logic mean_request;
+
+  assign mean_request = (state == ST_MEAN_REQ);
+  assign div.req_valid = (state == ST_VAR_REQ && !saturated_q) || mean_request;
+  assign div.req_signed = mean_request;
   assign div.a = acc[DIV_AW-1:0];
-  assign div.b = DIV_BW'(divisor);
+  assign div.b = mean_request ? DIV_BW'(used) : DIV_BW'(used_squared);
 
   // Build the summary record
   summary_rec_t record;
@@ -357,6 +356,8 @@ module swr_rtt_close
     record.rtt_min = 32'(minimum);
     record.variance = variance;
     record.burst_seq = burst_seq;
+    record.integrity = {flagged != '0, causes};
+    record.n_flagged = flagged;
   end
 
   assign summary.valid = rst_n && (state == ST_EMIT);
