@@ -546,6 +546,15 @@ module swr_core
         .rst_n(rst_n)
     );
 
+    logic avg_floor_valid;
+    logic avg_floor_flag;
+
+    // The matcher does not take the floor answer yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_floor;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_floor = ^{avg_floor_valid, avg_floor_flag};
+
     swr_rtt_avg u_rtt_avg (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -560,6 +569,8 @@ module swr_core
         .div            (avg_div),
         .mult           (avg_mult),
         .summary        (summary_rec),
+        .floor_valid    (avg_floor_valid),
+        .floor_flag     (avg_floor_flag),
         .cnt_bursts     (cnt_avg_bursts),
         .cnt_orphans    (cnt_avg_orphans)
     );
