@@ -23,13 +23,16 @@ PULSE_DEFAULTS = {
 
 
 class Exchange:
-    def __init__(self, session, slot, t1=0, t2=0, t3=0, t4=0, cfo=0, stamps_valid=1):
+    def __init__(self, session, slot, t1=0, t2=0, t3=0, t4=0, cfo=0, stamps_valid=1, integrity=0):
         self.session = session
         self.slot = slot
         self.t = [t & MASK48 for t in (t1, t2, t3, t4)]
         self.cfo = cfo
         self.stamps_valid = stamps_valid
+        self.integrity = integrity
         self.taken_cycle = None
+        self.answer_cycle = None
+        self.flag = None
 
 
 class RttEnv:
@@ -45,13 +48,17 @@ class RttEnv:
         self.pulse_results = {}
         self.exchanges = deque()
         self.taken = []
+        self.unanswered = deque()
+        self.answer_errors = []
         self.summaries = []
         self.in_reset = True
         self.reset_left = 0
         self.trim_frac = 0
         self.recip = 0
+        self.floor_en = 0
+        self.floor = 0
 
-    async def start(self, trim_frac=0, recip=0):
+    async def start(self, trim_frac=0, recip=0, floor_en=0, floor=0):
         self.trim_frac = trim_frac
         self.recip = recip
         dut = self.dut
@@ -59,6 +66,7 @@ class RttEnv:
         dut.rst_n.value = 0
         dut.trim_frac.value = trim_frac
         dut.carrier_recip.value = recip
+        self.set_config(floor_en=floor_en, floor=floor)
         Clock(dut.clk, 10, unit="ns").start()
         self.reset_left = 4
         self._loop_task = cocotb.start_soon(self._loop())
@@ -72,17 +80,23 @@ class RttEnv:
         dut.xin_session.value = 0
         dut.xin_slot.value = 0
         dut.xin_stamps_valid.value = 0
-        for name in ("xin_t1", "xin_t2", "xin_t3", "xin_t4", "xin_cfo"):
+        for name in ("xin_t1", "xin_t2", "xin_t3", "xin_t4", "xin_cfo", "xin_integrity"):
             getattr(dut, name).value = 0
         dut.sum_ready.value = 0
 
-    def set_config(self, trim_frac=None, recip=None):
+    def set_config(self, trim_frac=None, recip=None, floor_en=None, floor=None):
         if trim_frac is not None:
             self.trim_frac = trim_frac
             self.dut.trim_frac.value = trim_frac
         if recip is not None:
             self.recip = recip
             self.dut.carrier_recip.value = recip
+        if floor_en is not None:
+            self.floor_en = floor_en
+            self.dut.floor_en.value = floor_en
+        if floor is not None:
+            self.floor = floor
+            self.dut.floor_ps.value = floor & 0xFFFFFFFF
 
     async def reset(self, cycles=3):
         """Hold reset for a few cycles; queued exchanges are dropped, queued pulses kept"""
@@ -102,6 +116,7 @@ class RttEnv:
                 self.in_reset = True
                 dut.rst_n.value = 0
                 self._apply_idle()
+                self.unanswered.clear()
                 continue
             if self.in_reset:
                 dut.rst_n.value = 1
@@ -128,6 +143,7 @@ class RttEnv:
                 dut.xin_t3.value = ex.t[2]
                 dut.xin_t4.value = ex.t[3]
                 dut.xin_cfo.value = ex.cfo & 0xFFFFFF
+                dut.xin_integrity.value = ex.integrity
             else:
                 dut.xin_valid.value = 0
 
@@ -135,9 +151,23 @@ class RttEnv:
             dut.sum_ready.value = ready
 
             await ReadOnly()
+
+            # Floor answers belong to earlier transfers, oldest first
+            floor_valid = int(dut.floor_valid.value)
+            floor_flag = int(dut.floor_flag.value)
+            if floor_flag and not floor_valid:
+                self.answer_errors.append(f"floor_flag without floor_valid at cycle {self.cycle}")
+            if floor_valid:
+                if self.unanswered:
+                    answered = self.unanswered.popleft()
+                    answered.answer_cycle = self.cycle
+                    answered.flag = floor_flag
+                else:
+                    self.answer_errors.append(f"floor answer with none owed at cycle {self.cycle}")
             if xin_shown is not None and int(dut.xin_ready.value):
                 xin_shown.taken_cycle = self.cycle
                 self.taken.append(self.exchanges.popleft())
+                self.unanswered.append(xin_shown)
             if ready and int(dut.sum_valid.value):
                 record = SUMMARY.unpack(int(dut.sum_data.value))
                 record["cycle"] = self.cycle
@@ -202,8 +232,22 @@ class RttEnv:
     async def idle(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
 
+    async def wait_answers(self, limit=2000):
+        await self.wait_for(lambda: not self.unanswered and not self.exchanges, limit,
+                            "floor answers")
+
+    def check_answers(self):
+        """Every transfer answered once, in order, before the next transfer"""
+        assert not self.answer_errors, self.answer_errors[:5]
+        for exchange, after in zip(self.taken, self.taken[1:] + [None]):
+            if exchange.answer_cycle is None:
+                continue
+            assert exchange.answer_cycle > exchange.taken_cycle
+            if after is not None and after.taken_cycle is not None:
+                assert exchange.answer_cycle < after.taken_cycle, "answers out of order"
+
 
 def short(record):
     keys = ["status", "session", "burst_seq", "n_exchanges", "n_stored", "n_dropped", "n_used",
-            "rtt_mean", "rtt_min", "variance"]
+            "rtt_mean", "rtt_min", "variance", "n_flagged", "integrity"]
     return {key: record[key] for key in keys}

@@ -5,6 +5,9 @@ RECIP_SHIFT = 63
 RTT_LOW = -(1 << 23)
 RTT_HIGH = (1 << 23) - 1
 VAR_LIMIT = 1 << 48
+COUNT_LIMIT = 63
+DEPTH = 32
+FLOOR_CAUSE = 8
 SST_VALID, SST_INVALID, SST_ABORTED = 0, 1, 2
 
 
@@ -29,6 +32,50 @@ def rtt(t1, t2, t3, t4, cfo_hz, recip):
 
 def stored(value):
     return RTT_LOW <= value <= RTT_HIGH
+
+
+def signed32(value):
+    value &= (1 << 32) - 1
+    return value - (1 << 32) if value >> 31 else value
+
+
+def below_floor(value, floor_en, floor):
+    """Cause 4: the whole signed RTT under the sign-extended 32-bit floor"""
+    return bool(floor_en) and value < signed32(floor)
+
+
+class BurstTally:
+    """Counts and causes of one burst as its exchanges arrive"""
+
+    def __init__(self, recip, floor_en=0, floor=0):
+        self.recip = recip
+        self.floor_en = floor_en
+        self.floor = floor
+        self.values = []
+        self.exchanges = 0
+        self.dropped = 0
+        self.flagged = 0
+        self.causes = 0
+
+    def add(self, t, cfo, stamps_valid=1, integrity=0, live=True):
+        """Take one exchange; returns its floor flag"""
+        self.exchanges = min(COUNT_LIMIT, self.exchanges + 1)
+        self.causes |= integrity & 7
+        flag = False
+        value = None
+        if stamps_valid:
+            value = rtt(*t, cfo, self.recip)
+            flag = below_floor(value, self.floor_en, self.floor)
+        if flag:
+            self.flagged = min(COUNT_LIMIT, self.flagged + 1)
+        if live and value is not None and not flag and stored(value) and len(self.values) < DEPTH:
+            self.values.append(value)
+        else:
+            self.dropped = min(COUNT_LIMIT, self.dropped + 1)
+        return flag
+
+    def integrity(self):
+        return self.causes | (FLOOR_CAUSE if self.flagged else 0)
 
 
 def summary(values, trim_frac):

@@ -9,6 +9,8 @@ module tb_rtt_unit
 
     input logic [ 7:0] trim_frac,
     input logic [31:0] carrier_recip,
+    input logic        floor_en,
+    input logic [31:0] floor_ps,
 
     input  logic       claim_valid,
     output logic       claim_ready,
@@ -46,6 +48,10 @@ module tb_rtt_unit
     input  logic [47:0] xin_t3,
     input  logic [47:0] xin_t4,
     input  logic [23:0] xin_cfo,
+    input  logic [ 3:0] xin_integrity,
+
+    output logic floor_valid,
+    output logic floor_flag,
 
     output logic         sum_valid,
     input  logic         sum_ready,
@@ -59,6 +65,8 @@ module tb_rtt_unit
 
   assign cfg.trim_frac = trim_frac;
   assign cfg.carrier_recip = carrier_recip;
+  assign cfg.rtt_floor_en = floor_en;
+  assign cfg.rtt_floor = floor_ps;
 
   swr_xchg_if xchg (
       .clk  (clk),
@@ -132,7 +140,8 @@ module tb_rtt_unit
           t2: xin_t2,
           t3: xin_t3,
           t4: xin_t4,
-          cfo_hz: xin_cfo
+          cfo_hz: xin_cfo,
+          integrity: xin_integrity
       };
   assign xin_ready = xchg_in.ready;
 
@@ -154,6 +163,8 @@ module tb_rtt_unit
       .div            (div),
       .mult           (mult),
       .summary        (summary),
+      .floor_valid    (floor_valid),
+      .floor_flag     (floor_flag),
       .cnt_bursts     (cnt_bursts),
       .cnt_orphans    (cnt_orphans)
   );

@@ -12,15 +12,16 @@ CARRIERS = [2.412e9, 2.462e9, 5.18e9, 5.5e9, 5.975e9, 6.115e9, 7.115e9]
 SPEED_OF_LIGHT = 299792458.0
 
 
-async def setup(dut, trim_frac=0, recip=0, **kwargs):
+async def setup(dut, trim_frac=0, recip=0, floor_en=0, floor=0, **kwargs):
     env = RttEnv(dut, seed=cocotb.RANDOM_SEED, **kwargs)
-    await env.start(trim_frac=trim_frac, recip=recip)
+    await env.start(trim_frac=trim_frac, recip=recip, floor_en=floor_en, floor=floor)
     return env
 
 
-def plain(session, slot, value, stamps_valid=1):
+def plain(session, slot, value, stamps_valid=1, integrity=0):
     """Exchange whose RTT is exactly value (no turnaround, no offset)"""
-    return Exchange(session, slot, t1=0, t2=0, t3=0, t4=value & MASK48, stamps_valid=stamps_valid)
+    return Exchange(session, slot, t1=0, t2=0, t3=0, t4=value & MASK48, stamps_valid=stamps_valid,
+                    integrity=integrity)
 
 
 async def start_burst(env, session, gen=0, seq=1, exchanges=32, outcome=True):
@@ -33,7 +34,8 @@ async def start_burst(env, session, gen=0, seq=1, exchanges=32, outcome=True):
     return slot
 
 
-def check_summary(env, record, values, session, seq=1, exchanges=None, dropped=0):
+def check_summary(env, record, values, session, seq=1, exchanges=None, dropped=0, flagged=0,
+                  integrity=0):
     expected = rtt_ref.summary(values, env.trim_frac)
     if exchanges is None:
         exchanges = len(values) + dropped
@@ -41,6 +43,7 @@ def check_summary(env, record, values, session, seq=1, exchanges=None, dropped=0
     assert seen == expected, f"summary {short(record)} expected {expected}"
     assert record["session"] == session and record["burst_seq"] == seq
     assert record["n_exchanges"] == exchanges and record["n_dropped"] == dropped, short(record)
+    assert record["n_flagged"] == flagged and record["integrity"] == integrity, short(record)
     assert record["rtype"] == 2 and record["reserved"] == 0
 
     # The verifier's model gives the same statistics
@@ -543,7 +546,7 @@ async def test_latency(dut):
             await env.idle(150)
 
 
-async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
+async def random_burst(env, rng, index, recip, carrier, trim_frac, expected, floor_en=0, floor=0):
     """One burst from claim to its end or abort, with the matcher's credit rule"""
     session = index
     while True:
@@ -567,70 +570,100 @@ async def random_burst(env, rng, index, recip, carrier, trim_frac, expected):
         await env.burst_end(session, gen=gen, credit_delay=rng.randrange(0, 30))
         return
     await env.outcome(session, OUT_NEXT, gen=gen)
+    tally = rtt_ref.BurstTally(recip, floor_en, floor)
     count = rng.choice([0, 1, 2, 3, 5, 8, 13, 20, 32])
     sent = []
     for _ in range(count):
+        causes = rng.choice([0, 0, 0, 0, 1, 2, 4, 7])
         if rng.random() < 0.1:
             exchange = plain(session, slot, 0, stamps_valid=0)
         elif rng.random() < 0.05:
             exchange = plain(session, slot, rng.choice([1 << 23, -(1 << 23) - 5, 1 << 40]))
         else:
             exchange = random_exchange(rng, session, slot, recip, carrier, wrap=rng.random() < 0.3)
+        exchange.integrity = causes
+        exchange.expected_flag = tally.add(exchange.t, exchange.cfo, exchange.stamps_valid, causes)
         sent.append(env.send(exchange))
         await env.idle(rng.randrange(0, 80))
     await env.wait_for(lambda: all(e.taken_cycle is not None for e in sent), 100000, "burst taken")
 
-    def value_of(exchange):
-        if not exchange.stamps_valid:
-            return None
-        value = rtt_ref.rtt(*exchange.t, exchange.cfo, recip)
-        return value if rtt_ref.stored(value) else None
-
-    values = [v for v in map(value_of, sent) if v is not None]
     if rng.random() < 0.25:
         await env.abort(session)
-        late = [env.send(plain(session, slot, 0, stamps_valid=rng.random() < 0.5))
-                for _ in range(rng.randrange(0, 3))]
+        late = []
+        for _ in range(rng.randrange(0, 3)):
+            exchange = plain(session, slot, rng.randrange(-2000, 2000),
+                             stamps_valid=rng.random() < 0.5, integrity=rng.choice([0, 2]))
+            exchange.expected_flag = tally.add(exchange.t, exchange.cfo, exchange.stamps_valid,
+                                               exchange.integrity, live=False)
+            late.append(env.send(exchange))
+        sent += late
         await env.wait_for(lambda: all(e.taken_cycle is not None for e in late), 100000, "late")
         await env.idle(rng.randrange(0, 40))
-        expected[(session, index + 1)] = dict(status=rtt_ref.SST_ABORTED, n_stored=len(values),
-                                              n_exchanges=count + len(late),
-                                              n_dropped=count + len(late) - len(values))
+        expected[(session, index + 1)] = dict(status=rtt_ref.SST_ABORTED, n_stored=len(tally.values),
+                                              n_exchanges=tally.exchanges, n_dropped=tally.dropped,
+                                              n_flagged=tally.flagged, integrity=tally.integrity())
         await env.credit()
     else:
         await env.burst_end(session, gen=gen, credit_delay=rng.randrange(0, 30))
-        reference = rtt_ref.summary(values, trim_frac)
-        reference.update(n_exchanges=count, n_dropped=count - len(values))
+        reference = rtt_ref.summary(tally.values, trim_frac)
+        reference.update(n_exchanges=tally.exchanges, n_dropped=tally.dropped,
+                         n_flagged=tally.flagged, integrity=tally.integrity())
         expected[(session, index + 1)] = reference
+    env.checked += sent
 
 
-@cocotb.test()
-async def test_random_traffic(dut):
-    """Random bursts, claims, frees, aborts and backpressure against the reference."""
-    rng = random.Random(cocotb.RANDOM_SEED + 67)
+async def random_traffic(dut, seed_offset, floor_en):
+    """Random bursts, claims, frees, aborts and backpressure against the reference"""
+    rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
     carrier = 5.975e9
     recip = rtt_ref.recip_for(carrier)
     trim_frac = rng.choice([0, 20, 32, 51, 64])
-    env = await setup(dut, trim_frac=trim_frac, recip=recip, sum_ready_prob=0.3)
+    floor = rng.randrange(-(1 << 21), 1 << 21) if floor_en else 0
+    env = await setup(dut, trim_frac=trim_frac, recip=recip, sum_ready_prob=0.3,
+                      floor_en=floor_en, floor=floor)
+    env.checked = []
     expected = {}
     tasks = []
     for index in range(40):
         tasks.append(cocotb.start_soon(random_burst(env, rng, index, recip, carrier, trim_frac,
-                                                    expected)))
+                                                    expected, floor_en, floor)))
         await env.idle(rng.randrange(20, 400))
     for task in tasks:
         await task
     await env.wait_summaries(len(expected), limit=400000)
+    await env.wait_answers()
     await env.idle(100)
     assert len(env.summaries) == len(expected)
     for (session, seq), reference in expected.items():
         record = find(env, session, seq)
         for key, value in reference.items():
             assert record[key] == value, f"burst {session}: {key} {record[key]} != {value}"
+    env.check_answers()
+    for exchange in env.checked:
+        assert bool(exchange.flag) == exchange.expected_flag, \
+            f"floor flag {exchange.flag} for session {exchange.session}"
+    flagged = sum(1 for e in env.checked if e.expected_flag)
     aborted = sum(1 for r in env.summaries if r["status"] == rtt_ref.SST_ABORTED)
     env.log.info("%d random bursts at trim %d/256 matched, %d aborted, %d failed requests",
                  len(expected), trim_frac, aborted, 40 - len(expected))
+    env.log.info("%d exchanges answered in order, %d flagged by the floor at %d ps (enable %d)",
+                 len(env.checked), flagged, floor, floor_en)
     assert int(dut.cnt_bursts.value) == len(expected) and int(dut.cnt_orphans.value) == 0
+    return flagged
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random bursts, claims, frees, aborts and backpressure against the reference."""
+    flagged = await random_traffic(dut, 67, floor_en=0)
+    assert flagged == 0
+
+
+@cocotb.test()
+async def test_random_traffic_floor(dut):
+    """Random traffic as above with the RTT floor on, so that some exchanges are left out."""
+    flagged = await random_traffic(dut, 89, floor_en=1)
+    assert flagged > 0, "no exchange fell below the floor"
 
 
 @cocotb.test()
@@ -749,3 +782,247 @@ async def test_sixteen_back_to_back(dut):
         check_summary(env, record, values, session, round_index + 1)
         check_against_model(record, exchanges, trim_frac, recip, session, round_index + 1)
         env.log.info("sixteen exchanges matched the model: %s", short(record))
+
+
+# Bound on the floor answer after a transfer, with a close product holding the multiplier
+ANSWER_MAX = 163
+
+
+def negative_exchange(session, slot, recip, near_wrap=True):
+    """Peer interval 50,000 ps and corrected turnaround 50,400 ps, so R = -400 ps"""
+    carrier_ppm = 20e-6
+    cfo = int(round(5.18e9 * carrier_ppm))
+    t1 = (1 << 48) - 20000 if near_wrap else 123456789
+    t2 = (1 << 48) - 7000 if near_wrap else 987654321
+    local = 50400
+    while rtt_ref.rtt(t1, t2, t2 + local, t1 + 50000, cfo, recip) < -400:
+        local -= 1
+    return Exchange(session, slot, t1=t1, t2=t2, t3=t2 + local, t4=t1 + 50000, cfo=cfo)
+
+
+async def run_burst(env, session, seq, exchanges, live=True):
+    """Send one burst, end it, and return its summary and the reference tally"""
+    slot = await start_burst(env, session, seq=seq)
+    tally = rtt_ref.BurstTally(env.recip, env.floor_en, env.floor)
+    for exchange in exchanges:
+        exchange.slot = slot
+        exchange.session = session
+        exchange.expected_flag = tally.add(exchange.t, exchange.cfo, exchange.stamps_valid,
+                                           exchange.integrity, live=live)
+        env.send(exchange)
+    await env.wait_answers(limit=20000)
+    await env.burst_end(session)
+    await env.wait_for(lambda: any(r["session"] == session and r["burst_seq"] == seq
+                                   for r in env.summaries), 20000, f"summary of {session}")
+    for exchange in exchanges:
+        assert bool(exchange.flag) == exchange.expected_flag, \
+            f"floor flag {exchange.flag}, reference {exchange.expected_flag}"
+    return find(env, session, seq), tally
+
+
+def check_tally(env, record, tally, session, seq):
+    check_summary(env, record, tally.values, session, seq, exchanges=tally.exchanges,
+                  dropped=tally.dropped, flagged=tally.flagged, integrity=tally.integrity())
+
+
+@cocotb.test()
+async def test_floor_below(dut):
+    """Exchanges below the floor are flagged and left out, on the whole RTT before the range check."""
+    recip = rtt_ref.recip_for(5.18e9)
+    env = await setup(dut, recip=recip, floor_en=1, floor=300000)
+    raw = [299999, 300000, 250000, 400000, -5, 1 << 23, 310000, -(1 << 40)]
+    exchanges = [plain(0, 0, value) for value in raw]
+    record, tally = await run_burst(env, 21, 1, exchanges)
+    check_tally(env, record, tally, 21, 1)
+    assert [e.flag for e in exchanges] == [1, 0, 1, 0, 1, 0, 0, 1]
+    assert record["n_flagged"] == 4 and record["n_stored"] == 3 and record["n_dropped"] == 5
+    env.log.info("floor 300000 ps: flags %s, %s", [e.flag for e in exchanges], short(record))
+
+    # A floor at the top of its range flags values past the stored range too
+    env.set_config(floor=(1 << 31) - 1)
+    exchanges = [plain(0, 0, value) for value in (1 << 23, (1 << 31) - 2, (1 << 31) - 1, 1 << 40)]
+    record, tally = await run_burst(env, 22, 2, exchanges)
+    check_tally(env, record, tally, 22, 2)
+    assert [e.flag for e in exchanges] == [1, 1, 0, 0]
+    assert record["status"] == rtt_ref.SST_INVALID and record["n_flagged"] == 2
+
+    # The most negative floor flags only RTTs under -2^31, which the range check drops anyway
+    env.set_config(floor=-(1 << 31))
+    exchanges = [plain(0, 0, value) for value in (-(1 << 31), -(1 << 31) - 1, -(1 << 23), 7)]
+    record, tally = await run_burst(env, 23, 3, exchanges)
+    check_tally(env, record, tally, 23, 3)
+    assert [e.flag for e in exchanges] == [0, 1, 0, 0]
+    env.check_answers()
+
+
+@cocotb.test()
+async def test_floor_negative_rtt(dut):
+    """An RTT of -400 ps across the wrap is flagged by a floor of 0 and sorts below the rest."""
+    recip = rtt_ref.recip_for(5.18e9)
+    env = await setup(dut, recip=recip, floor_en=1, floor=0)
+    negative = negative_exchange(0, 0, recip)
+    value = rtt_ref.rtt(*negative.t, negative.cfo, recip)
+    assert value == -400 and model_rtt.rtt_ps(*negative.t, negative.cfo, recip) == -400
+    exchanges = [plain(0, 0, 1000), negative, plain(0, 0, 2000), negative_exchange(0, 0, recip, False)]
+    record, tally = await run_burst(env, 31, 1, exchanges)
+    check_tally(env, record, tally, 31, 1)
+    assert [e.flag for e in exchanges] == [0, 1, 0, 1]
+    assert record["n_stored"] == 2 and record["rtt_min"] == 1000 and record["integrity"] == 8
+    env.log.info("R = -400 ps flagged with floor 0: %s", short(record))
+
+    # A floor below it keeps it, and the minimum and mean are signed
+    env.set_config(floor=-401)
+    exchanges = [plain(0, 0, 1000), negative_exchange(0, 0, recip), plain(0, 0, -50)]
+    record, tally = await run_burst(env, 32, 2, exchanges)
+    check_tally(env, record, tally, 32, 2)
+    assert [e.flag for e in exchanges] == [0, 0, 0]
+    assert record["rtt_min"] == -400 and record["n_flagged"] == 0
+    env.log.info("R = -400 ps kept with floor -401: %s", short(record))
+
+    # The verifier's model gives the same statistics for the exchanges kept
+    check_against_model(record, exchanges, env.trim_frac, recip, 32, 2)
+    env.check_answers()
+
+
+@cocotb.test()
+async def test_floor_disabled(dut):
+    """With the enable clear nothing is flagged, however far below the floor."""
+    recip = rtt_ref.recip_for(2.412e9)
+    env = await setup(dut, recip=recip, floor_en=0, floor=(1 << 31) - 1)
+    exchanges = [plain(0, 0, value) for value in (-400, 0, 5000, -(1 << 23), (1 << 23) - 1)]
+    exchanges.append(negative_exchange(0, 0, recip))
+    record, tally = await run_burst(env, 41, 1, exchanges)
+    check_tally(env, record, tally, 41, 1)
+    assert all(e.flag == 0 for e in exchanges)
+    assert record["n_stored"] == 6 and record["rtt_min"] == -(1 << 23)
+    env.log.info("floor disabled: every exchange stored, %s", short(record))
+    env.check_answers()
+
+
+@cocotb.test()
+async def test_floor_blank_answers(dut):
+    """Transfers with no RTT are answered in the next cycle with the flag clear."""
+    env = await setup(dut, floor_en=1, floor=(1 << 31) - 1)
+
+    # No valid stamps
+    exchanges = [plain(0, 0, 5, stamps_valid=0), plain(0, 0, 5), plain(0, 0, 5, stamps_valid=0)]
+    record, tally = await run_burst(env, 51, 1, exchanges)
+    check_tally(env, record, tally, 51, 1)
+    for exchange, flag in zip(exchanges, [0, 1, 0]):
+        assert exchange.flag == flag
+        if not exchange.stamps_valid:
+            assert exchange.answer_cycle == exchange.taken_cycle + 1
+    env.log.info("stamps_valid = 0 answered one cycle after the transfer, flag clear")
+
+    # No known burst
+    orphan = env.send(plain(52, 3, 5))
+    await env.wait_answers()
+    assert orphan.flag == 0 and orphan.answer_cycle == orphan.taken_cycle + 1
+    assert int(dut.cnt_orphans.value) == 1
+
+    # A draining burst still gets its flag, but stores nothing
+    slot = await start_burst(env, 53, seq=4)
+    env.send(plain(53, slot, (1 << 31) - 1, integrity=1))
+    await env.wait_answers()
+    await env.abort(53)
+    late = [plain(53, slot, 100, integrity=4), plain(53, slot, (1 << 31) - 1),
+            plain(53, slot, 100, stamps_valid=0)]
+    for exchange in late:
+        env.send(exchange)
+    await env.wait_answers()
+    assert [e.flag for e in late] == [1, 0, 0]
+    await env.credit()
+    await env.wait_summaries(2)
+    record = find(env, 53, 4)
+    assert record["status"] == rtt_ref.SST_ABORTED, short(record)
+    assert (record["n_exchanges"], record["n_stored"], record["n_dropped"]) == (4, 0, 4)
+    assert record["n_flagged"] == 1 and record["integrity"] == 0b1101, short(record)
+    env.log.info("draining burst flagged and counted: %s", short(record))
+    env.check_answers()
+
+
+@cocotb.test()
+async def test_floor_summary_causes(dut):
+    """The summary ORs the causes of every exchange and counts those left out by the floor."""
+    rng = random.Random(cocotb.RANDOM_SEED + 97)
+    carrier = 5.5e9
+    recip = rtt_ref.recip_for(carrier)
+    env = await setup(dut, trim_frac=32, recip=recip, floor_en=1, floor=0)
+    for seq in range(1, 7):
+        exchanges = []
+        for _ in range(rng.randrange(1, 33)):
+            exchange = random_exchange(rng, 0, 0, recip, carrier)
+            exchange.integrity = rng.choice([0, 0, 0, 1, 2, 4])
+            exchange.stamps_valid = int(rng.random() > 0.1)
+            exchanges.append(exchange)
+        if seq == 6:
+            exchanges = [e for e in exchanges if rtt_ref.rtt(*e.t, e.cfo, recip) < 0] or exchanges
+        record, tally = await run_burst(env, 60 + seq, seq, exchanges)
+        check_tally(env, record, tally, 60 + seq, seq)
+        env.log.info("burst %d: %d exchanges, integrity %x, %d flagged", seq, len(exchanges),
+                     record["integrity"], record["n_flagged"])
+
+    # More than 63 flagged exchanges saturate the count
+    env.set_config(floor=(1 << 31) - 1)
+    exchanges = [plain(0, 0, k) for k in range(70)]
+    record, tally = await run_burst(env, 70, 9, exchanges)
+    check_tally(env, record, tally, 70, 9)
+    assert record["n_flagged"] == 63 and record["n_exchanges"] == 63
+    env.check_answers()
+
+
+@cocotb.test()
+async def test_floor_answers_in_order(dut):
+    """Back-to-back transfers of several bursts are answered in order, also while a close runs."""
+    rng = random.Random(cocotb.RANDOM_SEED + 101)
+    carrier = 6.115e9
+    recip = rtt_ref.recip_for(carrier)
+    env = await setup(dut, recip=recip, floor_en=1, floor=-(1 << 20))
+    slots = {}
+    tallies = {}
+    for session in (80, 81, 82):
+        slots[session] = await start_burst(env, session, seq=1)
+        tallies[session] = rtt_ref.BurstTally(recip, 1, -(1 << 20))
+
+    # Fill one burst so that its close keeps the multiplier busy
+    for k in range(32):
+        exchange = plain(82, slots[82], 1000 * k + rng.randrange(1000))
+        exchange.expected_flag = tallies[82].add(exchange.t, exchange.cfo)
+        env.send(exchange)
+    await env.wait_answers(limit=20000)
+    await env.burst_end(82, credit_delay=None)
+
+    sent = []
+    for k in range(40):
+        session = rng.choice([80, 81, 99])
+        slot = slots.get(session, 5)
+        choice = rng.random()
+        if choice < 0.2:
+            exchange = plain(session, slot, 0, stamps_valid=0)
+        elif choice < 0.45:
+            exchange = plain(session, slot, -(1 << 20) - rng.randrange(1, 1 << 20))
+        else:
+            exchange = random_exchange(rng, session, slot, recip, carrier)
+        if session in tallies:
+            exchange.expected_flag = tallies[session].add(exchange.t, exchange.cfo,
+                                                          exchange.stamps_valid)
+        else:
+            exchange.expected_flag = False
+        sent.append(env.send(exchange))
+    await env.wait_answers(limit=20000)
+    await env.credit()
+    env.check_answers()
+    latency = [e.answer_cycle - e.taken_cycle for e in sent]
+    computed = [lat for e, lat in zip(sent, latency) if e.stamps_valid and e.session != 99]
+    env.log.info("%d transfers answered in order, with an RTT after %d to %d cycles (bound %d), "
+                 "without one after 1", len(sent), min(computed), max(computed), ANSWER_MAX)
+    assert max(latency) <= ANSWER_MAX
+    for exchange, lat in zip(sent, latency):
+        assert bool(exchange.flag) == exchange.expected_flag
+        if not exchange.stamps_valid or exchange.session == 99:
+            assert lat == 1
+    for session in (80, 81):
+        await env.burst_end(session)
+    await env.wait_summaries(3)
+    for session in (80, 81, 82):
+        check_tally(env, find(env, session), tallies[session], session, 1)
