@@ -39,19 +39,20 @@ module swr_rtt_avg
   localparam int unsigned DIV_AW = 48;
   localparam int unsigned DIV_BW = 32;
 
+  // A live burst is opened until its first outcome, and a waiting burst remembers an abort
   typedef enum logic [2:0] {
     SLOT_FREE,
     SLOT_CLAIMED,
+    SLOT_OPENED,
     SLOT_LIVE,
     SLOT_DRAIN,
     SLOT_WAIT,
+    SLOT_WAIT_ABORTED,
     SLOT_CLOSING
   } slot_state_e;
 
   typedef struct packed {
     slot_state_e state;
-    logic aborted;
-    logic outcome_seen;
     session_t session;
     gen_t gen;
     logic [15:0] burst_seq;
@@ -83,9 +84,9 @@ module swr_rtt_avg
   always_comb begin
     for (int i = 0; i < AVG_SLOTS; i++) begin
       free_mask[i] = (slot_q[i].state == SLOT_FREE);
-      live_mask[i] = (slot_q[i].state == SLOT_LIVE);
+      live_mask[i] = (slot_q[i].state == SLOT_OPENED) || (slot_q[i].state == SLOT_LIVE);
       drain_mask[i] = (slot_q[i].state == SLOT_DRAIN);
-      wait_mask[i] = (slot_q[i].state == SLOT_WAIT);
+      wait_mask[i] = (slot_q[i].state == SLOT_WAIT) || (slot_q[i].state == SLOT_WAIT_ABORTED);
       claimed_mask[i] = (slot_q[i].state == SLOT_CLAIMED);
       closing_mask[i] = (slot_q[i].state == SLOT_CLOSING);
     end
@@ -149,7 +150,7 @@ module swr_rtt_avg
 
   assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
-  assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
+  assign known = (live_mask[incoming.avg_slot] || drain_mask[incoming.avg_slot]) &&
       slot_q[incoming.avg_slot].session == incoming.session;
   assign compute = take && known && incoming.stamps_valid;
 
@@ -157,7 +158,7 @@ module swr_rtt_avg
   always_ff @(posedge clk) begin
     if (compute) begin
       calc_slot <= incoming.avg_slot;
-      calc_live <= (slot_q[incoming.avg_slot].state == SLOT_LIVE);
+      calc_live <= live_mask[incoming.avg_slot];
     end
   end
 
@@ -312,6 +313,7 @@ module swr_rtt_avg
   logic close_done;
   logic [SLOT_IDX_W-1:0] close_slot;
   logic [SLOT_IDX_W-1:0] close_pick;
+  logic close_pick_aborted;
   logic [AVG_SLOTS-1:0] close_ready_mask;
   logic close_rd_req;
   logic [INDEX_W-1:0] close_rd_index;
@@ -342,6 +344,7 @@ module swr_rtt_avg
   end
 
   assign close_start = !close_busy && (close_ready_mask != '0);
+  assign close_pick_aborted = (slot_q[close_pick].state == SLOT_WAIT_ABORTED);
 
   swr_rtt_close #(
       .MULT_AW(MULT_AW),
@@ -350,28 +353,28 @@ module swr_rtt_avg
       .DIV_BW (DIV_BW),
       .RTT_W  (RTT_W)
   ) u_close (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .trim_frac (cfg.trim_frac),
-      .start     (close_start),
-      .start_slot(close_pick),
-      .busy      (close_busy),
-      .slot      (close_slot),
-      .done      (close_done),
-      .aborted   (slot_q[close_slot].aborted),
-      .session   (slot_q[close_slot].session),
-      .burst_seq (slot_q[close_slot].burst_seq),
-      .stored    (slot_q[close_slot].stored),
-      .dropped   (slot_q[close_slot].dropped),
-      .flagged   (slot_q[close_slot].flagged),
-      .causes    (slot_q[close_slot].causes),
-      .rd_req    (close_rd_req),
-      .rd_index  (close_rd_index),
-      .rd_grant  (close_rd_grant),
-      .rd_data   (ram_rdata),
-      .mult      (close_mult),
-      .div       (div),
-      .summary   (summary)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .trim_frac    (cfg.trim_frac),
+      .start        (close_start),
+      .start_slot   (close_pick),
+      .start_aborted(close_pick_aborted),
+      .busy         (close_busy),
+      .slot         (close_slot),
+      .done         (close_done),
+      .session      (slot_q[close_slot].session),
+      .burst_seq    (slot_q[close_slot].burst_seq),
+      .stored       (slot_q[close_slot].stored),
+      .dropped      (slot_q[close_slot].dropped),
+      .flagged      (slot_q[close_slot].flagged),
+      .causes       (slot_q[close_slot].causes),
+      .rd_req       (close_rd_req),
+      .rd_index     (close_rd_index),
+      .rd_grant     (close_rd_grant),
+      .rd_data      (ram_rdata),
+      .mult         (close_mult),
+      .div          (div),
+      .summary      (summary)
   );
 
   // Keep the values in one RAM, the insertion ahead of the close read
@@ -417,7 +420,7 @@ module swr_rtt_avg
 
     if (open_burst) begin
       slot_d[xchg.open_avg_slot] = '0;
-      slot_d[xchg.open_avg_slot].state = SLOT_LIVE;
+      slot_d[xchg.open_avg_slot].state = SLOT_OPENED;
       slot_d[xchg.open_avg_slot].session = xchg.open_session;
       slot_d[xchg.open_avg_slot].gen = xchg.open_gen;
       slot_d[xchg.open_avg_slot].burst_seq = xchg.open_burst_seq;
@@ -425,25 +428,24 @@ module swr_rtt_avg
 
     for (int i = 0; i < AVG_SLOTS; i++) begin
       if (outcome_hit[i]) begin
-        slot_d[i].outcome_seen = 1'b1;
+        slot_d[i].state = SLOT_LIVE;
       end
 
       // A burst that ends before any exchange gave an outcome had its request fail
       if (end_hit[i]) begin
-        slot_d[i].state = slot_q[i].outcome_seen ? SLOT_WAIT : SLOT_FREE;
+        slot_d[i].state = (slot_q[i].state == SLOT_LIVE) ? SLOT_WAIT : SLOT_FREE;
       end
       if (abort_hit[i]) begin
-        slot_d[i].state   = SLOT_DRAIN;
-        slot_d[i].aborted = 1'b1;
+        slot_d[i].state = SLOT_DRAIN;
       end
       if (drain_mask[i] && finish_pending == '0) begin
-        slot_d[i].state = SLOT_WAIT;
+        slot_d[i].state = SLOT_WAIT_ABORTED;
       end
-    end
 
-    // Gather the causes of every exchange of the burst
-    if (take && known) begin
-      slot_d[incoming.avg_slot].causes = slot_q[incoming.avg_slot].causes | incoming.integrity[2:0];
+      // Gather the causes of every exchange of the burst
+      if (take && known && incoming.avg_slot == SLOT_IDX_W'(i)) begin
+        slot_d[i].causes = slot_q[i].causes | incoming.integrity[2:0];
+      end
     end
 
     // Count stored values, and exchanges that leave no value

@@ -22,10 +22,10 @@ module swr_rtt_calc
     input  logic                    start,
 
     // RTT floor, read in the cycle before the answer
-    input logic               floor_en,
-    input logic signed [31:0] floor_ps,
-    output logic              answer,
-    output logic              below,
+    input  logic               floor_en,
+    input  logic signed [31:0] floor_ps,
+    output logic               answer,
+    output logic               below,
 
     // Result, held until accepted
     output logic                    busy,
@@ -209,10 +209,17 @@ module swr_rtt_calc
     endcase
   end
 
-  // Compare the whole signed RTT with the floor, ahead of the 24-bit range check
+  // Compare the whole signed RTT with the floor, ahead of the 24-bit range check. An RTT
+  // outside the 32-bit range lies beyond every floor, so its sign decides.
+  logic fits_floor;
+  logic signed [31:0] span_low;
+
+  assign fits_floor = (span[SPAN_W-1:31] == '0) || (span[SPAN_W-1:31] == '1);
+  assign span_low   = span[31:0];
+
   always_ff @(posedge clk) begin
     if (state == ST_FLOOR) begin
-      below <= floor_en && (span < SPAN_W'(floor_ps));
+      below <= floor_en && (fits_floor ? (span_low < floor_ps) : span[SPAN_W-1]);
     end
   end
 

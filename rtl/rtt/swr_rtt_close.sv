@@ -19,12 +19,12 @@ module swr_rtt_close
 
     input  logic                  start,
     input  logic [SLOT_IDX_W-1:0] start_slot,
+    input  logic                  start_aborted,
     output logic                  busy,
     output logic [SLOT_IDX_W-1:0] slot,
     output logic                  done,
 
     // Fields of the slot being closed, steady while it closes
-    input logic                   aborted,
     input session_t               session,
     input logic     [       15:0] burst_seq,
     input logic     [COUNT_W-1:0] stored,
@@ -85,6 +85,7 @@ module swr_rtt_close
   logic [COUNT_W-1:0] used;
   logic [INDEX_W-1:0] index;
   logic valid;
+  logic aborted;
   logic saturated_q;
   logic carry;
 
@@ -226,6 +227,7 @@ module swr_rtt_close
       ST_IDLE: begin
         if (start) begin
           slot <= start_slot;
+          aborted <= start_aborted;
           valid <= 1'b0;
           used <= '0;
           minimum <= '0;
