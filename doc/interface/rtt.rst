@@ -5,7 +5,8 @@ The averaging unit (``swr_rtt_avg``, AP-full only) turns the initiator
 exchanges of a burst into one summary record. It owns eight burst slots.
 The scheduler claims a slot before it starts an initiator burst, the matcher
 hands over every ended exchange of the burst, and the unit computes each
-exchange's round-trip time with the clock-ratio correction and inserts it
+exchange's round-trip time with the clock-ratio correction, checks it
+against a programmable floor (ranging-integrity check 4), and inserts it
 into the burst's slot, which keeps its values sorted. When the burst ends, a
 programmable fraction is trimmed from each end, and the mean, minimum and
 variance of the rest go to the host as a ``REC_SUMMARY`` record.
@@ -31,7 +32,8 @@ Ports
      - clock, synchronous reset (active low)
    * - ``cfg``
      - ``avg_cfg_t``
-     - ``trim_frac`` and ``carrier_recip``, see below
+     - ``trim_frac``, ``carrier_recip``, ``rtt_floor_en`` and ``rtt_floor``,
+       see below
    * - ``avg_claim_valid``, ``avg_claim_ready``, ``avg_claim_slot``
      - in, out, out (3 bits)
      - slot claim by the scheduler
@@ -54,6 +56,12 @@ Ports
    * - ``summary``
      - ``swr_vr_if.src``, 256 bits
      - summary records (``summary_rec_t``) to the host's ``srec`` port
+   * - ``floor_valid``
+     - out
+     - one-cycle answer to a transfer on ``xchg_in``, see RTT floor
+   * - ``floor_flag``
+     - out
+     - the exchange is below the RTT floor, valid with ``floor_valid``
    * - ``cnt_bursts``
      - out, 32 bits
      - summaries accepted by the host (counter ``AVG_BURSTS``)
@@ -76,14 +84,21 @@ Both counters wrap at 2^32 and are cleared by reset.
      - 32
      - reciprocal carrier frequency, round(2^63 / f_c) with f_c in Hz
        (unsigned), 0 turns the correction off
+   * - ``rtt_floor_en``
+     - 1
+     - turns the RTT floor check on
+   * - ``rtt_floor``
+     - 32
+     - RTT floor in ps (signed)
 
 The carrier reciprocal covers carriers from 2.15 GHz upwards. For channel
 36 at 5.18 GHz it is 1,780,573,752, and for channel 1 at 2.412 GHz it is
 3,823,951,922. The unit reads ``carrier_recip`` when the RTT engine asks
 for an exchange's first product (three cycles after the transfer, or later
-while the close engine holds the multiplier), and ``trim_frac`` in the cycle
-after a burst close starts. Change either only while no exchange and no
-close is in progress.
+while the close engine holds the multiplier), ``rtt_floor_en`` and
+``rtt_floor`` in the cycle before the unit answers the transfer, and
+``trim_frac`` in the cycle after a burst close starts. Change them only
+while no exchange and no close is in progress.
 
 Slot claims and bursts
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -150,20 +165,27 @@ cycle of the transfer.
    * - Slot named, exchange
      - Effect
    * - live with this session, ``stamps_valid = 1``
-     - the RTT is computed and stored as below
+     - the RTT is computed, checked against the floor and stored as below
    * - live with this session, ``stamps_valid = 0``
      - counted in ``n_exchanges`` and ``n_dropped``
-   * - draining with this session
+   * - draining with this session, ``stamps_valid = 1``
+     - the RTT is computed and checked against the floor, and the exchange
+       is counted in ``n_exchanges`` and ``n_dropped``
+   * - draining with this session, ``stamps_valid = 0``
      - counted in ``n_exchanges`` and ``n_dropped``
    * - any other state, or another session
      - counted in ``cnt_orphans`` and dropped
 
+For every exchange of a live or draining burst, bits 2:0 of the transfer's
+``integrity`` are ORed into the burst's causes. Bit 3 arrives as 0 and is
+not read.
+
 When its RTT is ready (about 100 cycles later) and the insertion is free,
 the value is handed to the insertion and ``n_stored`` rises by one. An RTT
-outside the stored range given below, or one that finds 32 values already
-stored, is not stored and counts in ``n_dropped``. ``n_exchanges`` is
-``n_stored + n_dropped`` saturated at 63, and ``n_dropped`` saturates at 63
-too.
+below the floor, outside the stored range given below, or one that finds 32
+values already stored, is not stored and counts in ``n_dropped``.
+``n_exchanges`` is ``n_stored + n_dropped`` saturated at 63, and
+``n_dropped`` and ``n_flagged`` saturate at 63 too.
 
 The insertion walks down the slot from word n - 1. It reads a word, and if
 that value is larger than the new one it writes it one word up and goes on
@@ -209,6 +231,43 @@ The unit computes K and then L x K on the multiplier in signed mode (K with
 ``a`` = the sign-extended CFO and ``b`` = the carrier reciprocal, then
 ``a`` = K and ``b`` = L). C is bits 111 to 63 of the second product,
 sign-extended to 112 bits, plus its bit 62.
+
+RTT floor
+^^^^^^^^^
+
+With ``rtt_floor_en`` set, an exchange is flagged when its RTT R is below
+``rtt_floor``. R is the exact value of the table above, read as signed,
+and is compared before the stored range is checked. ``rtt_floor`` is
+sign-extended from 32 bits. A flagged exchange is not stored, and it counts
+in ``n_flagged`` and ``n_dropped``. With ``rtt_floor_en`` clear no exchange
+is flagged. An exchange whose RTT is 400 ps below zero (t4 - t1 = 50,000 ps
+and a corrected turnaround of 50,400 ps) is therefore flagged by a floor of
+0, and with the check off it is stored and sorts below every positive
+value.
+
+The unit answers every transfer on ``xchg_in`` with a one-cycle pulse on
+``floor_valid``, in the order of the transfers, and each answer comes
+before the next transfer. ``floor_flag`` is set with it for a flagged
+exchange only. The matcher puts the flag into bit 3 of the exchange
+record's causes.
+
+.. list-table:: Floor answer, counted from the transfer cycle
+   :header-rows: 1
+
+   * - Transfer
+     - ``floor_flag``
+     - Answer
+   * - ``stamps_valid = 0``, or no known burst
+     - 0
+     - in the next cycle
+   * - ``stamps_valid = 1`` to a live or draining burst
+     - the check's result
+     - after 108 cycles with the multiplier free, up to 112 when the
+       products are negative, and at most 163 while a close product holds
+       the multiplier
+
+The answer is given as soon as the RTT is known. It never waits for the
+insertion or for a summary.
 
 Burst close
 ~~~~~~~~~~~
@@ -296,21 +355,30 @@ Summary record
    * - 175:160
      - ``burst_seq``
      - from the burst's open
-   * - 255:176
+   * - 179:176
+     - ``integrity``
+     - bits 2:0 the OR of the causes of every exchange received for the
+       burst, bit 3 set when ``n_flagged`` is not 0
+   * - 185:180
+     - ``n_flagged``
+     - exchanges left out by the RTT floor
+   * - 255:186
      - ``reserved``
      - 0
 
 ``rtt_mean``, ``rtt_min`` and ``variance`` are 0 in an invalid or aborted
-summary. ``summary.valid`` holds the record steady until ``summary.ready``.
+summary. ``integrity`` and ``n_flagged`` are given in every summary, an
+aborted one included. ``summary.valid`` holds the record steady until ``summary.ready``.
 From the cycle after the host accepts it, ``cnt_bursts`` includes it and the
 slot is free.
 
 Ordering
 ^^^^^^^^
 
-The matcher sends an exchange to the unit only after the host has accepted
-its record, and gives ``OUT_BURST_END`` only after every exchange of the
-burst has retired. Because the close waits for the RTT engine and the
+The matcher sends an initiator exchange to the unit before its record, and
+offers the record only after the floor answer. It gives ``OUT_BURST_END``
+only after every exchange of the burst has retired, which is after the host
+has accepted its record. Because the close waits for the RTT engine and the
 insertion as above, a burst summary always follows every exchange record of
 its burst, and a slot is free again only after its summary has been
 accepted, so no value can land in a slot that another burst has claimed.
@@ -324,7 +392,9 @@ An abort of a session with a live burst ends the burst with an
 aborted burst, and it can still send aborted exchanges of it after
 ``abort_ready`` (their records must first be accepted by the host). The slot
 therefore drains. Exchanges of it are counted and dropped, and the slot is
-neither closed nor reused while such an exchange can still arrive.
+neither closed nor reused while such an exchange can still arrive. An
+exchange with valid stamps still has its RTT computed for the floor answer,
+and counts in ``n_flagged`` when it is flagged.
 
 The unit tells the end of the drain from the matcher's credits. A burst that
 the matcher ends returns two credits in one ``credit_valid`` pulse with
@@ -343,8 +413,8 @@ stored as usual and counts in ``n_stored``.
 Timing
 ~~~~~~
 
-The RTT engine takes 110 cycles per exchange while the multiplier is free,
-and up to 114 when its products are negative, most of it in the two
+The RTT engine takes 111 cycles per exchange while the multiplier is free,
+and up to 115 when its products are negative, most of it in the two
 multiplications. The insertion of one value takes less than that, so it
 never holds the engine up. From ``OUT_BURST_END`` to the summary, the close
 of a burst of n stored values with m used takes at most n + 60 m + 230
@@ -363,5 +433,7 @@ Reset clears every slot to free, the counters, the drain count, the RTT
 engine, the insertion and the close engine. Stored values and bursts in
 progress are forgotten and give no summary. The RAM contents are not reset
 and are not read before they are written again. While ``rst_n`` is low,
-``avg_claim_ready``, ``xchg_in.ready`` and ``summary.valid`` are low. From
-the first cycle after reset a claim is accepted.
+``avg_claim_ready``, ``xchg_in.ready``, ``summary.valid`` and
+``floor_valid`` are low. A transfer whose floor answer is still due when
+reset is asserted gets no answer. From the first cycle after reset a claim
+is accepted.
