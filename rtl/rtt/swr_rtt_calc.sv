@@ -167,13 +167,10 @@ module swr_rtt_calc
         ST_FLOOR: begin
           state <= ST_ANSWER;
         end
-        ST_ANSWER: begin
-          state <= accept ? ST_IDLE : ST_DONE;
-        end
+
+        // Hold the result while the insertion is busy, which the answer does not wait for
         default: begin
-          if (accept) begin
-            state <= ST_IDLE;
-          end
+          state <= accept ? ST_IDLE : ST_DONE;
         end
       endcase
     end
