@@ -22,6 +22,9 @@ module swr_rtt_avg
     swr_arith_if.client mult,
     swr_vr_if.src       summary,
 
+    output logic floor_valid,
+    output logic floor_flag,
+
     output logic [31:0] cnt_bursts,
     output logic [31:0] cnt_orphans
 );
@@ -36,24 +39,27 @@ module swr_rtt_avg
   localparam int unsigned DIV_AW = 48;
   localparam int unsigned DIV_BW = 32;
 
+  // A live burst is opened until its first outcome, and a waiting burst remembers an abort
   typedef enum logic [2:0] {
     SLOT_FREE,
     SLOT_CLAIMED,
+    SLOT_OPENED,
     SLOT_LIVE,
     SLOT_DRAIN,
     SLOT_WAIT,
+    SLOT_WAIT_ABORTED,
     SLOT_CLOSING
   } slot_state_e;
 
   typedef struct packed {
     slot_state_e state;
-    logic aborted;
-    logic outcome_seen;
     session_t session;
     gen_t gen;
     logic [15:0] burst_seq;
     logic [COUNT_W-1:0] stored;
     logic [COUNT_W-1:0] dropped;
+    logic [COUNT_W-1:0] flagged;
+    logic [2:0] causes;
   } burst_slot_t;
 
   burst_slot_t slot_q[AVG_SLOTS];
@@ -78,9 +84,9 @@ module swr_rtt_avg
   always_comb begin
     for (int i = 0; i < AVG_SLOTS; i++) begin
       free_mask[i] = (slot_q[i].state == SLOT_FREE);
-      live_mask[i] = (slot_q[i].state == SLOT_LIVE);
+      live_mask[i] = (slot_q[i].state == SLOT_OPENED) || (slot_q[i].state == SLOT_LIVE);
       drain_mask[i] = (slot_q[i].state == SLOT_DRAIN);
-      wait_mask[i] = (slot_q[i].state == SLOT_WAIT);
+      wait_mask[i] = (slot_q[i].state == SLOT_WAIT) || (slot_q[i].state == SLOT_WAIT_ABORTED);
       claimed_mask[i] = (slot_q[i].state == SLOT_CLAIMED);
       closing_mask[i] = (slot_q[i].state == SLOT_CLOSING);
     end
@@ -132,22 +138,27 @@ module swr_rtt_avg
   logic compute;
   logic [SLOT_IDX_W-1:0] calc_slot;
 
+  logic calc_live;
+
   assign incoming = xchg_in.data;
 
-  // The RTT floor is not built yet
+  // The matcher sends bit 3 of the causes as 0, because this unit sets it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_floor;
+  logic unused_cause;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_floor = ^{cfg.rtt_floor_en, cfg.rtt_floor, incoming.integrity};
+  assign unused_cause = incoming.integrity.rtt_floor;
+
   assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
-  assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
+  assign known = (live_mask[incoming.avg_slot] || drain_mask[incoming.avg_slot]) &&
       slot_q[incoming.avg_slot].session == incoming.session;
-  assign compute = take && known && slot_q[incoming.avg_slot].state == SLOT_LIVE && incoming.stamps_valid;
+  assign compute = take && known && incoming.stamps_valid;
 
+  // A draining burst gets its RTT for the floor answer, but never stores it
   always_ff @(posedge clk) begin
     if (compute) begin
       calc_slot <= incoming.avg_slot;
+      calc_live <= live_mask[incoming.avg_slot];
     end
   end
 
@@ -207,6 +218,8 @@ module swr_rtt_avg
   logic calc_accept;
   logic signed [RTT_W-1:0] calc_rtt;
   logic calc_in_range;
+  logic calc_answer;
+  logic calc_below;
 
   swr_rtt_calc #(
       .MULT_AW(MULT_AW),
@@ -224,6 +237,10 @@ module swr_rtt_avg
       .recip      (cfg.carrier_recip),
       .ready      (calc_ready),
       .start      (compute),
+      .floor_en   (cfg.rtt_floor_en),
+      .floor_ps   (cfg.rtt_floor),
+      .answer     (calc_answer),
+      .below      (calc_below),
       .busy       (calc_busy),
       .done       (calc_done),
       .accept     (calc_accept),
@@ -237,7 +254,8 @@ module swr_rtt_avg
   logic insert_busy;
   logic [SLOT_IDX_W-1:0] insert_slot;
 
-  assign store = calc_done && calc_in_range && slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
+  assign store = calc_done && calc_live && !calc_below && calc_in_range &&
+      slot_q[calc_slot].stored != COUNT_W'(AVG_DEPTH);
   assign calc_accept = calc_done && !(store && insert_busy);
 
   // Insert the value into the slot's sorted entries
@@ -249,6 +267,20 @@ module swr_rtt_avg
   logic signed [RTT_W-1:0] ram_rdata;
 
   assign insert_start = store && calc_accept;
+
+  // Answer the floor check once the RTT is known, or in the cycle after a transfer that has no RTT
+  logic answer_blank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_blank <= 1'b0;
+    end else begin
+      answer_blank <= take && !compute;
+    end
+  end
+
+  assign floor_valid = calc_answer || answer_blank;
+  assign floor_flag  = calc_answer && calc_below;
 
   // Drop at the transfer or when the RTT is ready, never both in one cycle
   logic drop;
@@ -281,6 +313,7 @@ module swr_rtt_avg
   logic close_done;
   logic [SLOT_IDX_W-1:0] close_slot;
   logic [SLOT_IDX_W-1:0] close_pick;
+  logic close_pick_aborted;
   logic [AVG_SLOTS-1:0] close_ready_mask;
   logic close_rd_req;
   logic [INDEX_W-1:0] close_rd_index;
@@ -311,6 +344,7 @@ module swr_rtt_avg
   end
 
   assign close_start = !close_busy && (close_ready_mask != '0);
+  assign close_pick_aborted = (slot_q[close_pick].state == SLOT_WAIT_ABORTED);
 
   swr_rtt_close #(
       .MULT_AW(MULT_AW),
@@ -319,26 +353,28 @@ module swr_rtt_avg
       .DIV_BW (DIV_BW),
       .RTT_W  (RTT_W)
   ) u_close (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .trim_frac (cfg.trim_frac),
-      .start     (close_start),
-      .start_slot(close_pick),
-      .busy      (close_busy),
-      .slot      (close_slot),
-      .done      (close_done),
-      .aborted   (slot_q[close_slot].aborted),
-      .session   (slot_q[close_slot].session),
-      .burst_seq (slot_q[close_slot].burst_seq),
-      .stored    (slot_q[close_slot].stored),
-      .dropped   (slot_q[close_slot].dropped),
-      .rd_req    (close_rd_req),
-      .rd_index  (close_rd_index),
-      .rd_grant  (close_rd_grant),
-      .rd_data   (ram_rdata),
-      .mult      (close_mult),
-      .div       (div),
-      .summary   (summary)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .trim_frac    (cfg.trim_frac),
+      .start        (close_start),
+      .start_slot   (close_pick),
+      .start_aborted(close_pick_aborted),
+      .busy         (close_busy),
+      .slot         (close_slot),
+      .done         (close_done),
+      .session      (slot_q[close_slot].session),
+      .burst_seq    (slot_q[close_slot].burst_seq),
+      .stored       (slot_q[close_slot].stored),
+      .dropped      (slot_q[close_slot].dropped),
+      .flagged      (slot_q[close_slot].flagged),
+      .causes       (slot_q[close_slot].causes),
+      .rd_req       (close_rd_req),
+      .rd_index     (close_rd_index),
+      .rd_grant     (close_rd_grant),
+      .rd_data      (ram_rdata),
+      .mult         (close_mult),
+      .div          (div),
+      .summary      (summary)
   );
 
   // Keep the values in one RAM, the insertion ahead of the close read
@@ -384,7 +420,7 @@ module swr_rtt_avg
 
     if (open_burst) begin
       slot_d[xchg.open_avg_slot] = '0;
-      slot_d[xchg.open_avg_slot].state = SLOT_LIVE;
+      slot_d[xchg.open_avg_slot].state = SLOT_OPENED;
       slot_d[xchg.open_avg_slot].session = xchg.open_session;
       slot_d[xchg.open_avg_slot].gen = xchg.open_gen;
       slot_d[xchg.open_avg_slot].burst_seq = xchg.open_burst_seq;
@@ -392,23 +428,30 @@ module swr_rtt_avg
 
     for (int i = 0; i < AVG_SLOTS; i++) begin
       if (outcome_hit[i]) begin
-        slot_d[i].outcome_seen = 1'b1;
+        slot_d[i].state = SLOT_LIVE;
       end
 
       // A burst that ends before any exchange gave an outcome had its request fail
       if (end_hit[i]) begin
-        slot_d[i].state = slot_q[i].outcome_seen ? SLOT_WAIT : SLOT_FREE;
+        slot_d[i].state = (slot_q[i].state == SLOT_LIVE) ? SLOT_WAIT : SLOT_FREE;
       end
       if (abort_hit[i]) begin
-        slot_d[i].state   = SLOT_DRAIN;
-        slot_d[i].aborted = 1'b1;
+        slot_d[i].state = SLOT_DRAIN;
       end
       if (drain_mask[i] && finish_pending == '0) begin
-        slot_d[i].state = SLOT_WAIT;
+        slot_d[i].state = SLOT_WAIT_ABORTED;
+      end
+
+      // Gather the causes of every exchange of the burst
+      if (take && known && incoming.avg_slot == SLOT_IDX_W'(i)) begin
+        slot_d[i].causes = slot_q[i].causes | incoming.integrity[2:0];
       end
     end
 
     // Count stored values, and exchanges that leave no value
+    if (calc_accept && calc_below) begin
+      slot_d[calc_slot].flagged = bump(slot_q[calc_slot].flagged);
+    end
     if (store && calc_accept) begin
       slot_d[calc_slot].stored = slot_q[calc_slot].stored + 1'b1;
     end
@@ -422,19 +465,6 @@ module swr_rtt_avg
     if (close_done) begin
       slot_d[close_slot].state = SLOT_FREE;
     end
-  end
-
-  // Step the counters' upper bits to a sum formed in the cycle before, so that a late event
-  // only selects it and stays out of the long carry chain. The upper bits step at most once
-  // in 256 cycles, so the sum is always ready.
-  localparam int unsigned CNT_LOW_W = 8;
-
-  logic [31:CNT_LOW_W] bursts_high_next;
-  logic [31:CNT_LOW_W] orphans_high_next;
-
-  always_ff @(posedge clk) begin
-    bursts_high_next  <= cnt_bursts[31:CNT_LOW_W] + 1'b1;
-    orphans_high_next <= cnt_orphans[31:CNT_LOW_W] + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -463,16 +493,10 @@ module swr_rtt_avg
         close_next <= close_pick + 1'b1;
       end
       if (close_done) begin
-        cnt_bursts[CNT_LOW_W-1:0] <= cnt_bursts[CNT_LOW_W-1:0] + 1'b1;
-        if (&cnt_bursts[CNT_LOW_W-1:0]) begin
-          cnt_bursts[31:CNT_LOW_W] <= bursts_high_next;
-        end
+        cnt_bursts <= cnt_bursts + 1'b1;
       end
       if (take && !known) begin
-        cnt_orphans[CNT_LOW_W-1:0] <= cnt_orphans[CNT_LOW_W-1:0] + 1'b1;
-        if (&cnt_orphans[CNT_LOW_W-1:0]) begin
-          cnt_orphans[31:CNT_LOW_W] <= orphans_high_next;
-        end
+        cnt_orphans <= cnt_orphans + 1'b1;
       end
     end
   end
