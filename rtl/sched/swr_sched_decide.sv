@@ -184,7 +184,10 @@ module swr_sched_decide
               WIN_ACTION: begin
                 unique case (win_action)
                   ACT_START: begin
-                    if (st_rd.state == SS_IDLE &&
+                    // A burst of no exchange or of more than the averaging slot holds is
+                    // refused, because its result space would wrap in the reservation
+                    if (st_rd.state == SS_IDLE && cfg_rd.exchanges != '0 &&
+                        cfg_rd.exchanges <= COUNT_W'(AVG_DEPTH) &&
                         (HAS_INITIATOR || cfg_rd.role == ROLE_RESPONDER)) begin
                       st_new.state = SS_WAIT;
                       st_new.linked = 1'b1;

@@ -376,3 +376,22 @@ async def run_follow_up_dropped_in_window(dut):
     env.log.info("window follow-up after a turnaround of 2^32 ps: %s", follow_up)
     assert follow_up == dict(token=0, valid=0, spare=0, t1=0, t4=0), f"{follow_up}"
     env.assert_clean()
+
+
+async def run_start_exchange_range(dut):
+    """Exchanges of 0 and 33 to 63 are refused at the start and leave the session idle."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 13)
+    await env.start()
+    await env.wait_sweep()
+    session = 6
+    for exchanges in (0, 33, 63):
+        err = await env.configure(session, exchanges=exchanges)
+        assert not err, f"configuration with {exchanges} exchanges refused"
+        err = await env.action(session, ACT_START)
+        assert err, f"start with {exchanges} exchanges accepted"
+        state = await env.read_state(session)
+        assert state["state"] == SS_IDLE, f"state {state['state']} after a refused start"
+        env.log.info("start with %d exchanges refused", exchanges)
+    await start_sessions(env, [session], exchanges=32, bursts=1, spacing=1)
+    env.log.info("start with 32 exchanges accepted")
+    env.assert_clean()

@@ -80,3 +80,9 @@ async def test_follow_up_turnaround(dut):
 async def test_follow_up_dropped_in_window(dut):
     """A dropped follow-up reads as zero in the session window."""
     await scenario.run_follow_up_dropped_in_window(dut)
+
+
+@cocotb.test()
+async def test_start_exchange_range(dut):
+    """A start is refused unless the burst has 1 to 32 exchanges."""
+    await scenario.run_start_exchange_range(dut)
