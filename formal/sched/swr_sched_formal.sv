@@ -8,7 +8,9 @@ module swr_sched_formal
     parameter int unsigned NUM_SESSIONS = 4,
     parameter int unsigned WHEEL_SLOTS  = 8,
     parameter int unsigned TICK_CYCLES  = 3,
+    parameter bit          INITIATOR    = 1'b1,
     parameter bit          SHORT_CONFIG = 1'b0,
+    parameter bit          SHORT_ROLE   = 1'b0,
     parameter bit          GUIDE        = 1'b0
 ) (
     input logic clk,
@@ -27,7 +29,9 @@ module swr_sched_formal
     input logic credit_valid,
     input logic [1:0] credit_count,
     input logic [11:0] space,
-    input logic [19:0] tick_cycles
+    input logic [19:0] tick_cycles,
+    input logic avg_claim_ready,
+    input logic [2:0] avg_claim_slot
 );
 
   localparam int unsigned DISPATCH_BOUND = 12 * NUM_SESSIONS + 8;
@@ -39,7 +43,12 @@ module swr_sched_formal
   logic mac_fire;
   logic [NUM_SESSIONS-1:0] outstanding;
   logic [NUM_SESSIONS-1:0] retry_wait;
+  logic [NUM_SESSIONS-1:0] live_seen;
+  logic [NUM_SESSIONS-1:0] close_taken;
+  logic [NUM_SESSIONS-1:0] issued_init;
   gen_t [NUM_SESSIONS-1:0] issued_gen;
+  logic out_take;
+  logic out_init;
   logic [WAIT_W-1:0] wait_q = '0;
   logic [3:0] cycle_q = '0;
   logic prev_out_hold;
@@ -109,7 +118,7 @@ module swr_sched_formal
   swr_sched #(
       .NUM_SESSIONS (NUM_SESSIONS),
       .WHEEL_SLOTS  (WHEEL_SLOTS),
-      .HAS_INITIATOR(1'b0)
+      .HAS_INITIATOR(INITIATOR)
   ) u_sched (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -119,8 +128,8 @@ module swr_sched_formal
       .credit         (credit.user),
       .win            (win.unit),
       .avg_claim_valid(),
-      .avg_claim_ready(1'b0),
-      .avg_claim_slot (3'd0),
+      .avg_claim_ready(avg_claim_ready),
+      .avg_claim_slot (avg_claim_slot),
       .avg_free_valid (),
       .avg_free_slot  (),
       .sweep_busy     ()
@@ -128,25 +137,47 @@ module swr_sched_formal
 
   assign mac_fire = mac_req.valid && mac_req.ready;
 
-  // Track sessions in flight and those waiting for a re-send
+  assign out_take = out_valid && xchg.out_ready;
+  assign out_init = issued_init[SESS_AW'(out_session)];
+
+  // Track requests and bursts in flight, re-sends awaited, and each initiator burst's
+  // first local outcome and close
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
       retry_wait  <= '0;
+      live_seen   <= '0;
+      close_taken <= '0;
     end else begin
-      if (out_valid && xchg.out_ready && out_kind == 2'(OUT_NEXT)) begin
+      if (out_take && out_kind == 2'(OUT_NEXT) && !out_init) begin
         outstanding[out_session] <= 1'b0;
       end
-      if (out_valid && xchg.out_ready && out_kind == 2'(OUT_RETRY)) begin
+      if (out_take && out_kind == 2'(OUT_NEXT) && out_init) begin
+        live_seen[out_session] <= 1'b1;
+      end
+      if (out_take && out_kind == 2'(OUT_BURST_END)) begin
+        outstanding[out_session] <= 1'b0;
+        live_seen[out_session]   <= 1'b0;
+        close_taken[out_session] <= 1'b0;
+      end
+      if (out_take && out_kind == 2'(OUT_RETRY)) begin
         retry_wait[out_session] <= 1'b1;
+      end
+      if (xchg.close_valid && close_ready && 32'(xchg.close_session) < NUM_SESSIONS) begin
+        close_taken[SESS_AW'(xchg.close_session)] <= 1'b1;
       end
       if (xchg.abort_valid && abort_ready) begin
         outstanding[xchg.abort_session] <= 1'b0;
         retry_wait[xchg.abort_session]  <= 1'b0;
+        live_seen[xchg.abort_session]   <= 1'b0;
+        close_taken[xchg.abort_session] <= 1'b0;
       end
       if (mac_fire) begin
         outstanding[mac_req.data.session] <= 1'b1;
         retry_wait[mac_req.data.session]  <= 1'b0;
+        live_seen[mac_req.data.session]   <= 1'b0;
+        close_taken[mac_req.data.session] <= 1'b0;
+        issued_init[mac_req.data.session] <= mac_req.data.role == ROLE_INITIATOR;
         issued_gen[mac_req.data.session]  <= xchg.open_gen;
       end
     end
@@ -188,10 +219,15 @@ module swr_sched_formal
     prev_win_wdata <= win_wdata;
   end
 
-  // The matcher answers only exchanges in flight, with their generation
+  // The matcher answers only exchanges and bursts in flight, with their generation. A
+  // responder exchange ends with OUT_NEXT or OUT_RETRY. A burst request is re-sent only
+  // before its burst is live, and a burst gives any number of local outcomes and then
+  // OUT_BURST_END, with or without a close before it.
   assign out_legal = (32'(out_session) < NUM_SESSIONS) && outstanding[out_session] &&
       !retry_wait[out_session] && out_gen == issued_gen[out_session] &&
-      (out_kind == 2'(OUT_NEXT) || out_kind == 2'(OUT_RETRY));
+      (out_kind == 2'(OUT_NEXT) ||
+       (out_kind == 2'(OUT_RETRY) && !live_seen[out_session]) ||
+       (out_kind == 2'(OUT_BURST_END) && out_init));
 
   // Reset in the first cycle only, as the reset block releases it once
   a_reset_first :
@@ -222,12 +258,20 @@ module swr_sched_formal
   assume property (@(posedge clk) !credit_valid ||
                    32'(u_sched.mcred) + 32'(credit_count) <= XCHG_SLOTS);
 
+  // Keep exchanges per burst in their specified range of 32 or less, so that an initiator
+  // burst never reserves more than the 33 records of the bound's condition
+  a_exchanges_range :
+  assume property (@(posedge clk) !win_req || win_op != 2'(WIN_WRITE) || win_addr[2:0] != 3'd1 ||
+                   win_wdata[13:8] <= 6'd32);
+
   // Short periods and bursts, when asked for, to reach later requests sooner in the
-  // cover tasks
+  // cover tasks. The initiator role also takes a burst duration of up to 3 ticks.
   a_short_config :
   assume property (@(posedge clk) !SHORT_CONFIG || !win_req || win_op != 2'(WIN_WRITE) ||
-                   (win_addr[2:0] == 3'd0 && win_wdata[31:29] == '0 && win_wdata[27:2] == '0) ||
-                   (win_addr[2:0] == 3'd1 && win_wdata[31:10] == 22'h20 && win_wdata[7:1] == '0));
+                   (win_addr[2:0] == 3'd0 && win_wdata[31:29] == '0 && win_wdata[15:2] == '0 &&
+                    win_wdata[27:16] <= (SHORT_ROLE ? 12'd3 : 12'd0)) ||
+                   (win_addr[2:0] == 3'd1 && win_wdata[31:10] == (SHORT_ROLE ? 22'h30 : 22'h20) &&
+                    win_wdata[7:1] == '0));
 
   a_short_session :
   assume property (@(posedge clk) !SHORT_CONFIG || !win_req || 32'(win_addr >> 3) < NUM_SESSIONS);
@@ -335,7 +379,8 @@ module swr_sched_formal
 
   l_sweep_quiet :
   assert property (@(posedge clk) !rst_n || !sweep ||
-                   (outstanding == '0 && retry_wait == '0 && !hd_valid && !u_sched.abort_valid_q &&
+                   (outstanding == '0 && retry_wait == '0 && live_seen == '0 && !hd_valid &&
+                    !u_sched.abort_valid_q &&
                     u_sched.q_empty_q && wait_q == '0));
 
   // Head and abort registers
@@ -355,18 +400,32 @@ module swr_sched_formal
   l_abort_wait :
   assert property (@(posedge clk) !rst_n || u_sched.abort_wait_q == u_sched.abort_valid_q);
 
-  // Each session's state agrees with the exchanges the harness saw go out
+  // Each session's state agrees with the exchanges and bursts the harness saw go out
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_sess_lemma
     logic aborting;
     logic held;
+    logic row_init;
+    logic burst_state;
     sess_state_t st;
 
     assign aborting = u_sched.abort_valid_q && 32'(u_sched.abort_sess_q) == s;
     assign held = hd_valid && 32'(hd_sess) == s;
     assign st = eff_st[s];
+    assign row_init = INITIATOR && row_mem[s].cfg.role == ROLE_INITIATOR;
+    assign burst_state = st.state == SS_LIVE || st.state == SS_CLOSE;
 
     l_retry_outstanding :
     assert property (@(posedge clk) !checked || !retry_wait[s] || outstanding[s]);
+
+    l_live_seen :
+    assert property (@(posedge clk) !checked || !live_seen[s] ||
+                     (outstanding[s] && !retry_wait[s] && issued_init[s]));
+
+    l_role :
+    assert property (@(posedge clk) !checked || !outstanding[s] || issued_init[s] == row_init);
+
+    l_exchanges :
+    assert property (@(posedge clk) !checked || row_mem[s].cfg.exchanges <= 6'd32);
 
     l_aborting :
     assert property (@(posedge clk) !checked || !aborting ||
@@ -386,13 +445,19 @@ module swr_sched_formal
     l_flight :
     assert property (@(posedge clk) !checked || aborting || !outstanding[s] || retry_wait[s] ||
                      (st.gen == issued_gen[s] &&
-                      (st.state == SS_FLIGHT ? (!st.retry && !held) :
-                       (st.state == SS_QUEUED && held && u_sched.u_head.commit_q))));
+                      (st.state == SS_QUEUED ? (held && u_sched.u_head.commit_q && !live_seen[s]) :
+                       (!st.retry && !held &&
+                        (live_seen[s] ? burst_state : st.state == SS_FLIGHT)))));
 
     l_held :
     assert property (@(posedge clk) !checked || !held ||
                      (st.state == SS_QUEUED && st.gen == u_sched.u_head.gen_q &&
                       st.retry == u_sched.u_head.retry_q &&
+                      (u_sched.u_head.req_q.role == ROLE_INITIATOR) == row_init &&
+                      u_sched.u_head.need_slots_q ==
+                      (st.retry ? 2'd0 : (row_init ? 2'd2 : 2'd1)) &&
+                      u_sched.u_head.need_space_q ==
+                      (st.retry ? 6'd0 : (row_init ? row_mem[s].cfg.exchanges + 1'b1 : 6'd1)) &&
                       (u_sched.u_head.commit_q ? (outstanding[s] && !retry_wait[s]) :
                        (u_sched.u_head.retry_q ? (outstanding[s] && retry_wait[s]) :
                         !outstanding[s]))));
@@ -482,7 +547,8 @@ module swr_sched_formal
     endcase
   end
 
-  // A session is on the wheel exactly while it waits
+  // A session is on the wheel exactly while it waits or its initiator burst is live with a
+  // duration
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_list_lemma
     row_view_t c;
     logic [WHEEL_AW-1:0] slot;
@@ -492,8 +558,10 @@ module swr_sched_formal
     assign self_link = '{valid: 1'b1, ptr: SESS_AW'(s)};
     assign slot = WHEEL_AW'(c.due);
 
-    l_linked_waits :
-    assert property (@(posedge clk) !rst_n || !checkpoint || linked[s] == (c.st.state == SS_WAIT));
+    l_linked_states :
+    assert property (@(posedge clk) !rst_n || !checkpoint || !linked[s] ||
+                     c.st.state == SS_WAIT || (INITIATOR && c.st.state == SS_LIVE &&
+                                               c.cfg.role == ROLE_INITIATOR));
 
     l_prev :
     assert property (@(posedge clk) !rst_n || !checkpoint || !linked[s] ||
@@ -548,11 +616,12 @@ module swr_sched_formal
                     WHEEL_AW'(row_mem[u_sched.walk_next_q.ptr].due) == now_slot &&
                     32'(len_walk_next) <= NUM_SESSIONS));
 
-  // While a loaded request waits to be taken, the count stays at 2 or less
+  // While a loaded request waits to be taken, the count stays at 2 or less, because the
+  // request never needs more credits than the bound's condition leaves free
   l_offer_wait :
   assert property (@(posedge clk) !rst_n || sweep || !hd_valid || u_sched.u_head.commit_q ||
-                   (32'(wait_q) <= 2 && u_sched.u_head.need_slots_q <= 2'd1 &&
-                    u_sched.u_head.need_space_q <= 6'd1));
+                   (32'(wait_q) <= 2 && u_sched.u_head.need_slots_q <= 2'd2 &&
+                    u_sched.u_head.need_space_q <= 6'd33));
 
   // The count plus the cycles left until the queue head is read stays below the bound
   l_wait_left :
@@ -573,14 +642,41 @@ module swr_sched_formal
   assert property (@(posedge clk) !rst_n || 32'(wait_q) < DISPATCH_BOUND);
 
   // Requests, re-sends and a session's second request
-  c_issue :
-  cover property (@(posedge clk) rst_n && mac_fire);
+  if (!SHORT_CONFIG || !SHORT_ROLE) begin : g_responder_cover
+    c_issue :
+    cover property (@(posedge clk) rst_n && mac_fire);
 
-  c_resend :
-  cover property (@(posedge clk) rst_n && mac_fire && xchg.open_retry);
+    c_resend :
+    cover property (@(posedge clk) rst_n && mac_fire && xchg.open_retry);
 
-  c_second_issue :
-  cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
-                   issues_q[SESS_AW'(mac_req.data.session)] == 2'd1);
+    c_second_issue :
+    cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
+                     issues_q[SESS_AW'(mac_req.data.session)] == 2'd1);
+  end
+
+  // Initiator bursts from the claim to the burst end
+  if (INITIATOR && (!SHORT_CONFIG || SHORT_ROLE)) begin : g_initiator_cover
+    c_claim_refused :
+    cover property (@(posedge clk) rst_n && u_sched.dec_claim && !avg_claim_ready);
+
+    c_burst_request :
+    cover property (@(posedge clk) rst_n && mac_fire && !xchg.open_retry &&
+                     mac_req.data.role == ROLE_INITIATOR);
+
+    c_second_exchange :
+    cover property (@(posedge clk) rst_n && out_take && out_kind == 2'(OUT_NEXT) && out_init &&
+                     live_seen[SESS_AW'(out_session)] && u_sched.st_rd.state == SS_LIVE);
+
+    c_duration_close :
+    cover property (@(posedge clk) rst_n && seq == SEQ_DEC && walking && u_sched.walk_due &&
+                     u_sched.st_rd.state == SS_LIVE);
+
+    c_close :
+    cover property (@(posedge clk) rst_n && xchg.close_valid && close_ready);
+
+    c_burst_end :
+    cover property (@(posedge clk) rst_n && out_take && out_kind == 2'(OUT_BURST_END) &&
+                     close_taken[SESS_AW'(out_session)]);
+  end
 
 endmodule
