@@ -10,6 +10,7 @@ import time
 
 DONE_RE = re.compile(r"DONE \((?P<status>[A-Z]+), rc=(?P<rc>\d+)\)")
 COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)")
+ELAPSED_RE = re.compile(r"Elapsed (?P<kind>clock|process) time \[H:MM:SS \(secs\)\]: \S+ \((?P<secs>\d+)\)")
 BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)|engine_\d+: (?P<frame>\d+) \+ :")
 
 
@@ -122,6 +123,9 @@ def main():
             verdict = "PASS" if status == "PASS" else "FAIL"
             failures += verdict != "PASS"
             detail = describe_depth(mode, depth, engine, text)
+            times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
+            if "clock" in times:
+                detail += f", {times['clock']} s wall, {times.get('process', 0)} s processor"
             print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
         print(f"formal {job}: {seconds:.0f} s, logs in {prefix}_*")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")

@@ -2,7 +2,7 @@
 prove: default
 prove2: default
 provelite:
-prove2lite:
+prove2lite: default
 cover: default
 cover4: default
 coverinit: default
@@ -23,7 +23,8 @@ cover4: mode cover
 cover4: depth 56
 cover4: skip 49
 coverinit: mode cover
-coverinit: depth 60
+coverinit: depth 40
+coverinit: skip 28
 
 [engines]
 prove: smtbmc bitwuzla
