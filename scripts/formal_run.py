@@ -9,7 +9,9 @@ import sys
 import time
 
 DONE_RE = re.compile(r"DONE \((?P<status>[A-Z]+), rc=(?P<rc>\d+)\)")
-COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)")
+COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)|"
+                      r"Reached cover statement in step (?P<step2>\d+) at \S+ \S*?(?P<name2>\w+)$",
+                      re.MULTILINE)
 ELAPSED_RE = re.compile(r"Elapsed (?P<kind>clock|process) time \[H:MM:SS \(secs\)\]: \S+ \((?P<secs>\d+)\)")
 BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)|engine_\d+: (?P<frame>\d+) \+ :")
 
@@ -54,7 +56,8 @@ def describe_depth(mode, depth, engine, log):
             return "unbounded"
         return f"unbounded, induction depth {depth}"
     if mode == "cover":
-        reached = {match.group("name"): int(match.group("step")) for match in COVER_RE.finditer(log)}
+        reached = {match.group("name") or match.group("name2"):
+                   int(match.group("step") or match.group("step2")) for match in COVER_RE.finditer(log)}
         listed = ", ".join(f"{name} at step {step}" for name, step in sorted(reached.items(),
                                                                            key=lambda item: item[1]))
         return f"bounded to {depth} steps" + (f", reached {listed}" if listed else "")

@@ -11,6 +11,7 @@ module swr_sched_formal
     parameter bit          INITIATOR    = 1'b1,
     parameter bit          SHORT_CONFIG = 1'b0,
     parameter bit          SHORT_ROLE   = 1'b0,
+    parameter bit          DEEP_COVER   = 1'b1,
     parameter bit          GUIDE        = 1'b0
 ) (
     input logic clk,
@@ -667,12 +668,17 @@ module swr_sched_formal
     cover property (@(posedge clk) rst_n && out_take && out_kind == 2'(OUT_NEXT) && out_init &&
                      live_seen[SESS_AW'(out_session)] && u_sched.st_rd.state == SS_LIVE);
 
-    c_duration_close :
-    cover property (@(posedge clk) rst_n && seq == SEQ_DEC && walking && u_sched.walk_due &&
-                     u_sched.st_rd.state == SS_LIVE);
 
     c_close :
     cover property (@(posedge clk) rst_n && xchg.close_valid && close_ready);
+
+    // The walk closes a burst once its duration has passed, about 8 steps after the
+    // other points, so a cover task can leave it out to finish sooner
+    if (DEEP_COVER) begin : g_duration
+      c_duration_close :
+      cover property (@(posedge clk) rst_n && seq == SEQ_DEC && walking && u_sched.walk_due &&
+                       u_sched.st_rd.state == SS_LIVE);
+    end
 
     c_burst_end :
     cover property (@(posedge clk) rst_n && out_take && out_kind == 2'(OUT_BURST_END) &&
