@@ -300,22 +300,37 @@ Formal proofs
 -------------
 
 ``make formal`` runs the default tasks of every SymbiYosys job under
-``formal/`` with its work folders in ``build/formal``. The scheduler's job
+``formal/`` with its work folders in ``build/formal``, and prints each
+task's result, depth, wall time and processor time. The scheduler's job
 (``formal/sched``) proves that no session is issued twice, that a re-send
 goes only to a session in flight, and that each due session is dispatched
 within a stated bound. Each rule is a one-expression assertion in the proof
 harness and also concurrent SVA in the bound checker that every simulation
-runs. The rules are proved unbounded by k-induction of depth 14 at 4
-sessions and 8 wheel slots and at 2 sessions and 2 wheel slots, for any tick
-length and any configuration, with lemmas on the session states, the wheel
-lists and the walk written as assertions in the harness. A cover task at
-each size finds a request, a re-send and a session's second request in a
-narrower setting, which shows that the proofs' assumptions leave these
-behaviors in. The four tasks run side by side and took 6 minutes 58 seconds
-on a machine loaded by other jobs (load average about 15 on 8 cores). The lemmas, sizes, engines and results
-are given with the scheduler's specification. A task that fails, ends in an
-error or is still running after ``FORMAL_TIMEOUT`` seconds (1,200 by
-default) fails the target.
+runs. The harness builds the scheduler with the initiator role and lets
+every session be configured in either role, so initiator bursts are in the
+proofs: the averaging-slot claim, a refused claim that puts the session
+back on the wheel, the burst request and its re-send, the local outcomes,
+the close by exchange count or by burst duration, and ``OUT_BURST_END``.
+The rules are proved unbounded by k-induction of depth 14 with bitwuzla at
+4 sessions and 8 wheel slots and at 2 sessions and 2 wheel slots, for any
+tick length, configuration (with at most 32 exchanges per burst, the
+specified range), credits returned, claim answers and result space, with
+lemmas on the session states, the wheel lists and the walk written as
+assertions in the harness. A third proof task builds the scheduler without
+the initiator role, as AP-lite does, at 2 sessions and 2 wheel slots. Three
+cover tasks show in a narrower setting that the proofs' assumptions leave
+in a responder's request, re-send and second request, and an initiator's
+refused claim, burst request, second exchange, close and burst end. A task
+outside CI also reaches the close of a burst by its duration. With the
+matcher's job beside them, the six default tasks passed in 11 minutes 53
+seconds and the whole target took 11 minutes 57 seconds, on a machine
+loaded by other jobs (load average about 17 on 8 cores). The longest
+scheduler task is the proof at 4 sessions, with 7 minutes 13 seconds of
+processor time on that machine. The lemmas, sizes, engines and results are
+given with the scheduler's specification. A task that fails or ends in an
+error fails the target, and so does every task of a job that is still
+running after ``FORMAL_TIMEOUT`` seconds (1,200 by default, 3,000 in CI), so
+an undecided proof never passes.
 
 The matcher's job (``formal/matcher``) checks that every responder exchange
 ends with exactly one record, and that the record names the exchange's own
@@ -810,14 +825,18 @@ with its reason. Failing tests stay in the suite and are listed in
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
        the spare bits of a session row would need a read before every slot
        write, because the macro has no write mask, and a longer list change.
-   * - The formal proofs of the scheduler cover the responder role only, at
-       2 sessions and 2 wheel slots and at 4 sessions and 8 wheel slots
+   * - The formal proofs of the scheduler run at 2 sessions and 2 wheel
+       slots and at 4 sessions and 8 wheel slots only, and without the
+       initiator role at 2 sessions and 2 wheel slots only
        (``make formal``)
-     - The harness builds the scheduler without the initiator role, so
-       initiator bursts, closes and averaging slots are not in the proofs.
-       The lemmas read the tables through the RAM wrapper's flop branch, so
+     - The lemmas read the tables through the RAM wrapper's flop branch, so
        the build sizes (register files and macros) cannot be proved with
-       this harness. The same rules run as concurrent assertions in every
+       this harness. The task without the initiator role at 4 sessions and
+       8 wheel slots (``provelite``) passes but runs only with
+       ``FORMAL_ALL=1``, to keep CI short. The dispatch bound holds for at
+       most 32 exchanges per burst, the specified range, but the window
+       accepts up to 63, and with 63 an initiator burst request reserves no
+       records. The same rules run as concurrent assertions in every
        simulation, in both roles and at the build sizes.
    * - The formal check that the matcher ends every exchange with exactly
        one record credited to its own session is bounded, covers the

@@ -597,16 +597,27 @@ Formal proofs
 ^^^^^^^^^^^^^
 
 The proof harness ``formal/sched/swr_sched_formal.sv`` wraps the scheduler
-in the responder role only. It lets the host issue any window request (held
-until ``ack``) and lets the MAC stall at will. The matcher answers only an
-exchange in flight, with its own generation, holds each outcome until
-``out_ready``, waits for the re-send after ``OUT_RETRY``, pulses
-``abort_ready`` only while ``abort_valid`` is high, and gives slot credits
-back at any time but never past its 16 slots. Result space takes any value.
-The token and stamps of an outcome are tied to zero, because no control
-decision of the scheduler depends on them. The follow-up rule is covered by
-the unit tests instead. Each assumption is commented in the
-harness with its reason.
+with the initiator role built in (``HAS_INITIATOR = 1``), so every session
+can be configured as a responder or an initiator. It lets the host issue
+any window request (held until ``ack``) and lets the MAC stall at will. The
+matcher answers only an exchange or burst in flight, with its own
+generation, holds each outcome until ``out_ready``, waits for the re-send
+after ``OUT_RETRY``, pulses ``abort_ready`` only while ``abort_valid`` is
+high, and gives slot credits back at any time but never past its 16 slots.
+A responder exchange ends with ``OUT_NEXT`` or ``OUT_RETRY``. An initiator
+burst request can be answered with ``OUT_RETRY`` only before the burst's
+first local outcome, after which the matcher gives any number of
+``OUT_NEXT`` and then ``OUT_BURST_END``, whether or not it has taken a close.
+``close_ready`` takes any value. The averaging unit grants or refuses each
+claim at will and names any slot. Result space takes any value. The token
+and stamps of an outcome are tied to zero, because no control decision of
+the scheduler depends on them. The follow-up rule is covered by the unit
+tests instead.
+
+Configuration writes keep ``exchanges`` within its specified range of 32 or
+less. The dispatch bound needs this, because an initiator burst request
+reserves ``exchanges + 1`` records and the bound's condition leaves 33
+free. Each assumption is commented in the harness with its reason.
 
 .. list-table:: Harness parameters
    :header-rows: 1
@@ -619,11 +630,21 @@ harness with its reason.
    * - ``TICK_CYCLES``
      - cycles per wheel tick. With 0, the length is any value taken in
        reset and then held, so a proof covers every length.
+   * - ``INITIATOR``
+     - ``HAS_INITIATOR`` of the scheduler (1 by default). With 0 the
+       scheduler is built as in AP-lite and refuses to start an initiator
+       session.
    * - ``SHORT_CONFIG``
-     - limits configuration writes to a burst period of at most 3 ticks, no
-       burst duration, a retry limit of 0 or 1, a minimum spacing of 0 or 1
-       tick, 0 to 3 exchanges per burst, ASAP start, endless bursts and the
-       responder role, and window requests to the sessions of the build
+     - limits configuration writes to a burst period of at most 3 ticks, a
+       retry limit of 0 or 1, a minimum spacing of 0 or 1 tick, 0 to 3
+       exchanges per burst, ASAP start and endless bursts, and window
+       requests to the sessions of the build
+   * - ``SHORT_ROLE``
+     - the role that ``SHORT_CONFIG`` allows, 0 for the responder with no
+       burst duration and 1 for the initiator with a burst duration of 0 to
+       3 ticks
+   * - ``DEEP_COVER``
+     - 1 (the default) keeps ``c_duration_close``, the deepest cover point
    * - ``GUIDE``
      - keeps the MAC ready and result space free, gives no credits back and
        lets the host only write configuration words and start sessions.
@@ -637,7 +658,9 @@ harness with its reason.
      - Rule
    * - ``p_no_double_issue``
      - a request that is not a re-send never names a session whose last
-       request has not ended (by ``OUT_NEXT`` or a completed abort)
+       request has not ended. A responder exchange ends with ``OUT_NEXT``,
+       an initiator burst with ``OUT_BURST_END``, and either with a
+       completed abort
    * - ``p_retry_in_flight``
      - a re-send names only a session whose request has not ended
    * - ``p_dispatch_bound``
@@ -650,7 +673,9 @@ Each property is one expression in the harness, and the same rules are
 concurrent assertions in the bound checker (``swr_sched_chk``), which every
 scheduler test runs. A due session whose own conditions hold enters the
 queue in the walk of its own tick, so the bound also covers such a session
-from its tick to its request.
+from its tick to its request. An initiator session whose claim is refused
+goes back on the wheel instead of waiting in the queue, so it never holds
+up the sessions behind it.
 
 The properties are proved unbounded by k-induction. The harness reads the
 scheduler's tables and registers by hierarchical names and adds the lemmas
@@ -660,13 +685,12 @@ and forms ``linked`` as the scheduler does. A decision writes its session's
 row at once, so a session's state is always read from the table. A session
 that is linked again gets its new links in a last write, after its row is
 read once more. The list lemmas hold between list changes only, so the
-induction must look back over the longest change (a walk's unlink and
-relink, 11 cycles) and the read before it. At 2 sessions and 2 wheel
-slots it passes with a depth of 12 and fails with 11, and the proof tasks
-use 14. The
-hierarchical names reach the tables through the RAM wrapper's flop branch,
-which it uses for tables of 4,096 bits or less, so the harness builds
-only at such sizes.
+induction must look back over the longest change (an unlink and a relink,
+11 cycles) and the steps before it. At 2 sessions and 2 wheel slots it
+passes with a depth of 13 and fails with 12, one more than the responder
+role alone needed, and the proof tasks use 14. The hierarchical names reach
+the tables through the RAM wrapper's flop branch, which it uses for tables
+of 4,096 bits or less, so the harness builds only at such sizes.
 
 .. list-table:: Induction lemmas
    :header-rows: 1
@@ -680,17 +704,21 @@ only at such sizes.
      - the queue head and the abort name a session of the build, the
        offered and committed phases of the head exclude each other, and the
        abort wait flag equals ``abort_valid``
-   * - ``l_retry_outstanding``, ``l_aborting``, ``l_idle``, ``l_resend``,
-       ``l_flight``, ``l_held``
-     - each session's state, re-send flag and generation agree with the
-       exchange the harness saw go out: free, idle, waiting or queued with
-       nothing in flight, waiting or queued for a re-send, in flight (or
-       committing at the head) with its generation, or idle or free while
-       its abort is pending
-   * - ``l_linked_waits``, ``l_prev``, ``l_next``, ``l_slot_*``
-     - a session is on the wheel exactly while it waits, each wheel slot
-       holds a doubly linked list of the sessions due in it, and each list
-       ends within ``NUM_SESSIONS`` links
+   * - ``l_retry_outstanding``, ``l_live_seen``, ``l_role``, ``l_aborting``,
+       ``l_idle``, ``l_resend``, ``l_flight``, ``l_held``
+     - each session's state, re-send flag, role and generation agree with
+       the request the harness saw go out: free, idle, waiting or queued
+       with nothing in flight, waiting or queued for a re-send, in flight
+       (or committing at the head) with its generation, live or closed once
+       its initiator burst has had a local outcome, or idle or free while
+       its abort is pending. A loaded request has the role of its session
+       and needs the credits of the table Credits needed at the queue head
+   * - ``l_exchanges``
+     - every session row holds 32 exchanges per burst or less
+   * - ``l_linked_states``, ``l_prev``, ``l_next``, ``l_slot_*``
+     - a session is on the wheel only while it waits or its initiator burst
+       is live, each wheel slot holds a doubly linked list of the sessions
+       due in it, and each list ends within ``NUM_SESSIONS`` links
    * - ``l_walk_*``
      - the session being walked and the next one lie on the list of the
        slot being walked
@@ -699,7 +727,8 @@ only at such sizes.
        queue head is read (12 for each session left on the walked list,
        the rest of a list change, a commit and the load) stays below the
        bound, and while a loaded request waits to be taken, the count is at
-       most 2 and the request needs one matcher slot and one record at most
+       most 2 and the request needs two matcher slots and 33 records at
+       most
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -712,13 +741,27 @@ only at such sizes.
      - a re-send is taken by the MAC
    * - ``c_second_issue``
      - a session's second request that is not a re-send is taken
+   * - ``c_claim_refused``
+     - a due initiator session finds no averaging slot and goes back on
+       the wheel
+   * - ``c_burst_request``
+     - an initiator burst request is taken by the MAC
+   * - ``c_second_exchange``
+     - a live initiator burst takes the local outcome of its second
+       exchange
+   * - ``c_duration_close``
+     - the walk closes a live burst whose duration has passed
+   * - ``c_close``
+     - the matcher takes a close
+   * - ``c_burst_end``
+     - a burst whose close was taken ends with ``OUT_BURST_END``
 
-``make formal`` runs the four tasks below side by side. The cover tasks show
-that the proofs' setting allows requests, re-sends and a session's second
-request, because every trace they find (a tick of 1 cycle, short
-configurations and ``GUIDE``) is also a trace of the proof tasks. A cover
-task skips the steps before the stated first step to save time, so it
-reports each point at that step or later.
+``make formal`` runs the default tasks below side by side. The cover tasks
+show that the proofs' setting allows each of these behaviors, because every
+trace they find (a tick of 1 cycle, short configurations and ``GUIDE``) is
+also a trace of the proof tasks. A cover task may skip the steps before a
+stated first step to save time, and it then reports each point at that step
+or later.
 
 .. list-table:: Proof tasks
    :header-rows: 1
@@ -727,31 +770,46 @@ reports each point at that step or later.
      - Size and setting
      - Method
    * - ``prove``
-     - 4 sessions, 8 wheel slots, any tick length, any configuration
+     - 4 sessions, 8 wheel slots, either role, any tick length, any
+       configuration
      - unbounded, k-induction of depth 14 by bitwuzla through smtbmc, with
        the RAMs mapped to flops
    * - ``prove2``
      - 2 sessions, 2 wheel slots, as ``prove``
      - as ``prove``
+   * - ``prove2lite``
+     - 2 sessions, 2 wheel slots, built without the initiator role
+       (``INITIATOR = 0``)
+     - as ``prove``
    * - ``cover``
-     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG``,
-       ``GUIDE``
+     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG`` with
+       the responder role, ``GUIDE``
      - cover points from step 45 to 47, by yices through smtbmc with the
        RAMs mapped to flops
    * - ``cover4``
      - 4 sessions, 8 wheel slots, as ``cover``
      - cover points from step 49 to 55, as ``cover``
+   * - ``coverinit``
+     - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG`` with
+       the initiator role, ``GUIDE``, without ``c_duration_close``
+       (``DEEP_COVER = 0``)
+     - cover points from step 28 to 31, as ``cover``
+
+Two further tasks run with ``FORMAL_ALL=1`` only, because they take longer.
+``provelite`` is ``prove2lite`` at 4 sessions and 8 wheel slots.
+``coverdur`` is ``coverinit`` with ``c_duration_close``, which is reached 8
+steps after the other points, with cover points from step 36 to 39.
 
 Every task reads the sources with the reader's own process lowering turned
 off and lowers them without ROMs, because an induction treats a ROM's words
 as free state. The cover tasks drop the assertions, which the proof tasks
 check, to find their traces sooner.
 
-These runs were made on a machine with a load of about 28 on 8 cores from
-other jobs, so the times are long. The default tasks run side by side, and
-each proof task runs its base case and its induction as two single-thread
-processes, so the run takes longer where fewer cores are free. Processor
-time is the total of a task's processes.
+The runs below were made with ``make formal`` on a machine that other jobs
+loaded to an average of about 17 on 8 cores, so the times are long. The
+default tasks run side by side, and each proof task runs its base case and
+its induction as two single-thread processes, so the run takes longer where
+fewer cores are free. Processor time is the total of a task's processes.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -759,24 +817,41 @@ time is the total of a task's processes.
    * - Task
      - Result
    * - ``prove``
-     - passed, unbounded (4 minutes 52 seconds, 3 minutes 28 seconds of
-       processor time, ``make formal``)
+     - passed, unbounded (11 minutes 52 seconds, 7 minutes 13 seconds of
+       processor time)
    * - ``prove2``
-     - passed, unbounded (1 minute 12 seconds, 40 seconds of processor
-       time, ``make formal``)
+     - passed, unbounded (2 minutes 35 seconds, 80 seconds of processor
+       time)
+   * - ``prove2lite``
+     - passed, unbounded (2 minutes 1 second, 53 seconds of processor time)
    * - ``cover``
      - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (2 minutes 58 seconds, ``make formal``)
+       (5 minutes 4 seconds, 158 seconds of processor time)
    * - ``cover4``
-     - ``c_issue`` reached at step 49, ``c_resend`` and ``c_second_issue``
-       at step 51 (5 minutes 55 seconds, ``make formal``)
+     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 49
+       (9 minutes 38 seconds, 266 seconds of processor time)
+   * - ``coverinit``
+     - ``c_claim_refused`` and ``c_burst_request`` reached at step 28,
+       ``c_close`` at step 29, ``c_second_exchange`` and ``c_burst_end`` at
+       step 30 (3 minutes 42 seconds, 111 seconds of processor time)
 
-``make formal`` took 5 minutes 57 seconds in all. The lemmas were checked
-against two faults planted in copies of the RTL and run with ``prove2``.
-Loading a queue entry whose session is in flight fails ``l_flight`` and
-``l_held``, and letting the walk go ahead of the queue head fails
-``l_wait_left``. Both runs end with a failed induction, not with a trace of
-the fault from reset, which would need a deeper bounded check.
+``make formal`` took 11 minutes 57 seconds in all, with the matcher's job
+beside it. The tasks outside CI were run alone with ``sby`` on the same
+machine at a load average of about 13. ``provelite`` passed, unbounded, in
+4 minutes 10 seconds with 171 seconds of processor time. ``coverdur``
+reached ``c_duration_close`` at step 38 and its other points at step 36 in
+3 minutes 21 seconds, with 122 seconds of processor time.
+
+The lemmas were checked against four faults planted in copies of the RTL
+and run with ``prove2``. Loading a queue entry whose session is in flight
+fails ``l_flight`` and ``l_held``, and letting the walk go ahead of the
+queue head fails ``l_wait_left``. An initiator burst that becomes idle when
+it reaches its exchanges, instead of closing, fails ``l_flight``, and a
+burst request that asks for three matcher slots fails ``l_held`` and
+``l_offer_wait``. Each run ends with a failed induction, not with a trace
+of the fault from reset. For the idle burst, a bounded check from reset in
+the setting of ``coverinit`` also found a trace at step 29, in which the
+session is idle while the matcher still holds its burst.
 
 Protocol model
 ^^^^^^^^^^^^^^
