@@ -668,7 +668,6 @@ module swr_sched_formal
     cover property (@(posedge clk) rst_n && out_take && out_kind == 2'(OUT_NEXT) && out_init &&
                      live_seen[SESS_AW'(out_session)] && u_sched.st_rd.state == SS_LIVE);
 
-
     c_close :
     cover property (@(posedge clk) rst_n && xchg.close_valid && close_ready);
 
