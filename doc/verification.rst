@@ -322,11 +322,12 @@ cover tasks show in a narrower setting that the proofs' assumptions leave
 in a responder's request, re-send and second request, and an initiator's
 refused claim, burst request, second exchange, close and burst end. A task
 outside CI also reaches the close of a burst by its duration. With the
-matcher's job beside them, the six default tasks passed in 11 minutes 53
-seconds and the whole target took 11 minutes 57 seconds, on a machine
-loaded by other jobs (load average about 17 on 8 cores). The longest
-scheduler task is the proof at 4 sessions, with 7 minutes 13 seconds of
-processor time on that machine. The lemmas, sizes, engines and results are
+matcher's job beside them, the six default tasks passed in 7 minutes 10
+seconds and the whole target took 7 minutes 13 seconds, on a machine
+loaded by other jobs (load average about 10 on 8 cores). At a load average
+of about 17 the target took 11 minutes 57 seconds. The longest scheduler
+task is the proof at 4 sessions (7 minutes 8 seconds, with 7 minutes 49
+seconds of processor time). The lemmas, sizes, engines and results are
 given with the scheduler's specification. A task that fails or ends in an
 error fails the target, and so does every task of a job that is still
 running after ``FORMAL_TIMEOUT`` seconds (1,200 by default, 3,000 in CI), so

@@ -806,7 +806,7 @@ as free state. The cover tasks drop the assertions, which the proof tasks
 check, to find their traces sooner.
 
 The runs below were made with ``make formal`` on a machine that other jobs
-loaded to an average of about 17 on 8 cores, so the times are long. The
+loaded to an average of about 10 on 8 cores, so the times are long. The
 default tasks run side by side, and each proof task runs its base case and
 its induction as two single-thread processes, so the run takes longer where
 fewer cores are free. Processor time is the total of a task's processes.
@@ -817,30 +817,33 @@ fewer cores are free. Processor time is the total of a task's processes.
    * - Task
      - Result
    * - ``prove``
-     - passed, unbounded (11 minutes 52 seconds, 7 minutes 13 seconds of
+     - passed, unbounded (7 minutes 8 seconds, 7 minutes 49 seconds of
        processor time)
    * - ``prove2``
-     - passed, unbounded (2 minutes 35 seconds, 80 seconds of processor
+     - passed, unbounded (2 minutes 26 seconds, 89 seconds of processor
        time)
    * - ``prove2lite``
-     - passed, unbounded (2 minutes 1 second, 53 seconds of processor time)
+     - passed, unbounded (1 minute 44 seconds, 59 seconds of processor
+       time)
    * - ``cover``
      - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (5 minutes 4 seconds, 158 seconds of processor time)
+       (4 minutes 25 seconds, 181 seconds of processor time)
    * - ``cover4``
      - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 49
-       (9 minutes 38 seconds, 266 seconds of processor time)
+       (6 minutes 8 seconds, 300 seconds of processor time)
    * - ``coverinit``
      - ``c_claim_refused`` and ``c_burst_request`` reached at step 28,
        ``c_close`` at step 29, ``c_second_exchange`` and ``c_burst_end`` at
-       step 30 (3 minutes 42 seconds, 111 seconds of processor time)
+       step 30 (3 minutes 28 seconds, 126 seconds of processor time)
 
-``make formal`` took 11 minutes 57 seconds in all, with the matcher's job
-beside it. The tasks outside CI were run alone with ``sby`` on the same
-machine at a load average of about 13. ``provelite`` passed, unbounded, in
-4 minutes 10 seconds with 171 seconds of processor time. ``coverdur``
-reached ``c_duration_close`` at step 38 and its other points at step 36 in
-3 minutes 21 seconds, with 122 seconds of processor time.
+``make formal`` took 7 minutes 13 seconds in all, with the matcher's job
+beside it. At a load average of about 17 the same target took 11 minutes
+57 seconds, of which ``prove`` took 11 minutes 52 seconds. The two tasks
+outside CI were run side by side with ``sby`` at a load average of about
+13. ``provelite`` passed, unbounded, in 4 minutes 10 seconds with 171
+seconds of processor time. ``coverdur`` reached ``c_duration_close`` at
+step 38 and its other points at step 36 in 3 minutes 21 seconds, with 122
+seconds of processor time.
 
 The lemmas were checked against four faults planted in copies of the RTL
 and run with ``prove2``. Loading a queue entry whose session is in flight
