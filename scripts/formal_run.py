@@ -9,7 +9,10 @@ import sys
 import time
 
 DONE_RE = re.compile(r"DONE \((?P<status>[A-Z]+), rc=(?P<rc>\d+)\)")
-COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)")
+COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)|"
+                      r"Reached cover statement in step (?P<step2>\d+) at \S+ \S*?(?P<name2>\w+)$",
+                      re.MULTILINE)
+ELAPSED_RE = re.compile(r"Elapsed (?P<kind>clock|process) time \[H:MM:SS \(secs\)\]: \S+ \((?P<secs>\d+)\)")
 BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)|engine_\d+: (?P<frame>\d+) \+ :")
 
 
@@ -53,7 +56,8 @@ def describe_depth(mode, depth, engine, log):
             return "unbounded"
         return f"unbounded, induction depth {depth}"
     if mode == "cover":
-        reached = {match.group("name"): int(match.group("step")) for match in COVER_RE.finditer(log)}
+        reached = {match.group("name") or match.group("name2"):
+                   int(match.group("step") or match.group("step2")) for match in COVER_RE.finditer(log)}
         listed = ", ".join(f"{name} at step {step}" for name, step in sorted(reached.items(),
                                                                            key=lambda item: item[1]))
         return f"bounded to {depth} steps" + (f", reached {listed}" if listed else "")
@@ -122,6 +126,9 @@ def main():
             verdict = "PASS" if status == "PASS" else "FAIL"
             failures += verdict != "PASS"
             detail = describe_depth(mode, depth, engine, text)
+            times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
+            if "clock" in times:
+                detail += f", {times['clock']} s wall, {times.get('process', 0)} s processor"
             print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
         print(f"formal {job}: {seconds:.0f} s, logs in {prefix}_*")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
