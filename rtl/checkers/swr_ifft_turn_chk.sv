@@ -46,7 +46,7 @@ bind swr_ifft_twiddle_const swr_ifft_turn_chk #(
     .adv      (adv),
     .in_valid (in_valid),
     .turn     (turn),
-    .less     (scale.less),
-    .sixteenth(scale.sixteenth),
-    .eighth   (scale.eighth)
+    .less     (operands_re.scale.less),
+    .sixteenth(operands_re.scale.sixteenth),
+    .eighth   (operands_re.scale.eighth)
 );

@@ -8,9 +8,9 @@ module swr_ifft_twiddle_const #(
     localparam int unsigned POS_W     = LOG2N_MAX,
     localparam int unsigned L_W       = swr_pkg::LOG2N_W,
     localparam int unsigned TURN_W    = 4,
-    localparam int unsigned SIDE_W    = W + 1,
     localparam int unsigned FULL_W    = W + 17,
-    localparam int unsigned FRAC_BITS = 15
+    localparam int unsigned FRAC_BITS = 15,
+    localparam int unsigned HIGH_W    = FULL_W - FRAC_BITS
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -28,9 +28,8 @@ module swr_ifft_twiddle_const #(
 );
 
   typedef logic signed [W-1:0] word_t;
-  typedef logic signed [SIDE_W-1:0] side_t;
   typedef logic signed [FULL_W-1:0] full_t;
-  typedef logic signed [W+1:0] guard_t;
+  typedef logic signed [HIGH_W-1:0] guard_t;
 
   // Rows in use: the first operand at 32767 (less), T[Q/4] (sixteenth) or
   // T[Q/2] (eighth) instead of 32768, and the second at T[Q/2] or T[3Q/4]
@@ -43,16 +42,39 @@ module swr_ifft_twiddle_const #(
     logic second_sixteenth;
   } scale_t;
 
-  // Operands of one output part: scale x first + second x (T[Q/2] or T[3Q/4])
+  // Operands of one output part: scale x first + second x (T[Q/2] or T[3Q/4]).
+  // Each part keeps its own copy of the scale, because one copy drives the
+  // row selects of both parts through a deep buffer tree.
   typedef struct packed {
-    logic first_im;
-    logic first_negate;
-    logic second_im;
-    logic second_negate;
+    scale_t scale;
+    logic   first_im;
+    logic   first_negate;
+    logic   second_im;
+    logic   second_negate;
   } operands_t;
+
+  // One output part in carry-save form above the fraction, with the fraction
+  // already resolved to its carry and tie flag
+  typedef struct packed {
+    guard_t sum;
+    guard_t carry;
+    logic   fraction_carry;
+    logic   tie;
+  } saved_t;
 
   localparam int unsigned ROWS = 12;
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
+
+  // Sums of the positive and the negative digits of each scale
+  localparam int unsigned UNIT_PLUS = 32768;
+  localparam int unsigned LESS_PLUS = 32768;
+  localparam int unsigned LESS_MINUS = 1;
+  localparam int unsigned SIXTEENTH_PLUS = 32834;
+  localparam int unsigned SIXTEENTH_MINUS = 2560;
+  localparam int unsigned EIGHTH_PLUS = 33410;
+  localparam int unsigned EIGHTH_MINUS = 10240;
+  localparam int unsigned SECOND_SIXTEENTH_PLUS = 16640;
+  localparam int unsigned SECOND_SIXTEENTH_MINUS = 4100;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
@@ -63,26 +85,19 @@ module swr_ifft_twiddle_const #(
 
   // Turn of the sample the stage forms, and the operands it selects
   logic [TURN_W-1:0] turn;
-  scale_t scale_next;
   operands_t operands_re_next;
   operands_t operands_im_next;
-  scale_t scale;
   operands_t operands_re;
   operands_t operands_im;
 
-  // Signed operands, then the sums
+  // Saved sums, then the quotient
   word_t data_re;
   word_t data_im;
-  side_t minus_re;
-  side_t minus_im;
-  logic operand_valid;
-  scale_t operand_scale;
-  side_t first_re;
-  side_t second_re;
-  side_t first_im;
-  side_t second_im;
-  full_t full_re;
-  full_t full_im;
+  saved_t saved_re_next;
+  saved_t saved_im_next;
+  logic saved_valid;
+  saved_t saved_re;
+  saved_t saved_im;
   guard_t quotient_re;
   guard_t quotient_im;
   logic tie_re;
@@ -114,14 +129,17 @@ module swr_ifft_twiddle_const #(
   // at the same scale, so no operand needs a pre-add. The choice is decoded
   // in the step that forms the sample and registered with it.
   always_comb begin
+    scale_t scale_next;
     scale_next = '0;
     operands_re_next = '{
+        scale: '0,
         first_im: 1'b0,
         first_negate: 1'b0,
         second_im: 1'b1,
         second_negate: 1'b1
     };
     operands_im_next = '{
+        scale: '0,
         first_im: 1'b1,
         first_negate: 1'b0,
         second_im: 1'b0,
@@ -137,12 +155,14 @@ module swr_ifft_twiddle_const #(
       4'd3: begin
         scale_next = '{sixteenth: 1'b1, turning: 1'b1, second_sixteenth: 1'b1, default: 1'b0};
         operands_re_next = '{
+            scale: '0,
             first_im: 1'b1,
             first_negate: 1'b1,
             second_im: 1'b0,
             second_negate: 1'b0
         };
         operands_im_next = '{
+            scale: '0,
             first_im: 1'b0,
             first_negate: 1'b0,
             second_im: 1'b1,
@@ -152,12 +172,14 @@ module swr_ifft_twiddle_const #(
       4'd4: begin
         scale_next = '{less: 1'b1, default: 1'b0};
         operands_re_next = '{
+            scale: '0,
             first_im: 1'b1,
             first_negate: 1'b1,
             second_im: 1'b0,
             second_negate: 1'b0
         };
         operands_im_next = '{
+            scale: '0,
             first_im: 1'b0,
             first_negate: 1'b0,
             second_im: 1'b0,
@@ -167,12 +189,14 @@ module swr_ifft_twiddle_const #(
       4'd6: begin
         scale_next = '{eighth: 1'b1, turning: 1'b1, second_eighth: 1'b1, default: 1'b0};
         operands_re_next = '{
+            scale: '0,
             first_im: 1'b1,
             first_negate: 1'b1,
             second_im: 1'b0,
             second_negate: 1'b1
         };
         operands_im_next = '{
+            scale: '0,
             first_im: 1'b0,
             first_negate: 1'b0,
             second_im: 1'b1,
@@ -182,12 +206,14 @@ module swr_ifft_twiddle_const #(
       4'd9: begin
         scale_next = '{sixteenth: 1'b1, turning: 1'b1, second_sixteenth: 1'b1, default: 1'b0};
         operands_re_next = '{
+            scale: '0,
             first_im: 1'b0,
             first_negate: 1'b1,
             second_im: 1'b1,
             second_negate: 1'b0
         };
         operands_im_next = '{
+            scale: '0,
             first_im: 1'b1,
             first_negate: 1'b1,
             second_im: 1'b0,
@@ -197,104 +223,155 @@ module swr_ifft_twiddle_const #(
       default: begin
       end
     endcase
+    operands_re_next.scale = scale_next;
+    operands_im_next.scale = scale_next;
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      scale <= scale_next;
       operands_re <= operands_re_next;
       operands_im <= operands_im_next;
     end
   end
 
-  // Select and negate the operands of both parts, and register them, so
-  // that the sums start at flops
-  assign data_re  = in_re_link[W-1:0];
-  assign data_im  = in_im_link[W-1:0];
-  assign minus_re = -side_t'(data_re);
-  assign minus_im = -side_t'(data_im);
-
-  function automatic side_t pick(logic take_im, logic negate, word_t re, word_t im,
-                                 side_t re_negated, side_t im_negated);
-    unique case ({
-      take_im, negate
-    })
-      2'b00:   return side_t'(re);
-      2'b01:   return re_negated;
-      2'b10:   return side_t'(im);
-      default: return im_negated;
-    endcase
+  // Add three rows into a sum and a carry row
+  function automatic void compress(full_t a, full_t b, full_t c, output full_t sum,
+                                   output full_t carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) <<< 1;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      operand_valid <= 1'b0;
-    end else if (adv) begin
-      operand_valid <= in_valid;
+  // Offset of the rows of one operand. A row is added as its W-bit operand
+  // with the sign bit flipped, which is the operand plus 2^(W-1), so every
+  // row lacks 2^(W-1) times its digit. A negative digit adds the inverted
+  // operand, which lacks one times the digit, and a negated operand is only
+  // inverted, which lacks the whole scale once.
+  function automatic full_t offset(int unsigned plus, int unsigned minus, logic negate);
+    full_t value;
+    value = full_t'(minus) - ((full_t'(plus) + full_t'(minus)) <<< (W - 1));
+    if (negate) begin
+      value = value + full_t'(plus) - full_t'(minus);
     end
-  end
+    return value;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      operand_scale <= scale;
-      first_re <= pick(
-          operands_re.first_im, operands_re.first_negate, data_re, data_im, minus_re, minus_im
-      );
-      second_re <= pick(
-          operands_re.second_im, operands_re.second_negate, data_re, data_im, minus_re, minus_im
-      );
-      first_im <= pick(
-          operands_im.first_im, operands_im.first_negate, data_re, data_im, minus_re, minus_im
-      );
-      second_im <= pick(
-          operands_im.second_im, operands_im.second_negate, data_re, data_im, minus_re, minus_im
-      );
-    end
-  end
+  // Place a W-bit row at its digit
+  function automatic full_t place(logic [W-1:0] row, int unsigned digit);
+    return full_t'(row) <<< digit;
+  endfunction
 
   // Multiply by shifts and adds, in signed digits:
   //   32767 = 2^15 - 1
   //   T[Q/4] = 30274 = 2^15 - 2^11 - 2^9 + 2^6 + 2^1
   //   T[Q/2] = 23170 = 2^15 - 2^13 - 2^11 + 2^9 + 2^7 + 2^1
   //   T[3Q/4] = 12540 = 2^14 - 2^12 + 2^8 - 2^2
-  // A negative row is inverted, and its one is added with the rounding
-  // offset: one row at 32767, four at the other scales.
-  function automatic full_t turned(side_t first_part, side_t second_part, scale_t scale_sel);
-    full_t first;
-    full_t second;
+  // The rows are reduced to a sum and a carry, and only the fraction is
+  // added up in this step.
+  function automatic saved_t turned(word_t re, word_t im, operands_t operands);
+    scale_t scale_sel;
+    logic [W-1:0] first;
+    logic [W-1:0] second;
     full_t rows[ROWS];
+    full_t constant;
+    full_t level_1[9];
+    full_t level_2[6];
+    full_t level_3[4];
+    full_t level_4[3];
     full_t sum;
-    first = full_t'(first_part);
-    second = full_t'(second_part);
+    full_t carry;
+    logic [FRAC_BITS:0] fraction;
+    saved_t saved;
+
+    scale_sel = operands.scale;
+    first = (operands.first_im ? im : re) ^ {operands.first_negate ^ 1'b1, {(W - 1) {operands.first_negate}}};
+    second = (operands.second_im ? im : re) ^ {operands.second_negate ^ 1'b1, {(W - 1) {operands.second_negate}}};
 
     // Rows of the first operand
-    rows[0] = first <<< 15;
-    rows[1] = scale_sel.less ? ~first : scale_sel.turning ? ~(first <<< 11) : '0;
-    rows[2] = scale_sel.sixteenth ? ~(first <<< 9) : scale_sel.eighth ? ~(first <<< 13) : '0;
-    rows[3] = scale_sel.sixteenth ? first <<< 6 : scale_sel.eighth ? first <<< 9 : '0;
-    rows[4] = scale_sel.turning ? first <<< 1 : '0;
-    rows[5] = scale_sel.eighth ? first <<< 7 : '0;
+    rows[0] = place(first, 15);
+    rows[1] = scale_sel.less ? place(~first, 0) : scale_sel.turning ? place(~first, 11) : '0;
+    rows[2] = scale_sel.sixteenth ? place(~first, 9) : scale_sel.eighth ? place(~first, 13) : '0;
+    rows[3] = scale_sel.sixteenth ? place(first, 6) : scale_sel.eighth ? place(first, 9) : '0;
+    rows[4] = scale_sel.turning ? place(first, 1) : '0;
+    rows[5] = scale_sel.eighth ? place(first, 7) : '0;
 
     // Rows of the second operand
-    rows[6] = scale_sel.second_eighth ? second <<< 15 : scale_sel.second_sixteenth ? second <<< 14 : '0;
-    rows[7] = scale_sel.second_eighth ? ~(second <<< 13) :
-        scale_sel.second_sixteenth ? ~(second <<< 12) : '0;
-    rows[8] = scale_sel.second_eighth ? ~(second <<< 11) :
-        scale_sel.second_sixteenth ? second <<< 8 : '0;
-    rows[9] = scale_sel.second_eighth ? second <<< 9 :
-        scale_sel.second_sixteenth ? ~(second <<< 2) : '0;
-    rows[10] = scale_sel.second_eighth ? second <<< 7 : '0;
-    rows[11] = scale_sel.second_eighth ? second <<< 1 : '0;
+    rows[6] = scale_sel.second_eighth ? place(second, 15) :
+        scale_sel.second_sixteenth ? place(second, 14) : '0;
+    rows[7] = scale_sel.second_eighth ? place(~second, 13) :
+        scale_sel.second_sixteenth ? place(~second, 12) : '0;
+    rows[8] = scale_sel.second_eighth ? place(~second, 11) :
+        scale_sel.second_sixteenth ? place(second, 8) : '0;
+    rows[9] = scale_sel.second_eighth ? place(second, 9) :
+        scale_sel.second_sixteenth ? place(~second, 2) : '0;
+    rows[10] = scale_sel.second_eighth ? place(second, 7) : '0;
+    rows[11] = scale_sel.second_eighth ? place(second, 1) : '0;
 
-    sum = ROUND_OFFSET + (scale_sel.less ? full_t'(1) : scale_sel.turning ? full_t'(4) : '0);
-    for (int row = 0; row < ROWS; row++) begin
-      sum = sum + rows[row];
+    // Constant row: the rounding offset and what the rows lack
+    constant = ROUND_OFFSET;
+    if (scale_sel.less) begin
+      constant = constant + offset(LESS_PLUS, LESS_MINUS, operands.first_negate);
+    end else if (scale_sel.sixteenth) begin
+      constant = constant + offset(SIXTEENTH_PLUS, SIXTEENTH_MINUS, operands.first_negate);
+    end else if (scale_sel.eighth) begin
+      constant = constant + offset(EIGHTH_PLUS, EIGHTH_MINUS, operands.first_negate);
+    end else begin
+      constant = constant + offset(UNIT_PLUS, 0, operands.first_negate);
     end
-    return sum;
+    if (scale_sel.second_eighth) begin
+      constant = constant + offset(EIGHTH_PLUS, EIGHTH_MINUS, operands.second_negate);
+    end else if (scale_sel.second_sixteenth) begin
+      constant = constant +
+          offset(SECOND_SIXTEENTH_PLUS, SECOND_SIXTEENTH_MINUS, operands.second_negate);
+    end
+
+    // Reduce the rows to two, the constant joining in the second level
+    for (int group = 0; group < 4; group++) begin
+      compress(rows[3*group], rows[3*group+1], rows[3*group+2], level_1[2*group],
+               level_1[2*group+1]);
+    end
+    level_1[8] = constant;
+    for (int group = 0; group < 3; group++) begin
+      compress(level_1[3*group], level_1[3*group+1], level_1[3*group+2], level_2[2*group],
+               level_2[2*group+1]);
+    end
+    for (int group = 0; group < 2; group++) begin
+      compress(level_2[3*group], level_2[3*group+1], level_2[3*group+2], level_3[2*group],
+               level_3[2*group+1]);
+    end
+    compress(level_3[0], level_3[1], level_3[2], level_4[0], level_4[1]);
+    level_4[2] = level_3[3];
+    compress(level_4[0], level_4[1], level_4[2], sum, carry);
+
+    // Resolve the fraction; a tie leaves all its bits zero after the offset
+    fraction = (FRAC_BITS + 1)'(sum[FRAC_BITS-1:0]) + (FRAC_BITS + 1)'(carry[FRAC_BITS-1:0]);
+    saved.sum = sum[FULL_W-1:FRAC_BITS];
+    saved.carry = carry[FULL_W-1:FRAC_BITS];
+    saved.fraction_carry = fraction[FRAC_BITS];
+    saved.tie = (fraction[FRAC_BITS-1:0] == '0);
+    return saved;
   endfunction
 
-  assign full_re = turned(first_re, second_re, operand_scale);
-  assign full_im = turned(first_im, second_im, operand_scale);
+  // Turn straight from the stage's output register, with the operands
+  // chosen in the step before
+  assign data_re = in_re_link[W-1:0];
+  assign data_im = in_im_link[W-1:0];
+  assign saved_re_next = turned(data_re, data_im, operands_re);
+  assign saved_im_next = turned(data_re, data_im, operands_im);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      saved_valid <= 1'b0;
+    end else if (adv) begin
+      saved_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      saved_re <= saved_re_next;
+      saved_im <= saved_im_next;
+    end
+  end
 
   // Register the quotient with two guard bits and the tie flag; the rotated
   // value stays below 2^(W+15) in magnitude, so the sums are kept modulo
@@ -303,16 +380,16 @@ module swr_ifft_twiddle_const #(
     if (!rst_n || clear) begin
       out_valid <= 1'b0;
     end else if (adv) begin
-      out_valid <= operand_valid;
+      out_valid <= saved_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      quotient_re <= full_re[FULL_W-1:FRAC_BITS];
-      quotient_im <= full_im[FULL_W-1:FRAC_BITS];
-      tie_re <= (full_re[FRAC_BITS-1:0] == '0);
-      tie_im <= (full_im[FRAC_BITS-1:0] == '0);
+      quotient_re <= saved_re.sum + saved_re.carry + HIGH_W'(saved_re.fraction_carry);
+      quotient_im <= saved_im.sum + saved_im.carry + HIGH_W'(saved_im.fraction_carry);
+      tie_re <= saved_re.tie;
+      tie_im <= saved_im.tie;
     end
   end
 
