@@ -79,6 +79,11 @@ module swr_ifft
     logic sat;
   } link_t;
 
+  // The three-multiplier rotators take re + im from their stage
+  function automatic bit sums_out(int unsigned k);
+    return (k % 2 == 0) && (k >= 4);
+  endfunction
+
   typedef struct packed {
     logic signed [CIR_W-1:0] re;
     logic signed [CIR_W-1:0] im;
@@ -273,6 +278,7 @@ module swr_ifft
     logic stage_valid;
     logic signed [WMAX-1:0] stage_re;
     logic signed [WMAX-1:0] stage_im;
+    logic signed [WMAX:0] stage_sum;
     logic [POS_W-1:0] next_form_pos;
     logic [L_W-1:0] next_form_l;
 
@@ -283,7 +289,8 @@ module swr_ifft
         .W_OUT     (width_after(k)),
         .HALVE     (halves(k)),
         .WMAX      (WMAX),
-        .MAX_BLOCKS(MAX_BLOCKS)
+        .MAX_BLOCKS(MAX_BLOCKS),
+        .SUM_OUT   (sums_out(k))
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -297,6 +304,7 @@ module swr_ifft
         .out_valid    (stage_valid),
         .out_re       (stage_re),
         .out_im       (stage_im),
+        .out_sum      (stage_sum),
         .next_form_pos(next_form_pos),
         .next_form_l  (next_form_l),
         .ovf_event    (ovf_event[k]),
@@ -304,6 +312,11 @@ module swr_ifft
     );
 
     if (k == 2) begin : g_twiddle_const
+      /* verilator lint_off UNUSEDSIGNAL */  // the stage drives no sum here
+      logic [WMAX:0] unused_sum;
+      assign unused_sum = stage_sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       swr_ifft_twiddle_const #(
           .LOG2N_MAX(LOG2N_MAX),
           .K        (k),
@@ -324,7 +337,7 @@ module swr_ifft
           .out_im       (chain[k].im),
           .out_sat      (chain[k].sat)
       );
-    end else if ((k % 2 == 0) && (k >= 2)) begin : g_twiddle
+    end else if (sums_out(k)) begin : g_twiddle
       swr_ifft_twiddle #(
           .LOG2N_MAX(LOG2N_MAX),
           .K        (k),
@@ -340,6 +353,7 @@ module swr_ifft
           .in_valid     (stage_valid),
           .in_re        (stage_re),
           .in_im        (stage_im),
+          .in_sum       (stage_sum),
           .out_valid    (chain[k].valid),
           .out_re       (chain[k].re),
           .out_im       (chain[k].im),
@@ -347,8 +361,8 @@ module swr_ifft
       );
     end else begin : g_direct
       /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position
-      logic [POS_W+L_W-1:0] unused_form;
-      assign unused_form = {next_form_pos, next_form_l};
+      logic [POS_W+L_W+WMAX:0] unused_form;
+      assign unused_form = {next_form_pos, next_form_l, stage_sum};
       /* verilator lint_on UNUSEDSIGNAL */
       assign chain[k] = '{valid: stage_valid, re: stage_re, im: stage_im, sat: 1'b0};
     end

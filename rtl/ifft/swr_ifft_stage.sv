@@ -8,6 +8,7 @@ module swr_ifft_stage #(
     parameter  bit          HALVE      = 1'b1,
     parameter  int unsigned WMAX       = 20,
     parameter  int unsigned MAX_BLOCKS = 4,
+    parameter  bit          SUM_OUT    = 1'b0,
     localparam int unsigned SEQ_W      = $clog2(MAX_BLOCKS),
     localparam int unsigned POS_W      = LOG2N_MAX,
     localparam int unsigned L_W        = swr_pkg::LOG2N_W,
@@ -30,6 +31,7 @@ module swr_ifft_stage #(
     output logic                                 out_valid,
     output logic signed          [     WMAX-1:0] out_re,
     output logic signed          [     WMAX-1:0] out_im,
+    output logic signed          [       WMAX:0] out_sum,
     output logic                 [    POS_W-1:0] next_form_pos,
     output logic                 [      L_W-1:0] next_form_l,
     output logic                                 ovf_event,
@@ -86,6 +88,8 @@ module swr_ifft_stage #(
   word_t diff_im;
   logic sum_sat;
   logic diff_sat;
+  word_t next_re;
+  word_t next_im;
 
   // Delay line
   logic line_push;
@@ -237,19 +241,38 @@ module swr_ifft_stage #(
     end
   end
 
+  // Select the output of the step
+  always_comb begin
+    if (do_drain) begin
+      next_re = $signed(line_head[W_OUT-1:0]);
+      next_im = $signed(line_head[LINE_W-1:W_OUT]);
+    end else if (do_butterfly) begin
+      next_re = sum_re;
+      next_im = sum_im;
+    end else begin
+      next_re = W_OUT'(x_re);
+      next_im = W_OUT'(x_im);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      if (do_drain) begin
-        out_re <= WMAX'($signed(line_head[W_OUT-1:0]));
-        out_im <= WMAX'($signed(line_head[LINE_W-1:W_OUT]));
-      end else if (do_butterfly) begin
-        out_re <= WMAX'(sum_re);
-        out_im <= WMAX'(sum_im);
-      end else begin
-        out_re <= WMAX'(x_re);
-        out_im <= WMAX'(x_im);
+      out_re <= WMAX'(next_re);
+      out_im <= WMAX'(next_im);
+    end
+  end
+
+  // Register re + im for a three-multiplier rotator behind the stage. Its
+  // pre-add and first product did not fit one step together, and the stage
+  // has the time to spare.
+  if (SUM_OUT) begin : g_sum
+    always_ff @(posedge clk) begin
+      if (adv) begin
+        out_sum <= (WMAX + 1)'((W_OUT + 1)'(next_re) + (W_OUT + 1)'(next_im));
       end
     end
+  end else begin : g_no_sum
+    assign out_sum = '0;
   end
 
   // Report a saturation here or in the rotator before, against the input block

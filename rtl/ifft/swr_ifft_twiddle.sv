@@ -18,7 +18,6 @@ module swr_ifft_twiddle #(
     localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
     localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
     localparam int unsigned FRAC_BITS   = 15,
-    localparam int unsigned SPLIT       = W / 2,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
 ) (
@@ -31,6 +30,7 @@ module swr_ifft_twiddle #(
     input  logic                    in_valid,
     input  logic signed [ WMAX-1:0] in_re,
     input  logic signed [ WMAX-1:0] in_im,
+    input  logic signed [   WMAX:0] in_sum,
     output logic                    out_valid,
     output logic signed [ WMAX-1:0] out_re,
     output logic signed [ WMAX-1:0] out_im,
@@ -62,6 +62,7 @@ module swr_ifft_twiddle #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
+  logic signed [WMAX:0] in_sum_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Angle of the sample the stage forms in the next step, then in this one
@@ -119,6 +120,7 @@ module swr_ifft_twiddle #(
 
   assign in_re_link = in_re;
   assign in_im_link = in_im;
+  assign in_sum_link = in_sum;
 
   // Compute the angle index from the position and size of the sample formed
   // in the next step
@@ -204,21 +206,10 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Pre-add the data straight from the stage's output register. The upper
-  // half is selected by the carry of the lower half, so that the sum reaches
-  // the multipliers in about half the carry chain.
+  // Take the data and their sum from the stage's output registers
   assign data_re = in_re_link[W-1:0];
   assign data_im = in_im_link[W-1:0];
-
-  always_comb begin
-    logic [SPLIT:0] low_sum;
-    logic signed [X_W-SPLIT-1:0] high_plain;
-    logic signed [X_W-SPLIT-1:0] high_carried;
-    low_sum = {1'b0, data_re[SPLIT-1:0]} + {1'b0, data_im[SPLIT-1:0]};
-    high_plain = (X_W - SPLIT)'(data_re >>> SPLIT) + (X_W - SPLIT)'(data_im >>> SPLIT);
-    high_carried = (X_W - SPLIT)'(data_re >>> SPLIT) + (X_W - SPLIT)'(data_im >>> SPLIT) + 1'b1;
-    sum_x = {low_sum[SPLIT] ? high_carried : high_plain, low_sum[SPLIT-1:0]};
-  end
+  assign sum_x   = in_sum_link[X_W-1:0];
 
   // A full product misses the clock, so each product is formed as
   // registered partial products of about 20 bits, and the parts are joined
