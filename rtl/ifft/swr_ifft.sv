@@ -278,7 +278,7 @@ module swr_ifft
     logic stage_valid;
     logic signed [WMAX-1:0] stage_re;
     logic signed [WMAX-1:0] stage_im;
-    logic signed [WMAX:0] stage_sum;
+    logic [WMAX+1:0] stage_sum;
     logic [POS_W-1:0] next_form_pos;
     logic [L_W-1:0] next_form_l;
 
@@ -313,7 +313,7 @@ module swr_ifft
 
     if (k == 2) begin : g_twiddle_const
       /* verilator lint_off UNUSEDSIGNAL */  // the stage drives no sum here
-      logic [WMAX:0] unused_sum;
+      logic [WMAX+1:0] unused_sum;
       assign unused_sum = stage_sum;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -361,7 +361,7 @@ module swr_ifft
       );
     end else begin : g_direct
       /* verilator lint_off UNUSEDSIGNAL */  // only a rotator reads the formed position
-      logic [POS_W+L_W+WMAX:0] unused_form;
+      logic [POS_W+L_W+WMAX+1:0] unused_form;
       assign unused_form = {next_form_pos, next_form_l, stage_sum};
       /* verilator lint_on UNUSEDSIGNAL */
       assign chain[k] = '{valid: stage_valid, re: stage_re, im: stage_im, sat: 1'b0};

@@ -15,6 +15,7 @@ module swr_ifft_stage #(
     localparam int unsigned DELAY      = 1 << K,
     localparam int unsigned LINE_W     = 2 * W_OUT,
     localparam int unsigned HOLD_W     = W_IN + 2,
+    localparam int unsigned SUM_LOW_W  = 10,
     // Every block uses the stages below its smallest size, and none starts there
     localparam bit          USED       = K < swr_pkg::MIN_LOG2N,
     localparam bit          CAN_FIRST  = K + 1 >= swr_pkg::MIN_LOG2N
@@ -31,7 +32,7 @@ module swr_ifft_stage #(
     output logic                                 out_valid,
     output logic signed          [     WMAX-1:0] out_re,
     output logic signed          [     WMAX-1:0] out_im,
-    output logic signed          [       WMAX:0] out_sum,
+    output logic                 [     WMAX+1:0] out_sum,
     output logic                 [    POS_W-1:0] next_form_pos,
     output logic                 [      L_W-1:0] next_form_l,
     output logic                                 ovf_event,
@@ -263,12 +264,22 @@ module swr_ifft_stage #(
   end
 
   // Register re + im for a three-multiplier rotator behind the stage. Its
-  // pre-add and first product did not fit one step together, and the stage
-  // has the time to spare.
+  // pre-add and first product did not fit one step together. The sum is
+  // kept as two halves added apart, a signed upper half and the lower ten
+  // bits with their carry, so that no carry chain crosses the word.
   if (SUM_OUT) begin : g_sum
+    localparam int unsigned HIGH_W = W_OUT - SUM_LOW_W + 1;
+
+    logic signed [HIGH_W-1:0] sum_high;
+    logic [SUM_LOW_W:0] sum_low;
+
+    assign sum_high = HIGH_W'(next_re >>> SUM_LOW_W) + HIGH_W'(next_im >>> SUM_LOW_W);
+    assign sum_low = (SUM_LOW_W + 1)'(next_re[SUM_LOW_W-1:0]) +
+        (SUM_LOW_W + 1)'(next_im[SUM_LOW_W-1:0]);
+
     always_ff @(posedge clk) begin
       if (adv) begin
-        out_sum <= (WMAX + 1)'((W_OUT + 1)'(next_re) + (W_OUT + 1)'(next_im));
+        out_sum <= {(WMAX - SUM_LOW_W + 1)'(sum_high), sum_low};
       end
     end
   end else begin : g_no_sum

@@ -13,11 +13,15 @@ module swr_ifft_twiddle #(
     localparam int unsigned COEF_W      = ROM_VALUE_W + 1,
     localparam int unsigned X_W         = W + 1,
     localparam int unsigned Y_W         = COEF_W + 1,
-    localparam int unsigned Y_LOW_W     = 9,
     localparam int unsigned FULL_W      = W + 17,
-    localparam int unsigned LOW_SUM_W   = X_W + Y_LOW_W + 1,
-    localparam int unsigned HIGH_SUM_W  = X_W + Y_W - Y_LOW_W,
     localparam int unsigned FRAC_BITS   = 15,
+    localparam int unsigned LOW_W       = 10,
+    // A data operand of 19 bits or more is split as well, so that no partial
+    // product is much over 20 bits
+    localparam int unsigned K1_PARTS    = (X_W >= 19) ? 4 : 2,
+    localparam int unsigned PAIR_PARTS  = (W >= 19) ? 4 : 2,
+    localparam int unsigned K1_PROD_W   = COEF_W + X_W,
+    localparam int unsigned PAIR_PROD_W = Y_W + W,
     localparam int unsigned SOLO_SHIFT  = LOG2N_MAX - 1 - K,
     localparam int unsigned PAIR_SHIFT  = (K + 2 <= LOG2N_MAX) ? LOG2N_MAX - 2 - K : 0
 ) (
@@ -30,7 +34,7 @@ module swr_ifft_twiddle #(
     input  logic                    in_valid,
     input  logic signed [ WMAX-1:0] in_re,
     input  logic signed [ WMAX-1:0] in_im,
-    input  logic signed [   WMAX:0] in_sum,
+    input  logic        [ WMAX+1:0] in_sum,
     output logic                    out_valid,
     output logic signed [ WMAX-1:0] out_re,
     output logic signed [ WMAX-1:0] out_im,
@@ -43,18 +47,6 @@ module swr_ifft_twiddle #(
   typedef logic signed [ROM_VALUE_W-1:0] rom_value_t;
   typedef logic signed [FULL_W-1:0] full_t;
   typedef logic signed [W+1:0] guard_t;
-  typedef logic signed [X_W+Y_LOW_W-1:0] k1_low_t;
-  typedef logic signed [X_W+COEF_W-Y_LOW_W-1:0] k1_high_t;
-  typedef logic signed [W+Y_LOW_W-1:0] pair_low_t;
-  typedef logic signed [W+Y_W-Y_LOW_W-1:0] pair_high_t;
-  typedef logic signed [LOW_SUM_W-1:0] low_sum_t;
-  typedef logic signed [HIGH_SUM_W-1:0] high_sum_t;
-
-  // Signs of the products on one data part, which the multipliers apply
-  typedef struct packed {
-    logic k2;
-    logic k3;
-  } signs_t;
 
   localparam full_t ROUND_OFFSET = full_t'(1) <<< (FRAC_BITS - 1);
   localparam coef_t UNIT = coef_t'(32768);
@@ -62,7 +54,7 @@ module swr_ifft_twiddle #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WMAX-1:0] in_re_link;
   logic signed [WMAX-1:0] in_im_link;
-  logic signed [WMAX:0] in_sum_link;
+  logic [WMAX+1:0] in_sum_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Angle of the sample the stage forms in the next step, then in this one
@@ -76,37 +68,27 @@ module swr_ifft_twiddle #(
   logic [ROM_W-1:0] octant_addr;
   logic zero_angle;
 
-  // Coefficients of the three-multiplier form, as magnitudes and signs
+  // Signed coefficients of the three-multiplier form
   rom_value_t octant_cos;
   rom_value_t octant_sin;
   rom_value_t minuend;
   rom_value_t subtrahend;
-  pair_t cos_plus_sin;
-  pair_t cos_minus_sin;
   coef_t coef_k1_next;
   pair_t coef_k2_next;
   pair_t coef_k3_next;
-  signs_t signs_next;
   coef_t coef_k1;
   pair_t coef_k2;
   pair_t coef_k3;
-  signs_t coef_signs;
-  logic signed [X_W-1:0] sum_x;
+  logic signed [X_W-LOW_W-1:0] sum_high;
+  logic [LOW_W:0] sum_low;
   word_t data_re;
   word_t data_im;
 
   // Products, joined from their registered parts
   logic part_valid;
-  k1_low_t k1_low;
-  k1_high_t k1_high;
-  pair_low_t k2_low;
-  pair_high_t k2_high;
-  pair_low_t k3_low;
-  pair_high_t k3_high;
-  low_sum_t low_re;
-  low_sum_t low_im;
-  high_sum_t high_re;
-  high_sum_t high_im;
+  logic [K1_PARTS-1:0][K1_PROD_W-1:0] k1_terms;
+  logic [PAIR_PARTS-1:0][PAIR_PROD_W-1:0] k2_terms;
+  logic [PAIR_PARTS-1:0][PAIR_PROD_W-1:0] k3_terms;
   full_t full_re;
   full_t full_im;
   guard_t quotient_re;
@@ -118,8 +100,8 @@ module swr_ifft_twiddle #(
   logic clip_re;
   logic clip_im;
 
-  assign in_re_link = in_re;
-  assign in_im_link = in_im;
+  assign in_re_link  = in_re;
+  assign in_im_link  = in_im;
   assign in_sum_link = in_sum;
 
   // Compute the angle index from the position and size of the sample formed
@@ -168,33 +150,51 @@ module swr_ifft_twiddle #(
   );
 
   // With c and s the quarter-turn cosine and sine, the products are
-  // k1 = (re + im) c, k2 = re (s - c) and k3 = im (c + s) up to their signs,
-  // where the quadrant takes c from c or s and the other two from c + s
-  // and c - s. The sign of k1 goes with its coefficient, and the k2 and k3
-  // multipliers apply theirs to the partial products, so that only a
-  // negation of the table value follows the table.
+  // k1 = (re + im) c, k2 = re (s - c) and k3 = -im (c + s) up to the
+  // quadrant, which takes c from c or s and the other two from c + s and
+  // c - s, and sets the signs. Every coefficient carries its own sign, so
+  // the products need no negation. A negation is folded into the add as
+  // inverted operands and their ones, which keeps one carry chain behind the
+  // table.
   assign minuend = second_octant ? octant_sin : octant_cos;
   assign subtrahend = second_octant ? octant_cos : octant_sin;
-  assign cos_plus_sin = pair_t'(octant_cos) + pair_t'(octant_sin);
-  assign cos_minus_sin = pair_t'(minuend) - pair_t'(subtrahend);
+
+  function automatic pair_t signed_pair(rom_value_t cos_value, rom_value_t sin_value,
+                                        rom_value_t larger, rom_value_t smaller, logic difference,
+                                        logic negate);
+    rom_value_t first;
+    rom_value_t second;
+    logic invert_first;
+    logic invert_second;
+    first = difference ? larger : cos_value;
+    second = difference ? smaller : sin_value;
+    invert_first = negate;
+    invert_second = negate ^ difference;
+    return (pair_t'(first) ^ {Y_W{invert_first}}) +
+        (pair_t'(second) ^ {Y_W{invert_second}}) + pair_t'(invert_first) + pair_t'(invert_second);
+  endfunction
 
   // Take the cosine of angle 0 as exactly 32768, so that such a value passes
   // through the rotation unchanged; the table itself stops at 32767
   always_comb begin
+    logic negate_k2;
+    logic negate_k3;
+    negate_k2 = quadrant[1] ~^ quadrant[0];
+    negate_k3 = !quadrant[1];
     if (zero_angle) begin
       coef_k1_next = UNIT;
-      coef_k2_next = pair_t'(UNIT);
-      coef_k3_next = pair_t'(UNIT);
+      coef_k2_next = negate_k2 ? -pair_t'(UNIT) : pair_t'(UNIT);
+      coef_k3_next = negate_k3 ? -pair_t'(UNIT) : pair_t'(UNIT);
     end else begin
       coef_k1_next = (quadrant[0] ^ second_octant) ? coef_t'(octant_sin) : coef_t'(octant_cos);
       if (quadrant[1] ^ quadrant[0]) begin
         coef_k1_next = -coef_k1_next;
       end
-      coef_k2_next = quadrant[0] ? cos_plus_sin : cos_minus_sin;
-      coef_k3_next = quadrant[0] ? cos_minus_sin : cos_plus_sin;
+      coef_k2_next =
+          signed_pair(octant_cos, octant_sin, minuend, subtrahend, !quadrant[0], negate_k2);
+      coef_k3_next =
+          signed_pair(octant_cos, octant_sin, minuend, subtrahend, quadrant[0], negate_k3);
     end
-    signs_next.k2 = quadrant[1] ~^ quadrant[0];
-    signs_next.k3 = quadrant[1];
   end
 
   always_ff @(posedge clk) begin
@@ -202,55 +202,59 @@ module swr_ifft_twiddle #(
       coef_k1 <= coef_k1_next;
       coef_k2 <= coef_k2_next;
       coef_k3 <= coef_k3_next;
-      coef_signs <= signs_next;
     end
   end
 
-  // Take the data and their sum from the stage's output registers
-  assign data_re = in_re_link[W-1:0];
-  assign data_im = in_im_link[W-1:0];
-  assign sum_x   = in_sum_link[X_W-1:0];
+  // Take the data and their sum from the stage's output registers. The sum
+  // comes as two halves added apart, the low one with its carry.
+  assign data_re  = in_re_link[W-1:0];
+  assign data_im  = in_im_link[W-1:0];
+  assign sum_low  = in_sum_link[LOW_W:0];
+  assign sum_high = in_sum_link[LOW_W+1+:X_W-LOW_W];
 
   // A full product misses the clock, so each product is formed as
   // registered partial products of about 20 bits, and the parts are joined
   // in the next step
   swr_ifft_twiddle_mult #(
-      .COEF_W(COEF_W),
-      .DATA_W(X_W)
+      .COEF_W    (COEF_W),
+      .HIGH_W    (X_W - LOW_W),
+      .LOW_W     (LOW_W + 1),
+      .DATA_PARTS(K1_PARTS / 2)
   ) u_k1 (
-      .clk   (clk),
-      .adv   (adv),
-      .coef  (coef_k1),
-      .data  (sum_x),
-      .negate(1'b0),
-      .low   (k1_low),
-      .high  (k1_high)
+      .clk      (clk),
+      .adv      (adv),
+      .coef     (coef_k1),
+      .data_high(sum_high),
+      .data_low (sum_low),
+      .terms    (k1_terms)
   );
 
   swr_ifft_twiddle_mult #(
-      .COEF_W(Y_W),
-      .DATA_W(W)
+      .COEF_W    (Y_W),
+      .HIGH_W    (W - LOW_W),
+      .LOW_W     (LOW_W),
+      .DATA_PARTS(PAIR_PARTS / 2)
   ) u_k2 (
-      .clk   (clk),
-      .adv   (adv),
-      .coef  (coef_k2),
-      .data  (data_re),
-      .negate(coef_signs.k2),
-      .low   (k2_low),
-      .high  (k2_high)
+      .clk      (clk),
+      .adv      (adv),
+      .coef     (coef_k2),
+      .data_high(data_re[W-1:LOW_W]),
+      .data_low (data_re[LOW_W-1:0]),
+      .terms    (k2_terms)
   );
 
   swr_ifft_twiddle_mult #(
-      .COEF_W(Y_W),
-      .DATA_W(W)
+      .COEF_W    (Y_W),
+      .HIGH_W    (W - LOW_W),
+      .LOW_W     (LOW_W),
+      .DATA_PARTS(PAIR_PARTS / 2)
   ) u_k3 (
-      .clk   (clk),
-      .adv   (adv),
-      .coef  (coef_k3),
-      .data  (data_im),
-      .negate(!coef_signs.k3),
-      .low   (k3_low),
-      .high  (k3_high)
+      .clk      (clk),
+      .adv      (adv),
+      .coef     (coef_k3),
+      .data_high(data_im[W-1:LOW_W]),
+      .data_low (data_im[LOW_W-1:0]),
+      .terms    (k3_terms)
   );
 
   always_ff @(posedge clk) begin
@@ -261,17 +265,23 @@ module swr_ifft_twiddle #(
     end
   end
 
-  // Join the products into re' = k1 - k3 and im' = k1 + k2 with the rounding
-  // offset; the k3 multiplier gives -k3. The rotated value stays below
-  // 2^(W+15) in magnitude, so the sums are kept modulo 2^(W+17), which keeps
-  // the carry chain short. A tie leaves all fraction bits zero after the
-  // offset, and then the quotient is made even.
-  assign high_re = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k3_high);
-  assign high_im = HIGH_SUM_W'(k1_high) + HIGH_SUM_W'(k2_high);
-  assign low_re  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k3_low) + LOW_SUM_W'(ROUND_OFFSET);
-  assign low_im  = LOW_SUM_W'(k1_low) + LOW_SUM_W'(k2_low) + LOW_SUM_W'(ROUND_OFFSET);
-  assign full_re = (full_t'(high_re) <<< Y_LOW_W) + full_t'(low_re);
-  assign full_im = (full_t'(high_im) <<< Y_LOW_W) + full_t'(low_im);
+  // Join all partial products of re' = k1 + k3 and im' = k1 + k2 with the
+  // rounding offset in one sum each, so that one carry chain follows the
+  // adder tree. The rotated value stays below 2^(W+15) in magnitude, so the
+  // sums are kept modulo 2^(W+17). A tie leaves all fraction bits zero after
+  // the offset, and then the quotient is made even.
+  always_comb begin
+    full_re = ROUND_OFFSET;
+    full_im = ROUND_OFFSET;
+    for (int part = 0; part < K1_PARTS; part++) begin
+      full_re = full_re + full_t'($signed(k1_terms[part]));
+      full_im = full_im + full_t'($signed(k1_terms[part]));
+    end
+    for (int part = 0; part < PAIR_PARTS; part++) begin
+      full_re = full_re + full_t'($signed(k3_terms[part]));
+      full_im = full_im + full_t'($signed(k2_terms[part]));
+    end
+  end
 
   // Register the quotient with two guard bits and the tie flag. Making a tie
   // even and clipping follow the register, because the join's carry chain

@@ -2,35 +2,34 @@
 
 module swr_ifft_twiddle_mult #(
     parameter  int unsigned COEF_W     = 18,
-    parameter  int unsigned DATA_W     = 20,
+    parameter  int unsigned HIGH_W     = 8,
+    parameter  int unsigned LOW_W      = 10,
+    parameter  int unsigned DATA_PARTS = 1,
+    localparam int unsigned LOW_WEIGHT = 10,
+    localparam int unsigned DATA_W     = HIGH_W + LOW_WEIGHT,
     localparam int unsigned COEF_LOW_W = 9,
-    localparam int unsigned LOW_W      = COEF_LOW_W + DATA_W,
-    localparam int unsigned HIGH_W     = COEF_W - COEF_LOW_W + DATA_W,
-    localparam int unsigned DATA_LOW_W = 10,
-    // A data operand of 19 bits or more is split as well, so that no partial
-    // product is much over 20 bits
-    localparam int unsigned DATA_PARTS = (DATA_W >= 19) ? 2 : 1,
-    localparam int unsigned COEF_PARTS = 2
+    localparam int unsigned COEF_PARTS = 2,
+    localparam int unsigned PARTS      = COEF_PARTS * DATA_PARTS,
+    localparam int unsigned PRODUCT_W  = COEF_W + DATA_W
 ) (
-    input  logic                     clk,
-    input  logic                     adv,
-    input  logic signed [COEF_W-1:0] coef,
-    input  logic signed [DATA_W-1:0] data,
-    input  logic                     negate,
-    output logic signed [ LOW_W-1:0] low,
-    output logic signed [HIGH_W-1:0] high
+    input  logic                                    clk,
+    input  logic                                    adv,
+    input  logic signed [COEF_W-1:0]                coef,
+    input  logic signed [HIGH_W-1:0]                data_high,
+    input  logic        [ LOW_W-1:0]                data_low,
+    output logic        [ PARTS-1:0][PRODUCT_W-1:0] terms
 );
 
-  typedef logic signed [HIGH_W-1:0] high_t;
-  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  low_t  low_term [DATA_PARTS];
-  high_t high_term[DATA_PARTS];
-  logic  negated;
+  // The data operand is data_high x 2^10 + data_low. A low piece of 11 bits
+  // holds the carry of a split pre-add, which overlaps the high piece.
+  if (LOW_W != LOW_WEIGHT && LOW_W != LOW_WEIGHT + 1) begin : g_low_check
+    $error("swr_ifft_twiddle_mult takes a low data piece of 10 or 11 bits");
+  end
 
-  // Register one partial product per pair of parts, inverted when the product
-  // is negated. A low part is taken as unsigned and the top part carries the
-  // sign.
+  // Register one partial product per pair of parts. A low part is taken as
+  // unsigned and the top part carries the sign.
   for (genvar c = 0; c < COEF_PARTS; c++) begin : g_coef
     localparam int unsigned C_LSB = c * COEF_LOW_W;
     localparam int unsigned C_W = (c + 1 < COEF_PARTS) ? COEF_LOW_W : COEF_W - C_LSB;
@@ -44,49 +43,47 @@ module swr_ifft_twiddle_mult #(
       assign coef_part = {1'b0, coef[C_LSB+:C_W]};
     end
 
-    for (genvar d = 0; d < DATA_PARTS; d++) begin : g_data
-      localparam int unsigned D_LSB = d * DATA_LOW_W;
-      localparam int unsigned D_W = (d + 1 < DATA_PARTS) ? DATA_LOW_W : DATA_W - D_LSB;
-      localparam bit D_SIGNED = (d + 1 == DATA_PARTS);
-      localparam int unsigned PART_W = C_W + D_W + ((C_SIGNED || D_SIGNED) ? 0 : 1);
+    if (DATA_PARTS == 2) begin : g_split
+      localparam int unsigned LOW_PART_W = C_W + LOW_W + (C_SIGNED ? 0 : 1);
+      localparam int unsigned HIGH_PART_W = C_W + HIGH_W;
 
-      logic signed [D_W:0] data_part;
-      logic signed [PART_W-1:0] part;
-
-      if (D_SIGNED) begin : g_signed
-        assign data_part = (D_W + 1)'(data >>> D_LSB);
-      end else begin : g_unsigned
-        assign data_part = {1'b0, data[D_LSB+:D_W]};
-      end
+      logic signed [ LOW_PART_W-1:0] low_part;
+      logic signed [HIGH_PART_W-1:0] high_part;
 
       always_ff @(posedge clk) begin
         if (adv) begin
-          part <= PART_W'(PART_W'(coef_part) * PART_W'(data_part)) ^ {PART_W{negate}};
+          low_part  <= LOW_PART_W'(LOW_PART_W'(coef_part) * LOW_PART_W'({1'b0, data_low}));
+          high_part <= HIGH_PART_W'(HIGH_PART_W'(coef_part) * HIGH_PART_W'(data_high));
         end
       end
 
-      if (C_SIGNED) begin : g_high
-        assign high_term[d] = high_t'(part) <<< D_LSB;
-      end else begin : g_low
-        assign low_term[d] = low_t'(part) <<< D_LSB;
+      // Place the parts at their weights in the product
+      assign terms[2*c]   = product_t'(low_part) <<< C_LSB;
+      assign terms[2*c+1] = product_t'(high_part) <<< (C_LSB + LOW_WEIGHT);
+    end else begin : g_whole
+      localparam int unsigned PART_W = C_W + DATA_W;
+
+      logic signed [PART_W-1:0] part;
+
+      // Multiply a joined operand at once, and a split one as two products
+      // into one sum, so that no carry chain runs ahead of the multiplier
+      if (LOW_W == LOW_WEIGHT) begin : g_joined
+        always_ff @(posedge clk) begin
+          if (adv) begin
+            part <= PART_W'(PART_W'(coef_part) * PART_W'($signed({data_high, data_low})));
+          end
+        end
+      end else begin : g_carried
+        always_ff @(posedge clk) begin
+          if (adv) begin
+            part <= PART_W'((PART_W'(coef_part) * PART_W'(data_high)) <<< LOW_WEIGHT) +
+                PART_W'(PART_W'(coef_part) * PART_W'({1'b0, data_low}));
+          end
+        end
       end
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      negated <= negate;
-    end
-  end
-
-  // Join the data parts of each coefficient part, with the one that each
-  // inverted part lacks
-  always_comb begin
-    low  = '0;
-    high = '0;
-    for (int d = 0; d < DATA_PARTS; d++) begin
-      low  = low + low_term[d] + (low_t'(negated) <<< (d * DATA_LOW_W));
-      high = high + high_term[d] + (high_t'(negated) <<< (d * DATA_LOW_W));
+      // Place the part at its weight in the product
+      assign terms[c] = product_t'(part) <<< C_LSB;
     end
   end
 
