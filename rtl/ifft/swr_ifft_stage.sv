@@ -8,12 +8,14 @@ module swr_ifft_stage #(
     parameter  bit          HALVE      = 1'b1,
     parameter  int unsigned WMAX       = 20,
     parameter  int unsigned MAX_BLOCKS = 4,
+    parameter  bit          SUM_OUT    = 1'b0,
     localparam int unsigned SEQ_W      = $clog2(MAX_BLOCKS),
     localparam int unsigned POS_W      = LOG2N_MAX,
     localparam int unsigned L_W        = swr_pkg::LOG2N_W,
     localparam int unsigned DELAY      = 1 << K,
     localparam int unsigned LINE_W     = 2 * W_OUT,
     localparam int unsigned HOLD_W     = W_IN + 2,
+    localparam int unsigned SUM_LOW_W  = 10,
     // Every block uses the stages below its smallest size, and none starts there
     localparam bit          USED       = K < swr_pkg::MIN_LOG2N,
     localparam bit          CAN_FIRST  = K + 1 >= swr_pkg::MIN_LOG2N
@@ -30,6 +32,7 @@ module swr_ifft_stage #(
     output logic                                 out_valid,
     output logic signed          [     WMAX-1:0] out_re,
     output logic signed          [     WMAX-1:0] out_im,
+    output logic                 [     WMAX+1:0] out_sum,
     output logic                 [    POS_W-1:0] next_form_pos,
     output logic                 [      L_W-1:0] next_form_l,
     output logic                                 ovf_event,
@@ -86,6 +89,8 @@ module swr_ifft_stage #(
   word_t diff_im;
   logic sum_sat;
   logic diff_sat;
+  word_t next_re;
+  word_t next_im;
 
   // Delay line
   logic line_push;
@@ -237,19 +242,48 @@ module swr_ifft_stage #(
     end
   end
 
+  // Select the output of the step
+  always_comb begin
+    if (do_drain) begin
+      next_re = $signed(line_head[W_OUT-1:0]);
+      next_im = $signed(line_head[LINE_W-1:W_OUT]);
+    end else if (do_butterfly) begin
+      next_re = sum_re;
+      next_im = sum_im;
+    end else begin
+      next_re = W_OUT'(x_re);
+      next_im = W_OUT'(x_im);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      if (do_drain) begin
-        out_re <= WMAX'($signed(line_head[W_OUT-1:0]));
-        out_im <= WMAX'($signed(line_head[LINE_W-1:W_OUT]));
-      end else if (do_butterfly) begin
-        out_re <= WMAX'(sum_re);
-        out_im <= WMAX'(sum_im);
-      end else begin
-        out_re <= WMAX'(x_re);
-        out_im <= WMAX'(x_im);
+      out_re <= WMAX'(next_re);
+      out_im <= WMAX'(next_im);
+    end
+  end
+
+  // Register re + im for a three-multiplier rotator behind the stage. Its
+  // pre-add and first product did not fit one step together. The sum is
+  // kept as two halves added apart, a signed upper half and the lower ten
+  // bits with their carry, so that no carry chain crosses the word.
+  if (SUM_OUT) begin : g_sum
+    localparam int unsigned HIGH_W = W_OUT - SUM_LOW_W + 1;
+
+    logic signed [HIGH_W-1:0] sum_high;
+    logic [SUM_LOW_W:0] sum_low;
+
+    assign sum_high = HIGH_W'(next_re >>> SUM_LOW_W) + HIGH_W'(next_im >>> SUM_LOW_W);
+    assign sum_low = (SUM_LOW_W + 1)'(next_re[SUM_LOW_W-1:0]) +
+        (SUM_LOW_W + 1)'(next_im[SUM_LOW_W-1:0]);
+
+    always_ff @(posedge clk) begin
+      if (adv) begin
+        out_sum <= {(WMAX - SUM_LOW_W + 1)'(sum_high), sum_low};
       end
     end
+  end else begin : g_no_sum
+    assign out_sum = '0;
   end
 
   // Report a saturation here or in the rotator before, against the input block
