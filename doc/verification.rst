@@ -835,9 +835,11 @@ with its reason. Failing tests stay in the suite and are listed in
        this harness. The task without the initiator role at 4 sessions and
        8 wheel slots (``provelite``) passes but runs only with
        ``FORMAL_ALL=1``, to keep CI short. The dispatch bound holds for at
-       most 32 exchanges per burst, the specified range, but the window
-       accepts up to 63, and with 63 an initiator burst request reserves no
-       records. The same rules run as concurrent assertions in every
+       most 32 exchanges per burst, the specified range. The harness assumes
+       that the window is never written with more. The scheduler now
+       refuses to start a session outside that range, which makes the
+       assumption redundant for running sessions, but the proofs were not
+       run again without it. The same rules run as concurrent assertions in every
        simulation, in both roles and at the build sizes.
    * - The formal check that the matcher ends every exchange with exactly
        one record credited to its own session is bounded, covers the
