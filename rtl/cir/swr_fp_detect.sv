@@ -28,6 +28,8 @@ module swr_fp_detect
   localparam int unsigned SNR_OFFSET = 32;
   localparam int unsigned LOCAL_SPAN = 16;
   localparam int unsigned DIST_W = $clog2(LOCAL_SPAN);
+  localparam int unsigned PREPATH_BLOCKS = 8;
+  localparam int unsigned COUNT_W = $clog2(PREPATH_BLOCKS + 1);
 
   // Booth multiplier widths, two multiplier bits per step
   localparam int unsigned MULT_A_W = PWR_W + 1;
@@ -45,9 +47,11 @@ module swr_fp_detect
     S_PICK,
     S_BLOCKS,
     S_READ,
+    S_CHECK,
     S_DONE,
     S_MUL_TIME,
-    S_COMBINE
+    S_COMBINE,
+    S_SPREAD
   } state_e;
 
   state_e state;
@@ -176,13 +180,16 @@ module swr_fp_detect
 
   assign mult_result = {mult_acc, mult_low};
 
-  // Start each product as its state begins
+  // Start each product as its state begins. The pre-path threshold starts as the peak
+  // product ends and runs during the search, so it is not counted as a state's product.
   logic mult_started;
+  logic state_start;
+  logic prepath_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       mult_started <= 1'b0;
-    end else if (mult_start) begin
+    end else if (state_start) begin
       mult_started <= 1'b1;
     end else if (mult_ready) begin
       mult_started <= 1'b0;
@@ -191,25 +198,28 @@ module swr_fp_detect
 
   logic signed [DELAY_W-1:0] cross_delay;
 
+  assign prepath_start = (state == S_MUL_PEAK) && mult_ready;
+  assign mult_start = state_start || prepath_start;
+
   always_comb begin
-    mult_start = 1'b0;
-    mult_a_in  = '0;
-    mult_b_in  = '0;
+    state_start = 1'b0;
+    mult_a_in   = '0;
+    mult_b_in   = '0;
     unique case (state)
       S_MUL_NOISE: begin
-        mult_start = !mult_started;
-        mult_a_in  = MULT_A_W'(rd.sum.noise_pwr);
-        mult_b_in  = cfg.noise_k;
+        state_start = !mult_started;
+        mult_a_in   = MULT_A_W'(rd.sum.noise_pwr);
+        mult_b_in   = cfg.noise_k;
       end
       S_MUL_PEAK: begin
-        mult_start = !mult_started;
-        mult_a_in  = MULT_A_W'(rd.sum.peak_pwr);
-        mult_b_in  = cfg.peak_f;
+        state_start = !mult_started;
+        mult_a_in   = MULT_A_W'(prepath_start ? rd.sum.noise_pwr : rd.sum.peak_pwr);
+        mult_b_in   = prepath_start ? cfg.prepath_k : cfg.peak_f;
       end
       S_MUL_TIME: begin
-        mult_start = !mult_started;
-        mult_a_in  = MULT_A_W'(cross_delay);
-        mult_b_in  = sample_period_ps(chain_bw);
+        state_start = !mult_started;
+        mult_a_in   = MULT_A_W'(cross_delay);
+        mult_b_in   = sample_period_ps(chain_bw);
       end
       default: ;
     endcase
@@ -283,8 +293,11 @@ module swr_fp_detect
       (cursor_next < block_count);
   assign block_found = (state == S_BLOCKS) && block_valid && compare_hit;
 
-  assign rd.bmax_rd_en = (state == S_BLOCKS) && block_issue;
-  assign rd.bmax_rd_addr = head_block + BLOCK_W'(cursor);
+  logic prepath_issue;
+  logic [BLOCK_W-1:0] prepath_block;
+
+  assign rd.bmax_rd_en = ((state == S_BLOCKS) && block_issue) || prepath_issue;
+  assign rd.bmax_rd_addr = prepath_issue ? prepath_block : head_block + BLOCK_W'(cursor);
 
   // Read the samples of the hit block, then on to the local peak
   logic [EXT_W-1:0] hit_ext;
@@ -336,6 +349,8 @@ module swr_fp_detect
     end
   end
 
+  logic prepath_done;
+
   // Step through the chain
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -345,7 +360,7 @@ module swr_fp_detect
         S_IDLE: if (take) state <= S_MUL_NOISE;
         S_MUL_NOISE: if (mult_ready) state <= S_MUL_PEAK;
         S_MUL_PEAK: if (mult_ready) state <= S_PICK;
-        S_PICK: state <= (pick_any && cursor < block_count) ? S_BLOCKS : S_DONE;
+        S_PICK: state <= (pick_any && cursor < block_count) ? S_BLOCKS : S_CHECK;
         S_BLOCKS: begin
           if (block_found) begin
             state <= S_READ;
@@ -355,14 +370,16 @@ module swr_fp_detect
         end
         S_READ: begin
           if (search_done) begin
-            state <= S_DONE;
+            state <= S_CHECK;
           end else if (search_miss) begin
             state <= S_PICK;
           end
         end
+        S_CHECK: if (prepath_done) state <= S_DONE;
         S_DONE: state <= S_MUL_TIME;
         S_MUL_TIME: if (mult_ready) state <= S_COMBINE;
-        S_COMBINE: state <= S_IDLE;
+        S_COMBINE: state <= chain_last ? S_SPREAD : S_IDLE;
+        S_SPREAD: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
     end
@@ -451,6 +468,108 @@ module swr_fp_detect
     end
   end
 
+  logic cross_found;
+  assign cross_found = (state == S_READ) && word_valid && !found && compare_hit;
+
+  // Locate the first path in the CIR
+  logic [IDX_W-1:0] cross_idx;
+  assign cross_idx = (window_start + IDX_W'(cross_pos)) & idx_mask;
+
+  // Check the lead and the pre-path energy of the chain once its crossing is known. The
+  // block maxima are read while the search reads the power RAM for the local peak.
+  typedef enum logic [1:0] {
+    P_IDLE,
+    P_BLOCKS,
+    P_COUNT,
+    P_READ
+  } prepath_e;
+
+  prepath_e prepath_state;
+  logic prepath_valid;
+  logic [COUNT_W-1:0] prepath_left;
+  logic [BLOCK_W-1:0] first_block;
+  logic [BLOCK_W-1:0] far_block;
+  logic [IDX_W-1:0] guard_idx;
+  logic [IDX_W-1:0] far_idx;
+  logic [BLOCK_W-1:0] span_blocks;
+  logic [BLOCK_W-1:0] room_blocks;
+  logic [COUNT_W-1:0] prepath_count;
+  logic [THRESH_W-1:0] prepath_thresh;
+  logic chain_lead;
+  logic chain_prepath;
+
+  assign guard_idx = (cross_idx - cfg.prepath_guard) & idx_mask;
+  assign far_idx = (cross_idx - cfg.prepath_guard - cfg.prepath_span) & idx_mask;
+
+  // Count back from the guard's first block, leaving it and every block up to the first
+  // path's own out
+  assign span_blocks = prepath_block - far_block;
+  assign room_blocks = prepath_block - first_block - 1'b1;
+
+  always_comb begin
+    prepath_count = COUNT_W'(PREPATH_BLOCKS);
+    if (span_blocks < BLOCK_W'(prepath_count)) begin
+      prepath_count = COUNT_W'(span_blocks);
+    end
+    if (room_blocks < BLOCK_W'(prepath_count)) begin
+      prepath_count = COUNT_W'(room_blocks);
+    end
+    if (!cfg.prepath_en) begin
+      prepath_count = '0;
+    end
+  end
+
+  // Read the blocks only once the threshold product has ended
+  assign prepath_thresh = THRESH_W'(mult_result >>> 12);
+  assign prepath_issue = (prepath_state == P_READ) && !mult_busy;
+  assign prepath_done = (prepath_state == P_IDLE) && !prepath_valid && !mult_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      prepath_state <= P_IDLE;
+      prepath_valid <= 1'b0;
+    end else begin
+      prepath_valid <= prepath_issue;
+      unique case (prepath_state)
+        P_IDLE: if (cross_found) prepath_state <= P_BLOCKS;
+        P_BLOCKS: prepath_state <= P_COUNT;
+        P_COUNT: prepath_state <= (prepath_count == '0) ? P_IDLE : P_READ;
+        P_READ: begin
+          if (prepath_issue && prepath_left == COUNT_W'(1)) begin
+            prepath_state <= P_IDLE;
+          end
+        end
+        default: prepath_state <= P_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (prepath_state)
+      P_BLOCKS: begin
+        first_block <= BLOCK_W'(cross_idx >> block_shift);
+        prepath_block <= BLOCK_W'(guard_idx >> block_shift);
+        far_block <= BLOCK_W'(far_idx >> block_shift);
+        chain_lead <= cfg.lead_en && ((POS_W'(window_last) - cross_pos) > POS_W'(cfg.lead_span));
+        chain_prepath <= 1'b0;
+      end
+      P_COUNT: begin
+        prepath_left <= prepath_count;
+        prepath_block <= prepath_block - 1'b1;
+      end
+      P_READ: begin
+        if (prepath_issue) begin
+          prepath_left <= prepath_left - 1'b1;
+          prepath_block <= prepath_block - 1'b1;
+        end
+      end
+      default: ;
+    endcase
+    if (prepath_valid && ({4'd0, rd.bmax_rd_data} > prepath_thresh)) begin
+      chain_prepath <= 1'b1;
+    end
+  end
+
   // Take log2 with a three-bit mantissa
   function automatic logic [LOG_W-1:0] log8(logic [PWR_W-1:0] value);
     logic [4:0] msb;
@@ -491,15 +610,13 @@ module swr_fp_detect
     end
   end
 
-  // Locate the first path in the CIR and release the chain
-  logic [IDX_W-1:0] cross_idx;
+  // Form the delays and release the chain
   logic [IDX_W:0] wrap_sum;
   logic wrap_now;
   logic wrapped;
   logic [DIST_W-1:0] local_dist;
   logic [IDX_W-1:0] spacing;
 
-  assign cross_idx = (window_start + IDX_W'(cross_pos)) & idx_mask;
   assign wrap_sum = {1'b0, cross_idx} + {1'b0, cfg.precursor};
   assign wrap_now = wrap_sum >= (IDX_W + 1)'(size);
 
@@ -552,6 +669,11 @@ module swr_fp_detect
   logic out_valid;
 
   logic earlier;
+  logic before_second;
+  logic second_valid;
+  logic signed [TIME_W-1:0] second_time;
+  logic [TIME_W:0] spread_gap;
+  logic spread;
   logic signed [CAL_W-1:0] chain_rx_cal;
   logic cal_pending;
 
@@ -581,6 +703,7 @@ module swr_fp_detect
   always_ff @(posedge clk) begin
     if (state == S_MUL_TIME && mult_ready) begin
       earlier <= !best_valid || cal_time < best_time;
+      before_second <= !second_valid || cal_time < second_time;
     end
   end
 
@@ -589,6 +712,7 @@ module swr_fp_detect
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       best_valid <= 1'b0;
+      second_valid <= 1'b0;
       any_sat <= 1'b0;
       any_ovf <= 1'b0;
     end else if (state == S_COMBINE) begin
@@ -597,10 +721,32 @@ module swr_fp_detect
       if (take_best) begin
         best_valid <= 1'b1;
       end
+      if (credible && (earlier ? best_valid : before_second)) begin
+        second_valid <= 1'b1;
+      end
     end else if (out.valid && out.ready) begin
       best_valid <= 1'b0;
+      second_valid <= 1'b0;
       any_sat <= 1'b0;
       any_ovf <= 1'b0;
+    end
+  end
+
+  // Keep the runner-up's time for the chain spread. A new best hands its old time down.
+  always_ff @(posedge clk) begin
+    if (take_best) begin
+      second_time <= best_time;
+    end else if (state == S_COMBINE && credible && before_second) begin
+      second_time <= cal_time;
+    end
+  end
+
+  // Compare the two earliest credible times after the last chain
+  assign spread_gap = {second_time[TIME_W-1], second_time} - {best_time[TIME_W-1], best_time};
+
+  always_ff @(posedge clk) begin
+    if (state == S_SPREAD) begin
+      spread <= cfg.spread_en && second_valid && (spread_gap > (TIME_W + 1)'(cfg.spread_ps));
     end
   end
 
@@ -618,6 +764,8 @@ module swr_fp_detect
       best.los_spacing <= spacing;
       best.bexp <= chain_bexp;
       best.flags.wrapped <= wrapped;
+      best.integrity.lead <= chain_lead;
+      best.integrity.prepath <= chain_prepath;
     end
   end
 
@@ -631,20 +779,14 @@ module swr_fp_detect
     result.flags.no_credible = !best_valid;
     result.flags.sat = any_sat;
     result.flags.ovf = any_ovf;
-    result.integrity = '0;
+    result.integrity.spread = spread;
+    result.integrity.rtt_floor = 1'b0;
   end
-
-  // Integrity checks are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_integrity;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_integrity = ^{cfg.lead_en, cfg.spread_en, cfg.prepath_en, cfg.lead_span,
-      cfg.spread_ps, cfg.prepath_span, cfg.prepath_guard, cfg.prepath_k};
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       out_valid <= 1'b0;
-    end else if (state == S_COMBINE && chain_last) begin
+    end else if (state == S_SPREAD) begin
       out_valid <= 1'b1;
     end else if (out.ready) begin
       out_valid <= 1'b0;

@@ -14,6 +14,14 @@ module tb_fpdet_path
     input  logic        [            IDX_W-1:0] window,
     input  logic        [            IDX_W-1:0] precursor,
     input  logic        [            SNR_W-1:0] min_snr,
+    input  logic                                lead_en,
+    input  logic                                spread_en,
+    input  logic                                prepath_en,
+    input  logic        [            IDX_W-1:0] lead_span,
+    input  logic        [   INTEG_SPREAD_W-1:0] spread_ps,
+    input  logic        [            IDX_W-1:0] prepath_span,
+    input  logic        [            IDX_W-1:0] prepath_guard,
+    input  logic        [                 15:0] prepath_k,
     input  logic        [CAL_ENTRIES*CAL_W-1:0] rx_cal,
     input  logic                                in_valid,
     output logic                                in_ready,
@@ -46,7 +54,8 @@ module tb_fpdet_path
     output logic        [            LOS_W-1:0] out_los_ratio,
     output logic        [            IDX_W-1:0] out_los_spacing,
     output logic        [           BEXP_W-1:0] out_bexp,
-    output logic        [                  7:0] out_flags
+    output logic        [                  7:0] out_flags,
+    output logic        [                  3:0] out_integrity
 );
 
   swr_cplx_if #(
@@ -75,6 +84,14 @@ module tb_fpdet_path
   assign det_cfg.window = window;
   assign det_cfg.precursor = precursor;
   assign det_cfg.min_snr = min_snr;
+  assign det_cfg.lead_en = lead_en;
+  assign det_cfg.spread_en = spread_en;
+  assign det_cfg.prepath_en = prepath_en;
+  assign det_cfg.lead_span = lead_span;
+  assign det_cfg.spread_ps = spread_ps;
+  assign det_cfg.prepath_span = prepath_span;
+  assign det_cfg.prepath_guard = prepath_guard;
+  assign det_cfg.prepath_k = prepath_k;
 
   // RX calibration behind its read port
   swr_tbl_rd_if cal_rd (
@@ -127,6 +144,7 @@ module tb_fpdet_path
   assign out_los_spacing = result.data.los_spacing;
   assign out_bexp = result.data.bexp;
   assign out_flags = result.data.flags;
+  assign out_integrity = result.data.integrity;
 
   // The fine port stays idle here
   swr_fine_if fine (

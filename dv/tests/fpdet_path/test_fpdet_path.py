@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import tb  # noqa: F401  (puts the model on the path)
+import integrity_ref
 
 from swrmodel import channels, ingest, measure
 from swrmodel.accuracy import DETECTOR, TAPER
@@ -21,7 +22,11 @@ DEFAULT_CFG = {
     "min_snr": 64,  # 24 dB
     "tail_start": 0,
     "tail_log2len": 0,
+    **integrity_ref.DEFAULTS,
 }
+
+CFG_PORTS = ("noise_k", "peak_f", "window", "precursor", "min_snr", "tail_start", "tail_log2len",
+             *integrity_ref.DEFAULTS)
 
 FIELDS = ("tag", "bw", "credible", "chain", "log2n", "cross_idx", "peak_idx", "fp_pwr", "snr",
           "los_ratio", "los_spacing", "bexp")
@@ -42,6 +47,7 @@ class Bench:
         self.releases = 0
         self.chain_reads = []
         self.chain_bmax_reads = []
+        self.chain_search_reads = []
         self.chain_hold = []
         self.monitor_on = True
 
@@ -63,8 +69,8 @@ class Bench:
 
     def configure(self, cfg, rx_cal):
         dut = self.dut
-        for name in ("noise_k", "peak_f", "window", "precursor", "min_snr", "tail_start", "tail_log2len"):
-            getattr(dut, name).value = cfg[name]
+        for name in CFG_PORTS:
+            getattr(dut, name).value = cfg.get(name, DEFAULT_CFG[name])
         packed = 0
         for entry, value in enumerate(rx_cal):
             packed |= (value & 0xFFFF) << (16 * entry)
@@ -110,6 +116,7 @@ class Bench:
                     "sat": (flags >> 5) & 1,
                     "ovf": (flags >> 4) & 1,
                     "fit_bits": flags & 0xF,
+                    "integrity": int(dut.out_integrity.value),
                 })
             dut.out_ready.value = int(ready)
 
@@ -124,8 +131,11 @@ class Bench:
                                        last_chain=position == len(chains) - 1,
                                        bexp=chain.get("bexp", 0), sat=chain.get("sat", False),
                                        ovf=chain.get("ovf", False)))
+        cfg = {**integrity_ref.DEFAULTS, **cfg}
         model = detect_measurement(summaries, cfg, rx_cal)
         expected = {key: int(getattr(model, key)) for key in FIELDS + ("no_credible", "wrapped", "sat", "ovf")}
+        expected["integrity"] = integrity_ref.causes(summaries, model.chains, cfg)
+        check_reads = [integrity_ref.prepath_reads(s, d, cfg) for s, d in zip(summaries, model.chains)]
         count = len(self.results)
         for position, chain in enumerate(chains):
             order = chain.get("order")
@@ -146,8 +156,12 @@ class Bench:
         block = (1 << log2n) // 64
         for reads in self.chain_reads[-len(chains):]:
             assert reads <= 2 * block + 18, f"{reads} power reads for block size {block}"
-        for reads in self.chain_bmax_reads[-len(chains):]:
-            assert reads <= 66, f"{reads} block-maximum reads"
+        search_reads = [total - check for total, check in zip(self.chain_bmax_reads[-len(chains):], check_reads)]
+        self.chain_search_reads += search_reads
+        for reads in search_reads:
+            assert 0 <= reads <= 66, f"{reads} block-maximum reads by the search"
+        self.last_model = model
+        self.last_summaries = summaries
         return got, summaries
 
 
@@ -311,9 +325,9 @@ async def fpdet_stall_far_crossing(dut):
                   for number in range(4)]
         got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, window=window), [0] * 16, bw=3)
         holds = bench.chain_hold[-4:]
-        bmax_reads = bench.chain_bmax_reads[-4:]
-        dut._log.info("window %d: crossing %d, IFFT held %s cycles, %s block-maximum reads", window,
-                      got["cross_idx"], holds, bmax_reads)
+        bmax_reads = bench.chain_search_reads[-4:]
+        dut._log.info("window %d: crossing %d, IFFT held %s cycles, %s block-maximum reads by the search",
+                      window, got["cross_idx"], holds, bmax_reads)
         assert got["credible"] == 1 and abs(got["cross_idx"] - direct) < 4
         assert max(holds[:3]) < 100
         assert max(bmax_reads) <= 16
@@ -481,3 +495,198 @@ async def fpdet_model_chain(dut):
         dut._log.info("%d points, %d chains: crossing %d on chain %d, true first path %.2f", n, chain_count,
                       got["cross_idx"], got["chain"], channel.first_path_delay)
     assert credible >= 5
+
+
+def integrity_cfg(log2n, **changes):
+    return tail_cfg(log2n, **{**integrity_ref.DEFAULTS, **changes})
+
+
+async def expect_causes(bench, chains, log2n, cfg, rx_cal, bits, label, bw=2):
+    """Run one measurement, then check its causes against the reference and the expected bits."""
+    got, _ = await bench.measure(chains, log2n, cfg, rx_cal, bw=bw)
+    assert got["credible"] == 1, f"{label}: no credible chain"
+    assert got["integrity"] == bits, f"{label}: causes {got['integrity']:#x}, expected {bits:#x}"
+    bench.dut._log.info("%s: causes %#x, crossing %d on chain %d", label, got["integrity"], got["cross_idx"],
+                        got["chain"])
+    return got
+
+
+@cocotb.test()
+async def fpdet_integrity_lead(dut):
+    """A weak path far ahead of the peak sets the lead cause alone, and not with its enable clear."""
+    bench = Bench(dut, 40)
+    await bench.start()
+    log2n = 10
+    chains = [chain_of(bench, log2n, [(10.0, -15.0, 0.0), (60.0, 0.0, 1.0)])]
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n), [0] * 16, integrity_ref.LEAD, "lead 50")
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, lead_en=0), [0] * 16, 0, "lead disabled")
+    lead = integrity_ref.lead_of(bench.last_summaries[0], bench.last_model.chains[0], integrity_cfg(log2n))
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, lead_span=lead), [0] * 16, 0,
+                        f"lead {lead} at a span of {lead}")
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, lead_span=lead - 1), [0] * 16,
+                        integrity_ref.LEAD, f"lead {lead} at a span of {lead - 1}")
+
+
+@cocotb.test()
+async def fpdet_integrity_spread(dut):
+    """One chain well ahead of the others sets the spread cause alone, in samples and by calibration."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    log2n = 10
+    bw = 2
+
+    # Chain 1 leads by 5 samples (62.5 ns); the runner-up arrives before and after the best
+    delays = [12.0, 7.0, 13.0, 12.0]
+    chains = [chain_of(bench, log2n, [(delay, 0.0, 0.3 * number)], chain=number)
+              for number, delay in enumerate(delays)]
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n), [0] * 16, integrity_ref.SPREAD,
+                        "spread of 5 samples", bw=bw)
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, spread_en=0), [0] * 16, 0,
+                        "spread disabled", bw=bw)
+    await expect_causes(bench, chains[::-1], log2n, integrity_cfg(log2n), [0] * 16, integrity_ref.SPREAD,
+                        "spread, best chain arriving third", bw=bw)
+
+    # The gap equal to the span does not set the cause, one picosecond less does
+    delays = [11.0, 7.0, 11.0]
+    chains = [chain_of(bench, log2n, [(delay, 0.0, 0.2 * number)], chain=number)
+              for number, delay in enumerate(delays)]
+    got, _ = await bench.measure(chains, log2n, integrity_cfg(log2n), [0] * 16, bw=bw)
+    times = sorted(d.calibrated_ps for d in bench.last_model.chains if d.credible)
+    gap = times[1] - times[0]
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, spread_ps=gap), [0] * 16, 0,
+                        f"gap {gap} ps at a span of {gap}", bw=bw)
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, spread_ps=gap - 1), [0] * 16,
+                        integrity_ref.SPREAD, f"gap {gap} ps at a span of {gap - 1}", bw=bw)
+
+    # Equal delays, chain 3 calibrated 60 ns earlier than the others
+    same = [chain_of(bench, log2n, [(9.0, 0.0, 0.0)], noise_rms=0.0, chain=number) for number in range(4)]
+    for chain in same:
+        chain["re"], chain["im"] = same[0]["re"], same[0]["im"]
+    cal = [0] * 16
+    for number in range(3):
+        cal[4 * number + bw] = -30000
+    cal[4 * 3 + bw] = 30000
+    got = await expect_causes(bench, same, log2n, integrity_cfg(log2n), cal, integrity_ref.SPREAD,
+                              "chain 3 calibrated 60 ns earlier", bw=bw)
+    assert got["chain"] == 3
+    await expect_causes(bench, same, log2n, integrity_cfg(log2n), [0] * 16, 0, "four equal chains", bw=bw)
+
+    # One credible chain never sets the cause
+    chains = [chain_of(bench, log2n, [(7.0, 0.0, 0.0)], chain=0),
+              chain_of(bench, log2n, [(20.0, 0.0, 0.0)], chain=1, sat=True)]
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n), [0] * 16, 0, "one credible chain", bw=bw)
+
+
+@cocotb.test()
+async def fpdet_integrity_prepath(dut):
+    """Energy under the threshold a few blocks before the first path sets the pre-path cause alone."""
+    bench = Bench(dut, 42)
+    await bench.start()
+    log2n = 10
+    # Energy 30 dB under the path in block 9, of blocks 7 to 10 read, or only block 10 with a span of 16
+    chains = [chain_of(bench, log2n, [(150.0, -30.0, 0.5), (200.0, 0.0, 0.0)])]
+    got = await expect_causes(bench, chains, log2n, integrity_cfg(log2n), [0] * 16, integrity_ref.PREPATH,
+                              "energy 50 samples early")
+    assert abs(got["cross_idx"] - 200) < 3
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, prepath_en=0), [0] * 16, 0,
+                        "pre-path disabled")
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, prepath_span=16), [0] * 16, 0,
+                        "span short of the energy")
+    await expect_causes(bench, chains, log2n, integrity_cfg(log2n, prepath_k=0xFFFF), [0] * 16,
+                        integrity_ref.PREPATH, "largest factor")
+    await expect_causes(bench, [chain_of(bench, log2n, [(200.0, 0.0, 0.0)])], log2n, integrity_cfg(log2n),
+                        [0] * 16, 0, "clean channel")
+
+
+@cocotb.test()
+async def fpdet_integrity_prepath_wrap(dut):
+    """The pre-path span wraps circularly into the end of the CIR at 64 and 2048 points."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    cases = (
+        # size, path, early energy, span, expected blocks
+        (6, 2.0, 54.0, 20, None),
+        (11, 3.0, 1990.0, 64, [62, 61]),
+    )
+    for log2n, path, early, span, blocks in cases:
+        n = 1 << log2n
+        chains = [chain_of(bench, log2n, [(early - n, -30.0, 0.5), (path, 0.0, 0.0)])]
+        cfg = integrity_cfg(log2n, prepath_span=span)
+        got = await expect_causes(bench, chains, log2n, cfg, [0] * 16, integrity_ref.PREPATH,
+                                  f"{n} points, energy at {early:.0f}")
+        read = integrity_ref.prepath_blocks(bench.last_summaries[0], bench.last_model.chains[0], cfg)
+        dut._log.info("%d points: crossing %d, blocks %s read", n, got["cross_idx"], read)
+        assert read[0] > read[-1] > 32, f"blocks {read} do not wrap"
+        if blocks is not None:
+            assert read == blocks, read
+        await expect_causes(bench, chains, log2n, integrity_cfg(log2n, prepath_span=span, prepath_en=0),
+                            [0] * 16, 0, f"{n} points, pre-path disabled")
+
+
+def model_chains(channel, log2n):
+    """Chains of a channel through the ingest and IFFT models, ready for the power unit."""
+    n = 1 << log2n
+    tone_map = ingest.ToneMap.from_bins(log2n, take=channel.bins, taper=TAPER * n // 1024)
+    path = ingest.ingest(tone_map, [channel.beats(c) for c in range(channel.chains)], 0)
+    chains = []
+    for number, chain in enumerate(path.chains):
+        output, bexp, ovf = measure.cir_of_chain(chain.samples, log2n)
+        chains.append(dict(re=[int(value[0]) for value in output], im=[int(value[1]) for value in output],
+                           bexp=int(bexp), sat=bool(chain.sat), ovf=bool(ovf), chain=number))
+    return chains
+
+
+@cocotb.test()
+async def fpdet_integrity_guard_blocks(dut):
+    """1024 points at 80 MHz, path at 2.4 samples, guard 4: the leading edge in block 63 is left out."""
+    bench = Bench(dut, 44)
+    await bench.start()
+    log2n = 10
+    n = 1 << log2n
+    chains = model_chains(channels.single_path(2.4, n_fft=n, bw_mhz=80, snr_db=25.0, seed=3), log2n)
+    cfg = integrity_cfg(log2n, **{**DETECTOR, "prepath_guard": 4})
+    got = await expect_causes(bench, chains, log2n, cfg, [0] * 16, 0, "path at 2.4 samples, guard 4")
+    summary = bench.last_summaries[0]
+    detection = bench.last_model.chains[0]
+    read = integrity_ref.prepath_blocks(summary, detection, cfg)
+    threshold = integrity_ref.prepath_threshold(summary, cfg)
+    dut._log.info("crossing %d, blocks %s read, block 63 maximum %d against %d", got["cross_idx"], read,
+                  summary.block_max[63], threshold)
+    assert 63 not in read and read
+    assert summary.block_max[63] > threshold, "the leading edge no longer reaches block 63"
+
+
+@cocotb.test()
+async def fpdet_integrity_random(dut):
+    """Random channels and integrity settings against the reference."""
+    bench = Bench(dut, 45 + cocotb.RANDOM_SEED)
+    await bench.start()
+    bench.ready_prob = 0.7
+    rng = bench.rng
+    seen = 0
+    for trial in range(40):
+        log2n = rng.choice([6, 7, 9, 10, 11])
+        n = 1 << log2n
+        base = rng.uniform(-3, n / 8)
+        chains = []
+        for number in range(rng.randint(1, 4)):
+            paths = [(base + rng.choice([0.0, rng.uniform(0, 12)]), rng.uniform(-6, 0), rng.uniform(0, 6.3))]
+            paths += [(base + rng.uniform(1, 60), rng.uniform(-6, 6), rng.uniform(0, 6.3))
+                      for _ in range(rng.randint(0, 3))]
+            if rng.random() < 0.4:
+                paths.append((base - rng.uniform(8, 300), rng.uniform(-40, -22), rng.uniform(0, 6.3)))
+            chains.append(chain_of(bench, log2n, paths, noise_rms=rng.choice([20.0, 40.0, 300.0]),
+                                   sat=rng.random() < 0.1, chain=number))
+        cfg = tail_cfg(log2n, window=rng.choice([64, 256, rng.randrange(1, 2048)]),
+                       precursor=rng.choice([0, 32, n // 4]), min_snr=rng.choice([0, 40, 64]),
+                       lead_en=int(rng.random() < 0.8), spread_en=int(rng.random() < 0.8),
+                       prepath_en=int(rng.random() < 0.8), lead_span=rng.choice([0, 4, 24, rng.randrange(2048)]),
+                       spread_ps=rng.choice([0, 12500, 50000, rng.randrange(1 << 20)]),
+                       prepath_span=rng.choice([1, 16, 64, n - 1, min(n, 2047), rng.randrange(2048)]),
+                       prepath_guard=rng.choice([0, 1, 4, 8, rng.randrange(2048)]),
+                       prepath_k=rng.choice([0, 0x100, 0x4000, 0xFFFF, rng.randrange(1 << 16)]))
+        cal = [rng.randrange(-32768, 32768) for _ in range(16)]
+        got, _ = await bench.measure(chains, log2n, cfg, cal, tag=trial, bw=rng.randrange(4))
+        seen |= got["integrity"]
+    dut._log.info("40 random measurements matched the reference, causes seen %#x", seen)
+    assert seen == integrity_ref.LEAD | integrity_ref.SPREAD | integrity_ref.PREPATH
