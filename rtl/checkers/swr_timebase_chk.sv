@@ -56,6 +56,11 @@ module swr_timebase_chk
   a_rsp_hold :
   assert property (rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp));
 
+  // Causes leave only with a measured arrival time, and never the RTT floor
+  a_rsp_causes :
+  assert property (rsp_valid |-> (rsp.integrity == '0) ||
+      (rsp.status == MEAS_DONE && !rsp.integrity.rtt_floor));
+
   a_miss_blocks_requests :
   assert property (miss_valid |-> !req_ready);
 

@@ -59,6 +59,7 @@ module swr_timebase
   epoch_t write_epoch;
   chain_t write_chain;
   fp_flags_t write_flags;
+  logic [2:0] write_causes;
   logic [SNR_W-1:0] write_snr;
   logic [LOS_W-1:0] write_los;
   logic result_done;
@@ -142,6 +143,7 @@ module swr_timebase
       .write_epoch  (write_epoch),
       .write_chain  (write_chain),
       .write_flags  (write_flags),
+      .write_causes (write_causes),
       .write_snr    (write_snr),
       .write_los    (write_los),
       .done         (result_done),
@@ -199,6 +201,7 @@ module swr_timebase
       .write_epoch         (write_epoch),
       .write_chain         (write_chain),
       .write_flags         (write_flags),
+      .write_causes        (write_causes),
       .write_snr           (write_snr),
       .write_los           (write_los),
       .result_done         (result_done),

@@ -50,6 +50,7 @@ module swr_timebase_ftab
     input  epoch_t                write_epoch,
     input  chain_t                write_chain,
     input  fp_flags_t             write_flags,
+    input  logic      [        2:0] write_causes,
     input  logic      [SNR_W-1:0] write_snr,
     input  logic      [LOS_W-1:0] write_los,
 
@@ -103,14 +104,16 @@ module swr_timebase_ftab
     ts_t stamp;
   } time_word_t;
 
+  localparam int unsigned CAUSE_W = 3;
   localparam int unsigned INFO_USED_W = EPOCH_W + CHAIN_W + $bits(
       fp_flags_t
-  ) + BW_W + MAP_W + CHAIN_W + TOFF_W;
+  ) + BW_W + MAP_W + CHAIN_W + TOFF_W + CAUSE_W;
 
   // The event's RX parameters share the info word with the epoch, and the result's write
   // clears them, because nothing reads them after the arrival time has taken the bandwidth
   typedef struct packed {
     logic [WORD_W-INFO_USED_W-1:0] spare;
+    logic [CAUSE_W-1:0] causes;
     logic signed [TOFF_W-1:0] toff;
     logic [CHAIN_W-1:0] chain_field;
     logic [MAP_W-1:0] tone_map;
@@ -250,6 +253,7 @@ module swr_timebase_ftab
 
   assign event_info = '{
           spare: '0,
+          causes: '0,
           toff: stamp_toff,
           chain_field: stamp_chain_field,
           tone_map: stamp_map,
@@ -260,6 +264,7 @@ module swr_timebase_ftab
       };
   assign result_info = '{
           spare: '0,
+          causes: write_causes,
           toff: '0,
           chain_field: '0,
           tone_map: '0,
@@ -515,6 +520,7 @@ module swr_timebase_ftab
         rsp_n.chain <= (fetch_status == MEAS_TX) ? ~read_info_word.chain_field : '1;
         rsp_n.flags <= '1;
       end
+      rsp_n.integrity <= (fetch_status == MEAS_DONE) ? ~{1'b0, read_info_word.causes} : '1;
     end else if (load_pick) begin
       rsp_n.slot   <= slot_n[fetch_index];
       rsp_n.tag    <= ~{tag_high[fetch_index], fetch_index};

@@ -34,6 +34,7 @@ module swr_timebase_toa
     output epoch_t                write_epoch,
     output chain_t                write_chain,
     output fp_flags_t             write_flags,
+    output logic      [        2:0] write_causes,
     output logic      [SNR_W-1:0] write_snr,
     output logic      [LOS_W-1:0] write_los,
 
@@ -79,6 +80,7 @@ module swr_timebase_toa
     logic [SNR_W-1:0] snr;
     logic [LOS_W-1:0] los_ratio;
     fp_flags_t flags;
+    logic [2:0] causes;
   } held_t;
 
   state_e state;
@@ -264,7 +266,8 @@ module swr_timebase_toa
             chain: in_result.chain,
             snr: in_result.snr,
             los_ratio: in_result.los_ratio,
-            flags: in_result.flags
+            flags: in_result.flags,
+            causes: in_result.integrity[2:0]
         };
         acc <= TS_W'(in_result.fp_pos);
       end
@@ -294,6 +297,7 @@ module swr_timebase_toa
   assign write_epoch = epoch;
   assign write_chain = held.chain;
   assign write_flags = held.flags;
+  assign write_causes = held.causes;
   assign write_snr   = held.snr;
   assign write_los   = held.los_ratio;
 

@@ -63,6 +63,7 @@ module tb_timebase_unit
     output logic [ 7:0] rsp_los,
     output logic [ 7:0] rsp_flags,
     output logic [ 1:0] rsp_chain,
+    output logic [ 3:0] rsp_integrity,
 
     input  logic        res_valid,
     output logic        res_ready,
@@ -73,6 +74,7 @@ module tb_timebase_unit
     input  logic [ 7:0] res_snr,
     input  logic [ 7:0] res_los,
     input  logic [ 7:0] res_flags,
+    input  logic [ 3:0] res_integrity,
 
     output logic        path_release,
     output logic [47:0] time_now,
@@ -213,6 +215,7 @@ module tb_timebase_unit
   assign rsp_los           = join_if.rsp.los_ratio;
   assign rsp_flags         = join_if.rsp.flags;
   assign rsp_chain         = join_if.rsp.chain;
+  assign rsp_integrity     = join_if.rsp.integrity;
 
   // Connect the results
   always_comb begin
@@ -225,6 +228,7 @@ module tb_timebase_unit
     result_if.data.snr = res_snr;
     result_if.data.los_ratio = res_los;
     result_if.data.flags = res_flags;
+    result_if.data.integrity = res_integrity;
   end
   assign res_ready = result_if.ready;
 

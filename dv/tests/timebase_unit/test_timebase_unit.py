@@ -116,7 +116,7 @@ class Env:
             getattr(self.dut, name).value = 0
         for name in ("lookup_tag", "param_req", "param_tag", "mark_tag", "mark_status", "req_op", "req_tag", "req_slot",
                      "res_tag", "res_ok", "res_chain", "res_fp_pos", "res_snr", "res_los",
-                     "res_flags", "cfo_tag", "cfo_hz", "evt_kind", "evt_tag", "evt_bw", "evt_map",
+                     "res_flags", "res_integrity", "cfo_tag", "cfo_hz", "evt_kind", "evt_tag", "evt_bw", "evt_map",
                      "evt_chain", "evt_coarse", "evt_toff", "evt_phase"):
             getattr(self.dut, name).value = 0
         self.dut.rsp_ready.value = 1
@@ -173,7 +173,8 @@ class Env:
                 "status": int(dut.rsp_status.value), "stamp": int(dut.rsp_stamp.value),
                 "epoch": int(dut.rsp_epoch.value), "cfo": sext(int(dut.rsp_cfo.value), 24),
                 "snr": int(dut.rsp_snr.value), "los": int(dut.rsp_los.value),
-                "flags": int(dut.rsp_flags.value), "chain": int(dut.rsp_chain.value)}
+                "flags": int(dut.rsp_flags.value), "chain": int(dut.rsp_chain.value),
+                "integrity": int(dut.rsp_integrity.value)}
 
     async def event(self, kind, tag, bw=0, tone_map=0, chain=0, coarse=0, toff=0, phase=0):
         """Present one timing event and return the stamp the model expects."""
@@ -221,7 +222,7 @@ class Env:
                 return
         raise AssertionError(f"join request for tag {tag:#x} not taken")
 
-    def set_result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
+    def set_result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0, causes=0):
         dut = self.dut
         dut.res_valid.value = 1
         dut.res_tag.value = tag
@@ -231,11 +232,12 @@ class Env:
         dut.res_snr.value = snr
         dut.res_los.value = los
         dut.res_flags.value = flags
+        dut.res_integrity.value = causes
 
-    async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0):
+    async def result(self, tag, ok, chain=0, fp_pos=0, snr=0, los=0, flags=0, causes=0):
         """Present a result and hold it until the time base takes it."""
         for _ in range(50):
-            self.set_result(tag, ok, chain, fp_pos, snr, los, flags)
+            self.set_result(tag, ok, chain, fp_pos, snr, los, flags, causes)
             ready = int(self.dut.res_ready.value)
             await self.step()
             if ready:
@@ -401,7 +403,8 @@ async def toa_join_orders(dut):
         chain = rng.randrange(4)
         fp_pos = rng.randrange(-(1 << 22), 1 << 22)
         releases = env.releases
-        await env.result(tag, ok, chain=chain, fp_pos=fp_pos, snr=index, los=2 * index, flags=0x40)
+        await env.result(tag, ok, chain=chain, fp_pos=fp_pos, snr=index, los=2 * index, flags=0x40,
+                         causes=index % 8)
         # Without PHY writes the result is ready again 16 cycles after its acceptance
         busy = 1
         while not int(dut.res_ready.value):
@@ -425,6 +428,7 @@ async def toa_join_orders(dut):
         assert answer["cfo"] == frame["cfo"], answer
         assert answer["epoch"] == frame["epoch"] and answer["chain"] == chain, answer
         assert (answer["snr"], answer["los"], answer["flags"]) == (index, 2 * index, 0x40)
+        assert answer["integrity"] == (index % 8 if ok else 0), answer
     assert int(dut.cnt_meas_done.value) == done
     assert int(dut.cnt_meas_invalid.value) == invalid
     wraps = sum(1 for f in frames.values() if f["base"] < (1 << 40))
@@ -635,7 +639,7 @@ async def same_cycle_writes_and_least_spacing(dut):
     assert int(dut.res_ready.value) == 1, "the result must be taken at once"
     present_event(kinds[0], tags[0], 3, chain=1, phase=rng.randrange(2352))
     present_cfo(first, -123456)
-    env.set_result(first, 1, chain=chain, fp_pos=fp_pos, snr=31, los=17, flags=0x21)
+    env.set_result(first, 1, chain=chain, fp_pos=fp_pos, snr=31, los=17, flags=0x21, causes=5)
     await env.step()
     dut._log.info("event, CFO, result and ToD presented in one cycle")
 
@@ -666,6 +670,7 @@ async def same_cycle_writes_and_least_spacing(dut):
     assert answer["cfo"] == table.lookup(first).cfo_hz, answer
     assert answer["epoch"] == entry.epoch and answer["chain"] == chain, answer
     assert (answer["snr"], answer["los"], answer["flags"]) == (31, 17, 0x21), answer
+    assert answer["integrity"] == 5, answer
     table.release(first)
 
     # Every event of the run kept its fields, time, epoch and CFO
@@ -693,6 +698,7 @@ async def same_cycle_writes_and_least_spacing(dut):
         assert (answer["tag"], answer["slot"]) == (tag, slot), answer
         assert answer["epoch"] == entry.epoch, answer
         assert answer["cfo"] == entry.cfo_hz, f"CFO of {tag:#x}: {answer}, model {entry.cfo_hz}"
+        assert answer["integrity"] == 0, answer
         table.release(tag)
     assert int(dut.cnt_orphan.value) == 0 and int(dut.cnt_evict.value) == 0
     assert int(dut.cnt_meas_done.value) == 1
@@ -892,3 +898,61 @@ async def cfo_meets_answer_fetch(dut):
     assert counts["before"] and counts["after"], counts
     dut._log.info("%d CFO values before the load and %d after it matched", counts["before"],
                   counts["after"])
+
+
+@cocotb.test()
+async def causes_in_join_answer(dut):
+    """Causes stored with the arrival time, answered only with MEAS_DONE, and gone after reuse."""
+    env = Env(dut, 20)
+    await env.start()
+
+    # Every cause pattern on a valid and on an invalid result
+    for causes in range(8):
+        for ok in (1, 0):
+            tag = 0x60 + 2 * causes + (1 - ok)
+            await env.event(EVT_RX, tag, bw=causes % 4, chain=1)
+            await env.mark(tag, MEAS_PENDING)
+            await env.result(tag, ok, chain=causes % 4, fp_pos=1000 * causes, snr=causes, flags=0x10,
+                             causes=causes)
+            await env.request(CLAIM_RX, tag, causes)
+            answer = await env.take_answer(30)
+            expected = causes if ok else 0
+            assert answer["status"] == (MEAS_DONE if ok else MEAS_INVALID), answer
+            assert answer["integrity"] == expected, f"causes {answer['integrity']:#x}, expected {expected:#x}"
+    dut._log.info("eight cause patterns answered with MEAS_DONE and cleared with MEAS_INVALID")
+
+    # A flagged frame, then its index reused by a dropped frame, a TX frame and a clean result
+    for reuse, kind in ((0x10, "drop"), (0x20, "tx"), (0x30, "clean")):
+        old = 0x05 + reuse
+        await env.event(EVT_RX, old, bw=2)
+        await env.mark(old, MEAS_PENDING)
+        await env.result(old, 1, causes=7)
+        await env.request(CLAIM_RX, old, 1)
+        answer = await env.take_answer(30)
+        assert answer["integrity"] == 7, answer
+        new = old + 0x40
+        if kind == "tx":
+            await env.event(EVT_TX, new, bw=1, chain=2)
+            await env.request(CLAIM_TX, new, 2)
+            answer = await env.take_answer(30)
+            assert answer["status"] == MEAS_TX, answer
+        elif kind == "drop":
+            await env.event(EVT_RX, new, bw=2)
+            await env.mark(new, MEAS_DROP_MAP)
+            await env.request(CLAIM_RX, new, 2)
+            answer = await env.take_answer(30)
+            assert answer["status"] == MEAS_DROP_MAP, answer
+        else:
+            await env.event(EVT_RX, new, bw=2)
+            await env.mark(new, MEAS_PENDING)
+            await env.result(new, 1, causes=0)
+            await env.request(CLAIM_RX, new, 2)
+            answer = await env.take_answer(30)
+            assert answer["status"] == MEAS_DONE, answer
+        assert answer["integrity"] == 0, f"{kind}: causes {answer['integrity']:#x} left from the old frame"
+
+    # A miss answer carries none
+    await env.request(CLAIM_RX, 0xEE, 3)
+    answer = await env.take_answer(30)
+    assert answer["status"] == MEAS_NONE and answer["integrity"] == 0, answer
+    dut._log.info("reused entries and a miss answered without causes")
