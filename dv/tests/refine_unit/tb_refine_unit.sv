@@ -24,6 +24,7 @@ module tb_refine_unit
     input  logic        [            LOS_W-1:0] fp_los_ratio,
     input  logic        [            IDX_W-1:0] fp_los_spacing,
     input  logic        [                  7:0] fp_flags,
+    input  logic        [                  3:0] fp_integrity,
     input  logic                                best_valid,
     input  logic        [          CHAIN_W-1:0] best_chain,
     input  logic        [          LOG2N_W-1:0] best_log2n,
@@ -61,6 +62,7 @@ module tb_refine_unit
     output logic        [            LOS_W-1:0] res_los_ratio,
     output logic        [            IDX_W-1:0] res_los_spacing,
     output logic        [                  7:0] res_flags,
+    output logic        [                  3:0] res_integrity,
     output logic                                path_release,
     output logic                                mul_busy,
     output logic                                fine_en
@@ -143,6 +145,7 @@ module tb_refine_unit
     fp_data.los_ratio = fp_los_ratio;
     fp_data.los_spacing = fp_los_spacing;
     fp_data.flags = fp_flags_t'(fp_flags);
+    fp_data.integrity = integ_t'(fp_integrity);
   end
 
   assign fp_in.valid = fp_valid;
@@ -227,6 +230,7 @@ module tb_refine_unit
   assign res_los_ratio = res.los_ratio;
   assign res_los_spacing = res.los_spacing;
   assign res_flags = res.flags;
+  assign res_integrity = res.integrity;
 
   // Stand-in for the power RAM's fine port
   swr_fine_if fine (

@@ -24,7 +24,7 @@ FLAG_FIT_FALLBACK = 0x04
 
 def idle_inputs(dut):
     for name in ("abort", "fp_valid", "best_valid", "req_ready", "zoom_valid", "zoom_last",
-                 "zoom_zoom", "grant", "win_req", "res_ready", "zoom_sat", "zoom_ovf"):
+                 "zoom_zoom", "grant", "win_req", "res_ready", "zoom_sat", "zoom_ovf", "fp_integrity"):
         getattr(dut, name).value = 0
 
 
@@ -85,7 +85,7 @@ def signed(value, bits):
 
 class Measurement:
     def __init__(self, setup, blocks, cross, peak=None, tag=0x5A, bw=2, det_chain=0,
-                 best_chain=0, credible=True, flags=0, map_index=3):
+                 best_chain=0, credible=True, flags=0, map_index=3, causes=0):
         self.setup = setup
         self.blocks = blocks
         self.cross = cross
@@ -97,6 +97,7 @@ class Measurement:
         self.credible = credible
         self.flags = flags
         self.map_index = map_index
+        self.causes = causes
 
 
 async def drive_fp(dut, meas):
@@ -111,6 +112,7 @@ async def drive_fp(dut, meas):
     dut.fp_los_ratio.value = 5
     dut.fp_los_spacing.value = 9
     dut.fp_flags.value = meas.flags
+    dut.fp_integrity.value = meas.causes
     dut.fp_valid.value = 1
     while True:
         taken = int(dut.fp_ready.value)
@@ -181,7 +183,8 @@ async def run(dut, meas, rng=None, gaps=0.0, backpressure=0.3, limit=200000):
                           fp_pos=signed(int(dut.res_fp_pos.value), 23),
                           snr=int(dut.res_snr.value), los_ratio=int(dut.res_los_ratio.value),
                           los_spacing=int(dut.res_los_spacing.value),
-                          flags=int(dut.res_flags.value))
+                          flags=int(dut.res_flags.value),
+                          integrity=int(dut.res_integrity.value))
         await FallingEdge(dut.clk)
         cycles += 1
         if int(dut.grant.value):
@@ -214,6 +217,7 @@ def check_fitted(dut, meas, result, offset=0, fit_tol=8, label=""):
     assert result["chain"] == meas.best_chain
     assert bool(result["flags"] & FLAG_FIT_REJECT) == reject
     assert result["snr"] == 77 and result["los_ratio"] == 5 and result["los_spacing"] == 9
+    assert result["integrity"] == meas.causes, f"{label}: causes {result['integrity']:#x}"
     return valid, position
 
 
@@ -224,10 +228,10 @@ async def test_single_path_delays(dut):
     tone_map = Setup(log2n=8)
     await load_table(dut, tone_map.words, 3)
     rng = np.random.default_rng(7)
-    for delay in (5.0, 5.125, 5.3, 5.5, 5.77, 5.9375, 6.61):
+    for number, delay in enumerate((5.0, 5.125, 5.3, 5.5, 5.77, 5.9375, 6.61)):
         gain = np.exp(1j * rng.uniform(0, 2 * np.pi))
         blocks = tone_map.blocks(tone_map.spectrum([(delay, gain)]))
-        meas = Measurement(tone_map, blocks, cross=int(np.floor(delay)))
+        meas = Measurement(tone_map, blocks, cross=int(np.floor(delay)), causes=number)
         result, cycles, fit_cycles = await run(dut, meas)
         valid, position = check_fitted(dut, meas, result, label=f"delay {delay}")
         error = position / 1024 - delay
@@ -279,7 +283,7 @@ async def test_fit_rejected(dut):
     await load_table(dut, tone_map.words, 3)
     delay = 7.4
     blocks = tone_map.blocks(tone_map.spectrum([(delay, 1.0)]))
-    meas = Measurement(tone_map, blocks, cross=int(delay) + 3)
+    meas = Measurement(tone_map, blocks, cross=int(delay) + 3, causes=5)
     result, _, _ = await run(dut, meas)
     check_fitted(dut, meas, result, label="late crossing")
     assert result["ok"] == 0 and result["fp_pos"] == 0
@@ -301,7 +305,7 @@ async def test_no_credible_chain(dut):
     dut._log.info("invalid result after %d cycles", cycles)
     assert result["ok"] == 0 and result["fp_pos"] == 0
     assert result["flags"] == FLAG_NO_CREDIBLE | FLAG_SAT
-    assert result["chain"] == 2
+    assert result["chain"] == 2 and result["integrity"] == 0
     assert cycles < 10
     assert int(dut.req_valid.value) == 0
 
@@ -312,10 +316,10 @@ async def test_fallback_when_disabled(dut):
     await setup(dut)
     dut.cfg_enable.value = 0
     tone_map = Setup(log2n=8)
-    meas = Measurement(tone_map, None, cross=-3, peak=-2, det_chain=1, best_chain=3)
+    meas = Measurement(tone_map, None, cross=-3, peak=-2, det_chain=1, best_chain=3, causes=3)
     result, _, _ = await run(dut, meas)
     assert result["ok"] == 1 and result["fp_pos"] == -2 * 1024
-    assert result["chain"] == 1
+    assert result["chain"] == 1 and result["integrity"] == 3
     assert result["flags"] & FLAG_FIT_FALLBACK
 
 
