@@ -487,6 +487,7 @@ module swr_fp_detect
   prepath_e prepath_state;
   logic prepath_valid;
   logic [COUNT_W-1:0] prepath_left;
+  logic [COUNT_W-1:0] reads_left;
   logic [BLOCK_W-1:0] first_block;
   logic [BLOCK_W-1:0] far_block;
   logic [IDX_W-1:0] guard_idx;
@@ -495,16 +496,18 @@ module swr_fp_detect
   logic [BLOCK_W-1:0] room_blocks;
   logic [COUNT_W-1:0] prepath_count;
   logic [THRESH_W-1:0] prepath_thresh;
+  logic prepath_reading;
+  logic prepath_last;
   logic chain_lead;
   logic chain_prepath;
 
   assign guard_idx = (cross_idx - cfg.prepath_guard) & idx_mask;
   assign far_idx = (cross_idx - cfg.prepath_guard - cfg.prepath_span) & idx_mask;
 
-  // Count back from the guard's first block, leaving it and every block up to the first
-  // path's own out
-  assign span_blocks = prepath_block - far_block;
-  assign room_blocks = prepath_block - first_block - 1'b1;
+  // Count back from the block before the guard's first block, leaving the guard's blocks
+  // and the first path's own out
+  assign span_blocks = prepath_block + 1'b1 - far_block;
+  assign room_blocks = prepath_block - first_block;
 
   always_comb begin
     prepath_count = COUNT_W'(PREPATH_BLOCKS);
@@ -519,10 +522,16 @@ module swr_fp_detect
     end
   end
 
-  // Read the blocks only once the threshold product has ended
+  // Read the blocks once the threshold product has ended, the first one as the count is
+  // formed. The chain can be released in the cycle that the last block maximum arrives,
+  // because its compare ends at that edge.
   assign prepath_thresh = THRESH_W'(mult_result >>> 12);
-  assign prepath_issue = (prepath_state == P_READ) && !mult_busy;
-  assign prepath_done = (prepath_state == P_IDLE) && !prepath_valid && !mult_busy;
+  assign prepath_reading = (prepath_state == P_COUNT) || (prepath_state == P_READ);
+  assign reads_left = (prepath_state == P_COUNT) ? prepath_count : prepath_left;
+  assign prepath_issue = prepath_reading && (reads_left != '0) && !mult_busy;
+  assign prepath_last = prepath_reading &&
+      ((reads_left == '0) || (prepath_issue && reads_left == COUNT_W'(1)));
+  assign prepath_done = ((prepath_state == P_IDLE) || prepath_last) && !mult_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -533,38 +542,25 @@ module swr_fp_detect
       unique case (prepath_state)
         P_IDLE: if (cross_found) prepath_state <= P_BLOCKS;
         P_BLOCKS: prepath_state <= P_COUNT;
-        P_COUNT: prepath_state <= (prepath_count == '0) ? P_IDLE : P_READ;
-        P_READ: begin
-          if (prepath_issue && prepath_left == COUNT_W'(1)) begin
-            prepath_state <= P_IDLE;
-          end
-        end
+        P_COUNT, P_READ: prepath_state <= prepath_last ? P_IDLE : P_READ;
         default: prepath_state <= P_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    unique case (prepath_state)
-      P_BLOCKS: begin
-        first_block <= BLOCK_W'(cross_idx >> block_shift);
-        prepath_block <= BLOCK_W'(guard_idx >> block_shift);
-        far_block <= BLOCK_W'(far_idx >> block_shift);
-        chain_lead <= cfg.lead_en && ((POS_W'(window_last) - cross_pos) > POS_W'(cfg.lead_span));
-        chain_prepath <= 1'b0;
-      end
-      P_COUNT: begin
-        prepath_left <= prepath_count;
+    if (prepath_state == P_BLOCKS) begin
+      first_block <= BLOCK_W'(cross_idx >> block_shift);
+      prepath_block <= BLOCK_W'(guard_idx >> block_shift) - 1'b1;
+      far_block <= BLOCK_W'(far_idx >> block_shift);
+      chain_lead <= cfg.lead_en && ((POS_W'(window_last) - cross_pos) > POS_W'(cfg.lead_span));
+      chain_prepath <= 1'b0;
+    end else if (prepath_reading) begin
+      prepath_left <= reads_left - COUNT_W'(prepath_issue);
+      if (prepath_issue) begin
         prepath_block <= prepath_block - 1'b1;
       end
-      P_READ: begin
-        if (prepath_issue) begin
-          prepath_left <= prepath_left - 1'b1;
-          prepath_block <= prepath_block - 1'b1;
-        end
-      end
-      default: ;
-    endcase
+    end
     if (prepath_valid && ({4'd0, rd.bmax_rd_data} > prepath_thresh)) begin
       chain_prepath <= 1'b1;
     end

@@ -597,6 +597,23 @@ async def fpdet_integrity_prepath(dut):
     await expect_causes(bench, [chain_of(bench, log2n, [(200.0, 0.0, 0.0)])], log2n, integrity_cfg(log2n),
                         [0] * 16, 0, "clean channel")
 
+    # A one-sample path at 2048 points ends the search at its crossing, so the 8 reads show in full:
+    # 7 cycles more than a check that reads no block
+    log2n = 11
+    n = 1 << log2n
+    re = [40] * n
+    im = [0] * n
+    re[1000] = 60000
+    holds = []
+    for enable in (0, 1):
+        cfg = integrity_cfg(log2n, window=100, tail_start=1500, tail_log2len=8, prepath_span=300,
+                            prepath_en=enable)
+        await bench.measure([dict(re=re, im=im, chain=0), dict(re=re, im=im, chain=1)], log2n, cfg, [0] * 16)
+        holds.append(bench.chain_hold[-2])
+    dut._log.info("one-sample path: IFFT held %d cycles without the pre-path check and %d with it, "
+                  "%d block-maximum reads", holds[0], holds[1], bench.chain_bmax_reads[-2])
+    assert holds[1] - holds[0] <= 7, holds
+
 
 @cocotb.test()
 async def fpdet_integrity_prepath_wrap(dut):
