@@ -56,7 +56,8 @@ Ports
      - drop the measurement in progress (one-cycle pulse)
    * - ``cfg``
      - ``det_cfg_t``
-     - threshold factors, search window, pre-cursor span, minimum SNR
+     - threshold factors, search window, pre-cursor span, minimum SNR,
+       enables and thresholds of integrity checks 1 to 3
    * - ``cal_rd``
      - ``swr_tbl_rd_if.client``
      - RX latency calibration per chain and bandwidth, one entry read per
@@ -142,9 +143,9 @@ Store handshake
 
 ``rd.sum_valid`` rises after the chain's last power word is written, and
 ``rd.sum`` and ``rd.super_max`` then hold steady. The detector may read the
-power RAM and the block-maximum table while ``rd.sum_valid`` is high. Both
-reads return data in the cycle after the request and hold it until the next
-read. Reads at other times return undefined data. The detector ends the
+power RAM and the block-maximum table while ``rd.sum_valid`` is high, and
+it may read both in the same cycle. Both reads return data in the cycle
+after the request and hold it until the next read. Reads at other times return undefined data. The detector ends the
 chain with a one-cycle ``rd.release_chain``, which clears ``rd.sum_valid``
 in the next cycle.
 
@@ -200,6 +201,10 @@ formats.
    * - ``min_snr``
      - unsigned 5.3, log2 units
      - smallest first-path SNR of a credible chain
+   * - ``lead_en``, ``spread_en``, ``prepath_en``, ``lead_span``,
+       ``spread_ps``, ``prepath_span``, ``prepath_guard``, ``prepath_k``
+     - as the integrity registers
+     - integrity checks 1 to 3 (see Ranging integrity)
 
 Threshold
    With ``noise_pwr``, ``peak_pwr`` from the summary::
@@ -270,14 +275,25 @@ Calibrated time
    so a calibration written while a chain is in the detector applies from
    the next chain.
 
+Integrity flags
+   Once a chain's crossing is found, the detector evaluates the lead
+   (check 1) and the pre-path energy (check 3) of that chain by the
+   formulas of Ranging integrity, before it releases the chain. A chain
+   without a first path evaluates neither. Both flags stay with the chain,
+   so the combined result carries the flags of the chain that gives the
+   first path.
+
 Combining chains
 ~~~~~~~~~~~~~~~~
 
 Chains are taken in the order they arrive. The first credible chain becomes
 the best, and a later credible chain replaces it only if its ``t`` is
 strictly smaller, so on a tie the chain that arrived first (the lower chain
-number) wins. After the chain that carries ``last_chain``, the result is
-offered on ``out`` and held until accepted.
+number) wins. Beside the best ``t`` the detector keeps the second smallest
+``t`` of the credible chains, from which it evaluates the chain spread
+(check 2) in the cycle after the chain that carries ``last_chain`` is
+combined. The result is offered on ``out`` in the next cycle and held until
+accepted.
 
 .. list-table:: ``fp_result_t`` fields
    :header-rows: 1
@@ -311,6 +327,10 @@ offered on ``out`` and held until accepted.
      - same
    * - ``flags.fit_reject``, ``flags.fit_fallback``, ``flags.spare``
      - 0
+     - 0
+   * - ``integrity``
+     - causes 1 to 3 of the best chain and of the measurement (see Ranging
+       integrity), bit 3 is 0
      - 0
 
 With no credible chain the refinement does not run, and the measurement
@@ -352,12 +372,23 @@ next block, so it reads the block maxima of at most two super-blocks and
 the words of at most two blocks and the 15 samples after the crossing
 (at most 2B + 18 words).
 
-The detector releases the chain (``rd.release_chain``) as soon as its last
-power word has been read, and forms the calibrated time and combines the
-chain while the next chain streams in. At 2048 points the IFFT is held for
-43 cycles per chain with the crossing near the peak, and for 63 to 68
-cycles with the crossing 16 to 54 blocks before the peak and up to 46
-blocks after the window start (``make test-fpdet_path``). The bound is
-about 135 cycles, reached only when the window's partial first block reaches
-the threshold without a crossing and the crossing then lies at the end of a
-block in another super-block.
+The pre-path check reads the block maxima while the search reads the power
+words from the crossing to the local peak. Its threshold is a third product
+of 10 cycles, which starts as the peak product ends and runs during the
+search. The check issues its first read two cycles after the crossing's
+power word arrives, or later if the threshold product has not ended, and
+then reads its ``nb`` block maxima (at most 8) one a cycle.
+
+The detector releases the chain (``rd.release_chain``) in the cycle after
+both the search has read its last power word and the check has issued its
+last read, and forms the calibrated time and combines the chain while the
+next chain streams in. The check therefore adds at most 9 cycles to the
+hold, when the crossing is the last position of the window and 8 blocks are
+read, and 2 cycles when it reads none. At 2048 points with the default
+integrity settings the IFFT is held for 44 cycles per chain with the
+crossing near the peak, and for 64 to 69 cycles with the crossing 16 to 54
+blocks before the peak and up to 46 blocks after the window start (``make
+test-fpdet_path``). The bound is about 144 cycles, reached only when the
+window's partial first block reaches the threshold without a crossing, the
+crossing then lies at the end of a block in another super-block, and the
+check reads 8 blocks.

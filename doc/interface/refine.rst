@@ -313,9 +313,16 @@ Result
      - and ``fit_reject``
      - ``fp_in.flags``
      - and ``fit_fallback``
+   * - ``integrity``
+     - ``fp_in.integrity``
+     - same
+     - same (0 from the detector)
+     - same
 
 ``fp_pos`` is in 1/1024 sample of the chain in ``chain``, so the time base
-applies that chain's calibration.
+applies that chain's calibration. A rejected fit keeps its causes, and the
+frame table stores them but does not answer them, because the result is
+invalid.
 
 Shared resources
 ~~~~~~~~~~~~~~~~

@@ -230,9 +230,10 @@ matcher slot gets no answer and ends by its own timeout.
    * - status
      - timing event, marks, result
      - ``meas_status_e``, ``MEAS_NONE`` for RX and ``MEAS_TX`` for TX at allocation
-   * - ToA, SNR, LOS ratio, flags, chain
+   * - ToA, SNR, LOS ratio, flags, chain, causes
      - result
-     - the arrival time and the result's quality fields
+     - the arrival time, the result's quality fields and its integrity
+       causes 1 to 3
    * - claimed, slot
      - matcher
      - claim and the matcher slot that holds it
@@ -257,9 +258,9 @@ holds the TX calibration table.
      - timing event
    * - 1, info
      - [3:0] epoch, [5:4] result chain, [13:6] flags, [15:14] bw, [18:16]
-       tone map, [20:19] chain field, [36:21] toff
+       tone map, [20:19] chain field, [36:21] toff, [39:37] causes
      - timing event (epoch and the event's fields, rest zero), then the
-       result (epoch, result chain and flags, rest zero)
+       result (epoch, result chain, flags and causes, rest zero)
    * - 2, arrival
      - [47:0] ToA, [55:48] SNR, [63:56] LOS ratio
      - result
@@ -403,10 +404,12 @@ register.
 
 A final status is ``MEAS_DONE``, ``MEAS_INVALID`` or any ``MEAS_DROP_*``.
 An answer (``join_rsp_t``) carries the claiming slot, the tag, the status,
-the epoch, the CFO, the quality fields and the chain. Its stamp is the ToD
-for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero otherwise. The quality
-fields are those of the result for ``MEAS_DONE`` and ``MEAS_INVALID`` and
-zero otherwise, and the chain is the event's chain field for ``MEAS_TX``.
+the epoch, the CFO, the quality fields, the chain and the integrity causes.
+Its stamp is the ToD for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero
+otherwise. The quality fields are those of the result for ``MEAS_DONE`` and
+``MEAS_INVALID`` and zero otherwise, and the chain is the event's chain
+field for ``MEAS_TX``. The causes are those of the result for ``MEAS_DONE``
+only, with bit 3 zero, so an invalid result answers none.
 A miss answer carries the request's slot and tag, status ``MEAS_NONE`` and
 zeros elsewhere.
 
