@@ -135,6 +135,8 @@ class Bench:
         model = detect_measurement(summaries, cfg, rx_cal)
         expected = {key: int(getattr(model, key)) for key in FIELDS + ("no_credible", "wrapped", "sat", "ovf")}
         expected["integrity"] = integrity_ref.causes(summaries, model.chains, cfg)
+        assert model.integrity == expected["integrity"], (
+            f"the model gives causes {model.integrity:#x}, the reference {expected['integrity']:#x}")
         check_reads = [integrity_ref.prepath_reads(s, d, cfg) for s, d in zip(summaries, model.chains)]
         count = len(self.results)
         for position, chain in enumerate(chains):
