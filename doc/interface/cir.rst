@@ -145,9 +145,9 @@ Store handshake
 ``rd.sum`` and ``rd.super_max`` then hold steady. The detector may read the
 power RAM and the block-maximum table while ``rd.sum_valid`` is high, and
 it may read both in the same cycle. Both reads return data in the cycle
-after the request and hold it until the next read. Reads at other times return undefined data. The detector ends the
-chain with a one-cycle ``rd.release_chain``, which clears ``rd.sum_valid``
-in the next cycle.
+after the request and hold it until the next read. Reads at other times
+return undefined data. The detector ends the chain with a one-cycle
+``rd.release_chain``, which clears ``rd.sum_valid`` in the next cycle.
 
 ``in.ready`` is low from the cycle after the chain's last beat is accepted
 until the cycle after ``rd.release_chain``, so the next chain's first sample
