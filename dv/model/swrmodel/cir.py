@@ -2,10 +2,13 @@
 
 from dataclasses import dataclass, field
 
+from . import integrity as integ
 from .pkg import P
 
 PWR_MAX = (1 << P["PWR_W"]) - 1
 SAMPLE_PERIOD_PS = (50000, 25000, 12500, 6250)
+BLOCKS = P["BLK_MAX_ENTRIES"]
+PREPATH_MAX_BLOCKS = 8
 
 
 def sample_power(re, im):
@@ -79,10 +82,43 @@ class ChainDetection:
     bexp: int = 0
     sat: bool = False
     ovf: bool = False
+    cross_index: int = 0
+    lead: int = 0
+    prepath_blocks: list = field(default_factory=list)
+    prepath_max: int = 0
+    prepath_threshold: int = 0
+    prepath: bool = False
 
 
-def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal):
-    """First path of one chain; rx_cal is the 16-entry signed table"""
+def prepath_blocks(cross_index, log2n, guard, span):
+    """Block maxima read by the pre-path check, nearest the guard first
+
+    Span and guard are rounded outward to whole blocks. Every block from the
+    one touching the guard to the first path's own block is left out, and at
+    most 8 blocks are read.
+    """
+    n = 1 << log2n
+    block = n // BLOCKS
+    guard &= integ.SPAN_MASK
+    span &= integ.SPAN_MASK
+    own = cross_index // block
+    near = ((cross_index - guard) % n) // block
+    far = ((cross_index - guard - span) % n) // block
+    count = min(PREPATH_MAX_BLOCKS, (near - far) % BLOCKS, (near - own - 1) % BLOCKS)
+    return [(near - k) % BLOCKS for k in range(1, count + 1)]
+
+
+def prepath_threshold(noise_pwr, prepath_k):
+    return (int(noise_pwr) * (int(prepath_k) & 0xFFFF)) >> 12
+
+
+def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, integrity=None):
+    """First path of one chain; rx_cal is the 16-entry signed table
+
+    integrity holds the thresholds of checks 1 to 3 (integrity.DetectorChecks),
+    the register defaults when it is None.
+    """
+    checks = integrity or integ.DetectorChecks()
     n = 1 << summary.log2n
     power = summary.power
     t_noise = (summary.noise_pwr * int(noise_k)) >> 12
@@ -127,6 +163,15 @@ def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal):
     result.credible = snr >= int(min_snr) and not summary.sat and not summary.ovf
     ts_ps = SAMPLE_PERIOD_PS[summary.bw]
     result.calibrated_ps = cross_delay * ts_ps - int(rx_cal[4 * summary.chain + summary.bw])
+
+    # lead over the peak, and energy ahead of the first path
+    result.cross_index = index
+    result.lead = span - 1 - crossing
+    blocks = prepath_blocks(index, summary.log2n, checks.prepath_guard, checks.prepath_span)
+    result.prepath_blocks = blocks
+    result.prepath_max = max((summary.block_max[b] for b in blocks), default=0)
+    result.prepath_threshold = prepath_threshold(summary.noise_pwr, checks.prepath_k)
+    result.prepath = bool(blocks) and result.prepath_max > result.prepath_threshold
     return result
 
 
@@ -150,11 +195,32 @@ class FirstPath:
     wrapped: bool = False
     sat: bool = False
     ovf: bool = False
+    integrity: int = 0  # integ_t, bits 2:0
+    spread_ps: int = None  # t_b - t_a of the two earliest credible chains
     chains: list = field(default_factory=list, repr=False)
 
 
-def combine(summaries, detections):
+def chain_spread(detections):
+    """t_b - t_a of the two earliest credible chains, None with fewer than two"""
+    times = sorted(d.calibrated_ps for d in detections if d.credible)
+    return times[1] - times[0] if len(times) >= 2 else None
+
+
+def causes(best, spread, checks):
+    """integ_t bits of checks 1 to 3 for the chain that gives the first path"""
+    bits = 0
+    if checks.lead_en and best.lead > (checks.lead_span & integ.SPAN_MASK):
+        bits |= integ.LEAD
+    if checks.spread_en and spread is not None and spread > (checks.spread_ps & integ.SPREAD_MASK):
+        bits |= integ.SPREAD
+    if checks.prepath_en and best.prepath:
+        bits |= integ.PREPATH
+    return bits
+
+
+def combine(summaries, detections, integrity=None):
     """Earliest credible chain in calibrated time, first arrival on a tie"""
+    checks = integrity or integ.DetectorChecks()
     last = summaries[-1]
     best = None
     for detection in detections:
@@ -165,16 +231,24 @@ def combine(summaries, detections):
     if best is None:
         return FirstPath(last.tag, last.bw, last.log2n, False, sat=sat, ovf=ovf,
                          chains=detections)
+    spread = chain_spread(detections)
     return FirstPath(last.tag, last.bw, last.log2n, True, chain=best.chain, bexp=best.bexp,
                      cross_idx=best.cross_delay, peak_idx=best.peak_delay,
                      fp_pwr=best.fp_pwr, snr=best.snr, los_ratio=best.los_ratio,
                      los_spacing=best.los_spacing, no_credible=False,
-                     wrapped=best.wrapped, sat=sat, ovf=ovf, chains=detections)
+                     wrapped=best.wrapped, sat=sat, ovf=ovf,
+                     integrity=causes(best, spread, checks), spread_ps=spread,
+                     chains=detections)
 
 
 def detect_measurement(summaries, det_cfg, rx_cal):
-    """Detection of every chain, then the combined result"""
+    """Detection of every chain, then the combined result
+
+    det_cfg may hold the integrity fields of det_cfg_t; missing ones take
+    their register defaults.
+    """
+    checks = integ.DetectorChecks.from_dict(det_cfg)
     detections = [detect_chain(s, det_cfg["noise_k"], det_cfg["peak_f"], det_cfg["window"],
-                               det_cfg["precursor"], det_cfg["min_snr"], rx_cal)
+                               det_cfg["precursor"], det_cfg["min_snr"], rx_cal, checks)
                   for s in summaries]
-    return combine(summaries, detections)
+    return combine(summaries, detections, checks)

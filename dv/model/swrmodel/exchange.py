@@ -2,6 +2,7 @@
 
 from dataclasses import dataclass, field
 
+from . import integrity as integ
 from .pkg import SWR, struct
 from .rtt import rtt_ps
 
@@ -11,6 +12,7 @@ MEAS = SWR.enums["meas_status_e"]
 OUT = SWR.enums["outcome_e"]
 XCHG_REC = struct("xchg_rec_t")
 SUMMARY_REC = struct("summary_rec_t")
+BURST_SEQ_MASK = (1 << XCHG_REC.fields["burst_seq"].width) - 1
 
 
 def next_token(token):
@@ -50,6 +52,11 @@ class Stamp:
     snr: int = 0
     los_ratio: int = 0
     chain: int = 0
+    integrity: int = 0  # causes 1 to 3, carried only with MEAS_DONE
+
+    @property
+    def causes(self):
+        return self.integrity if self.valid_rx else 0
 
     @property
     def valid_tx(self):
@@ -79,6 +86,7 @@ class Record:
     snr: int
     los_ratio: int
     burst_seq: int
+    integrity: int = 0
     word: int = field(default=0, repr=False)
 
     @property
@@ -112,14 +120,15 @@ def responder_record(session, token, tx, rx, retries=0, burst_seq=0, status=None
         rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token, role=0,
         t1=tx.stamp if tx.valid_tx else 0, t2=0, t3=0, t4=rx.stamp if rx.valid_rx else 0,
         toa_valid=int(rx.valid_rx), toa_chain=rx.chain, snr=rx.snr, los_ratio=rx.los_ratio,
-        retries=retries, burst_seq=burst_seq)
+        retries=retries, burst_seq=burst_seq & BURST_SEQ_MASK, integrity=rx.causes)
 
 
 def failed_record(session, token, role=0, retries=0, burst_seq=0, status="XST_FAILED"):
     """Record of an exchange that ended before its joins"""
     return dict(rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token,
                 role=role, t1=0, t2=0, t3=0, t4=0, toa_valid=0, toa_chain=0, snr=0,
-                los_ratio=0, retries=retries, burst_seq=burst_seq)
+                los_ratio=0, retries=retries, burst_seq=burst_seq & BURST_SEQ_MASK,
+                integrity=0)
 
 
 def timeout_record(session, token, tx=None, retries=0, burst_seq=0):
@@ -135,11 +144,13 @@ def timeout_record(session, token, tx=None, retries=0, burst_seq=0):
     return fields
 
 
-def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status=None):
+def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status=None,
+                     floor_flag=False):
     """Expected record of an initiator exchange
 
     rx is the answer for the peer frame (t2), tx the answer for our
-    acknowledgment (t3), follow_up the peer's (t1, t4) or None.
+    acknowledgment (t3), follow_up the peer's (t1, t4) or None, floor_flag
+    the averaging unit's answer for it.
     """
     if status is None:
         status = join_status(tx.status, rx.status, tx.epoch, rx.epoch)
@@ -150,7 +161,8 @@ def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status
         rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token, role=1,
         t1=t1, t2=rx.stamp if rx.valid_rx else 0, t3=tx.stamp if tx.valid_tx else 0, t4=t4,
         toa_valid=int(rx.valid_rx), toa_chain=rx.chain, snr=rx.snr, los_ratio=rx.los_ratio,
-        retries=0, burst_seq=burst_seq)
+        retries=0, burst_seq=burst_seq & BURST_SEQ_MASK,
+        integrity=rx.causes | (integ.RTT_FLOOR if floor_flag else 0))
 
 
 class Scoreboard:

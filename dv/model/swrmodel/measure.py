@@ -31,6 +31,7 @@ class MeasResult:
     flags: dict = None
     first_path: object = None
     chains: list = None
+    integrity: int = 0  # causes 1 to 3 of the combined first path
 
 
 def cir_of_chain(samples, log2n):
@@ -67,7 +68,8 @@ def measure(config, chain_beats, toff, bw, tag=0):
     flags.update(position.flags)
     return MeasResult(position.valid, chain=position.chain, fp_pos=position.fp_pos,
                       snr=first.snr, los_ratio=first.los_ratio, los_spacing=first.los_spacing,
-                      flags=flags, first_path=first, chains=path.chains)
+                      flags=flags, first_path=first, chains=path.chains,
+                      integrity=first.integrity)
 
 
 def arrival(result, t_base, coarse, bw, rx_cal):

@@ -2,6 +2,7 @@
 
 from dataclasses import dataclass
 
+from . import integrity as integ
 from .fixed import shift_round, signed
 from .pkg import P
 
@@ -73,24 +74,53 @@ def average(values, trim_frac):
     return Summary(True, count, m, mean, used[0], variance)
 
 
-class Burst:
-    """One averaging slot: exchanges in, summary fields out"""
+def floor_answer(t1, t2, t3, t4, cfo_hz, recip, stamps_valid, floor_en, floor):
+    """floor_flag of the averaging unit's answer to one transfer"""
+    if not stamps_valid:
+        return False
+    return integ.floor_flag(rtt_ps(t1, t2, t3, t4, cfo_hz, recip), floor, floor_en)
 
-    def __init__(self, session, burst_seq, trim_frac=0x20, recip=0):
+
+class Burst:
+    """One averaging slot: exchanges in, summary fields out
+
+    The RTT floor (check 4) is off unless floor_en is given, so a burst
+    without it keeps its old summary.
+    """
+
+    def __init__(self, session, burst_seq, trim_frac=0x20, recip=0, floor_en=False, floor=0):
         self.session = session
         self.burst_seq = burst_seq
         self.trim_frac = trim_frac
         self.recip = recip
+        self.floor_en = floor_en
+        self.floor = floor
         self.values = []
         self.exchanges = 0
         self.dropped = 0
+        self.flagged = 0
+        self.causes = 0
+        self.last_flag = False
 
-    def exchange(self, t1, t2, t3, t4, cfo_hz, stamps_valid=True):
+    def exchange(self, t1, t2, t3, t4, cfo_hz, stamps_valid=True, integrity=0):
+        """Take one transfer; returns the stored RTT or None
+
+        integrity holds causes 1 to 3 of the transfer. The floor flag of the
+        answer is left in last_flag.
+        """
         self.exchanges = min(COUNT_MAX, self.exchanges + 1)
+        self.causes |= int(integrity) & integ.DETECTOR_CAUSES
+        self.last_flag = False
         if not stamps_valid:
             self.dropped = min(COUNT_MAX, self.dropped + 1)
             return None
         value = rtt_ps(t1, t2, t3, t4, cfo_hz, self.recip)
+        if integ.floor_flag(value, self.floor, self.floor_en):
+            self.last_flag = True
+            self.causes |= integ.RTT_FLOOR
+            self.flagged = min(COUNT_MAX, self.flagged + 1)
+            self.dropped = min(COUNT_MAX, self.dropped + 1)
+            return None
         if not RTT_MIN <= value <= RTT_MAX or len(self.values) >= 32:
             self.dropped = min(COUNT_MAX, self.dropped + 1)
             return None
@@ -102,7 +132,7 @@ class Burst:
         fields = dict(rtype=2, session=self.session, n_exchanges=self.exchanges,
                       n_dropped=self.dropped, n_stored=len(self.values),
                       burst_seq=self.burst_seq, rtt_mean=0, rtt_min=0, variance=0,
-                      reserved=0)
+                      n_flagged=self.flagged, integrity=self.causes, reserved=0)
         if aborted:
             fields.update(status=2, n_used=0)
             return fields
