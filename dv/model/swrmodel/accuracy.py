@@ -1,11 +1,13 @@
 """First-path accuracy over the seeded channel set"""
 
 import argparse
+import math
 import sys
 
 import numpy as np
 
 from . import channels, measure
+from . import integrity as integ
 from .ingest import ToneMap
 from .timebase import delay_ps
 
@@ -71,13 +73,80 @@ def summarize(errors, misses):
                 passed=rms <= RMS_TARGET_NS and p95 <= P95_TARGET_NS)
 
 
+def integrity_figures(channel, det=None, toff=0):
+    """Lead, chain spread and pre-path ratio of one channel, and the causes it gets
+
+    The lead and the pre-path ratio (largest block maximum read over the
+    noise floor, in dB) are those of the chain that gives the first path,
+    and also the largest over the credible chains.
+    """
+    config = default_config(channel, det)
+    beats = [channel.beats(c) for c in range(channel.chains)]
+    _, summaries, first = measure.detect(config, beats, toff, 2)
+    if not first.credible:
+        return None
+
+    def ratio_db(chain):
+        noise = summaries[chain.chain].noise_pwr
+        if not chain.prepath_blocks or chain.prepath_max == 0:
+            return -math.inf
+        return 10 * math.log10(chain.prepath_max * 16 / max(noise, 1))
+
+    credible = [c for c in first.chains if c.credible]
+    best = next(c for c in credible if c.chain == first.chain)
+    return dict(lead=best.lead, lead_any=max(c.lead for c in credible),
+                spread_ps=first.spread_ps, prepath_db=ratio_db(best),
+                prepath_any_db=max(ratio_db(c) for c in credible),
+                credible=len(credible), causes=first.integrity)
+
+
+def integrity_study(seeds, chains, det=None, toffs=(0,), log=print):
+    """Largest lead, spread and pre-path ratio over a seed range, and the flagged channels"""
+    worst = dict(lead=0, lead_any=0, spread_ps=0, prepath_db=-math.inf, prepath_any_db=-math.inf)
+    flagged = {name: [] for name in integ.CAUSE_NAMES[:3]}
+    invalid = 0
+    for seed in seeds:
+        channel = channels.accuracy_channel(seed, chains=chains)
+        for toff in toffs:
+            figures = integrity_figures(channel, det, toff)
+            if figures is None:
+                invalid += 1
+                log(f"seed {seed} offset {toff}: no credible chain")
+                continue
+            log(f"seed {seed} offset {toff}: lead {figures['lead']} ({figures['lead_any']}), "
+                f"spread {figures['spread_ps']} ps, pre-path {figures['prepath_db']:.1f} dB "
+                f"({figures['prepath_any_db']:.1f} dB), {figures['credible']} credible, "
+                f"causes {integ.names(figures['causes'])}")
+            for name in worst:
+                if figures[name] is not None:
+                    worst[name] = max(worst[name], figures[name])
+            for name in integ.names(figures["causes"]):
+                flagged[name].append((seed, toff))
+    return dict(worst=worst, flagged=flagged, invalid=invalid)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="first-path accuracy on the channel set")
     parser.add_argument("--seeds", choices=("target", "development"), default="target")
     parser.add_argument("--chains", type=int, default=4)
     parser.add_argument("--detector-only", action="store_true")
+    parser.add_argument("--integrity", action="store_true",
+                        help="report the integrity figures at the register defaults instead")
+    parser.add_argument("--min-snr", type=int, default=DETECTOR["min_snr"])
     args = parser.parse_args(argv)
     seeds = channels.TARGET_SEEDS if args.seeds == "target" else channels.DEVELOPMENT_SEEDS
+    if args.integrity:
+        det = dict(DETECTOR, min_snr=args.min_snr)
+        study = integrity_study(seeds, args.chains, det, toffs=(-300, 0, 300))
+        worst = study["worst"]
+        print(f"{args.seeds} seeds, {args.chains} chains, min_snr {args.min_snr}: "
+              f"largest lead {worst['lead']} samples ({worst['lead_any']} on any credible chain), "
+              f"spread {worst['spread_ps']} ps, pre-path {worst['prepath_db']:.1f} dB "
+              f"({worst['prepath_any_db']:.1f} dB on any credible chain), "
+              f"{study['invalid']} without a credible chain")
+        counts = {name: len(found) for name, found in study["flagged"].items()}
+        print(f"flagged per cause: {counts}")
+        return 0 if not any(counts.values()) else 1
     locate = locate_detector if args.detector_only else locate_refined
     result = run(seeds, locate, args.chains)
     print(f"{result['count']} channels, {result['misses']} invalid, "
