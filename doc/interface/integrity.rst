@@ -166,8 +166,8 @@ with them no check fires on the accuracy channels.
    * - 0x0448
      - ``INTEG_SPREAD``
      - RW
-     - C350
-     - [19:0] ``spread_ps`` in ps (50,000)
+     - 3D090
+     - [19:0] ``spread_ps`` in ps (250,000)
    * - 0x044C
      - ``INTEG_PREPATH``
      - RW
@@ -177,8 +177,8 @@ with them no check fires on the accuracy channels.
    * - 0x0450
      - ``INTEG_PREPATH_K``
      - RW
-     - 4000
-     - [15:0] ``prepath_k``, unsigned 8.8 (64, 18 dB)
+     - 8000
+     - [15:0] ``prepath_k``, unsigned 8.8 (128, 21 dB)
    * - 0x0454
      - ``INTEG_RTT_FLOOR``
      - RW

@@ -215,10 +215,10 @@ package swr_reg_pkg;
   // Ranging-integrity defaults, which no accuracy channel trips
   localparam logic [3:0] INTEG_CTRL_RESET = 4'hF;
   localparam logic [10:0] INTEG_LEAD_RESET = 11'd24;
-  localparam logic [19:0] INTEG_SPREAD_RESET = 20'd50000;
+  localparam logic [19:0] INTEG_SPREAD_RESET = 20'd250000;
   localparam logic [10:0] INTEG_PREPATH_SPAN_RESET = 11'd64;
   localparam logic [10:0] INTEG_PREPATH_GUARD_RESET = 11'd8;
-  localparam logic [15:0] INTEG_PREPATH_K_RESET = 16'd16384;
+  localparam logic [15:0] INTEG_PREPATH_K_RESET = 16'd32768;
   localparam logic [31:0] INTEG_RTT_FLOOR_RESET = 32'd0;
 
 endpackage
