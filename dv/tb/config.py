@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 
 from swrmodel import channels
+from swrmodel.integrity import Thresholds
 from swrmodel.ingest import ToneMap
 from swrmodel.refine import pulse_table, pulse_words
 
@@ -42,6 +43,11 @@ class BlockConfig:
     report_timeout: int = 0xFFFFFF
     trim_frac: int = 0x20
     carrier_recip: int = 0
+    integrity: Thresholds = None  # None leaves the integrity registers at reset
+
+    @property
+    def thresholds(self):
+        return self.integrity or Thresholds()
 
     def add_map(self, index, tone_map):
         # each map gets its own aligned region of the code table
@@ -88,5 +94,15 @@ async def program(host, config, enable=True):
     await host.write32(regs.XCHG_REPORT_TIMEOUT, config.report_timeout)
     await host.write32(regs.AVG_TRIM, config.trim_frac)
     await host.write32(regs.AVG_CARRIER_RECIP, config.carrier_recip)
+    if config.integrity is not None:
+        await program_integrity(host, config.integrity, host.full)
     if enable:
         await host.write32(regs.CTRL, regs.CTRL_INGEST | (regs.CTRL_REFINE if config.refine else 0))
+
+
+async def program_integrity(host, thresholds, full=True):
+    """Write the integrity registers, the RTT floor only where it exists"""
+    for address, value in thresholds.registers():
+        if address == regs.INTEG_RTT_FLOOR and not full:
+            continue
+        await host.write32(address, value)

@@ -8,6 +8,7 @@ from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
 from swrmodel import rtt
+from swrmodel.pkg import struct
 from swrmodel.timebase import FP_FRAC_W
 
 from . import regs, sessions
@@ -18,7 +19,9 @@ from .peer import InitiatorPeer, ResponderPeer
 
 def meas_config(config, map_index=0):
     det = config.detector
-    return meas.MeasConfig(tone_map=config.maps[map_index], det=det.as_dict(),
+    fields = det.as_dict()
+    fields.update(config.thresholds.detector().as_dict())
+    return meas.MeasConfig(tone_map=config.maps[map_index], det=fields,
                            tail_start=det.tail_start, tail_log2len=det.tail_log2len,
                            rx_cal=config.rx_cal, refine_enable=config.refine,
                            fit_tol=config.fit_tol, path_thresh=config.path_thresh,
@@ -39,14 +42,14 @@ def predictor(config, bw, map_index=0, observe=None):
                             result.los_ratio, result.chain)
         arrival = meas.arrival(result, t_base, rx_event.coarse, bw, config.rx_cal)
         return ex.Stamp("MEAS_DONE", arrival, epoch, channel.cfo_hz, result.snr,
-                        result.los_ratio, result.chain)
+                        result.los_ratio, result.chain, result.integrity)
 
     return predict
 
 
 def exchange_config(log2n, tick=2000, taper=0):
     config = BlockConfig(tick=tick)
-    config.detector.window = min(64, 1 << log2n)
+    config.detector.window = min(64, (1 << log2n) // 2)
     config.detector.tail_start = (1 << log2n) // 2
     config.detector.tail_log2len = min(8, log2n - 2)
     config.detector.precursor = min(64, (1 << log2n) // 4)
@@ -205,9 +208,10 @@ async def undetectable_path(env):
             assert record.status == ex.XST["XST_INVALID"]
 
 
-# fp_result_t bits: flags.wrapped is bit 6 and credible bit 96
-FP_WRAPPED_BIT = 6
-FP_CREDIBLE_BIT = 96
+# fp_result_t bits of flags.wrapped and credible, as the package places them
+FP_RESULT = struct("fp_result_t")
+FP_WRAPPED_BIT = FP_RESULT.fields["flags"].lsb + struct("fp_flags_t").fields["wrapped"].lsb
+FP_CREDIBLE_BIT = FP_RESULT.fields["credible"].lsb
 
 
 def watch_detector(env):
@@ -388,10 +392,11 @@ async def backpressure(env):
 
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
                         limit=600000, report_timeout=None, trim_frac=None, abort_at=None,
-                        on_abort=None):
+                        on_abort=None, rtt_for=None, integrity=None, first_tag=1):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
+    config.integrity = integrity
     if report_timeout is not None:
         config.report_timeout = report_timeout
     if trim_frac is not None:
@@ -404,7 +409,7 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
 
     peer = InitiatorPeer(env, config, predictor(config, bw), channel_for, bw, exchanges,
                          seed=env.seed, report_last=report_last, abort_at=abort_at,
-                         on_abort=on_abort)
+                         on_abort=on_abort, rtt_for=rtt_for, tags=Tags(first_tag))
     peer.start()
     await env.host.start_ring()
     await sessions.configure(env.host, session, sessions.Session(exchanges=exchanges, role=1))
@@ -447,15 +452,17 @@ async def initiator_missing_report(env):
 
 def check_summary(env, peer, summary, config, session, aborted=False):
     """Burst summary against the model's RTT and averaging"""
-    burst = rtt.Burst(session, 1, trim_frac=config.trim_frac, recip=config.carrier_recip)
-    for t1, t2, t3, t4, cfo, valid in peer.ended:
-        burst.exchange(t1, t2, t3, t4, cfo, valid)
+    thresholds = config.thresholds
+    burst = rtt.Burst(session, 1, trim_frac=config.trim_frac, recip=config.carrier_recip,
+                      floor_en=thresholds.rtt_floor_en, floor=thresholds.rtt_floor)
+    for t1, t2, t3, t4, cfo, valid, causes in peer.ended:
+        burst.exchange(t1, t2, t3, t4, cfo, valid, causes)
     expected = burst.summary(aborted=aborted)
     env.log(f"summary {summary}, model {expected}")
     wrong = {name: (summary[name], value) for name, value in expected.items()
              if summary[name] != value}
     assert not wrong, f"summary fields (seen, expected): {wrong}"
-    assert summary["word"] >> 176 == 0, "reserved summary bits are not zero"
+    assert summary["word"] >> 186 == 0, "reserved summary bits are not zero"
 
 
 async def check_settled(env):

@@ -8,6 +8,19 @@ from . import regs
 from .signals import has, read
 
 RECORD_BYTES = 32
+REC_EXCHANGE = 1
+REC_SUMMARY = 2
+XREC_INTEGRITY_LSB = 252
+SUMMARY_INTEGRITY_LSB = 176
+
+
+def record_causes(word):
+    """(record type, session, token, integrity causes) of a record word"""
+    rtype = word & 0xF
+    session = (word >> 8) & 0xFF
+    if rtype == REC_SUMMARY:
+        return rtype, session, None, (word >> SUMMARY_INTEGRITY_LSB) & 0xF
+    return rtype, session, (word >> 16) & 0xFF, (word >> XREC_INTEGRITY_LSB) & 0xF
 
 
 class Host:
@@ -34,6 +47,7 @@ class Host:
             self.ram = AxiRamWrite(bus, dut.clk, dut.rst_n, reset_active_level=False,
                                    size=1 << 24)
         self.records = []
+        self.flagged = []  # record_causes() of every record collected with a cause set
         self.write_cycles = []
         self.read_cycles = []
         cocotb.start_soon(self._watch_responses())
@@ -124,6 +138,10 @@ class Host:
     async def start_ring(self):
         if not self.full:
             return
+
+        # a ring already running keeps its place, because its base and size cannot change
+        if await self.read32(regs.RING_CTRL) & 1:
+            return
         await self.write32(regs.RING_BASE_LO, self.ring_base & 0xFFFFFFFF)
         await self.write32(regs.RING_BASE_HI, self.ring_base >> 32)
         await self.write32(regs.RING_SIZE, self.ring_log2)
@@ -148,6 +166,10 @@ class Host:
                 words = [await self.read32(regs.RES_DATA + 4 * k) for k in range(8)]
                 found.append(sum(word << (32 * k) for k, word in enumerate(words)))
         self.records.extend(found)
+        for word in found:
+            causes = record_causes(word)
+            if causes[3]:
+                self.flagged.append(causes)
         return found
 
 

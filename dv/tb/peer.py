@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import Lock
 
 from swrmodel import exchange as ex
+from swrmodel import rtt
 from swrmodel import timebase as tbm
 from swrmodel.sched import SessionModel
 
@@ -234,7 +235,7 @@ class InitiatorPeer:
 
     def __init__(self, env, config, predict, channel_for, bw, exchanges, tone_map=0, seed=1,
                  scoreboard=None, tags=None, report_last=True, peer_tokens=None,
-                 abort_at=None, on_abort=None):
+                 abort_at=None, on_abort=None, rtt_for=None):
         self.env = env
         self.config = config
         self.predict = predict
@@ -249,12 +250,22 @@ class InitiatorPeer:
         self.peer_tokens = peer_tokens or {}
         self.requests = 0
         self.tasks = []
-        self.ended = []  # (t1, t2, t3, t4, cfo, stamps_valid) of every exchange, in record order
+        # (t1, t2, t3, t4, cfo, stamps_valid, causes) of every exchange, in record order
+        self.ended = []
         self.abort_at = abort_at  # exchange whose frame is in flight when the host aborts
         self.on_abort = on_abort  # awaited with the request and the frame's token
+        self.rtt_for = rtt_for  # exchange index -> true RTT in ps
+        self.loop = None
 
     def start(self):
-        cocotb.start_soon(self._loop())
+        self.loop = cocotb.start_soon(self._loop())
+
+    def stop(self):
+        if self.loop is not None:
+            self.loop.cancel()
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
 
     async def _loop(self):
         while True:
@@ -306,7 +317,7 @@ class InitiatorPeer:
                 fields = ex.failed_record(request.session, token, role=1, burst_seq=1,
                                           status="XST_ABORTED")
                 self.scoreboard.expect(fields)
-                self.ended.append((0, 0, 0, 0, rx.cfo_hz, False))
+                self.ended.append((0, 0, 0, 0, rx.cfo_hz, False, 0))
                 await tones
                 return
 
@@ -325,7 +336,7 @@ class InitiatorPeer:
                 fields = ex.initiator_record(request.session, token, rx, tx, None)
                 fields["burst_seq"] = 1
                 self.scoreboard.expect(fields)
-                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False))
+                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False, rx.causes))
                 held = None
             await tones
             await env.mac.txd.send(TxDone(request.session, token, ack_tag, 1, 3))
@@ -339,7 +350,11 @@ class InitiatorPeer:
                 t1 = (1 << 48) - rng.randrange(1, 2_000_000)
             else:
                 t1 = rng.randrange(1 << 48)
-            t4 = (t1 + rng.randrange(100_000, 3_000_000)) % (1 << 48)
+            if self.rtt_for is not None:
+                true_rtt = self.rtt_for(index)
+            else:
+                true_rtt = rng.randrange(1_000, 2_600_000)
+            t4 = (t1 + self._peer_interval(rx, tx, true_rtt)) % (1 << 48)
             previous = ((1, token, t1, t4), held)
 
         if previous is not None:
@@ -355,7 +370,7 @@ class InitiatorPeer:
                 fields = ex.initiator_record(request.session, token, rx, tx, None)
                 fields["burst_seq"] = 1
                 self.scoreboard.expect(fields)
-                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False))
+                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False, rx.causes))
 
     async def _finished(self):
         return await measurements_finished(self.env.host)
@@ -364,11 +379,23 @@ class InitiatorPeer:
         await wait_measurements(self.env, count)
         await self.env.clock.cycles(200)
 
+    def _peer_interval(self, rx, tx, true_rtt):
+        """t4 - t1 that gives our stamps the wanted RTT, with the clock-ratio correction"""
+        local = tbm.ts_diff(tx.stamp, rx.stamp) if rx.valid_rx and tx.valid_tx else 0
+        local = local - (1 << 48) if local >= 1 << 47 else local
+        correction = rtt.shift_round(local * rx.cfo_hz * self.config.carrier_recip,
+                                     rtt.RECIP_SHIFT)
+        return (local + correction + true_rtt) % (1 << 48)
+
     def _expect(self, request, held, follow_up):
         token, rx, tx, _ = held
-        fields = ex.initiator_record(request.session, token, rx, tx,
-                                     (follow_up[2], follow_up[3]))
+        t1, t4 = follow_up[2], follow_up[3]
+        complete = ex.join_status(tx.status, rx.status, tx.epoch, rx.epoch) == "XST_COMPLETE"
+        thresholds = self.config.thresholds
+        flag = rtt.floor_answer(t1, rx.stamp, tx.stamp, t4, rx.cfo_hz, self.config.carrier_recip,
+                                complete, thresholds.rtt_floor_en, thresholds.rtt_floor)
+        fields = ex.initiator_record(request.session, token, rx, tx, (t1, t4), floor_flag=flag)
         fields["burst_seq"] = 1
         self.scoreboard.expect(fields)
         self.ended.append((fields["t1"], fields["t2"], fields["t3"], fields["t4"], rx.cfo_hz,
-                           fields["status"] == ex.XST["XST_COMPLETE"]))
+                           fields["status"] == ex.XST["XST_COMPLETE"], rx.causes))
