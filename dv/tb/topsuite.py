@@ -2,7 +2,7 @@
 
 import cocotb
 
-from . import exchtests, hosttests, jointests, meastests, ringtests
+from . import exchtests, hosttests, integtests, jointests, meastests, ringtests
 from .env import Env
 
 FULL = "full"
@@ -77,15 +77,29 @@ SUITE = (
     ("unloaded_map", meastests.unloaded_map, BOTH, {}),
     ("claim_result_sweep", jointests.claim_result_sweep, BOTH, {}),
     ("follow_up_limit", jointests.follow_up_limit, BOTH, {}),
+    ("integrity_registers", integtests.integrity_registers, BOTH, {}),
+    ("integrity_lead", integtests.integrity_lead, BOTH, {}),
+    ("integrity_spread", integtests.integrity_spread, BOTH, {}),
+    ("integrity_prepath", integtests.integrity_prepath, BOTH, {}),
+    ("integrity_prepath_wrap", integtests.integrity_prepath_wrap, BOTH, {}),
+    ("integrity_interrupt", integtests.integrity_interrupt, BOTH, {}),
+    ("integrity_rtt_floor", integtests.integrity_rtt_floor, (FULL,), {}),
 )
 
+# Tests whose channels are made to trip an integrity check. In every other test no
+# record may carry a cause at the default thresholds.
+FLAGGING = {name for name, *_ in SUITE if name.startswith("integrity_")}
 
-def top_test(body, options):
+
+def top_test(body, options, may_flag=False):
     async def run(dut):
         env = Env(dut, int(cocotb.RANDOM_SEED), **options)
         await env.start()
         await body(env)
         env.check_ports()
+        if not may_flag:
+            assert not env.host.flagged, \
+                f"{len(env.host.flagged)} records carry integrity causes, first {env.host.flagged[0]}"
 
     return run
 
@@ -95,7 +109,7 @@ def add_tests(namespace, build):
     for name, body, builds, options in SUITE:
         if build not in builds:
             continue
-        test = top_test(body, options)
+        test = top_test(body, options, name in FLAGGING)
 
         # Set the names that cocotb reports and the results file keeps
         test.__name__ = test.__qualname__ = f"top_{build}_{name}"
