@@ -2,7 +2,9 @@
 
 Each channel of the set is the response of one responder exchange. The
 scoreboard checks every record against the model bit for bit, and the
-error is the model's arrival time minus the true direct-path time. Set
+error is the model's arrival time minus the true direct-path time. With the
+default integrity thresholds no record may carry a cause: the flagged
+results are reported per cause from the model and from the counters. Set
 ACCURACY_SEEDS to "target" (default) or "development", ACCURACY_CHAINS to 4
 (AP-full, default) or 2 (AP-lite), and ACCURACY_COUNT to run only the first
 channels of the set.
@@ -14,6 +16,7 @@ import cocotb
 
 import tb  # noqa: F401  (puts the model on the path)
 from swrmodel import channels
+from swrmodel import integrity as integ
 from swrmodel.accuracy import summarize
 from tb import exchtests, regs, sessions
 from tb.config import program, standard_map
@@ -55,6 +58,7 @@ async def test_accuracy_top(dut):
     pending = iter(seeds)
     errors = []
     invalid = []
+    flagged = {name: [] for name in integ.CAUSE_NAMES}
     model = exchtests.predictor(config, BW_80)
 
     def channel_for(request):
@@ -66,6 +70,9 @@ async def test_accuracy_top(dut):
     def predict(channel, rx_event, t_base, epoch):
         stamp = model(channel, rx_event, t_base, epoch)
         seed = channel.extra["seed"]
+        for name in integ.names(stamp.causes):
+            flagged[name].append(seed)
+            env.log(f"seed {seed}: flagged {name}")
         if stamp.status != "MEAS_DONE":
             invalid.append(seed)
             env.log(f"seed {seed}: invalid")
@@ -97,5 +104,13 @@ async def test_accuracy_top(dut):
     summary = summarize(errors, len(invalid))
     env.log(f"{which} seeds, {chains} chains: {summary['count']} channels, {summary['misses']} invalid, "
             f"RMS {summary['rms_ns']:.3f} ns, 95th percentile {summary['p95_ns']:.3f} ns")
+    counts = {name: len(found) for name, found in flagged.items()}
+    counters = {name: await env.host.counter(name) for name in regs.INTEG_COUNTERS}
+    env.log(f"flagged results per cause: model {counts}, counters {counters}")
+    for name, found in flagged.items():
+        if found:
+            env.log(f"{name} flagged on seeds {found}")
     assert summary["count"] == len(seeds), "not every channel was measured"
     assert summary["passed"], "accuracy target missed"
+    assert not any(counts.values()), f"integrity checks fired in the model: {counts}"
+    assert not any(counters.values()), f"integrity counters are not zero: {counters}"
