@@ -35,9 +35,9 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 99
+     - 124
      - model self-tests, including the accuracy run of the model on the
-       target channels
+       target channels and the formulas of the four integrity checks
    * - ``common_fifo``, ``common_ram``, ``common_arith``
      - 7
      - FIFOs (the RAM-backed one in its buffered and held-head forms) under
@@ -114,7 +114,7 @@ Test suites
        written, its read ports granted in priority order with the written
        words, and a register access held off by the units
    * - ``top_full``, ``top_lite``
-     - 56
+     - 71
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
@@ -132,7 +132,13 @@ Test suites
 The top-level edge cases each have a test of their own, in both suites
 where the build has the feature. Records are checked against the model and
 counted, so none may be lost or repeated, and every test ends with no
-record reserved and the whole result space free again.
+record reserved and the whole result space free again. The integrity
+causes of every record are part of that comparison, and every test except
+the ``integrity_`` ones fails if a record it reads carries a cause, because
+no check may fire at the default thresholds on ordinary channels. The
+testbench searches a window of N/2 samples at 64 points, because a window of
+the whole CIR starts right after the peak and takes a trailing edge or a
+later echo as the first path.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +229,41 @@ record reserved and the whole result space free again.
        On the current RTL the record time is level up to 10 cycles
        (AP-lite) or 12 cycles (AP-full) before the step and then rises by
        one cycle per cycle of offset.
+   * - ``integrity_lead``, ``integrity_spread``, ``integrity_prepath``
+     - both
+     - Each check on a channel made for it, two exchanges at the default
+       thresholds: a copy of the frame 32 samples ahead of the direct path
+       on every chain (80 MHz, 1,024 points), an early path 16 samples ahead
+       on chain 0 alone (40 MHz, 512 points, a spread of about 400,000 ps
+       with a lead of 17), and energy 22 dB under the direct path, 20
+       samples ahead in the middle of a block the check reads (80 MHz,
+       1,024 points). The model must give a valid result with exactly that
+       cause, the records must match it, counters 32 to 35 must count the
+       records and ``INTEGRITY`` must be set. The same channels with only
+       that check's enable clear give records with no cause.
+   * - ``integrity_prepath_wrap``
+     - both, 2,048 points AP-full
+     - Pre-path energy wrapped to the end of the CIR: at 64 points with a
+       span of 16 and a guard of 8 (the default span and guard wrap past
+       the whole CIR there and read no block), and at 2,048 points with
+       the defaults, where the check reads blocks 63 and 62.
+   * - ``integrity_interrupt``
+     - both
+     - With coalescing off, one flagged record sets ``INTEGRITY`` alone.
+       ``irq`` stays low while it is masked, rises when bit 6 of
+       ``IRQ_ENABLE`` is set, and falls when the cause is cleared. A record
+       with no cause leaves it clear.
+   * - ``integrity_rtt_floor``
+     - AP-full
+     - An initiator burst whose true RTTs are 150,000, 12,000, -400, 90,000
+       and 300,000 ps against a floor of 20,000 ps. The two low ones are
+       flagged in their records and left out of the summary, which gives
+       ``n_flagged`` of 2 and cause 4, and ``INTEG_RTT_FLOOR`` counts 2.
+       With the floor's enable clear the same burst stores all five.
+   * - ``integrity_registers``
+     - both
+     - Reset values, field widths and the AP-lite zeros of the six
+       integrity registers, and counters 32 to 35 zero after reset.
    * - ``follow_up_limit``
      - both
      - The time base runs at 65,535 ps a cycle, and the response of each
@@ -257,6 +298,44 @@ every record with the model. It takes about 20 minutes a top, so CI does not
 run it. On commit 068175d it gave AP-full 0.218 ns RMS and 0.303 ns at the
 95th percentile, and AP-lite 0.108 ns and 0.215 ns, with no invalid result,
 the same as release 1.0, because the area rework keeps every result bit.
+The run also reports the flagged results per cause, from the model and from
+counters 32 to 35, and fails on any. ``python3 -m swrmodel.accuracy
+--integrity --min-snr 40`` (in ``dv/model``) gives the model's figures at
+the integrity defaults for each channel at timing offsets of -300, 0 and
+300/1024 sample. The defaults were set on the 200 development channels.
+
+.. list-table:: Integrity figures of the model, largest over the channels
+   :header-rows: 1
+
+   * - Channels
+     - Lead
+     - Chain spread
+     - Pre-path energy over the floor
+   * - development, 4 chains
+     - 17 samples
+     - 137,500 ps
+     - 14.9 dB
+   * - development, 2 chains
+     - 17 samples
+     - 150,000 ps
+     - 15.0 dB
+   * - target, 4 chains
+     - 17 samples
+     - 12,500 ps
+     - 14.8 dB
+   * - target, 2 chains
+     - 17 samples
+     - 12,500 ps
+     - 14.6 dB
+   * - default threshold
+     - 24 samples
+     - 250,000 ps
+     - 21.1 dB (128)
+
+The chain spread reaches 150,000 ps on a development channel where one chain
+sees the direct path and the others lose it under a stronger echo, so the
+spread default sits above the set's 200 ns echo span. The pre-path energy
+is mostly the far sidelobes of the strongest paths.
 ``make model`` runs the Murphi protocol models (``model/murphi``),
 also outside CI.
 
