@@ -11,7 +11,7 @@ from swrmodel.sched import FU_DIFF_LIMIT
 from swrmodel.timebase import SAMPLE_PERIOD_PS, TS_MOD, ts_diff
 
 from . import regs
-from .exchtests import meas_config, request_of, run_responders, two_path_channel
+from .exchtests import exchange_config, meas_config, request_of, run_responders, two_path_channel
 from .hosttests import read_time_exact
 from .peer import wait_measurements
 from .signals import read
@@ -153,13 +153,26 @@ class CompletionProbe:
         raise AssertionError("MEAS_DONE did not step")
 
 
+def measurable_channel(env, log2n=6, toff=0):
+    """The first two-path channel from the test's seed on that the model measures as valid"""
+    model = meas_config(exchange_config(log2n))
+    for offset in range(64):
+        channel = two_path_channel(np.random.default_rng(env.seed + offset), log2n, 0, 2)
+        beats = [channel.beats(chain) for chain in range(channel.chains)]
+        if meas.measure(model, beats, toff, 0).valid:
+            if offset:
+                env.log(f"channel of seed {env.seed + offset}, the first measured as valid")
+            return channel
+    raise AssertionError("no two-path channel is measured as valid")
+
+
 async def claim_result_sweep(env):
     """The MAC's RX event moved one cycle at a time across the result write"""
     session = 20
     window = list(range(-SWEEP_BEFORE, SWEEP_AFTER + 1))
     exchanges = 1 + len(window) + SWEEP_SPARE
     probe = CompletionProbe(env)
-    channel = two_path_channel(np.random.default_rng(env.seed), 6, 0, 2)
+    channel = measurable_channel(env)
     state = dict(latency=None, bracket=None)
     covered = {}
     brackets = {}
