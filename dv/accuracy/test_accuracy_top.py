@@ -26,6 +26,7 @@ from tb.peer import ResponderPeer
 TS_PS = 12500
 BW_80 = 2
 TAPER = 160
+MAX_BURST = 32
 
 
 def accuracy_config():
@@ -49,6 +50,11 @@ async def test_accuracy_top(dut):
     seeds = list(channels.TARGET_SEEDS if which == "target" else channels.DEVELOPMENT_SEEDS)
     seeds = seeds[:int(os.environ.get("ACCURACY_COUNT", len(seeds)))]
     chains = int(os.environ.get("ACCURACY_CHAINS", "4"))
+
+    # bursts back to back of equal length, because a burst holds at most 32 exchanges
+    bursts = -(-len(seeds) // MAX_BURST)
+    per_burst = len(seeds) // bursts
+    seeds = seeds[:per_burst * bursts]
     env = Env(dut, int(cocotb.RANDOM_SEED))
     await env.start()
     config = accuracy_config()
@@ -88,8 +94,10 @@ async def test_accuracy_top(dut):
                          ack=lambda request: 0)
     peer.start()
     await env.host.start_ring()
-    peer.add_session(0, sessions.Session(exchanges=len(seeds)))
-    await sessions.responder(env.host, 0, exchanges=len(seeds))
+    context = dict(num_bursts=bursts, burst_period=1)
+    peer.add_session(0, sessions.Session(exchanges=per_burst, **context))
+    await sessions.responder(env.host, 0, exchanges=per_burst, **context)
+    env.log(f"{len(seeds)} channels in {bursts} bursts of {per_burst}")
     await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
     for _ in range(200 * len(seeds)):
         await env.clock.cycles(500)

@@ -171,6 +171,7 @@ async def claim_result_sweep(env):
     session = 20
     window = list(range(-SWEEP_BEFORE, SWEEP_AFTER + 1))
     exchanges = 1 + len(window) + SWEEP_SPARE
+    assert exchanges % 2 == 0
     probe = CompletionProbe(env)
     channel = measurable_channel(env)
     state = dict(latency=None, bracket=None)
@@ -241,10 +242,12 @@ async def claim_result_sweep(env):
     def adjust(config):
         config.tick = SWEEP_TICK
 
+    # two bursts back to back, because a burst holds at most 32 exchanges
     peer, records = await run_responders(
-        env, [session], exchanges=exchanges, channel_for=lambda request: channel, adjust=adjust,
-        xchg_timeout=SWEEP_TIMEOUT, limit=1800000, collect_every=4000, coarse=(0, 1),
-        toff=(0, 1), peer_options=dict(before_rx=before_rx, settle=settle, txd_first=True))
+        env, [session], exchanges=exchanges // 2, channel_for=lambda request: channel,
+        adjust=adjust, xchg_timeout=SWEEP_TIMEOUT, limit=1800000, collect_every=4000,
+        coarse=(0, 1), toff=(0, 1), context=dict(num_bursts=2, burst_period=1),
+        peer_options=dict(before_rx=before_rx, settle=settle, txd_first=True))
 
     statuses = [r.status_name for r in records if isinstance(r, ex.Record)]
     assert statuses == ["XST_COMPLETE"] * exchanges, f"record statuses {statuses}"
