@@ -95,27 +95,33 @@ Each chain evaluates the check from its block maxima while its power is in
 the power RAM, and the combined result takes the flag of the chain that
 gives the first path. A block holds ``B = N / 64`` samples, and block ``b``
 holds indices ``b x B`` to ``b x B + B - 1``. With the crossing index ``ic``
-(0 to N - 1), guard ``G = prepath_guard`` and span ``S = prepath_span``,
-all block numbers modulo 64::
+(0 to N - 1), guard ``G = prepath_guard`` and span ``S = prepath_span``, the
+guard and its far end are first cut to N - 1 samples, and ``floor`` rounds
+toward minus infinity::
 
+   G' = min(G, N - 1)
+   E  = min(G + S, N - 1)
    bc = floor(ic / B)                       first path's block
-   bg = floor(((ic - G) mod N) / B)         first block touching the guard
-   bs = floor(((ic - G - S) mod N) / B)     block of the span's far end
-   nb = min(8, (bg - bs) mod 64, (bg - bc - 1) mod 64)
+   bg = floor((ic - G') / B)                first block touching the guard
+   bs = floor((ic - E) / B)                 block of the span's far end
+   nb = min(8, bg - bs, 63 - (bc - bg))
 
-The check reads blocks ``(bg - k) mod 64`` for ``k = 1`` to ``nb``. Every
+``bg`` and ``bs`` are negative when the guard or the span reaches past index
+0. The check reads blocks ``(bg - k) mod 64`` for ``k = 1`` to ``nb``. Every
 block from ``bg`` to ``bc`` is left out, so no block that holds a sample of
 the guard or of the first path's block is read. The span is rounded outward
 at its far end, and a span longer than 8 blocks is cut to the 8 blocks
-nearest the guard. ``nb`` never reaches ``bc`` from behind, so a span that
-wraps the whole CIR stops one block short of the first path. With ``nb =
-0`` the cause is clear. With ``M`` the largest block maximum read::
+nearest the guard, also when it is as long as the CIR. ``nb`` never reaches
+``bc`` from behind, so a span that wraps the whole CIR stops one block short
+of the first path, and a guard of N - 1 samples or more leaves nothing to
+read. With ``nb = 0`` the cause is clear. With ``M`` the largest block maximum read::
 
    T_pre = floor(noise_pwr x prepath_k / 2^12)
 
 and the cause is set when ``M > T_pre``. ``prepath_k`` has the format of
 ``noise_k`` (unsigned 8.8). A chain with no first path does not evaluate the
-check. The reads take at most 8 cycles of the stall between chains.
+check. The detector's throughput section gives what the reads add to the
+stall between chains.
 
 Check 4, RTT floor
 ~~~~~~~~~~~~~~~~~~

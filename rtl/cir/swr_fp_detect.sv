@@ -489,10 +489,14 @@ module swr_fp_detect
   logic [COUNT_W-1:0] prepath_left;
   logic [COUNT_W-1:0] reads_left;
   logic [BLOCK_W-1:0] first_block;
-  logic [BLOCK_W-1:0] far_block;
-  logic [IDX_W-1:0] guard_idx;
-  logic [IDX_W-1:0] far_idx;
-  logic [BLOCK_W-1:0] span_blocks;
+  logic [IDX_W:0] reach_sum;
+  logic [IDX_W-1:0] guard_cut;
+  logic [IDX_W-1:0] reach_cut;
+  logic signed [IDX_W+1:0] guard_pos;
+  logic signed [IDX_W+1:0] far_pos;
+  logic signed [EXT_W-1:0] near_block;
+  logic signed [EXT_W-1:0] far_block;
+  logic [EXT_W-1:0] span_blocks;
   logic [BLOCK_W-1:0] room_blocks;
   logic [COUNT_W-1:0] prepath_count;
   logic [THRESH_W-1:0] prepath_thresh;
@@ -501,17 +505,23 @@ module swr_fp_detect
   logic chain_lead;
   logic chain_prepath;
 
-  assign guard_idx = (cross_idx - cfg.prepath_guard) & idx_mask;
-  assign far_idx = (cross_idx - cfg.prepath_guard - cfg.prepath_span) & idx_mask;
+  // Cut the guard and its far end to N - 1 samples before them, so that a span as long
+  // as the CIR cannot wrap onto the guard's own block
+  assign reach_sum = {1'b0, cfg.prepath_guard} + {1'b0, cfg.prepath_span};
+  assign guard_cut = (cfg.prepath_guard > idx_mask) ? idx_mask : cfg.prepath_guard;
+  assign reach_cut = (reach_sum > {1'b0, idx_mask}) ? idx_mask : reach_sum[IDX_W-1:0];
+  assign guard_pos = $signed({2'b0, cross_idx}) - $signed({2'b0, guard_cut});
+  assign far_pos = $signed({2'b0, cross_idx}) - $signed({2'b0, reach_cut});
 
   // Count back from the block before the guard's first block, leaving the guard's blocks
-  // and the first path's own out
-  assign span_blocks = prepath_block + 1'b1 - far_block;
+  // and the first path's own out. The block numbers before index 0 are negative, so the
+  // span's block count needs no wrap.
+  assign span_blocks = EXT_W'(near_block - far_block);
   assign room_blocks = prepath_block - first_block;
 
   always_comb begin
     prepath_count = COUNT_W'(PREPATH_BLOCKS);
-    if (span_blocks < BLOCK_W'(prepath_count)) begin
+    if (span_blocks < EXT_W'(prepath_count)) begin
       prepath_count = COUNT_W'(span_blocks);
     end
     if (room_blocks < BLOCK_W'(prepath_count)) begin
@@ -551,8 +561,9 @@ module swr_fp_detect
   always_ff @(posedge clk) begin
     if (prepath_state == P_BLOCKS) begin
       first_block <= BLOCK_W'(cross_idx >> block_shift);
-      prepath_block <= BLOCK_W'(guard_idx >> block_shift) - 1'b1;
-      far_block <= BLOCK_W'(far_idx >> block_shift);
+      prepath_block <= BLOCK_W'(guard_pos >>> block_shift) - 1'b1;
+      near_block <= EXT_W'(guard_pos >>> block_shift);
+      far_block <= EXT_W'(far_pos >>> block_shift);
       chain_lead <= cfg.lead_en && ((POS_W'(window_last) - cross_pos) > POS_W'(cfg.lead_span));
       chain_prepath <= 1'b0;
     end else if (prepath_reading) begin

@@ -93,18 +93,18 @@ class ChainDetection:
 def prepath_blocks(cross_index, log2n, guard, span):
     """Block maxima read by the pre-path check, nearest the guard first
 
-    Span and guard are rounded outward to whole blocks. Every block from the
-    one touching the guard to the first path's own block is left out, and at
-    most 8 blocks are read.
+    Guard and guard plus span are cut to N - 1 samples, then rounded outward to
+    whole blocks. Every block from the one touching the guard to the first
+    path's own block is left out, and at most 8 blocks are read.
     """
     n = 1 << log2n
     block = n // BLOCKS
-    guard &= integ.SPAN_MASK
-    span &= integ.SPAN_MASK
+    guard = min(guard & integ.SPAN_MASK, n - 1)
+    reach = min(guard + (span & integ.SPAN_MASK), n - 1)
     own = cross_index // block
-    near = ((cross_index - guard) % n) // block
-    far = ((cross_index - guard - span) % n) // block
-    count = min(PREPATH_MAX_BLOCKS, (near - far) % BLOCKS, (near - own - 1) % BLOCKS)
+    near = (cross_index - guard) // block
+    far = (cross_index - reach) // block
+    count = min(PREPATH_MAX_BLOCKS, near - far, BLOCKS - 1 - (own - near))
     return [(near - k) % BLOCKS for k in range(1, count + 1)]
 
 

@@ -63,9 +63,15 @@ def test_blocks_stop_short_of_the_first_path():
 
 def test_blocks_none_when_span_is_inside_the_guard_block():
     assert cir.prepath_blocks(500, 10, 8, 0) == []
-    # a span of N wraps back onto the guard's block, so the default reads nothing at 64 points
-    assert cir.prepath_blocks(10, 6, 8, 64) == []
-    assert cir.prepath_blocks(1500, 11, 8, 2048 - 8) == []
+
+
+def test_blocks_of_a_span_as_long_as_the_cir():
+    # guard plus span is cut to N - 1, so a span of N still reads the 8 blocks behind the guard
+    assert cir.prepath_blocks(10, 6, 8, 64) == [1, 0, 63, 62, 61, 60, 59, 58]
+    assert cir.prepath_blocks(1500, 11, 8, 2048 - 8) == [45, 44, 43, 42, 41, 40, 39, 38]
+    assert cir.prepath_blocks(20, 11, 8, 2047) == [63, 62, 61, 60, 59, 58, 57, 56]
+    # a guard of the whole CIR leaves nothing to read
+    assert cir.prepath_blocks(10, 6, 64, 16) == []
 
 
 # Check 3

@@ -39,12 +39,12 @@ def prepath_blocks(summary, detection, cfg):
     n = 1 << summary.log2n
     size = n // BLOCKS
     index = crossing_index(detection, n)
-    guard = int(cfg["prepath_guard"])
-    span = int(cfg["prepath_span"])
+    guard = min(int(cfg["prepath_guard"]), n - 1)
+    reach = min(guard + int(cfg["prepath_span"]), n - 1)
     first = index // size
-    guard_block = ((index - guard) % n) // size
-    far_block = ((index - guard - span) % n) // size
-    count = min(MAX_PREPATH_BLOCKS, (guard_block - far_block) % BLOCKS, (guard_block - first - 1) % BLOCKS)
+    guard_block = (index - guard) // size
+    far_block = (index - reach) // size
+    count = min(MAX_PREPATH_BLOCKS, guard_block - far_block, BLOCKS - 1 - (first - guard_block))
     return [(guard_block - k) % BLOCKS for k in range(1, count + 1)]
 
 

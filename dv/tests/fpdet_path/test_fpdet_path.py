@@ -625,6 +625,8 @@ async def fpdet_integrity_prepath_wrap(dut):
     cases = (
         # size, path, early energy, span, expected blocks
         (6, 2.0, 54.0, 20, None),
+        # a span as long as the CIR, cut to the 8 blocks behind the guard
+        (6, 2.0, 54.0, 64, None),
         (11, 3.0, 1990.0, 64, [62, 61]),
     )
     for log2n, path, early, span, blocks in cases:
