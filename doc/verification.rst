@@ -372,7 +372,8 @@ rejected results, requests of each role and with follow-up stamps, re-sends,
 host aborts, each matcher discard class, each exchange record status, a
 complete exchange whose local stamps straddle the 48-bit wrap in each role,
 valid and invalid burst summaries, result space running out, a ring error
-response and the interrupt each have a point. A point that no test hits
+response, the interrupt, each ranging-integrity cause in an exchange record
+and a summary that left an exchange out by the RTT floor each have a point. A point that no test hits
 fails the target unless ``dv/known_failures.txt`` lists it.
 
 Formal proofs

@@ -132,6 +132,18 @@ module swr_core_cov
   cover property (@(posedge clk) xrec_fire && xrec.status == XST_COMPLETE);
   c_rec_failed :
   cover property (@(posedge clk) xrec_fire && xrec.status == XST_FAILED);
+
+  // Ranging-integrity causes in records
+  c_integrity_lead :
+  cover property (@(posedge clk) xrec_fire && xrec.integrity.lead);
+  c_integrity_spread :
+  cover property (@(posedge clk) xrec_fire && xrec.integrity.spread);
+  c_integrity_prepath :
+  cover property (@(posedge clk) xrec_fire && xrec.integrity.prepath);
+  c_integrity_rtt_floor :
+  cover property (@(posedge clk) xrec_fire && xrec.integrity.rtt_floor);
+  c_summary_flagged :
+  cover property (@(posedge clk) srec_fire && srec.n_flagged != '0);
   c_rec_timeout :
   cover property (@(posedge clk) xrec_fire && xrec.status == XST_TIMEOUT);
   c_rec_invalid :
