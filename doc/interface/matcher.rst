@@ -4,9 +4,10 @@ MAC event matcher
 The matcher (``swr_matcher``) pairs the scheduler's opens with the MAC's
 TX-done and RX events, claims the frames those events name in the time
 base's frame table, and turns every exchange into exactly one 256-bit
-record. It keeps the control state of 16 exchange slots in flops, their
-stamps and exchange data in a 64x64 register file, the state of up to eight
-initiator bursts in a small table, and a per-session table in a RAM used
+record. It keeps the control state of 16 exchange slots in flops that only
+its pipeline writes, their stamps and exchange data in a 64x64 register
+file, the state of up to eight initiator bursts in a small table, queued
+opens in a 32x46 register file, and a per-session table in a RAM used
 through one port. Each table entry names the slots its session uses, so
 every event is matched by a direct index and a compare of at most three
 tokens.
@@ -121,10 +122,11 @@ one of five states.
 
 The session table has one 31-bit word per session. With 256 sessions it is a
 one-port macro (``swr_ram_sp``). A table of 513 to 4,096 bits, such as
-AP-lite's 64 words, would be flops in that wrapper, so it is placed in a
-register file instead (``swr_ram_1r1w``, ``MACRO=1``, which takes two 32x46
-register files in AP-lite) and addressed through one port. Smaller tables
-(the testbench's 16 sessions, the proofs' 2) stay in flops.
+AP-lite's 64 words, would be flops in that wrapper, so it is placed in one
+64x64 register file instead (``swr_ram_1r1w``, ``MACRO=1``, the word padded
+so that the wrapper takes one 64x64 macro rather than two 32x46) and
+addressed through one port. Smaller tables (the testbench's 16 sessions,
+the proofs' 2) stay in flops.
 
 .. list-table:: Session table word
    :header-rows: 1
@@ -154,14 +156,40 @@ register files in AP-lite) and addressed through one port. Smaller tables
 A table reference is removed in the same step that moves its slot to the end
 state, so a table word never names a slot that another session can take.
 
-A slot's control state (allocation, state, session, generation, role, token,
-retry counts, claims, epoch, delivery flags) is kept in flops, because the
-record, outcome, claim and retirement ports choose among all slots at once,
-and so does the compare that finds the slot of a retry. Its stamps and
-exchange data are in four words of the register file (``swr_ram_1r1w``,
-64 x 64, ``MACRO=1``), written when a responder opens, when a join answer or
-a follow-up arrives, and read when the record is built. A burst's exchanges
-take ``burst_seq`` from the burst table.
+A slot's control state is kept in flops, because the record, outcome, claim
+and retirement ports choose among all slots at once. It is split in two
+parts.
+
+* The slot word holds every field of more than two bits and the one-bit
+  fields that only an exchange's steps change: state, session, generation,
+  role, token, retry count and budget, status, the TX tag, the RX tag and the
+  tag of an RX claim held behind a cancel, partner slot, burst entry, and
+  the request, primary, member, finish, TX-seen, RX-seen, report-seen and
+  local-outcome bits. It has exactly one writer, stage 2 of the pipeline,
+  which writes one slot a step, and only the fields its step changes.
+* Flags are set and cleared directly by the ports: busy, exchange present,
+  check pending, expired, the record, record-accepted, averaging and
+  outcome pendings, per claim the two-bit claim state, the early bit, the
+  joined and valid bits, the held bit of the RX claim, and the epoch-step
+  bit. A set wins over a clear in the same cycle, except that a stage-2
+  step that restarts a join clears the joined and valid bits even if an
+  answer sets them in that cycle (see Pipeline).
+
+The epoch of a slot's first join (4 bits) is kept per slot beside the flags
+and is written by the join port alone, which compares it with the second
+join's epoch and sets or clears the step bit.
+
+A slot reads as free when its exchange-present flag is clear, whatever its
+word holds. Retirement therefore changes only flags: it clears busy (or,
+for a burst lane, only the exchange-present flag), and the next step that
+takes the slot writes every word field that the new exchange reads.
+
+Its stamps and exchange data are in four words of the register file
+(``swr_ram_1r1w``, 64 x 64, ``MACRO=1``), written when stage 2 allocates a
+responder exchange, when a join answer or a follow-up arrives, and read when
+the record is built. A burst's exchanges take ``burst_seq`` from the burst
+table. The burst table is written only by stage 2, one entry a step, except
+for its used bit, which the retirement of the burst's last slot clears.
 
 .. list-table:: Slot data words (word ``4 x slot + n``)
    :header-rows: 1
@@ -202,16 +230,45 @@ second join's epoch differs, which is all the status needs.
 Opens
 ^^^^^
 
-The matcher accepts every open (there is no ready). It allocates the slot at
-once, to the lowest free slot, and an initiator burst gets the two lowest
-free slots (the lower is the primary) and the lowest free burst table entry.
-The scheduler's credits guarantee a free slot. An open that finds none is
-dropped and counted as ``protocol``. The slot is marked as opening, and the
-pipeline writes the table word later, lowest marked slot first. An open with
-``open_retry = 1`` allocates nothing and does not use the pipeline. In the
-same cycle it re-targets the session's slot that is in the retry state, with
-the new token and retry budget, and stamps it. One that finds no slot of the
-session in the retry state is counted as ``protocol``.
+The matcher accepts every open (there is no ready). An open is written to a
+queue of 16 entries in a 32x46 register file, with its session, generation,
+role, token, retry flag, whether ``open_retries_left`` is above 0, the low
+12 bits of ``open_burst_seq``, ``open_exchanges`` and ``open_avg_slot``. The
+queue cannot overflow while the scheduler keeps to its credits, because
+every queued open maps to a distinct slot: a new open to a free slot that
+its credit reserves, and a retry open to a slot in the retry state. The
+head of the queue enters the pipeline as an open command, and it leaves the
+queue when its last stage-2 step is done, so at most one open is in the
+pipeline at a time. An open given while the queue and the pipeline hold no
+open can issue in the next cycle.
+
+In stage 2 an open is applied as follows.
+
+* A responder open takes the lowest free slot, as the free slots stood when
+  the open left stage 1. It writes the slot word, sets busy and exchange
+  present, stamps the timeout, writes the session's table word and writes
+  ``burst_seq`` into the slot's first data word.
+* An initiator open takes the two lowest free slots (the lower is the
+  primary) and the lowest free burst table entry, chosen in the same way,
+  and takes two stage-2 steps. The first writes the primary's word, the
+  whole burst entry and the table word, and sets busy on both slots. The
+  second writes the secondary's word.
+* An open with ``open_retry = 1`` allocates nothing. It takes the slot that
+  the session's table word names in ``xslot`` (the responder exchange or the
+  burst request) if that slot is in the retry state, and writes the new
+  token, retry budget and count, clears the slot's joins and stamps the
+  timeout. A burst request also writes the new token into its burst entry.
+
+An open that finds no free slot, fewer than two or no free burst entry, or
+a retry open whose session names no slot in the retry state, is dropped and
+counted as ``protocol``. So is a new open of a session whose word already
+names an exchange, which then replaces that reference. The scheduler's
+credits guarantee a free slot.
+
+Because a slot is allocated in stage 2 rather than in the cycle of the open,
+a MAC event for a new token is matched only if it enters the pipeline after
+its open. A MAC event is not taken while the queue holds an open, so this
+holds for every event that arrives in a later cycle than its open.
 
 Responder exchange
 ^^^^^^^^^^^^^^^^^^
@@ -444,8 +501,8 @@ claims as they stood one cycle earlier and is taken only if its claim still
 waits, which costs one cycle before the request is presented.
 
 The register file has one write port, so ``rsp_ready`` is low while the two
-follow-up words are written and in the cycle of a responder open (not a
-re-send), and an RX answer that joins its claim is held
+follow-up words are written and in the stage-2 cycle of a responder open
+(not a retry), and an RX answer that joins its claim is held
 for one cycle: the first cycle writes the stamp, SNR and line-of-sight
 metric, and the answer is taken in the second, which writes the CFO and the
 chain. A TX answer is taken in one cycle, and so is an answer that joins
@@ -478,53 +535,114 @@ fetch that has not reached its load step.
 Pipeline
 ^^^^^^^^
 
-Every change to a table word goes through a three-stage pipeline. Stage 0
-picks one command and reads the session's word. Stage 1 receives the word.
-Stage 2 reads the slots that the word names, each through its own index,
-and compares only their tokens with the command. Only a slot check
-compares a session, to confirm that its slot still serves it. A slot named
-by a session's word needs no such compare, because it is always a live slot
-of that session. Stage 2 decides, writes one slot, the burst table entry
-named by the word, and the word. It writes only the slot fields that its
-step changes, so the slot's other fields keep what the same cycle's join
-answers, sweep marks and deliveries wrote. A command that must change more than one
-slot takes one stage-2 step for each, and stage 2 holds it, with stages 0
-and 1 behind it, until its last step. Commands are taken in this priority:
-opens marked in the slots, the abort, the close, slot checks, then RX and
-TX-done events alternately when both wait. A slot check is queued by a join
-answer, by the sweep and by a burst lane retiring, and names the slot's
-session. The RAM has one port, so stage 0 issues only while stage 2 is
-empty. Two rules keep the word right.
+Every change to a table word, a slot word or a burst entry goes through a
+three-stage pipeline, one command at a time in each stage. Stage 0 picks one
+command and reads the session's word. Stage 1 receives the word. Stage 2
+reads the slots that the word names, each through its own index, and
+compares only their tokens with the command. Only a slot check compares a
+session, to confirm that its slot still serves it. A slot named by a
+session's word needs no such compare, because it is always a live slot of
+that session. Stage 2 decides, writes at most one slot word, the burst
+table entry, and the table word.
 
-* Bypass. When stage 2 writes the word of the session held in stage 1, stage
-  1 takes the written word instead of the one it read, in every step.
-* Lane stall. A peer frame in stage 2 that needs a lane still in the end
-  state (its record not yet delivered) holds stage 2, and stages 0 and 1
-  behind it, until the lane is free. The follow-up step is not repeated.
+Commands are taken in this priority.
 
-.. list-table:: Stage-2 steps of a command
+.. list-table:: Pipeline commands
    :header-rows: 1
 
    * - Command
-     - Steps
+     - Queued by
+     - Slot it writes
+   * - open
+     - the head of the open queue
+     - the lowest free slot (the two lowest for a burst), or ``xslot`` for a
+       retry
    * - abort
-     - four: ``xslot``, ``rslot0``, ``rslot1``, then the burst, with
-       ``abort_ready``
-   * - RX event of kind 1
-     - the follow-up (only if ``fu_valid``), then the older exchange ending
-       ``NO_REPORT`` (only if two are open), then the new lane with the burst
-       count, repeated while the lane stall holds (a frame that opens
-       nothing ends at its first step after the follow-up)
-   * - any other
-     - one
+     - ``abort_valid``, while no open is queued or given
+     - ``xslot``, ``rslot0``, ``rslot1``, one a step
+   * - close
+     - ``close_valid``, while no open is queued or given
+     - ``bslot`` (its burst entry only)
+   * - slot check
+     - a join answer that joins, the sweep's mark, a burst lane retiring, a
+       closed or aborted burst; lowest slot first
+     - the slot checked
+   * - RX event, TX-done
+     - the MAC ports, alternately when both wait
+     - the slot the table word names for the token
+
+A slot check is a check-pending flag per slot, set by the join port, the
+sweep, the retirement and stage 2, and cleared when the check is taken. A
+set in the cycle of the clear wins, so the slot is checked again. Stage 2
+reads the slot two cycles after the check is taken, so it sees every answer
+taken until then.
+
+Stage 2 reads the slot words and flags as registered, and its write lands
+at the end of its cycle. A command in stage 2 therefore always sees the word
+that the previous step wrote, and no forwarding of slot words is needed. The
+table word has one forward.
+
+* Bypass. When stage 2 writes the word of the session held in stage 1, stage
+  1 takes the written word instead of the one it read, in every step.
+
+A command holds stage 2, and stages 0 and 1 behind it, in these cases.
+
+* An initiator open takes two steps (primary, then secondary).
+* An abort takes four steps (``xslot``, ``rslot0``, ``rslot1``, then the
+  burst), with ``abort_ready`` in the last.
+* An RX event of kind 1 takes the follow-up step (only if ``fu_valid``),
+  then the step that ends the older exchange ``NO_REPORT`` (only if two are
+  open), then the lane step. A frame that opens nothing ends at its first
+  step after the follow-up.
+* Lane stall. A peer frame whose lane is still in the end state (its record
+  not yet delivered) repeats its lane step until the lane is free. The
+  follow-up step is not repeated.
+
+The session table has one port, so stage 0 issues only while stage 2 is
+empty. A read never meets a write on the RAM port, and stage 2 is the only
+stage that can hold a newer word. ``txdone.ready`` and ``rx.ready`` are low
+while stage 0 cannot issue, while an open is queued or in the pipeline,
+while an abort or close waits, and while a slot check is pending. MAC
+events take at least two cycles each.
 
 A follow-up's stamps are held in one register from the cycle its RX event is
 taken until both words are written, two cycles after the follow-up step
-and one more for each responder open in between, whose write goes first.
-While they are held, ``rx.ready`` is low for another RX event that carries a
-follow-up, and TX-done events may go first. MAC events take at least two
-cycles each, and ``txdone.ready`` and ``rx.ready`` are low while stage 0
-cannot issue.
+and one more for each responder allocation in between, whose write goes
+first. While they are held, ``rx.ready`` is low for another RX event that
+carries a follow-up, and TX-done events may go first.
+
+The flags are written outside stage 2 as follows. Stage 2 sets and clears
+them only for the slot it writes.
+
+.. list-table:: Slot flags
+   :header-rows: 1
+
+   * - Flag
+     - Set by
+     - Cleared by
+   * - busy
+     - stage 2, allocating
+     - retirement
+   * - exchange present
+     - stage 2, writing a state other than free
+     - stage 2, writing the free state (an acknowledged burst request);
+       retirement
+   * - expired
+     - the sweep's mark, unless stage 2 stamps the slot in that cycle
+     - stage 2, stamping; retirement
+   * - record, outcome pending
+     - stage 2
+     - the record and outcome ports
+   * - record accepted, averaging pending
+     - the record port, ``rec_accepted``
+     - ``rec_accepted``, the averaging port
+   * - claim state, early, held
+     - stage 2 (ask, cancel), the join request port
+     - the join request port, join answers, stage 2
+   * - joined, valid, step
+     - join answers
+     - stage 2 restarting the joins (allocation, retry, new lane, a
+       frame not acknowledged), which wins; retirement
 
 Pipeline models
 ^^^^^^^^^^^^^^^
@@ -624,15 +742,17 @@ the RAM port and stage 2 is the only stage that can hold a newer word.
 Reset
 ^^^^^
 
-Reset clears the states and flags of the slots with their open marks, the
-flags of the burst table, the pipeline and the counters. A slot's session,
-generation, token, retry count, tags, status and epoch and a burst's counts,
-tokens and values are not reset, because the open, the new lane or the join
-answer that makes each of them valid writes it before anything reads it.
+Reset clears the flags of the slots, the used, live, closed, aborted and
+acknowledgment bits of the burst table, the open queue's pointers, the
+pipeline and the counters. The slot words, the epochs and a burst's counts,
+tokens and values are not reset, because a slot reads as free until stage 2
+writes its word, and the open, the new lane or the join answer that makes
+each field valid writes it before anything reads it.
 While ``rst_n`` is low every ready and valid output of the matcher is low,
 from the first cycle of reset on.
 Records, outcomes and credits of exchanges in flight are lost. The RAM is not
 reset, so the matcher then writes a cleared word to every session, one per
 cycle, with ``sweep_busy`` high. ``txdone.ready``, ``rx.ready``,
 ``abort_ready`` and ``close_ready`` stay low until the sweep ends. Opens
-during the sweep are marked and applied after it.
+during the sweep are queued and applied after it. Reset empties the open
+queue.
