@@ -42,18 +42,20 @@ def decode_record(value):
 
 
 def decode_avg(value):
-    cfo = field(value, 0, 24)
+    # The four integrity causes sit below the CFO
+    cfo = field(value, 4, 24)
     if cfo >= 1 << 23:
         cfo -= 1 << 24
     return {
+        "integrity": field(value, 0, 4),
         "cfo": cfo,
-        "t4": field(value, 24, 48),
-        "t3": field(value, 72, 48),
-        "t2": field(value, 120, 48),
-        "t1": field(value, 168, 48),
-        "stamps_valid": field(value, 216, 1),
-        "avg_slot": field(value, 217, 3),
-        "session": field(value, 220, 8),
+        "t4": field(value, 28, 48),
+        "t3": field(value, 76, 48),
+        "t2": field(value, 124, 48),
+        "t1": field(value, 172, 48),
+        "stamps_valid": field(value, 220, 1),
+        "avg_slot": field(value, 221, 3),
+        "session": field(value, 224, 8),
     }
 
 

@@ -93,7 +93,7 @@ module `SWR_TB_TOP
     input  logic         rec_accepted,
     output logic         avg_valid,
     input  logic         avg_ready,
-    output logic [227:0] avg_data,
+    output logic [$bits(avg_xchg_t)-1:0] avg_data,
 
     output logic [95:0] counters,
     output logic        sweep_busy
