@@ -77,9 +77,9 @@ module swr_matcher_chk
   a_credit :
   assert property (credit_valid |-> credit_count == 2'd1 || credit_count == 2'd2);
 
-  // The scheduler never opens without a free slot
+  // The scheduler never opens without a free slot, nor retries without a slot waiting
   a_open_slot :
-  assert property (open_valid |-> !open_drop);
+  assert property (!open_drop);
 
   // Host requests are answered only while they are raised
   a_abort_ready :

@@ -29,6 +29,9 @@ module swr_matcher
   localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
   localparam int unsigned TABLE_FLOP_BITS = 512;
   localparam int unsigned TABLE_REGFILE_BITS = 4096;
+  // A 64-bit word makes the wrapper take one 64x64 register file rather than two 32x46
+  localparam int unsigned TABLE_REGFILE_W = 64;
+  localparam int unsigned OPEN_AW = $clog2(OPEN_DEPTH);
 
   typedef ftab.join_op_e join_op_t;
 
@@ -38,46 +41,94 @@ module swr_matcher
   join_rsp_t rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Slot words, written by stage 2 alone, and the slots as everyone reads them
+  sword_t [XCHG_SLOTS-1:0] word_q;
   mslot_t [XCHG_SLOTS-1:0] slot_q;
-  mslot_t [XCHG_SLOTS-1:0] slot_d;
+
+  // Slot flags, each with its own set and clear
+  logic [XCHG_SLOTS-1:0] busy_q;
+  logic [XCHG_SLOTS-1:0] busy_d;
+  logic [XCHG_SLOTS-1:0] active_q;
+  logic [XCHG_SLOTS-1:0] active_d;
+  logic [XCHG_SLOTS-1:0] expired_q;
+  logic [XCHG_SLOTS-1:0] expired_d;
+  logic [XCHG_SLOTS-1:0] rec_pend_q;
+  logic [XCHG_SLOTS-1:0] rec_pend_d;
+  logic [XCHG_SLOTS-1:0] acc_pend_q;
+  logic [XCHG_SLOTS-1:0] acc_pend_d;
+  logic [XCHG_SLOTS-1:0] avg_pend_q;
+  logic [XCHG_SLOTS-1:0] avg_pend_d;
+  logic [XCHG_SLOTS-1:0] out_pend_q;
+  logic [XCHG_SLOTS-1:0] out_pend_d;
+  logic [XCHG_SLOTS-1:0] tx_early_q;
+  logic [XCHG_SLOTS-1:0] tx_early_d;
+  logic [XCHG_SLOTS-1:0] rx_early_q;
+  logic [XCHG_SLOTS-1:0] rx_early_d;
+  logic [XCHG_SLOTS-1:0] tx_joined_q;
+  logic [XCHG_SLOTS-1:0] tx_joined_d;
+  logic [XCHG_SLOTS-1:0] rx_joined_q;
+  logic [XCHG_SLOTS-1:0] rx_joined_d;
+  logic [XCHG_SLOTS-1:0] tx_ok_q;
+  logic [XCHG_SLOTS-1:0] tx_ok_d;
+  logic [XCHG_SLOTS-1:0] rx_ok_q;
+  logic [XCHG_SLOTS-1:0] rx_ok_d;
+  logic [XCHG_SLOTS-1:0] step_q;
+  logic [XCHG_SLOTS-1:0] step_d;
+  logic [XCHG_SLOTS-1:0] rx_held_q;
+  logic [XCHG_SLOTS-1:0] rx_held_d;
+  logic [XCHG_SLOTS-1:0] rx_behind;
+  claim_e [XCHG_SLOTS-1:0] tx_state_q;
+  claim_e [XCHG_SLOTS-1:0] tx_state_d;
+  claim_e [XCHG_SLOTS-1:0] rx_state_q;
+  claim_e [XCHG_SLOTS-1:0] rx_state_pre;
+  claim_e [XCHG_SLOTS-1:0] rx_state_d;
+  logic [XCHG_SLOTS-1:0] rx_held_pre;
+  epoch_t [XCHG_SLOTS-1:0] epoch_q;
+  logic epoch_write;
+
   logic [XCHG_SLOTS-1:0] refresh;
   logic [XCHG_SLOTS-1:0] refresh_report;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
   slot_t expire_slot_q;
   logic expire_live;
+  logic expire_mark;
 
   // Session table sweep after reset
   logic [SESSION_AW-1:0] init_addr;
 
-  // Opens waiting for the table, one bit a slot, and retries applied at once
+  // Open queue, with its head in flops
   logic open_push;
-  logic open_burst;
-  logic open_drop;
-  logic open_pending;
-  slot_t open_pick;
+  open_cmd_t open_in;
+  open_cmd_t open_head;
+  logic head_valid;
+  logic head_free;
+  logic head_direct;
+  logic open_busy;
+  logic open_queued;
+  logic take_open;
   logic open_pop;
-  logic [XCHG_SLOTS-1:0] retry_hit;
-  logic retry_found;
-  slot_t retry_slot;
-  logic [BURSTS-1:0] burst_free;
-  burst_t alloc_burst;
+  logic queue_we;
+  logic queue_re;
+  logic queue_loading;
+  logic [OPEN_AW-1:0] queue_wptr;
+  logic [OPEN_AW-1:0] queue_rptr;
+  logic [OPEN_AW:0] queue_count;
+  logic [OPEN_W-1:0] queue_rdata;
+
+  // Allocation for the open entering stage 2
+  alloc_t alloc_next;
+  alloc_t r2_alloc;
 
   // Burst table
   mburst_t [BURSTS-1:0] burst_q;
   mburst_t [BURSTS-1:0] burst_table;
-  logic [BURSTS-1:0] burst_open;
-  logic [BURSTS-1:0] burst_retry;
+  logic [BURSTS-1:0] burst_used_q;
   logic [BURSTS-1:0] burst_end;
-  logic [BURSTS-1:0] burst_step;
   logic s2_burst_write;
-  /* verilator lint_off UNUSEDSIGNAL */  // the open and the retry write the other fields
+  burst_t s2_burst_index;
+  logic s2_burst_claim;
   mburst_t s2_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_t alloc_first;
-  slot_t alloc_second;
-  logic alloc_first_ok;
-  logic alloc_second_ok;
 
   // Pipeline
   logic can_issue;
@@ -109,9 +160,15 @@ module swr_matcher
   claim_op_t s2_tx_op;
   claim_op_t s2_rx_op;
   logic [XCHG_SLOTS-1:0] s2_target_hot;
+  logic [XCHG_SLOTS-1:0] s2_we;
   slot_write_t s2_put;
-  /* verilator lint_off UNUSEDSIGNAL */  // allocation and delivery fields are not written
+  /* verilator lint_off UNUSEDSIGNAL */  // delivery and claim fields are not written this way
   mslot_t s2_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [XCHG_SLOTS-1:0] s2_busy_set;
+  logic s2_open_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic open_drop;
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_refresh;
   logic s2_eval;
@@ -121,7 +178,6 @@ module swr_matcher
   logic s2_close_done;
   bump_t bump;
   logic answer_unmatched;
-  mslot_t [XCHG_SLOTS-1:0] slot_pre;
   logic [XCHG_SLOTS-1:0] eval_pre;
 
   // Join answers and follow-ups through the slot data port
@@ -172,6 +228,8 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] retire_want;
   logic retire;
   slot_t retire_slot;
+  logic [XCHG_SLOTS-1:0] retire_free;
+  logic [XCHG_SLOTS-1:0] retire_clear;
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -188,6 +246,58 @@ module swr_matcher
     return index;
   endfunction
 
+  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
+    logic [XCHG_SLOTS-1:0] vector;
+    vector = '0;
+    vector[index] = 1'b1;
+    return vector;
+  endfunction
+
+  // Assemble the slots from their words and flags
+  // A slot reads as free until stage 2 has written its exchange and set busy.
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      slot_q[i].busy = busy_q[i];
+      slot_q[i].primary = busy_q[i] && word_q[i].primary;
+      slot_q[i].member = busy_q[i] && word_q[i].member;
+      slot_q[i].partner = word_q[i].partner;
+      slot_q[i].burst = word_q[i].burst;
+      slot_q[i].xstate = (busy_q[i] && active_q[i]) ? word_q[i].xstate : XS_FREE;
+      slot_q[i].request = word_q[i].request;
+      slot_q[i].status = word_q[i].status;
+      slot_q[i].session = word_q[i].session;
+      slot_q[i].gen = word_q[i].gen;
+      slot_q[i].role = word_q[i].role;
+      slot_q[i].token = word_q[i].token;
+      slot_q[i].can_retry = word_q[i].can_retry;
+      slot_q[i].retries = word_q[i].retries;
+      slot_q[i].txd_seen = word_q[i].txd_seen;
+      slot_q[i].rx_seen = word_q[i].rx_seen;
+      slot_q[i].report_seen = word_q[i].report_seen;
+      slot_q[i].local_done = word_q[i].local_done;
+      slot_q[i].tx.state = tx_state_q[i];
+      slot_q[i].tx.tag = word_q[i].tx_tag;
+      slot_q[i].tx.early = tx_early_q[i];
+      slot_q[i].tx.joined = tx_joined_q[i];
+      slot_q[i].tx.ok = tx_ok_q[i];
+      slot_q[i].rx.state = rx_state_q[i];
+      slot_q[i].rx.tag = rx_held_q[i] ? word_q[i].cancel_tag : word_q[i].rx_tag;
+      slot_q[i].rx.early = rx_early_q[i];
+      slot_q[i].rx.joined = rx_joined_q[i];
+      slot_q[i].rx.ok = rx_ok_q[i];
+      slot_q[i].rx_held = rx_held_q[i];
+      slot_q[i].rx_held_tag = word_q[i].rx_tag;
+      slot_q[i].expired = expired_q[i];
+      slot_q[i].epoch = epoch_q[i];
+      slot_q[i].step = step_q[i];
+      slot_q[i].rec_pend = rec_pend_q[i];
+      slot_q[i].acc_pend = acc_pend_q[i];
+      slot_q[i].avg_pend = avg_pend_q[i];
+      slot_q[i].out_pend = out_pend_q[i];
+      slot_q[i].finish = busy_q[i] && word_q[i].finish;
+    end
+  end
+
   // Clear the session table after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,65 +311,108 @@ module swr_matcher
     end
   end
 
-  // Allocate slots for opens
+  // Queue every open
+  always_comb begin
+    open_in.session = xchg.open_session;
+    open_in.gen = xchg.open_gen;
+    open_in.role = xchg.open_role;
+    open_in.token = xchg.open_token;
+    open_in.retry = xchg.open_retry;
+    open_in.can_retry = xchg.open_retries_left != '0;
+    open_in.burst_seq = xchg.open_burst_seq[OPEN_SEQ_W-1:0];
+    open_in.exchanges = xchg.open_exchanges;
+    open_in.avg_slot = xchg.open_avg_slot;
+  end
+
+  assign open_push = rst_n && xchg.open_valid;
+  assign open_pop = s2_open_done;
+  assign head_free = !head_valid || open_pop;
+  assign head_direct = open_push && head_free && !queue_loading && queue_count == '0;
+  assign queue_we = open_push && !head_direct;
+  assign queue_re = head_free && !queue_loading && queue_count != '0;
+  assign open_queued = head_valid || queue_loading || queue_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      queue_loading <= 1'b0;
+      queue_wptr <= '0;
+      queue_rptr <= '0;
+      queue_count <= '0;
+    end else begin
+      if (queue_loading || head_direct) begin
+        head_valid <= 1'b1;
+      end else if (open_pop) begin
+        head_valid <= 1'b0;
+      end
+      queue_loading <= queue_re;
+      if (queue_we) begin
+        queue_wptr <= queue_wptr + 1'b1;
+      end
+      if (queue_re) begin
+        queue_rptr <= queue_rptr + 1'b1;
+      end
+      queue_count <= queue_count + (OPEN_AW + 1)'(queue_we) - (OPEN_AW + 1)'(queue_re);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_loading) begin
+      open_head <= open_cmd_t'(queue_rdata);
+    end else if (head_direct) begin
+      open_head <= open_in;
+    end
+  end
+
+  swr_ram_1r1w #(
+      .DEPTH(OPEN_DEPTH),
+      .WIDTH(OPEN_W),
+      .MACRO(1'b1)
+  ) u_open_queue (
+      .clk  (clk),
+      .re   (queue_re),
+      .raddr(queue_rptr),
+      .rdata(queue_rdata),
+      .we   (queue_we),
+      .waddr(queue_wptr),
+      .wdata(open_in)
+  );
+
+  // Choose the slots and burst entry an open would take
   always_comb begin
     logic [XCHG_SLOTS-1:0] free;
     logic [XCHG_SLOTS-1:0] rest;
+    logic [XCHG_SLOTS-1:0] entries;
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      free[i] = !slot_q[i].busy && i < SLOTS;
+      free[i] = !busy_q[i] && i < SLOTS;
     end
-    alloc_first = lowest(free);
-    alloc_first_ok = |free;
-    rest = free;
-    rest[alloc_first] = 1'b0;
-    alloc_second = lowest(rest);
-    alloc_second_ok = |rest;
-  end
-
-  // Take or drop an open
-  always_comb begin
-    logic [XCHG_SLOTS-1:0] opening;
-    open_burst = xchg.open_role == ROLE_INITIATOR;
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      retry_hit[i] = slot_q[i].busy && slot_q[i].xstate == XS_RETRY &&
-          slot_q[i].session == xchg.open_session;
-      opening[i] = slot_q[i].opening;
-    end
-    retry_found = |retry_hit;
-    retry_slot = lowest(retry_hit);
+    alloc_next.first = lowest(free);
+    alloc_next.one_free = |free;
+    rest = free & ~hot(alloc_next.first);
+    alloc_next.second = lowest(rest);
+    alloc_next.two_free = |rest;
+    entries = '0;
     for (int k = 0; k < BURSTS; k++) begin
-      burst_free[k] = !burst_q[k].used;
+      entries[k] = !burst_used_q[k];
     end
-    alloc_burst = BURST_W'(lowest(XCHG_SLOTS'(burst_free)));
-    open_drop = 1'b0;
-    if (xchg.open_valid) begin
-      if (xchg.open_retry) begin
-        open_drop = !retry_found;
-      end else if (open_burst) begin
-        open_drop = !HAS_INITIATOR || !alloc_second_ok || !(|burst_free);
-      end else begin
-        open_drop = !alloc_first_ok;
-      end
-    end
-    open_push = xchg.open_valid && !xchg.open_retry && !open_drop;
-    open_pending = |opening;
-    open_pick = lowest(opening);
+    alloc_next.burst = BURST_W'(lowest(entries));
+    alloc_next.burst_free = |entries;
   end
 
   // Pick one command per free pipeline
   // Every port is closed while reset is asserted, before the first edge clears the state
   assign can_issue = rst_n && !sweep_busy && !r2_valid;
   assign eval_pick = lowest(eval_q);
-  assign open_pop = can_issue && open_pending;
+  assign take_open = can_issue && head_valid && !open_busy;
   // An open in the same cycle as the abort or close reaches the table first
-  assign take_abort = can_issue && !open_pending && !xchg.open_valid && xchg.abort_valid &&
+  assign take_abort = can_issue && !open_queued && !xchg.open_valid && xchg.abort_valid &&
       !abort_busy;
-  assign take_close = can_issue && !open_pending && !xchg.open_valid && !take_abort &&
+  assign take_close = can_issue && !open_queued && !xchg.open_valid && !take_abort &&
       xchg.close_valid && !close_busy;
 
   always_comb begin
     logic internal;
-    internal = open_pending || (xchg.abort_valid && !abort_busy) ||
+    internal = open_queued || (xchg.abort_valid && !abort_busy) ||
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
@@ -271,16 +424,13 @@ module swr_matcher
 
   assign take_rx = rx.valid && rx.ready;
   assign take_txd = txdone.valid && txdone.ready;
-  assign issue = open_pop || take_abort || take_close || take_eval || take_rx || take_txd;
+  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd;
 
   always_comb begin
     issue_cmd = '0;
-    if (open_pop) begin
+    if (take_open) begin
       issue_cmd.kind = CMD_OPEN;
-      issue_cmd.session = slot_q[open_pick].session;
-      issue_cmd.slot = open_pick;
-      issue_cmd.burst = slot_q[open_pick].request;
-      issue_cmd.bidx = slot_q[open_pick].burst;
+      issue_cmd.session = open_head.session;
     end else if (take_abort) begin
       issue_cmd.kind = CMD_ABORT;
       issue_cmd.session = xchg.abort_session;
@@ -309,11 +459,12 @@ module swr_matcher
     end
   end
 
-  // Track the host requests and the MAC turn
+  // Track the host requests, the open in flight and the MAC turn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_busy <= 1'b0;
       close_busy <= 1'b0;
+      open_busy  <= 1'b0;
       favor_rx   <= 1'b0;
     end else begin
       if (take_abort) begin
@@ -325,6 +476,11 @@ module swr_matcher
         close_busy <= 1'b1;
       end else if (s2_close_done) begin
         close_busy <= 1'b0;
+      end
+      if (take_open) begin
+        open_busy <= 1'b1;
+      end else if (s2_open_done) begin
+        open_busy <= 1'b0;
       end
       if (take_rx) begin
         favor_rx <= 1'b0;
@@ -357,19 +513,25 @@ module swr_matcher
   // leave in flops. Stage 0 reads only while nothing writes, so one address serves both ports.
   if (NUM_SESSIONS * ENTRY_W > TABLE_FLOP_BITS && NUM_SESSIONS * ENTRY_W <= TABLE_REGFILE_BITS)
   begin : g_table_regfile
+    /* verilator lint_off UNUSEDSIGNAL */  // the padding reads back as zero
+    logic [TABLE_REGFILE_W-1:0] table_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     swr_ram_1r1w #(
         .DEPTH(NUM_SESSIONS),
-        .WIDTH(ENTRY_W),
+        .WIDTH(TABLE_REGFILE_W),
         .MACRO(1'b1)
     ) u_table (
         .clk  (clk),
         .re   (ram_en && !ram_we),
         .raddr(ram_addr),
-        .rdata(ram_rdata),
+        .rdata(table_rdata),
         .we   (ram_we),
         .waddr(ram_addr),
-        .wdata(ram_wdata)
+        .wdata(TABLE_REGFILE_W'(ram_wdata))
     );
+
+    assign ram_rdata = table_rdata[ENTRY_W-1:0];
   end else begin : g_table_sp
     swr_ram_sp #(
         .DEPTH(NUM_SESSIONS),
@@ -428,6 +590,7 @@ module swr_matcher
     end else begin
       r2_cmd   <= r1_cmd;
       r2_entry <= r1_word;
+      r2_alloc <= alloc_next;
     end
   end
 
@@ -442,6 +605,9 @@ module swr_matcher
       .expire        (expire_live),
       .expire_slot   (expire_slot_q)
   );
+
+  // A mark meeting a stamp of the same slot is dropped, because the stamp restarts the wait
+  assign expire_mark = expire_live && !refresh[expire_slot_q];
 
   // Find the claim a join answer belongs to
   // An answer shown before its claim was taken belongs to an older claim, such as the late
@@ -466,247 +632,78 @@ module swr_matcher
     rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
   end
 
-  // Slot updates ahead of stage 2
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
-    mslot_t target;
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Keep the epoch of a slot's first join to compare at the second
+  assign epoch_write = rsp_take && ((tx_join && !slot_q[rsp.slot].rx.joined) ||
+      (rx_join && !slot_q[rsp.slot].tx.joined));
 
-    slot_pre = slot_q;
-    eval_pre = '0;
-    answer_unmatched = 1'b0;
-
-    // Mark the slot found expired a cycle ago
-    if (expire_live) begin
-      slot_pre[expire_slot_q].expired = 1'b1;
-      eval_pre[expire_slot_q] = 1'b1;
+  always_ff @(posedge clk) begin
+    if (epoch_write) begin
+      epoch_q[rsp.slot] <= rsp.epoch;
     end
+  end
+
+  // Claim states, moved by the request port, the join answers and stage 2
+  always_comb begin
+    tx_state_d = tx_state_q;
+    rx_state_pre = rx_state_q;
+    rx_held_pre = rx_held_q;
 
     // Move claims picked and sent by the request port
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (picked_tx[i] && slot_q[i].tx.state == CL_REQ) begin
-        slot_pre[i].tx.state = CL_OUT;
+      if (picked_tx[i] && tx_state_q[i] == CL_REQ) begin
+        tx_state_d[i] = CL_OUT;
       end
-      if (picked_rx[i] && slot_q[i].rx.state == CL_REQ) begin
-        slot_pre[i].rx.state = CL_OUT;
+      if (picked_rx[i] && rx_state_q[i] == CL_REQ) begin
+        rx_state_pre[i] = CL_OUT;
       end
     end
     if (req_done && req_op == op_cancel) begin
       if (req_is_tx) begin
-        slot_pre[ftab.req_slot].tx.state = CL_NONE;
+        tx_state_d[ftab.req_slot] = CL_NONE;
       end else begin
         release_rx(ftab.req_slot);
       end
     end
 
-    // Mark a claim taken while an answer waits, until an answer is taken
-    if (rsp_take) begin
-      for (int i = 0; i < XCHG_SLOTS; i++) begin
-        slot_pre[i].tx.early = 1'b0;
-        slot_pre[i].rx.early = 1'b0;
+    // Settle the claim an answer hits
+    if (rsp_take && tx_hit) begin
+      if (tx_state_q[rsp.slot] == CL_OUT || !locked_tx) begin
+        tx_state_d[rsp.slot] = CL_NONE;
       end
-    end
-    if (req_done && req_op != op_cancel) begin
-      if (req_is_tx) begin
-        slot_pre[ftab.req_slot].tx.early = ftab.rsp_valid && !rsp_take;
-      end else begin
-        slot_pre[ftab.req_slot].rx.early = ftab.rsp_valid && !rsp_take;
-      end
-    end
-
-    // Take join answers, keeping the epoch of the first join to compare at the second
-    target = slot_q[rsp.slot];
-    if (rsp_take) begin
-      if (tx_hit) begin
-        if (target.tx.state == CL_OUT || !locked_tx) begin
-          slot_pre[rsp.slot].tx.state = CL_NONE;
-        end
-        if (tx_join) begin
-          slot_pre[rsp.slot].tx.joined = 1'b1;
-          slot_pre[rsp.slot].tx.ok = rsp.status == MEAS_TX;
-          if (target.rx.joined) begin
-            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
-          end else begin
-            slot_pre[rsp.slot].epoch = rsp.epoch;
-            slot_pre[rsp.slot].step  = 1'b0;
-          end
-          eval_pre[rsp.slot] = 1'b1;
-        end
-      end else if (rx_hit) begin
-        if (target.rx.state == CL_OUT) begin
-          slot_pre[rsp.slot].rx.state = CL_NONE;
-        end else if (!locked_rx) begin
-          release_rx(rsp.slot);
-        end
-        if (rx_join) begin
-          slot_pre[rsp.slot].rx.joined = 1'b1;
-          slot_pre[rsp.slot].rx.ok = rsp.status == MEAS_DONE;
-          if (target.tx.joined) begin
-            slot_pre[rsp.slot].step = target.epoch != rsp.epoch;
-          end else begin
-            slot_pre[rsp.slot].epoch = rsp.epoch;
-            slot_pre[rsp.slot].step  = 1'b0;
-          end
-          eval_pre[rsp.slot] = 1'b1;
-        end
-      end else begin
-        answer_unmatched = 1'b1;
+    end else if (rsp_take && rx_hit) begin
+      if (rx_state_q[rsp.slot] == CL_OUT) begin
+        rx_state_pre[rsp.slot] = CL_NONE;
+      end else if (!locked_rx) begin
+        release_rx(rsp.slot);
       end
     end
 
-    // Re-target the slot waiting for this retry
-    if (xchg.open_valid && xchg.open_retry && retry_found) begin
-      slot_pre[retry_slot].xstate = XS_WAIT;
-      slot_pre[retry_slot].token = xchg.open_token;
-      slot_pre[retry_slot].can_retry = xchg.open_retries_left != '0;
-      slot_pre[retry_slot].retries = slot_q[retry_slot].retries + 1'b1;
-      slot_pre[retry_slot].txd_seen = 1'b0;
-      slot_pre[retry_slot].rx_seen = 1'b0;
-      slot_pre[retry_slot].tx.joined = 1'b0;
-      slot_pre[retry_slot].rx.joined = 1'b0;
-      slot_pre[retry_slot].expired = 1'b0;
-    end
-
-    // Hand the lowest waiting open to the pipeline
-    if (open_pop) begin
-      slot_pre[open_pick].opening = 1'b0;
-    end
-
-    // Clear what the ports delivered
+    // Apply the stage-2 step to its slot
+    // An RX claim asked while the slot's cancel still waits is held behind it, because the
+    // frame table must drop the old claim before it sees the new one.
+    rx_state_d = rx_state_pre;
+    rx_held_d = rx_held_pre;
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (rec_done[i]) begin
-        slot_pre[i].rec_pend = 1'b0;
-        slot_pre[i].acc_pend = HAS_INITIATOR && needs_avg(slot_q[i]);
-      end
-      if (acc_done[i]) begin
-        slot_pre[i].acc_pend = 1'b0;
-        slot_pre[i].avg_pend = 1'b1;
-      end
-      if (avg_done[i]) begin
-        slot_pre[i].avg_pend = 1'b0;
-      end
-      if (out_done[i]) begin
-        slot_pre[i].out_pend = 1'b0;
+      rx_behind[i] = s2_rx_op == CLAIM_ASK && rx_state_pre[i] == CL_CANCEL;
+      if (s2_we[i]) begin
+        tx_state_d[i] = claim_after(s2_tx_op, tx_state_d[i]);
+        rx_state_d[i] = rx_behind[i] ? CL_CANCEL : claim_after(s2_rx_op, rx_state_pre[i]);
+        if (s2_rx_op != CLAIM_KEEP) begin
+          rx_held_d[i] = rx_behind[i];
+        end
       end
     end
   end
 
   // End an RX cancel, letting a claim held behind it go next
   function automatic void release_rx(slot_t index);
-    if (slot_q[index].rx_held) begin
-      slot_pre[index].rx.state = CL_REQ;
-      slot_pre[index].rx.tag = slot_q[index].rx_held_tag;
-      slot_pre[index].rx_held = 1'b0;
+    if (rx_held_q[index]) begin
+      rx_state_pre[index] = CL_REQ;
+      rx_held_pre[index]  = 1'b0;
     end else begin
-      slot_pre[index].rx.state = CL_NONE;
+      rx_state_pre[index] = CL_NONE;
     end
   endfunction
-
-  swr_matcher_exec #(
-      .HAS_INITIATOR(HAS_INITIATOR)
-  ) u_exec (
-      .valid     (r2_valid),
-      .phase     (r2_phase),
-      .command_in(r2_cmd),
-      .entry_in  (r2_entry),
-      .slot_q    (slot_q),
-      .burst_in  (burst_q[r2_entry.bidx]),
-      .burst_write(s2_burst_write),
-      .burst_out (s2_burst),
-      .write     (s2_write),
-      .target    (s2_target),
-      .target_hot(s2_target_hot),
-      .slot_write(s2_put),
-      .slot_out  (s2_slot),
-      .tx_op     (s2_tx_op),
-      .rx_op     (s2_rx_op),
-
-      .refresh   (s2_refresh),
-      .eval_set  (s2_eval),
-      .fu_write  (s2_fu),
-      .entry_out (s2_entry),
-      .bump      (bump),
-      .stall     (s2_stall),
-      .next_phase(s2_next_phase),
-      .abort_done(s2_abort_done),
-      .close_done(s2_close_done)
-  );
-
-  // Slot updates after stage 2
-  always_comb begin
-    slot_d = slot_pre;
-    eval_d = eval_q;
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (s2_write && s2_target_hot[i]) begin
-        write_stage2(SLOT_W'(i));
-      end
-    end
-    if (take_eval) begin
-      eval_d[eval_pick] = 1'b0;
-    end
-    eval_d = eval_d | eval_pre;
-    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
-
-    // Retire one finished slot
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      retire_want[i] = slot_q[i].busy && slot_q[i].xstate == XS_END && !slot_q[i].rec_pend &&
-          !slot_q[i].acc_pend && !slot_q[i].avg_pend && !slot_q[i].out_pend &&
-          slot_q[i].tx.state == CL_NONE && slot_q[i].rx.state == CL_NONE;
-    end
-    retire = |retire_want;
-    retire_slot = lowest(retire_want);
-    if (retire) begin
-      if (slot_q[retire_slot].finish) begin
-        release_slot(retire_slot);
-        release_slot(slot_q[retire_slot].partner);
-      end else if (slot_q[retire_slot].member) begin
-        clear_exchange(retire_slot);
-        eval_d[slot_q[retire_slot].primary?retire_slot : slot_q[retire_slot].partner] = 1'b1;
-      end else begin
-        release_slot(retire_slot);
-      end
-    end
-
-    // Allocate the slots of a new open
-    // A free slot has no claim, nothing to deliver and no finish, so only the fields
-    // below are set
-    if (open_push) begin
-      slot_d[alloc_first].busy = 1'b1;
-      slot_d[alloc_first].opening = 1'b1;
-      slot_d[alloc_first].xstate = XS_WAIT;
-      slot_d[alloc_first].request = 1'b0;
-      slot_d[alloc_first].primary = 1'b0;
-      slot_d[alloc_first].member = 1'b0;
-      slot_d[alloc_first].retries = '0;
-      slot_d[alloc_first].txd_seen = 1'b0;
-      slot_d[alloc_first].rx_seen = 1'b0;
-      slot_d[alloc_first].report_seen = 1'b0;
-      slot_d[alloc_first].local_done = 1'b0;
-      slot_d[alloc_first].tx.joined = 1'b0;
-      slot_d[alloc_first].rx.joined = 1'b0;
-      slot_d[alloc_first].expired = 1'b0;
-      slot_d[alloc_first].session = xchg.open_session;
-      slot_d[alloc_first].gen = xchg.open_gen;
-      slot_d[alloc_first].role = xchg.open_role;
-      slot_d[alloc_first].token = xchg.open_token;
-      slot_d[alloc_first].can_retry = xchg.open_retries_left != '0;
-      if (open_burst) begin
-        slot_d[alloc_first].request = 1'b1;
-        slot_d[alloc_first].primary = 1'b1;
-        slot_d[alloc_first].member = 1'b1;
-        slot_d[alloc_first].partner = alloc_second;
-        slot_d[alloc_first].burst = alloc_burst;
-        slot_d[alloc_second].busy = 1'b1;
-        slot_d[alloc_second].request = 1'b0;
-        slot_d[alloc_second].member = 1'b1;
-        slot_d[alloc_second].partner = alloc_first;
-        slot_d[alloc_second].burst = alloc_burst;
-        slot_d[alloc_second].session = xchg.open_session;
-        slot_d[alloc_second].gen = xchg.open_gen;
-        slot_d[alloc_second].role = ROLE_INITIATOR;
-      end
-    end
-  end
 
   // Apply a claim change to the slot's own state, which keeps the choice of the slot
   // off this path
@@ -719,132 +716,199 @@ module swr_matcher
     endcase
   endfunction
 
-  // Write the fields a stage-2 step changes
-  // An RX claim asked while the slot's cancel still waits is held behind it, because the
-  // frame table must drop the old claim before it sees the new one.
-  function automatic void write_stage2(slot_t index);
-    logic rx_behind;
-    rx_behind = s2_rx_op == CLAIM_ASK && slot_pre[index].rx.state == CL_CANCEL;
-    if (s2_put.xstate) begin
-      slot_d[index].xstate = s2_slot.xstate;
-    end
-    if (s2_put.request) begin
-      slot_d[index].request = s2_slot.request;
-    end
-    if (s2_put.status) begin
-      slot_d[index].status = s2_slot.status;
-    end
-    if (s2_put.gen) begin
-      slot_d[index].gen = s2_slot.gen;
-    end
-    if (s2_put.role) begin
-      slot_d[index].role = s2_slot.role;
-    end
-    if (s2_put.token) begin
-      slot_d[index].token = s2_slot.token;
-    end
-    if (s2_put.retries) begin
-      slot_d[index].retries = s2_slot.retries;
-    end
-    if (s2_put.txd_seen) begin
-      slot_d[index].txd_seen = s2_slot.txd_seen;
-    end
-    if (s2_put.rx_seen) begin
-      slot_d[index].rx_seen = s2_slot.rx_seen;
-    end
-    if (s2_put.report_seen) begin
-      slot_d[index].report_seen = s2_slot.report_seen;
-    end
-    if (s2_put.local_done) begin
-      slot_d[index].local_done = s2_slot.local_done;
-    end
-    if (s2_put.tx_tag) begin
-      slot_d[index].tx.tag = s2_slot.tx.tag;
-    end
-    if (s2_put.tx_joined) begin
-      slot_d[index].tx.joined = s2_slot.tx.joined;
-    end
-    if (s2_put.tx_ok) begin
-      slot_d[index].tx.ok = s2_slot.tx.ok;
-    end
-    if (s2_put.rx_tag && !rx_behind) begin
-      slot_d[index].rx.tag = s2_slot.rx.tag;
-    end
-    if (s2_put.rx_tag) begin
-      slot_d[index].rx_held_tag = s2_slot.rx.tag;
-    end
-    if (s2_put.rx_joined) begin
-      slot_d[index].rx.joined = s2_slot.rx.joined;
-    end
-    if (s2_put.rx_ok) begin
-      slot_d[index].rx.ok = s2_slot.rx.ok;
-    end
-    if (s2_put.expired) begin
-      slot_d[index].expired = s2_slot.expired;
-    end
-    if (s2_put.rec_pend) begin
-      slot_d[index].rec_pend = s2_slot.rec_pend;
-    end
-    if (s2_put.out_pend) begin
-      slot_d[index].out_pend = s2_slot.out_pend;
-    end
-    if (s2_put.finish) begin
-      slot_d[index].finish = s2_slot.finish;
-    end
-    slot_d[index].tx.state = claim_after(s2_tx_op, slot_pre[index].tx.state);
-    slot_d[index].rx.state = rx_behind ? CL_CANCEL : claim_after(s2_rx_op, slot_pre[index].rx.state);
-    if (s2_rx_op != CLAIM_KEEP) begin
-      slot_d[index].rx_held = rx_behind;
-    end
-  endfunction
+  swr_matcher_exec #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_exec (
+      .valid      (r2_valid),
+      .phase      (r2_phase),
+      .command_in (r2_cmd),
+      .entry_in   (r2_entry),
+      .open_in    (open_head),
+      .alloc      (r2_alloc),
+      .slot_q     (slot_q),
+      .burst_in   (burst_q[r2_entry.bidx]),
+      .burst_write(s2_burst_write),
+      .burst_index(s2_burst_index),
+      .burst_out  (s2_burst),
+      .burst_claim(s2_burst_claim),
+      .busy_set   (s2_busy_set),
+      .open_done  (s2_open_done),
+      .open_drop  (open_drop),
+      .write      (s2_write),
+      .target     (s2_target),
+      .target_hot (s2_target_hot),
+      .slot_write (s2_put),
+      .slot_out   (s2_slot),
+      .tx_op      (s2_tx_op),
+      .rx_op      (s2_rx_op),
+      .refresh    (s2_refresh),
+      .eval_set   (s2_eval),
+      .fu_write   (s2_fu),
+      .entry_out  (s2_entry),
+      .bump       (bump),
+      .stall      (s2_stall),
+      .next_phase (s2_next_phase),
+      .abort_done (s2_abort_done),
+      .close_done (s2_close_done)
+  );
 
-  // Free a slot, leaving its other fields for the next open to set
-  function automatic void release_slot(slot_t index);
-    slot_d[index].busy = 1'b0;
-    slot_d[index].xstate = XS_FREE;
-    slot_d[index].member = 1'b0;
-    slot_d[index].primary = 1'b0;
-    slot_d[index].finish = 1'b0;
-  endfunction
+  assign s2_we = {XCHG_SLOTS{s2_write}} & s2_target_hot;
 
-  function automatic void clear_exchange(slot_t index);
-    slot_d[index].xstate = XS_FREE;
-    slot_d[index].status = XST_COMPLETE;
-    slot_d[index].tx = '0;
-    slot_d[index].rx = '0;
-    slot_d[index].rx_held = 1'b0;
-    slot_d[index].report_seen = 1'b0;
-    slot_d[index].local_done = 1'b0;
-    slot_d[index].expired = 1'b0;
-  endfunction
-
-  // Stamp a slot opened or moved this cycle
+  // Retire one finished slot
   always_comb begin
-    refresh = {XCHG_SLOTS{s2_refresh}} & s2_target_hot;
-    // Only a slot check stamps a slot into the report state
-    refresh_report = (r2_cmd.kind == CMD_EVAL) ? refresh : '0;
-    if (open_push) begin
-      refresh[alloc_first] = 1'b1;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      retire_want[i] = busy_q[i] && slot_q[i].xstate == XS_END && !rec_pend_q[i] &&
+          !acc_pend_q[i] && !avg_pend_q[i] && !out_pend_q[i] &&
+          tx_state_q[i] == CL_NONE && rx_state_q[i] == CL_NONE;
     end
-    if (xchg.open_valid && xchg.open_retry && retry_found) begin
-      refresh[retry_slot] = 1'b1;
+    retire = |retire_want;
+    retire_slot = lowest(retire_want);
+    retire_free = '0;
+    retire_clear = '0;
+    if (retire) begin
+      retire_clear = hot(retire_slot);
+      if (slot_q[retire_slot].finish) begin
+        retire_free = hot(retire_slot) | hot(word_q[retire_slot].partner);
+      end else if (!slot_q[retire_slot].member) begin
+        retire_free = hot(retire_slot);
+      end
     end
   end
+
+  // Flags: clears first, then sets, so that a set wins
+  always_comb begin
+    busy_d = busy_q & ~retire_free;
+    active_d = active_q & ~retire_clear & ~retire_free;
+    expired_d = expired_q & ~retire_clear;
+    rec_pend_d = rec_pend_q & ~rec_done;
+    acc_pend_d = acc_pend_q & ~acc_done;
+    avg_pend_d = avg_pend_q & ~avg_done;
+    out_pend_d = out_pend_q & ~out_done;
+    tx_early_d = tx_early_q & ~retire_clear;
+    rx_early_d = rx_early_q & ~retire_clear;
+    tx_joined_d = tx_joined_q & ~retire_clear;
+    rx_joined_d = rx_joined_q & ~retire_clear;
+    tx_ok_d = tx_ok_q;
+    rx_ok_d = rx_ok_q;
+    step_d = step_q;
+    eval_d = eval_q;
+    eval_pre = '0;
+
+    // Mark the slot found expired a cycle ago
+    if (expire_mark) begin
+      expired_d[expire_slot_q] = 1'b1;
+      eval_pre[expire_slot_q] = 1'b1;
+    end
+
+    // Mark a claim taken while an answer waits, until an answer is taken
+    if (rsp_take) begin
+      tx_early_d = '0;
+      rx_early_d = '0;
+    end
+    if (req_done && req_op != op_cancel) begin
+      if (req_is_tx) begin
+        tx_early_d[ftab.req_slot] = ftab.rsp_valid && !rsp_take;
+      end else begin
+        rx_early_d[ftab.req_slot] = ftab.rsp_valid && !rsp_take;
+      end
+    end
+
+    // Take join answers
+    answer_unmatched = 1'b0;
+    if (rsp_take) begin
+      if (tx_hit) begin
+        if (tx_join) begin
+          tx_joined_d[rsp.slot] = 1'b1;
+          tx_ok_d[rsp.slot] = rsp.status == MEAS_TX;
+          step_d[rsp.slot] = slot_q[rsp.slot].rx.joined && epoch_q[rsp.slot] != rsp.epoch;
+          eval_pre[rsp.slot] = 1'b1;
+        end
+      end else if (rx_hit) begin
+        if (rx_join) begin
+          rx_joined_d[rsp.slot] = 1'b1;
+          rx_ok_d[rsp.slot] = rsp.status == MEAS_DONE;
+          step_d[rsp.slot] = slot_q[rsp.slot].tx.joined && epoch_q[rsp.slot] != rsp.epoch;
+          eval_pre[rsp.slot] = 1'b1;
+        end
+      end else begin
+        answer_unmatched = 1'b1;
+      end
+    end
+
+    // Pass deliveries down the chain
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (rec_done[i] && HAS_INITIATOR && needs_avg(slot_q[i])) begin
+        acc_pend_d[i] = 1'b1;
+      end
+      if (acc_done[i]) begin
+        avg_pend_d[i] = 1'b1;
+      end
+    end
+
+    // Apply the stage-2 step
+    // A step that restarts the joins clears them even against an answer in the same cycle,
+    // because it decided on the slot before that answer.
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (s2_we[i]) begin
+        if (s2_put.xstate) begin
+          active_d[i] = s2_slot.xstate != XS_FREE;
+        end
+        if (s2_put.expired) begin
+          expired_d[i] = 1'b0;
+        end
+        if (s2_put.rec_pend && s2_slot.rec_pend) begin
+          rec_pend_d[i] = 1'b1;
+        end
+        if (s2_put.out_pend && s2_slot.out_pend) begin
+          out_pend_d[i] = 1'b1;
+        end
+        if (s2_put.tx_joined) begin
+          tx_joined_d[i] = s2_slot.tx.joined;
+        end
+        if (s2_put.tx_ok) begin
+          tx_ok_d[i] = s2_slot.tx.ok;
+        end
+        if (s2_put.rx_joined) begin
+          rx_joined_d[i] = s2_slot.rx.joined;
+        end
+        if (s2_put.rx_ok) begin
+          rx_ok_d[i] = s2_slot.rx.ok;
+        end
+      end
+    end
+    busy_d = busy_d | s2_busy_set;
+
+    // Queue slot checks
+    if (take_eval) begin
+      eval_d[eval_pick] = 1'b0;
+    end
+    eval_d = eval_d | eval_pre;
+    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
+    if (retire && slot_q[retire_slot].member && !slot_q[retire_slot].finish) begin
+      eval_d[slot_q[retire_slot].primary ? retire_slot : word_q[retire_slot].partner] = 1'b1;
+    end
+  end
+
+  // Stamp a slot opened or moved this cycle
+  assign refresh = {XCHG_SLOTS{s2_refresh}} & s2_we;
+  // Only a slot check stamps a slot into the report state
+  assign refresh_report = (r2_cmd.kind == CMD_EVAL) ? refresh : '0;
 
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
-  // A responder open writes its burst_seq into the slot's TX word
-  assign seq_hold  = xchg.open_valid && !xchg.open_retry && xchg.open_role == ROLE_RESPONDER;
-  assign seq_write = open_push && !open_burst;
+  // A responder open writes its burst_seq into the slot's TX word in its stage-2 cycle
+  assign seq_hold = r2_valid && r2_cmd.kind == CMD_OPEN && !open_head.retry &&
+      open_head.role == ROLE_RESPONDER;
+  assign seq_write = seq_hold && r2_alloc.one_free;
 
   swr_matcher_data u_data (
       .clk          (clk),
       .rst_n        (rst_n),
       .seq_hold     (seq_hold),
       .seq_write    (seq_write),
-      .seq_slot     (alloc_first),
-      .seq_value    (xchg.open_burst_seq),
+      .seq_slot     (r2_alloc.first),
+      .seq_value    (BURST_SEQ_W'(open_head.burst_seq)),
       .follow_take  (take_rx && rx_event.fu_valid),
       .follow_ta    (rx_event.fu_ta),
       .follow_tb    (rx_event.fu_tb),
@@ -866,109 +930,165 @@ module swr_matcher
       .rdata        (data_rdata)
   );
 
-  // Reset only the flags and states of the slots
-  // Session, tokens, tags, epoch and links are written by the open, the lane or the join
-  // that makes them valid, and nothing reads them before that.
+  // Write the slot words, one slot a step and each field group under its own enable
+  // The words are not reset, because a slot reads as free until stage 2 writes it.
   always_ff @(posedge clk) begin
-    slot_q  <= slot_d;
-    for (int i = SLOTS; i < XCHG_SLOTS; i++) begin
-      slot_q[i] <= '0;
-    end
-    if (!rst_n) begin
-      for (int i = 0; i < XCHG_SLOTS; i++) begin
-        slot_q[i].busy <= 1'b0;
-        slot_q[i].opening <= 1'b0;
-        slot_q[i].primary <= 1'b0;
-        slot_q[i].member <= 1'b0;
-        slot_q[i].xstate <= XS_FREE;
-        slot_q[i].request <= 1'b0;
-        slot_q[i].txd_seen <= 1'b0;
-        slot_q[i].rx_seen <= 1'b0;
-        slot_q[i].report_seen <= 1'b0;
-        slot_q[i].local_done <= 1'b0;
-        slot_q[i].tx.state <= CL_NONE;
-        slot_q[i].tx.early <= 1'b0;
-        slot_q[i].tx.joined <= 1'b0;
-        slot_q[i].rx.state <= CL_NONE;
-        slot_q[i].rx.early <= 1'b0;
-        slot_q[i].rx.joined <= 1'b0;
-        slot_q[i].rx_held <= 1'b0;
-        slot_q[i].expired <= 1'b0;
-        slot_q[i].rec_pend <= 1'b0;
-        slot_q[i].acc_pend <= 1'b0;
-        slot_q[i].avg_pend <= 1'b0;
-        slot_q[i].out_pend <= 1'b0;
-        slot_q[i].finish <= 1'b0;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (s2_we[i]) begin
+        if (s2_put.primary) begin
+          word_q[i].primary <= s2_slot.primary;
+        end
+        if (s2_put.member) begin
+          word_q[i].member <= s2_slot.member;
+        end
+        if (s2_put.partner) begin
+          word_q[i].partner <= s2_slot.partner;
+        end
+        if (s2_put.burst) begin
+          word_q[i].burst <= s2_slot.burst;
+        end
+        if (s2_put.xstate) begin
+          word_q[i].xstate <= s2_slot.xstate;
+        end
+        if (s2_put.request) begin
+          word_q[i].request <= s2_slot.request;
+        end
+        if (s2_put.status) begin
+          word_q[i].status <= s2_slot.status;
+        end
+        if (s2_put.session) begin
+          word_q[i].session <= s2_slot.session;
+        end
+        if (s2_put.gen) begin
+          word_q[i].gen <= s2_slot.gen;
+        end
+        if (s2_put.role) begin
+          word_q[i].role <= s2_slot.role;
+        end
+        if (s2_put.token) begin
+          word_q[i].token <= s2_slot.token;
+        end
+        if (s2_put.can_retry) begin
+          word_q[i].can_retry <= s2_slot.can_retry;
+        end
+        if (s2_put.retries) begin
+          word_q[i].retries <= s2_slot.retries;
+        end
+        if (s2_put.txd_seen) begin
+          word_q[i].txd_seen <= s2_slot.txd_seen;
+        end
+        if (s2_put.rx_seen) begin
+          word_q[i].rx_seen <= s2_slot.rx_seen;
+        end
+        if (s2_put.report_seen) begin
+          word_q[i].report_seen <= s2_slot.report_seen;
+        end
+        if (s2_put.local_done) begin
+          word_q[i].local_done <= s2_slot.local_done;
+        end
+        if (s2_put.tx_tag) begin
+          word_q[i].tx_tag <= s2_slot.tx.tag;
+        end
+        if (s2_put.rx_tag) begin
+          word_q[i].rx_tag <= s2_slot.rx.tag;
+        end
+        // Keep the tag under cancel when a newer claim goes behind it
+        if (s2_put.rx_tag && rx_behind[i] && !rx_held_pre[i]) begin
+          word_q[i].cancel_tag <= word_q[i].rx_tag;
+        end
+        if (s2_put.finish) begin
+          word_q[i].finish <= s2_slot.finish;
+        end
       end
     end
   end
 
-  // Find the burst entries written this cycle
-  // Stage 2 writes back the entry its word names, and changes only the fields of the
-  // burst's progress. An open writes a free entry whole and goes last.
+  // Register the flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      active_q <= '0;
+      expired_q <= '0;
+      rec_pend_q <= '0;
+      acc_pend_q <= '0;
+      avg_pend_q <= '0;
+      out_pend_q <= '0;
+      tx_early_q <= '0;
+      rx_early_q <= '0;
+      tx_joined_q <= '0;
+      rx_joined_q <= '0;
+      rx_held_q <= '0;
+      eval_q <= '0;
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        tx_state_q[i] <= CL_NONE;
+        rx_state_q[i] <= CL_NONE;
+      end
+    end else begin
+      busy_q <= busy_d;
+      active_q <= active_d;
+      expired_q <= expired_d;
+      rec_pend_q <= rec_pend_d;
+      acc_pend_q <= acc_pend_d;
+      avg_pend_q <= avg_pend_d;
+      out_pend_q <= out_pend_d;
+      tx_early_q <= tx_early_d;
+      rx_early_q <= rx_early_d;
+      tx_joined_q <= tx_joined_d;
+      rx_joined_q <= rx_joined_d;
+      rx_held_q <= rx_held_d;
+      eval_q <= eval_d;
+      tx_state_q <= tx_state_d;
+      rx_state_q <= rx_state_d;
+    end
+  end
+
+  // The valid bits and the step are read only with their joined bit
+  always_ff @(posedge clk) begin
+    tx_ok_q <= tx_ok_d;
+    rx_ok_q <= rx_ok_d;
+    step_q  <= step_d;
+  end
+
+  // Free burst entries as their burst's last slot retires
   always_comb begin
     for (int k = 0; k < BURSTS; k++) begin
-      burst_open[k] = open_push && open_burst && alloc_burst == BURST_W'(k);
-      burst_retry[k] = xchg.open_valid && xchg.open_retry && retry_found &&
-          slot_q[retry_slot].request && slot_q[retry_slot].burst == BURST_W'(k);
       burst_end[k] = retire && slot_q[retire_slot].finish &&
-          slot_q[retire_slot].burst == BURST_W'(k);
-      burst_step[k] = s2_burst_write && r2_entry.bidx == BURST_W'(k);
+          word_q[retire_slot].burst == BURST_W'(k);
     end
   end
 
   // Read the burst table, which a build without the initiator role never fills
-  assign burst_q = HAS_INITIATOR ? burst_table : '0;
+  always_comb begin
+    for (int k = 0; k < BURSTS; k++) begin
+      burst_q[k] = HAS_INITIATOR ? burst_table[k] : '0;
+      burst_q[k].used = HAS_INITIATOR && burst_used_q[k];
+    end
+  end
 
-  // Write each group of burst fields under its own enable
+  // Write the burst entry that stage 2 names
   always_ff @(posedge clk) begin
     for (int k = 0; k < BURSTS; k++) begin
-      if (burst_open[k]) begin
-        burst_table[k].limit <= xchg.open_exchanges;
-        burst_table[k].avg <= xchg.open_avg_slot;
-        burst_table[k].burst_seq <= xchg.open_burst_seq;
+      if (s2_burst_write && s2_burst_index == BURST_W'(k)) begin
+        burst_table[k] <= s2_burst;
       end
-      if (burst_open[k] || burst_retry[k]) begin
-        burst_table[k].token <= xchg.open_token;
-      end
-      if (burst_open[k]) begin
-        burst_table[k].count <= '0;
-        burst_table[k].newest <= '0;
-        burst_table[k].ack_token <= '0;
-        burst_table[k].ack_tag <= '0;
-      end else if (burst_step[k]) begin
-        burst_table[k].count <= s2_burst.count;
-        burst_table[k].newest <= s2_burst.newest;
-        burst_table[k].ack_token <= s2_burst.ack_token;
-        burst_table[k].ack_tag <= s2_burst.ack_tag;
-      end
-
       if (!rst_n) begin
-        burst_table[k].used <= 1'b0;
-      end else if (burst_open[k]) begin
-        burst_table[k].used <= 1'b1;
-      end else if (burst_end[k]) begin
-        burst_table[k].used <= 1'b0;
-      end
-      if (!rst_n || burst_open[k]) begin
         burst_table[k].live <= 1'b0;
         burst_table[k].closed <= 1'b0;
         burst_table[k].aborted <= 1'b0;
         burst_table[k].ack_valid <= 1'b0;
-      end else if (burst_step[k]) begin
-        burst_table[k].live <= s2_burst.live;
-        burst_table[k].closed <= s2_burst.closed;
-        burst_table[k].aborted <= s2_burst.aborted;
-        burst_table[k].ack_valid <= s2_burst.ack_valid;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eval_q <= '0;
-    end else begin
-      eval_q <= eval_d;
+    for (int k = 0; k < BURSTS; k++) begin
+      if (!rst_n) begin
+        burst_used_q[k] <= 1'b0;
+      end else if (s2_burst_claim && s2_burst_index == BURST_W'(k)) begin
+        burst_used_q[k] <= 1'b1;
+      end else if (burst_end[k]) begin
+        burst_used_q[k] <= 1'b0;
+      end
     end
   end
 
@@ -994,9 +1114,7 @@ module swr_matcher
       counters.out_of_order <= saturate(counters.out_of_order, {1'b0, bump.newer});
       counters.no_burst <= saturate(counters.no_burst, {1'b0, bump.no_burst});
       counters.join_unmatched <= saturate(counters.join_unmatched, {1'b0, answer_unmatched});
-      counters.protocol <= saturate(
-          counters.protocol, 2'(bump.protocol) + 2'(xchg.open_valid && open_drop)
-      );
+      counters.protocol <= saturate(counters.protocol, {1'b0, bump.protocol});
     end
   end
 

@@ -10,10 +10,17 @@ module swr_matcher_exec
     input logic [1:0] phase,
     input cmd_t command_in,
     input entry_t entry_in,
+    input open_cmd_t open_in,
+    input alloc_t alloc,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mburst_t burst_in,
     output logic burst_write,
+    output burst_t burst_index,
     output mburst_t burst_out,
+    output logic burst_claim,
+    output logic [XCHG_SLOTS-1:0] busy_set,
+    output logic open_done,
+    output logic open_drop,
     output logic write,
     output slot_t target,
     output logic [XCHG_SLOTS-1:0] target_hot,
@@ -33,7 +40,9 @@ module swr_matcher_exec
     output logic close_done
 );
 
-  // Steps of a peer frame and of an abort, one slot each
+  // Steps of a peer frame, an abort and a burst open, one slot each
+  localparam logic [1:0] STEP_PRIMARY = 2'd0;
+  localparam logic [1:0] STEP_SECONDARY = 2'd1;
   localparam logic [1:0] STEP_FOLLOW = 2'd0;
   localparam logic [1:0] STEP_DROP = 2'd1;
   localparam logic [1:0] STEP_OPEN = 2'd2;
@@ -132,7 +141,6 @@ module swr_matcher_exec
   assign r0_ok = entry.rv0;
   assign r1_ok = entry.rv1;
   assign b_ok = entry.bv && owner.primary;
-  assign burst_write = valid;
   assign burst_out = burst;
 
   // Read the slots the table word names, each through its own decode. These use
@@ -169,7 +177,7 @@ module swr_matcher_exec
   always_comb begin
     view_hot = x_hot;
     case (command.kind)
-      CMD_OPEN, CMD_EVAL: begin
+      CMD_EVAL: begin
         view_hot = command_hot;
       end
       CMD_ABORT: begin
@@ -209,8 +217,11 @@ module swr_matcher_exec
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
-          pick = command.slot;
-          pick_hot = command_hot;
+          pick_write = 1'b1;
+          if (!open_in.retry) begin
+            pick = (phase == STEP_SECONDARY) ? alloc.second : alloc.first;
+            pick_hot = hot(pick);
+          end
         end
         CMD_TXD: begin
           if (command.event_kind[0] == TXK_FRAME) begin
@@ -295,19 +306,40 @@ module swr_matcher_exec
     close_done = 1'b0;
     word = entry;
     accept = 1'b0;
+    burst_write = valid;
+    burst_index = entry.bidx;
+    burst_claim = 1'b0;
+    busy_set = '0;
+    open_done = 1'b0;
+    open_drop = 1'b0;
 
     if (valid) begin
       case (command.kind)
         CMD_OPEN: begin
-          if (word.xv) begin
-            bump.protocol = 1'b1;
-          end
-          word.xv = 1'b1;
-          word.xslot = command.slot;
-          if (command.burst) begin
-            word.bv = 1'b1;
-            word.bslot = command.slot;
-            word.bidx = command.bidx;
+          open_done = 1'b1;
+          if (open_in.retry) begin
+            retarget();
+          end else if (open_in.role == ROLE_RESPONDER) begin
+            if (!alloc.one_free) begin
+              drop_open();
+            end else begin
+              allocate(1'b0);
+              busy_set = hot(alloc.first);
+              name_exchange(1'b0);
+            end
+          end else if (!HAS_INITIATOR || !alloc.two_free || !alloc.burst_free) begin
+            drop_open();
+          end else if (phase == STEP_PRIMARY) begin
+            // The primary first, then its partner in the next step
+            allocate(1'b1);
+            open_burst();
+            open_done = 1'b0;
+            stall = 1'b1;
+            next_phase = STEP_SECONDARY;
+          end else begin
+            allocate_secondary();
+            busy_set = hot(alloc.first) | hot(alloc.second);
+            name_exchange(1'b1);
           end
         end
 
@@ -526,6 +558,137 @@ module swr_matcher_exec
   assign target_hot = pick_hot;
   assign slot_write = put;
   assign slot_out = next;
+
+  // Count an open that finds nothing to take
+  function automatic void drop_open();
+    bump.protocol = 1'b1;
+    open_drop = 1'b1;
+  endfunction
+
+  // Re-target the session's slot that waits for this retry
+  function automatic void retarget();
+    if (x_ok && view.xstate == XS_RETRY) begin
+      next.xstate = XS_WAIT;
+      put.xstate = 1'b1;
+      next.token = open_in.token;
+      put.token = 1'b1;
+      next.can_retry = open_in.can_retry;
+      put.can_retry = 1'b1;
+      next.retries = view.retries + 1'b1;
+      put.retries = 1'b1;
+      next.txd_seen = 1'b0;
+      put.txd_seen = 1'b1;
+      next.rx_seen = 1'b0;
+      put.rx_seen = 1'b1;
+      next.tx.joined = 1'b0;
+      put.tx_joined = 1'b1;
+      next.rx.joined = 1'b0;
+      put.rx_joined = 1'b1;
+      restart();
+      if (view.request) begin
+        burst.token = open_in.token;
+      end
+    end else begin
+      drop_open();
+    end
+  endfunction
+
+  // Write a new exchange, or a burst's primary, into the allocated slot
+  function automatic void allocate(logic primary_slot);
+    next.xstate = XS_WAIT;
+    put.xstate = 1'b1;
+    next.request = primary_slot;
+    put.request = 1'b1;
+    next.primary = primary_slot;
+    put.primary = 1'b1;
+    next.member = primary_slot;
+    put.member = 1'b1;
+    next.partner = alloc.second;
+    put.partner = 1'b1;
+    next.burst = alloc.burst;
+    put.burst = 1'b1;
+    next.session = open_in.session;
+    put.session = 1'b1;
+    next.gen = open_in.gen;
+    put.gen = 1'b1;
+    next.role = open_in.role;
+    put.role = 1'b1;
+    next.token = open_in.token;
+    put.token = 1'b1;
+    next.can_retry = open_in.can_retry;
+    put.can_retry = 1'b1;
+    next.retries = '0;
+    put.retries = 1'b1;
+    next.txd_seen = 1'b0;
+    put.txd_seen = 1'b1;
+    next.rx_seen = 1'b0;
+    put.rx_seen = 1'b1;
+    next.report_seen = 1'b0;
+    put.report_seen = 1'b1;
+    next.local_done = 1'b0;
+    put.local_done = 1'b1;
+    next.finish = 1'b0;
+    put.finish = 1'b1;
+    next.tx.joined = 1'b0;
+    put.tx_joined = 1'b1;
+    next.rx.joined = 1'b0;
+    put.rx_joined = 1'b1;
+    restart();
+  endfunction
+
+  // Write the burst's second lane, free until a peer frame takes it
+  function automatic void allocate_secondary();
+    next.xstate = XS_FREE;
+    put.xstate = 1'b1;
+    next.request = 1'b0;
+    put.request = 1'b1;
+    next.primary = 1'b0;
+    put.primary = 1'b1;
+    next.member = 1'b1;
+    put.member = 1'b1;
+    next.partner = alloc.first;
+    put.partner = 1'b1;
+    next.burst = alloc.burst;
+    put.burst = 1'b1;
+    next.session = open_in.session;
+    put.session = 1'b1;
+    next.gen = open_in.gen;
+    put.gen = 1'b1;
+    next.role = ROLE_INITIATOR;
+    put.role = 1'b1;
+    next.report_seen = 1'b0;
+    put.report_seen = 1'b1;
+    next.local_done = 1'b0;
+    put.local_done = 1'b1;
+    next.finish = 1'b0;
+    put.finish = 1'b1;
+  endfunction
+
+  // Fill a free burst entry for the open
+  function automatic void open_burst();
+    burst_index = alloc.burst;
+    burst_claim = 1'b1;
+    burst = '0;
+    burst.used = 1'b1;
+    burst.limit = open_in.exchanges;
+    burst.avg = open_in.avg_slot;
+    burst.burst_seq = BURST_SEQ_W'(open_in.burst_seq);
+    burst.token = open_in.token;
+  endfunction
+
+  // Name the new exchange, and a burst's primary, in the session's word
+  function automatic void name_exchange(logic burst_open);
+    if (word.xv) begin
+      bump.protocol = 1'b1;
+    end
+    word.xv = 1'b1;
+    word.xslot = alloc.first;
+    if (burst_open) begin
+      word.bv = 1'b1;
+      word.bslot = alloc.first;
+      word.bidx = alloc.burst;
+    end
+  endfunction
 
   // Restart the timeout of the target slot
   function automatic void restart();

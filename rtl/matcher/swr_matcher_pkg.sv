@@ -91,10 +91,10 @@ package swr_matcher_pkg;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
+  // Slot as the ports and stage 2 read it, assembled from the slot word and the flags
   typedef struct packed {
     // Allocation
     logic busy;
-    logic opening;
     logic primary;
     logic member;
     slot_t partner;
@@ -128,8 +128,68 @@ package swr_matcher_pkg;
     logic finish;
   } mslot_t;
 
+  // Slot fields that only stage 2 writes
+  // The RX claim's tag is the newest tag asked, and the cancel tag stands in for it while a
+  // newer claim is held behind the cancel.
+  typedef struct packed {
+    logic primary;
+    logic member;
+    slot_t partner;
+    burst_t burst;
+    xstate_e xstate;
+    logic request;
+    xchg_status_e status;
+    session_t session;
+    gen_t gen;
+    role_e role;
+    token_t token;
+    logic can_retry;
+    logic [3:0] retries;
+    logic txd_seen;
+    logic rx_seen;
+    logic report_seen;
+    logic local_done;
+    tag_t tx_tag;
+    tag_t rx_tag;
+    tag_t cancel_tag;
+    logic finish;
+  } sword_t;
+
+  // Queued open
+  localparam int unsigned OPEN_SEQ_W = 12;
+  typedef struct packed {
+    session_t session;
+    gen_t gen;
+    role_e role;
+    token_t token;
+    logic retry;
+    logic can_retry;
+    logic [OPEN_SEQ_W-1:0] burst_seq;
+    logic [COUNT_W-1:0] exchanges;
+    logic [2:0] avg_slot;
+  } open_cmd_t;
+
+  localparam int unsigned OPEN_W = $bits(open_cmd_t);
+  localparam int unsigned OPEN_DEPTH = XCHG_SLOTS;
+
+  // Slot allocation for an open, chosen as stage 1 hands the open to stage 2
+  typedef struct packed {
+    slot_t first;
+    slot_t second;
+    logic one_free;
+    logic two_free;
+    burst_t burst;
+    logic burst_free;
+  } alloc_t;
+
   // Slot fields a stage-2 step writes, one enable a field
   typedef struct packed {
+    logic primary;
+    logic member;
+    logic partner;
+    logic burst;
+    logic session;
+    logic can_retry;
     logic xstate;
     logic request;
     logic status;
@@ -184,8 +244,6 @@ package swr_matcher_pkg;
     cmd_kind_e kind;
     session_t session;
     slot_t slot;
-    logic burst;
-    burst_t bidx;
     token_t token;
     tag_t tag;
     logic [1:0] event_kind;
