@@ -41,9 +41,6 @@ module swr_matcher_formal
   localparam int unsigned COUNT_W = $clog2(SLOTS + 2) + 1;
   localparam int unsigned CREDIT_W = $clog2(SLOTS + 1) + 1;
   localparam int unsigned WAIT_W = 6;
-  localparam logic [1:0] OP_CLAIM_RX = 2'd0;
-  localparam logic [1:0] OP_CLAIM_TX = 2'd1;
-  localparam logic [1:0] OP_CANCEL = 2'd2;
 
   logic rst_n;
   logic [3:0] cycle_q = '0;
@@ -260,8 +257,8 @@ module swr_matcher_formal
   assign rsp_match_tx = rsp_slot_ok && claim_q[rsp.slot][1] && claim_tag_q[rsp.slot][1] == rsp.tag;
   assign rsp_match_rx = rsp_slot_ok && claim_q[rsp.slot][0] && claim_tag_q[rsp.slot][0] == rsp.tag;
   assign req_slot_ok = 32'(ftab.req_slot) < SLOTS;
-  assign req_claim = 2'(ftab.req_op) == OP_CLAIM_TX || 2'(ftab.req_op) == OP_CLAIM_RX;
-  assign req_dir = 2'(ftab.req_op) == OP_CLAIM_TX;
+  assign req_claim = ftab.req_op == ftab.JOIN_CLAIM_TX || ftab.req_op == ftab.JOIN_CLAIM_RX;
+  assign req_dir = ftab.req_op == ftab.JOIN_CLAIM_TX;
   assign rsp_late = rsp_new && late_q && rsp.slot == late_slot_q && rsp.tag == late_tag_q;
   assign late_take = rsp_valid && ftab.rsp_ready && (rsp_late || late_shown_q);
   assign late_other = rsp_late ? (late_dir_q ? rsp_match_rx : rsp_match_tx) : late_other_q;
@@ -291,7 +288,7 @@ module swr_matcher_formal
         claim_tag_q[ftab.req_slot][req_dir] <= ftab.req_tag;
         after_q[ftab.req_slot][req_dir] <= late_q;
       end
-      if (req_fire && req_slot_ok && 2'(ftab.req_op) == OP_CANCEL) begin
+      if (req_fire && req_slot_ok && ftab.req_op == ftab.JOIN_CANCEL) begin
         for (int d = 0; d < 2; d++) begin
           if (claim_q[ftab.req_slot][d] && claim_tag_q[ftab.req_slot][d] == ftab.req_tag) begin
             claim_q[ftab.req_slot][d] <= 1'b0;

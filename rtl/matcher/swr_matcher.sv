@@ -218,9 +218,7 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] picked_rx;
   logic req_done;
   logic req_is_tx;
-  logic [1:0] req_bits;
-  join_op_t req_op;
-  join_op_t op_cancel;
+  logic req_cancel;
   xchg_rec_t rec_record;
   avg_xchg_t avg_value;
 
@@ -244,6 +242,19 @@ module swr_matcher
       end
     end
     return index;
+  endfunction
+
+  // Take the join opcodes from the port's enum, which lists the RX claim, the TX claim and
+  // the cancel in that order. Verilator cannot read its labels through the interface port.
+  function automatic join_op_t join_op(logic cancel, logic claim_tx);
+    join_op_t op;
+    op = op.first();
+    if (cancel) begin
+      op = op.last();
+    end else if (claim_tx) begin
+      op = op.next();
+    end
+    return op;
   endfunction
 
   function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
@@ -620,9 +631,9 @@ module swr_matcher
     locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
     locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
         picked_rx[rsp.slot];
-    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
+    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
         !answered.tx.early;
-    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && req_op != op_cancel) &&
+    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
         !answered.rx.early;
     tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
         (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
@@ -657,7 +668,7 @@ module swr_matcher
         rx_state_pre[i] = CL_OUT;
       end
     end
-    if (req_done && req_op == op_cancel) begin
+    if (req_done && req_cancel) begin
       if (req_is_tx) begin
         tx_state_d[ftab.req_slot] = CL_NONE;
       end else begin
@@ -805,7 +816,7 @@ module swr_matcher
       tx_early_d = '0;
       rx_early_d = '0;
     end
-    if (req_done && req_op != op_cancel) begin
+    if (req_done && !req_cancel) begin
       if (req_is_tx) begin
         tx_early_d[ftab.req_slot] = ftab.rsp_valid && !rsp_take;
       end else begin
@@ -1153,7 +1164,7 @@ module swr_matcher
       .out_done    (out_done),
       .req_valid   (ftab.req_valid),
       .req_ready   (ftab.req_ready),
-      .req_op      (req_bits),
+      .req_cancel  (req_cancel),
       .req_tag     (ftab.req_tag),
       .req_slot    (ftab.req_slot),
       .picked_tx   (picked_tx),
@@ -1162,10 +1173,7 @@ module swr_matcher
       .req_is_tx   (req_is_tx)
   );
 
-  // Take the cancel opcode from the port's enum, whose last member it is
-  assign op_cancel = req_op.last();
-  assign req_op = join_op_t'(req_bits);
-  assign ftab.req_op = req_op;
+  assign ftab.req_op = join_op(req_cancel, req_is_tx);
   assign rec.data = rec_record;
   assign avg.data = avg_value;
 

@@ -48,7 +48,7 @@ module swr_matcher_emit
     // Join requests, picked one cycle before they are presented
     output logic req_valid,
     input logic req_ready,
-    output logic [1:0] req_op,
+    output logic req_cancel,
     output tag_t req_tag,
     output slot_t req_slot,
     output logic [XCHG_SLOTS-1:0] picked_tx,
@@ -57,9 +57,6 @@ module swr_matcher_emit
     output logic req_is_tx
 );
 
-  localparam logic [1:0] OP_CLAIM_RX = 2'd0;
-  localparam logic [1:0] OP_CLAIM_TX = 2'd1;
-  localparam logic [1:0] OP_CANCEL = 2'd2;
   localparam int unsigned ACC_W = SLOT_W + SEQ_W;
 
   logic [XCHG_SLOTS-1:0] rec_want;
@@ -94,7 +91,7 @@ module swr_matcher_emit
   logic req_lock;
   logic req_lock_tx;
   slot_t req_lock_slot;
-  logic [1:0] req_lock_op;
+  logic req_lock_cancel;
   tag_t req_lock_tag;
   logic [XCHG_SLOTS-1:0] tx_open;
   logic [XCHG_SLOTS-1:0] rx_open;
@@ -326,7 +323,7 @@ module swr_matcher_emit
       req_lock <= 1'b0;
       req_lock_tx <= 1'b0;
       req_lock_slot <= '0;
-      req_lock_op <= OP_CANCEL;
+      req_lock_cancel <= 1'b0;
       req_lock_tag <= '0;
     end else if (req_lock) begin
       req_lock <= !req_ready;
@@ -336,16 +333,16 @@ module swr_matcher_emit
       req_lock_slot <= cand_slot;
       if (cand_tx) begin
         req_lock_tag <= slots[cand_slot].tx.tag;
-        req_lock_op  <= (slots[cand_slot].tx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_TX;
+        req_lock_cancel <= slots[cand_slot].tx.state == CL_CANCEL;
       end else begin
         req_lock_tag <= slots[cand_slot].rx.tag;
-        req_lock_op  <= (slots[cand_slot].rx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_RX;
+        req_lock_cancel <= slots[cand_slot].rx.state == CL_CANCEL;
       end
     end
   end
 
   assign req_valid = rst_n && req_lock;
-  assign req_op = req_lock_op;
+  assign req_cancel = req_lock_cancel;
   assign req_tag = req_lock_tag;
   assign req_slot = req_lock_slot;
   assign req_done = req_valid && req_ready;
