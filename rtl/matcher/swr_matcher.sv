@@ -341,7 +341,8 @@ module swr_matcher
   assign head_direct = open_push && head_free && !queue_loading && queue_count == '0;
   assign queue_we = open_push && !head_direct;
   assign queue_re = head_free && !queue_loading && queue_count != '0;
-  assign open_queued = head_valid || queue_loading || queue_count != '0;
+  // An open that has entered the pipeline orders everything taken after it
+  assign open_queued = (head_valid && !open_busy) || queue_loading || queue_count != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
