@@ -87,6 +87,10 @@ module swr_matcher_formal
       .rst_n(rst_n)
   );
 
+  logic op_claim_rx;
+  logic op_claim_tx;
+  logic op_cancel;
+
   // Reset in the first cycle only
   assign rst_n = cycle_q != '0;
 
@@ -252,13 +256,20 @@ module swr_matcher_formal
   logic rsp_after;
   logic [15:0] unmatched_q;
 
+  swr_join_op_names u_op_names (
+      .link    (ftab.ftab),
+      .claim_rx(op_claim_rx),
+      .claim_tx(op_claim_tx),
+      .cancel  (op_cancel)
+  );
+
   assign rsp_new = rsp_valid && !rsp_held_q;
   assign rsp_slot_ok = 32'(rsp.slot) < SLOTS;
   assign rsp_match_tx = rsp_slot_ok && claim_q[rsp.slot][1] && claim_tag_q[rsp.slot][1] == rsp.tag;
   assign rsp_match_rx = rsp_slot_ok && claim_q[rsp.slot][0] && claim_tag_q[rsp.slot][0] == rsp.tag;
   assign req_slot_ok = 32'(ftab.req_slot) < SLOTS;
-  assign req_claim = ftab.req_op == ftab.JOIN_CLAIM_TX || ftab.req_op == ftab.JOIN_CLAIM_RX;
-  assign req_dir = ftab.req_op == ftab.JOIN_CLAIM_TX;
+  assign req_claim = op_claim_tx || op_claim_rx;
+  assign req_dir = op_claim_tx;
   assign rsp_late = rsp_new && late_q && rsp.slot == late_slot_q && rsp.tag == late_tag_q;
   assign late_take = rsp_valid && ftab.rsp_ready && (rsp_late || late_shown_q);
   assign late_other = rsp_late ? (late_dir_q ? rsp_match_rx : rsp_match_tx) : late_other_q;
@@ -288,7 +299,7 @@ module swr_matcher_formal
         claim_tag_q[ftab.req_slot][req_dir] <= ftab.req_tag;
         after_q[ftab.req_slot][req_dir] <= late_q;
       end
-      if (req_fire && req_slot_ok && ftab.req_op == ftab.JOIN_CANCEL) begin
+      if (req_fire && req_slot_ok && op_cancel) begin
         for (int d = 0; d < 2; d++) begin
           if (claim_q[ftab.req_slot][d] && claim_tag_q[ftab.req_slot][d] == ftab.req_tag) begin
             claim_q[ftab.req_slot][d] <= 1'b0;

@@ -245,14 +245,15 @@ module swr_matcher
   endfunction
 
   // Take the join opcodes from the port's enum, which lists the RX claim, the TX claim and
-  // the cancel in that order. Verilator cannot read its labels through the interface port.
+  // the cancel in that order. Neither Verilator nor the proof's front end reads its labels
+  // through the interface port, and the front end has no next() either.
   function automatic join_op_t join_op(logic cancel, logic claim_tx);
     join_op_t op;
     op = op.first();
     if (cancel) begin
       op = op.last();
     end else if (claim_tx) begin
-      op = op.next();
+      op = join_op_t'(op + 1'b1);
     end
     return op;
   endfunction
