@@ -28,6 +28,8 @@ module swr_matcher_chk
     input logic [1:0] credit_count,
     input logic open_valid,
     input logic open_drop,
+    input logic queue_write,
+    input logic queue_full,
     input logic abort_valid,
     input logic abort_ready,
     input logic close_valid,
@@ -80,6 +82,10 @@ module swr_matcher_chk
   // The scheduler never opens without a free slot, nor retries without a slot waiting
   a_open_slot :
   assert property (!open_drop);
+
+  // The open queue never overflows, because every queued open maps to its own slot
+  a_open_queue :
+  assert property (!(queue_write && queue_full));
 
   // Host requests are answered only while they are raised
   a_abort_ready :
@@ -233,6 +239,8 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .credit_count(xchg.credit_count),
     .open_valid  (xchg.open_valid),
     .open_drop   (open_drop),
+    .queue_write (queue_we),
+    .queue_full  (queue_count == (OPEN_AW + 1)'(OPEN_DEPTH)),
     .abort_valid (xchg.abort_valid),
     .abort_ready (xchg.abort_ready),
     .close_valid (xchg.close_valid),

@@ -785,3 +785,61 @@ async def test_claim_meets_result(dut):
     assert all(r["status"] == "COMPLETE" for r in env.records)
     assert sorted(r["t4"] for r in env.records) == [7000 + i for i in range(12)]
     assert env.counters()["join_unmatched"] == 0
+
+
+@cocotb.test()
+async def test_open_queue_full(dut):
+    """Sixteen opens in consecutive cycles, given while the session table is still being
+    cleared after reset, each followed at once by its TX-done and response. The opens wait in
+    the queue, take the sixteen slots in order and end COMPLETE, and a second round takes the
+    slots again."""
+    env = MatcherEnv(dut)
+    await env.start()
+    for round_index in range(2):
+        base = 10 + 20 * round_index
+        for session in range(16):
+            token = base + session
+            tx_tag, rx_tag = (2 * session) & 0xFF, (2 * session + 1) & 0xFF
+            env.frame(tx_tag + 64 * round_index, MEAS_TX, 1000 * token)
+            env.frame(rx_tag + 64 * round_index, MEAS_DONE, 1000 * token + 5)
+            env.open(session, token)
+            env.txd(session, token, tx_tag + 64 * round_index, delay=1)
+            env.rx(session, token, rx_tag + 64 * round_index, delay=1)
+        if round_index == 0:
+            assert int(dut.sweep_busy.value) == 1, "the opens were meant to meet the sweep"
+            env.log.info("sixteen opens queued during the session table sweep")
+        await env.wait_for(lambda: len(env.records) == 16 * (round_index + 1) and
+                           env.credits == 16 * (round_index + 1), what=f"round {round_index}")
+    env.log.info("expected: 32 COMPLETE records with their own tokens and stamps, no protocol "
+                 "count")
+    env.log.info("seen: %d records, counters %s", len(env.records), env.counters())
+    assert all(r["status"] == "COMPLETE" for r in env.records)
+    for record in env.records:
+        assert record["token"] in (10 + record["session"], 30 + record["session"])
+        assert record["t1"] == 1000 * record["token"] and record["t4"] == 1000 * record["token"] + 5
+    assert env.counters()["protocol"] == 0
+
+
+@cocotb.test()
+async def test_retry_open_then_event(dut):
+    """A retry open is followed in the next cycle by the re-sent frame's TX-done and response;
+    the events wait behind the queued retry, which re-targets the slot through the session's
+    table word, and the exchange ends COMPLETE with one re-send."""
+    env = await setup(dut)
+    env.open(9, 1, retries_left=2)
+    env.txd(9, 1, 0x40, status=TXS_NO_ACK, delay=1)
+    await env.wait_for(lambda: len(env.outcomes) == 1, what="retry outcome")
+    assert env.outcomes[0]["kind"] == OUT_RETRY
+    env.frame(0x41, MEAS_TX, 4100)
+    env.frame(0x42, MEAS_DONE, 4200)
+    env.open(9, 2, retry=1, retries_left=1)
+    env.txd(9, 2, 0x41, delay=1)
+    env.rx(9, 2, 0x42, delay=1)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="record")
+    record = env.records[0]
+    env.log.info("expected: COMPLETE, token 2, one re-send, t1 4100, t4 4200; seen: %s token %d "
+                 "retries %d t1 %d t4 %d", record["status"], record["token"], record["retries"],
+                 record["t1"], record["t4"])
+    assert record["status"] == "COMPLETE" and record["token"] == 2 and record["retries"] == 1
+    assert record["t1"] == 4100 and record["t4"] == 4200
+    assert env.counters()["protocol"] == 0 and env.counters()["out_of_order"] == 0
