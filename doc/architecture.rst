@@ -141,12 +141,22 @@ AP-lite sit in 64x64 register files, which hold 64 words and instantiate a
 quarter of the bits of a 256-word macro.
 
 The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
-register file, four words a slot. The slots' control state (1,520 bits)
-stays in flops, because the record, outcome, claim-request and retirement
-ports each choose among all 16 slots in every cycle, and a retry open finds
-its slot by comparing every slot at once. The burst table (544 bits) is in
-flops too, because stage 2, the averaging transfer and the outcome port
-each read a different entry in the same cycle.
+register file, four words a slot. The rest of a slot is split by writer.
+The slot word (72 bits a slot) holds every field wider than two bits and
+is written only by stage 2 of the matcher's pipeline, one slot a step, so
+each slot's word sits behind one write port with its own clock gates and no
+multiplexer per writer. Flags that the record, outcome, join and sweep
+ports change directly (busy, exchange present, expired, check pending, the
+delivery pendings and the two-bit claim states) are kept per slot with
+their own set and clear. The words stay in flops rather than in a register
+file, because stage 2 reads up to four slots of a session in one step and
+the record, outcome, claim-request and retirement ports each choose among
+all 16 slots in every cycle. Opens are queued in a 32x46 register file (16
+entries of 44 bits), because the scheduler's opens have no ready and stage
+2 allocates the slot. The burst table (544 bits) is in flops, because stage
+2, the averaging transfer and the outcome port each read a different entry
+in the same cycle. AP-lite's 64-entry session table is one 64x64 register
+file.
 
 IFFT
 ----

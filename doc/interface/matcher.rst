@@ -267,7 +267,7 @@ credits guarantee a free slot.
 
 Because a slot is allocated in stage 2 rather than in the cycle of the open,
 a MAC event for a new token is matched only if it enters the pipeline after
-its open. A MAC event is not taken while the queue holds an open, so this
+its open. A MAC event is not taken while an open waits in the queue, so this
 holds for every event that arrives in a later cycle than its open.
 
 Responder exchange
@@ -558,10 +558,10 @@ Commands are taken in this priority.
      - the lowest free slot (the two lowest for a burst), or ``xslot`` for a
        retry
    * - abort
-     - ``abort_valid``, while no open is queued or given
+     - ``abort_valid``, while no open waits in the queue or is given
      - ``xslot``, ``rslot0``, ``rslot1``, one a step
    * - close
-     - ``close_valid``, while no open is queued or given
+     - ``close_valid``, while no open waits in the queue or is given
      - ``bslot`` (its burst entry only)
    * - slot check
      - a join answer that joins, the sweep's mark, a burst lane retiring, a
@@ -601,9 +601,10 @@ A command holds stage 2, and stages 0 and 1 behind it, in these cases.
 The session table has one port, so stage 0 issues only while stage 2 is
 empty. A read never meets a write on the RAM port, and stage 2 is the only
 stage that can hold a newer word. ``txdone.ready`` and ``rx.ready`` are low
-while stage 0 cannot issue, while an open is queued or in the pipeline,
-while an abort or close waits, and while a slot check is pending. MAC
-events take at least two cycles each.
+while stage 0 cannot issue, while an open waits in the queue (an open that
+has entered the pipeline no longer holds them), while an abort or close
+waits, and while a slot check is pending. MAC events take at least two
+cycles each.
 
 A follow-up's stamps are held in one register from the cycle its RX event is
 taken until both words are written, two cycles after the follow-up step
@@ -646,6 +647,11 @@ them only for the slot it writes.
 
 Pipeline models
 ^^^^^^^^^^^^^^^
+
+The models described here were written for the pipeline before the open
+queue and the single slot writer, in which an open took its slot in its own
+cycle and a retry open re-targeted its slot at once. They have not yet been
+brought to the pipeline above and were not rerun for it.
 
 The pipeline is checked cycle by cycle by two Murphi models in
 ``model/murphi`` (run both with ``make model``, or one with
