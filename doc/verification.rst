@@ -721,8 +721,8 @@ with its reason. Failing tests stay in the suite and are listed in
        6,708 (7,000), time base 5,210 (4,500), host 5,214 (5,000), averaging
        4,857 (5,000), scheduler 3,262 (3,100), CIR power 3,026 (3,100),
        detector 2,251 (2,900), divider 722 (750), top 1,128 (1,150). The
-       matcher alone is about 9,600 cells over its allocation, because its
-       one-writer slot pipeline is not built (see its own line). The host is
+       matcher alone is about 9,600 cells over its allocation in that run,
+       which was taken before its one-writer rebuild (see its own line). The host is
        over by the register read paths, counters and drop comparators that
        the specification fixes, and the scheduler by the 48-bit subtraction
        and addition of the follow-up difference. Register bits are 13,388
@@ -763,24 +763,31 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 16,645 standard cells and 3,141 register bits in
+   * - The matcher has 15,225 standard cells and 3,202 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 11,334 cells and 2,151 register bits in AP-lite
-     - The slots' control state (95 bits a slot) and the burst table (544
-       bits) are still flops written from about ten places in one cycle. The
-       planned rework, in which every event that changes a slot is a
-       pipeline command and the slot words sit in a register file behind one
-       write port, has not been built, and the register-bit allocation
-       cannot be met without it. What has been done keeps the behaviour
-       cycle for cycle: the slot and burst values lost their reset, the
-       burst table is written by field group and left out of AP-lite,
-       AP-lite's session table moved from flops into register files, stage 2
-       reads the slots its table word names by index instead of comparing
-       every slot's session and token, and the record port reads its slot
-       instead of keeping a copy. This took AP-full from 20,909 to 16,720
-       cells and AP-lite from 22,569 cells and 4,566 register bits to 11,672
-       and 2,151. The matcher's worst setup path in AP-full, from stage 2's
-       command to the slot flops, has 15 ps to spare.
+       and 10,367 cells and 2,295 register bits in AP-lite
+     - The one-writer rebuild is in: the slot words are written only by
+       stage 2, the ports set and clear one- and two-bit flags, opens wait
+       in a 32x46 register file and take their slots in stage 2, a retry
+       finds its slot through the session's table word, and AP-lite's
+       session table is one 64x64 register file. This took AP-full from
+       16,588 cells and 3,105 bits and AP-lite from 11,299 cells and 2,147
+       bits (both measured on the tree before the rebuild), at 1.5 kbit
+       more macro bits in each build (AP-full 358.6 kbit). The per-writer
+       multiplexers were a small part of the unit. With the units kept
+       apart, the matcher's own level had 8,608 cells, of which 2,401 are
+       flops, 2,307 the inverters on their outputs and 198 clock gates,
+       stage 2's decision 2,109, the emitter 3,093, the data port 647 and
+       the sweep 1,004. The flops are the slot words (16 x 72 bits), the
+       burst table (544), the flags and epochs (384), the pipeline and the
+       open queue's head (about 270) and the counters (96). The slot words
+       cannot move into a register file, because stage 2 reads up to four
+       slots in one step, the record, outcome, claim and retirement ports
+       each choose among all slots in every cycle, and the macro budget
+       has no room for another 32x46 file. The allocation needs a pipeline
+       that reads one slot a step from a register file, with the ports
+       choosing from flags only. The matcher has no path among the 20
+       worst in either build (AP-full's 20th has 52.6 ps to spare).
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
@@ -870,11 +877,16 @@ with its reason. Failing tests stay in the suite and are listed in
      - Stage 2 reads a slot two cycles after it takes the check, so it
        already sees the join answer. ``test_answer_meets_eval_clear`` and
        the pipeline model pass with the clear winning as well. The rule is
-       kept as a safeguard for the one-writer pipeline.
-   * - A retry open still finds its slot by comparing every slot's session
-     - The scheduler's retry request carries no slot index, so the matcher
-       keeps one 16-way session compare against the area plan's rule that
-       no multi-bit field is compared across all slots.
+       kept on every flag of the one-writer pipeline as a safeguard, with
+       two stated exceptions: a stage-2 step that restarts a slot's joins
+       clears them against an answer in the same cycle, and the sweep's
+       mark is dropped when stage 2 stamps the same slot in that cycle.
+   * - The matcher's Murphi pipeline models describe the pipeline before
+       the open queue and the one-writer slots
+     - ``matcher_pipe.m`` and ``matcher_lanes.m`` still allocate a slot in
+       the cycle of its open and re-target a retry at once. They have not
+       been brought to the pipeline that the interface specification now
+       describes, and ``make model`` was not run for the rebuild.
    * - The IFFT's stage-2 rotator holds its four constants in the RTL
        instead of taking them from the generated table
      - A change of the table's quantization would be seen only through the
