@@ -261,9 +261,9 @@ In stage 2 an open is applied as follows.
 
 An open that finds no free slot, fewer than two or no free burst entry, or
 a retry open whose session names no slot in the retry state, is dropped and
-counted as ``protocol``. So is a new open of a session whose word already
-names an exchange, which then replaces that reference. The scheduler's
-credits guarantee a free slot.
+counted as ``protocol``. A new open of a session whose word already names
+an exchange is counted as ``protocol`` too, and it still takes its slot and
+replaces that reference. The scheduler's credits guarantee a free slot.
 
 Because a slot is allocated in stage 2 rather than in the cycle of the open,
 a MAC event for a new token is matched only if it enters the pipeline after
