@@ -788,7 +788,7 @@ module swr_matcher
     end
   end
 
-  // Flags: clears first, then sets, so that a set wins
+  // Apply the clears before the sets, so that a set wins
   always_comb begin
     busy_d = busy_q & ~retire_free;
     active_d = active_q & ~retire_clear & ~retire_free;
