@@ -341,8 +341,10 @@ the same tag, because an answer does not name its direction).
 
 The matcher is built with 2 sessions, without the initiator role (as in
 AP-lite), and with ``SLOTS = 2``, which lets opens take only the two lowest
-slots and holds the others cleared. Its register file is replaced by a
-stand-in with free read data, because no obligation reads a stamp. The
+slots and holds the others cleared. Its data register file is replaced by
+a stand-in with free read data, because no obligation reads a stamp. The
+open queue keeps the 32x46 register file's own model, because the opens it
+holds drive every obligation. The
 harness follows the specification of the matcher's neighbours, and each
 rule carries its reason in the harness.
 
