@@ -22,6 +22,9 @@ module swr_rtt_avg
     swr_arith_if.client mult,
     swr_vr_if.src       summary,
 
+    output logic floor_valid,
+    output logic floor_flag,
+
     output logic [31:0] cnt_bursts,
     output logic [31:0] cnt_orphans
 );
@@ -141,6 +144,17 @@ module swr_rtt_avg
   assign unused_floor = ^{cfg.rtt_floor_en, cfg.rtt_floor, incoming.integrity};
   assign xchg_in.ready = calc_ready;
   assign take = xchg_in.valid && xchg_in.ready;
+
+  // Answer every transfer with the floor clear, a cycle after it is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_valid <= 1'b0;
+    end else begin
+      floor_valid <= take;
+    end
+  end
+
+  assign floor_flag = 1'b0;
   assign known = (slot_q[incoming.avg_slot].state == SLOT_LIVE || slot_q[incoming.avg_slot].state == SLOT_DRAIN) &&
       slot_q[incoming.avg_slot].session == incoming.session;
   assign compute = take && known && slot_q[incoming.avg_slot].state == SLOT_LIVE && incoming.stamps_valid;
