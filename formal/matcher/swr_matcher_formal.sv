@@ -146,18 +146,20 @@ module swr_matcher_formal
       .HAS_INITIATOR(HAS_INITIATOR),
       .SLOTS        (SLOTS)
   ) u_matcher (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .txdone      (txdone.dst),
-      .rx          (rx.dst),
-      .xchg        (xchg.matcher),
-      .ftab        (ftab.matcher),
-      .rec         (rec.src),
-      .rec_accepted(rec_accepted),
-      .avg         (avg.src),
-      .counters    (counters),
-      .sweep_busy  (sweep_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .txdone         (txdone.dst),
+      .rx             (rx.dst),
+      .xchg           (xchg.matcher),
+      .ftab           (ftab.matcher),
+      .rec            (rec.src),
+      .rec_accepted   (rec_accepted),
+      .avg            (avg.src),
+      .avg_floor_valid(1'b0),
+      .avg_floor_flag (1'b0),
+      .counters       (counters),
+      .sweep_busy     (sweep_busy)
   );
 
   // Transfers at the ports

@@ -15,6 +15,7 @@ module swr_matcher_chk
     input logic avg_valid,
     input logic avg_ready,
     input avg_xchg_t avg_data,
+    input logic avg_floor_valid,
     input logic out_valid,
     input logic out_ready,
     input session_t out_session,
@@ -72,6 +73,37 @@ module swr_matcher_chk
   ));
   a_req_hold :
   assert property (req_valid && !req_ready |=> req_valid && $stable(req_tag) && $stable(req_slot));
+
+  // Every floor answer follows an averaging transfer that has none yet
+  localparam int unsigned FLOOR_OWE_W = $clog2(XCHG_SLOTS + 1) + 1;
+
+  logic [FLOOR_OWE_W-1:0] floor_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_owed_q <= '0;
+    end else begin
+      floor_owed_q <= floor_owed_q + FLOOR_OWE_W'(avg_valid && avg_ready) -
+          FLOOR_OWE_W'(avg_floor_valid);
+    end
+  end
+
+  a_floor_owed :
+  assert property (avg_floor_valid |-> floor_owed_q != '0);
+  a_floor_bound :
+  assert property (32'(floor_owed_q) <= XCHG_SLOTS);
+
+  // An averaging transfer never carries cause 4, and a record carries it only in the initiator
+  // role
+  xchg_rec_t shown_record;
+
+  assign shown_record = xchg_rec_t'(rec_data);
+
+  a_avg_no_floor :
+  assert property (avg_valid |-> !avg_data.integrity.rtt_floor);
+  a_rec_floor_role :
+  assert property (rec_valid && shown_record.integrity.rtt_floor |->
+                   shown_record.role == ROLE_INITIATOR);
 
   // Credits come back one slot or one burst at a time
   a_credit :
@@ -209,42 +241,43 @@ module swr_matcher_chk
 endmodule
 
 bind swr_matcher swr_matcher_chk u_matcher_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sweep_busy  (sweep_busy),
-    .txd_ready   (txdone.ready),
-    .rx_ready    (rx.ready),
-    .rec_valid   (rec.valid),
-    .rec_ready   (rec.ready),
-    .rec_data    (rec_record),
-    .avg_valid   (avg.valid),
-    .avg_ready   (avg.ready),
-    .avg_data    (avg_value),
-    .out_valid   (xchg.out_valid),
-    .out_ready   (xchg.out_ready),
-    .out_session (xchg.out_session),
-    .out_token   (xchg.out_token),
-    .out_kind    (xchg.out_kind),
-    .req_valid   (ftab.req_valid),
-    .req_ready   (ftab.req_ready),
-    .req_tag     (ftab.req_tag),
-    .req_slot    (ftab.req_slot),
-    .credit_valid(xchg.credit_valid),
-    .credit_count(xchg.credit_count),
-    .open_valid  (xchg.open_valid),
-    .open_drop   (open_drop),
-    .abort_valid (xchg.abort_valid),
-    .abort_ready (xchg.abort_ready),
-    .close_valid (xchg.close_valid),
-    .close_ready (xchg.close_ready),
-    .r2_valid    (r2_valid),
-    .s2_stall    (s2_stall),
-    .r2_session  (r2_cmd.session),
-    .r2_entry    (r2_entry),
-    .slot_q      (slot_q),
-    .burst_q     (burst_q),
-    .open_session(xchg.open_session),
-    .open_role   (xchg.open_role),
-    .open_retry  (xchg.open_retry),
-    .rec_port    (rec.data)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sweep_busy     (sweep_busy),
+    .txd_ready      (txdone.ready),
+    .rx_ready       (rx.ready),
+    .rec_valid      (rec.valid),
+    .rec_ready      (rec.ready),
+    .rec_data       (rec_record),
+    .avg_valid      (avg.valid),
+    .avg_ready      (avg.ready),
+    .avg_data       (avg_value),
+    .avg_floor_valid(avg_floor_valid),
+    .out_valid      (xchg.out_valid),
+    .out_ready      (xchg.out_ready),
+    .out_session    (xchg.out_session),
+    .out_token      (xchg.out_token),
+    .out_kind       (xchg.out_kind),
+    .req_valid      (ftab.req_valid),
+    .req_ready      (ftab.req_ready),
+    .req_tag        (ftab.req_tag),
+    .req_slot       (ftab.req_slot),
+    .credit_valid   (xchg.credit_valid),
+    .credit_count   (xchg.credit_count),
+    .open_valid     (xchg.open_valid),
+    .open_drop      (open_drop),
+    .abort_valid    (xchg.abort_valid),
+    .abort_ready    (xchg.abort_ready),
+    .close_valid    (xchg.close_valid),
+    .close_ready    (xchg.close_ready),
+    .r2_valid       (r2_valid),
+    .s2_stall       (s2_stall),
+    .r2_session     (r2_cmd.session),
+    .r2_entry       (r2_entry),
+    .slot_q         (slot_q),
+    .burst_q        (burst_q),
+    .open_session   (xchg.open_session),
+    .open_role      (xchg.open_role),
+    .open_retry     (xchg.open_retry),
+    .rec_port       (rec.data)
 );

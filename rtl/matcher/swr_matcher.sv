@@ -22,6 +22,8 @@ module swr_matcher
     swr_vr_if.src rec,
     input logic rec_accepted,
     swr_vr_if.src avg,
+    input logic avg_floor_valid,
+    input logic avg_floor_flag,
     output mtch_cnt_t counters,
     output logic sweep_busy
 );
@@ -577,13 +579,13 @@ module swr_matcher
       if (rec_done[i]) begin
         slot_pre[i].rec_pend = 1'b0;
         slot_pre[i].acc_pend = HAS_INITIATOR && needs_avg(slot_q[i]);
+        slot_pre[i].avg_pend = 1'b0;
       end
       if (acc_done[i]) begin
         slot_pre[i].acc_pend = 1'b0;
-        slot_pre[i].avg_pend = 1'b1;
       end
       if (avg_done[i]) begin
-        slot_pre[i].avg_pend = 1'b0;
+        slot_pre[i].avg_pend = 1'b1;
       end
       if (out_done[i]) begin
         slot_pre[i].out_pend = 1'b0;
@@ -1023,6 +1025,8 @@ module swr_matcher
       .avg_ready   (avg.ready),
       .avg_data    (avg_value),
       .avg_done    (avg_done),
+      .floor_valid (avg_floor_valid),
+      .floor_flag  (avg_floor_flag),
       .out_valid   (xchg.out_valid),
       .out_ready   (xchg.out_ready),
       .out_session (xchg.out_session),

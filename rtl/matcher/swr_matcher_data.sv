@@ -24,7 +24,8 @@ module swr_matcher_data
 
     // Join answers and whether they join their claim
     input logic rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // tag, status and flags are read by the caller
+    // Tag, status and flags are read by the caller, and no answer carries cause 4
+    /* verilator lint_off UNUSEDSIGNAL */
     input join_rsp_t rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tx_join,
@@ -137,8 +138,8 @@ module swr_matcher_data
     end else if (rsp_take && rx_join) begin
       we = 1'b1;
       waddr = {rsp.slot, WORD_FU_HIGH};
-      wdata = DATA_W'({rsp.chain, rsp.cfo_hz, {(TS_W - FU_SPLIT) {1'b0}}});
-      wmask = DATA_W'({{(CHAIN_W + CFO_W) {1'b1}}, {(TS_W - FU_SPLIT) {1'b0}}});
+      wdata = DATA_W'({rsp.integrity[CAUSE_W-1:0], rsp.chain, rsp.cfo_hz, {CFO_LSB{1'b0}}});
+      wmask = DATA_W'({{(CAUSE_W + CHAIN_W + CFO_W) {1'b1}}, {CFO_LSB{1'b0}}});
     end
   end
 

@@ -32,6 +32,8 @@ module swr_matcher_emit
     input logic avg_ready,
     output avg_xchg_t avg_data,
     output logic [XCHG_SLOTS-1:0] avg_done,
+    input logic floor_valid,
+    input logic floor_flag,
 
     // Outcomes
     output logic out_valid,
@@ -62,6 +64,8 @@ module swr_matcher_emit
   localparam logic [1:0] OP_CANCEL = 2'd2;
   localparam int unsigned ACC_W = SLOT_W + SEQ_W;
 
+  logic [XCHG_SLOTS-1:0] ended;
+  logic [XCHG_SLOTS-1:0] averaged;
   logic [XCHG_SLOTS-1:0] rec_want;
   logic [XCHG_SLOTS-1:0] avg_want;
   logic [XCHG_SLOTS-1:0] out_want;
@@ -114,6 +118,13 @@ module swr_matcher_emit
   logic [XCHG_SLOTS-1:0] cand_tx_hot;
   logic [XCHG_SLOTS-1:0] cand_rx_hot;
 
+  logic floor_push;
+  logic floor_head_valid;
+  slot_t floor_head;
+  logic floor_take;
+  logic [XCHG_SLOTS-1:0] floor_seen;
+  logic [XCHG_SLOTS-1:0] floor_bits;
+
   function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
     slot_t index;
     index = '0;
@@ -126,10 +137,14 @@ module swr_matcher_emit
   endfunction
 
   // Find the slots that want each port
+  // An exchange for the averaging unit goes there first, and its record waits for the floor
+  // answer, which avg_pend marks from the transfer to the record.
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      rec_want[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
-      avg_want[i] = slots[i].busy && slots[i].avg_pend;
+      ended[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
+      averaged[i] = HAS_INITIATOR && needs_avg(slots[i]);
+      rec_want[i] = ended[i] && (!averaged[i] || floor_seen[i]);
+      avg_want[i] = ended[i] && averaged[i] && !slots[i].avg_pend;
       out_want[i] = slots[i].busy && slots[i].out_pend &&
           (!outcome_stamps(slots[i]) || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
       tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
@@ -246,7 +261,8 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq);
+  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq,
+                                    floor_bits[xfer_slot]);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
@@ -260,6 +276,8 @@ module swr_matcher_emit
     avg_data.t3 = xfer_record.t3;
     avg_data.t4 = xfer_record.t4;
     avg_data.cfo_hz = xfer_view.rx.joined ? staged_cfo(staged_words) : '0;
+    avg_data.integrity = xfer_record.integrity;
+    avg_data.integrity.rtt_floor = 1'b0;
   end
   always_comb begin
     rec_done = '0;
@@ -368,6 +386,50 @@ module swr_matcher_emit
 
   // Send no record while the acceptance count could wrap
   assign unaccepted_full = (sent_count - accepted_count) == '1;
+
+  // Queue the averaged exchanges until the averaging unit answers with the floor flag
+  // The answers come in transfer order, at the earliest a cycle after the transfer.
+  assign floor_push = HAS_INITIATOR && avg_valid && avg_ready;
+  assign floor_take = floor_valid && floor_head_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // one entry per slot, never full
+  swr_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(XCHG_SLOTS)
+  ) u_floor_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (floor_push),
+      .in_ready (),
+      .in_data  (xfer_slot),
+      .out_valid(floor_head_valid),
+      .out_ready(floor_take),
+      .out_data (floor_head),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Keep each answer with its slot until the record leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_seen <= '0;
+    end else begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        if (floor_take && floor_head == SLOT_W'(i)) begin
+          floor_seen[i] <= 1'b1;
+        end else if (rec_done[i]) begin
+          floor_seen[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (floor_take) begin
+      floor_bits[floor_head] <= floor_flag;
+    end
+  end
 
   // Hold initiator exchanges until the host accepted their record
   assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(xfer_view);

@@ -63,6 +63,11 @@ package swr_matcher_pkg;
   localparam logic [1:0] WORD_FU_LOW = 2'd2;
   localparam logic [1:0] WORD_FU_HIGH = 2'd3;
   localparam int unsigned FU_SPLIT = DATA_W - TS_W;
+  // The RX answer's CFO, chain and causes 1 to 3 sit above the follow-up's high bits
+  localparam int unsigned CFO_LSB = TS_W - FU_SPLIT;
+  localparam int unsigned CHAIN_LSB = CFO_LSB + CFO_W;
+  localparam int unsigned CAUSE_W = 3;
+  localparam int unsigned CAUSE_LSB = CHAIN_LSB + CHAIN_W;
   // A responder's burst_seq sits above the TX stamp
   localparam int unsigned SEQ_LSB = DATA_W - BURST_SEQ_W;
 
@@ -245,10 +250,11 @@ package swr_matcher_pkg;
   endfunction
 
   // Record of an ended slot from its staged data words
-  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word
+  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word.
+  // Only an exchange that went to the averaging unit has a floor answer for cause 4.
   function automatic xchg_rec_t build_record(mslot_t slot,
                                              logic [DATA_WORDS-1:0][DATA_W-1:0] words,
-                                             burst_seq_t burst_seq);
+                                             burst_seq_t burst_seq, logic rtt_floor);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
@@ -256,12 +262,14 @@ package swr_matcher_pkg;
     ts_t rx_stamp;
     ts_t fu_ta;
     ts_t fu_tb;
+    logic [CAUSE_W-1:0] causes;
     tx_valid = slot.tx.joined && slot.tx.ok;
     rx_valid = slot.rx.joined && slot.rx.ok;
     tx_stamp = words[WORD_TX][TS_W-1:0];
     rx_stamp = words[WORD_RX][TS_W-1:0];
     fu_ta = words[WORD_FU_LOW][TS_W-1:0];
     fu_tb = {words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], words[WORD_FU_LOW][DATA_W-1:TS_W]};
+    causes = rx_valid ? words[WORD_FU_HIGH][CAUSE_LSB+:CAUSE_W] : '0;
     record = '0;
     record.rtype = REC_EXCHANGE;
     record.status = slot.status;
@@ -269,9 +277,10 @@ package swr_matcher_pkg;
     record.token = slot.token;
     record.role = slot.role;
     record.burst_seq = XREC_SEQ_W'(slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
+    record.integrity = {rtt_floor && needs_avg(slot), causes};
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);
+      record.toa_chain = 2'(words[WORD_FU_HIGH][CHAIN_LSB+:CHAIN_W]);
       record.snr = words[WORD_RX][TS_W+:SNR_W];
       record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end
@@ -292,7 +301,7 @@ package swr_matcher_pkg;
   // CFO of an ended slot, kept above the follow-up bits
   function automatic logic signed [CFO_W-1:0] staged_cfo(
       logic [DATA_WORDS-1:0][DATA_W-1:0] words);
-    return words[WORD_FU_HIGH][TS_W-FU_SPLIT+:CFO_W];
+    return words[WORD_FU_HIGH][CFO_LSB+:CFO_W];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -481,6 +481,8 @@ module swr_core
   // Matcher
   mtch_cnt_t matcher_counters;
   logic xrec_done_valid;
+  logic avg_floor_valid;
+  logic avg_floor_flag;
   // The matcher knows its records by order, so the accepted record's names go unread
   /* verilator lint_off UNUSEDSIGNAL */
   session_t xrec_done_session;
@@ -491,18 +493,20 @@ module swr_core
       .NUM_SESSIONS (NUM_SESSIONS),
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_matcher (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg.xchg),
-      .txdone      (mac_txdone),
-      .rx          (mac_rx),
-      .xchg        (xchg),
-      .ftab        (ftab_join),
-      .rec         (xchg_rec),
-      .rec_accepted(xrec_done_valid),
-      .avg         (avg_xchg),
-      .counters    (matcher_counters),
-      .sweep_busy  (matcher_sweep_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg.xchg),
+      .txdone         (mac_txdone),
+      .rx             (mac_rx),
+      .xchg           (xchg),
+      .ftab           (ftab_join),
+      .rec            (xchg_rec),
+      .rec_accepted   (xrec_done_valid),
+      .avg            (avg_xchg),
+      .avg_floor_valid(avg_floor_valid),
+      .avg_floor_flag (avg_floor_flag),
+      .counters       (matcher_counters),
+      .sweep_busy     (matcher_sweep_busy)
   );
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
@@ -560,6 +564,8 @@ module swr_core
         .div            (avg_div),
         .mult           (avg_mult),
         .summary        (summary_rec),
+        .floor_valid    (avg_floor_valid),
+        .floor_flag     (avg_floor_flag),
         .cnt_bursts     (cnt_avg_bursts),
         .cnt_orphans    (cnt_avg_orphans)
     );
@@ -584,6 +590,8 @@ module swr_core
     assign avg_claim_ready = 1'b0;
     assign avg_claim_slot = '0;
     assign avg_xchg.ready = 1'b1;
+    assign avg_floor_valid = 1'b0;
+    assign avg_floor_flag = 1'b0;
     assign summary_rec.valid = 1'b0;
     assign summary_rec.data = '0;
     assign cnt_avg_bursts = '0;

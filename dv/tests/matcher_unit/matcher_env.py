@@ -37,23 +37,25 @@ def decode_record(value):
         "t4": field(value, 176, 48),
         "los": field(value, 224, 8),
         "snr": field(value, 232, 8),
-        "burst_seq": field(value, 240, 16),
+        "burst_seq": field(value, 240, 12),
+        "integrity": field(value, 252, 4),
     }
 
 
 def decode_avg(value):
-    cfo = field(value, 0, 24)
+    cfo = field(value, 4, 24)
     if cfo >= 1 << 23:
         cfo -= 1 << 24
     return {
+        "integrity": field(value, 0, 4),
         "cfo": cfo,
-        "t4": field(value, 24, 48),
-        "t3": field(value, 72, 48),
-        "t2": field(value, 120, 48),
-        "t1": field(value, 168, 48),
-        "stamps_valid": field(value, 216, 1),
-        "avg_slot": field(value, 217, 3),
-        "session": field(value, 220, 8),
+        "t4": field(value, 28, 48),
+        "t3": field(value, 76, 48),
+        "t2": field(value, 124, 48),
+        "t1": field(value, 172, 48),
+        "stamps_valid": field(value, 220, 1),
+        "avg_slot": field(value, 221, 3),
+        "session": field(value, 224, 8),
     }
 
 
@@ -83,6 +85,7 @@ class MatcherEnv:
         self.answer_wait_cycles = 0
         self.pending_accept = deque()
         self.records = []
+        self.accepts = []
         self.avgs = []
         self.outcomes = []
         self.credits = 0
@@ -96,6 +99,13 @@ class MatcherEnv:
         self.cancel_withdraws = True
         self.hold_records = False
         self.hold_requests = False
+        # Averaging unit stand-in: one floor answer per transfer, in order, a cycle or more later
+        self.floor_rng = random.Random(seed + 7)
+        self.floor_delay = (1, 6)
+        self.floor_rule = lambda item: 0
+        self.floor_queue = deque()
+        self.floors = []
+        self.hold_floor = False
         self.log = dut._log
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
@@ -105,7 +115,7 @@ class MatcherEnv:
         dut.report_timeout.value = report_timeout
         for name in ["txd_valid", "rx_valid", "open_valid", "close_valid", "abort_valid",
                      "join_rsp_valid", "rec_accepted", "out_ready", "rec_ready", "avg_ready",
-                     "join_req_ready"]:
+                     "join_req_ready", "avg_floor_valid", "avg_floor_flag"]:
             getattr(dut, name).value = 0
         for name in ["txd_session", "txd_token", "txd_tag", "txd_kind", "txd_status",
                      "rx_session", "rx_token", "rx_tag", "rx_kind", "rx_fu_valid",
@@ -114,7 +124,7 @@ class MatcherEnv:
                      "open_burst_seq", "open_exchanges", "open_avg_slot", "close_session",
                      "abort_session", "join_rsp_slot", "join_rsp_tag", "join_rsp_status",
                      "join_rsp_stamp", "join_rsp_epoch", "join_rsp_cfo", "join_rsp_snr",
-                     "join_rsp_los", "join_rsp_chain"]:
+                     "join_rsp_los", "join_rsp_chain", "join_rsp_integrity"]:
             getattr(dut, name).value = 0
         await self.reset()
         if not self.running:
@@ -130,6 +140,7 @@ class MatcherEnv:
         self.claims.clear()
         self.answers.clear()
         self.pending_accept.clear()
+        self.floor_queue.clear()
 
     async def wait_sweep(self):
         await RisingEdge(self.dut.clk)
@@ -162,9 +173,10 @@ class MatcherEnv:
             event.update(fu_valid=1, fu_token=fu[0], fu_ta=fu[1], fu_tb=fu[2])
         self.rx_queue.append((self._due(session, token, delay), event))
 
-    def frame(self, tag, status, stamp, epoch=0, delay=0, cfo=0, snr=30, los=5, chain=1):
+    def frame(self, tag, status, stamp, epoch=0, delay=0, cfo=0, snr=30, los=5, chain=1,
+              integrity=0):
         self.frames[tag] = dict(status=status, stamp=stamp, epoch=epoch, ready=self.cycle + delay,
-                                cfo=cfo, snr=snr, los=los, chain=chain)
+                                cfo=cfo, snr=snr, los=los, chain=chain, integrity=integrity)
 
     def abort(self, session):
         self.abort_requests.append(session)
@@ -262,15 +274,27 @@ class MatcherEnv:
             dut.join_rsp_snr.value = info["snr"]
             dut.join_rsp_los.value = info["los"]
             dut.join_rsp_chain.value = info["chain"]
+            dut.join_rsp_integrity.value = info.get("integrity", 0)
         else:
             dut.join_rsp_valid.value = 0
 
         # Host accepts records in order
         if self.pending_accept and self.pending_accept[0] <= self.cycle:
             self.pending_accept.popleft()
+            self.accepts.append(self.cycle)
             dut.rec_accepted.value = 1
         else:
             dut.rec_accepted.value = 0
+
+        # Floor answers in transfer order, one a cycle
+        if self.floor_queue and not self.hold_floor and self.floor_queue[0][0] <= self.cycle:
+            _, item, flag = self.floor_queue.popleft()
+            dut.avg_floor_valid.value = 1
+            dut.avg_floor_flag.value = flag
+            self.floors.append(dict(item, flag=flag, floor_cycle=self.cycle))
+        else:
+            dut.avg_floor_valid.value = 0
+            dut.avg_floor_flag.value = 0
 
         # Backpressure
         for name in ["out_ready", "rec_ready", "avg_ready", "join_req_ready"]:
@@ -306,6 +330,9 @@ class MatcherEnv:
             item = decode_avg(int(dut.avg_data.value))
             item["cycle"] = self.cycle
             self.avgs.append(item)
+            last = self.floor_queue[-1][0] if self.floor_queue else 0
+            due = max(last + 1, self.cycle + self.floor_rng.randint(*self.floor_delay))
+            self.floor_queue.append((due, item, int(self.floor_rule(item))))
         if int(dut.credit_valid.value):
             self.credits += int(dut.credit_count.value)
         if int(dut.abort_valid.value) and int(dut.abort_ready.value):

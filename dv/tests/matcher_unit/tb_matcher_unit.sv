@@ -86,6 +86,7 @@ module `SWR_TB_TOP
     input  logic [ 7:0] join_rsp_snr,
     input  logic [ 7:0] join_rsp_los,
     input  logic [ 1:0] join_rsp_chain,
+    input  logic [ 3:0] join_rsp_integrity,
 
     output logic         rec_valid,
     input  logic         rec_ready,
@@ -93,7 +94,9 @@ module `SWR_TB_TOP
     input  logic         rec_accepted,
     output logic         avg_valid,
     input  logic         avg_ready,
-    output logic [227:0] avg_data,
+    output logic [231:0] avg_data,
+    input  logic         avg_floor_valid,
+    input  logic         avg_floor_flag,
 
     output logic [95:0] counters,
     output logic        sweep_busy
@@ -210,6 +213,7 @@ module `SWR_TB_TOP
     rsp.snr = join_rsp_snr;
     rsp.los_ratio = join_rsp_los;
     rsp.chain = join_rsp_chain;
+    rsp.integrity = join_rsp_integrity;
   end
   assign ftab.rsp_valid = join_rsp_valid;
   assign ftab.rsp = rsp;
@@ -228,18 +232,20 @@ module `SWR_TB_TOP
       .NUM_SESSIONS (NUM_SESSIONS),
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .txdone      (txdone),
-      .rx          (rx),
-      .xchg        (xchg),
-      .ftab        (ftab),
-      .rec         (rec),
-      .rec_accepted(rec_accepted),
-      .avg         (avg),
-      .counters    (count_value),
-      .sweep_busy  (sweep_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .txdone         (txdone),
+      .rx             (rx),
+      .xchg           (xchg),
+      .ftab           (ftab),
+      .rec            (rec),
+      .rec_accepted   (rec_accepted),
+      .avg            (avg),
+      .avg_floor_valid(avg_floor_valid),
+      .avg_floor_flag (avg_floor_flag),
+      .counters       (count_value),
+      .sweep_busy     (sweep_busy)
   );
 
 endmodule
