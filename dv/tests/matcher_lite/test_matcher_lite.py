@@ -82,3 +82,23 @@ async def test_lite_initiator_events(dut):
     assert counts["no_burst"] == 2 and counts["protocol"] == 1, counts
     assert not env.records and not env.outcomes
     assert int(dut.avg_valid.value) == 0
+
+
+@cocotb.test()
+async def test_lite_causes(dut):
+    """Responder records carry the RX answer's causes and the low 12 bits of burst_seq."""
+    env = await setup(dut)
+    for index, causes in enumerate([0b101, 0b011, 0b000]):
+        session, token = 40 + index, 3
+        tx_tag, rx_tag = 0x30 + 2 * index, 0x31 + 2 * index
+        env.open(session, token, burst_seq=0xA000 + index)
+        env.frame(tx_tag, MEAS_TX, 10 + index)
+        env.frame(rx_tag, MEAS_DONE, 20 + index, integrity=causes)
+        env.txd(session, token, tx_tag, delay=2)
+        env.rx(session, token, rx_tag, delay=4)
+    await env.wait_for(lambda: len(env.records) == 3 and env.credits == 3, what="records")
+    got = {r["session"]: (r["integrity"], r["burst_seq"]) for r in env.records}
+    env.log.info("expected: causes 101, 011 and 000 with burst_seq 000 to 002, no averaging")
+    env.log.info("seen: %s", got)
+    assert got == {40: (0b101, 0), 41: (0b011, 1), 42: (0b000, 2)}
+    assert not env.avgs

@@ -785,3 +785,244 @@ async def test_claim_meets_result(dut):
     assert all(r["status"] == "COMPLETE" for r in env.records)
     assert sorted(r["t4"] for r in env.records) == [7000 + i for i in range(12)]
     assert env.counters()["join_unmatched"] == 0
+
+
+# Ranging-integrity causes and the RTT floor answer
+
+async def start_burst(env, session, token, exchanges, avg_slot, tag, burst_seq=0):
+    env.open(session, token, role=1, exchanges=exchanges, avg_slot=avg_slot, burst_seq=burst_seq)
+    env.txd(session, token, tag, status=TXS_ACKED, delay=2)
+    await env.wait_for(lambda: not [e for _, e in env.txd_queue if e["session"] == session],
+                       what=f"burst request of session {session}")
+    await env.idle(10)
+
+
+def peer_frame(env, session, token, rx_tag, tx_tag, t2, t3, causes=0, fu=None, cfo=0):
+    env.frame(rx_tag, MEAS_DONE, t2, cfo=cfo, integrity=causes)
+    env.frame(tx_tag, MEAS_TX, t3)
+    env.rx(session, token, rx_tag, kind=RXK_FRAME, fu=fu, delay=1)
+    env.txd(session, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+
+
+@cocotb.test()
+async def test_responder_causes(dut):
+    """Causes 1 to 3 of a responder's RX answer reach its record, and nothing else does."""
+    env = await setup(dut)
+    # RX causes, TX causes, RX status, expected record causes
+    cases = [(0b001, 0b000, MEAS_DONE, 0b001),
+             (0b110, 0b111, MEAS_DONE, 0b110),
+             (0b111, 0b000, MEAS_DONE, 0b111),
+             (0b000, 0b101, MEAS_DONE, 0b000),
+             (0b101, 0b000, MEAS_DROP_INCMP, 0b000),
+             (0b010, 0b000, MEAS_DONE, 0b010)]
+    for index, (rx_causes, tx_causes, rx_status, want) in enumerate(cases):
+        session, token = 4 + index % 2, 10 + index
+        tx_tag, rx_tag = 0x20 + 2 * index, 0x21 + 2 * index
+        burst_seq = 0xF000 | (0x123 * (index + 1))
+        env.open(session, token, burst_seq=burst_seq)
+        env.frame(tx_tag, MEAS_TX, 100 + index, integrity=tx_causes)
+        env.frame(rx_tag, rx_status, 900 + index if rx_status == MEAS_DONE else 0,
+                  integrity=rx_causes)
+        env.txd(session, token, tx_tag, delay=3)
+        env.rx(session, token, rx_tag, delay=6)
+        await env.wait_for(lambda: len(env.records) == index + 1 and env.credits == index + 1,
+                           what=f"record {index}")
+        record = env.records[-1]
+        env.log.info(f"exchange {index}: RX causes {rx_causes:03b}, TX causes {tx_causes:03b}, "
+                     f"expected {want:04b}, record {record['integrity']:04b} "
+                     f"({record['status']}, burst_seq {record['burst_seq']:03x})")
+        assert record["token"] == token
+        assert record["integrity"] == want, record
+        assert record["burst_seq"] == burst_seq & 0xFFF, record
+    assert not env.avgs
+    assert all(o["kind"] == OUT_NEXT for o in env.outcomes)
+
+
+@cocotb.test()
+async def test_initiator_causes(dut):
+    """An initiator exchange carries the causes of its peer frame's answer (t2) to the averaging
+    unit and, with the floor flag in bit 3, to its record."""
+    env = await setup(dut)
+    session = 21
+    causes = [0b011, 0b000, 0b100, 0b111]
+    flags = [0, 1, 1, 0]
+    t2s = [40_000 * (index + 1) for index in range(4)]
+    env.floor_rule = lambda item: flags[t2s.index(item["t2"])] if item["t2"] in t2s else 0
+    await start_burst(env, session, 70, exchanges=4, avg_slot=5, tag=0x10, burst_seq=0x4321)
+    peer = {}
+    for index in range(4):
+        token = 130 + index
+        peer[token] = (token, 3_000 * (index + 1), 3_000 * (index + 1) + 700)
+        fu = peer[token - 1] if index > 0 else None
+        peer_frame(env, session, token, 0x30 + 2 * index, 0x31 + 2 * index, t2s[index],
+                   t2s[index] + 300, causes=causes[index], fu=fu, cfo=-77)
+        await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == index + 1,
+                           what=f"local outcome {index}")
+        await env.idle(10)
+    env.close(session)
+    env.rx(session, 134, 0x40, kind=RXK_REPORT, fu=peer[133], delay=5)
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+    assert len(env.records) == 4 and len(env.avgs) == 4
+    for index, t2 in enumerate(t2s):
+        record = [r for r in env.records if r["t2"] == t2][0]
+        item = [a for a in env.avgs if a["t2"] == t2][0]
+        env.log.info(f"exchange {index}: causes {causes[index]:03b} flag {flags[index]}, "
+                     f"averaging {item['integrity']:04b}, record {record['integrity']:04b}, "
+                     f"{record['status']}")
+        assert item["integrity"] == causes[index]
+        assert record["integrity"] == causes[index] | (flags[index] << 3)
+        assert record["status"] == "COMPLETE" and record["burst_seq"] == 0x321
+        assert item["cfo"] == -77 and item["stamps_valid"] == 1
+
+
+@cocotb.test()
+async def test_floor_before_record(dut):
+    """Each averaged exchange goes to the averaging unit first, and its record waits for the
+    floor answer, which is matched to the exchanges in transfer order."""
+    env = await setup(dut)
+    session = 23
+    flags = {50_000: 1, 60_000: 0}
+    env.floor_rule = lambda item: flags.get(item["t2"], 0)
+    await start_burst(env, session, 5, exchanges=2, avg_slot=1, tag=0x50)
+    env.hold_floor = True
+    peer_frame(env, session, 40, 0x52, 0x53, 50_000, 50_400, causes=0b010)
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 1,
+                       what="first local outcome")
+    peer_frame(env, session, 41, 0x54, 0x55, 60_000, 60_400, fu=(40, 1_000, 2_000))
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 2,
+                       what="second local outcome")
+    env.close(session)
+    env.rx(session, 42, 0x56, kind=RXK_REPORT, fu=(41, 3_000, 4_000), delay=3)
+    await env.wait_for(lambda: len(env.avgs) == 2, what="both averaging transfers")
+    await env.idle(300)
+    env.log.info("expected: two averaging transfers, no record and no burst end while the floor "
+                 "answers are held")
+    env.log.info("seen: %d transfers, %d records, %d credits", len(env.avgs), len(env.records),
+                 env.credits)
+    assert not env.records and env.credits == 0
+    assert not any(o["kind"] == OUT_BURST_END for o in env.outcomes)
+    env.hold_floor = False
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+    assert [f["t2"] for f in env.floors] == [a["t2"] for a in env.avgs]
+    for item in env.avgs:
+        floor = [f for f in env.floors if f["t2"] == item["t2"]][0]
+        record = [r for r in env.records if r["t2"] == item["t2"]][0]
+        env.log.info(f"t2 {item['t2']}: averaging at {item['cycle']}, floor {floor['flag']} at "
+                     f"{floor['floor_cycle']}, record {record['integrity']:04b} at "
+                     f"{record['cycle']}")
+        assert item["cycle"] < floor["floor_cycle"] < record["cycle"]
+        assert record["integrity"] >> 3 == flags[item["t2"]]
+        assert item["integrity"] >> 3 == 0
+    assert [r["integrity"] for r in env.records] == [0b1010, 0b0000]
+    end = [o for o in env.outcomes if o["kind"] == OUT_BURST_END][0]
+    assert end["cycle"] > max(r["cycle"] for r in env.records)
+
+
+@cocotb.test()
+async def test_burst_end_after_records(dut):
+    """With slow floor answers and a slow host, OUT_BURST_END still follows every record of the
+    burst and the acceptance of each."""
+    env = await setup(dut, accept_delay=(30, 60))
+    env.floor_delay = (40, 90)
+    env.floor_rule = lambda item: item["t2"] % 2
+    session = 25
+    await start_burst(env, session, 90, exchanges=3, avg_slot=6, tag=0x60)
+    peer = {}
+    for index in range(3):
+        token = 200 + index
+        peer[token] = (token, 11 * (index + 1), 13 * (index + 1))
+        fu = peer[token - 1] if index > 0 else None
+        peer_frame(env, session, token, 0x62 + 2 * index, 0x63 + 2 * index,
+                   70_001 + 1_000 * index + index, 80_000 + index, fu=fu)
+        await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == index + 1,
+                           what=f"local outcome {index}")
+    env.close(session)
+    env.rx(session, 203, 0x70, kind=RXK_REPORT, fu=peer[202], delay=1)
+    await env.wait_for(lambda: env.credits == 2, limit=40000, what="burst end")
+    end = [o for o in env.outcomes if o["kind"] == OUT_BURST_END][0]
+    env.log.info("expected: burst end after 3 records, 3 floor answers and 3 acceptances")
+    env.log.info("seen: records at %s, floors at %s, accepted at %s, burst end at %d",
+                 [r["cycle"] for r in env.records], [f["floor_cycle"] for f in env.floors],
+                 env.accepts, end["cycle"])
+    assert len(env.records) == 3 and len(env.floors) == 3 and len(env.accepts) == 3
+    assert all(r["status"] == "COMPLETE" for r in env.records)
+    assert end["cycle"] > max(r["cycle"] for r in env.records)
+    assert end["cycle"] > max(env.accepts)
+    for record in env.records:
+        assert record["integrity"] == (record["t2"] % 2) << 3
+
+
+@cocotb.test()
+async def test_random_floor(dut):
+    """Random initiator bursts with random causes, floor flags, floor delays and backpressure."""
+    seed = cocotb.RANDOM_SEED
+    env = await setup(dut, seed=seed, ready_prob=0.6, answer_delay=(2, 8), report_timeout=1500,
+                      xchg_timeout=3000)
+    rng = random.Random(seed + 23)
+    env.floor_delay = (1, 40)
+    causes = {}
+    flags = {}
+    env.floor_rule = lambda item: flags.get(item["t2"], 0)
+    tags = iter(range(1, 1 << 20))
+    burst_sizes = {}
+
+    def tag():
+        return next(tags) & 0xFF
+
+    async def session_loop(session):
+        peer_token = rng.randint(1, 255)
+        burst_sizes[session] = []
+        for number in range(2):
+            exchanges = rng.randint(1, 5)
+            burst_sizes[session].append(exchanges)
+            await start_burst(env, session, rng.randint(1, 255), exchanges, session % 8, tag())
+            previous = None
+            for _ in range(exchanges):
+                peer_token = peer_token % 255 + 1
+                t2 = rng.getrandbits(48)
+                causes[t2] = rng.randint(0, 7)
+                flags[t2] = rng.randint(0, 1)
+                fu = previous if previous is not None and rng.random() < 0.8 else None
+                peer_frame(env, session, peer_token, tag(), tag(), t2,
+                           (t2 + rng.randint(100, 5000)) & MASK48, causes=causes[t2], fu=fu)
+                previous = (peer_token, rng.getrandbits(48), rng.getrandbits(48))
+                await ClockCycles(dut.clk, rng.randint(20, 80))
+            await env.wait_for(lambda: not [e for _, e in env.rx_queue if e["session"] == session],
+                               what="last peer frame")
+            env.close(session)
+            await env.wait_for(lambda: not env.close_pending(session), what="close")
+            if rng.random() < 0.7:
+                env.rx(session, previous[0], tag(), kind=RXK_REPORT, fu=previous,
+                       delay=rng.randint(1, 30))
+            await env.wait_for(lambda: sum(o["session"] == session and o["kind"] == OUT_BURST_END
+                                           for o in env.outcomes) == number + 1,
+                               limit=40000, what=f"burst end of session {session}")
+            await ClockCycles(dut.clk, rng.randint(1, 40))
+
+    tasks = [cocotb.start_soon(session_loop(session)) for session in range(40, 43)]
+    for task in tasks:
+        await task
+    await env.wait_for(lambda: env.credits == 2 * 2 * 3, what="credits")
+    total = sum(sum(sizes) for sizes in burst_sizes.values())
+    env.log.info("expected: %d exchanges, each averaged, answered and recorded in that order",
+                 total)
+    env.log.info("seen: %d transfers, %d floor answers, %d records", len(env.avgs),
+                 len(env.floors), len(env.records))
+    assert len(env.avgs) == len(env.floors) == len(env.records) == total
+    assert [f["t2"] for f in env.floors] == [a["t2"] for a in env.avgs]
+    for record in env.records:
+        item = [a for a in env.avgs if a["t2"] == record["t2"]][0]
+        floor = [f for f in env.floors if f["t2"] == record["t2"]][0]
+        assert item["session"] == record["session"]
+        assert item["integrity"] == causes[record["t2"]]
+        assert record["integrity"] == causes[record["t2"]] | (flags[record["t2"]] << 3), record
+        assert item["cycle"] < floor["floor_cycle"] < record["cycle"]
+    for session, sizes in burst_sizes.items():
+        ends = [o["cycle"] for o in env.outcomes
+                if o["session"] == session and o["kind"] == OUT_BURST_END]
+        cycles = sorted(r["cycle"] for r in env.records if r["session"] == session)
+        for number, end in enumerate(ends):
+            before = sum(1 for cycle in cycles if cycle < end)
+            assert before == sum(sizes[:number + 1]), (session, number, before, sizes)
+    env.log.info("floor flags set on %d of %d records", sum(r["integrity"] >> 3 for r in env.records),
+                 len(env.records))
