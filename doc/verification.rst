@@ -91,13 +91,15 @@ Test suites
        counterexamples, backpressure, the first access after the sweep,
        follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
-     - 26
+     - 32
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
        claim behind a waiting cancel (the formal counterexample), a late
-       answer after a cancel, answers in the cycle after their claims, and
-       a join answer that meets its slot's check clear
+       answer after a cancel, answers in the cycle after their claims, a
+       join answer that meets its slot's check clear, integrity causes in
+       responder and initiator records, and averaging transfers ahead of
+       their records with held, late and random RTT floor answers
    * - ``rtt_unit``
      - 15
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
@@ -885,6 +887,11 @@ with its reason. Failing tests stay in the suite and are listed in
      - The term costs one gate and was left in when the queue moved into a
        register file, because removing it needs the ingest and top-level
        suites run again.
+   * - The averaging unit answers every exchange with the RTT floor flag
+       clear, a cycle after taking it
+     - Check 4 is not built yet. The matcher's unit tests answer with their
+       own flags from the testbench, so the record's bit 3 is tested there
+       only.
    * - The IFFT's two rotators (``swr_ifft_twiddle`` and
        ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
        stage

@@ -59,6 +59,10 @@ Ports
    * - ``avg``
      - ``swr_vr_if.src``, ``avg_xchg_t``
      - ended initiator exchanges to the averaging unit
+   * - ``avg_floor_valid``, ``avg_floor_flag``
+     - logic
+     - the averaging unit's answer to each averaging transfer, a one-cycle
+       pulse with the RTT floor flag (tied low in AP-lite)
    * - ``counters``
      - ``mtch_cnt_t``
      - discard and error counters
@@ -191,13 +195,14 @@ take ``burst_seq`` from the burst table.
      - ``fu_tb[47:16]``
      - the follow-up, second cycle
    * - 3
-     - 55:32, 57:56
-     - CFO, chain
+     - 55:32, 57:56, 60:58
+     - CFO, chain, causes 1 to 3 (``integrity[2:0]``)
      - the RX answer, second cycle
 
-Words 0 and 3 are written under a write mask by both of their writers. The epochs are not
-stored. The slot keeps the epoch of its first join and a flag that the
-second join's epoch differs, which is all the status needs.
+Words 0 and 3 are written under a write mask by both of their writers, and
+bits 63:61 of word 3 are not used. The epochs are not stored. The slot keeps
+the epoch of its first join and a flag that the second join's epoch differs,
+which is all the status needs.
 
 Opens
 ^^^^^
@@ -348,19 +353,31 @@ Records, outcomes and credits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A slot in the end state cancels any claim that has not been answered, and
-its record goes out on ``rec``. For an initiator exchange, the matcher
-waits for the ``rec_accepted`` pulse of that record, then sends the
-exchange on ``avg``. The slot retires when its record, its averaging
-transfer and its outcome are all delivered and its claims are settled. A
-retired responder slot returns one credit (``credit_valid`` with
-``credit_count = 1``). A retired burst lane only becomes free, and the
-burst's last retirement returns two credits. At most one slot retires per
-cycle. Between slots, records, outcomes and join requests leave lowest slot
-first, so their order across slots is free.
+its record goes out on ``rec``. A slot that has nothing for the averaging
+unit retires when its record and its outcome are delivered and its claims
+are settled. A retired responder slot returns one credit (``credit_valid``
+with ``credit_count = 1``). At most one slot retires per cycle. Between
+slots, records, outcomes and join requests leave lowest slot first, so their
+order across slots is free.
+
+An ended initiator exchange (any initiator slot but a burst request) goes
+to ``avg`` before its record, because the RTT is known only in the
+averaging unit. The averaging unit answers every transfer, in transfer
+order, with one ``avg_floor_valid`` pulse no earlier than the cycle after
+the transfer. The matcher keeps ``avg_floor_flag`` with the slot, puts it
+into bit 3 of the record's causes and only then offers the record. The
+slot retires when its outcome is delivered, its claims are settled and the
+``rec_accepted`` pulse of its record has come. A retired burst lane only
+becomes free, and the burst's last retirement returns two credits, so
+``OUT_BURST_END``, and with it the burst's summary, follows every record of
+the burst and its acceptance. The averaging unit must answer a transfer
+that names no known burst too, because the record waits for the answer.
 
 Records and averaging transfers read the slot's four data words through the
 register file's read port, one transfer at a time, and a waiting averaging
-transfer goes ahead of the next record. The first word is read in the cycle
+transfer goes ahead of the next record. Other transfers can go while an
+exchange waits for its floor answer, and its record then reads the words
+again unless they are still staged. The first word is read in the cycle
 the slot is chosen and the fourth is used straight from the register file's
 output, so a transfer is presented four cycles after its choice. An
 averaging transfer of the slot whose words are still staged reads nothing
@@ -405,8 +422,15 @@ further record is chosen until one is accepted.
      - number of re-sends
      - 0, or the re-sends of a burst request
    * - ``burst_seq``
-     - from the open
-     - from the burst's open
+     - low 12 bits of the open's
+     - low 12 bits of the burst's open
+   * - ``integrity``, bits 2:0
+     - causes 1 to 3 of the RX answer when ``toa_valid`` is 1, else 0
+     - same (the RX answer is the peer frame's, t2)
+   * - ``integrity``, bit 3
+     - 0
+     - the floor flag of the exchange's averaging transfer, 0 for a burst
+       request
 
 A stamp field is 0 when its answer has not arrived or did not carry a valid
 stamp (a TX answer other than ``MEAS_TX`` or an RX answer other than
@@ -415,7 +439,8 @@ burst request gives a record with role 1 and the request's token.
 
 Every ended initiator exchange goes to ``avg`` with ``session``,
 ``avg_slot`` of its burst, t1 to t4 as in the record, the CFO of the RX
-answer, and ``stamps_valid = 1`` only for ``COMPLETE``.
+answer, causes 1 to 3 as in the record with bit 3 clear, and
+``stamps_valid = 1`` only for ``COMPLETE``.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -583,7 +608,10 @@ holds records stands for them in ``matcher_lanes.m``), acknowledgments that
 overtake their frame, a burst request that is not acknowledged, an abort of
 a burst, and bursts together with responder sessions. The models had to be
 cut to this size to finish in under five minutes, and the unit tests cover
-what they leave out.
+what they leave out. Unlike the RTL, ``matcher_lanes.m`` sends the
+averaging transfer after the record's acceptance and has no floor answer,
+so the order of averaging transfer, floor answer and record is checked by
+the unit tests only.
 
 The models gave three counterexamples, each now a unit test. A fourth case
 gave none, and has a unit test too.
