@@ -91,7 +91,7 @@ Test suites
        counterexamples, backpressure, the first access after the sweep,
        follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
-     - 32
+     - 33
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's

@@ -1026,3 +1026,25 @@ async def test_random_floor(dut):
             assert before == sum(sizes[:number + 1]), (session, number, before, sizes)
     env.log.info("floor flags set on %d of %d records", sum(r["integrity"] >> 3 for r in env.records),
                  len(env.records))
+
+
+@cocotb.test()
+async def test_timeout_no_causes(dut):
+    """A slot that times out without its RX answer reports no causes, though its data words
+    still hold those of the slot's previous exchange."""
+    env = await setup(dut, xchg_timeout=300)
+    env.open(6, 1)
+    env.frame(0x10, MEAS_TX, 100)
+    env.frame(0x11, MEAS_DONE, 900, integrity=0b111)
+    env.txd(6, 1, 0x10, delay=2)
+    env.rx(6, 1, 0x11, delay=4)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="first record")
+    env.open(6, 2)
+    env.frame(0x12, MEAS_TX, 200)
+    env.txd(6, 2, 0x12, delay=2)
+    await env.wait_for(lambda: len(env.records) == 2 and env.credits == 2, what="timeout record")
+    first, second = env.records
+    env.log.info(f"expected: causes 0111 then 0000 (TIMEOUT), seen: {first['integrity']:04b} "
+                 f"({first['status']}) then {second['integrity']:04b} ({second['status']})")
+    assert first["status"] == "COMPLETE" and first["integrity"] == 0b111
+    assert second["status"] == "TIMEOUT" and second["integrity"] == 0 and second["toa_valid"] == 0
