@@ -22,6 +22,8 @@ module swr_matcher
     swr_vr_if.src rec,
     input logic rec_accepted,
     swr_vr_if.src avg,
+    input logic avg_floor_valid,
+    input logic avg_floor_flag,
     output mtch_cnt_t counters,
     output logic sweep_busy
 );
@@ -795,7 +797,7 @@ module swr_matcher
     expired_d = expired_q & ~retire_clear;
     rec_pend_d = rec_pend_q & ~rec_done;
     acc_pend_d = acc_pend_q & ~acc_done;
-    avg_pend_d = avg_pend_q & ~avg_done;
+    avg_pend_d = avg_pend_q & ~rec_done;
     out_pend_d = out_pend_q & ~out_done;
     tx_early_d = tx_early_q & ~retire_clear;
     rx_early_d = rx_early_q & ~retire_clear;
@@ -849,12 +851,14 @@ module swr_matcher
     end
 
     // Pass deliveries down the chain
+    // An averaged exchange marks its transfer in avg_pend until its record leaves, and then
+    // waits in acc_pend for the host to accept the record.
     for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (avg_done[i]) begin
+        avg_pend_d[i] = 1'b1;
+      end
       if (rec_done[i] && HAS_INITIATOR && needs_avg(slot_q[i])) begin
         acc_pend_d[i] = 1'b1;
-      end
-      if (acc_done[i]) begin
-        avg_pend_d[i] = 1'b1;
       end
     end
 
@@ -1154,6 +1158,8 @@ module swr_matcher
       .avg_ready   (avg.ready),
       .avg_data    (avg_value),
       .avg_done    (avg_done),
+      .floor_valid (avg_floor_valid),
+      .floor_flag  (avg_floor_flag),
       .out_valid   (xchg.out_valid),
       .out_ready   (xchg.out_ready),
       .out_session (xchg.out_session),
