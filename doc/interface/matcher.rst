@@ -207,8 +207,8 @@ for its used bit, which the retirement of the burst's last slot clears.
      - TX answer stamp
      - the TX answer
    * - 0
-     - 63:48
-     - ``burst_seq`` of a responder exchange
+     - 63:52
+     - low 12 bits of ``burst_seq`` of a responder exchange
      - the open
    * - 1
      - 47:0, 55:48, 63:56
@@ -227,8 +227,8 @@ for its used bit, which the retirement of the burst's last slot clears.
      - CFO, chain, causes 1 to 3 (``integrity[2:0]``)
      - the RX answer, second cycle
 
-Words 0 and 3 are written under a write mask by both of their writers, and
-bits 63:61 of word 3 are not used. The epochs are not stored. The slot keeps
+Words 0 and 3 are written under a write mask by both of their writers.
+Bits 51:48 of word 0 and 63:61 of word 3 are not used. The epochs are not stored. The slot keeps
 the epoch of its first join and a flag that the second join's epoch differs,
 which is all the status needs.
 

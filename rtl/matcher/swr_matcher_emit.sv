@@ -101,6 +101,7 @@ module swr_matcher_emit
   logic [XCHG_SLOTS-1:0] rx_open;
   slot_t open_first;
   slot_t cand_slot;
+  logic cand_valid;
   logic cand_tx;
   logic pick_valid;
 
@@ -317,18 +318,21 @@ module swr_matcher_emit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_slot   <= '0;
-      cand_tx     <= 1'b0;
+      cand_valid <= 1'b0;
+      cand_slot  <= '0;
+      cand_tx    <= 1'b0;
     end else begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_tx_hot[open_first] <= tx_open[open_first];
-      cand_rx_hot[open_first] <= !tx_open[open_first] && rx_open[open_first];
-      cand_slot <= open_first;
-      cand_tx <= tx_open[open_first];
+      cand_valid <= tx_open[open_first] || rx_open[open_first];
+      cand_slot  <= open_first;
+      cand_tx    <= tx_open[open_first];
     end
+  end
+
+  always_comb begin
+    cand_tx_hot = '0;
+    cand_rx_hot = '0;
+    cand_tx_hot[cand_slot] = cand_valid && cand_tx;
+    cand_rx_hot[cand_slot] = cand_valid && !cand_tx;
   end
 
   // Take the choice while its claim still waits

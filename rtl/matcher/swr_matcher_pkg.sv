@@ -7,7 +7,7 @@ package swr_matcher_pkg;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned SEQ_W = 5;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned BURST_SEQ_W = 16;
+  localparam int unsigned BURST_SEQ_W = 12;
   typedef logic [BURST_SEQ_W-1:0] burst_seq_t;
 
   // Exchange state of a slot
