@@ -91,15 +91,15 @@ Test suites
        counterexamples, backpressure, the first access after the sweep,
        follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
-     - 35
+     - 36
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
        claim behind a waiting cancel (the formal counterexample), a late
        answer after a cancel, answers in the cycle after their claims, a
        join answer that meets its slot's check clear, sixteen opens queued
-       during the sweep, a retry open followed at once by its events,
-       integrity causes in responder and initiator records, and averaging
+       during the sweep, a retry open followed at once by its events, a
+       slot stamped just before the longest tick's wrap, integrity causes in responder and initiator records, and averaging
        transfers ahead of their records with held, late and random RTT floor
        answers
    * - ``rtt_unit``

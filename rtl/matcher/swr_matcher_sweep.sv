@@ -17,7 +17,9 @@ module swr_matcher_sweep
     output slot_t expire_slot
 );
 
-  logic [TIMER_W-1:0] now;
+  // One bit above the timeout's width, so that the longest tick (a shift of 17) still has
+  // eight bits and wraps at 256 like the others
+  logic [TIMER_W:0] now;
   logic [XCHG_SLOTS-1:0][STAMP_W-1:0] start_q;
   logic [XCHG_SLOTS-1:0] refreshed;
   slot_t sweep_slot;

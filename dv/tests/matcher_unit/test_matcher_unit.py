@@ -1106,3 +1106,28 @@ async def test_timeout_no_causes(dut):
                  f"({first['status']}) then {second['integrity']:04b} ({second['status']})")
     assert first["status"] == "COMPLETE" and first["integrity"] == 0b111
     assert second["status"] == "TIMEOUT" and second["integrity"] == 0 and second["toa_valid"] == 0
+
+
+@cocotb.test()
+async def test_longest_tick_wrap(dut):
+    """With a timeout of 2^23 cycles or more the tick is the longest (2^17 cycles). A slot
+    stamped at tick 127 must not expire when the cycle counter carries into its top bit."""
+    timeout = (1 << 23) + 1000
+    env = await setup(dut, xchg_timeout=timeout)
+    counter = dut.u_dut.u_sweep.now
+    start = (1 << 24) - 300
+    counter.value = start
+    await ClockCycles(dut.clk, 1)
+    env.log.info("cycle counter set to %#x, 300 cycles before it carries into bit 24", start)
+    env.open(7, 1)
+    env.frame(0x30, MEAS_TX, 111)
+    env.frame(0x31, MEAS_DONE, 222)
+    await ClockCycles(dut.clk, 2000)
+    env.log.info("cycle counter now %#x, records so far %d", int(counter.value), len(env.records))
+    assert not env.records, env.records
+    env.txd(7, 1, 0x30, delay=1)
+    env.rx(7, 1, 0x31, delay=2)
+    await env.wait_for(lambda: len(env.records) == 1 and env.credits == 1, what="record")
+    record = env.records[0]
+    env.log.info("expected: COMPLETE, seen: %s", record["status"])
+    assert record["status"] == "COMPLETE" and record["t1"] == 111 and record["t4"] == 222
