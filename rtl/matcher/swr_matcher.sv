@@ -89,7 +89,6 @@ module swr_matcher
   logic epoch_write;
 
   logic [XCHG_SLOTS-1:0] refresh;
-  logic [XCHG_SLOTS-1:0] refresh_report;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
   slot_t expire_slot_q;
@@ -615,8 +614,9 @@ module swr_matcher
       .xchg_timeout  (cfg.xchg_timeout),
       .report_timeout(cfg.report_timeout),
       .slot_q        (slot_q),
-      .refresh       (refresh),
-      .refresh_report(refresh_report),
+      .refresh       (s2_write && s2_refresh),
+      .refresh_slot  (s2_target),
+      .refresh_report(r2_cmd.kind == CMD_EVAL),
       .expire        (expire_live),
       .expire_slot   (expire_slot_q)
   );
@@ -907,9 +907,8 @@ module swr_matcher
   end
 
   // Stamp a slot opened or moved this cycle
+  // Only a slot check stamps a slot into the report state.
   assign refresh = {XCHG_SLOTS{s2_refresh}} & s2_we;
-  // Only a slot check stamps a slot into the report state
-  assign refresh_report = (r2_cmd.kind == CMD_EVAL) ? refresh : '0;
 
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;

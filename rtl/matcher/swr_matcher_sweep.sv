@@ -11,8 +11,9 @@ module swr_matcher_sweep
     /* verilator lint_off UNUSEDSIGNAL */  // only busy, state and the mark are read
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [XCHG_SLOTS-1:0] refresh,
-    input logic [XCHG_SLOTS-1:0] refresh_report,
+    input logic refresh,
+    input slot_t refresh_slot,
+    input logic refresh_report,
     output logic expire,
     output slot_t expire_slot
 );
@@ -21,7 +22,8 @@ module swr_matcher_sweep
   // eight bits and wraps at 256 like the others
   logic [TIMER_W:0] now;
   logic [XCHG_SLOTS-1:0][STAMP_W-1:0] start_q;
-  logic [XCHG_SLOTS-1:0] refreshed;
+  logic refreshed;
+  slot_t refreshed_slot;
   slot_t sweep_slot;
   logic sweep_live_q;
   slot_t sweep_slot_q;
@@ -75,19 +77,19 @@ module swr_matcher_sweep
 
   // Stamp slots in ticks of the timeout of the state they wait in
   always_ff @(posedge clk) begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (refresh[i]) begin
-        start_q[i] <= refresh_report[i] ? report_tick : xchg_tick;
-      end
+    if (refresh) begin
+      start_q[refresh_slot] <= refresh_report ? report_tick : xchg_tick;
     end
   end
 
-  // Remember the slots stamped a cycle ago, to keep the sweep's checks off the stage-2 path
+  // Remember the slot stamped a cycle ago, to keep the sweep's checks off the stage-2 path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refreshed <= '0;
+      refreshed <= 1'b0;
+      refreshed_slot <= '0;
     end else begin
       refreshed <= refresh;
+      refreshed_slot <= refresh_slot;
     end
   end
 
@@ -109,7 +111,7 @@ module swr_matcher_sweep
       sweep_slot_q <= sweep_slot;
       sweep_state_q <= slot_q[sweep_slot].xstate;
       sweep_start_q <= start_q[sweep_slot];
-      expire_q <= sweep_live_q && !refreshed[sweep_slot_q] &&
+      expire_q <= sweep_live_q && !(refreshed && refreshed_slot == sweep_slot_q) &&
           (sweep_age >= ((sweep_state_q == XS_WAIT) ? xchg_limit : report_limit));
       expire_slot <= sweep_slot_q;
       expire_state_q <= sweep_state_q;
@@ -118,7 +120,8 @@ module swr_matcher_sweep
 
   assign sweep_age = ((sweep_state_q == XS_WAIT) ? xchg_tick : report_tick) - sweep_start_q;
 
-  assign expire = expire_q && !refreshed[expire_slot] && slot_q[expire_slot].busy &&
-      !slot_q[expire_slot].expired && slot_q[expire_slot].xstate == expire_state_q;
+  assign expire = expire_q && !(refreshed && refreshed_slot == expire_slot) &&
+      slot_q[expire_slot].busy && !slot_q[expire_slot].expired &&
+      slot_q[expire_slot].xstate == expire_state_q;
 
 endmodule
