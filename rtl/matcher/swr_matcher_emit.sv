@@ -59,8 +59,6 @@ module swr_matcher_emit
     output logic req_is_tx
 );
 
-  localparam int unsigned ACC_W = SLOT_W + SEQ_W;
-
   logic [XCHG_SLOTS-1:0] ended;
   logic [XCHG_SLOTS-1:0] averaged;
   logic [XCHG_SLOTS-1:0] rec_want;
@@ -107,11 +105,13 @@ module swr_matcher_emit
 
   logic [SEQ_W-1:0] sent_count;
   logic [SEQ_W-1:0] accepted_count;
+  logic accepted_q;
+  logic record_push;
+  logic record_waiting;
+  logic record_averaged;
   logic acc_push;
-  logic acc_head_valid;
   logic acc_pop;
-  logic [ACC_W-1:0] acc_head;
-  logic [SEQ_W-1:0] acc_distance;
+  slot_t acc_head;
   logic unaccepted_full;
   logic [XCHG_SLOTS-1:0] cand_tx_hot;
   logic [XCHG_SLOTS-1:0] cand_rx_hot;
@@ -433,13 +433,41 @@ module swr_matcher_emit
   end
 
   // Hold initiator exchanges until the host accepted their record
-  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(xfer_view);
-  assign acc_distance = accepted_count - acc_head[SEQ_W-1:0];
-  assign acc_pop = acc_head_valid && acc_distance != '0 && !acc_distance[SEQ_W-1];
+  // Every record sent leaves one bit in the record queue that tells whether it was
+  // averaged, and an averaged record's slot waits in the accept queue. Each acceptance pops
+  // the record queue a cycle later, and the accept queue too when the bit is set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+    end else begin
+      accepted_q <= rec_accepted;
+    end
+  end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // one entry per slot, never full
+  assign record_push = HAS_INITIATOR && rec_valid && rec_ready;
+  assign acc_push = record_push && needs_avg(xfer_view);
+  assign acc_pop = HAS_INITIATOR && accepted_q && record_waiting && record_averaged;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // at most 32 records wait, never full
   swr_fifo #(
-      .WIDTH(ACC_W),
+      .WIDTH(1),
+      .DEPTH(1 << SEQ_W)
+  ) u_record_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (record_push),
+      .in_ready (),
+      .in_data  (needs_avg(xfer_view)),
+      .out_valid(record_waiting),
+      .out_ready(HAS_INITIATOR && accepted_q),
+      .out_data (record_averaged),
+      .level    ()
+  );
+
+  // One entry per slot, never full
+  swr_fifo #(
+      .WIDTH(SLOT_W),
       .DEPTH(XCHG_SLOTS)
   ) u_accept_queue (
       .clk      (clk),
@@ -447,8 +475,8 @@ module swr_matcher_emit
       .flush    (1'b0),
       .in_valid (acc_push),
       .in_ready (),
-      .in_data  ({xfer_slot, sent_count}),
-      .out_valid(acc_head_valid),
+      .in_data  (xfer_slot),
+      .out_valid(),
       .out_ready(acc_pop),
       .out_data (acc_head),
       .level    ()
@@ -457,7 +485,7 @@ module swr_matcher_emit
 
   always_comb begin
     acc_done = '0;
-    acc_done[acc_head[ACC_W-1:SEQ_W]] = acc_pop;
+    acc_done[acc_head] = acc_pop;
   end
 
 endmodule
