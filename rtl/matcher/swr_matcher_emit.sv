@@ -85,6 +85,7 @@ module swr_matcher_emit
   logic xfer_release;
   /* verilator lint_off UNUSEDSIGNAL */  // only the record fields are read
   mslot_t xfer_view;
+  mslot_t xfer_shape;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_WORDS-2:0][DATA_W-1:0] words;
   logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
@@ -246,7 +247,22 @@ module swr_matcher_emit
 
   // Read the locked slot, whose record fields stay fixed until it retires
   // An ended slot changes only its delivery and claim flags until then.
-  always_comb xfer_view = slots[xfer_slot];
+  // Take the fields that place and clear the stamps from flops loaded at the choice, to keep
+  // the slot choice off the stamp path into the averaging unit.
+  always_ff @(posedge clk) begin
+    if (choose) begin
+      xfer_shape <= slots[choose_slot];
+    end
+  end
+
+  always_comb begin
+    xfer_view = slots[xfer_slot];
+    xfer_view.role = xfer_shape.role;
+    xfer_view.tx.joined = xfer_shape.tx.joined;
+    xfer_view.tx.ok = xfer_shape.tx.ok;
+    xfer_view.rx.joined = xfer_shape.rx.joined;
+    xfer_view.rx.ok = xfer_shape.rx.ok;
+  end
 
   always_ff @(posedge clk) begin
     if (capture_valid && capture_word != WORD_FU_HIGH) begin
