@@ -769,9 +769,10 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 15,225 standard cells and 3,202 register bits in
+   * - The matcher has 15,180 standard cells and 3,213 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 10,367 cells and 2,295 register bits in AP-lite
+       and 10,348 cells and 2,233 register bits in AP-lite, with 13.4 and
+       9.4 kbit of macros
      - The one-writer rebuild is in: the slot words are written only by
        stage 2, the ports set and clear one- and two-bit flags, opens wait
        in a 32x46 register file and take their slots in stage 2, a retry
@@ -779,21 +780,42 @@ with its reason. Failing tests stay in the suite and are listed in
        session table is one 64x64 register file. This took AP-full from
        16,588 cells and 3,105 bits and AP-lite from 11,299 cells and 2,147
        bits (both measured on the tree before the rebuild), at 1.5 kbit
-       more macro bits in each build (AP-full 358.6 kbit). The per-writer
-       multiplexers were a small part of the unit. With the units kept
-       apart, the matcher's own level had 8,608 cells, of which 2,401 are
-       flops, 2,307 the inverters on their outputs and 198 clock gates,
-       stage 2's decision 2,109, the emitter 3,093, the data port 647 and
-       the sweep 1,004. The flops are the slot words (16 x 72 bits), the
-       burst table (544), the flags and epochs (384), the pipeline and the
-       open queue's head (about 270) and the counters (96). The slot words
-       cannot move into a register file, because stage 2 reads up to four
-       slots in one step, the record, outcome, claim and retirement ports
-       each choose among all slots in every cycle, and the macro budget
-       has no room for another 32x46 file. The allocation needs a pipeline
-       that reads one slot a step from a register file, with the ports
-       choosing from flags only. The matcher has no path among the 20
-       worst in either build (AP-full's 20th has 52.6 ps to spare).
+       more macro bits in each build (AP-full 358.6 kbit). The integrity
+       causes, the averaging transfer ahead of its record and the floor
+       answer's queue then took AP-full to 15,624 cells and 3,311 bits and
+       AP-lite to 10,488 cells and 2,295 bits. A second area attempt
+       followed, each move measured by ``make synth`` of both builds and
+       checked by the matcher's unit tests and proofs. Kept: ``burst_seq``
+       held in 12 bits and the join request's pick decoded from its slot
+       (AP-full -213 cells and -62 bits, AP-lite -130 and -31), the sweep
+       told the one slot stamped instead of two slot vectors (AP-full -88
+       and -10, AP-lite +3 and -10), one bit a record in place of a send
+       count in the accept queue (AP-full -106 and -31, AP-lite -66 and
+       -25), and the record's role and join flags loaded at the transfer's
+       choice (AP-full -37 cells and +5 bits, AP-lite +53 and +4), kept
+       because it takes the path from the choice into the averaging unit's
+       RTT stage, which had -7.3 ps after the integrity changes, out of the
+       20 worst. Loading nine fields there cost 154 cells in AP-full. Tried
+       and not kept: tick counters in place of the shifted cycle counter
+       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), and slot words
+       stored inverted to save the inverters on the flops' outputs (AP-full
+       +150 cells, AP-lite -26). The timeout counter gained one bit as a
+       fix, not for area. With the units kept apart after the integrity
+       changes, the matcher's own level had 8,613 cells (2,401 flops),
+       stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
+       hold the staged data words and 208 the accept and floor queues), the
+       data port 652 and the sweep 1,008. The flops are still mostly the
+       slot words (16 x 71 bits), the burst table (536), the flags and
+       epochs (384), the pipeline and the open queue's head (about 270) and
+       the counters (96). The slot words cannot move into a register file,
+       because stage 2 reads up to four slots in one step, the record,
+       outcome, claim and retirement ports each choose among all slots in
+       every cycle, and the macro budget has no room for another 32x46
+       file. The allocation needs a pipeline that reads one slot a step
+       from a register file, with the ports choosing from flags only. In
+       the final run no matcher path is among the 20 worst of either build
+       (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
+       IFFT, misses by 5.2 ps).
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
