@@ -91,13 +91,17 @@ Test suites
        counterexamples, backpressure, the first access after the sweep,
        follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
-     - 26
+     - 36
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
        claim behind a waiting cancel (the formal counterexample), a late
-       answer after a cancel, answers in the cycle after their claims, and
-       a join answer that meets its slot's check clear
+       answer after a cancel, answers in the cycle after their claims, a
+       join answer that meets its slot's check clear, sixteen opens queued
+       during the sweep, a retry open followed at once by its events, a
+       slot stamped just before the longest tick's wrap, integrity causes in responder and initiator records, and averaging
+       transfers ahead of their records with held, late and random RTT floor
+       answers
    * - ``rtt_unit``
      - 15
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
@@ -437,8 +441,10 @@ the same tag, because an answer does not name its direction).
 
 The matcher is built with 2 sessions, without the initiator role (as in
 AP-lite), and with ``SLOTS = 2``, which lets opens take only the two lowest
-slots and holds the others cleared. Its register file is replaced by a
-stand-in with free read data, because no obligation reads a stamp. The
+slots and holds the others cleared. Its data register file is replaced by
+a stand-in with free read data, because no obligation reads a stamp. The
+open queue keeps the 32x46 register file's own model, because the opens it
+holds drive every obligation. The
 harness follows the specification of the matcher's neighbours, and each
 rule carries its reason in the harness.
 
@@ -817,8 +823,8 @@ with its reason. Failing tests stay in the suite and are listed in
        6,708 (7,000), time base 5,210 (4,500), host 5,214 (5,000), averaging
        4,857 (5,000), scheduler 3,262 (3,100), CIR power 3,026 (3,100),
        detector 2,251 (2,900), divider 722 (750), top 1,128 (1,150). The
-       matcher alone is about 9,600 cells over its allocation, because its
-       one-writer slot pipeline is not built (see its own line). The host is
+       matcher alone is about 9,600 cells over its allocation in that run,
+       which was taken before its one-writer rebuild (see its own line). The host is
        over by the register read paths, counters and drop comparators that
        the specification fixes, and the scheduler by the 48-bit subtraction
        and addition of the follow-up difference. Register bits are 13,388
@@ -859,24 +865,53 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 16,645 standard cells and 3,141 register bits in
+   * - The matcher has 15,180 standard cells and 3,213 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 11,334 cells and 2,151 register bits in AP-lite
-     - The slots' control state (95 bits a slot) and the burst table (544
-       bits) are still flops written from about ten places in one cycle. The
-       planned rework, in which every event that changes a slot is a
-       pipeline command and the slot words sit in a register file behind one
-       write port, has not been built, and the register-bit allocation
-       cannot be met without it. What has been done keeps the behaviour
-       cycle for cycle: the slot and burst values lost their reset, the
-       burst table is written by field group and left out of AP-lite,
-       AP-lite's session table moved from flops into register files, stage 2
-       reads the slots its table word names by index instead of comparing
-       every slot's session and token, and the record port reads its slot
-       instead of keeping a copy. This took AP-full from 20,909 to 16,720
-       cells and AP-lite from 22,569 cells and 4,566 register bits to 11,672
-       and 2,151. The matcher's worst setup path in AP-full, from stage 2's
-       command to the slot flops, has 15 ps to spare.
+       and 10,348 cells and 2,233 register bits in AP-lite, with 13.4 and
+       9.4 kbit of macros
+     - The one-writer rebuild is in: the slot words are written only by
+       stage 2, the ports set and clear one- and two-bit flags, opens wait
+       in a 32x46 register file and take their slots in stage 2, a retry
+       finds its slot through the session's table word, and AP-lite's
+       session table is one 64x64 register file. This took AP-full from
+       16,588 cells and 3,105 bits and AP-lite from 11,299 cells and 2,147
+       bits (both measured on the tree before the rebuild), at 1.5 kbit
+       more macro bits in each build (AP-full 358.6 kbit). The integrity
+       causes, the averaging transfer ahead of its record and the floor
+       answer's queue then took AP-full to 15,624 cells and 3,311 bits and
+       AP-lite to 10,488 cells and 2,295 bits. A second area attempt
+       followed, each move measured by ``make synth`` of both builds and
+       checked by the matcher's unit tests and proofs. Kept: ``burst_seq``
+       held in 12 bits and the join request's pick decoded from its slot
+       (AP-full -213 cells and -62 bits, AP-lite -130 and -31), the sweep
+       told the one slot stamped instead of two slot vectors (AP-full -88
+       and -10, AP-lite +3 and -10), one bit a record in place of a send
+       count in the accept queue (AP-full -106 and -31, AP-lite -66 and
+       -25), and the record's role and join flags loaded at the transfer's
+       choice (AP-full -37 cells and +5 bits, AP-lite +53 and +4), kept
+       because it takes the path from the choice into the averaging unit's
+       RTT stage, which had -7.3 ps after the integrity changes, out of the
+       20 worst. Loading nine fields there cost 154 cells in AP-full. Tried
+       and not kept: tick counters in place of the shifted cycle counter
+       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), and slot words
+       stored inverted to save the inverters on the flops' outputs (AP-full
+       +150 cells, AP-lite -26). The timeout counter gained one bit as a
+       fix, not for area. With the units kept apart after the integrity
+       changes, the matcher's own level had 8,613 cells (2,401 flops),
+       stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
+       hold the staged data words and 208 the accept and floor queues), the
+       data port 652 and the sweep 1,008. The flops are still mostly the
+       slot words (16 x 71 bits), the burst table (536), the flags and
+       epochs (384), the pipeline and the open queue's head (about 270) and
+       the counters (96). The slot words cannot move into a register file,
+       because stage 2 reads up to four slots in one step, the record,
+       outcome, claim and retirement ports each choose among all slots in
+       every cycle, and the macro budget has no room for another 32x46
+       file. The allocation needs a pipeline that reads one slot a step
+       from a register file, with the ports choosing from flags only. In
+       the final run no matcher path is among the 20 worst of either build
+       (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
+       IFFT, misses by 5.2 ps).
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
@@ -972,11 +1007,16 @@ with its reason. Failing tests stay in the suite and are listed in
      - Stage 2 reads a slot two cycles after it takes the check, so it
        already sees the join answer. ``test_answer_meets_eval_clear`` and
        the pipeline model pass with the clear winning as well. The rule is
-       kept as a safeguard for the one-writer pipeline.
-   * - A retry open still finds its slot by comparing every slot's session
-     - The scheduler's retry request carries no slot index, so the matcher
-       keeps one 16-way session compare against the area plan's rule that
-       no multi-bit field is compared across all slots.
+       kept on every flag of the one-writer pipeline as a safeguard, with
+       two stated exceptions: a stage-2 step that restarts a slot's joins
+       clears them against an answer in the same cycle, and the sweep's
+       mark is dropped when stage 2 stamps the same slot in that cycle.
+   * - The matcher's Murphi pipeline models describe the pipeline before
+       the open queue and the one-writer slots
+     - ``matcher_pipe.m`` and ``matcher_lanes.m`` still allocate a slot in
+       the cycle of its open and re-target a retry at once. They have not
+       been brought to the pipeline that the interface specification now
+       describes, and ``make model`` was not run for the rebuild.
    * - The IFFT's stage-2 rotator holds its four constants in the RTL
        instead of taking them from the generated table
      - A change of the table's quantization would be seen only through the
@@ -987,6 +1027,11 @@ with its reason. Failing tests stay in the suite and are listed in
      - The term costs one gate and was left in when the queue moved into a
        register file, because removing it needs the ingest and top-level
        suites run again.
+   * - The averaging unit answers every exchange with the RTT floor flag
+       clear, a cycle after taking it
+     - Check 4 is not built yet. The matcher's unit tests answer with their
+       own flags from the testbench, so the record's bit 3 is tested there
+       only.
    * - The IFFT's two rotators (``swr_ifft_twiddle`` and
        ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
        stage

@@ -32,6 +32,8 @@ module swr_matcher_emit
     input logic avg_ready,
     output avg_xchg_t avg_data,
     output logic [XCHG_SLOTS-1:0] avg_done,
+    input logic floor_valid,
+    input logic floor_flag,
 
     // Outcomes
     output logic out_valid,
@@ -48,7 +50,7 @@ module swr_matcher_emit
     // Join requests, picked one cycle before they are presented
     output logic req_valid,
     input logic req_ready,
-    output logic [1:0] req_op,
+    output logic req_cancel,
     output tag_t req_tag,
     output slot_t req_slot,
     output logic [XCHG_SLOTS-1:0] picked_tx,
@@ -57,11 +59,8 @@ module swr_matcher_emit
     output logic req_is_tx
 );
 
-  localparam logic [1:0] OP_CLAIM_RX = 2'd0;
-  localparam logic [1:0] OP_CLAIM_TX = 2'd1;
-  localparam logic [1:0] OP_CANCEL = 2'd2;
-  localparam int unsigned ACC_W = SLOT_W + SEQ_W;
-
+  logic [XCHG_SLOTS-1:0] ended;
+  logic [XCHG_SLOTS-1:0] averaged;
   logic [XCHG_SLOTS-1:0] rec_want;
   logic [XCHG_SLOTS-1:0] avg_want;
   logic [XCHG_SLOTS-1:0] out_want;
@@ -86,6 +85,7 @@ module swr_matcher_emit
   logic xfer_release;
   /* verilator lint_off UNUSEDSIGNAL */  // only the record fields are read
   mslot_t xfer_view;
+  mslot_t xfer_shape;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_WORDS-2:0][DATA_W-1:0] words;
   logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
@@ -94,25 +94,35 @@ module swr_matcher_emit
   logic req_lock;
   logic req_lock_tx;
   slot_t req_lock_slot;
-  logic [1:0] req_lock_op;
+  logic req_lock_cancel;
   tag_t req_lock_tag;
   logic [XCHG_SLOTS-1:0] tx_open;
   logic [XCHG_SLOTS-1:0] rx_open;
   slot_t open_first;
   slot_t cand_slot;
+  logic cand_valid;
   logic cand_tx;
   logic pick_valid;
 
   logic [SEQ_W-1:0] sent_count;
   logic [SEQ_W-1:0] accepted_count;
+  logic accepted_q;
+  logic record_push;
+  logic record_waiting;
+  logic record_averaged;
   logic acc_push;
-  logic acc_head_valid;
   logic acc_pop;
-  logic [ACC_W-1:0] acc_head;
-  logic [SEQ_W-1:0] acc_distance;
+  slot_t acc_head;
   logic unaccepted_full;
   logic [XCHG_SLOTS-1:0] cand_tx_hot;
   logic [XCHG_SLOTS-1:0] cand_rx_hot;
+
+  logic floor_push;
+  logic floor_head_valid;
+  slot_t floor_head;
+  logic floor_take;
+  logic [XCHG_SLOTS-1:0] floor_seen;
+  logic [XCHG_SLOTS-1:0] floor_bits;
 
   function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
     slot_t index;
@@ -126,10 +136,14 @@ module swr_matcher_emit
   endfunction
 
   // Find the slots that want each port
+  // An exchange for the averaging unit goes there first, and its record waits for the floor
+  // answer, which avg_pend marks from the transfer to the record.
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      rec_want[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
-      avg_want[i] = slots[i].busy && slots[i].avg_pend;
+      ended[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
+      averaged[i] = HAS_INITIATOR && needs_avg(slots[i]);
+      rec_want[i] = ended[i] && (!averaged[i] || floor_seen[i]);
+      avg_want[i] = ended[i] && averaged[i] && !slots[i].avg_pend;
       out_want[i] = slots[i].busy && slots[i].out_pend &&
           (!outcome_stamps(slots[i]) || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
       tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
@@ -233,7 +247,22 @@ module swr_matcher_emit
 
   // Read the locked slot, whose record fields stay fixed until it retires
   // An ended slot changes only its delivery and claim flags until then.
-  always_comb xfer_view = slots[xfer_slot];
+  // Take the fields that place and clear the stamps from flops loaded at the choice, to keep
+  // the slot choice off the stamp path into the averaging unit.
+  always_ff @(posedge clk) begin
+    if (choose) begin
+      xfer_shape <= slots[choose_slot];
+    end
+  end
+
+  always_comb begin
+    xfer_view = slots[xfer_slot];
+    xfer_view.role = xfer_shape.role;
+    xfer_view.tx.joined = xfer_shape.tx.joined;
+    xfer_view.tx.ok = xfer_shape.tx.ok;
+    xfer_view.rx.joined = xfer_shape.rx.joined;
+    xfer_view.rx.ok = xfer_shape.rx.ok;
+  end
 
   always_ff @(posedge clk) begin
     if (capture_valid && capture_word != WORD_FU_HIGH) begin
@@ -246,7 +275,8 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq);
+  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq,
+                                    floor_bits[xfer_slot]);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
@@ -260,6 +290,8 @@ module swr_matcher_emit
     avg_data.t3 = xfer_record.t3;
     avg_data.t4 = xfer_record.t4;
     avg_data.cfo_hz = xfer_view.rx.joined ? staged_cfo(staged_words) : '0;
+    avg_data.integrity = xfer_record.integrity;
+    avg_data.integrity.rtt_floor = 1'b0;
   end
   always_comb begin
     rec_done = '0;
@@ -302,18 +334,21 @@ module swr_matcher_emit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_slot   <= '0;
-      cand_tx     <= 1'b0;
+      cand_valid <= 1'b0;
+      cand_slot  <= '0;
+      cand_tx    <= 1'b0;
     end else begin
-      cand_tx_hot <= '0;
-      cand_rx_hot <= '0;
-      cand_tx_hot[open_first] <= tx_open[open_first];
-      cand_rx_hot[open_first] <= !tx_open[open_first] && rx_open[open_first];
-      cand_slot <= open_first;
-      cand_tx <= tx_open[open_first];
+      cand_valid <= tx_open[open_first] || rx_open[open_first];
+      cand_slot  <= open_first;
+      cand_tx    <= tx_open[open_first];
     end
+  end
+
+  always_comb begin
+    cand_tx_hot = '0;
+    cand_rx_hot = '0;
+    cand_tx_hot[cand_slot] = cand_valid && cand_tx;
+    cand_rx_hot[cand_slot] = cand_valid && !cand_tx;
   end
 
   // Take the choice while its claim still waits
@@ -326,7 +361,7 @@ module swr_matcher_emit
       req_lock <= 1'b0;
       req_lock_tx <= 1'b0;
       req_lock_slot <= '0;
-      req_lock_op <= OP_CANCEL;
+      req_lock_cancel <= 1'b0;
       req_lock_tag <= '0;
     end else if (req_lock) begin
       req_lock <= !req_ready;
@@ -336,16 +371,16 @@ module swr_matcher_emit
       req_lock_slot <= cand_slot;
       if (cand_tx) begin
         req_lock_tag <= slots[cand_slot].tx.tag;
-        req_lock_op  <= (slots[cand_slot].tx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_TX;
+        req_lock_cancel <= slots[cand_slot].tx.state == CL_CANCEL;
       end else begin
         req_lock_tag <= slots[cand_slot].rx.tag;
-        req_lock_op  <= (slots[cand_slot].rx.state == CL_CANCEL) ? OP_CANCEL : OP_CLAIM_RX;
+        req_lock_cancel <= slots[cand_slot].rx.state == CL_CANCEL;
       end
     end
   end
 
   assign req_valid = rst_n && req_lock;
-  assign req_op = req_lock_op;
+  assign req_cancel = req_lock_cancel;
   assign req_tag = req_lock_tag;
   assign req_slot = req_lock_slot;
   assign req_done = req_valid && req_ready;
@@ -369,14 +404,86 @@ module swr_matcher_emit
   // Send no record while the acceptance count could wrap
   assign unaccepted_full = (sent_count - accepted_count) == '1;
 
-  // Hold initiator exchanges until the host accepted their record
-  assign acc_push = HAS_INITIATOR && rec_valid && rec_ready && needs_avg(xfer_view);
-  assign acc_distance = accepted_count - acc_head[SEQ_W-1:0];
-  assign acc_pop = acc_head_valid && acc_distance != '0 && !acc_distance[SEQ_W-1];
+  // Queue the averaged exchanges until the averaging unit answers with the floor flag
+  // The answers come in transfer order, at the earliest a cycle after the transfer.
+  assign floor_push = HAS_INITIATOR && avg_valid && avg_ready;
+  assign floor_take = floor_valid && floor_head_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */  // one entry per slot, never full
   swr_fifo #(
-      .WIDTH(ACC_W),
+      .WIDTH(SLOT_W),
+      .DEPTH(XCHG_SLOTS)
+  ) u_floor_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (floor_push),
+      .in_ready (),
+      .in_data  (xfer_slot),
+      .out_valid(floor_head_valid),
+      .out_ready(floor_take),
+      .out_data (floor_head),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Keep each answer with its slot until the record leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_seen <= '0;
+    end else begin
+      for (int i = 0; i < XCHG_SLOTS; i++) begin
+        if (floor_take && floor_head == SLOT_W'(i)) begin
+          floor_seen[i] <= 1'b1;
+        end else if (rec_done[i]) begin
+          floor_seen[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (floor_take) begin
+      floor_bits[floor_head] <= floor_flag;
+    end
+  end
+
+  // Hold initiator exchanges until the host accepted their record
+  // Every record sent leaves one bit in the record queue that tells whether it was
+  // averaged, and an averaged record's slot waits in the accept queue. Each acceptance pops
+  // the record queue a cycle later, and the accept queue too when the bit is set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+    end else begin
+      accepted_q <= rec_accepted;
+    end
+  end
+
+  assign record_push = HAS_INITIATOR && rec_valid && rec_ready;
+  assign acc_push = record_push && needs_avg(xfer_view);
+  assign acc_pop = HAS_INITIATOR && accepted_q && record_waiting && record_averaged;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // at most 32 records wait, never full
+  swr_fifo #(
+      .WIDTH(1),
+      .DEPTH(1 << SEQ_W)
+  ) u_record_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (record_push),
+      .in_ready (),
+      .in_data  (needs_avg(xfer_view)),
+      .out_valid(record_waiting),
+      .out_ready(HAS_INITIATOR && accepted_q),
+      .out_data (record_averaged),
+      .level    ()
+  );
+
+  // One entry per slot, never full
+  swr_fifo #(
+      .WIDTH(SLOT_W),
       .DEPTH(XCHG_SLOTS)
   ) u_accept_queue (
       .clk      (clk),
@@ -384,8 +491,8 @@ module swr_matcher_emit
       .flush    (1'b0),
       .in_valid (acc_push),
       .in_ready (),
-      .in_data  ({xfer_slot, sent_count}),
-      .out_valid(acc_head_valid),
+      .in_data  (xfer_slot),
+      .out_valid(),
       .out_ready(acc_pop),
       .out_data (acc_head),
       .level    ()
@@ -394,7 +501,7 @@ module swr_matcher_emit
 
   always_comb begin
     acc_done = '0;
-    acc_done[acc_head[ACC_W-1:SEQ_W]] = acc_pop;
+    acc_done[acc_head] = acc_pop;
   end
 
 endmodule

@@ -7,7 +7,7 @@ package swr_matcher_pkg;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned SEQ_W = 5;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned BURST_SEQ_W = 16;
+  localparam int unsigned BURST_SEQ_W = 12;
   typedef logic [BURST_SEQ_W-1:0] burst_seq_t;
 
   // Exchange state of a slot
@@ -63,6 +63,11 @@ package swr_matcher_pkg;
   localparam logic [1:0] WORD_FU_LOW = 2'd2;
   localparam logic [1:0] WORD_FU_HIGH = 2'd3;
   localparam int unsigned FU_SPLIT = DATA_W - TS_W;
+  // The RX answer's CFO, chain and causes 1 to 3 sit above the follow-up's high bits
+  localparam int unsigned CFO_LSB = TS_W - FU_SPLIT;
+  localparam int unsigned CHAIN_LSB = CFO_LSB + CFO_W;
+  localparam int unsigned CAUSE_W = 3;
+  localparam int unsigned CAUSE_LSB = CHAIN_LSB + CHAIN_W;
   // A responder's burst_seq sits above the TX stamp
   localparam int unsigned SEQ_LSB = DATA_W - BURST_SEQ_W;
 
@@ -91,10 +96,10 @@ package swr_matcher_pkg;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
+  // Slot as the ports and stage 2 read it, assembled from the slot word and the flags
   typedef struct packed {
     // Allocation
     logic busy;
-    logic opening;
     logic primary;
     logic member;
     slot_t partner;
@@ -128,8 +133,68 @@ package swr_matcher_pkg;
     logic finish;
   } mslot_t;
 
+  // Slot fields that only stage 2 writes
+  // The RX claim's tag is the newest tag asked, and the cancel tag stands in for it while a
+  // newer claim is held behind the cancel.
+  typedef struct packed {
+    logic primary;
+    logic member;
+    slot_t partner;
+    burst_t burst;
+    xstate_e xstate;
+    logic request;
+    xchg_status_e status;
+    session_t session;
+    gen_t gen;
+    role_e role;
+    token_t token;
+    logic can_retry;
+    logic [3:0] retries;
+    logic txd_seen;
+    logic rx_seen;
+    logic report_seen;
+    logic local_done;
+    tag_t tx_tag;
+    tag_t rx_tag;
+    tag_t cancel_tag;
+    logic finish;
+  } sword_t;
+
+  // Queued open
+  localparam int unsigned OPEN_SEQ_W = 12;
+  typedef struct packed {
+    session_t session;
+    gen_t gen;
+    role_e role;
+    token_t token;
+    logic retry;
+    logic can_retry;
+    logic [OPEN_SEQ_W-1:0] burst_seq;
+    logic [COUNT_W-1:0] exchanges;
+    logic [2:0] avg_slot;
+  } open_cmd_t;
+
+  localparam int unsigned OPEN_W = $bits(open_cmd_t);
+  localparam int unsigned OPEN_DEPTH = XCHG_SLOTS;
+
+  // Slot allocation for an open, chosen as stage 1 hands the open to stage 2
+  typedef struct packed {
+    slot_t first;
+    slot_t second;
+    logic one_free;
+    logic two_free;
+    burst_t burst;
+    logic burst_free;
+  } alloc_t;
+
   // Slot fields a stage-2 step writes, one enable a field
   typedef struct packed {
+    logic primary;
+    logic member;
+    logic partner;
+    logic burst;
+    logic session;
+    logic can_retry;
     logic xstate;
     logic request;
     logic status;
@@ -184,8 +249,6 @@ package swr_matcher_pkg;
     cmd_kind_e kind;
     session_t session;
     slot_t slot;
-    logic burst;
-    burst_t bidx;
     token_t token;
     tag_t tag;
     logic [1:0] event_kind;
@@ -245,10 +308,11 @@ package swr_matcher_pkg;
   endfunction
 
   // Record of an ended slot from its staged data words
-  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word
+  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word.
+  // Only an exchange that went to the averaging unit has a floor answer for cause 4.
   function automatic xchg_rec_t build_record(mslot_t slot,
                                              logic [DATA_WORDS-1:0][DATA_W-1:0] words,
-                                             burst_seq_t burst_seq);
+                                             burst_seq_t burst_seq, logic rtt_floor);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
@@ -256,12 +320,14 @@ package swr_matcher_pkg;
     ts_t rx_stamp;
     ts_t fu_ta;
     ts_t fu_tb;
+    logic [CAUSE_W-1:0] causes;
     tx_valid = slot.tx.joined && slot.tx.ok;
     rx_valid = slot.rx.joined && slot.rx.ok;
     tx_stamp = words[WORD_TX][TS_W-1:0];
     rx_stamp = words[WORD_RX][TS_W-1:0];
     fu_ta = words[WORD_FU_LOW][TS_W-1:0];
     fu_tb = {words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], words[WORD_FU_LOW][DATA_W-1:TS_W]};
+    causes = rx_valid ? words[WORD_FU_HIGH][CAUSE_LSB+:CAUSE_W] : '0;
     record = '0;
     record.rtype = REC_EXCHANGE;
     record.status = slot.status;
@@ -269,9 +335,10 @@ package swr_matcher_pkg;
     record.token = slot.token;
     record.role = slot.role;
     record.burst_seq = XREC_SEQ_W'(slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
+    record.integrity = {rtt_floor && needs_avg(slot), causes};
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
-      record.toa_chain = 2'(words[WORD_FU_HIGH][TS_W-FU_SPLIT+CFO_W+:CHAIN_W]);
+      record.toa_chain = 2'(words[WORD_FU_HIGH][CHAIN_LSB+:CHAIN_W]);
       record.snr = words[WORD_RX][TS_W+:SNR_W];
       record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end
@@ -292,7 +359,7 @@ package swr_matcher_pkg;
   // CFO of an ended slot, kept above the follow-up bits
   function automatic logic signed [CFO_W-1:0] staged_cfo(
       logic [DATA_WORDS-1:0][DATA_W-1:0] words);
-    return words[WORD_FU_HIGH][TS_W-FU_SPLIT+:CFO_W];
+    return words[WORD_FU_HIGH][CFO_LSB+:CFO_W];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
