@@ -550,15 +550,6 @@ module swr_core
         .rst_n(rst_n)
     );
 
-    logic avg_floor_valid;
-    logic avg_floor_flag;
-
-    // The matcher does not take the floor answer yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_floor;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_floor = ^{avg_floor_valid, avg_floor_flag};
-
     swr_rtt_avg u_rtt_avg (
         .clk            (clk),
         .rst_n          (rst_n),
