@@ -172,10 +172,10 @@ parts.
   local-outcome bits. It has exactly one writer, stage 2 of the pipeline,
   which writes one slot a step, and only the fields its step changes.
 * Flags are set and cleared directly by the ports: busy, exchange present,
-  check pending, expired, the record, record-accepted, averaging and
-  outcome pendings, per claim the two-bit claim state, the early bit, the
-  joined and valid bits, the held bit of the RX claim, and the epoch-step
-  bit. A set wins over a clear in the same cycle, except that a stage-2
+  check pending, expired, the record, record-accepted and outcome pendings,
+  the averaged and floor-answered bits, per claim the two-bit claim state,
+  the early bit, the joined and valid bits, the held bit of the RX claim,
+  and the epoch-step bit. A set wins over a clear in the same cycle, except that a stage-2
   step that restarts a join clears the joined and valid bits even if an
   answer sets them in that cycle (see Pipeline).
 
@@ -661,9 +661,15 @@ them only for the slot it writes.
    * - record, outcome pending
      - stage 2
      - the record and outcome ports
-   * - record accepted, averaging pending
-     - the record port, ``rec_accepted``
-     - ``rec_accepted``, the averaging port
+   * - averaged
+     - the averaging port
+     - the record port
+   * - floor answered
+     - ``avg_floor_valid``, for the oldest averaged slot not yet answered
+     - the record port
+   * - record accepted
+     - the record port, for an exchange that was averaged
+     - ``rec_accepted``, a cycle after the pulse for its record
    * - claim state, early, held
      - stage 2 (ask, cancel), the join request port
      - the join request port, join answers, stage 2
