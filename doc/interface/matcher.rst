@@ -374,10 +374,9 @@ A free-running 25-bit cycle counter gives each timeout its own coarse tick,
 the counter shifted right by ``G`` bits, where ``G`` is the smallest shift
 that brings the timeout below 128 (0 for timeouts up to 127). The counter
 is one bit wider than the timeouts, so the tick has 8 bits and wraps at 256
-even at the largest shift (17). A slot keeps
-an 8-bit start stamp in ticks of the timeout of its state, taken when it is
-opened, re-targeted or moved by an event, and when it enters the report
-state. A sweeping pointer visits one slot per cycle. It marks a slot expired
+even at the largest shift (17). A slot keeps an 8-bit start stamp in ticks
+of the timeout of its state, taken when it is opened, re-targeted or moved
+by an event, and when it enters the report state. A sweeping pointer visits one slot per cycle. It marks a slot expired
 when its age in ticks has reached the limit of its state, which is the
 timeout itself for ``G = 0`` and ``(timeout >> G) + 2`` otherwise. The
 pipeline then ends the slot with ``TIMEOUT`` (and ``OUT_NEXT``) or
