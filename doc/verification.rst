@@ -799,8 +799,13 @@ with its reason. Failing tests stay in the suite and are listed in
        and not kept: tick counters in place of the shifted cycle counter
        (AP-full -18 cells and +9 bits, AP-lite +37 and +9), and slot words
        stored inverted to save the inverters on the flops' outputs (AP-full
-       +150 cells, AP-lite -26). The timeout counter gained one bit as a
-       fix, not for area. With the units kept apart after the integrity
+       +150 cells, AP-lite -26), saturating counters under an enable
+       (AP-full +119, AP-lite +113), and the sweep's two state registers
+       cut to one bit each (AP-full +133 cells and -4 bits, AP-lite -82 and
+       -4). That last change of four flops shows that synthesis moves the
+       unit by up to about 130 cells for a small change, so the moves of
+       -88 and -37 cells are within that spread. The timeout counter gained
+       one bit as a fix, not for area. With the units kept apart after the integrity
        changes, the matcher's own level had 8,613 cells (2,401 flops),
        stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
        hold the staged data words and 208 the accept and floor queues), the
