@@ -797,7 +797,7 @@ with its reason. Failing tests stay in the suite and are listed in
        RTT stage, which had -7.3 ps after the integrity changes, out of the
        20 worst. Loading nine fields there cost 154 cells in AP-full. Tried
        and not kept: tick counters in place of the shifted cycle counter
-       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), and slot words
+       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), slot words
        stored inverted to save the inverters on the flops' outputs (AP-full
        +150 cells, AP-lite -26), saturating counters under an enable
        (AP-full +119, AP-lite +113), and the sweep's two state registers
@@ -805,8 +805,9 @@ with its reason. Failing tests stay in the suite and are listed in
        -4). That last change of four flops shows that synthesis moves the
        unit by up to about 130 cells for a small change, so the moves of
        -88 and -37 cells are within that spread. The timeout counter gained
-       one bit as a fix, not for area. With the units kept apart after the integrity
-       changes, the matcher's own level had 8,613 cells (2,401 flops),
+       one bit as a fix, not for area. With the units kept apart after the
+       integrity changes, the matcher's own level had 8,613 cells (2,401
+       flops),
        stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
        hold the staged data words and 208 the accept and floor queues), the
        data port 652 and the sweep 1,008. The flops are still mostly the
