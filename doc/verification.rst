@@ -893,11 +893,17 @@ with its reason. Failing tests stay in the suite and are listed in
        RTT stage, which had -7.3 ps after the integrity changes, out of the
        20 worst. Loading nine fields there cost 154 cells in AP-full. Tried
        and not kept: tick counters in place of the shifted cycle counter
-       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), and slot words
+       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), slot words
        stored inverted to save the inverters on the flops' outputs (AP-full
-       +150 cells, AP-lite -26). The timeout counter gained one bit as a
-       fix, not for area. With the units kept apart after the integrity
-       changes, the matcher's own level had 8,613 cells (2,401 flops),
+       +150 cells, AP-lite -26), saturating counters under an enable
+       (AP-full +119, AP-lite +113), and the sweep's two state registers
+       cut to one bit each (AP-full +133 cells and -4 bits, AP-lite -82 and
+       -4). That last change of four flops shows that synthesis moves the
+       unit by up to about 130 cells for a small change, so the moves of
+       -88 and -37 cells are within that spread. The timeout counter gained
+       one bit as a fix, not for area. With the units kept apart after the
+       integrity changes, the matcher's own level had 8,613 cells (2,401
+       flops),
        stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
        hold the staged data words and 208 the accept and floor queues), the
        data port 652 and the sweep 1,008. The flops are still mostly the
@@ -912,6 +918,24 @@ with its reason. Failing tests stay in the suite and are listed in
        the final run no matcher path is among the 20 worst of either build
        (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
        IFFT, misses by 5.2 ps).
+   * - ``test_matcher_unit.test_random_initiator`` fails with seeds 3 and 6
+       (``make test-matcher_unit SEED=3``). It passes with seeds 1, 2, 4,
+       5 and 7
+     - Two exchanges of a burst end ``TIMEOUT`` without t3 where the test
+       expects ``COMPLETE``. With seed 6 the RX event of one frame was taken
+       59 cycles after the testbench queued it, behind the RX events of the
+       other three sessions, several of whose frames waited in stage 2 for a
+       lane. Meanwhile the TX-done port, which had no such queue, took the
+       acknowledgments of that frame and of the next. The burst keeps one
+       overtaking acknowledgment, as the specification states, so the later
+       one replaced the earlier, and neither frame found its own when it
+       opened. The rebuilt matcher before the integrity changes passed seeds
+       3 to 7, and the integrity changes on the matcher before the rebuild
+       fail seed 3 in the same way, so the longer wait of a record for its
+       floor answer, which keeps its lane taken, is the likely cause. A
+       deeper acknowledgment store per burst, or a bound on how far the
+       TX-done port may run ahead of the RX port, would be needed. Neither
+       has been built.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

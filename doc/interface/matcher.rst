@@ -172,10 +172,10 @@ parts.
   local-outcome bits. It has exactly one writer, stage 2 of the pipeline,
   which writes one slot a step, and only the fields its step changes.
 * Flags are set and cleared directly by the ports: busy, exchange present,
-  check pending, expired, the record, record-accepted, averaging and
-  outcome pendings, per claim the two-bit claim state, the early bit, the
-  joined and valid bits, the held bit of the RX claim, and the epoch-step
-  bit. A set wins over a clear in the same cycle, except that a stage-2
+  check pending, expired, the record, record-accepted and outcome pendings,
+  the averaged and floor-answered bits, per claim the two-bit claim state,
+  the early bit, the joined and valid bits, the held bit of the RX claim,
+  and the epoch-step bit. A set wins over a clear in the same cycle, except that a stage-2
   step that restarts a join clears the joined and valid bits even if an
   answer sets them in that cycle (see Pipeline).
 
@@ -374,10 +374,9 @@ A free-running 25-bit cycle counter gives each timeout its own coarse tick,
 the counter shifted right by ``G`` bits, where ``G`` is the smallest shift
 that brings the timeout below 128 (0 for timeouts up to 127). The counter
 is one bit wider than the timeouts, so the tick has 8 bits and wraps at 256
-even at the largest shift (17). A slot keeps
-an 8-bit start stamp in ticks of the timeout of its state, taken when it is
-opened, re-targeted or moved by an event, and when it enters the report
-state. A sweeping pointer visits one slot per cycle. It marks a slot expired
+even at the largest shift (17). A slot keeps an 8-bit start stamp in ticks
+of the timeout of its state, taken when it is opened, re-targeted or moved
+by an event, and when it enters the report state. A sweeping pointer visits one slot per cycle. It marks a slot expired
 when its age in ticks has reached the limit of its state, which is the
 timeout itself for ``G = 0`` and ``(timeout >> G) + 2`` otherwise. The
 pipeline then ends the slot with ``TIMEOUT`` (and ``OUT_NEXT``) or
@@ -661,9 +660,15 @@ them only for the slot it writes.
    * - record, outcome pending
      - stage 2
      - the record and outcome ports
-   * - record accepted, averaging pending
-     - the record port, ``rec_accepted``
-     - ``rec_accepted``, the averaging port
+   * - averaged
+     - the averaging port
+     - the record port
+   * - floor answered
+     - ``avg_floor_valid``, for the oldest averaged slot not yet answered
+     - the record port
+   * - record accepted
+     - the record port, for an exchange that was averaged
+     - ``rec_accepted``, a cycle after the pulse for its record
    * - claim state, early, held
      - stage 2 (ask, cancel), the join request port
      - the join request port, join answers, stage 2
