@@ -244,9 +244,8 @@ later echo as the first path.
    * - ``integrity_prepath_wrap``
      - both, 2,048 points AP-full
      - Pre-path energy wrapped to the end of the CIR: at 64 points with a
-       span of 16 and a guard of 8 (the default span and guard wrap past
-       the whole CIR there and read no block), and at 2,048 points with
-       the defaults, where the check reads blocks 63 and 62.
+       span of 16 and a guard of 8, and at 2,048 points with the defaults,
+       where the check reads blocks 63 and 62.
    * - ``integrity_interrupt``
      - both
      - With coalescing off, one flagged record sets ``INTEGRITY`` alone.

@@ -65,9 +65,8 @@ SPREAD = Case("spread", integ.SPREAD, 9, 1, 80, 30.0, ((-16, -4.0),), only_chain
 # the guard ends in block 2: above 128 x the floor, under the detector's threshold
 PREPATH = Case("prepath", integ.PREPATH, 10, 2, 160, 44.0, ((-20, -22.0),))
 
-# Wrapped to the end of the CIR: at 64 points the span and guard are programmed for the
-# size (a span of 64 and a guard of 8 wrap past the whole CIR and read no block there),
-# and at 2048 points the defaults read blocks 63 and 62
+# Wrapped to the end of the CIR: at 64 points with a span and guard programmed for the
+# size, and at 2048 points with the defaults, which read blocks 63 and 62
 PREPATH_64 = Case("prepath, 64 points", integ.PREPATH, 6, 0, 8, 5.3, ((-12, -11.0),),
                   seeds=(2, 13), toff=300,
                   thresholds=integ.Thresholds(prepath_span=16, prepath_guard=8))
