@@ -799,7 +799,9 @@ moved carry their current line. Row 52 survived and row 54 survived, and
 both are waived as equivalent with their reasons (row 54 narrows a width
 cast that is still wider than its value). The second area rework removed
 the line of row 3, which left the table, and row 55 was drawn in the time
-base in its place, so the table keeps 30 live rows. The last full run
+base in its place, so the table keeps 30 live rows. The matcher's
+one-writer rebuild removed the line of row 43, which left the table, and
+row 56 was drawn in the rebuilt matcher in its place. The last full run
 (``make mutants`` in ``.ci/run`` on commit 068175d) killed 28 rows, and
 rows 52 and 54 survived and are waived.
 
