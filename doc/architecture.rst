@@ -298,3 +298,28 @@ entry has not retired, so the matcher is answered only from written words.
 A TX event reads its calibration word in its own cycle, ahead of the
 admission's parameter read, which is next, and of the answer and
 arrival-time reads, which wait or read again.
+
+Ranging integrity
+-----------------
+
+Four checks flag a result whose first path may have been made to look
+early, and leave the decision to the host. The detector forms checks 1 to 3
+while each chain's power is in the power RAM. The lead compares the
+crossing's position with the end of the search window, where the peak sits.
+The pre-path check reads at most 8 block maxima behind a guard, with the
+span and guard rounded outward to whole blocks, so it never walks the block
+table and never sees the first path's own block. Its threshold is a third
+product on the detector's sequential multiplier. The chain spread keeps the
+runner-up's calibrated time beside the best chain's. The three cause bits
+travel with the measurement result into the frame table entry and back to
+the matcher in the RX answer, which stores them in the slot's data words.
+
+The RTT is known only in the averaging unit, so check 4 changes the order
+of an initiator exchange's transfers. The matcher sends the exchange to the
+averaging unit first, the averaging unit answers every transfer in order
+with the floor flag as soon as the RTT is formed, and only then does the
+matcher offer the record with all four causes. A flagged exchange is not
+stored in its burst slot, and the summary counts it. The burst's close
+still follows every record, so the summary still follows them. The host
+counts every cause of every exchange record it accepts and raises
+``INTEGRITY`` for each flagged record, outside the coalescing.
