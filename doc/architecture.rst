@@ -219,29 +219,29 @@ reads the mirrored entry ``Q - r`` with cosine and sine exchanged, so the
 values are exactly those of the quarter-wave table. The rotator computes
 the angle of the position that its stage will form next and registers the
 folded table address every cycle, as the stage registers the position
-itself. In the step that forms the sample it reads the table, forms
-``c + s`` and ``c - s`` and picks the three coefficients as magnitudes,
-with the sign of ``k1`` applied to its coefficient. In the next step the
-data are pre-added straight from the stage's output register (the upper
-half of ``re + im`` is selected by the carry of the lower half) and the
-partial products are registered. A full 20 by 18 bit product does not fit
+itself. In the step that forms the sample it reads the table and forms the
+three coefficients with their signs, folding each negation into the add of
+``c`` and ``s``. The stage ahead of the rotator registers ``re + im``
+beside its output, as a signed upper half and the lower ten bits with their
+carry, added separately. In the next step the partial products are
+registered. A full 20 by 18 bit product does not fit
 the clock, so each coefficient is split into a low 9-bit part and a signed
 high part, and a data operand of 19 bits or more (``re + im`` after stage
-4) into a low 10-bit part and a signed high part. The ``k2`` and ``k3``
-multipliers invert their partial products where the quadrant negates the
-product, and add the missing ones when they join the parts. The third step
-joins the products, and rounding and clipping of the result follow its
-register, ahead of the next stage.
+4) into a low 10-bit part and a signed high part. The ``k1`` multiplier takes
+the low half with its carry as a second product into the same part. The
+third step joins all partial products and the rounding offset in one sum,
+and clipping of the result follows its register, ahead of the next stage.
 
 The rotator after stage 2 sees only multiples of a sixteenth turn (``A``
 is ``2^(LMAX-4)`` times 0, 1, 2, 3, 4, 6 or 9), so it has no table and no
 multiplier. A turn past a quarter first turns the sample by a quarter or a
 half, which only exchanges and negates its parts, and what remains is a
-turn by 0, 1/16 or 1/8 (or a quarter, at ``T[0] = 32767``). The rotator
-registers the selected and negated operands, then adds the signed-digit
-rows of ``T[Q/4] = 30274``, ``T[Q/2] = 23170``, ``T[3Q/4] = 12540`` or
-32767 in the second step, and registers the quotient as the other
-rotators do. Its products equal those of the general rotator bit for bit.
+turn by 0, 1/16 or 1/8 (or a quarter, at ``T[0] = 32767``). In the step that takes the sample
+the rotator adds the signed-digit rows of ``T[Q/4] = 30274``,
+``T[Q/2] = 23170``, ``T[3Q/4] = 12540`` or 32767 as offset-binary operands
+with one constant row, and reduces them to a sum and a carry with the
+fraction resolved. It adds the two in the second step and registers the
+quotient as the other rotators do. Its products equal those of the general rotator bit for bit.
 
 Every rotator takes two steps from its stage's output to its own output
 register. The partial products, the short lines and the rotators' operand
