@@ -1131,3 +1131,42 @@ async def test_longest_tick_wrap(dut):
     record = env.records[0]
     env.log.info("expected: COMPLETE, seen: %s", record["status"])
     assert record["status"] == "COMPLETE" and record["t1"] == 111 and record["t4"] == 222
+
+
+@cocotb.test()
+async def test_mac_ports_alternate(dut):
+    """With TX-done and RX events waiting on both ports, the matcher takes them in turn."""
+    env = await setup(dut)
+    sessions = list(range(20, 26))
+    for index, session in enumerate(sessions):
+        env.open(session, 1)
+        env.frame(0x20 + 2 * index, MEAS_TX, 1000 + index)
+        env.frame(0x21 + 2 * index, MEAS_DONE, 2000 + index)
+    await env.wait_for(lambda: not env.opens, what="opens")
+    await env.idle(40)
+    for index, session in enumerate(sessions):
+        env.txd(session, 1, 0x20 + 2 * index)
+        env.rx(session, 1, 0x21 + 2 * index)
+
+    # Record which port each taken event came from while both ports waited
+    taken = []
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            both = int(dut.txd_valid.value) and int(dut.rx_valid.value)
+            if int(dut.txd_valid.value) and int(dut.txd_ready.value):
+                taken.append(("txd", both))
+            if int(dut.rx_valid.value) and int(dut.rx_ready.value):
+                taken.append(("rx", both))
+            await FallingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch())
+    await env.wait_for(lambda: len(env.records) == len(sessions), what="records")
+    watcher.cancel()
+    dut._log.info("ports taken in order: %s", " ".join(port for port, _ in taken))
+    contested = [port for port, both in taken if both]
+    assert len(contested) >= 6, f"only {len(contested)} events met a waiting event on the other port"
+    for first, second in zip(contested, contested[1:]):
+        assert first != second, f"port {first} taken twice in a row while both waited: {contested}"
+    assert [r["status"] for r in env.records] == ["COMPLETE"] * len(sessions)
