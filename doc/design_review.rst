@@ -9,7 +9,8 @@ or run that covers the finding. Where that test is not yet in the suite, the
 known-issues list in the verification guide says so. A review of the area
 plan, which cut every unit to a cell, register-bit and macro allocation,
 added the next five rows. A review of the second area plan and the
-integrity checks added the rows after those.
+integrity checks added the rows after those, the last two for the
+integrity checks.
 
 .. list-table::
    :header-rows: 1
@@ -279,3 +280,30 @@ integrity checks added the rows after those.
        ``test_answer_meets_eval_clear``; the pipeline model's check-clear
        case (``make model``); ``top_*_claim_result_sweep``, which moves the
        MAC RX event one cycle at a time across the measurement's completion
+   * - 1024 points, direct path at 2.4 samples, a pre-path guard of 4
+       samples. The guard reaches into block 63, which holds the path's
+       leading edge at indices 1022 and 1023, so a check on block maxima
+       sees that edge and flags an ordinary channel.
+     - medium
+     - Span and guard are rounded outward to whole blocks, and every block
+       from the one touching the guard to the first path's own block is
+       left out. The guard and its far end are cut to N - 1 samples, so a
+       span as long as the CIR cannot wrap onto the guard's block.
+     - ``fpdet_path`` ``fpdet_integrity_guard_blocks`` (this case, no
+       cause with block 63 above the threshold) and
+       ``fpdet_integrity_prepath_wrap`` (wrap at 64 and 2048 points, a span
+       as long as the CIR); ``top_*_integrity_prepath`` and
+       ``top_*_integrity_prepath_wrap`` against the model; ``make
+       accuracy``, no cause on the 60 target channels
+   * - t4 - t1 = 50,000 ps and a corrected turnaround of 50,400 ps. The
+       modular RTT is 2^48 - 400, never below the floor, and it sorts to the
+       top of the burst.
+     - medium
+     - The RTT is read as signed (valid for magnitudes under 2^47 ps) and
+       compared with the sign-extended floor, sorted and summed as signed.
+       A flagged exchange is left out of its burst and counted in the
+       summary.
+     - ``rtt_unit`` ``test_floor_negative_rtt`` (-400 ps across the wrap,
+       flagged by a floor of 0, kept and the signed minimum with a floor of
+       -401) and ``test_floor_below``; ``top_full_integrity_rtt_floor``
+       against the model
