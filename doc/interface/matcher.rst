@@ -400,8 +400,11 @@ already in the end state keep their status), cancels their open claims with
 ``JOIN_CANCEL``, closes the session's burst, and clears the word except
 ``last``. An abort takes four pipeline steps, one for each slot the word can
 name (``xslot``, ``rslot0``, ``rslot1``) and one for the burst, and
-``abort_ready`` comes with the last. Aborted exchanges give no outcome, and an aborted burst gives no
-``OUT_BURST_END``, so only its credits come back. Opens reach the table
+``abort_ready`` comes with the last. Aborted exchanges give no outcome, and
+an aborted burst gives no ``OUT_BURST_END``, so only its credits come back.
+An outcome already presented on ``out_valid`` when the abort ends its slot
+is still delivered as it was presented (for example ``OUT_RETRY``), with
+the old generation. Opens reach the table
 before an abort, so an open given in the same cycle as ``abort_valid``, or
 earlier, is aborted too (a retry open in that cycle re-targets its slot
 first). The scheduler must not open the session again before

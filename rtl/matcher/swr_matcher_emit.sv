@@ -91,6 +91,7 @@ module swr_matcher_emit
   logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
   logic out_lock;
   slot_t out_slot;
+  outcome_e out_kind_q;
   logic req_lock;
   logic req_lock_tx;
   slot_t req_lock_slot;
@@ -205,6 +206,15 @@ module swr_matcher_emit
     end
   end
 
+  // Keep the kind of the outcome as it was chosen
+  // An abort can end a slot whose re-send outcome is being presented, and the outcome must
+  // hold still until it is taken.
+  always_ff @(posedge clk) begin
+    if (!out_lock && |out_want) begin
+      out_kind_q <= outcome_of(slots[lowest(out_want)]);
+    end
+  end
+
   // Read the four data words, the last one left in the RAM's output register
   always_comb begin
     data_re = 1'b0;
@@ -310,7 +320,7 @@ module swr_matcher_emit
     out_session = slot.session;
     out_gen = slot.gen;
     out_token = slot.finish ? bursts[slot.burst].token : slot.token;
-    out_kind = outcome_of(slot);
+    out_kind = out_kind_q;
     out_fu_valid = outcome_stamps(slot);
     out_fu_t1 = out_fu_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;
     out_fu_t4 = out_fu_valid ? staged_words[WORD_RX][TS_W-1:0] : '0;

@@ -1170,3 +1170,26 @@ async def test_mac_ports_alternate(dut):
     for first, second in zip(contested, contested[1:]):
         assert first != second, f"port {first} taken twice in a row while both waited: {contested}"
     assert [r["status"] for r in env.records] == ["COMPLETE"] * len(sessions)
+
+
+@cocotb.test()
+async def test_abort_meets_held_retry_outcome(dut):
+    """An abort that ends a slot whose re-send outcome is waiting on a low out_ready leaves the
+    presented outcome as it was until it is taken."""
+    env = await setup(dut, ready_prob=0.0)
+    env.open(7, 1, retries_left=1)
+    env.txd(7, 1, 0x30, status=TXS_NO_ACK, delay=2)
+    await env.wait_for(lambda: int(dut.out_valid.value) == 1, what="re-send outcome")
+    assert int(dut.out_kind.value) == OUT_RETRY
+    env.abort(7)
+    shown = set()
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        if int(dut.out_valid.value):
+            shown.add(int(dut.out_kind.value))
+    env.log.info("outcome kinds shown while out_ready was low: %s", sorted(shown))
+    assert shown == {OUT_RETRY}, f"outcome kinds {sorted(shown)} while held"
+    env.ready_prob = 1.0
+    await env.wait_for(lambda: len(env.outcomes) == 1 and len(env.records) == 1, what="delivery")
+    assert env.outcomes[0]["kind"] == OUT_RETRY and env.outcomes[0]["token"] == 1
+    assert env.records[0]["status"] == "ABORTED"
