@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Check Murphi protocol models with rumur
-# usage: model/murphi/run.sh [MODEL.m [BUILD_DIR]]  (no model: every model here)
+# usage: model/murphi/run.sh [MODEL.m [BUILD_DIR]]  (no model: every model here, BUILD_DIR
+# defaults to $BUILD/model)
 # MODEL_THREADS sets the verifier's threads (default: every hardware thread)
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
@@ -14,7 +15,7 @@ if [ $# -eq 0 ]; then
 fi
 
 model=$1
-build=${2:-build/model}
+build=${2:-${BUILD:-build}/model}
 name=$(basename "$model" .m)
 
 # Check the tools first
