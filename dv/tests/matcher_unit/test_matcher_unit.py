@@ -843,3 +843,48 @@ async def test_retry_open_then_event(dut):
     assert record["status"] == "COMPLETE" and record["token"] == 2 and record["retries"] == 1
     assert record["t1"] == 4100 and record["t4"] == 4200
     assert env.counters()["protocol"] == 0 and env.counters()["out_of_order"] == 0
+
+
+@cocotb.test()
+async def test_frame_ends_older_with_claim_out(dut):
+    """Pipeline model case: a third frame ends the older open exchange while that exchange's
+    RX claim is still out, then needs its lane. The frame waits until the lane's cancel has
+    left and its record has gone, and only then claims its own RX tag in that lane."""
+    env = await setup(dut, report_timeout=4000)
+    session = 61
+    env.open(session, 1, role=1, exchanges=3, avg_slot=1)
+    env.txd(session, 1, 0x01, status=TXS_ACKED, delay=2)
+    await env.idle(20)
+
+    # Send frame 31, whose t2 never becomes ready, and leave it unacknowledged
+    env.frame(0x40, MEAS_DONE, 31000, delay=100000)
+    env.rx(session, 31, 0x40, kind=RXK_FRAME, delay=1)
+    await env.wait_for(lambda: (0, 0x40) in join_requests(env, 0), what="RX claim of frame 31")
+
+    # Send frames 32 and 33 without follow-ups, so that two exchanges are open at frame 33
+    stamps = {32: (32, 7 * 32, 9 * 32), 33: (33, 7 * 33, 9 * 33)}
+    for token, rx_tag, tx_tag in [(32, 0x42, 0x43), (33, 0x44, 0x45)]:
+        env.frame(rx_tag, MEAS_DONE, 1000 * token)
+        env.frame(tx_tag, MEAS_TX, 1000 * token + 50)
+        env.rx(session, token, rx_tag, kind=RXK_FRAME, delay=1)
+        env.txd(session, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+        await env.idle(30)
+
+    # Send both follow-ups, the last after the close
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 3,
+                       what="three local outcomes")
+    env.rx(session, 34, 0x50, kind=RXK_REPORT, fu=stamps[32], delay=2)
+    env.close(session)
+    env.rx(session, 35, 0x52, kind=RXK_REPORT, fu=stamps[33], delay=8)
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+
+    # Check the claim order in the lane and the records
+    lane = [item for item in join_requests(env, 0) if item[0] != 1]
+    status = {r["token"]: r["status"] for r in env.records}
+    env.log.info("expected: RX claim 0x40, its cancel, then the RX claim 0x44 in slot 0, and "
+                 "records 31 NO_REPORT, 32 and 33 COMPLETE")
+    env.log.info("seen: slot 0 requests %s, records %s", lane, status)
+    assert lane == [(0, 0x40), (JOIN_CANCEL, 0x40), (0, 0x44)], lane
+    assert status == {31: "NO_REPORT", 32: "COMPLETE", 33: "COMPLETE"}, status
+    assert len(env.avgs) == 3
+    assert env.counters()["join_unmatched"] == 0
