@@ -648,69 +648,130 @@ them only for the slot it writes.
 Pipeline models
 ^^^^^^^^^^^^^^^
 
-The models described here were written for the pipeline before the open
-queue and the single slot writer, in which an open took its slot in its own
-cycle and a retry open re-targeted its slot at once. They have not yet been
-brought to the pipeline above and were not rerun for it.
+The pipeline above is checked cycle by cycle by two Murphi models in
+``model/murphi``. ``make model`` runs both, with the message-level exchange
+model, and ``model/murphi/run.sh MODEL BUILD_DIR`` runs one. Each model
+holds the session table and its read register, the open queue and its
+head, stages 0 to 2 with the table-word bypass and the stalls listed above,
+the slot words written by stage 2 alone, the slot flags with their own set
+and clear, and the join request port with its candidate chosen a cycle
+ahead. They also hold the join answers with their early marks and the hold
+of an RX join for its second word, the record, averaging and outcome ports
+with the four-cycle read of the data words, and retirement. Stand-ins play
+the scheduler, the MAC and the frame table, which answers claims in any
+order.
 
-The pipeline is checked cycle by cycle by two Murphi models in
-``model/murphi`` (run both with ``make model``, or one with
-``model/murphi/run.sh``). Each holds the session table, its read register,
-stages 0 to 2 with the bypass, the stage-2 steps and the stalls, the slots
-with their claims and open marks, the join, record and outcome ports, and
-stand-ins for the scheduler, the MAC and the frame table, which answers
-claims in any order. Both hold an RX answer that joins for its second
-cycle and keep transfers from being chosen in the cycle after a data write.
-In ``matcher_pipe.m`` an open also writes, and holds the join answer for its
-cycle.
+``matcher_pipe.m`` covers the responder role. Two sessions share two slots
+and open one exchange each a round, which may be re-sent once. The MAC
+reports TX-done and response in either order and back to back, and the peer
+may respond to a frame that the MAC then reports unacknowledged. One of
+three disturbances may come in a round: the host aborts one session (four
+stage-2 steps), the sweep marks a waiting exchange expired, or the frame
+table answers a claim after taking its cancel (``LATE_ANSWERS``, off as
+shipped). The next round starts when every exchange has its record and the
+matcher has drained. The model tracks which attempt wrote each stamp word,
+and checks that a record and a ``COMPLETE`` outcome show only the stamps of
+their own attempt.
 
-``matcher_pipe.m`` covers the responder role. Two sessions share three
-slots. Each session opens two exchanges. The first may be re-sent once and
-its frame may go unacknowledged, the second is acknowledged. The MAC may
-send TX-done and response in either order and back to back, and the host may
-abort one session at any time, which takes four stage-2 steps. A
-``COMPLETE`` outcome waits for its record's staged words, and the words wait
-for the outcome. ``matcher_lanes.m`` covers one initiator burst in its two
-slots. The peer sends three frames, each with or without the follow-up of
-the one before, our acknowledgments are reported in any order after their
-frames, the last report comes after the close or never, report timeouts run
-out at any time, and the host holds records for any number of cycles, so
-frames wait for lanes. A frame takes its follow-up, ending and lane steps,
-and a follow-up holds the RX port, the join answers and the transfers while
-its words are written.
+``matcher_lanes.m`` covers one initiator burst in its two slots. The open
+takes its two stage-2 steps, the burst request is acknowledged, and the peer
+sends three frames, each with or without the follow-up of the one before.
+Our acknowledgments are reported in order, each before or after its frame,
+the last report comes after the close or never, report timeouts run out at
+any time, and the host holds records and accepts them in order whenever it
+likes, so frames wait for lanes.
 
 Both check that every exchange ends with exactly one record (and, for the
-burst, one averaging transfer after it), that a MAC event or join answer is
-applied only to the slot of its own exchange, that every outcome names an
-exchange in flight and comes once, that ``OUT_BURST_END`` follows every
-exchange of its burst, that credits come back once, that a table word names
-only live slots of its own session, and that the pipeline never stops with
-work left. ``matcher_pipe.m`` also holds an RX claim behind the slot's
-waiting cancel and checks that no claim reaches the frame table before the
-cancel of the last one. Its join port is always ready, so it cannot reach
-the case in which the cancel waits long enough for a re-send's response to
-arrive, and the unit tests cover that case. Its join answers can come in the
-cycle after the claim is taken and in the cycle in which the pipeline takes
-the same slot's check, so it also holds a claim answered at once and an
-answer that meets the check clear. With ``MODEL_THREADS=2 make model``,
-``matcher_pipe.m`` explored 8,781,029 states in 265 seconds and
-``matcher_lanes.m`` 948,436 states in 12 seconds, on two threads of a shared
-machine, each plus about 20 seconds to compile. ``matcher_pipe.m`` with
-``CHECK_SET_WINS`` false explored 8,640,081 states in 309 seconds and found
-no error.
+burst, one averaging transfer after its acceptance), that a MAC event or
+join answer is applied only to the slot of its own exchange and attempt,
+that every outcome names an exchange in flight and comes once, that
+``OUT_BURST_END`` follows every exchange of its burst, that credits come
+back once, that no claim reaches the frame table before the cancel of the
+last claim of its slot and direction, and that a table word names only live
+slots of its own session. ``matcher_pipe.m`` also checks that the credits
+match the busy slots and the new opens not yet applied, and that the open
+queue never overflows. It is run with stuttering deadlock detection, so a
+state in which no input can arrive and the clock changes nothing is
+reported. In ``matcher_lanes.m`` the host's ready can always toggle, so that
+check cannot fire there, and a burst that never ends would not be reported.
 
-They leave out the timer itself (a timeout is a choice of the model), the
-classification counters, duplicate responses (a switch in
-``matcher_pipe.m``), backpressure on the outcome and join ports (always
-ready), the cycles a record transfer spends reading its words (a host that
-holds records stands for them in ``matcher_lanes.m``), acknowledgments that
-overtake their frame, a burst request that is not acknowledged, an abort of
-a burst, and bursts together with responder sessions. The models had to be
-cut to this size to finish in under five minutes, and the unit tests cover
-what they leave out.
+.. list-table:: Model runs
+   :header-rows: 1
 
-The models gave three counterexamples, each now a unit test. A fourth case
-gave none, and has a unit test too.
+   * - Model
+     - Settings
+     - Threads
+     - States
+     - Time
+     - Result
+   * - ``matcher_pipe.m``
+     - as shipped
+     - 2
+     - 12,166,027
+     - 173 s
+     - no error
+   * - ``matcher_lanes.m``
+     - as shipped
+     - 2
+     - 1,897,872
+     - 17 s
+     - no error
+   * - ``matcher_pipe.m``
+     - ``TIMEOUTS`` false
+     - 1
+     - 5,849,845
+     - 135 s
+     - no error
+   * - ``matcher_pipe.m``
+     - staged words kept across rounds
+     - 2
+     - over 23,450,000
+     - stopped at 307 s
+     - no error so far
+   * - ``matcher_pipe.m``
+     - staged words kept, ``LATE_ANSWERS`` true
+     - 2
+     - over 17,990,000
+     - stopped at 277 s
+     - no error so far
+   * - ``matcher_lanes.m``
+     - ``BYPASS`` false
+     - 1
+     - 98,730
+     - 2 s
+     - table word names an ended lane
+   * - ``matcher_lanes.m``
+     - ``LANE_STALL`` false
+     - 1
+     - 4,385
+     - under 1 s
+     - claim ahead of the cancel of the last one
+
+The runs were made on a machine shared with other jobs. Each time is the
+check alone, and generating and compiling a verifier takes another 30 to 80
+seconds. ``MODEL_THREADS=2 make model`` took 4 minutes 48 seconds in all,
+the exchange model included. The stopped run with late answers used an earlier revision of
+``matcher_pipe.m`` that also kept the tokens from one round to the next.
+
+The models leave out the timer (a timeout is a choice of the model), the
+classification counters and ``last``, backpressure on the outcome, join
+request and averaging ports (always ready, except that with
+``LATE_ANSWERS`` the frame table holds off a claim while a late answer of
+its slot and direction waits), tags (an answer's tag is taken to equal that of the claim of its slot and
+direction, the hardest case), the epochs and answer statuses (every answer
+is valid), the record count limit of 31, and the reuse of staged words by
+a slot's next exchange. ``matcher_lanes.m`` also leaves out the contents of
+the data words, a burst request that is not acknowledged or times out, an
+exchange that times out in the wait state, abort of a burst, and bursts
+together with responder sessions. ``matcher_pipe.m`` leaves out a second
+exchange of a session within a round and a re-send of a re-send. It had to
+be cut to these settings to finish in five minutes, as the stopped runs in
+the table show. The unit tests cover what the models leave out.
+
+The models of the earlier pipeline gave the counterexamples below, and the
+models above give them again where a rule of the design is turned off. No
+run of the models above found a fault of the RTL, so no test was added to
+the known failures.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -718,32 +779,35 @@ gave none, and has a unit test too.
    * - Case
      - Decision
      - Test
-   * - Without the bypass, an abort followed in the next cycle by a response
-       of the same session writes back the word read before the abort, so
-       the table names a slot that has ended.
-     - Stage 2 forwards its word to stage 1.
-     - ``test_abort_then_event``
+   * - A slot check ends an exchange and drops its lane from the table word
+       while the next peer frame waits in stage 1 with the word read before.
+       Without the bypass (``BYPASS`` false in ``matcher_lanes.m``) the
+       frame's first step writes the old word back, and the table names a
+       lane that has ended. The earlier models found the same with an abort
+       and a response.
+     - Stage 2 forwards the table word it writes to stage 1, in every step.
+     - ``test_abort_then_event``, ``test_lane_stall``
    * - A retry open given in the same cycle as ``abort_valid`` was overtaken
-       by the abort, which left the retry without its slot. This was a fault
-       of the RTL, fixed since.
-     - The abort and the close wait while an open is given.
-     - ``test_abort_with_retry_open``
-   * - Without the lane stall, a frame takes a lane whose record has not
-       left, and the exchange of the new frame goes to the averaging unit
-       before its record.
-     - A frame waits in stage 2 until its lane is free.
-     - ``test_lane_stall``
+       by the abort, which left the retry without its slot (earlier models,
+       a fault of the RTL then, fixed since).
+     - The abort and the close wait while an open is given or queued.
+     - ``test_abort_with_retry_open``, ``test_retry_open_then_event``
+   * - A third peer frame ends the older open exchange, whose RX claim is
+       still out, and in its next step needs that lane. Without the lane
+       stall (``LANE_STALL`` false in ``matcher_lanes.m``) the frame's new
+       claim replaces the waiting cancel, and the frame table receives a
+       claim for a slot whose last claim it still holds. The earlier models
+       found that the new exchange then went to the averaging unit before
+       its record.
+     - A frame repeats its lane step until the lane is free.
+     - ``test_lane_stall``, ``test_frame_ends_older_with_claim_out``
    * - A join answer sets a slot's check in the cycle in which the pipeline
-       takes that slot's check, and the two meet on the check flag. With the
-       clear winning (``CHECK_SET_WINS`` false in ``matcher_pipe.m``) no
-       error is found, because stage 2 reads the slot two cycles after it
-       takes the check and so already sees the answer.
+       takes that slot's check (earlier models). With the clear winning
+       (``CHECK_SET_WINS`` false) no error was found, because stage 2 reads
+       the slot two cycles after it takes the check.
      - The set wins over the clear, which keeps the slot checked again even
        if stage 2 ever reads the slot earlier.
      - ``test_answer_meets_eval_clear``, ``test_claim_meets_result``
-
-Stage 0 reads only while stage 2 is empty, so a read never meets a write on
-the RAM port and stage 2 is the only stage that can hold a newer word.
 
 Reset
 ^^^^^
