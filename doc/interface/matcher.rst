@@ -723,6 +723,12 @@ check cannot fire there, and a burst that never ends would not be reported.
      - 135 s
      - no error
    * - ``matcher_pipe.m``
+     - ``CHECK_SET_WINS`` false
+     - 1
+     - 12,020,782
+     - 318 s
+     - no error
+   * - ``matcher_pipe.m``
      - staged words kept across rounds
      - 2
      - over 23,450,000
@@ -802,8 +808,8 @@ the known failures.
      - A frame repeats its lane step until the lane is free.
      - ``test_lane_stall``, ``test_frame_ends_older_with_claim_out``
    * - A join answer sets a slot's check in the cycle in which the pipeline
-       takes that slot's check (earlier models). With the clear winning
-       (``CHECK_SET_WINS`` false) no error was found, because stage 2 reads
+       takes that slot's check. With the clear winning (``CHECK_SET_WINS``
+       false in ``matcher_pipe.m``) no error is found, because stage 2 reads
        the slot two cycles after it takes the check.
      - The set wins over the clear, which keeps the slot checked again even
        if stage 2 ever reads the slot earlier.
