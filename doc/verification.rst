@@ -1036,12 +1036,6 @@ with its reason. Failing tests stay in the suite and are listed in
        two stated exceptions: a stage-2 step that restarts a slot's joins
        clears them against an answer in the same cycle, and the sweep's
        mark is dropped when stage 2 stamps the same slot in that cycle.
-   * - The matcher's Murphi pipeline models describe the pipeline before
-       the open queue and the one-writer slots
-     - ``matcher_pipe.m`` and ``matcher_lanes.m`` still allocate a slot in
-       the cycle of its open and re-target a retry at once. They have not
-       been brought to the pipeline that the interface specification now
-       describes, and ``make model`` was not run for the rebuild.
    * - The IFFT's stage-2 rotator holds its four constants in the RTL
        instead of taking them from the generated table
      - A change of the table's quantization would be seen only through the
@@ -1052,11 +1046,6 @@ with its reason. Failing tests stay in the suite and are listed in
      - The term costs one gate and was left in when the queue moved into a
        register file, because removing it needs the ingest and top-level
        suites run again.
-   * - The averaging unit answers every exchange with the RTT floor flag
-       clear, a cycle after taking it
-     - Check 4 is not built yet. The matcher's unit tests answer with their
-       own flags from the testbench, so the record's bit 3 is tested there
-       only.
    * - The IFFT's two rotators (``swr_ifft_twiddle`` and
        ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
        stage
