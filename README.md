@@ -24,6 +24,12 @@ and reports exchanges and burst statistics to the host.
   writer.
 - AP-lite: two chains, up to 80 MHz (1024-point CIR), 64 sessions, responder
   role, result FIFO read over AXI4-Lite.
+- Ranging-integrity checks that flag an implausibly early first path: a
+  first path far ahead of its chain's peak, one chain far ahead of the
+  others, and energy ahead of the first path (both builds), and an RTT
+  below a floor (AP-full, initiator role). Each has its own enable,
+  threshold, cause bit in the records, counter and the `INTEGRITY`
+  interrupt. A flagged result keeps its time.
 
 The specification is in `doc/interface.rst`, the design in
 `doc/architecture.rst`, the review record in `doc/design_review.rst` and the
