@@ -5,6 +5,8 @@ const
   BYPASS: true;        -- stage 2 forwards the table word it writes to stage 1
   LANE_STALL: true;    -- a frame repeats its lane step until the lane is free
   ACK_FIRST: true;     -- our acknowledgment may be reported before its frame
+  EXCHANGE_ORDER: false; -- check that transfers and records leave in exchange order
+  TRANSFER_ORDER: false; -- check that records leave in the order of their transfers
 
 type
   slot_t: 0..1;        -- the burst's primary (0) and secondary (1)
@@ -108,6 +110,10 @@ var
   accq: array [0..1] of slot_t;
   accn: 0..2;
   acc_pop: boolean;
+  fq: array [0..1] of slot_t;
+  fqn: 0..2;
+  fseen: array [slot_t] of boolean;
+  fbit: array [slot_t] of boolean;
 
   -- Inputs
   open_in: boolean;
@@ -118,6 +124,7 @@ var
   mark_in: record v: boolean; slot: slot_t; end;
   accept_in: boolean;
   host_ready: boolean;
+  floor_in: record v: boolean; flag: boolean; fid: fid_t; end;
 
   -- Environment and ghosts
   ft: array [slot_t] of array [boolean] of record claimed: boolean; fid: fid_t; end;
@@ -128,6 +135,11 @@ var
   avgs: array [fid_t] of 0..1;
   locals: array [fid_t] of 0..1;
   unaccepted: 0..2;
+  aq: array [0..1] of fid_t;        -- transfers the averaging unit has not answered
+  aqn: 0..2;
+  flags: array [fid_t] of boolean;  -- floor flag answered for each exchange
+  tq: array [0..1] of fid_t;        -- exchanges averaged and not yet recorded, in transfer order
+  tqn: 0..2;
   burst_end: boolean;
   credits_back: boolean;
   phase_env: enum { E_IDLE, E_OPENED, E_LIVE, E_CLOSED, E_DONE };
@@ -274,8 +286,13 @@ var
   p_fu_state: 0..2;
   p_rsp_second: boolean;
   p_xlock: boolean;
+  p_fseen: array [slot_t] of boolean;
+  p_fbit: array [slot_t] of boolean;
+  f: fid_t;
 begin
   p_xlock := xlock;
+  p_fseen := fseen;
+  p_fbit := fbit;
   p_sl := sl;
   p_burst := burst;
   p_fu_state := fu_state;
@@ -406,20 +423,69 @@ begin
     rsp_in.v := false; undefine rsp_in.slot; undefine rsp_in.tx; undefine rsp_in.fid;
   endif;
 
-  -- Record and averaging transfers share one staged read; the host takes records when ready
+  -- Take the floor answer for the oldest averaged slot
+  if floor_in.v then
+    assert fqn > 0 "floor answer with no transfer waiting";
+    k := fq[0];
+    assert p_sl[k].busy & p_sl[k].avg_pend & p_sl[k].fid = floor_in.fid "floor answer kept with another exchange";
+    assert !p_fseen[k] "second floor answer for one slot";
+    fseen[k] := true;
+    fbit[k] := floor_in.flag;
+    if fqn = 2 then fq[0] := fq[1]; else undefine fq[0]; endif;
+    undefine fq[1];
+    fqn := fqn - 1;
+    floor_in.v := false;
+    undefine floor_in.flag;
+    undefine floor_in.fid;
+  endif;
+
+  -- Averaging goes first, and the record waits for its floor answer and the host
   if xlock & rnext = 4 & !xsent then
     k := xslot;
+    f := p_sl[k].fid;
     if xavg then
-      assert avgs[p_sl[k].fid] = 0 "second averaging transfer";
-      assert recs[p_sl[k].fid] = 1 "averaging before the record";
-      avgs[p_sl[k].fid] := 1;
-      sl[k].avg_pend := false;
+      assert avgs[f] = 0 "second averaging transfer";
+      assert recs[f] = 0 "averaging after the record";
+      if EXCHANGE_ORDER then
+        for g: fid_t do
+          assert g <= f | avgs[g] = 0 "averaging transfers out of exchange order";
+        endfor;
+      endif;
+      avgs[f] := 1;
+      sl[k].avg_pend := true;
+      fq[fqn] := k;
+      fqn := fqn + 1;
+      aq[aqn] := f;
+      aqn := aqn + 1;
+      tq[tqn] := f;
+      tqn := tqn + 1;
       xsent := true;
     elsif host_ready then
-      assert recs[p_sl[k].fid] = 0 "second record for one exchange";
-      recs[p_sl[k].fid] := 1;
+      assert recs[f] = 0 "second record for one exchange";
+      assert avgs[f] = 1 "record before its averaging transfer";
+      assert p_fseen[k] "record before its floor answer";
+      assert p_fbit[k] = flags[f] "record with another exchange's floor flag";
+      if EXCHANGE_ORDER then
+        for g: fid_t do
+          assert g <= f | recs[g] = 0 "records out of exchange order";
+        endfor;
+      endif;
+      if TRANSFER_ORDER then
+        assert tq[0] = f "records out of transfer order";
+      endif;
+      if tqn = 1 then
+        undefine tq[0];
+      elsif tq[0] = f then
+        tq[0] := tq[1];
+      endif;
+      undefine tq[1];
+      tqn := tqn - 1;
+      recs[f] := 1;
       sl[k].rec_pend := false;
+      sl[k].avg_pend := false;
       sl[k].acc_pend := true;
+      fseen[k] := false;
+      undefine fbit[k];
       accq[accn] := k;
       accn := accn + 1;
       unaccepted := unaccepted + 1;
@@ -439,7 +505,6 @@ begin
   if acc_pop then
     k := accq[0];
     sl[k].acc_pend := false;
-    sl[k].avg_pend := true;
     if accn = 2 then accq[0] := accq[1]; else undefine accq[0]; endif;
     undefine accq[1];
     accn := accn - 1;
@@ -459,6 +524,7 @@ begin
       for f: fid_t do
         assert f = 0 | f > p_burst.count | (recs[f] = 1 & avgs[f] = 1) "burst end before an exchange ended";
       endfor;
+      assert unaccepted = 0 & !accept_in & !acc_pop "burst end before a record was accepted";
       burst_end := true;
     else
       assert locals[p_sl[k].fid] = 0 "second local outcome";
@@ -766,12 +832,14 @@ begin
   if !p_xlock & p_fu_state = 0 & !wq then
     choose := false;
     for i: slot_t do
-      if !choose & p_sl[i].busy & p_sl[i].avg_pend then
+      if !choose & p_sl[i].busy & xst(p_sl[i]) = XS_END & p_sl[i].rec_pend & !p_sl[i].request &
+         !p_sl[i].finish & !p_sl[i].avg_pend then
         choose := true; xlock := true; xslot := i; xavg := true; rnext := 1;
       endif;
     endfor;
     for i: slot_t do
-      if !choose & p_sl[i].busy & xst(p_sl[i]) = XS_END & p_sl[i].rec_pend then
+      if !choose & p_sl[i].busy & xst(p_sl[i]) = XS_END & p_sl[i].rec_pend &
+         (p_sl[i].request | p_sl[i].finish | p_fseen[i]) then
         choose := true; xlock := true; xslot := i; xavg := false; rnext := 1;
       endif;
     endfor;
@@ -867,12 +935,19 @@ begin
   cycle();
 end;
 
--- The host takes or holds records, and accepts them in order
-rule "host toggles ready"
-  true
+-- The host holds a presented record as long as it likes, and accepts records in order
+rule "host holds the record"
+  host_ready & xlock & rnext = 4 & !xsent & !xavg
 ==>
 begin
-  host_ready := !host_ready;
+  host_ready := false;
+end;
+
+rule "host ready"
+  !host_ready
+==>
+begin
+  host_ready := true;
 end;
 
 rule "host accepts"
@@ -983,6 +1058,22 @@ ruleset k: slot_t; t: boolean do
   end;
 end;
 
+-- The averaging unit answers its transfers in order, after any delay
+ruleset flag: boolean do
+  rule "floor answer"
+    aqn > 0 & !floor_in.v
+  ==>
+  begin
+    floor_in.v := true;
+    floor_in.flag := flag;
+    floor_in.fid := aq[0];
+    flags[aq[0]] := flag;
+    if aqn = 2 then aq[0] := aq[1]; else undefine aq[0]; endif;
+    undefine aq[1];
+    aqn := aqn - 1;
+  end;
+end;
+
 rule "finished"
   burst_end & credits_back & phase_env != E_DONE
 ==>
@@ -992,13 +1083,14 @@ begin
       assert recs[f] = 1 & avgs[f] = 1 & locals[f] = 1 "frame without its record, average or outcome";
     endif;
   endfor;
+  assert aqn = 0 & fqn = 0 & !floor_in.v "floor answer left after the burst";
   phase_env := E_DONE;
 end;
 
 rule "restart"
   phase_env = E_DONE & !rx_in.v & !txd_in.v & !r1v & !r2v & !xlock & !olock & !reqv &
   !head_v & !open_busy & !rsp_in.v & !mark_in.v & fu_state = 0 &
-  unaccepted = 0 & !accept_in & !acc_pop
+  unaccepted = 0 & !accept_in & !acc_pop & aqn = 0 & fqn = 0 & !floor_in.v
 ==>
 begin
   phase_env := E_IDLE;
@@ -1016,6 +1108,7 @@ begin
     recs[f] := 0;
     avgs[f] := 0;
     locals[f] := 0;
+    flags[f] := false;
   endfor;
 end;
 
@@ -1043,6 +1136,8 @@ begin
   xlock := false; undefine xslot; undefine xavg; xsent := false; rnext := 0;
   olock := false; undefine oslot;
   undefine accq; accn := 0; acc_pop := false;
+  undefine fq; fqn := 0;
+  for i: slot_t do fseen[i] := false; undefine fbit[i]; endfor;
   open_in := false; close_in := false;
   txd_in.v := false; undefine txd_in.req; undefine txd_in.fid;
   rx_in.v := false; undefine rx_in.kind; undefine rx_in.fid; undefine rx_in.fu;
@@ -1050,14 +1145,18 @@ begin
   mark_in.v := false; undefine mark_in.slot;
   accept_in := false;
   host_ready := false;
+  floor_in.v := false; undefine floor_in.flag; undefine floor_in.fid;
   sent := 0;
   unaccepted := 0;
+  undefine aq; aqn := 0;
+  undefine tq; tqn := 0;
   for f: fid_t do
     acked[f] := (f = 0);
     reported[f] := (f = 0);
     recs[f] := 0;
     avgs[f] := 0;
     locals[f] := 0;
+    flags[f] := false;
   endfor;
   burst_end := false;
   credits_back := false;
