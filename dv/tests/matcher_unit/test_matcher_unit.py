@@ -1238,3 +1238,110 @@ async def test_frame_ends_older_with_claim_out(dut):
     assert status == {31: "NO_REPORT", 32: "COMPLETE", 33: "COMPLETE"}, status
     assert len(env.avgs) == 3
     assert env.counters()["join_unmatched"] == 0
+
+
+@cocotb.test()
+async def test_later_exchange_averaged_first(dut):
+    """Pipeline model case: the burst's third exchange ends while the second still waits for its
+    t2 answer, so the third goes to the averaging unit and the host first. Each record still
+    follows its own transfer and carries the floor flag of that transfer's answer."""
+    env = await setup(dut, report_timeout=600)
+    session = 62
+    flags = {31_000: 1, 32_000: 0, 33_000: 1}
+    env.floor_rule = lambda item: flags.get(item["t2"], 0)
+    env.floor_delay = (5, 30)
+    await start_burst(env, session, 9, exchanges=3, avg_slot=2, tag=0x08)
+
+    # Send frame 31 and wait for its local outcome
+    peer_frame(env, session, 31, 0x40, 0x41, 31_000, 31_050)
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 1,
+                       what="local outcome of 31")
+
+    # Send frame 32 with the follow-up of 31, its t2 answer held back
+    env.frame(0x42, MEAS_DONE, 32_000, delay=800)
+    env.frame(0x43, MEAS_TX, 32_050)
+    env.rx(session, 32, 0x42, kind=RXK_FRAME, fu=(31, 1_100, 1_900), delay=1)
+    env.txd(session, 32, 0x43, kind=TXK_ACK, status=TXS_SENT, delay=3)
+    await env.idle(40)
+
+    # Send frame 33 without a follow-up, close, and report 33 at once
+    peer_frame(env, session, 33, 0x44, 0x45, 33_000, 33_050)
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 2,
+                       what="local outcome of 33")
+    env.close(session)
+    env.rx(session, 34, 0x50, kind=RXK_REPORT, fu=(33, 3_100, 3_900), delay=2)
+    await env.wait_for(lambda: env.credits == 2, limit=40000, what="burst end")
+
+    # Check the order of the transfers and each record against its own answer
+    order = [item["t2"] for item in env.avgs]
+    status = {r["token"]: r["status"] for r in env.records}
+    env.log.info("expected: transfers 31000 33000 32000, records 31 and 33 COMPLETE, 32 NO_REPORT")
+    env.log.info("seen: transfers %s, floor answers %s, records %s", order,
+                 [(f["t2"], f["flag"]) for f in env.floors], status)
+    assert order == [31_000, 33_000, 32_000], order
+    assert status == {31: "COMPLETE", 32: "NO_REPORT", 33: "COMPLETE"}, status
+    assert [f["t2"] for f in env.floors] == order
+    for item in env.avgs:
+        floor = [f for f in env.floors if f["t2"] == item["t2"]][0]
+        record = [r for r in env.records if r["t2"] == item["t2"]][0]
+        env.log.info(f"t2 {item['t2']}: averaging at {item['cycle']}, floor {floor['flag']} at "
+                     f"{floor['floor_cycle']}, record {record['integrity']:04b} at "
+                     f"{record['cycle']}")
+        assert item["cycle"] < floor["floor_cycle"] < record["cycle"]
+        assert record["integrity"] >> 3 == flags[item["t2"]], record
+    end = [o for o in env.outcomes if o["kind"] == OUT_BURST_END][0]
+    assert end["cycle"] > max(r["cycle"] for r in env.records)
+    assert end["cycle"] > max(env.accepts)
+
+
+@cocotb.test()
+async def test_records_after_both_answers(dut):
+    """Pipeline model case: the second exchange goes to the averaging unit first, and both floor
+    answers are in before the next record is chosen. The records then leave lowest slot first,
+    against the transfer order, and each still carries the flag of its own transfer's answer."""
+    env = await setup(dut)
+    session = 63
+    flags = {41_000: 0, 42_000: 1}
+    env.floor_rule = lambda item: flags.get(item["t2"], 0)
+    env.floor_delay = (1, 1)
+    await start_burst(env, session, 12, exchanges=2, avg_slot=4, tag=0x18)
+
+    # Send frame 41 with its t2 answer held back, then frame 42 with the follow-up of 41
+    late = 400
+    env.frame(0x60, MEAS_DONE, 41_000, delay=late)
+    env.frame(0x61, MEAS_TX, 41_050)
+    start = env.cycle
+    env.rx(session, 41, 0x60, kind=RXK_FRAME, delay=1)
+    env.txd(session, 41, 0x61, kind=TXK_ACK, status=TXS_SENT, delay=3)
+    await env.idle(30)
+    peer_frame(env, session, 42, 0x62, 0x63, 42_000, 42_050, fu=(41, 1_200, 1_800))
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 1,
+                       what="local outcome of 42")
+
+    # Hold every port, end 42 with its report and let 41's t2 answer end 41
+    env.ready_prob = 0.0
+    env.close(session)
+    env.rx(session, 43, 0x64, kind=RXK_REPORT, fu=(42, 2_200, 2_800), delay=2)
+    await env.wait_for(lambda: int(dut.avg_valid.value) == 1, what="transfer of 42 presented")
+    while env.cycle < start + late + 60:
+        await env.idle(10)
+    env.log.info("releasing the ports at cycle %d", env.cycle)
+    env.ready_prob = 1.0
+    await env.wait_for(lambda: env.credits == 2, limit=40000, what="burst end")
+
+    # Check each record against its own answer
+    transfers = [item["t2"] for item in env.avgs]
+    records = [record["t2"] for record in env.records]
+    env.log.info("expected: transfers 42000 41000, records 41000 42000, flags 0 and 1")
+    env.log.info("seen: transfers %s, floor answers %s, records %s", transfers,
+                 [(f["t2"], f["flag"], f["floor_cycle"]) for f in env.floors],
+                 [(r["t2"], r["integrity"], r["cycle"]) for r in env.records])
+    assert transfers == [42_000, 41_000], transfers
+    assert records == [41_000, 42_000], records
+    assert [f["t2"] for f in env.floors] == transfers
+    assert min(r["cycle"] for r in env.records) > max(f["floor_cycle"] for f in env.floors)
+    for record in env.records:
+        assert record["status"] == "COMPLETE", record
+        assert record["integrity"] >> 3 == flags[record["t2"]], record
+    end = [o for o in env.outcomes if o["kind"] == OUT_BURST_END][0]
+    assert end["cycle"] > max(env.accepts)
