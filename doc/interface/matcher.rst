@@ -693,8 +693,8 @@ and clear, and the join request port with its candidate chosen a cycle
 ahead. They also hold the join answers with their early marks and the hold
 of an RX join for its second word, the record, averaging and outcome ports
 with the four-cycle read of the data words, and retirement. Stand-ins play
-the scheduler, the MAC and the frame table, which answers claims in any
-order.
+the scheduler, the MAC, the frame table, which answers claims in any
+order, and in ``matcher_lanes.m`` the averaging unit.
 
 ``matcher_pipe.m`` covers the responder role. Two sessions share two slots
 and open one exchange each a round, which may be re-sent once. The MAC
@@ -712,23 +712,44 @@ their own attempt.
 takes its two stage-2 steps, the burst request is acknowledged, and the peer
 sends three frames, each with or without the follow-up of the one before.
 Our acknowledgments are reported in order, each before or after its frame,
-the last report comes after the close or never, report timeouts run out at
-any time, and the host holds records and accepts them in order whenever it
-likes, so frames wait for lanes.
+the last report comes after the close or never, and report timeouts run out
+at any time. The host holds a presented record as long as it likes and
+accepts records in order whenever it likes, so frames wait for lanes. A
+stand-in for the averaging unit answers the transfers in order, each a
+cycle or more after its transfer and with either flag. It may hold two
+answers, which is looser than the averaging unit itself (that unit answers
+a transfer before it takes the next), so the matcher is checked against its
+own port contract. The model holds the floor queue and each slot's floor
+answered bit and flag.
 
-Both check that every exchange ends with exactly one record (and, for the
-burst, one averaging transfer after its acceptance), that a MAC event or
-join answer is applied only to the slot of its own exchange and attempt,
-that every outcome names an exchange in flight and comes once, that
+Both check that every exchange ends with exactly one record, that a MAC
+event or join answer is applied only to the slot of its own exchange and
+attempt, that every outcome names an exchange in flight and comes once, that
 ``OUT_BURST_END`` follows every exchange of its burst, that credits come
 back once, that no claim reaches the frame table before the cancel of the
 last claim of its slot and direction, and that a table word names only live
 slots of its own session. ``matcher_pipe.m`` also checks that the credits
 match the busy slots and the new opens not yet applied, and that the open
-queue never overflows. It is run with stuttering deadlock detection, so a
-state in which no input can arrive and the clock changes nothing is
-reported. In ``matcher_lanes.m`` the host's ready can always toggle, so that
-check cannot fire there, and a burst that never ends would not be reported.
+queue never overflows. ``matcher_lanes.m`` also checks that every exchange
+of the burst goes to the averaging unit exactly once and before its record,
+that a floor answer comes only while a transfer waits and is kept with the
+slot of that transfer, that a record is offered only after its floor answer
+and carries that answer's flag, and that ``OUT_BURST_END`` comes only after
+every record of the burst has been accepted.
+
+Both models are run with stuttering deadlock detection, so a state in which
+no input can arrive and the clock changes nothing is reported. In
+``matcher_lanes.m`` the host lowers its ready only while a record is
+presented and the averaging unit answers only a waiting transfer, so a
+pipeline that stays stuck once the host takes records and the averaging
+unit gives its answers is reported. A cycle of states that never ends the
+burst would not be.
+
+The order between the two lanes is free, as for any two slots (see Records,
+outcomes and credits). ``EXCHANGE_ORDER`` turns on a check that transfers and
+records leave in the burst's exchange order, and ``TRANSFER_ORDER`` one that
+records leave in transfer order. Both are off as shipped, because each gives
+a counterexample that the design allows (see the findings below).
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -748,8 +769,8 @@ check cannot fire there, and a burst that never ends would not be reported.
    * - ``matcher_lanes.m``
      - as shipped
      - 2
-     - 1,897,872
-     - 17 s
+     - 3,852,252
+     - 36 s
      - no error
    * - ``matcher_pipe.m``
      - ``TIMEOUTS`` false
@@ -778,19 +799,31 @@ check cannot fire there, and a burst that never ends would not be reported.
    * - ``matcher_lanes.m``
      - ``BYPASS`` false
      - 1
-     - 98,730
-     - 2 s
-     - table word names an ended lane
+     - 96
+     - under 1 s
+     - deadlock
    * - ``matcher_lanes.m``
      - ``LANE_STALL`` false
      - 1
-     - 4,385
+     - 5,702
      - under 1 s
      - claim ahead of the cancel of the last one
+   * - ``matcher_lanes.m``
+     - ``EXCHANGE_ORDER`` true
+     - 1
+     - 1,440,600
+     - 26 s
+     - averaging transfers out of exchange order
+   * - ``matcher_lanes.m``
+     - ``TRANSFER_ORDER`` true
+     - 1
+     - 1,842,048
+     - 34 s
+     - records out of transfer order
 
 The runs were made on a machine shared with other jobs. Each time is the
 check alone, and generating and compiling a verifier takes another 30 to 80
-seconds. ``MODEL_THREADS=2 make model`` took 4 minutes 48 seconds in all,
+seconds. ``MODEL_THREADS=2 make model`` took 5 minutes 4 seconds in all,
 the exchange model included. The stopped run with late answers used an earlier revision of
 ``matcher_pipe.m`` that also kept the tokens from one round to the next.
 
@@ -803,16 +836,19 @@ direction, the hardest case), the epochs and answer statuses (every answer
 is valid), the record count limit of 31, and the reuse of staged words by
 a slot's next exchange. ``matcher_lanes.m`` also leaves out the contents of
 the data words, a burst request that is not acknowledged or times out, an
-exchange that times out in the wait state, abort of a burst, and bursts
-together with responder sessions. ``matcher_pipe.m`` leaves out a second
-exchange of a session within a round and a re-send of a re-send. It had to
+exchange that times out in the wait state, abort of a burst, bursts
+together with responder sessions, and a record that uses the words its
+averaging transfer left staged (every transfer reads the four words).
+``matcher_pipe.m`` leaves out a second exchange of a session within a round
+and a re-send of a re-send. It had to
 be cut to these settings to finish in five minutes, as the stopped runs in
 the table show. The unit tests cover what the models leave out.
 
-The models of the earlier pipeline gave the counterexamples below, and the
-models above give them again where a rule of the design is turned off. No
-run of the models above found a fault of the RTL, so no test was added to
-the known failures.
+The models of the earlier pipeline gave the first three counterexamples
+below, and the models above give them again where a rule of the design is
+turned off. The last two come from the order checks of ``matcher_lanes.m``.
+No run of the models above found a fault of the RTL, so no test was added
+to the known failures.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -825,7 +861,10 @@ the known failures.
        Without the bypass (``BYPASS`` false in ``matcher_lanes.m``) the
        frame's first step writes the old word back, and the table names a
        lane that has ended. The earlier models found the same with an abort
-       and a response.
+       and a response. The lane model now stops sooner on a deadlock: the
+       burst request's acknowledgment reads the word from before the open's
+       second step, finds no exchange, and writes that word back, so the
+       burst never goes live.
      - Stage 2 forwards the table word it writes to stage 1, in every step.
      - ``test_abort_then_event``, ``test_lane_stall``
    * - A retry open given in the same cycle as ``abort_valid`` was overtaken
@@ -849,6 +888,20 @@ the known failures.
      - The set wins over the clear, which keeps the slot checked again even
        if stage 2 ever reads the slot earlier.
      - ``test_answer_meets_eval_clear``, ``test_claim_meets_result``
+   * - The third exchange of a burst ends before the second, because its
+       answers or its report come first, so it goes to the averaging unit
+       and the host first (``EXCHANGE_ORDER`` true).
+     - The order is free. The averaging unit sorts the values, and each
+       record carries the flag of its own transfer's answer.
+     - ``test_later_exchange_averaged_first``
+   * - The secondary lane's exchange goes to the averaging unit first and the
+       primary's next, and both floor answers arrive before the next record
+       is chosen. The primary's record then leaves first, against the
+       transfer order (``TRANSFER_ORDER`` true).
+     - The order is free. Records leave lowest slot first, and the floor
+       answer stays with its slot, so each record still carries its own
+       flag.
+     - ``test_records_after_both_answers``
 
 Reset
 ^^^^^
