@@ -9,8 +9,7 @@ its pipeline writes, their stamps and exchange data in a 64x64 register
 file, the state of up to eight initiator bursts in a small table, queued
 opens in a 32x46 register file, and a per-session table in a RAM used
 through one port. Each table entry names the slots its session uses, so
-every event is matched by a direct index and a compare of at most three
-tokens.
+every event is matched by a direct index into the slots, with no search.
 
 Ports
 ^^^^^
@@ -564,8 +563,9 @@ Pipeline
 Every change to a table word, a slot word or a burst entry goes through a
 three-stage pipeline, one command at a time in each stage. Stage 0 picks one
 command and reads the session's word. Stage 1 receives the word. Stage 2
-reads the slots that the word names, each through its own index, and
-compares only their tokens with the command. Only a slot check compares a
+compares the command's token and follow-up token with the token of every
+slot at once, and keeps only the results of the slots that the word names,
+each through its own index. Only a slot check compares a
 session, to confirm that its slot still serves it. A slot named by a
 session's word needs no such compare, because it is always a live slot of
 that session. Stage 2 decides, writes at most one slot word, the burst

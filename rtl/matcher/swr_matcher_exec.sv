@@ -93,6 +93,18 @@ module swr_matcher_exec
   logic follow_hit1;
   logic keep_owner;
   logic lane_free;
+  logic [XCHG_SLOTS-1:0] token_match;
+  logic [XCHG_SLOTS-1:0] follow_match;
+  logic [XCHG_SLOTS-1:0] txd_open;
+  logic [XCHG_SLOTS-1:0] follow_open;
+  logic [XCHG_SLOTS-1:0] in_report;
+  logic lane0_token_hit;
+  logic lane1_token_hit;
+  logic late_report;
+  logic drop_first;
+  logic drop_second;
+  logic clear_first;
+  logic add_lane;
 
   assign entry = entry_in;
   assign command = command_in;
@@ -151,18 +163,31 @@ module swr_matcher_exec
   assign partner = owner.partner;
   assign partner_hot = hot(owner.partner);
 
+  // Compare every slot with the command before the table word chooses one
+  // The compares run beside the slot decode rather than after the slot multiplexer, which
+  // keeps the lane decisions and the stalled word off the stage's longest path.
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      token_match[i] = slot_q[i].token == command.token;
+      follow_match[i] = slot_q[i].token == command.fu_token;
+      txd_open[i] = slot_q[i].xstate == XS_WAIT && !slot_q[i].txd_seen;
+      follow_open[i] = (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
+          !slot_q[i].report_seen;
+      in_report[i] = slot_q[i].xstate == XS_REPORT;
+    end
+  end
+
   // Find the report lanes that a TX-done or a follow-up fits
-  assign txd_hit0 = entry.rv0 && lane0.xstate == XS_WAIT && lane0.token == command.token &&
-      !lane0.txd_seen;
-  assign txd_hit1 = entry.rv1 && lane1.xstate == XS_WAIT && lane1.token == command.token &&
-      !lane1.txd_seen;
-  assign follow_hit0 = entry.rv0 && (lane0.xstate == XS_WAIT || lane0.xstate == XS_REPORT) &&
-      lane0.token == command.fu_token && !lane0.report_seen;
-  assign follow_hit1 = entry.rv1 && (lane1.xstate == XS_WAIT || lane1.xstate == XS_REPORT) &&
-      lane1.token == command.fu_token && !lane1.report_seen;
+  assign lane0_token_hit = |(r0_hot & token_match);
+  assign lane1_token_hit = |(r1_hot & token_match);
+  assign txd_hit0 = entry.rv0 && |(r0_hot & token_match & txd_open);
+  assign txd_hit1 = entry.rv1 && |(r1_hot & token_match & txd_open);
+  assign follow_hit0 = entry.rv0 && |(r0_hot & follow_match & follow_open);
+  assign follow_hit1 = entry.rv1 && |(r1_hot & follow_match & follow_open);
+  assign late_report = follow_hit0 ? |(r0_hot & in_report) : |(r1_hot & in_report);
 
   // Match the exchange slot, which the view reads for every command that asks
-  assign x_token_hit = view.token == command.token;
+  assign x_token_hit = |(view_hot & token_match);
   assign x_fits = entry.xv && view.xstate == XS_WAIT && x_token_hit && !view.txd_seen;
 
   // Read the partner's free state through the slot that names it
@@ -305,6 +330,10 @@ module swr_matcher_exec
     abort_done = 1'b0;
     close_done = 1'b0;
     word = entry;
+    drop_first = 1'b0;
+    drop_second = 1'b0;
+    clear_first = 1'b0;
+    add_lane = 1'b0;
     accept = 1'b0;
     burst_write = valid;
     burst_index = entry.bidx;
@@ -441,7 +470,7 @@ module swr_matcher_exec
               next.report_seen = 1'b1;
               put.report_seen = 1'b1;
               fu_write = 1'b1;
-              if (late.xstate == XS_REPORT) begin
+              if (late_report) begin
                 end_slot(XST_COMPLETE, 1'b0, late.local_done);
                 drop_lane(follow_hit0);
                 word.last = late.token;
@@ -459,10 +488,9 @@ module swr_matcher_exec
             if (!accept) begin
               bump.no_burst = 1'b1;
             end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
-                         (entry.rv0 && lane0.token == command.token) ||
-                         (entry.rv1 && lane1.token == command.token)) begin
+                         (entry.rv0 && lane0_token_hit) || (entry.rv1 && lane1_token_hit)) begin
               bump.duplicate = 1'b1;
-            end else if (word.rv0 && word.rv1 && phase != STEP_OPEN) begin
+            end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
               // End the older open exchange first
               end_slot(XST_NO_REPORT, 1'b1, lane0.local_done);
               word.last = lane0.token;
@@ -481,13 +509,7 @@ module swr_matcher_exec
                 next.tx.tag   = burst_in.ack_tag;
                 tx_op = CLAIM_ASK;
               end
-              if (word.rv0) begin
-                word.rv1 = 1'b1;
-                word.rslot1 = pick;
-              end else begin
-                word.rv0 = 1'b1;
-                word.rslot0 = pick;
-              end
+              add_lane = 1'b1;
               burst.ack_valid = 1'b0;
               burst.count = burst_in.count + 1'b1;
               burst.newest = command.token;
@@ -515,13 +537,13 @@ module swr_matcher_exec
               if (r0_ok) begin
                 abort_slot();
               end
-              word.rv0 = 1'b0;
+              clear_first = 1'b1;
             end
             STEP_LANE1: begin
               if (r1_ok) begin
                 abort_slot();
               end
-              word.rv1 = 1'b0;
+              drop_second = 1'b1;
             end
             default: begin
               stall = 1'b0;
@@ -531,9 +553,9 @@ module swr_matcher_exec
                 burst.aborted = 1'b1;
                 eval_set = 1'b1;
               end
-              word.xv  = 1'b0;
-              word.rv0 = 1'b0;
-              word.rv1 = 1'b0;
+              word.xv = 1'b0;
+              clear_first = 1'b1;
+              drop_second = 1'b1;
             end
           endcase
         end
@@ -550,7 +572,15 @@ module swr_matcher_exec
         end
       endcase
     end
+
+    // Apply the step's lane changes to the two lane references
+    // The decision only raises flags, and the references are chosen from them by one flat
+    // multiplexer, so the late lane hits do not pass through the decision's priority chain.
     entry_out = word;
+    entry_out.rv0 = drop_first ? entry.rv1 : (entry.rv0 || add_lane) && !clear_first;
+    entry_out.rslot0 = drop_first ? entry.rslot1 : (add_lane && !entry.rv0) ? pick : entry.rslot0;
+    entry_out.rv1 = !drop_first && !drop_second && (entry.rv1 || (add_lane && entry.rv0));
+    entry_out.rslot1 = (add_lane && entry.rv0) ? pick : entry.rslot1;
   end
 
   assign write = pick_write;
@@ -725,21 +755,17 @@ module swr_matcher_exec
   // Drop the lane a hit chose, without comparing the chosen slot with the word
   function automatic void drop_lane(logic first);
     if (first) begin
-      word.rv0 = word.rv1;
-      word.rslot0 = word.rslot1;
-      word.rv1 = 1'b0;
+      drop_first = 1'b1;
     end else begin
-      word.rv1 = 1'b0;
+      drop_second = 1'b1;
     end
   endfunction
 
   function automatic void drop_reference(slot_t index);
-    if (word.rv0 && word.rslot0 == index) begin
-      word.rv0 = word.rv1;
-      word.rslot0 = word.rslot1;
-      word.rv1 = 1'b0;
-    end else if (word.rv1 && word.rslot1 == index) begin
-      word.rv1 = 1'b0;
+    if (entry.rv0 && entry.rslot0 == index) begin
+      drop_first = 1'b1;
+    end else if (entry.rv1 && entry.rslot1 == index) begin
+      drop_second = 1'b1;
     end
   endfunction
 
