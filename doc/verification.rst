@@ -919,24 +919,6 @@ with its reason. Failing tests stay in the suite and are listed in
        the final run no matcher path is among the 20 worst of either build
        (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
        IFFT, misses by 5.2 ps).
-   * - ``test_matcher_unit.test_random_initiator`` fails with seeds 3 and 6
-       (``make test-matcher_unit SEED=3``). It passes with seeds 1, 2, 4,
-       5 and 7
-     - Two exchanges of a burst end ``TIMEOUT`` without t3 where the test
-       expects ``COMPLETE``. With seed 6 the RX event of one frame was taken
-       59 cycles after the testbench queued it, behind the RX events of the
-       other three sessions, several of whose frames waited in stage 2 for a
-       lane. Meanwhile the TX-done port, which had no such queue, took the
-       acknowledgments of that frame and of the next. The burst keeps one
-       overtaking acknowledgment, as the specification states, so the later
-       one replaced the earlier, and neither frame found its own when it
-       opened. The rebuilt matcher before the integrity changes passed seeds
-       3 to 7, and the integrity changes on the matcher before the rebuild
-       fail seed 3 in the same way, so the longer wait of a record for its
-       floor answer, which keeps its lane taken, is the likely cause. A
-       deeper acknowledgment store per burst, or a bound on how far the
-       TX-done port may run ahead of the RX port, would be needed. Neither
-       has been built.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

@@ -343,9 +343,15 @@ The two MAC ports are not ordered against each other, so the TX-done of our
 acknowledgment can arrive before the frame's RX event. A TX-done of kind 1
 with status 3 that matches no open exchange is kept in the burst when the
 burst is live and not closed and its token is newer than the burst's newest
-frame (any token before the first frame). The burst keeps one, and a later
-one replaces it. The next frame that opens an exchange drops it, and claims
-its TX tag as t3 when the tokens are equal.
+frame (any token before the first frame). The burst keeps the two newest
+such acknowledgments, one for each of its lanes, and a third pushes out the
+oldest. A frame that opens an exchange claims the TX tag of the kept
+acknowledgment with its own token as t3. It then drops every kept
+acknowledgment whose token is not newer than its own, so an acknowledgment
+of a later frame stays kept for that frame. The exchange of a frame whose
+acknowledgment was pushed out or never came waits for a TX-done of its
+token as usual. Without one it ends ``TIMEOUT``, or ``NO_REPORT`` if it is
+the older of two open exchanges when the next frame opens.
 
 The scheduler closes the burst with ``close_valid``. The matcher then opens
 no more exchanges for it. When the burst is closed and both lanes are free,

@@ -1091,7 +1091,7 @@ module swr_matcher
         burst_table[k].live <= 1'b0;
         burst_table[k].closed <= 1'b0;
         burst_table[k].aborted <= 1'b0;
-        burst_table[k].ack_valid <= 1'b0;
+        burst_table[k].ack_valid <= '0;
       end
     end
   end

@@ -105,6 +105,7 @@ module swr_matcher_exec
   logic drop_second;
   logic clear_first;
   logic add_lane;
+  logic [EARLY_ACKS-1:0] ack_hit;
 
   assign entry = entry_in;
   assign command = command_in;
@@ -174,6 +175,13 @@ module swr_matcher_exec
       follow_open[i] = (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
           !slot_q[i].report_seen;
       in_report[i] = slot_q[i].xstate == XS_REPORT;
+    end
+  end
+
+  // Find the kept acknowledgment of a frame that opens
+  always_comb begin
+    for (int e = 0; e < EARLY_ACKS; e++) begin
+      ack_hit[e] = burst_in.ack_valid[e] && burst_in.ack_token[e] == command.token;
     end
   end
 
@@ -438,9 +446,10 @@ module swr_matcher_exec
                     command.token, burst_in.newest
                 ) == TC_NEWER)) begin
               // Keep an acknowledgment that overtook its frame until the frame opens
-              burst.ack_valid = 1'b1;
-              burst.ack_token = command.token;
-              burst.ack_tag   = command.tag;
+              // Entry 0 holds the newest, and the older entry of two is pushed out.
+              burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
+              burst.ack_token = {burst_in.ack_token[0], command.token};
+              burst.ack_tag   = {burst_in.ack_tag[0], command.tag};
             end else begin
               count_class(command.token, word.last);
             end
@@ -504,13 +513,18 @@ module swr_matcher_exec
               open_lane(command.token, command.tag);
               tx_op = CLAIM_CLEAR;
               rx_op = CLAIM_ASK;
-              if (burst_in.ack_valid && burst_in.ack_token == command.token) begin
+              if (|ack_hit) begin
                 next.txd_seen = 1'b1;
-                next.tx.tag   = burst_in.ack_tag;
+                next.tx.tag = ack_hit[0] ? burst_in.ack_tag[0] : burst_in.ack_tag[1];
                 tx_op = CLAIM_ASK;
               end
+
+              // Keep only the acknowledgments of frames still to come
+              for (int e = 0; e < EARLY_ACKS; e++) begin
+                burst.ack_valid[e] = burst_in.ack_valid[e] &&
+                    classify(burst_in.ack_token[e], command.token) == TC_NEWER;
+              end
               add_lane = 1'b1;
-              burst.ack_valid = 1'b0;
               burst.count = burst_in.count + 1'b1;
               burst.newest = command.token;
             end

@@ -218,6 +218,9 @@ package swr_matcher_pkg;
     logic finish;
   } slot_write_t;
 
+  // Acknowledgments kept ahead of their frames, one for each lane of a burst
+  localparam int unsigned EARLY_ACKS = 2;
+
   // Burst state, indexed from the table word and the burst's slots
   typedef struct packed {
     logic used;
@@ -230,9 +233,9 @@ package swr_matcher_pkg;
     burst_seq_t burst_seq;
     token_t token;
     token_t newest;
-    logic ack_valid;
-    token_t ack_token;
-    tag_t ack_tag;
+    logic [EARLY_ACKS-1:0] ack_valid;
+    token_t [EARLY_ACKS-1:0] ack_token;
+    tag_t [EARLY_ACKS-1:0] ack_tag;
   } mburst_t;
 
   // Pipeline commands

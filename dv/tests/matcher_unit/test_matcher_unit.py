@@ -1170,3 +1170,38 @@ async def test_mac_ports_alternate(dut):
     for first, second in zip(contested, contested[1:]):
         assert first != second, f"port {first} taken twice in a row while both waited: {contested}"
     assert [r["status"] for r in env.records] == ["COMPLETE"] * len(sessions)
+
+
+@cocotb.test()
+async def test_two_acks_before_frames(dut):
+    """The TX-done events of two acknowledgments of one burst overtake both frames."""
+    env = await setup(dut)
+    session = 52
+    env.open(session, 8, role=1, exchanges=3, avg_slot=2)
+    env.txd(session, 8, 0x30, status=TXS_ACKED, delay=2)
+    await env.idle(30)
+
+    # Queue both acknowledgments ahead of both frames
+    env.frame(0x32, MEAS_DONE, 1000)
+    env.frame(0x33, MEAS_TX, 1500)
+    env.frame(0x34, MEAS_DONE, 3000)
+    env.frame(0x35, MEAS_TX, 3500)
+    env.txd(session, 70, 0x33, kind=TXK_ACK, status=TXS_SENT, delay=0)
+    env.txd(session, 71, 0x35, kind=TXK_ACK, status=TXS_SENT, delay=1)
+    env.rx(session, 70, 0x32, kind=RXK_FRAME, delay=12)
+    env.rx(session, 71, 0x34, kind=RXK_FRAME, fu=(70, 400, 2400), delay=14)
+    await env.wait_for(lambda: sum(o["kind"] == OUT_NEXT for o in env.outcomes) == 2,
+                       what="two local outcomes")
+    dut._log.info("both frames found their acknowledgments")
+
+    # Report the second exchange after the close
+    env.close(session)
+    env.rx(session, 72, 0x36, kind=RXK_REPORT, fu=(71, 2600, 4400), delay=10)
+    await env.wait_for(lambda: env.credits == 2, what="burst end")
+    records = {r["token"]: r for r in env.records}
+    assert sorted(records) == [70, 71], records
+    assert records[70]["status"] == "COMPLETE" and records[70]["t3"] == 1500
+    assert records[71]["status"] == "COMPLETE" and records[71]["t3"] == 3500
+    assert records[70]["t2"] == 1000 and records[71]["t2"] == 3000
+    assert all(item["stamps_valid"] == 1 for item in env.avgs)
+    assert env.counters()["out_of_order"] == 0
