@@ -866,9 +866,9 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 15,180 standard cells and 3,213 register bits in
+   * - The matcher has 16,005 standard cells and 3,349 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 10,348 cells and 2,233 register bits in AP-lite, with 13.4 and
+       and 10,632 cells and 2,233 register bits in AP-lite, with 13.4 and
        9.4 kbit of macros
      - The one-writer rebuild is in: the slot words are written only by
        stage 2, the ports set and clear one- and two-bit flags, opens wait
@@ -915,10 +915,16 @@ with its reason. Failing tests stay in the suite and are listed in
        outcome, claim and retirement ports each choose among all slots in
        every cycle, and the macro budget has no room for another 32x46
        file. The allocation needs a pipeline that reads one slot a step
-       from a register file, with the ports choosing from flags only. In
-       the final run no matcher path is among the 20 worst of either build
-       (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
-       IFFT, misses by 5.2 ps).
+       from a register file, with the ports choosing from flags only.
+       Two later fixes added to it. Stage 2's held table word missed setup
+       by 3.5 ps in AP-full, so stage 2 now compares every slot's token with
+       the command beside the slot decode and chooses the lane references
+       by flat flags (AP-full +487 cells, AP-lite +127). The second
+       overtaking acknowledgment per burst added 361 cells and 136 bits in
+       AP-full and nothing in AP-lite, which has no bursts. In the last run
+       no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
+       and AP-lite's worst matcher path, from the join answer into the
+       ``join_unmatched`` counter, has 45.9 ps.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the
