@@ -866,9 +866,9 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 15,180 standard cells and 3,213 register bits in
+   * - The matcher has 16,005 standard cells and 3,349 register bits in
        AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 10,348 cells and 2,233 register bits in AP-lite, with 13.4 and
+       and 10,632 cells and 2,233 register bits in AP-lite, with 13.4 and
        9.4 kbit of macros
      - The one-writer rebuild is in: the slot words are written only by
        stage 2, the ports set and clear one- and two-bit flags, opens wait
@@ -915,28 +915,16 @@ with its reason. Failing tests stay in the suite and are listed in
        outcome, claim and retirement ports each choose among all slots in
        every cycle, and the macro budget has no room for another 32x46
        file. The allocation needs a pipeline that reads one slot a step
-       from a register file, with the ports choosing from flags only. In
-       the final run no matcher path is among the 20 worst of either build
-       (AP-full's worst path has 44.5 ps to spare, AP-lite's worst, in the
-       IFFT, misses by 5.2 ps).
-   * - ``test_matcher_unit.test_random_initiator`` fails with seeds 3 and 6
-       (``make test-matcher_unit SEED=3``). It passes with seeds 1, 2, 4,
-       5 and 7
-     - Two exchanges of a burst end ``TIMEOUT`` without t3 where the test
-       expects ``COMPLETE``. With seed 6 the RX event of one frame was taken
-       59 cycles after the testbench queued it, behind the RX events of the
-       other three sessions, several of whose frames waited in stage 2 for a
-       lane. Meanwhile the TX-done port, which had no such queue, took the
-       acknowledgments of that frame and of the next. The burst keeps one
-       overtaking acknowledgment, as the specification states, so the later
-       one replaced the earlier, and neither frame found its own when it
-       opened. The rebuilt matcher before the integrity changes passed seeds
-       3 to 7, and the integrity changes on the matcher before the rebuild
-       fail seed 3 in the same way, so the longer wait of a record for its
-       floor answer, which keeps its lane taken, is the likely cause. A
-       deeper acknowledgment store per burst, or a bound on how far the
-       TX-done port may run ahead of the RX port, would be needed. Neither
-       has been built.
+       from a register file, with the ports choosing from flags only.
+       Two later fixes added to it. Stage 2's held table word missed setup
+       by 3.5 ps in AP-full, so stage 2 now compares every slot's token with
+       the command beside the slot decode and chooses the lane references
+       by flat flags (AP-full +487 cells, AP-lite +127). The second
+       overtaking acknowledgment per burst added 361 cells and 136 bits in
+       AP-full and nothing in AP-lite, which has no bursts. In the last run
+       no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
+       and AP-lite's worst matcher path, from the join answer into the
+       ``join_unmatched`` counter, has 45.9 ps.
    * - No netlist of a whole build has been proved equivalent to its RTL
        (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
      - The jobs now name the reset (``rst_n`` low for one cycle), as the

@@ -9,8 +9,7 @@ its pipeline writes, their stamps and exchange data in a 64x64 register
 file, the state of up to eight initiator bursts in a small table, queued
 opens in a 32x46 register file, and a per-session table in a RAM used
 through one port. Each table entry names the slots its session uses, so
-every event is matched by a direct index and a compare of at most three
-tokens.
+every event is matched by a direct index into the slots, with no search.
 
 Ports
 ^^^^^
@@ -344,9 +343,15 @@ The two MAC ports are not ordered against each other, so the TX-done of our
 acknowledgment can arrive before the frame's RX event. A TX-done of kind 1
 with status 3 that matches no open exchange is kept in the burst when the
 burst is live and not closed and its token is newer than the burst's newest
-frame (any token before the first frame). The burst keeps one, and a later
-one replaces it. The next frame that opens an exchange drops it, and claims
-its TX tag as t3 when the tokens are equal.
+frame (any token before the first frame). The burst keeps the two newest
+such acknowledgments, one for each of its lanes, and a third pushes out the
+oldest. A frame that opens an exchange claims the TX tag of the kept
+acknowledgment with its own token as t3. It then drops every kept
+acknowledgment whose token is not newer than its own, so an acknowledgment
+of a later frame stays kept for that frame. The exchange of a frame whose
+acknowledgment was pushed out or never came waits for a TX-done of its
+token as usual. Without one it ends ``TIMEOUT``, or ``NO_REPORT`` if it is
+the older of two open exchanges when the next frame opens.
 
 The scheduler closes the burst with ``close_valid``. The matcher then opens
 no more exchanges for it. When the burst is closed and both lanes are free,
@@ -567,8 +572,9 @@ Pipeline
 Every change to a table word, a slot word or a burst entry goes through a
 three-stage pipeline, one command at a time in each stage. Stage 0 picks one
 command and reads the session's word. Stage 1 receives the word. Stage 2
-reads the slots that the word names, each through its own index, and
-compares only their tokens with the command. Only a slot check compares a
+compares the command's token and follow-up token with the token of every
+slot at once, and keeps only the results of the slots that the word names,
+each through its own index. Only a slot check compares a
 session, to confirm that its slot still serves it. A slot named by a
 session's word needs no such compare, because it is always a live slot of
 that session. Stage 2 decides, writes at most one slot word, the burst
