@@ -1347,6 +1347,7 @@ async def test_records_after_both_answers(dut):
     assert end["cycle"] > max(env.accepts)
 
 
+@cocotb.test()
 async def test_two_acks_before_frames(dut):
     """The TX-done events of two acknowledgments of one burst overtake both frames."""
     env = await setup(dut)
