@@ -518,14 +518,22 @@ before any repair, so it is pessimistic compared with a layout. Synthesis
 aims at 94% of the period. It otherwise trades all spare time for area
 against its own estimate of the layout, which left this reported slack up to
 200 ps short while the layout met timing. On the area rework (commit
-068175d) both builds meet the clock with no failing endpoint (AP-full
+068175d) both builds met the clock with no failing endpoint (AP-full
 +10.0 ps, AP-lite +52.3 ps). Slack still moves by tens of picoseconds
 between runs of nearly the same RTL, because a change in one unit moves the
-area recovery of the others.
+area recovery of the others. The same area rework, synthesized again before
+the changes below, gave AP-full -64.9 ps and AP-lite -11.4 ps in the IFFT's
+rotators, which were then given registered pre-adds and carry-save sums.
+On the RTL with the matcher's one-writer rebuild and the ranging-integrity
+checks (commit fd96064) both builds meet the clock with no failing endpoint
+(AP-full +45.6 ps, AP-lite +19.0 ps).
 
 The area rework took AP-full from 100,030 to 85,338 cells (target under
-80,000, missed) and AP-lite from 88,544 to 67,932. The table gives each
-unit of AP-full from ``make synth`` on release 1.0 and on commit 068175d,
+80,000, missed) and AP-lite from 88,544 to 67,932. The matcher's rebuild,
+the IFFT's timing fix and the integrity checks then took AP-full to 87,019
+cells, 14,074 register bits and 358.6 kbit (still missed), and AP-lite to
+68,943 cells and 273.1 kbit. The table gives each unit of AP-full from
+``make synth`` on release 1.0, on commit 068175d and on commit fd96064,
 against the allocation of the area plan.
 
 .. list-table:: AP-full per unit: cells / register bits / macro kbit
@@ -534,58 +542,72 @@ against the allocation of the area plan.
    * - Unit
      - Release 1.0
      - Area rework
+     - Rebuild and integrity
      - Allocation (cells / register bits)
    * - Time base
      - 7,044 / 1,753 / 4.0
      - 5,210 / 976 / 5.4
+     - 5,165 / 982 / 5.4
      - 4,500 / 1,100
    * - Ingest
      - 12,054 / 1,973 / 128.0
      - 10,908 / 1,659 / 130.9
+     - 10,962 / 1,659 / 130.9
      - 8,500 / 1,300
    * - IFFT
      - 29,408 / 3,837 / 69.8
      - 25,407 / 2,861 / 68.6
+     - 26,234 / 2,940 / 68.6
      - 27,000 / 3,000
    * - CIR power
      - 3,018 / 567 / 50.9
      - 3,026 / 567 / 50.9
+     - 3,028 / 567 / 50.9
      - 3,100 / 600
    * - First-path detector
      - 2,376 / 409 / 0
      - 2,251 / 410 / 0
+     - 2,937 / 482 / 0
      - 2,900 / 500
    * - Refinement
      - 9,064 / 1,604 / 8.0
      - 6,708 / 1,064 / 9.4
+     - 6,719 / 1,067 / 9.4
      - 7,000 / 1,200
    * - Divider
      - 734 / 104 / 0
      - 722 / 104 / 0
+     - 713 / 104 / 0
      - 750 / 110
    * - Scheduler
      - 3,026 / 548 / 77.0
      - 3,262 / 454 / 69.0
+     - 3,249 / 454 / 69.0
      - 3,100 / 560
    * - Matcher
      - 20,909 / 3,208 / 12.0
      - 16,645 / 3,141 / 12.0
+     - 16,093 / 3,351 / 13.4
      - 7,000 / 1,200
    * - RTT and averaging
      - 4,841 / 851 / 8.0
      - 4,857 / 851 / 8.0
+     - 5,171 / 850 / 8.0
      - 5,000 / 880
    * - Host
      - 6,409 / 1,697 / 1.4
      - 5,214 / 1,124 / 2.9
+     - 5,618 / 1,441 / 2.9
      - 5,000 / 1,200
    * - Top
      - 1,147 / 177 / 0
      - 1,128 / 177 / 0
+     - 1,130 / 177 / 0
      - 1,150 / 180
    * - Total
      - 100,030 / 16,728 / 359.1
      - 85,338 / 13,388 / 357.1
+     - 87,019 / 14,074 / 358.6
      - 75,000 / 11,830
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
@@ -817,22 +839,29 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 85,338 standard cells against a target of under 80,000
-       (``make synth``, clock gating on)
-     - Per unit, against the allocation of the area plan: IFFT 25,407
-       (27,000), matcher 16,645 (7,000), ingest 10,908 (8,500), refinement
-       6,708 (7,000), time base 5,210 (4,500), host 5,214 (5,000), averaging
-       4,857 (5,000), scheduler 3,262 (3,100), CIR power 3,026 (3,100),
-       detector 2,251 (2,900), divider 722 (750), top 1,128 (1,150). The
-       matcher alone is about 9,600 cells over its allocation in that run,
-       which was taken before its one-writer rebuild (see its own line). The host is
-       over by the register read paths, counters and drop comparators that
-       the specification fixes, and the scheduler by the 48-bit subtraction
-       and addition of the follow-up difference. Register bits are 13,388
-       against 11,830 planned.
-   * - The time base has 5,210 standard cells in AP-full (5,283 in AP-lite)
-       against its allocation of 4,500 (``make synth``). Its 976 register
-       bits, in both builds, are within the allocation of 1,100.
+   * - AP-full has 87,019 standard cells against a target of under 80,000
+       (``make synth`` on commit fd96064, clock gating on)
+     - Per unit, against the allocation of the area plan: IFFT 26,234
+       (27,000), matcher 16,093 (7,000), ingest 10,962 (8,500), refinement
+       6,719 (7,000), host 5,618 (5,000), averaging 5,171 (5,000), time
+       base 5,165 (4,500), scheduler 3,249 (3,100), CIR power 3,028
+       (3,100), detector 2,937 (2,900), divider 713 (750), top 1,130
+       (1,150). The matcher is about 9,100 cells over its allocation after
+       its one-writer rebuild and a second area attempt (see its own line),
+       and it is what keeps AP-full over the target. The IFFT gained about
+       830 cells when its rotator paths were given registered pre-adds for
+       the clock. The integrity checks added about 690 cells to the
+       detector, about 300 to the averaging unit, about 400 to the host
+       (two shared adders for the counters paid for part of its four new
+       counters) and the cause fields in the matcher and the frame table.
+       The host is over by the register read paths, the counters and drop
+       comparators that the specification fixes, and the scheduler by the
+       48-bit subtraction and addition of the follow-up difference.
+       Register bits are 14,074 against 11,830 planned.
+   * - The time base has 5,165 standard cells in AP-full (5,227 in AP-lite)
+       against its allocation of 4,500 (``make synth`` on commit fd96064).
+       Its 982 register bits, in both builds, are within the allocation of
+       1,100.
      - The CFO values moved from flops into a 32x46 register file of their
        own with a written flag per entry (1,472 macro bits, 5.4 kbit in the
        unit), the timing event's fields are held in one stage for both of
@@ -847,9 +876,9 @@ with its reason. Failing tests stay in the suite and are listed in
        flop cost 64 cells more than the 16 flops it saved, and an enable on
        the outcome counters got no clock gate from synthesis and saved
        nothing, so neither was kept.
-   * - The ingest has 10,908 standard cells and 1,659 register bits in AP-full
-       (11,130 and 1,690 in AP-lite) against its allocation of 8,500 and
-       1,300 (``make synth``)
+   * - The ingest has 10,962 standard cells and 1,659 register bits in AP-full
+       (11,106 and 1,689 in AP-lite) against its allocation of 8,500 and
+       1,300 (``make synth`` on commit fd96064)
      - The input delay's beats and the output queue now sit in two 32x46
        register files, and the window weight is rounded into the
        multiplier's operand register, which took 1,019 cells and 541 bits
@@ -1034,6 +1063,22 @@ with its reason. Failing tests stay in the suite and are listed in
      - The term costs one gate and was left in when the queue moved into a
        register file, because removing it needs the ingest and top-level
        suites run again.
+   * - The pre-path check adds up to 9 cycles to the detector's hold of
+       the IFFT between chains, which raises the bound from about 135 to
+       about 144 cycles
+     - The design review computed that a hold of about 145 cycles at 2048
+       points and line rate takes the backlog to about 510 of its 512
+       entries. ``make test-top_perf`` measured a high-water mark of 365
+       with the crossing far from the peak, but the case that reaches the
+       bound (a partial first block that reaches the threshold with no
+       crossing, then a crossing at the end of a block in another
+       super-block, with 8 pre-path reads) has not been run at the top.
+   * - ``swr_matcher.sv`` holds about 1,200 lines and ``swr_matcher_exec.sv``
+       about 850, past the 600 lines of logic at which a module is split
+     - The rebuild kept the slot words, the flags and the retirement in the
+       matcher's own module, and the stage-2 decision in one function of the
+       step module. Splitting them was left for a later change, because it
+       needs the matcher's unit tests, proofs and synthesis run again.
    * - The IFFT's two rotators (``swr_ifft_twiddle`` and
        ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
        stage
