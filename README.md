@@ -59,15 +59,32 @@ listed in `tools/README.rst`.
 
 ## Release
 
-The register map is that of release 1.0 (`VERSION` reads 0x00010000). Since
-that release every unit has been reworked for area. Three changes show at
-the ports, and `doc/interface.rst` gives each: a responder's follow-up stamps
-are dropped after a turnaround of 2^32 ps or more, the calibration and
-tone-map registers answer two cycles later because they now sit in a
-register file, and a measurement whose frame-table read meets TX events in
-both of its read steps is dropped as busy. Every feature listed above is in the RTL of both builds and is
-exercised by the top-level suites. The targets that are missed, and every
-other known issue, are listed in `doc/verification.rst`.
+The register map is still marked release 1.0 (`VERSION` reads 0x00010000),
+because release 1.1 has not been signed off. Since release 1.0 every unit
+has been reworked for area, the matcher has been rebuilt so that one
+pipeline writes every slot, and the ranging-integrity checks have been
+added. These changes show at the ports, and `doc/interface.rst` gives each:
+
+- a responder's follow-up stamps are dropped after a turnaround of 2^32 ps
+  or more;
+- the calibration and tone-map registers answer two cycles later, because
+  they sit in a register file;
+- a measurement whose frame-table read meets TX events in both of its read
+  steps is dropped as busy;
+- the integrity registers at 0x0440 to 0x0454, counters 32 to 35 and
+  interrupt cause 6, the cause bits in the exchange record (whose
+  `burst_seq` now keeps 12 bits) and in the summary with its count of
+  exchanges left out;
+- an initiator exchange goes to the averaging unit before its record;
+- the host's record counters show an accepted record 7 cycles later;
+- the matcher takes a new open's slot in its pipeline, and MAC events wait
+  while an open waits for the pipeline;
+- a session whose burst has no exchange or more than 32 is refused at its
+  start.
+
+Every feature listed above is in the RTL of both builds and is exercised by
+the top-level suites. The targets that are missed, and every other known
+issue, are listed in `doc/verification.rst`.
 
 ## Measured results
 
@@ -79,20 +96,24 @@ target that is missed.
 | --- | --- | --- | --- |
 | First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.218 ns RMS, 0.303 ns 95th percentile, no invalid result | `make accuracy` |
 | First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.108 ns RMS, 0.215 ns 95th percentile, no invalid result | `make accuracy` |
-| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,790 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
-| Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results | `make test-top_perf` |
+| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
+| Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results, backlog high-water mark 365 of 512 | `make test-top_perf` |
+| Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% | 96.2% of lines, 96.4% of branches, 36 of 36 cover points | `make coverage` |
-| Standard cells, AP-full | under 80,000 | 85,338 (missed), with clock gating | `make synth` |
-| SRAM macro bits, AP-full | under 360 kbit | 357.1 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +10.0 ps, no failing endpoint | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +52.3 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 67,932 cells, 270.6 kbit | `make synth` |
+| Standard cells, AP-full | under 80,000 | 87,019 (missed), with clock gating | `make synth` |
+| SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +45.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +19.0 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 68,943 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
 | Routed and synthesized netlists equal to the RTL | proved | not proved (missed): every proof ran out of its time budget | `make equiv-NAME` |
 | Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
 
-The synthesis figures count clock gating and were measured on the area
-rework. The layout, equivalence and gate-level results were measured on the
-RTL of release 1.0 and have not been repeated since; they are given with
-their commit in the "Synthesis and layout" section of `doc/verification.rst`.
+The synthesis figures count clock gating and were measured on commit
+fd96064, the accuracy and latency figures on commit 3edd5e5, whose
+measurement path is the same. The coverage figure is from the last full run
+before the matcher's rebuild and the integrity checks. The layout,
+equivalence and gate-level results of whole builds were measured on the RTL
+of release 1.0 and have not been repeated since; they are given with their
+commit in the "Synthesis and layout" section of `doc/verification.rst`.
