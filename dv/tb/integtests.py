@@ -121,8 +121,11 @@ async def run_case(env, case, session, exchanges, first_tag, thresholds=None, ex
     def observe(channel, rx_event, result):
         results.append(result)
 
+    # thresholds that an earlier case of the test wrote are put back to their defaults
     def adjust(config):
         config.integrity = thresholds
+        if thresholds is None and getattr(env, "integrity_written", False):
+            config.integrity = integ.Thresholds()
 
     env.log(f"{case.name}: {exchanges} exchanges, {1 << case.log2n} points at "
             f"{20 << case.bw} MHz, thresholds {thresholds or 'at reset'}")
@@ -131,6 +134,7 @@ async def run_case(env, case, session, exchanges, first_tag, thresholds=None, ex
         channel_for=channel_for, taper=case.taper, limit=1500000, collect_every=2000,
         toff=(case.toff, case.toff + 1), observe=observe, adjust=adjust, first_tag=first_tag)
     peer.stop()
+    env.integrity_written = getattr(env, "integrity_written", False) or thresholds is not None
 
     # the channel is made for the check: the model must agree before the records count
     expected = case.cause if expect is None else expect
