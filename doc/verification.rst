@@ -298,7 +298,9 @@ run it. On commit 068175d it gave AP-full 0.218 ns RMS and 0.303 ns at the
 95th percentile, and AP-lite 0.108 ns and 0.215 ns, with no invalid result,
 the same as release 1.0, because the area rework keeps every result bit.
 The run also reports the flagged results per cause, from the model and from
-counters 32 to 35, and fails on any. ``python3 -m swrmodel.accuracy
+counters 32 to 35, and fails on any. With the integrity checks in, it gave
+AP-full 0.218 ns RMS and 0.303 ns at the 95th percentile and AP-lite 0.108 ns
+and 0.215 ns, with no invalid result and no flagged result in either. ``python3 -m swrmodel.accuracy
 --integrity --min-snr 40`` (in ``dv/model``) gives the model's figures at
 the integrity defaults for each channel at timing offsets of -300, 0 and
 300/1024 sample. The defaults were set on the 200 development channels.
