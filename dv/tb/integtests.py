@@ -66,13 +66,11 @@ SPREAD = Case("spread", integ.SPREAD, 9, 1, 80, 30.0, ((-16, -4.0),), only_chain
 PREPATH = Case("prepath", integ.PREPATH, 10, 2, 160, 44.0, ((-20, -22.0),))
 
 # Wrapped to the end of the CIR: at 64 points with a span and guard programmed for the
-# size, and at 2048 points with the reset values written again after the 64-point case,
-# which read blocks 63 and 62
+# size, and at 2048 points with the defaults, which read blocks 63 and 62
 PREPATH_64 = Case("prepath, 64 points", integ.PREPATH, 6, 0, 8, 5.3, ((-12, -11.0),),
                   seeds=(2, 13), toff=300,
                   thresholds=integ.Thresholds(prepath_span=16, prepath_guard=8))
-PREPATH_2048 = Case("prepath, 2048 points", integ.PREPATH, 11, 3, 320, 24.0, ((-44, -22.0),),
-                    thresholds=integ.Thresholds())
+PREPATH_2048 = Case("prepath, 2048 points", integ.PREPATH, 11, 3, 320, 24.0, ((-44, -22.0),))
 
 FLOOR_PS = 20000
 FLOOR_RTTS = (150_000, 12_000, -400, 90_000, 300_000)

@@ -123,9 +123,9 @@ PLAIN = {
     AVG_CARRIER_RECIP: (0xFFFFFFFF, 0),
     INTEG_CTRL: (0xF, 0xF),
     INTEG_LEAD: (0x7FF, 24),
-    INTEG_SPREAD: (0xFFFFF, 50000),
+    INTEG_SPREAD: (0xFFFFF, 250000),
     INTEG_PREPATH: (0x07FF07FF, (8 << 16) | 64),
-    INTEG_PREPATH_K: (0xFFFF, 0x4000),
+    INTEG_PREPATH_K: (0xFFFF, 0x8000),
     INTEG_RTT_FLOOR: (0xFFFFFFFF, 0),
 }
 # AP-lite has no RTT floor: its enable and threshold read zero and ignore writes

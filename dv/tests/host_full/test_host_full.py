@@ -105,7 +105,7 @@ async def test_reset_values(dut):
     assert value_of(dut.cfg_refine) == (1 << 24) | (8 << 16) | 2072
     det = env.det_fields(value_of(dut.cfg_det))
     assert det["noise_k"] == 4096 and value_of(dut.cfg_cir) == (512 << 4) | 8
-    expected = env.integ_fields(0xF, 24, 50000, (8 << 16) | 64, 0x4000)
+    expected = env.integ_fields(0xF, 24, 250000, (8 << 16) | 64, 0x8000)
     assert {name: det[name] for name in expected} == expected, det
     assert value_of(dut.cfg_rtt_floor_en) == 1 and value_of(dut.cfg_rtt_floor) == 0
     assert value_of(dut.irq) == 0
