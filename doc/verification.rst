@@ -1081,6 +1081,14 @@ with its reason. Failing tests stay in the suite and are listed in
        matcher's own module, and the stage-2 decision in one function of the
        step module. Splitting them was left for a later change, because it
        needs the matcher's unit tests, proofs and synthesis run again.
+   * - The integrity defaults suit 80 MHz. At 160 MHz the default lead
+       span of 24 samples is 150 ns, shorter than the 200 ns over which the
+       accuracy channel set places echoes
+     - In the model, one channel of the throughput test of ``make
+       test-top_perf`` (160 MHz) has a lead of 25 samples and would be
+       flagged. That test checks measurements only, so no record shows it.
+       Program ``INTEG_LEAD`` for the bandwidth in use; the defaults were
+       chosen on the 80 MHz development channels.
    * - The IFFT's two rotators (``swr_ifft_twiddle`` and
        ``swr_ifft_twiddle_const``) repeat the same rounding and clipping
        stage
