@@ -153,6 +153,7 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
 # Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
+# A unit laid out at reduced sizes is proved against its RTL at the same PNR_PARAMS.
 # EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
 # minutes for the reference. The job names the reset (EQUIV_RESET, held for
 # EQUIV_RESET_CYCLES), without which the checker found no register match on a whole build.
@@ -171,11 +172,10 @@ export EQCHECK_UNSET_REGISTERS := $(EQUIV_UNSET_REGISTERS)
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
-	test -z "$(PNR_PARAMS_$*)" || { echo "eqcheck $*: reduced sizes are not supported"; exit 1; }; \
 	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
 	test -f $$out/flow/results/asap7/$*/base/6_final.v || { echo "eqcheck $*: no layout, run make pnr-$* first"; exit 1; }; \
-	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
+	EQCHECK_PARAMS="$(PNR_PARAMS_$*)" EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
 	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
 
