@@ -24,6 +24,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+#
+# Two units laid out alone get a core at 25% utilization instead of 40%. At
+# 40% the averaging unit's core is 42 um wide, too narrow for its 42 um
+# macro with the halo, and the host's edge has room for 2,216 pins against
+# its 2,237 unit ports.
+SWR_SPARSE_UNITS = swr_rtt_avg swr_host
+ifneq ($(filter $(DESIGN_NAME),$(SWR_SPARSE_UNITS)),)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
