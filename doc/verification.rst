@@ -607,7 +607,20 @@ on a report or a section it cannot read. ``make pnr-report-NAME`` reads a
 finished layout again. ``make pnr-units`` lays out each unit alone in the
 same way, the IFFT at 128 points and the matcher at 64 sessions without the
 initiator role. Unit ports carry the top-level port delays, so paths
-between units are timed only by the whole build.
+between units are timed only by the whole build. The averaging unit and the
+host are laid out alone in a core at 25% utilization instead of 40%,
+because the averaging unit's 42 um macro does not fit the smaller core and
+the host's edge has too few pin positions for its ports.
+
+Note that a unit laid out alone takes its interface ports at the
+interface's default parameters, which the layout and equivalence targets
+do not set. A ``swr_vr_if`` port then carries 1-bit data in
+place of its record type, a ``swr_cplx_if`` port 16 bits in place of 18,
+and a ``swr_arith_if`` port 48, 32 and 48 bits. Logic that only such a
+field feeds is removed, so the unit laid out is smaller than the one that
+AP-full instantiates. The divider and the ingest have no port of that kind
+and are laid out as AP-full has them. The units that do are listed in the
+table below.
 
 ``make equiv-NAME`` proves the synthesized and the routed netlist of a
 layout equal to its RTL, with the hints that synthesis writes for its clock
@@ -778,6 +791,152 @@ the routed netlist of each unit equal to its RTL, with the synthesis hints.
 The equivalence check holds the netlist to every value that an x of the RTL
 can take.
 
+Every equivalence proof of a whole build has run out of its budget (see the
+known-issues list), and the requirements allow a block of over 40,000 cells
+to be signed off unit by unit from one configuration and SDC. Equivalence
+is therefore signed off unit by unit. Each unit in the table below was
+synthesized alone from the AP-full source list with
+``syn/constraints.sdc``, laid out with ``make pnr-UNIT`` and
+``syn/config.mk``, and then ``make equiv-UNIT`` proved its synthesized and
+its routed netlist equal to its RTL, each proof with the default budget of
+900 s. The runs used the RTL of commit c6c532a, three layout threads and
+two synthesis threads (``PNR_CORES=3 SYNTH_THREADS=2``), one layout at a
+time on a machine shared with other jobs.
+
+A unit takes the defaults of its own parameters, which are the values that
+AP-full gives it. The IFFT is laid out and proved at 128 points
+(``LOG2N_MAX=7``) by ``PNR_PARAMS_swr_ifft``, so the 2048-point IFFT has
+not been laid out or proved alone. The values by which AP-lite differs were
+not laid out or proved: two chains, 1,024 points and 80 MHz in the ingest,
+the IFFT (``LOG2N_MAX=10``) and the host, and 64 sessions without the
+initiator role in the scheduler and the host, whose AP-lite form also has
+no ring or averaging. The time base, the CIR power unit, the detector and
+the refinement have no parameters. The divider and the averaging unit are
+in AP-full only.
+
+.. list-table:: Units laid out alone and proved, RTL of commit c6c532a
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Ports narrowed to the interface defaults
+     - Cells after synthesis / after layout
+     - Worst setup / hold slack at WC (ps)
+     - Worst setup / hold slack at BC (ps)
+     - DRC violations, unrouted nets
+     - Equivalence, synthesized and routed netlist
+   * - Divider
+     - AP-full (48, 32 and 48 bits)
+     - none
+     - 1,103 / 1,453
+     - +387.1 / +27.5
+     - +1,082.8 / +22.8
+     - 0, 0 of 1,489
+     - proved, 3 s and 2 s
+   * - First-path detector
+     - none
+     - ``out`` 1 bit
+     - 2,374 / 3,495
+     - +378.6 / +31.0
+     - +706.3 / +17.5
+     - 0, 0 of 3,858
+     - proved, 5 s and 5 s
+   * - CIR power
+     - none
+     - ``in`` 16 bits
+     - 2,830 / 7,380
+     - +618.4 / +52.9
+     - +1,208.6 / +18.3
+     - 0, 0 of 5,199
+     - proved, 9 s and 11 s
+   * - Scheduler
+     - AP-full (256 sessions, 256 wheel slots, initiator)
+     - ``mac_req`` 1 bit
+     - 2,810 / 5,257
+     - +130.0 / +43.3
+     - +623.5 / +26.5
+     - 0, 0 of 4,532
+     - proved, 5 s and 6 s
+   * - Time base
+     - none
+     - ``result`` 1 bit
+     - 4,863 / 8,121
+     - +140.2 / +26.9
+     - +632.6 / +13.1
+     - 0, 0 of 8,351
+     - proved, 5 s and 5 s
+   * - RTT and averaging
+     - none
+     - ``xchg_in`` and ``summary`` 1 bit, ``mult`` 48, 32 and 48 bits in
+       place of 56, 48 and 56
+     - 2,700 / 4,329
+     - +235.8 / +23.3
+     - +675.9 / +12.7
+     - 0, 0 of 3,951
+     - not proved: the 900 s budget ran out (synthesized 775 s, routed
+       737 s, exit 2)
+   * - Host
+     - AP-full (4 chains, 2048 points, 256 sessions, initiator, averaging,
+       ring)
+     - ``xrec`` and ``srec`` 1 bit
+     - 5,421 / 9,887
+     - +141.8 / +33.6
+     - +586.8 / +16.2
+     - 0, 0 of 9,911
+     - proved, 10 s and 13 s
+   * - Refinement
+     - none
+     - ``fp_in`` and ``result`` 1 bit, ``zoom_in`` 16 bits
+     - 6,333 / 9,768
+     - +309.7 / +42.4
+     - +729.1 / +11.3
+     - 0, 0 of 9,866
+     - proved, 6 s and 5 s
+   * - Ingest
+     - AP-full (4 chains, 2048 points, 160 MHz)
+     - none
+     - 11,291 / 19,729
+     - +291.8 / +41.8
+     - +1,018.7 / +12.6
+     - 0, 0 of 18,476
+     - not proved: the 900 s budget ran out (synthesized 895 s, routed
+       893 s, exit 2)
+   * - IFFT
+     - 128 points (``LOG2N_MAX=7``)
+     - ``out`` 16 bits
+     - 13,680 / 16,716
+     - +452.3 / +40.5
+     - +695.9 / +13.3
+     - 0, 0 of 17,960
+     - proved, 28 s and 29 s
+
+Cells after layout include tap cells, buffers and repair cells. Slack is
+the worst of the routed netlist with its extracted parasitics. A proof
+passes only with exit 0, and each starts from a reset with ``rst_n`` low
+for one cycle. It pairs registers freely rather than one to one, lets the
+RTL's registers that the reset leaves unset start in whatever state serves
+the match, and takes a library clock gate for the enable of its flops.
+
+The ingest and the averaging unit were not proved. On the ingest's
+synthesized netlist the checker found no relation between the registers
+within its budget and named registers of the coefficient path
+(``u_walk.psi_octant``, ``u_coef.sin_base1``) among its suspects. It
+suggested letting the registers that the reset leaves unset take any value
+after it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``), which was not run
+because it weakens the claim for the datapath registers. In the averaging
+unit laid out alone, two registers (``calc_live`` and ``calc_slot``) are
+never loaded, because the 1-bit ``xchg_in`` data removes the take that
+loads them. Synthesis reports them as read with no driver,
+the reference holds them at x, and the checker named that open value as a
+possible cause when it ran out.
+
+Not signed off unit by unit: the matcher, whose RTL was still changing,
+the top's own logic (``swr_core`` with the averaging unit's sequential
+multiplier, and the two build tops), the IFFT at its full size, AP-lite's
+parameter values, and the units marked above in the form that AP-full
+instantiates. The whole builds were not laid out again on this RTL, and no
+gate-level test has run on a routed netlist.
+
 Mutants
 -------
 
@@ -937,24 +1096,34 @@ with its reason. Failing tests stay in the suite and are listed in
        deeper acknowledgment store per burst, or a bound on how far the
        TX-done port may run ahead of the RX port, would be needed. Neither
        has been built.
-   * - No netlist of a whole build has been proved equivalent to its RTL
-       (``make equiv-synth-swr_ftm_full``, ``make equiv-synth-swr_ftm_lite``)
-     - The jobs now name the reset (``rst_n`` low for one cycle), as the
-       checker had asked when the routed netlists ran out of their 2,400 s
-       and 2,100 s budgets with no register correspondence found. With the
-       reset named, the synthesized netlists of ``make synth`` ran out of a
-       1,200 s budget each. On AP-lite 103,543 compare points were left
-       undecided. On AP-full the checker again found no register
-       correspondence, left 2,058 registers without a partner, and suggested
-       letting the registers that the reset leaves unset take any value
-       after it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``), which
-       weakens the claim for the datapath registers that have no reset by
-       design. A second AP-lite run with that let-off ran out of its
-       1,200 s in the same way. The routed netlists were not checked again,
-       because no synthesized netlist passed and a layout takes 25 to 55
-       minutes. The checker's figure of about a minute for 100,000 cells
-       was taken on an idle machine. A build can also be proved unit by unit
-       (``make equiv-UNIT`` after ``make pnr-UNIT``).
+   * - No netlist of a whole build has been proved equivalent to its RTL,
+       and the proofs unit by unit do not yet cover the block (``make
+       equiv-synth-NAME``, ``make equiv-UNIT``)
+     - The whole-build jobs name the reset (``rst_n`` low for one cycle), as
+       the checker had asked when the routed netlists ran out of their
+       2,400 s and 2,100 s budgets with no register correspondence found.
+       With the reset named, the synthesized netlists of ``make synth`` ran
+       out of a 1,200 s budget each, with 103,543 compare points undecided
+       on AP-lite and 2,058 registers without a partner on AP-full. A second
+       AP-lite run that let the registers with no reset take any value after
+       it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``) ran out in the same
+       way. Equivalence is therefore signed off unit by unit, as the
+       requirements allow past 40,000 cells. On the RTL of commit c6c532a
+       the synthesized and routed netlists of eight units laid out alone
+       were proved equal to their RTL (divider, detector, CIR power,
+       scheduler, time base, host, refinement, and the IFFT at 128 points).
+       The ingest and the averaging unit ran out of their budgets and are
+       not proved (see "Synthesis and layout"). Not proved either: the
+       matcher, whose RTL was still changing, the top's own logic
+       (``swr_core`` and the two build tops), the IFFT above 128 points, and
+       AP-lite's parameter values. Of the proved units, all but the divider
+       were proved only in the form that they take alone, with their
+       interface ports at the interface defaults, which drops the logic
+       behind the wider record fields. A layout wrapper per unit that
+       instantiates those interfaces with the core's parameters is needed
+       to prove them as AP-full has them. The whole builds were not laid
+       out again on this RTL, and no gate-level test has run on a routed
+       netlist.
    * - The gate-level exchange runs from a random two-state start, on one
        seed, on the synthesized netlists only (``make gate``)
      - From an unknown start the unreset datapath registers make control
