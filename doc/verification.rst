@@ -923,7 +923,9 @@ within its budget and named registers of the coefficient path
 (``u_walk.psi_octant``, ``u_coef.sin_base1``) among its suspects. It
 suggested letting the registers that the reset leaves unset take any value
 after it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``), which was not run
-because it weakens the claim for the datapath registers. In the averaging
+because it weakens the claim for the datapath registers. A second proof of
+the routed ingest netlist alone, by the script of ``make equiv-swr_ingest``
+with a budget of 1,800 s, ran out in the same way (exit 2). In the averaging
 unit laid out alone, two registers (``calc_live`` and ``calc_slot``) are
 never loaded, because the 1-bit ``xchg_in`` data removes the take that
 loads them. Synthesis reports them as read with no driver,
