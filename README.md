@@ -107,13 +107,14 @@ target that is missed.
 | Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +19.0 ps, no failing endpoint | `make synth` |
 | Standard cells and SRAM, AP-lite | none given | 68,943 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
-| Routed and synthesized netlists equal to the RTL | proved | not proved (missed): every proof ran out of its time budget | `make equiv-NAME` |
+| Routed and synthesized netlists equal to the RTL | proved | not met. Every proof of a whole build ran out of its budget, so equivalence is signed off unit by unit, as the requirements allow past 40,000 cells. Eight units laid out alone are proved, seven of them only in their narrower stand-alone form; the ingest and the averaging unit ran out of budget, and the matcher and the top's own logic were not run | `make pnr-UNIT`, `make equiv-UNIT` |
 | Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
 
 The synthesis figures count clock gating and were measured on commit
 fd96064, the accuracy and latency figures on commit 3edd5e5, whose
 measurement path is the same. The coverage figure is from the last full run
 before the matcher's rebuild and the integrity checks. The layout,
-equivalence and gate-level results of whole builds were measured on the RTL
-of release 1.0 and have not been repeated since; they are given with their
-commit in the "Synthesis and layout" section of `doc/verification.rst`.
+and gate-level results of whole builds were measured on the RTL of release
+1.0 and have not been repeated since. These and the unit-by-unit layouts and
+proofs are given with their commit in the "Synthesis and layout" section of
+`doc/verification.rst`.
