@@ -113,7 +113,7 @@ target that is missed.
 The synthesis figures count clock gating and were measured on commit
 fd96064, the accuracy and latency figures on commit 3edd5e5, whose
 measurement path is the same. The coverage figure is from the last full run
-before the matcher's rebuild and the integrity checks. The layout,
+before the matcher's rebuild and the integrity checks. The layout
 and gate-level results of whole builds were measured on the RTL of release
 1.0 and have not been repeated since. These and the unit-by-unit layouts and
 proofs are given with their commit in the "Synthesis and layout" section of
