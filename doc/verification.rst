@@ -1012,7 +1012,7 @@ with its reason. Failing tests stay in the suite and are listed in
        (1,150). The matcher is about 9,100 cells over its allocation after
        its one-writer rebuild and a second area attempt (see its own line),
        and it is what keeps AP-full over the target. The IFFT gained about
-       830 cells when its rotator paths were given registered pre-adds for
+       900 cells when its rotator paths were given registered pre-adds for
        the clock. The integrity checks added about 690 cells to the
        detector, about 300 to the averaging unit, about 400 to the host
        (two shared adders for the counters paid for part of its four new
