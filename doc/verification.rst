@@ -35,7 +35,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 124
+     - 125
      - model self-tests, including the accuracy run of the model on the
        target channels and the formulas of the four integrity checks
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -45,7 +45,7 @@ Test suites
        shapes, the sequential divider and multiplier against Python
        integers
    * - ``timebase_unit``
-     - 11
+     - 12
      - counter trims and loads across the 48-bit wrap, ToD and ToA joins in
        either order, frame-table reuse after 16 frames and after a tag wrap,
        parameter reads of live, TX and other-tag entries, answer
@@ -70,7 +70,7 @@ Test suites
        and random stalls, impulses and tones, saturation and overflow,
        abort, reset
    * - ``cir_power``, ``fpdet_path``
-     - 18
+     - 24
      - power, noise window edge cases, block and super-block maxima, peak
        ties, the IFFT stall with the crossing near and far from the peak,
        spikes at block and super-block edges with windows up to the CIR,
@@ -84,14 +84,14 @@ Test suites
        measurements back to back with the fine-port accesses checked, the
        pulse window
    * - ``sched_unit``, ``sched_lite``
-     - 21
+     - 22
      - bursts, spacing, retries, all sessions due in one tick, nine and
        sixteen initiator sessions started together, abort, delete and
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep,
        follow-up turnarounds just under, at and over 2^32 ps
    * - ``matcher_unit``, ``matcher_lite``
-     - 36
+     - 42
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
@@ -103,14 +103,14 @@ Test suites
        transfers ahead of their records with held, late and random RTT floor
        answers
    * - ``rtt_unit``
-     - 15
+     - 23
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
        distance, bursts of 0 to 32 values at several trim fractions, eight
        bursts and a ninth refused, abort, backpressure, reset, a burst closed
        behind a last value that moves every entry with its slot claimed
        again at once, sixteen exchanges back to back
    * - ``host_full``, ``host_lite``
-     - 26
+     - 33
      - registers and access types, coherent time read, windows, SLVERR
        cases, ring and FIFO delivery with backpressure, error and stray
        responses, full ring, interrupt coalescing, reset in mid-burst, the
