@@ -75,7 +75,10 @@ Test suites
        ties, the IFFT stall with the crossing near and far from the peak,
        spikes at block and super-block edges with windows up to the CIR,
        single and two-path CIRs, wrapped first paths, saturated and
-       overflowed chains, undetectable paths, chain combining
+       overflowed chains, undetectable paths, chain combining, and the three
+       integrity checks of the detector each alone, disabled, at their
+       thresholds, with the pre-path span wrapping at 64 and 2048 points and
+       as long as the CIR, and the guard case of the design review
    * - ``refine_unit``
      - 14
      - single paths at fractional delays, two close paths, wrapped paths,
@@ -89,7 +92,8 @@ Test suites
        sixteen initiator sessions started together, abort, delete and
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep,
-       follow-up turnarounds just under, at and over 2^32 ps
+       follow-up turnarounds just under, at and over 2^32 ps, and starts
+       refused with 0, 33 and 63 exchanges
    * - ``matcher_unit``, ``matcher_lite``
      - 42
      - joins in either order, timestamp wrap, retries, timeouts, abort in
