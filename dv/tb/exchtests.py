@@ -392,7 +392,8 @@ async def backpressure(env):
 
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
                         limit=600000, report_timeout=None, trim_frac=None, abort_at=None,
-                        on_abort=None, rtt_for=None, integrity=None, first_tag=1):
+                        on_abort=None, rtt_for=None, integrity=None, first_tag=1,
+                        channel=None):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
@@ -405,6 +406,8 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
     await program(env.host, config)
 
     def channel_for(request):
+        if channel is not None:
+            return channel(request)
         return two_path_channel(rng_numpy(env, request), log2n, bw, chains)
 
     peer = InitiatorPeer(env, config, predictor(config, bw), channel_for, bw, exchanges,
@@ -445,9 +448,17 @@ async def initiator_burst(env):
 
 async def initiator_missing_report(env):
     """The last report never comes, so that exchange ends with no report"""
+    # one clean path, so that every measurement is valid and only the report decides
+    def channel(request):
+        return channels.single_path(3.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
+                                    seed=request.token)
+
     peer, summary, config = await run_initiator(env, 11, exchanges=3, report_last=False,
-                                                report_timeout=40000)
+                                                report_timeout=40000, channel=channel)
     check_summary(env, peer, summary, config, 11)
+    assert summary["n_stored"] == 2 and summary["n_dropped"] == 1, \
+        f"{summary['n_stored']} stored and {summary['n_dropped']} dropped, expected 2 and 1"
+
 
 
 def check_summary(env, peer, summary, config, session, aborted=False):
