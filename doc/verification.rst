@@ -990,9 +990,11 @@ cast that is still wider than its value). The second area rework removed
 the line of row 3, which left the table, and row 55 was drawn in the time
 base in its place, so the table keeps 30 live rows. The matcher's
 one-writer rebuild removed the line of row 43, which left the table, and
-row 56 was drawn in the rebuilt matcher in its place. The last full run
-(``make mutants`` in ``.ci/run`` on commit 068175d) killed 28 rows, and
-rows 52 and 54 survived and are waived.
+row 56 was drawn in the rebuilt matcher in its place. Row 34 survived on
+the rebuilt matcher, because no test held events on both MAC ports at once,
+and ``test_mac_ports_alternate`` now kills it. The last full run (``make
+mutants`` in ``.ci/run`` on commit 2c52b10) killed 28 rows, and rows 52 and
+54 survived and are waived.
 
 Known issues
 ------------
