@@ -369,9 +369,11 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1, in ``.ci/run`` on commit 068175d)
-gave 96.2% of lines (6222 of 6469) and 96.4% of branches (3250 of 3370),
-with all 36 functional cover points hit.
+last full run (``make coverage``, seed 1, on commit d0d57c2) gave 95.9%
+of lines and 96.5% of branches, with all 41 functional cover points hit.
+The run of ``.ci/run`` on commit 2c52b10 before it missed
+``c_rec_no_report``, because the missing-report test's channels gave
+invalid measurements there.
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage

@@ -100,7 +100,7 @@ target that is missed.
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results, backlog high-water mark 365 of 512 | `make test-top_perf` |
 | Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% | 96.2% of lines, 96.4% of branches, 36 of 36 cover points | `make coverage` |
+| Line and branch coverage of the RTL by every test | 90% | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
 | Standard cells, AP-full | under 80,000 | 87,019 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
 | Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +45.6 ps, no failing endpoint | `make synth` |
@@ -112,8 +112,8 @@ target that is missed.
 
 The synthesis figures count clock gating and were measured on commit
 fd96064, the accuracy and latency figures on commit 3edd5e5, whose
-measurement path is the same. The coverage figure is from the last full run
-before the matcher's rebuild and the integrity checks. The layout
+measurement path is the same, and the coverage figure on commit d0d57c2.
+The layout
 and gate-level results of whole builds were measured on the RTL of release
 1.0 and have not been repeated since. These and the unit-by-unit layouts and
 proofs are given with their commit in the "Synthesis and layout" section of
