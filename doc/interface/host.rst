@@ -202,8 +202,8 @@ reads back the last value written). Reset values are hexadecimal.
    * - 0x0004
      - ``VERSION``
      - RO
-     - 00010000
-     - register map version 1.0
+     - 00010001
+     - register map version 1.1
    * - 0x0008
      - ``BUILD``
      - RO
@@ -267,9 +267,8 @@ reads back the last value written). Reset values are hexadecimal.
      - 1
      - drop counter value that raises the drop cause, 0 off
 
-``VERSION`` reads 00010000 with the integrity registers, counters and
-interrupt cause in place, and it keeps that value until this release of the
-register map is closed.
+``VERSION`` reads 00010001, release 1.1 of the register map, which adds the
+integrity registers, counters and interrupt cause to release 1.0.
 
 ``TIME_LO`` and ``TIME_HI`` give a coherent 48-bit time. Read ``TIME_LO``
 first. It returns the low word of the time base's current time and, in the

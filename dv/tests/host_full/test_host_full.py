@@ -81,7 +81,7 @@ async def test_reset_values(dut):
     """Every register reads its reset value and drives its field"""
     host = await start(dut)
     assert await host.read32(env.ID) == 0x53575246
-    assert await host.read32(env.VERSION) == 0x00010000
+    assert await host.read32(env.VERSION) == env.VERSION_VALUE
     build = await host.read32(env.BUILD)
     dut._log.info("BUILD %#x", build)
     assert build & 0x7 == 4 and (build >> 4) & 0xF == 11 and (build >> 8) & 0x1FF == 256
