@@ -9,7 +9,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import tb  # noqa: F401  (puts the model on the path)
 from swrmodel import channels
 from swrmodel import exchange as ex
+from swrmodel import ingest
 from swrmodel import measure as meas
+from swrmodel.integrity import Thresholds
+from swrmodel.pkg import struct
 from tb import exchtests, regs, sessions
 from tb.config import program
 from tb.env import Env
@@ -39,6 +42,32 @@ FAR_ECHO = 2010.0
 FAR_DIRECT_GAIN = 0.6
 FAR_WINDOW = 2000
 BLOCK = (1 << LOG2N) // 64
+SUPER_BLOCK = 8 * BLOCK
+
+# The window starts one sample after an early path at the head of super-block
+# 1, and the crossing is the last sample of a later super-block, either at the
+# foot of a 16-sample rise or on the peak itself. A pre-path span of 256
+# behind a guard of 8 gives 8 pre-path blocks.
+HOLD_SEEDS = (7300, 7301, 7302, 7303)
+HOLD_EARLY = 256
+HOLD_PEAK = 1023
+HOLD_RISE = 767
+HOLD_WINDOW = HOLD_PEAK - HOLD_EARLY
+HOLD_TAIL_START = 1536
+HOLD_EARLY_DB = -5.0
+HOLD_RISE_SAMPLES = 16
+HOLD_RISE_DB = -7.5
+HOLD_RISE_STEP_DB = 0.4
+HOLD_PREPATH_SPAN = 256
+HOLD_PREPATH_GUARD = 8
+HOLD_PREPATH_BLOCKS = 8
+HOLD_BOUND = 144
+LOCAL_CAP = 15
+SEARCH_WORDS = 2 * BLOCK + 18
+
+FP_RESULT = struct("fp_result_t")
+FP_FLAGS = struct("fp_flags_t")
+MEAS_RESULT = struct("meas_result_t")
 
 
 def seed():
@@ -66,6 +95,114 @@ def far_crossing_channel(channel_seed):
                          channels.Path(FAR_ECHO, complex(np.exp(1j * phases[1])))])
     return channels.make_channel(profiles, n_fft=1 << LOG2N, bw_mhz=160,
                                  bins=channels.default_tones(1 << LOG2N), rng=rng)
+
+
+def hold_rise_gains():
+    """Path gains whose band-limited sum rises by the same step at every sample
+
+    A plain geometric ramp ripples at both ends under the taper's sidelobes,
+    which would end the local-peak search early, so the gains are solved
+    against the tone map's own response at whole-sample offsets.
+    """
+    n = 1 << LOG2N
+    bins = channels.default_tones(n)
+    weights = np.array([ingest.window_weight(r, len(bins), TAPER) for r in range(len(bins))],
+                       dtype=float)
+
+    def response(offset):
+        return float(np.sum(weights * np.cos(2 * np.pi * bins * offset / n)) / np.sum(weights))
+
+    steps = np.arange(HOLD_RISE_SAMPLES)
+    target = 10 ** ((HOLD_RISE_DB + HOLD_RISE_STEP_DB * steps) / 20)
+    matrix = np.array([[response(row - column) for column in steps] for row in steps])
+    return np.linalg.solve(matrix, target)
+
+
+def longest_hold_channel(channel_seed, rise):
+    """Four chains with an early path before the window and a late crossing"""
+    rng = np.random.default_rng(channel_seed)
+    gains = hold_rise_gains() if rise else []
+    early = 10 ** (HOLD_EARLY_DB / 20)
+    profiles = []
+    for _ in range(CHAINS):
+        phases = rng.uniform(0.0, 2 * np.pi, 3)
+        paths = [channels.Path(float(HOLD_EARLY), complex(early * np.exp(1j * phases[0]))),
+                 channels.Path(float(HOLD_PEAK), complex(np.exp(1j * phases[1])))]
+        for step, gain in enumerate(gains):
+            paths.append(channels.Path(float(HOLD_RISE + step),
+                                       complex(gain * np.exp(1j * phases[2]))))
+        profiles.append(paths)
+    return channels.make_channel(profiles, n_fft=1 << LOG2N, bw_mhz=160,
+                                 bins=channels.default_tones(1 << LOG2N), rng=rng)
+
+
+def longest_hold_config():
+    config = perf_config()
+    config.detector.window = HOLD_WINDOW
+    config.detector.tail_start = HOLD_TAIL_START
+    config.integrity = Thresholds(prepath_span=HOLD_PREPATH_SPAN,
+                                  prepath_guard=HOLD_PREPATH_GUARD)
+    return config
+
+
+def hold_geometry(summary, detection, rise):
+    """Where the search and the pre-path check go on one chain, from the model"""
+    n = 1 << LOG2N
+    start = (summary.peak_idx - HOLD_WINDOW + 1) % n
+    first_block = start // BLOCK
+    first_block_end = (first_block + 1) * BLOCK
+    inside = max(summary.power[start:first_block_end])
+    crossing = detection.cross_delay % n
+    walk = detection.peak_delay - detection.cross_delay
+    geometry = dict(start=start, first_block=first_block, crossing=crossing, walk=walk,
+                    first_block_max=summary.block_max[first_block], inside_max=inside,
+                    threshold=detection.threshold, prepath=len(detection.prepath_blocks),
+                    words=first_block_end - start + crossing % BLOCK + 1 + walk)
+    problems = []
+    if not detection.found:
+        problems.append("no crossing")
+    if start % BLOCK == 0:
+        problems.append(f"the window starts on a block boundary ({start})")
+    if summary.block_max[first_block] < detection.threshold:
+        problems.append("the partial first block does not reach the threshold")
+    if inside >= detection.threshold:
+        problems.append("the partial first block crosses inside the window")
+    if crossing % BLOCK != BLOCK - 1:
+        problems.append(f"the crossing {crossing} is not the last sample of its block")
+    if crossing // SUPER_BLOCK == first_block // 8:
+        problems.append("the crossing is in the super-block of the window start")
+    if len(detection.prepath_blocks) != HOLD_PREPATH_BLOCKS:
+        problems.append(f"the pre-path check reads {len(detection.prepath_blocks)} blocks")
+    if rise and walk != LOCAL_CAP:
+        problems.append(f"the local-peak search stops {walk} samples after the crossing")
+    if not rise and crossing != summary.peak_idx:
+        problems.append(f"the crossing {crossing} is not the peak {summary.peak_idx}")
+    return geometry, problems
+
+
+def fp_word(first):
+    """fp_result_t of the model's combined first path"""
+    flags = FP_FLAGS.pack(no_credible=first.no_credible, wrapped=first.wrapped, sat=first.sat,
+                          ovf=first.ovf)
+    return FP_RESULT.unpack(FP_RESULT.pack(
+        tag=first.tag, bw=first.bw, credible=first.credible, chain=first.chain,
+        log2n=first.log2n, cross_idx=first.cross_idx, peak_idx=first.peak_idx,
+        fp_pwr=first.fp_pwr, snr=first.snr, los_ratio=first.los_ratio,
+        los_spacing=first.los_spacing, bexp=first.bexp, flags=flags,
+        integrity=first.integrity))
+
+
+def meas_word(tag, result):
+    """meas_result_t of the model's measurement result"""
+    flags = FP_FLAGS.pack(**result.flags)
+    return MEAS_RESULT.unpack(MEAS_RESULT.pack(
+        tag=tag, valid=result.valid, chain=result.chain, fp_pos=result.fp_pos,
+        snr=result.snr, los_ratio=result.los_ratio, los_spacing=result.los_spacing,
+        flags=flags, integrity=result.integrity))
+
+
+def differences(seen, expected):
+    return {name: (seen[name], value) for name, value in expected.items() if seen[name] != value}
 
 
 class Probe:
@@ -126,6 +263,86 @@ class Probe:
 
     def latency(self, tag):
         return self.result[tag][0] - self.first_beat[tag]
+
+
+class HoldProbe:
+    """The power store's hold of the IFFT after each chain, and the detector's reads
+
+    Each stretch with the store's input ready low is one chain. It is sampled
+    every cycle only while ready is low, so the monitor stays cheap.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        core = env.dut.dut.u_core
+        self.store_in = core.cir_in
+        self.store_rd = core.cir_rd
+        self.chains = []  # dict per chain, in order
+
+    def start(self):
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        clk = self.env.dut.clk
+        store_in = self.store_in
+        store_rd = self.store_rd
+        while True:
+            await FallingEdge(store_in.ready)
+            await ReadOnly()
+            cycle = self.env.clock.now()
+            low = held = words = maxima = 0
+            while not int(store_in.ready.value):
+                low += 1
+                held += int(store_in.valid.value)
+                words += int(store_rd.pwr_rd_en.value)
+                maxima += int(store_rd.bmax_rd_en.value)
+                await RisingEdge(clk)
+                await ReadOnly()
+            self.chains.append(dict(cycle=cycle, low=low, held=held, words=words, maxima=maxima))
+            self.env.log(f"chain hold {len(self.chains)} from cycle {cycle}: IFFT held {held} "
+                         f"cycles, store input not ready for {low}, detector read {words} power "
+                         f"words and {maxima} block maxima")
+
+
+class ResultTap:
+    """Every combined first path and measurement result, decoded by tag"""
+
+    def __init__(self, env):
+        self.env = env
+        self.core = env.dut.dut.u_core
+        self.first_path = {}  # tag -> fp_result_t fields
+        self.result = {}  # tag -> meas_result_t fields
+
+    def start(self):
+        cocotb.start_soon(self._first_paths())
+        cocotb.start_soon(self._results())
+
+    async def _first_paths(self):
+        handshake = self.core.fp_result
+        while True:
+            await RisingEdge(handshake.valid)
+            await ReadOnly()
+            fields = FP_RESULT.unpack(int(handshake.data.value))
+            self.first_path[fields["tag"]] = fields
+
+    async def _results(self):
+        while True:
+            await RisingEdge(self.env.dut.probe_result_fire)
+            await ReadOnly()
+            fields = MEAS_RESULT.unpack(int(self.core.meas_result.data.value))
+            self.result[fields["tag"]] = fields
+
+
+async def backlog_peak(env, tag, cycles):
+    """Largest backlog level over the next cycles"""
+    level = env.dut.dut.u_core.u_ingest.backlog_level
+    peak = 0
+    for _ in range(cycles):
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        peak = max(peak, int(level.value))
+    env.log(f"tag {tag}: backlog peaked at {peak} of {BACKLOG_DEPTH} entries")
+    return peak
 
 
 @cocotb.test()
@@ -354,5 +571,140 @@ async def top_perf_backlog_far_crossing(dut):
         assert probe.result[tag][1] == int(valid), f"tag {tag}: result differs from the model"
     env.log(f"backlog high-water mark {high} of {BACKLOG_DEPTH} entries; test took "
             f"{time.monotonic() - started:.0f} s")
+    assert high < BACKLOG_DEPTH, f"backlog reached {high} of {BACKLOG_DEPTH}"
+    env.check_ports()
+
+
+@cocotb.test()
+async def top_perf_backlog_longest_hold(dut):
+    """Backlog high-water mark at line rate with every chain at the detector's longest hold"""
+    started = time.monotonic()
+    env = Env(dut, seed())
+    await env.start()
+    probe = Probe(env)
+    probe.start()
+    config = longest_hold_config()
+    await env.host.wait_sweep()
+    await program(env.host, config)
+    holds = HoldProbe(env)
+    holds.start()
+    taps = ResultTap(env)
+    taps.start()
+
+    # check the geometry of every chain in the model before sending anything
+    model = exchtests.meas_config(config)
+    tags = Tags(first=1)
+    frames = []
+    for index, channel_seed in enumerate(HOLD_SEEDS):
+        rise = index % 2 == 0
+        shape = "rise" if rise else "peak"
+        tag = tags.take()
+        channel = longest_hold_channel(channel_seed, rise)
+        beats = [channel.beats(c) for c in range(CHAINS)]
+        _, summaries, first = meas.detect(model, beats, 0, BW_160, tag)
+        words = []
+        for summary, detection in zip(summaries, first.chains):
+            geometry, problems = hold_geometry(summary, detection, rise)
+            words.append(geometry["words"])
+            env.log(f"channel {channel_seed} ({shape}), chain {summary.chain}: window start "
+                    f"{geometry['start']} in block {geometry['first_block']} (maximum "
+                    f"{geometry['first_block_max']}, {geometry['inside_max']} inside the window, "
+                    f"threshold {geometry['threshold']}), crossing {geometry['crossing']}, local "
+                    f"peak {geometry['walk']} samples later, peak {summary.peak_idx}, "
+                    f"{geometry['prepath']} pre-path blocks, {geometry['words']} power words "
+                    f"to read")
+            assert not problems, f"channel {channel_seed}, chain {summary.chain}: {problems}"
+        result = meas.measure(model, beats, 0, BW_160, tag)
+        frames.append(dict(tag=tag, seed=channel_seed, shape=shape, channel=channel,
+                           first=fp_word(first), result=meas_word(tag, result), words=words))
+        env.log(f"channel {channel_seed} ({shape}): model says "
+                f"{'valid' if result.valid else 'invalid'}, chain {result.chain}, position "
+                f"{result.fp_pos / 1024:.3f}, causes {result.integrity:#x}")
+
+    names = [name for name in regs.COUNTER_NAMES if name.startswith("DROP_")]
+    names += ["MEAS_DONE", "MEAS_INVALID"]
+    before = {name: await env.host.counter(name) for name in names}
+
+    # send the measurements a period apart, chains back to back
+    span = CHAINS * len(channels.default_tones(1 << LOG2N))
+    peaks = []
+    base = env.clock.now() + 100
+    for index, frame in enumerate(frames):
+        tag = frame["tag"]
+        start = base + index * PERIOD
+        await env.clock.cycles(start - 20 - env.clock.now())
+        await env.phy.rx_event(tag, BW_160, 0, CHAINS, 0, 0, 0)
+        await env.phy.cfo(tag, frame["channel"].cfo_hz)
+        await env.clock.cycles(start - 1 - env.clock.now())
+        cocotb.start_soon(env.phy.measurement(tag, frame["channel"]))
+        peaks.append(cocotb.start_soon(backlog_peak(env, tag, span + 1000)))
+        env.log(f"measurement {index + 1} of {len(frames)}: tag {tag}, channel {frame['seed']} "
+                f"({frame['shape']})")
+
+    last_tag = frames[-1]["tag"]
+    for _ in range(100):
+        if last_tag in probe.result:
+            break
+        await env.clock.cycles(1000)
+    await env.clock.cycles(100)
+    after = {name: await env.host.counter(name) for name in names}
+    delta = {name: after[name] - before[name] for name in names}
+    env.log(f"counters over the run: {delta}")
+
+    # print every measurement and chain, then check
+    high = int(dut.dut.u_core.u_ingest.backlog_high.value)
+    chains = holds.chains
+    env.log(f"{len(chains)} chain holds seen for {len(frames)} measurements of {CHAINS} chains")
+    wrong = []
+    for index, frame in enumerate(frames):
+        tag = frame["tag"]
+        seen = chains[index * CHAINS:(index + 1) * CHAINS]
+        env.log(f"tag {tag}: IFFT held {[hold['held'] for hold in seen]} cycles, store input "
+                f"not ready for {[hold['low'] for hold in seen]}, power words read "
+                f"{[hold['words'] for hold in seen]} (model geometry {frame['words']}), block "
+                f"maxima read {[hold['maxima'] for hold in seen]}")
+        peak = peaks[index].result() if peaks[index].done() else None
+        if tag not in probe.result:
+            env.log(f"tag {tag} (channel {frame['seed']}): no result, backlog peak {peak}")
+            wrong.append(tag)
+            continue
+        env.log(f"tag {tag} (channel {frame['seed']}, {frame['shape']}): {probe.latency(tag)} "
+                f"cycles, {'valid' if probe.result[tag][1] else 'invalid'}, model "
+                f"{'valid' if frame['result']['valid'] else 'invalid'}, backlog peak {peak}")
+        first_diff = "none seen"
+        if tag in taps.first_path:
+            first_diff = differences(taps.first_path[tag], frame["first"])
+        result_diff = "none seen"
+        if tag in taps.result:
+            result_diff = differences(taps.result[tag], frame["result"])
+        if first_diff or result_diff:
+            env.log(f"tag {tag}: first path (seen, model) {first_diff}, result (seen, model) "
+                    f"{result_diff}")
+            wrong.append(tag)
+    held = [hold["held"] for hold in chains]
+    stalling = [hold["held"] for index, hold in enumerate(chains) if index % CHAINS != CHAINS - 1]
+    env.log(f"longest hold {max(held) if held else 'none'} cycles (specification: about "
+            f"{HOLD_BOUND}), longest between chains of one measurement "
+            f"{max(stalling) if stalling else 'none'}")
+    env.log(f"backlog high-water mark {high} of {BACKLOG_DEPTH} entries; test took "
+            f"{time.monotonic() - started:.0f} s")
+
+    for frame in frames:
+        tag = frame["tag"]
+        assert tag in probe.result, f"tag {tag} (channel {frame['seed']}): no result"
+        assert probe.beat_span(tag) == span, \
+            f"the chains of tag {tag} were not delivered back to back"
+    dropped = {name: value for name, value in delta.items() if name.startswith("DROP_") and value}
+    assert not dropped, f"measurements dropped: {dropped}"
+    assert not wrong, f"tags without the model's result: {wrong}"
+    expected_valid = sum(1 for frame in frames if frame["result"]["valid"])
+    assert delta["MEAS_DONE"] == expected_valid, \
+        f"{delta['MEAS_DONE']} valid results, model {expected_valid}"
+    assert delta["MEAS_INVALID"] == len(frames) - expected_valid, \
+        f"{delta['MEAS_INVALID']} invalid results, model {len(frames) - expected_valid}"
+    assert len(chains) == len(frames) * CHAINS, f"{len(chains)} chain holds seen"
+    most_words = max(hold["words"] for hold in chains)
+    assert most_words <= SEARCH_WORDS, \
+        f"the search read {most_words} power words, at most {SEARCH_WORDS}"
     assert high < BACKLOG_DEPTH, f"backlog reached {high} of {BACKLOG_DEPTH}"
     env.check_ports()
