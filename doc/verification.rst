@@ -132,10 +132,12 @@ Test suites
        traffic and in the first cycle after reset. The edge cases below are
        also run through the tops.
    * - ``top_perf``
-     - 3
+     - 4
      - AP-full latency and throughput at 160 MHz with four chains at 2048
-       points, and the backlog high-water mark at line rate with the
-       crossing 46 blocks after the search window's start
+       points, and the backlog high-water mark at line rate, once with the
+       crossing 46 blocks after the search window's start and once with
+       every chain in the geometry of the detector's longest hold, each
+       combined first path and result checked against the model
 
 The top-level edge cases each have a test of their own, in both suites
 where the build has the feature. Records are checked against the model and
@@ -1249,11 +1251,21 @@ with its reason. Failing tests stay in the suite and are listed in
        about 144 cycles
      - The design review computed that a hold of about 145 cycles at 2048
        points and line rate takes the backlog to about 510 of its 512
-       entries. ``make test-top_perf`` measured a high-water mark of 365
-       with the crossing far from the peak, but the case that reaches the
-       bound (a partial first block that reaches the threshold with no
-       crossing, then a crossing at the end of a block in another
-       super-block, with 8 pre-path reads) has not been run at the top.
+       entries. ``top_perf_backlog_longest_hold`` puts every chain of four
+       measurements, sent 42,500 cycles apart with the chains back to back,
+       in the case that reaches the bound. The window's partial first block
+       reaches the threshold with no crossing, the crossing is the last
+       sample of a block in another super-block, and the check reads 8
+       blocks. The crossing sits at the foot of a 16-sample rise in two
+       measurements and on the peak in the other two. With the rise the
+       power store's input was not ready for 131 cycles per chain and the
+       IFFT was held for 118, and with the crossing on the peak for 124 and
+       111. The backlog high-water mark was 487 of 512 (473 with the
+       crossing on the peak), no measurement was dropped, and every result
+       matched the model. Each cycle of hold per chain adds about 2 entries,
+       so about 12 more cycles would fill the backlog. By that rate a hold
+       at the specified bound of about 144 cycles, 13 or more cycles above
+       the hold measured here, would overflow it.
    * - ``swr_matcher.sv`` holds about 1,200 lines and ``swr_matcher_exec.sv``
        about 850, past the 600 lines of logic at which a module is split
      - The rebuild kept the slot words, the flags and the retirement in the
