@@ -220,7 +220,9 @@ integrity checks.
        the power RAM. The table is never walked.
      - ``top_perf_backlog_far_crossing`` backlog high-water mark at line
        rate, four chains at 2048 points, crossing 16 blocks before the
-       peak and 46 after the window start; ``fpdet_stall_far_crossing``
+       peak and 46 after the window start; ``top_perf_backlog_longest_hold``,
+       every chain in the geometry of the detector's longest hold
+       (high-water mark 487); ``fpdet_stall_far_crossing``
    * - A TX timing event and the CFO of another frame arrive in the same
        cycle, and the frame table has one write port. One write is lost, and
        the entry keeps the CFO of the frame that used it sixteen frames
