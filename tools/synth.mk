@@ -197,41 +197,59 @@ $(addprefix pnr-report-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-report-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Gate-level runs of a synthesized build, after make synth (outside CI), both on Poppy: the
-# reset from an unknown state in four states, then the responder exchange of the top-level
-# suite from a random two-state start of the netlist (--two-state=random:SEED on the build's
-# module), as silicon starts. Datapath registers have no reset, so a four-state start turns
-# their x into unknown control where the RTL picks a branch. Verilator did not finish building
-# a whole netlist in an hour. A test that runs past GATE_WALL_S fails.
-GATE_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+# Gate-level runs of a build's netlist (outside CI), both on Poppy: the reset from an unknown
+# state in four states, then the responder exchange of the top-level suite from a random
+# two-state start of the netlist (--two-state=random:SEED on the build's module), as silicon
+# starts. Datapath registers have no reset, so a four-state start turns their x into unknown
+# control where the RTL picks a branch. Verilator did not finish building a whole netlist in
+# an hour. A test that runs past GATE_WALL_S fails. make gate takes the netlists of make
+# synth, make gate-routed the final netlists of make pnr.
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
+
+# Give the routed netlist the platform's empty tap, fill and decap modules as well, in case
+# the final netlist keeps any of those cells
+GATE_ROUTED_MODELS := $(GATE_CELL_MODELS) $(wildcard $(GATE_CELL_DIR)/empty.v)
 
 # Seed 1 gives channels whose three measurements are all invalid, in the RTL as well, so the
 # exchange would check no time
 GATE_SEED ?= 2
 gate_bench = tb_top_$(patsubst swr_ftm_%,%,$(1))
 gate_files = dv/gate/files_$(patsubst swr_ftm_%,%,$(1)).f
+gate_routed_netlist = $(abspath $(PNR_DIR))/$(1)/flow/results/asap7/$(1)/base/6_final.v
 
-.PHONY: gate $(addprefix gate-,$(SYNTH_BUILDS))
-
-gate: $(addprefix gate-,$(SYNTH_BUILDS))
-
-$(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
-	@netlist=$(abspath $(SYNTH_DIR))/$*/$*.v; \
-	test -f $$netlist || { echo "gate $*: no netlist $$netlist, run make synth first"; exit 1; }; \
-	test -n "$(GATE_CELL_MODELS)" || { echo "gate $*: no cell models in $(FLOW_HOME)"; exit 1; }; \
+# gate_run(label, top, netlist, run folder, make target that writes the netlist, cell models)
+define gate_run
+	netlist=$(3); \
+	test -f $$netlist || { echo "$(1) $(2): no netlist $$netlist, run make $(5) first"; exit 1; }; \
+	test -n "$(GATE_CELL_MODELS)" || { echo "$(1) $(2): no cell models in $(GATE_CELL_DIR)"; exit 1; }; \
+	echo "$(1) $(2): netlist $$netlist"; \
 	status=0; \
 	for test in gate_reset_from_unknown gate_responder_exchange; do \
 	  start=$$(date +%s); \
 	  states=""; test $$test = gate_reset_from_unknown || \
-	    states="--two-state=random:$(GATE_SEED) --two-state-module $*"; \
-	  echo "gate $*: $$test$${states:+ ($$states)}"; \
-	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(BUILD)/gate/$*/$$test \
-	    $(call gate_bench,$*) test_gate $(call gate_files,$*) $(GATE_SEED) -nospecify $$states $$netlist \
-	    $(GATE_CELL_MODELS); \
+	    states="--two-state=random:$(GATE_SEED) --two-state-module $(2)"; \
+	  echo "$(1) $(2): $$test$${states:+ ($$states)}"; \
+	  COCOTB_TEST_FILTER=$$test timeout $(GATE_WALL_S) $(SIM_COCOTB) $(4)/$$test \
+	    $(call gate_bench,$(2)) test_gate $(call gate_files,$(2)) $(GATE_SEED) -nospecify $$states $$netlist \
+	    $(6); \
 	  rc=$$?; \
-	  test $$rc -ne 124 || echo "gate $*: $$test stopped after $(GATE_WALL_S) s"; \
+	  test $$rc -ne 124 || echo "$(1) $(2): $$test stopped after $(GATE_WALL_S) s"; \
 	  test $$rc -eq 0 || status=1; \
-	  echo "gate $*: $$test exit $$rc in $$(( $$(date +%s) - start )) s"; \
+	  echo "$(1) $(2): $$test exit $$rc in $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
+endef
+
+.PHONY: gate gate-routed $(addprefix gate-,$(SYNTH_BUILDS)) $(addprefix gate-routed-,$(PNR_BUILDS))
+
+gate: $(addprefix gate-,$(SYNTH_BUILDS))
+
+gate-routed: $(addprefix gate-routed-,$(PNR_BUILDS))
+
+$(addprefix gate-,$(SYNTH_BUILDS)): gate-%:
+	@$(call gate_run,gate,$*,$(abspath $(SYNTH_DIR))/$*/$*.v,$(BUILD)/gate/$*,synth,$(GATE_CELL_MODELS))
+
+$(addprefix gate-routed-,$(PNR_BUILDS)): gate-routed-%:
+	@$(call gate_run,gate-routed,$*,$(call gate_routed_netlist,$*),$(BUILD)/gate-routed/$*,pnr-$*,$(GATE_ROUTED_MODELS))
