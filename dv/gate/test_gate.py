@@ -1,4 +1,4 @@
-"""Gate-level runs of a synthesized build: reset from an unknown state, then one responder exchange."""
+"""Gate-level runs of a synthesized or routed build: reset from an unknown state, then one responder exchange."""
 import cocotb
 from cocotb.triggers import FallingEdge
 
