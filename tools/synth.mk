@@ -208,8 +208,8 @@ GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS := $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_WALL_S ?= 7200
 
-# Give the routed netlist the platform's empty tap, fill and decap modules as well, in case
-# the final netlist keeps any of those cells
+# The final netlist leaves out the physical-only cells (tap, fill, decap). Add the platform's
+# empty modules of them all the same, so that a netlist written with those cells also builds.
 GATE_ROUTED_MODELS := $(GATE_CELL_MODELS) $(wildcard $(GATE_CELL_DIR)/empty.v)
 
 # Seed 1 gives channels whose three measurements are all invalid, in the RTL as well, so the
