@@ -700,10 +700,11 @@ reset there before it has reached them, so their outputs are legitimately
 unknown until the next edge. The cycle numbering that the models use is
 unchanged.
 
-The layout figures below were measured on the RTL of commit 8292300, the
-RTL of release 1.0, with the layout settings and power grid described above,
-three layout threads for AP-full and two for AP-lite, on a machine shared
-with other jobs. The equivalence and gate-level rows name their own commit.
+The layout figures below were measured on commit 1a79129, the RTL of
+release 1.1, with the layout settings and power grid described above. Each
+build was synthesized with three threads and laid out with three
+(``PNR_CORES=3 SYNTH_THREADS=3``), one build at a time, on a machine shared
+with other jobs. The equivalence row names its own commit.
 
 .. list-table::
    :header-rows: 1
@@ -713,36 +714,37 @@ with other jobs. The equivalence and gate-level rows name their own commit.
      - AP-lite
      - Make target
    * - Setup slack at WC / BC
-     - +135.1 ps / +533.8 ps, no failing endpoint
-     - +222.1 ps / +612.5 ps, no failing endpoint
+     - +142.4 ps / +531.6 ps, no failing endpoint
+     - +210.1 ps / +563.1 ps, no failing endpoint
      - ``make pnr``
    * - Hold slack at WC / BC
-     - +39.6 ps / +9.5 ps, no failing endpoint
-     - +41.5 ps / +12.7 ps, no failing endpoint
+     - +36.5 ps / +12.1 ps, no failing endpoint
+     - +31.6 ps / +7.0 ps, no failing endpoint
      - ``make pnr``
    * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0 of 126,391 signal nets, 0
-     - 0, 0 of 106,244 signal nets, 0
+     - 0, 0 of 116,552 signal nets, 0
+     - 0, 0 of 90,347 signal nets, 0
      - ``make pnr``
    * - Instances off the power grid
      - 0
      - 0
      - ``make pnr``
-   * - Standard cells after layout, with tap cells and repair buffers
-     - 129,467
-     - 106,499
+   * - Standard cells after synthesis (flat) and after layout, with tap
+       cells and repair buffers
+     - 86,893 and 117,133
+     - 68,599 and 91,245
      - ``make pnr``
    * - Standard-cell, macro and core area, utilization
-     - 16,075, 16,199 and 75,000 um2, 43.0%
-     - 13,647, 12,444 and 60,794 um2, 42.9%
+     - 14,344, 16,522 and 71,348 um2, 43.3%
+     - 11,174, 13,051 and 56,377 um2, 43.0%
      - ``make pnr``
    * - Macros
-     - 63
-     - 59
+     - 69
+     - 69
      - ``make pnr``
    * - Run time of the layout flow, without synthesis and corner timing
-     - 9 min 39 s
-     - 10 min 6 s
+     - 4 min 23 s
+     - 7 min 9 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL, without the reset
        named (layout of the RTL of commit 79bbff7)
@@ -753,6 +755,8 @@ with other jobs. The equivalence and gate-level rows name their own commit.
 The layout slack is timed with the extracted parasitics of the final
 layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
 uncertainty of the constraints kept after the clock tree is built.
+AP-lite ends with +7.0 ps of hold slack at BC, less than the 10 ps margin
+that the repair aims at but not negative, so the target is met.
 
 The gate-level and equivalence figures below were measured on the RTL of
 commit b542d68, with the netlists of ``make synth`` (98,537 standard cells
