@@ -678,6 +678,13 @@ check. Each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and
 then fails. Verilator was tried first and had not finished building a
 netlist after an hour.
 
+``make gate-routed`` runs the same two tests on the final netlist of each
+build from ``make pnr`` (``6_final.v``), with its clock tree, repair buffers
+and tie cells. That netlist leaves out the tap, fill and decap cells, which
+have no logic. The cells run without delays in both targets, so the tests
+check what the netlist computes, and its timing is left to the corner
+timing of the layout.
+
 .. list-table::
    :header-rows: 1
 
@@ -811,6 +818,54 @@ of its three measurements. The test run alone on the RTL from time zero
 gives three invalid records on seed 1, so the 160-cycle lag seen then may
 come from that comparison as much as from x in the unreset datapath
 registers. The exchange from x was not run again.
+
+The gate-level runs of release 1.1 used the RTL of commit 1a79129 and the
+make include of commit a088dda, with seed 2. ``make gate-routed`` ran on
+the final netlists of the layouts in the table above. ``make gate`` ran on
+the netlists that ``make synth-NAME`` wrote from the same RTL with three
+synthesis threads (86,973 standard cells on AP-full and 69,112 on AP-lite). At most two
+simulations ran at once, each on one core of a machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - AP-full
+     - AP-lite
+     - Make target
+   * - Reset from an unknown state, routed netlist, control outputs known
+       for 64 cycles
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate-routed``
+   * - Responder exchange from a random two-state start, routed netlist
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.8 us simulated in 13 min 27 s
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.6 us simulated in 6 min 48 s
+     - ``make gate-routed``
+   * - Reset from an unknown state, synthesized netlist
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate``
+   * - Responder exchange from a random two-state start, synthesized
+       netlist
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.8 us simulated in 7 min 59 s
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.6 us simulated in 5 min 57 s
+     - ``make gate``
+
+The test alone on the RTL of the same commit, from time zero on seed 2,
+gives the same three records (one completed measurement and two invalid)
+at the same simulated end (50.8 us on AP-full, 50.6 us on AP-lite). Every
+AXI4-Lite transfer (time, address and data) and every ring burst that the
+testbench logged in the routed and the synthesized runs matched the RTL run
+line for line (795 lines on AP-full with 3 ring bursts, 746 on AP-lite).
+The channels of seed 2 now give two invalid measurements of three in the
+RTL as well, where the RTL of commit b542d68 completed all three, so the
+exchange checks one arrival time on this RTL.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -970,8 +1025,9 @@ Not signed off unit by unit: the matcher, whose RTL was still changing,
 the top's own logic (``swr_core`` with the averaging unit's sequential
 multiplier, and the two build tops), the IFFT at its full size, AP-lite's
 parameter values, and the units marked above in the form that AP-full
-instantiates. The whole builds were not laid out again on this RTL, and no
-gate-level test has run on a routed netlist.
+instantiates. The whole builds were laid out again on the RTL of release
+1.1, and their routed netlists passed the gate-level tests, but neither
+routed netlist has been proved equal to its RTL.
 
 Mutants
 -------
@@ -1154,15 +1210,18 @@ with its reason. Failing tests stay in the suite and are listed in
        interface ports at the interface defaults, which drops the logic
        behind the wider record fields. A layout wrapper per unit that
        instantiates those interfaces with the core's parameters is needed
-       to prove them as AP-full has them. The whole builds were not laid
-       out again on this RTL, and no gate-level test has run on a routed
-       netlist.
-   * - The gate-level exchange runs from a random two-state start, on one
-       seed, on the synthesized netlists only (``make gate``)
+       to prove them as AP-full has them. The whole builds were laid out
+       again on the RTL of release 1.1 (commit 1a79129), but their routed
+       netlists were not proved.
+   * - The gate-level exchange runs from a random two-state start and on
+       one seed, which completes one measurement of three on the RTL of
+       release 1.1 (``make gate``, ``make gate-routed``)
      - From an unknown start the unreset datapath registers make control
        unknown in the netlist where the RTL picks a branch, so only the reset
-       check runs in four states. One seed takes 17 to 26 minutes per build,
-       and the routed netlists have not been simulated.
+       check runs in four states. One seed takes 6 to 26 minutes per build
+       and netlist. Seed 2 gave three completed measurements on the RTL of
+       commit b542d68 and gives one on commit 1a79129, in the RTL and the
+       model alike, so the exchange now checks one arrival time per build.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
