@@ -680,6 +680,13 @@ check. Each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and
 then fails. Verilator was tried first and had not finished building a
 netlist after an hour.
 
+``make gate-routed`` runs the same two tests on the final netlist of each
+build from ``make pnr`` (``6_final.v``), with its clock tree, repair buffers
+and tie cells. That netlist leaves out the tap, fill and decap cells, which
+have no logic. The cells run without delays in both targets, so the tests
+check what the netlist computes, and its timing is left to the corner
+timing of the layout.
+
 .. list-table::
    :header-rows: 1
 
@@ -702,10 +709,11 @@ reset there before it has reached them, so their outputs are legitimately
 unknown until the next edge. The cycle numbering that the models use is
 unchanged.
 
-The layout figures below were measured on the RTL of commit 8292300, the
-RTL of release 1.0, with the layout settings and power grid described above,
-three layout threads for AP-full and two for AP-lite, on a machine shared
-with other jobs. The equivalence and gate-level rows name their own commit.
+The layout figures below were measured on commit 1a79129, the RTL of
+release 1.1, with the layout settings and power grid described above. Each
+build was synthesized with three threads and laid out with three
+(``PNR_CORES=3 SYNTH_THREADS=3``), one build at a time, on a machine shared
+with other jobs. The equivalence row names its own commit.
 
 .. list-table::
    :header-rows: 1
@@ -715,36 +723,37 @@ with other jobs. The equivalence and gate-level rows name their own commit.
      - AP-lite
      - Make target
    * - Setup slack at WC / BC
-     - +135.1 ps / +533.8 ps, no failing endpoint
-     - +222.1 ps / +612.5 ps, no failing endpoint
+     - +142.4 ps / +531.6 ps, no failing endpoint
+     - +210.1 ps / +563.1 ps, no failing endpoint
      - ``make pnr``
    * - Hold slack at WC / BC
-     - +39.6 ps / +9.5 ps, no failing endpoint
-     - +41.5 ps / +12.7 ps, no failing endpoint
+     - +36.5 ps / +12.1 ps, no failing endpoint
+     - +31.6 ps / +7.0 ps, no failing endpoint
      - ``make pnr``
    * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0 of 126,391 signal nets, 0
-     - 0, 0 of 106,244 signal nets, 0
+     - 0, 0 of 116,552 signal nets, 0
+     - 0, 0 of 90,347 signal nets, 0
      - ``make pnr``
    * - Instances off the power grid
      - 0
      - 0
      - ``make pnr``
-   * - Standard cells after layout, with tap cells and repair buffers
-     - 129,467
-     - 106,499
+   * - Standard cells after synthesis (flat) and after layout, with tap
+       cells and repair buffers
+     - 86,893 and 117,133
+     - 68,599 and 91,245
      - ``make pnr``
    * - Standard-cell, macro and core area, utilization
-     - 16,075, 16,199 and 75,000 um2, 43.0%
-     - 13,647, 12,444 and 60,794 um2, 42.9%
+     - 14,344, 16,522 and 71,348 um2, 43.3%
+     - 11,174, 13,051 and 56,377 um2, 43.0%
      - ``make pnr``
    * - Macros
-     - 63
-     - 59
+     - 69
+     - 69
      - ``make pnr``
    * - Run time of the layout flow, without synthesis and corner timing
-     - 9 min 39 s
-     - 10 min 6 s
+     - 4 min 23 s
+     - 7 min 9 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL, without the reset
        named (layout of the RTL of commit 79bbff7)
@@ -755,6 +764,8 @@ with other jobs. The equivalence and gate-level rows name their own commit.
 The layout slack is timed with the extracted parasitics of the final
 layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
 uncertainty of the constraints kept after the clock tree is built.
+AP-lite ends with +7.0 ps of hold slack at BC, less than the 10 ps margin
+that the repair aims at but not negative, so the target is met.
 
 The gate-level and equivalence figures below were measured on the RTL of
 commit b542d68, with the netlists of ``make synth`` (98,537 standard cells
@@ -809,6 +820,54 @@ of its three measurements. The test run alone on the RTL from time zero
 gives three invalid records on seed 1, so the 160-cycle lag seen then may
 come from that comparison as much as from x in the unreset datapath
 registers. The exchange from x was not run again.
+
+The gate-level runs of release 1.1 used the RTL of commit 1a79129 and the
+make include of commit a088dda, with seed 2. ``make gate-routed`` ran on
+the final netlists of the layouts in the table above. ``make gate`` ran on
+the netlists that ``make synth-NAME`` wrote from the same RTL with three
+synthesis threads (86,973 standard cells on AP-full and 69,112 on AP-lite). At most two
+simulations ran at once, each on one core of a machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - AP-full
+     - AP-lite
+     - Make target
+   * - Reset from an unknown state, routed netlist, control outputs known
+       for 64 cycles
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate-routed``
+   * - Responder exchange from a random two-state start, routed netlist
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.8 us simulated in 13 min 27 s
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.6 us simulated in 6 min 48 s
+     - ``make gate-routed``
+   * - Reset from an unknown state, synthesized netlist
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate``
+   * - Responder exchange from a random two-state start, synthesized
+       netlist
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.8 us simulated in 7 min 59 s
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.6 us simulated in 5 min 57 s
+     - ``make gate``
+
+The test alone on the RTL of the same commit, from time zero on seed 2,
+gives the same three records (one completed measurement and two invalid)
+at the same simulated end (50.8 us on AP-full, 50.6 us on AP-lite). Every
+AXI4-Lite transfer (time, address and data) and every ring burst that the
+testbench logged in the routed and the synthesized runs matched the RTL run
+line for line (795 lines on AP-full with 3 ring bursts, 746 on AP-lite).
+The channels of seed 2 now give two invalid measurements of three in the
+RTL as well, where the RTL of commit b542d68 completed all three, so the
+exchange checks one arrival time on this RTL.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -968,8 +1027,9 @@ Not signed off unit by unit: the matcher, whose RTL was still changing,
 the top's own logic (``swr_core`` with the averaging unit's sequential
 multiplier, and the two build tops), the IFFT at its full size, AP-lite's
 parameter values, and the units marked above in the form that AP-full
-instantiates. The whole builds were not laid out again on this RTL, and no
-gate-level test has run on a routed netlist.
+instantiates. The whole builds were laid out again on the RTL of release
+1.1, and their routed netlists passed the gate-level tests, but neither
+routed netlist has been proved equal to its RTL.
 
 Mutants
 -------
@@ -1152,15 +1212,18 @@ with its reason. Failing tests stay in the suite and are listed in
        interface ports at the interface defaults, which drops the logic
        behind the wider record fields. A layout wrapper per unit that
        instantiates those interfaces with the core's parameters is needed
-       to prove them as AP-full has them. The whole builds were not laid
-       out again on this RTL, and no gate-level test has run on a routed
-       netlist.
-   * - The gate-level exchange runs from a random two-state start, on one
-       seed, on the synthesized netlists only (``make gate``)
+       to prove them as AP-full has them. The whole builds were laid out
+       again on the RTL of release 1.1 (commit 1a79129), but their routed
+       netlists were not proved.
+   * - The gate-level exchange runs from a random two-state start and on
+       one seed, which completes one measurement of three on the RTL of
+       release 1.1 (``make gate``, ``make gate-routed``)
      - From an unknown start the unreset datapath registers make control
        unknown in the netlist where the RTL picks a branch, so only the reset
-       check runs in four states. One seed takes 17 to 26 minutes per build,
-       and the routed netlists have not been simulated.
+       check runs in four states. One seed takes 6 to 26 minutes per build
+       and netlist. Seed 2 gave three completed measurements on the RTL of
+       commit b542d68 and gives one on commit 1a79129, in the RTL and the
+       model alike, so the exchange now checks one arrival time per build.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
