@@ -55,6 +55,7 @@ module swr_ifft_stage #(
 
   // Position counters of the input and output sides
   logic [POS_W-1:0] in_pos;
+  logic [POS_W-1:0] in_pos_next;
   logic [SEQ_W-1:0] in_seq;
   logic [SEQ_W-1:0] in_seq_next;
   logic [SEQ_W-1:0] in_seq_load;
@@ -150,24 +151,35 @@ module swr_ifft_stage #(
   assign form = do_drain || do_butterfly || do_pass;
   assign shift = 2'(HALVE) + 2'(first);
 
-  if ((K % 2 == 0) && (K + 1 < LOG2N_MAX)) begin : g_rotate
-    assign rotate = in_pos[K+1];
-  end else begin : g_no_rotate
-    assign rotate = 1'b0;
-  end
-
   // Count both sides through every block
   assign in_end = (in_pos == last_of(in_l));
   assign out_end = (out_pos == last_of(out_l));
   assign in_seq_next = in_seq + SEQ_W'(adv && in_valid && in_end);
   assign out_seq_next = out_seq + SEQ_W'(adv && form && out_end);
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    in_pos_next = in_pos;
     if (!rst_n || clear) begin
-      in_pos <= '0;
+      in_pos_next = '0;
     end else if (adv && in_valid) begin
-      in_pos <= in_end ? '0 : in_pos + 1'b1;
+      in_pos_next = in_end ? '0 : in_pos + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    in_pos <= in_pos_next;
+  end
+
+  // Register the j b decode from the next position, so that its wide fan-out
+  // starts at a flop of its own. It is read only by a butterfly, in the second
+  // half of a group, and holds that half's bit as well, which differs from the
+  // counter bit and keeps synthesis from merging the two flops.
+  if ((K % 2 == 0) && (K + 1 < LOG2N_MAX)) begin : g_rotate
+    always_ff @(posedge clk) begin
+      rotate <= in_pos_next[K+1] && in_pos_next[K];
+    end
+  end else begin : g_no_rotate
+    assign rotate = 1'b0;
   end
 
   always_comb begin
