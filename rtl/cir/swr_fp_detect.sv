@@ -102,16 +102,18 @@ module swr_fp_detect
   assign block_mask = IDX_W'((POS_W'(1) << block_shift) - 1'b1);
   assign window_clamped = (cfg.window == '0) ? POS_W'(1) : POS_W'(cfg.window);
   assign start_offset = window_start & block_mask;
-  assign head_block = BLOCK_W'(window_start >> block_shift);
   assign head_low = head_block[SUPER_W-1:0];
 
-  // Settle the window geometry over the threshold products, one step a cycle
+  // Settle the window geometry over the threshold products, one step a cycle.
+  // The head block is registered too, because the shift by the chain's size
+  // ahead of the super-block pick does not fit the pick's cycle.
   always_ff @(posedge clk) begin
     if (state == S_MUL_NOISE) begin
       window_last <= IDX_W'(((window_clamped < size) ? window_clamped : size) - 1'b1);
       window_start <= (rd.sum.peak_idx - window_last) & idx_mask;
     end
     if (state == S_MUL_PEAK) begin
+      head_block <= BLOCK_W'(window_start >> block_shift);
       block_count <= EXT_W'((POS_W'(start_offset) + POS_W'(window_last)) >> block_shift) + 1'b1;
       last_slot <= PICK_W'((EXT_W'(head_low) + block_count - 1'b1) >> SUPER_W);
     end
