@@ -534,7 +534,16 @@ the changes below, gave AP-full -64.9 ps and AP-lite -11.4 ps in the IFFT's
 rotators, which were then given registered pre-adds and carry-save sums.
 On the RTL with the matcher's one-writer rebuild and the ranging-integrity
 checks (commit fd96064) both builds meet the clock with no failing endpoint
-(AP-full +45.6 ps, AP-lite +19.0 ps).
+(AP-full +45.6 ps, AP-lite +19.0 ps). The release RTL (commit 1a79129),
+which differs from it only in the version constant, gave AP-lite -213.3 ps
+and 10 failing endpoints. In the IFFT's stage 8 the ``j b`` decode came from
+a position counter bit with a fan-out of 52 ahead of the butterfly and the
+rotator's pre-add, and in the detector the shift by the chain's size sat
+ahead of the super-block pick. The decode now has a register of its own,
+formed from the next position, and the detector's head block is registered
+during the peak product. Both builds then meet with no failing endpoint
+(commit 0f1a43a: AP-full +67.6 ps and 87,149 cells, AP-lite +45.2 ps and
+68,930 cells).
 
 The area rework took AP-full from 100,030 to 85,338 cells (target under
 80,000, missed) and AP-lite from 88,544 to 67,932. The matcher's rebuild,

@@ -101,17 +101,17 @@ target that is missed.
 | Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
-| Standard cells, AP-full | under 80,000 | 87,019 (missed), with clock gating | `make synth` |
+| Standard cells, AP-full | under 80,000 | 87,149 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +45.6 ps, no failing endpoint | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +19.0 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 68,943 cells, 273.1 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +67.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +45.2 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 68,930 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
 | Routed and synthesized netlists equal to the RTL | proved | not met. Every proof of a whole build ran out of its budget, so equivalence is signed off unit by unit, as the requirements allow past 40,000 cells. Eight units laid out alone are proved, seven of them only in their narrower stand-alone form; the ingest and the averaging unit ran out of budget, and the matcher and the top's own logic were not run | `make pnr-UNIT`, `make equiv-UNIT` |
 | Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
 
 The synthesis figures count clock gating and were measured on commit
-fd96064, the accuracy and latency figures on commit 3edd5e5, whose
+0f1a43a, the accuracy and latency figures on commit 3edd5e5, whose
 measurement path is the same, and the coverage figure on commit d0d57c2.
 The layout
 and gate-level results of whole builds were measured on the RTL of release
