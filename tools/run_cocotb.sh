@@ -10,7 +10,7 @@ build=$(cd "$build" && pwd)
 filelist=$(cd "$(dirname "$filelist")" && pwd)/$(basename "$filelist")
 testdir=$(dirname "$filelist")
 rm -f "$build/results.xml"
-export COCOTB_TEST_MODULES="watchdog,$modules"
+export COCOTB_TEST_MODULES="watchdog,shard,$modules"
 if [ -z "${SWR_WATCHDOG_MS:-}" ] && [ -f "$testdir/watchdog_ms" ]; then
   export SWR_WATCHDOG_MS=$(cat "$testdir/watchdog_ms")
 fi
