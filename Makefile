@@ -2,7 +2,6 @@
 
 include tools/flow.mk
 -include tools/synth.mk
--include mk/coverage.mk
 -include mk/formal.mk
 
 BUILD ?= build
@@ -19,7 +18,7 @@ COMMON_UNITS := swr_fifo:rtl/common/common.f swr_fifo_ram:rtl/common/common.f \
 	swr_ram_sp:rtl/common/common.f swr_ram_1r1w:rtl/common/common.f
 LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
 
-.PHONY: all lint elab test test-model model check-tools mutants accuracy
+.PHONY: all lint elab test test-model test-report model check-tools mutants accuracy
 
 all: lint elab test
 
@@ -40,7 +39,32 @@ elab:
 	  $(call elab_check,$$top,$$($(FLIST) $$list),$(RAM_MODELS)); \
 	done; echo "elab passed"
 
-test: test-model $(addprefix test-,$(TESTS))
+# Long suites run as shards side by side, each a share of the suite dealt by dv/shard.py
+SHARDED := top_full top_lite top_perf
+SHARDS_top_full ?= 6
+SHARDS_top_lite ?= 4
+SHARDS_top_perf ?= 2
+shard_indices = $(wordlist 1,$(1),0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15)
+shard_names = $(foreach suite,$(SHARDED),$(foreach index,$(call shard_indices,$(SHARDS_$(suite))),$(suite)-$(index)))
+shard_suite = $(firstword $(subst -, ,$(1)))
+shard_index = $(lastword $(subst -, ,$(1)))
+shard_folder = $(call shard_suite,$(1))/shard$(call shard_index,$(1))
+
+UNSHARDED := $(filter-out $(SHARDED),$(TESTS))
+TEST_SHARDS := $(addprefix test-,$(call shard_names))
+TEST_RUNS := test-model $(addprefix test-,$(UNSHARDED)) $(TEST_SHARDS)
+TEST_RESULTS := $(foreach run,model $(UNSHARDED),$(BUILD)/test/$(run)/results.xml) \
+	$(foreach shard,$(call shard_names),$(BUILD)/test/$(call shard_folder,$(shard))/results.xml)
+
+.PHONY: $(TEST_SHARDS)
+
+test: $(TEST_RUNS)
+	@$(MAKE) --no-print-directory test-report
+
+# Every results file, with each sharded test run exactly once
+test-report:
+	@mkdir -p $(BUILD)/test; $(PYTHON) dv/check_results.py --complete --known dv/known_failures.txt $(TEST_RESULTS) \
+	  >$(BUILD)/test/summary.txt; status=$$?; grep -v '^PASS' $(BUILD)/test/summary.txt; exit $$status
 
 # Reference model self-tests, results written like the simulator's
 test-model:
@@ -48,8 +72,16 @@ test-model:
 	@mkdir -p $(BUILD)/test/model
 	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model/results.xml dv/model/tests
 
+# A whole suite in one simulator process
 test-%:
 	@$(SIM_COCOTB) $(BUILD)/test/$* tb_$* test_$* dv/tests/$*/files.f $(SEED)
+
+$(TEST_SHARDS): test-%:
+	@SWR_SHARD=$(call shard_index,$*)/$(SHARDS_$(call shard_suite,$*)) $(SIM_COCOTB) \
+	  $(BUILD)/test/$(call shard_folder,$*) tb_$(call shard_suite,$*) test_$(call shard_suite,$*) \
+	  dv/tests/$(call shard_suite,$*)/files.f $(SEED)
+
+include mk/coverage.mk
 
 check-tools:
 	@for tool in $(SIM_AND_SYNTH_TOOLS) cocotb-config; do \
