@@ -18,7 +18,7 @@ COMMON_UNITS := swr_fifo:rtl/common/common.f swr_fifo_ram:rtl/common/common.f \
 	swr_ram_sp:rtl/common/common.f swr_ram_1r1w:rtl/common/common.f
 LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
 
-.PHONY: all lint elab test test-model test-report model check-tools mutants accuracy
+.PHONY: all lint elab test test-model test-report model check-tools mutants mutants-report accuracy
 
 all: lint elab test
 
@@ -94,8 +94,19 @@ accuracy:
 	@SWR_WATCHDOG_MS=200 ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
 	  dv/accuracy/files_top_lite.f $(SEED)
 
-mutants:
-	@$(PYTHON) scripts/mutants.py run
+# Each mutant in a copy of its own, side by side under make -j
+MUTANT_RUNS := $(addprefix mutant-,$(shell $(PYTHON) scripts/mutants.py ids))
+
+.PHONY: $(MUTANT_RUNS)
+
+mutants: $(MUTANT_RUNS)
+	@$(MAKE) --no-print-directory mutants-report
+
+mutants-report:
+	@$(PYTHON) scripts/mutants.py report --build $(BUILD)/mutants
+
+$(MUTANT_RUNS): mutant-%:
+	@$(PYTHON) scripts/mutants.py one $* --build $(BUILD)/mutants
 
 # Protocol models, outside CI
 model:

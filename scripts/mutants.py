@@ -139,10 +139,23 @@ def first_failure(sim_log):
         return False
 
 
+def skip_in_copy(build):
+    """Leave out of a copy the history, caches and every build folder, this run's included"""
+    own = os.path.relpath(os.path.abspath(build), ROOT).split(os.sep)[0]
+
+    def skip(folder, names):
+        left_out = {name for name in names if name in (".git", "__pycache__")}
+        if os.path.abspath(folder) == ROOT:
+            left_out |= {name for name in names if name.startswith("build") or name == own}
+        return left_out
+
+    return skip
+
+
 def run_one(row, build):
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    shutil.copytree(ROOT, copy, ignore=skip_in_copy(build))
     path = os.path.join(copy, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
@@ -157,9 +170,12 @@ def run_one(row, build):
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     # Run in a process group of its own, so a time-out ends the simulator too
-    process = subprocess.Popen(["make", "--no-print-directory", f"test-{row['test']}"], cwd=copy,
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
+    # Drop the calling make's flags, whose variables (BUILD among them) would reach the copy
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", f"test-{row['test']}"],
+                               cwd=copy, env=environment, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     # Stop at the first failed test, which already catches the fault
     sim_log = os.path.join(copy, "build", "test", row["test"], "sim.log")
     deadline = time.monotonic() + 900
@@ -185,14 +201,7 @@ def run_one(row, build):
     return "survived"
 
 
-def run(args):
-    rows = read_table()
-    if args.unit:
-        rows = [row for row in rows if row["unit"] in args.unit]
-    if not rows:
-        print("no mutants in the table for this selection")
-        return 1
-    build = os.path.join(ROOT, "build", "mutants")
+def read_waivers():
     waived = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
     if os.path.exists(waiver_file):
@@ -201,16 +210,61 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waived[ident] = reason
+    return waived
+
+
+def outcome_path(build, ident):
+    return os.path.join(build, f"{ident}.result")
+
+
+def run_and_record(row, build):
+    """Run one row and keep its outcome beside its copy"""
+    os.makedirs(build, exist_ok=True)
+    started = time.monotonic()
+    result = run_one(row, build)
+    with open(outcome_path(build, row["id"]), "w", encoding="utf-8") as handle:
+        handle.write(result + "\n")
+    return result, time.monotonic() - started
+
+
+def selected(args):
+    rows = read_table()
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    return rows
+
+
+def one(args):
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print(f"no mutant {args.id} in the table")
+        return 1
+    row = rows[0]
+    waived = read_waivers()
+    print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} against {row['test']}", flush=True)
+    result, seconds = run_and_record(row, args.build)
+    note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
+    print(f"mutant {row['id']} -> {result}{note} in {seconds:.0f} s")
+    return 0 if result == "killed" or note else 1
+
+
+def report(args):
+    """Read every selected row's outcome and give the verdict"""
+    rows = selected(args)
+    if not rows:
+        print("no mutants in the table for this selection")
+        return 1
+    waived = read_waivers()
     outcome = {}
-    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_one, row, build): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            result = future.result()
-            outcome[row["id"]] = result
-            note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}", flush=True)
+    for row in rows:
+        try:
+            with open(outcome_path(args.build, row["id"]), encoding="utf-8") as handle:
+                outcome[row["id"]] = handle.read().strip() or "no outcome"
+        except OSError:
+            outcome[row["id"]] = "not run"
+        result = outcome[row["id"]]
+        note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}")
     killed = sum(1 for result in outcome.values() if result == "killed")
     known = known_failures()
     bad = [ident for ident, result in outcome.items()
@@ -225,6 +279,30 @@ def run(args):
     return 1 if failed else 0
 
 
+def run(args):
+    """Run the selected rows side by side, then report"""
+    rows = selected(args)
+    for row in rows:
+        try:
+            os.remove(outcome_path(args.build, row["id"]))
+        except OSError:
+            pass
+    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(run_and_record, row, args.build): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result, seconds = future.result()
+            print(f"mutant {row['id']} -> {result} in {seconds:.0f} s", flush=True)
+    return report(args)
+
+
+def ids(_args):
+    for row in read_table():
+        print(row["id"])
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -236,13 +314,22 @@ def main():
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--kind", choices=["control", "data"], help="draw only this kind")
     draw_parser.add_argument("--first-id", default="1", help="lowest id to give, above every id ever used")
-    run_parser = sub.add_parser("run")
+    build = os.path.join(ROOT, "build", "mutants")
+    run_parser = sub.add_parser("run", help="run the rows side by side, then report")
     run_parser.add_argument("unit", nargs="*")
+    run_parser.add_argument("--build", default=build)
+    one_parser = sub.add_parser("one", help="run one row")
+    one_parser.add_argument("id")
+    one_parser.add_argument("--build", default=build)
+    report_parser = sub.add_parser("report", help="read the outcome of every row")
+    report_parser.add_argument("unit", nargs="*")
+    report_parser.add_argument("--build", default=build)
+    sub.add_parser("ids", help="list the row ids")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"run": run, "one": one, "report": report, "ids": ids}[args.command](args)
 
 
 if __name__ == "__main__":
