@@ -111,3 +111,5 @@ $(MUTANT_RUNS): mutant-%:
 # Protocol models, outside CI
 model:
 	@model/murphi/run.sh
+
+include mk/ci.mk
