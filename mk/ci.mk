@@ -7,14 +7,15 @@ CI_LONG_UNITS := $(filter ifft_core rtt_unit fpdet_path,$(UNSHARDED))
 CI_SHORT_UNITS := $(filter-out $(CI_LONG_UNITS),$(UNSHARDED))
 
 # The deal gives shard 0 of each suite its longest test, so those shards lead,
-# the performance suite first because it holds the longest test of all
+# the performance suite first because it holds the longest test of all. The
+# coverage of each sharded suite is one job, its model and then its shards,
+# because make starts a job that waits on another only after the rest of the list.
 CI_SUITES := $(filter top_perf,$(SHARDED)) $(filter-out top_perf,$(SHARDED))
 CI_FIRST_SHARDS := $(foreach suite,$(CI_SUITES),test-$(suite)-0)
-CI_FIRST_COV_SHARDS := $(foreach suite,$(filter $(COV_SHARDED),$(CI_SUITES)),coverage-$(suite)-0)
-CI_JOBS := $(CI_FIRST_SHARDS) formal \
-	$(addprefix coverage-model-,$(filter $(COV_SHARDED),$(CI_SUITES))) $(CI_FIRST_COV_SHARDS) \
+CI_JOBS := $(firstword $(CI_FIRST_SHARDS)) \
+	$(addprefix coverage-shards-,$(filter $(COV_SHARDED),$(CI_SUITES))) formal \
+	$(wordlist 2,$(words $(CI_FIRST_SHARDS)),$(CI_FIRST_SHARDS)) \
 	$(filter-out $(CI_FIRST_SHARDS),$(TEST_SHARDS)) \
-	$(filter-out $(CI_FIRST_COV_SHARDS),$(COV_SHARDS)) \
 	$(addprefix test-,$(CI_LONG_UNITS)) $(addprefix coverage-,$(CI_LONG_UNITS)) \
 	$(MUTANT_RUNS) test-model \
 	$(addprefix test-,$(CI_SHORT_UNITS)) $(addprefix coverage-,$(CI_SHORT_UNITS)) \
@@ -25,11 +26,8 @@ CI_RUNS := $(addprefix ci-,$(CI_JOBS))
 
 ci-jobs: $(CI_RUNS)
 
-# A coverage shard waits for its suite's model and does not build it again
-$(foreach shard,$(call cov_shard_names),$(eval ci-coverage-$(shard): ci-coverage-model-$(call shard_suite,$(shard))))
-
 $(CI_RUNS): ci-%:
-	@.ci/job $(CI_LOGS) $* $(MAKE) --no-print-directory $(if $(filter $(COV_SHARDS),$*),COV_MODEL_BUILT=1) $*
+	@.ci/job $(CI_LOGS) $* $(MAKE) --no-print-directory $*
 
 # Read every job's results, then list the jobs by time
 ci-report:

@@ -35,12 +35,18 @@ $(COV_MODELS): coverage-model-%:
 $(COV_WHOLE): coverage-%: coverage-model-%
 	@scripts/coverage_test.sh run $(COV_BUILD)/$* $(COV_BUILD)/$* $* $(SEED)
 
-ifndef COV_MODEL_BUILT
 $(foreach shard,$(call cov_shard_names),$(eval coverage-$(shard): coverage-model-$(call shard_suite,$(shard))))
-endif
 $(COV_SHARDS): coverage-%:
 	@SWR_SHARD=$(call shard_index,$*)/$(SHARDS_$(call shard_suite,$*)) scripts/coverage_test.sh run \
 	  $(COV_BUILD)/$(call shard_suite,$*) $(COV_BUILD)/$(call shard_folder,$*) $(call shard_suite,$*) $(SEED)
+
+# One suite's model and then its shards, in a make of their own that shares the job slots
+COV_LANES := $(addprefix coverage-shards-,$(COV_SHARDED))
+
+.PHONY: $(COV_LANES)
+
+$(COV_LANES): coverage-shards-%:
+	@$(MAKE) --no-print-directory $(filter coverage-$*-%,$(COV_SHARDS))
 
 # Results of every run, then the merged counters against the target
 coverage-report:

@@ -47,6 +47,7 @@ build_model() {
     tail -n 20 "$model/build.log"
     exit 1
   fi
+  echo "coverage build $test took $SECONDS s"
 }
 
 run_model() {
@@ -89,7 +90,7 @@ run_model() {
   local status=0
   python3 "$root/dv/check_results.py" "$build/results.xml" --sim-rc "$rc" \
     --known "$root/dv/known_failures.txt" >"$build/results.txt" || status=1
-  tail -n 1 "$build/results.txt" | sed "s/^/$test: /"
+  tail -n 1 "$build/results.txt" | sed "s/^/$test: /;s/\$/ in $SECONDS s/"
   grep -E "^(FAIL|KNOWN)" "$build/results.txt" | sed "s/^/$test: /" || true
   return $status
 }
