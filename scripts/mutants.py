@@ -179,19 +179,24 @@ def run_one(row, build):
     # Stop at the first failed test, which already catches the fault
     sim_log = os.path.join(copy, "build", "test", row["test"], "sim.log")
     deadline = time.monotonic() + 900
-    while True:
-        try:
-            log, _ = process.communicate(timeout=5)
-            break
-        except subprocess.TimeoutExpired:
-            if first_failure(sim_log):
-                os.killpg(process.pid, signal.SIGKILL)
-                process.communicate()
-                return "killed"
-            if time.monotonic() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.communicate()
-                return "wall-clock timeout"
+    try:
+        while True:
+            try:
+                log, _ = process.communicate(timeout=5)
+                break
+            except subprocess.TimeoutExpired:
+                if first_failure(sim_log):
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.communicate()
+                    return "killed"
+                if time.monotonic() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.communicate()
+                    return "wall-clock timeout"
+    except BaseException:
+        # End the copy's simulator with this run, since it runs in a session of its own
+        os.killpg(process.pid, signal.SIGKILL)
+        raise
     result = process
     results = os.path.join(copy, "build", "test", row["test"], "results.xml")
     if not os.path.exists(results):
@@ -241,6 +246,7 @@ def one(args):
         return 1
     row = rows[0]
     waived = read_waivers()
+    signal.signal(signal.SIGTERM, lambda *_: sys.exit(143))
     print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} against {row['test']}", flush=True)
     result, seconds = run_and_record(row, args.build)
     note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
