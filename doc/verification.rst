@@ -21,9 +21,9 @@ its unknown bits back legally. A register-file read of the word written in
 the same cycle returns an unknown word from the macro models, so a unit that
 used such a word would show unknown results.
 
-You run everything that CI runs with ``make lint elab test``. Tests run on
-fixed seeds (``SEED``, default 1) and print their progress and figures as
-they run.
+Tests run on fixed seeds (``SEED``, default 1) and print their progress and
+figures as they run. CI runs every check of this document in one schedule,
+described under `Continuous integration`_.
 
 Test suites
 -----------
@@ -354,10 +354,11 @@ Coverage
 ``make coverage`` runs every cocotb testbench in ``dv/tests`` on Verilator
 with line, branch and user cover counters, merges the counters with
 ``verilator_coverage`` and reports the figures of the RTL. The testbenches
-are the ones that ``make test`` runs on the simulator, unchanged. Each test
-is built and run by ``scripts/coverage_test.sh`` in ``build/coverage/<test>``
-from a random initial state of every register and memory, seeded by
-``SEED``. The figures count every file under ``rtl/`` except the exclusions
+are the ones that ``make test`` runs on the simulator, unchanged. Each
+testbench is built once by ``scripts/coverage_test.sh`` in
+``build/coverage/<test>`` and run there, or in the same shards as on the
+simulator, from a random initial state of every register and memory, seeded
+by ``SEED``. The figures count every file under ``rtl/`` except the exclusions
 in ``dv/coverage_waivers.txt``, each with its reason: the memory macro
 models in ``rtl/ram``, the bound checkers in ``rtl/checkers`` and the time
 base's carry-select adder, whose continuous assignments carry no counters.
@@ -997,6 +998,88 @@ the rebuilt matcher, because no test held events on both MAC ports at once,
 and ``test_mac_ports_alternate`` now kills it. The last full run (``make
 mutants`` in ``.ci/run`` on commit 2c52b10) killed 28 rows, and rows 52 and
 54 survived and are waived.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages, checks that the tools are on the
+path and then runs every check in one make schedule::
+
+   make -k -j$(nproc) --output-sync=target ci-jobs
+   make ci-report
+
+The schedule (``mk/ci.mk``) holds lint, the elaboration check, the model
+self-tests, every unit suite, the shards of the three top-level suites, the
+formal target, the coverage of every testbench and one job for each row of
+the mutant table. The jobs are listed longest first, so the longest test
+starts at once, and formal, coverage and mutants share the machine with the
+tests instead of waiting for them. The coverage of a sharded suite is one
+job, which builds the suite's Verilator model and then runs its shards,
+because make would start a job that waits on another only after the rest of
+the list. The shards, the proof engines and the C++ builds of the Verilator
+models take their extra processes from the jobserver of make, so no more than
+``nproc`` jobs run at once. Each job's output is kept in
+``build/ci/<job>.log`` and printed whole when the job ends, with its exit
+status and time. A failed job does not stop the others. ``make ci-report``
+then reads every results file, merges and reports the coverage, reads the
+outcome of every mutant and lists the jobs by time. CI fails if any job or
+report fails, or if a job of the schedule left no time.
+
+``top_full``, ``top_lite`` and ``top_perf`` run in 6, 4 and 2 shards, on the
+simulator and on Verilator alike. Each shard is a process of its own with its
+own results folder (``build/test/top_full/shard0`` and so on). Every shard
+collects the whole suite and deals it by the test times in
+``dv/test_times.txt``, longest first, each test to the shard with the least
+time so far. A test that is not in the file counts as the median, so a new
+test lands in a shard without editing a list. Each shard writes the whole
+deal to ``collected.txt`` beside its results. The results check fails a suite
+when the results or the deal of any shard are missing or unreadable, when
+the shards dealt differently, or when a test did not run exactly once in its
+own shard. Every test seeds its own generators from ``SEED``, so it gets the
+same stimulus in a shard as in the whole suite. ``make test-top_full`` still
+runs the whole suite in one process, and ``make -j$(nproc) test`` runs the
+shards. ``python3 dv/shard.py RESULTS...`` rewrites the test times from
+results files, which changes only the balance of the shards.
+
+CI aims at half an hour. A clean run of ``.ci/run`` on commit 10ee1a5 in a
+fresh clone, with an empty ``HOME``, took 2,715 seconds and passed. Other
+jobs loaded the machine throughout, and the 1-minute load average on its 8
+cores was 22.8 on average (13.1 to 31.6, sampled every 20 seconds), so the
+run missed the aim. No machine free of other jobs was available for a
+comparison. The longest jobs were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Time
+     - What it holds
+   * - ``coverage-shards-top_full``
+     - 2,071 s
+     - model build 394 s, then 6 shards of 548 to 637 s each
+   * - ``test-top_perf-0``
+     - 1,523 s
+     - the throughput test alone
+   * - ``coverage-shards-top_perf``
+     - 1,463 s
+     - model build 395 s, then the throughput test on Verilator (1,067 s)
+   * - ``coverage-shards-top_lite``
+     - 1,415 s
+     - model build 369 s, then 4 shards of 378 to 481 s each
+   * - ``test-top_full-0`` to ``-5``
+     - 464 to 796 s
+     -
+   * - ``test-top_lite-0`` to ``-3``
+     - 429 to 646 s
+     -
+   * - ``formal``
+     - 616 s
+     - every default task of both jobs
+   * - 30 mutants
+     - 4 to 88 s each
+     -
+
+The throughput test cannot be split, so no schedule finishes before it does.
 
 Known issues
 ------------
