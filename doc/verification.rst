@@ -537,8 +537,8 @@ the changes below, gave AP-full -64.9 ps and AP-lite -11.4 ps in the IFFT's
 rotators, which were then given registered pre-adds and carry-save sums.
 On the RTL with the matcher's one-writer rebuild and the ranging-integrity
 checks (commit fd96064) both builds meet the clock with no failing endpoint
-(AP-full +45.6 ps, AP-lite +19.0 ps). The release RTL (commit 1a79129),
-which differs from it only in the version constant, gave AP-lite -213.3 ps
+(AP-full +45.6 ps, AP-lite +19.0 ps). The same RTL with the release's
+version constant (commit 1a79129) gave AP-lite -213.3 ps
 and 10 failing endpoints. In the IFFT's stage 8 the ``j b`` decode came from
 a position counter bit with a fan-out of 52 ahead of the butterfly and the
 rotator's pre-add, and in the detector the shift by the chain's size sat
@@ -546,15 +546,15 @@ ahead of the super-block pick. The decode now has a register of its own,
 formed from the next position, and the detector's head block is registered
 during the peak product. Both builds then meet with no failing endpoint
 (commit 0f1a43a: AP-full +67.6 ps and 87,149 cells, AP-lite +45.2 ps and
-68,930 cells).
+68,930 cells). This is the RTL of release 1.1.
 
 The area rework took AP-full from 100,030 to 85,338 cells (target under
 80,000, missed) and AP-lite from 88,544 to 67,932. The matcher's rebuild,
-the IFFT's timing fix and the integrity checks then took AP-full to 87,019
-cells, 14,074 register bits and 358.6 kbit (still missed), and AP-lite to
-68,943 cells and 273.1 kbit. The table gives each unit of AP-full from
-``make synth`` on release 1.0, on commit 068175d and on commit fd96064,
-against the allocation of the area plan.
+the IFFT's timing fixes and the integrity checks then took AP-full to
+87,149 cells, 14,083 register bits and 358.6 kbit (still missed), and
+AP-lite to 68,930 cells and 273.1 kbit. The table gives each unit of
+AP-full from ``make synth`` on release 1.0, on commit 068175d and on
+release 1.1 (commit 0f1a43a), against the allocation of the area plan.
 
 .. list-table:: AP-full per unit: cells / register bits / macro kbit
    :header-rows: 1
@@ -562,72 +562,72 @@ against the allocation of the area plan.
    * - Unit
      - Release 1.0
      - Area rework
-     - Rebuild and integrity
+     - Release 1.1
      - Allocation (cells / register bits)
    * - Time base
      - 7,044 / 1,753 / 4.0
      - 5,210 / 976 / 5.4
-     - 5,165 / 982 / 5.4
+     - 5,191 / 982 / 5.4
      - 4,500 / 1,100
    * - Ingest
      - 12,054 / 1,973 / 128.0
      - 10,908 / 1,659 / 130.9
-     - 10,962 / 1,659 / 130.9
+     - 10,979 / 1,659 / 130.9
      - 8,500 / 1,300
    * - IFFT
      - 29,408 / 3,837 / 69.8
      - 25,407 / 2,861 / 68.6
-     - 26,234 / 2,940 / 68.6
+     - 26,198 / 2,943 / 68.6
      - 27,000 / 3,000
    * - CIR power
      - 3,018 / 567 / 50.9
      - 3,026 / 567 / 50.9
-     - 3,028 / 567 / 50.9
+     - 3,027 / 567 / 50.9
      - 3,100 / 600
    * - First-path detector
      - 2,376 / 409 / 0
      - 2,251 / 410 / 0
-     - 2,937 / 482 / 0
+     - 2,911 / 488 / 0
      - 2,900 / 500
    * - Refinement
      - 9,064 / 1,604 / 8.0
      - 6,708 / 1,064 / 9.4
-     - 6,719 / 1,067 / 9.4
+     - 6,744 / 1,067 / 9.4
      - 7,000 / 1,200
    * - Divider
      - 734 / 104 / 0
      - 722 / 104 / 0
-     - 713 / 104 / 0
+     - 729 / 104 / 0
      - 750 / 110
    * - Scheduler
      - 3,026 / 548 / 77.0
      - 3,262 / 454 / 69.0
-     - 3,249 / 454 / 69.0
+     - 3,213 / 454 / 69.0
      - 3,100 / 560
    * - Matcher
      - 20,909 / 3,208 / 12.0
      - 16,645 / 3,141 / 12.0
-     - 16,093 / 3,351 / 13.4
+     - 16,192 / 3,351 / 13.4
      - 7,000 / 1,200
    * - RTT and averaging
      - 4,841 / 851 / 8.0
      - 4,857 / 851 / 8.0
-     - 5,171 / 850 / 8.0
+     - 5,166 / 850 / 8.0
      - 5,000 / 880
    * - Host
      - 6,409 / 1,697 / 1.4
      - 5,214 / 1,124 / 2.9
-     - 5,618 / 1,441 / 2.9
+     - 5,667 / 1,441 / 2.9
      - 5,000 / 1,200
    * - Top
      - 1,147 / 177 / 0
      - 1,128 / 177 / 0
-     - 1,130 / 177 / 0
+     - 1,132 / 177 / 0
      - 1,150 / 180
    * - Total
      - 100,030 / 16,728 / 359.1
      - 85,338 / 13,388 / 357.1
-     - 87,019 / 14,074 / 358.6
+     - 87,149 / 14,083 / 358.6
      - 75,000 / 11,830
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
@@ -1164,13 +1164,13 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 87,019 standard cells against a target of under 80,000
-       (``make synth`` on commit fd96064, clock gating on)
-     - Per unit, against the allocation of the area plan: IFFT 26,234
-       (27,000), matcher 16,093 (7,000), ingest 10,962 (8,500), refinement
-       6,719 (7,000), host 5,618 (5,000), averaging 5,171 (5,000), time
-       base 5,165 (4,500), scheduler 3,249 (3,100), CIR power 3,028
-       (3,100), detector 2,937 (2,900), divider 713 (750), top 1,130
+   * - AP-full has 87,149 standard cells against a target of under 80,000
+       (``make synth`` on commit 0f1a43a, release 1.1, clock gating on)
+     - Per unit, against the allocation of the area plan: IFFT 26,198
+       (27,000), matcher 16,192 (7,000), ingest 10,979 (8,500), refinement
+       6,744 (7,000), host 5,667 (5,000), averaging 5,166 (5,000), time
+       base 5,191 (4,500), scheduler 3,213 (3,100), CIR power 3,027
+       (3,100), detector 2,911 (2,900), divider 729 (750), top 1,132
        (1,150). The matcher is about 9,100 cells over its allocation after
        its one-writer rebuild and a second area attempt (see its own line),
        and it is what keeps AP-full over the target. The IFFT gained about
@@ -1182,7 +1182,7 @@ with its reason. Failing tests stay in the suite and are listed in
        The host is over by the register read paths, the counters and drop
        comparators that the specification fixes, and the scheduler by the
        48-bit subtraction and addition of the follow-up difference.
-       Register bits are 14,074 against 11,830 planned.
+       Register bits are 14,083 against 11,830 planned.
    * - The time base has 5,165 standard cells in AP-full (5,227 in AP-lite)
        against its allocation of 4,500 (``make synth`` on commit fd96064).
        Its 982 register bits, in both builds, are within the allocation of
