@@ -28,8 +28,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Two units laid out alone get a core at 25% utilization instead of 40%. At
 # 40% the averaging unit's core is 42 um wide, too narrow for its 42 um
 # macro with the halo, and the host's edge has room for 2,216 pins against
-# its 2,237 unit ports.
-SWR_SPARSE_UNITS = swr_rtt_avg swr_host
+# its 2,237 unit ports. A unit is laid out through a wrapper named after the
+# unit and its build, so the list names the wrappers.
+SWR_SPARSE_UNITS = swr_rtt_avg_full swr_host_full swr_host_lite
 ifneq ($(filter $(DESIGN_NAME),$(SWR_SPARSE_UNITS)),)
 export CORE_UTILIZATION ?= 25
 endif
