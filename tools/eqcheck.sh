@@ -22,15 +22,15 @@ for lib in $libs; do
   lib_args+=(--lib "$lib")
   lib_list="$lib_list${lib_list:+, }'$lib'"
 done
-# Set the top parameters of a reduced layout (EQCHECK_PARAMS as NAME=VALUE words)
-param_args=()
-for param in ${EQCHECK_PARAMS:-}; do
-  param_args+=(-G "$param")
+# Keep the modules that synthesis kept as black boxes (EQCHECK_BOXES) as boxes of the reference too
+box_args=()
+for box in ${EQCHECK_BOXES:-}; do
+  box_args+=(--blackbox "$box")
 done
-[ ${#param_args[@]} -eq 0 ] || echo "eqcheck $top: parameters ${EQCHECK_PARAMS}"
+[ ${#box_args[@]} -eq 0 ] || echo "eqcheck $top: black boxes ${EQCHECK_BOXES}"
 
 echo "eqcheck $top: reference"
-gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" -o in/ref.v --findings in/findings.txt "$@" >in/ref.log 2>&1 \
+gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -o in/ref.v --findings in/findings.txt "$@" >in/ref.log 2>&1 \
   || { echo "eqcheck $top: reference failed, see $work/in/ref.log"; exit 1; }
 # Name what the reference leaves open; golden_x: free still holds the netlist to every value of an x
 if grep -Eq "^stop " in/findings.txt; then

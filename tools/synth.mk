@@ -85,13 +85,20 @@ synth:
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@$(call synth_run,$*)
 
-# Layout unit by unit with laypnr under OpenROAD-flow-scripts (make pnr, outside CI)
-PNR_UNITS ?= swr_fp_detect swr_divider swr_sched swr_timebase swr_cir_power swr_refine \
-	swr_host swr_ingest swr_ifft swr_matcher swr_rtt_avg
+# Layout of the builds whole and of their units alone, with laypnr under OpenROAD-flow-scripts
+# (make pnr and make pnr-units, outside CI). A unit is laid out through a wrapper that
+# scripts/unit_wrapper.py writes at make time: it gives the unit the interfaces, types and
+# parameters that the core gives it in one build, with every modport signal as a flat port.
+# NAME_full and NAME_lite name the build. The lists run smallest first.
+PNR_UNITS_FULL := swr_divider swr_fp_detect swr_cir_power swr_sched swr_rtt_avg swr_timebase \
+	swr_host swr_refine swr_ingest swr_matcher swr_ifft
+PNR_UNITS_LITE := swr_sched swr_host swr_matcher swr_ingest swr_ifft
 
-# Reduced sizes for the units over 40,000 cells at full size
-PNR_PARAMS_swr_ifft := LOG2N_MAX=7
-PNR_PARAMS_swr_matcher := NUM_SESSIONS=64 HAS_INITIATOR=0
+# AP-lite instantiates these exactly as AP-full does, so their AP-full layout serves both;
+# the wrapper script fails if the two builds ever differ
+PNR_UNITS_SHARED := swr_fp_detect swr_cir_power swr_timebase swr_refine
+
+PNR_UNITS := $(addsuffix _full,$(PNR_UNITS_FULL)) $(addsuffix _lite,$(PNR_UNITS_LITE))
 PNR_DIR := $(BUILD)/pnr
 PNR_EXE ?= /usr/local/bin/laypnr
 PNR_CORES ?= $(shell nproc)
@@ -123,23 +130,42 @@ define pnr_checks
 	  || echo "pnr $(1): route check failed, see $(2)/route.txt"
 endef
 
-# Source list and kept modules of each layout: a build is flat, a unit is kept whole
-pnr_files = rtl/$(if $(filter $(1),$(PNR_BUILDS)),$(1),swr_ftm_full).f
-pnr_units = $(if $(filter $(1),$(PNR_BUILDS)),,$(1))
+# Build, unit module and source list of a layout; a unit's list ends with its wrapper
+unit_build = swr_ftm_$(lastword $(subst _, ,$(1)))
+unit_module = $(patsubst %_full,%,$(patsubst %_lite,%,$(1)))
+pnr_files = $(if $(filter $(1),$(PNR_BUILDS)),rtl/$(1).f,rtl/$(call unit_build,$(1)).f)
+pnr_wrapper = $(if $(filter $(1),$(PNR_BUILDS)),,$(2)/$(1).sv)
 
-.PHONY: pnr pnr-units $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS))
+# unit_wrap(name, out): write a unit's wrapper into out, then lint it as the builds are linted.
+# Interface signals that only the unit's partner reads, and package constants of other units,
+# are waived in scripts/unit_wrapper.vlt.
+define unit_wrap
+	$(PYTHON) scripts/unit_wrapper.py --build $(call unit_build,$(1)) --unit $(call unit_module,$(1)) \
+	  --out $(2)/$(1).sv $(if $(filter $(call unit_module,$(1))_full,$(1)),$(if \
+	  $(filter $(call unit_module,$(1)),$(PNR_UNITS_SHARED)),--same-as swr_ftm_lite)) || exit 1; \
+	sources=$$($(FLIST) rtl/$(call unit_build,$(1)).f) || exit 1; sources=$$(echo $$sources); \
+	{ verilator --lint-only -Wall rtl/lint.vlt scripts/unit_wrapper.vlt $$sources $(RAM_MODELS) \
+	    $(2)/$(1).sv --top-module $(1) && \
+	  slang -q $$sources $(RAM_MODELS) $(2)/$(1).sv --top $(1); } >$(2)/lint.log 2>&1 \
+	  || { echo "pnr $(1): wrapper lint failed, see $(2)/lint.log"; cat $(2)/lint.log | head -n 20; exit 1; }; \
+	echo "pnr $(1): wrapper linted"
+endef
+
+.PHONY: pnr pnr-units wrap-check $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_BUILDS))
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
-# Synthesize from the same constraints, then lay out and check the finish report
+# Synthesize from the same constraints, then lay out and check the finish report. A build
+# and a wrapped unit are both synthesized flat.
 $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	@out=$(abspath $(PNR_DIR))/$*; rm -rf $$out; mkdir -p $$out; \
-	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files=$$(echo $$files); \
-	echo "pnr $*: synthesis $(PNR_PARAMS_$*)"; \
+	$(if $(filter $*,$(PNR_BUILDS)),,$(call unit_wrap,$*,$$out);) \
+	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files="$$(echo $$files) $(call pnr_wrapper,$*,$$out)"; \
+	echo "pnr $*: synthesis"; \
 	SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out $(SYNTH_SDC) \
-	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "$(call pnr_units,$*)" $(SYNTH_THREADS) "$(PNR_PARAMS_$*)" $$files \
+	  "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_THREADS) "" $$files \
 	  >$$out/synth.log 2>&1 \
 	  || { echo "pnr $*: synthesis failed, see $$out/synth.log"; exit 1; }; \
 	echo "pnr $*: layout"; start=$$(date +%s); \
@@ -152,8 +178,23 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME.
-# A unit laid out at reduced sizes is proved against its RTL at the same PNR_PARAMS.
+# Write and lint every unit wrapper, and compare its ports with the unit's ports in the
+# hierarchical netlist of make synth, which must have run
+wrap-check:
+	@status=0; for name in $(PNR_UNITS); do \
+	  build=swr_ftm_$${name##*_}; out=$(abspath $(PNR_DIR))/wrap/$$name; mkdir -p $$out; \
+	  netlist=$(SYNTH_DIR)/$$build/$$build.v; \
+	  test -f $$netlist || { echo "wrap-check: no netlist $$netlist, run make synth first"; exit 1; }; \
+	  ( $(MAKE) --no-print-directory -s wrap-one-$$name WRAP_OUT=$$out ) || status=1; \
+	  $(PYTHON) scripts/unit_wrapper.py --build $$build --unit $${name%_*} --out $$out/$$name.sv \
+	    --check-netlist $$netlist || status=1; \
+	done; exit $$status
+
+wrap-one-%:
+	@$(call unit_wrap,$*,$(WRAP_OUT))
+
+# Equivalence of the synthesized and routed netlists with the RTL, after make pnr-NAME; a
+# unit is proved through the wrapper that its layout used.
 # EQUIV_WALL_S is each proof's budget; the whole run is stopped at twice that plus ten
 # minutes for the reference. The job names the reset (EQUIV_RESET, held for
 # EQUIV_RESET_CYCLES), without which the checker found no register match on a whole build.
@@ -172,12 +213,32 @@ export EQCHECK_UNSET_REGISTERS := $(EQUIV_UNSET_REGISTERS)
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	@out=$(abspath $(PNR_DIR))/$*; \
-	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; \
+	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files="$$(echo $$files) $(call pnr_wrapper,$*,$$out)"; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
 	test -f $$out/flow/results/asap7/$*/base/6_final.v || { echo "eqcheck $*: no layout, run make pnr-$* first"; exit 1; }; \
-	EQCHECK_PARAMS="$(PNR_PARAMS_$*)" EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
+	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
 	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
+
+# The top's own logic (swr_core and the build top outside the units, the averaging unit's
+# sequential multiplier included): synthesize the build with every laid-out unit as a black
+# box, then prove that netlist with the same boxes in the reference. Only the synthesized
+# netlist is proved, because a layout of the glue alone would need an abstract of every unit.
+.PHONY: $(addprefix equiv-top-,$(SYNTH_BUILDS))
+
+$(addprefix equiv-top-,$(SYNTH_BUILDS)): equiv-top-%:
+	@out=$(abspath $(PNR_DIR))/top_$*; rm -rf $$out; mkdir -p $$out; \
+	files=$$($(FLIST) rtl/$*.f) || exit 1; files=$$(echo $$files); \
+	boxes=""; for unit in $(SYNTH_UNITS); do \
+	  case " $$files " in *"/$$unit.sv "*) boxes="$$boxes $$unit";; esac; \
+	done; \
+	echo "equiv-top $*: synthesis with black boxes$$boxes"; \
+	SWR_BOXES="$$boxes" SWR_PRE_LAYOUT=1 gatesyn --run-record $$out/run.json tools/synth.tcl $* $$out \
+	  $(SYNTH_SDC) "$(SYNTH_LIBS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_THREADS) "" $$files >$$out/synth.log 2>&1 \
+	  || { echo "equiv-top $*: synthesis failed, see $$out/synth.log"; exit 1; }; \
+	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
+	EQCHECK_BOXES="$$boxes" EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( $(EQUIV_WALL_S) + 600 )) \
+	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v -- $$files
 
 # Equivalence of a build's netlist from make synth alone, with one budget for the proof
 .PHONY: $(addprefix equiv-synth-,$(SYNTH_BUILDS))

@@ -28,6 +28,13 @@ set options {}
 foreach param $params {
   lappend options -parameter $param
 }
+
+# Leave the named modules as black boxes (SWR_BOXES), for the proof of the glue between units
+if {[info exists ::env(SWR_BOXES)]} {
+  foreach box $::env(SWR_BOXES) {
+    lappend options -blackbox $box
+  }
+}
 read_rtl -top $top {*}$options {*}$sources
 read_sdc $sdc
 
