@@ -27,7 +27,8 @@ box_args=()
 for box in ${EQCHECK_BOXES:-}; do
   box_args+=(--blackbox "$box")
 done
-[ ${#box_args[@]} -eq 0 ] || echo "eqcheck $top: black boxes ${EQCHECK_BOXES}"
+# Name each box by its parameter values, as synthesis does for these runs
+[ ${#box_args[@]} -eq 0 ] || { box_args+=(--boxes-by-parameters); echo "eqcheck $top: black boxes ${EQCHECK_BOXES}"; }
 
 echo "eqcheck $top: reference"
 gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -o in/ref.v --findings in/findings.txt "$@" >in/ref.log 2>&1 \

@@ -29,11 +29,13 @@ foreach param $params {
   lappend options -parameter $param
 }
 
-# Leave the named modules as black boxes (SWR_BOXES), for the proof of the glue between units
+# Leave the named modules as black boxes (SWR_BOXES), for the proof of the glue between units.
+# A box is named by its parameter values, because the proof cannot read parameters on an instance.
 if {[info exists ::env(SWR_BOXES)]} {
   foreach box $::env(SWR_BOXES) {
     lappend options -blackbox $box
   }
+  lappend options -boxes_by_parameters
 }
 read_rtl -top $top {*}$options {*}$sources
 read_sdc $sdc
