@@ -7,7 +7,7 @@ parameters, and turns every signal of each modport into a flat port. The
 design is read through slang's AST, so every width is the elaborated one.
 
 usage: unit_wrapper.py --build TOP --unit MODULE --out FILE.sv
-                       [--same-as OTHER_TOP] [--check-netlist FILE.v]
+                       [--same-as OTHER_TOP] [--check-netlist FILE.v] [--check-boxes FILE]
 """
 import argparse
 import glob
@@ -361,7 +361,8 @@ def netlist_ports(path, module):
     """Port bits of one module of a hierarchical netlist, as {name: (direction, highest bit)}."""
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
-    start = re.search(rf"^module {re.escape(module)}\s*\(", text, re.M)
+    # A black box may carry a hash of its parameter values after its name
+    start = re.search(rf"^module {re.escape(module)}(?:__[0-9a-f]+)?\s*\(", text, re.M)
     if not start:
         raise MapError(f"no module {module} in {path}")
     end = text.find("endmodule", start.end())
@@ -412,6 +413,25 @@ def check_netlist(wrapper, path):
     return not errors
 
 
+def check_boxes(wrapper, path):
+    """Compare the wrapper's ports with the unit's black box in the reference of the glue proof,
+    which keeps every port bit at the width that the core gives it."""
+    ports = netlist_ports(path, wrapper.unit)
+    widths = {name: (direction, width) for direction, name, width in wrapper.ports}
+    errors = [f"box port {name} has no wrapper port" for name in sorted(set(ports) - set(widths))]
+    errors += [f"wrapper port {name} is not on the box" for name in sorted(set(widths) - set(ports))]
+    for name in sorted(set(ports) & set(widths)):
+        direction, top_bit = ports[name]
+        if (direction, top_bit + 1) != widths[name]:
+            errors.append(f"{name} is {direction} {top_bit + 1} bits on the box and "
+                          f"{widths[name][0]} {widths[name][1]} bits in the wrapper")
+    print(f"unit_wrapper: {wrapper.module_name()} against the black box in {os.path.basename(path)}: "
+          f"{len(ports)} box ports, {len(widths)} wrapper ports, {len(errors)} mismatches")
+    for error in errors:
+        print(f"unit_wrapper:   {error}")
+    return not errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=sorted(BUILD_NAMES))
@@ -419,6 +439,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--same-as", choices=sorted(BUILD_NAMES))
     parser.add_argument("--check-netlist")
+    parser.add_argument("--check-boxes")
     args = parser.parse_args()
 
     # Write the wrapper of the named build
@@ -447,13 +468,14 @@ def main():
             fail(f"{args.unit} differs between {args.build} and {args.same_as}")
         print(f"unit_wrapper: {args.unit} is the same in {args.build} and {args.same_as}")
 
-    # Compare the ports with a hierarchical netlist of the build
-    if args.check_netlist:
-        try:
-            if not check_netlist(wrapper, args.check_netlist):
-                sys.exit(1)
-        except MapError as error:
-            fail(str(error))
+    # Compare the ports with a hierarchical netlist of the build, or with the unit's black box
+    try:
+        if args.check_netlist and not check_netlist(wrapper, args.check_netlist):
+            sys.exit(1)
+        if args.check_boxes and not check_boxes(wrapper, args.check_boxes):
+            sys.exit(1)
+    except MapError as error:
+        fail(str(error))
 
 
 if __name__ == "__main__":
