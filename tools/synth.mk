@@ -178,16 +178,26 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 	$(call pnr_checks,$*,$$out); \
 	$(PYTHON) tools/pnr_report.py $* $$out/flow $$out
 
-# Write and lint every unit wrapper, and compare its ports with the unit's ports in the
-# hierarchical netlist of make synth, which must have run
+# Write and lint every unit wrapper, then compare its ports with the unit's black box in a
+# reference of the build (every bit at the width that the core gives it) and with the unit's
+# ports in the hierarchical netlist of make synth, which must have run
 wrap-check:
-	@status=0; for name in $(PNR_UNITS); do \
+	@status=0; for build in $(SYNTH_BUILDS); do \
+	  out=$(abspath $(PNR_DIR))/wrap; mkdir -p $$out; \
+	  files=$$($(FLIST) rtl/$$build.f) || exit 1; files=$$(echo $$files); \
+	  boxes=""; for unit in $(SYNTH_UNITS); do \
+	    case " $$files " in *"/$$unit.sv "*) boxes="$$boxes --blackbox $$unit";; esac; \
+	  done; \
+	  gatesyn ref --top $$build $(addprefix --lib ,$(SYNTH_LIBS)) $$boxes -o $$out/$$build.v $$files \
+	    >$$out/$$build.log 2>&1 || { echo "wrap-check: no reference of $$build, see $$out/$$build.log"; exit 1; }; \
+	done; \
+	for name in $(PNR_UNITS) $(addsuffix _lite,$(PNR_UNITS_SHARED)); do \
 	  build=swr_ftm_$${name##*_}; out=$(abspath $(PNR_DIR))/wrap/$$name; mkdir -p $$out; \
 	  netlist=$(SYNTH_DIR)/$$build/$$build.v; \
 	  test -f $$netlist || { echo "wrap-check: no netlist $$netlist, run make synth first"; exit 1; }; \
 	  ( $(MAKE) --no-print-directory -s wrap-one-$$name WRAP_OUT=$$out ) || status=1; \
 	  $(PYTHON) scripts/unit_wrapper.py --build $$build --unit $${name%_*} --out $$out/$$name.sv \
-	    --check-netlist $$netlist || status=1; \
+	    --check-boxes $(abspath $(PNR_DIR))/wrap/$$build.v.boxes --check-netlist $$netlist || status=1; \
 	done; exit $$status
 
 wrap-one-%:
