@@ -60,7 +60,23 @@ unset_registers: ${EQCHECK_UNSET_REGISTERS}"
   echo "eqcheck $top: unset registers ${EQCHECK_UNSET_REGISTERS}"
 fi
 
+# prove(name): one job, its exit status written to name.rc
+prove() {
+  local name=$1 start rc verdict
+  echo "eqcheck $top: proving $name"
+  start=$(date +%s)
+  set +e
+  eqcheck --config "$name.yaml" >"$name.log" 2>&1
+  rc=$?
+  set -e
+  verdict=$(grep -o "Verdict: .*" "$name.log" | tail -n 1 | cut -c1-160)
+  echo "eqcheck $top: $name exit $rc in $(( $(date +%s) - start )) s: ${verdict:-no verdict}"
+  echo $rc >"$name.rc"
+}
+
+# Write each job, then prove the netlists one after another, or all at once with EQCHECK_PARALLEL=1
 status=0
+names=()
 for netlist in "${netlists[@]}"; do
   name=$(basename "$netlist" .v)
   [ -f "$netlist" ] || { echo "eqcheck $top: missing netlist $netlist"; status=1; continue; }
@@ -81,14 +97,18 @@ $reset_lines
 budget_wall_s: ${EQCHECK_WALL_S:-1800}
 $hint_line
 JOB
-  echo "eqcheck $top: proving $name"
-  start=$(date +%s)
-  set +e
-  eqcheck --config "$name.yaml" >"$name.log" 2>&1
-  rc=$?
-  set -e
-  verdict=$(grep -o "Verdict: .*" "$name.log" | tail -n 1 | cut -c1-160)
-  echo "eqcheck $top: $name exit $rc in $(( $(date +%s) - start )) s: ${verdict:-no verdict}"
-  [ $rc -eq 0 ] || status=1
+  names+=("$name")
+done
+
+for name in "${names[@]}"; do
+  if [ "${EQCHECK_PARALLEL:-0}" = 1 ]; then
+    prove "$name" &
+  else
+    prove "$name"
+  fi
+done
+wait
+for name in "${names[@]}"; do
+  [ "$(cat "$name.rc" 2>/dev/null)" = 0 ] || status=1
 done
 exit $status

@@ -214,6 +214,10 @@ EQUIV_RESET_CYCLES ?= 1
 export EQCHECK_RESET := $(EQUIV_RESET)
 export EQCHECK_RESET_CYCLES := $(EQUIV_RESET_CYCLES)
 
+# EQUIV_PARALLEL=1 proves the synthesized and the routed netlist at once, for long budgets
+EQUIV_PARALLEL ?= 0
+export EQCHECK_PARALLEL := $(EQUIV_PARALLEL)
+
 # chosen_after_reset lets the registers with no reset take any value after it (empty: the
 # checker's default)
 EQUIV_UNSET_REGISTERS ?=
