@@ -5,8 +5,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan added the cases at the end of the table. The last column names the test
-or run that covers the finding. Where that test is not yet in the suite, the
-known-issues list in the verification guide says so. A review of the area
+or run that covers the finding. Every test named there is in the CI suite
+and passes on release 1.1. The runs outside CI (``make synth``, the layouts
+and proofs, ``make model`` and ``make accuracy``) are given with their
+commits and results in the verification guide. A review of the area
 plan, which cut every unit to a cell, register-bit and macro allocation,
 added the next five rows. A review of the second area plan and the
 integrity checks added the rows after those, the last two for the
@@ -185,16 +187,15 @@ integrity checks.
        71 kbit, and other units are cut to keep the total at 77,100. The
        lines of 64, 32 and 16 samples are in register files, the shorter
        lines shift in flops, every stage counts its own positions, and a
-       butterfly has one register. The measured IFFT meets its cells with
-       clock gating and misses the register bits by about 1,100, because a
-       full twiddle product misses the clock and its six partial products
-       are registered. The rotator after stage 2 sees only multiples of
-       2 pi/16, and it was later rebuilt from constant shift-add rows, with
-       the other rotators reading one octant table each, which took the
-       IFFT to 25,407 cells and 2,861 register bits.
-     - ``make synth``: 29,214 cells, 3,740 register bits and 69.8 kbit in
-       AP-full with clock gating; ``make test-ifft_core``: 65.6 dB SQNR at 2048 points to
-       78.6 dB at 64 points
+       butterfly has one register. A full twiddle product misses the clock,
+       so its partial products are registered. The rotator after stage 2
+       sees only multiples of 2 pi/16 and is built from constant shift-add
+       rows, and the other rotators read one octant table each. The second
+       area plan then set the IFFT's allocation to 27,000 cells and 3,000
+       register bits.
+     - ``make synth`` on commit 0f1a43a: 26,198 cells, 2,943 register bits
+       and 68.6 kbit in AP-full with clock gating; ``make test-ifft_core``:
+       65.6 dB SQNR at 2048 points to 78.6 dB at 64 points
    * - With the values sorted by insertion in the burst slot's RAM, the
        last report completes a burst's last exchange and the close starts in
        the next cycle while that value is still in the multiplier and the
@@ -247,7 +248,8 @@ integrity checks.
        other than 0, and ``linked`` from the state and the burst duration.
        The specification lists the 256-bit row. It fills one 256x256 macro,
        and the wheel slots take four 64x20 macros, 69 kbit in all.
-     - ``make synth`` macro bits (scheduler 69.0 kbit, AP-full 351.1 kbit);
+     - ``make synth`` macro bits on commit 0f1a43a (scheduler 69.0 kbit,
+       AP-full 358.6 kbit);
        ``sched_unit`` and ``sched_lite`` ``test_follow_up_turnaround``
        (turnarounds of 2^32 - 1, 2^32 and more ps, across the 48-bit wrap);
        ``top_*_follow_up_limit`` against the model; the scheduler's formal

@@ -719,11 +719,12 @@ reset there before it has reached them, so their outputs are legitimately
 unknown until the next edge. The cycle numbering that the models use is
 unchanged.
 
-The layout figures below were measured on commit 1a79129, the RTL of
-release 1.1, with the layout settings and power grid described above. Each
-build was synthesized with three threads and laid out with three
-(``PNR_CORES=3 SYNTH_THREADS=3``), one build at a time, on a machine shared
-with other jobs. The equivalence row names its own commit.
+The layout figures below were measured on commit dec7997, whose RTL is that
+of commit 0f1a43a, the RTL of release 1.1, with the layout settings and power
+grid described above. Each build was synthesized with four threads and laid
+out with eight (the defaults), one build at a time, on a machine that was
+also running unit layouts and proofs. The equivalence row names its own
+commit.
 
 .. list-table::
    :header-rows: 1
@@ -733,16 +734,16 @@ with other jobs. The equivalence row names its own commit.
      - AP-lite
      - Make target
    * - Setup slack at WC / BC
-     - +142.4 ps / +531.6 ps, no failing endpoint
-     - +210.1 ps / +563.1 ps, no failing endpoint
+     - +256.0 ps / +606.7 ps, no failing endpoint
+     - +201.0 ps / +554.6 ps, no failing endpoint
      - ``make pnr``
    * - Hold slack at WC / BC
-     - +36.5 ps / +12.1 ps, no failing endpoint
-     - +31.6 ps / +7.0 ps, no failing endpoint
+     - +33.6 ps / +10.1 ps, no failing endpoint
+     - +36.2 ps / +10.1 ps, no failing endpoint
      - ``make pnr``
    * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0 of 116,552 signal nets, 0
-     - 0, 0 of 90,347 signal nets, 0
+     - 0, 0 of 115,130 signal nets, 0
+     - 0, 0 of 87,710 signal nets, 0
      - ``make pnr``
    * - Instances off the power grid
      - 0
@@ -750,20 +751,20 @@ with other jobs. The equivalence row names its own commit.
      - ``make pnr``
    * - Standard cells after synthesis (flat) and after layout, with tap
        cells and repair buffers
-     - 86,893 and 117,133
-     - 68,599 and 91,245
+     - 87,111 and 116,253
+     - 68,556 and 88,523
      - ``make pnr``
    * - Standard-cell, macro and core area, utilization
-     - 14,344, 16,522 and 71,348 um2, 43.3%
-     - 11,174, 13,051 and 56,377 um2, 43.0%
+     - 14,250, 16,522 and 71,377 um2, 43.1%
+     - 10,933, 13,051 and 56,364 um2, 42.6%
      - ``make pnr``
    * - Macros
      - 69
      - 69
      - ``make pnr``
    * - Run time of the layout flow, without synthesis and corner timing
+     - 4 min 47 s
      - 4 min 23 s
-     - 7 min 9 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL, without the reset
        named (layout of the RTL of commit 79bbff7)
@@ -774,8 +775,8 @@ with other jobs. The equivalence row names its own commit.
 The layout slack is timed with the extracted parasitics of the final
 layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
 uncertainty of the constraints kept after the clock tree is built.
-AP-lite ends with +7.0 ps of hold slack at BC, less than the 10 ps margin
-that the repair aims at but not negative, so the target is met.
+Both builds end with +10.1 ps of hold slack at BC, just above the 10 ps
+margin that the repair aims at.
 
 The gate-level and equivalence figures below were measured on the RTL of
 commit b542d68, with the netlists of ``make synth`` (98,537 standard cells
@@ -1183,8 +1184,8 @@ with its reason. Failing tests stay in the suite and are listed in
        comparators that the specification fixes, and the scheduler by the
        48-bit subtraction and addition of the follow-up difference.
        Register bits are 14,083 against 11,830 planned.
-   * - The time base has 5,165 standard cells in AP-full (5,227 in AP-lite)
-       against its allocation of 4,500 (``make synth`` on commit fd96064).
+   * - The time base has 5,191 standard cells in AP-full (5,239 in AP-lite)
+       against its allocation of 4,500 (``make synth`` on commit 0f1a43a).
        Its 982 register bits, in both builds, are within the allocation of
        1,100.
      - The CFO values moved from flops into a 32x46 register file of their
@@ -1201,9 +1202,9 @@ with its reason. Failing tests stay in the suite and are listed in
        flop cost 64 cells more than the 16 flops it saved, and an enable on
        the outcome counters got no clock gate from synthesis and saved
        nothing, so neither was kept.
-   * - The ingest has 10,962 standard cells and 1,659 register bits in AP-full
-       (11,106 and 1,689 in AP-lite) against its allocation of 8,500 and
-       1,300 (``make synth`` on commit fd96064)
+   * - The ingest has 10,979 standard cells and 1,659 register bits in AP-full
+       (11,101 and 1,689 in AP-lite) against its allocation of 8,500 and
+       1,300 (``make synth`` on commit 0f1a43a)
      - The input delay's beats and the output queue now sit in two 32x46
        register files, and the window weight is rounded into the
        multiplier's operand register, which took 1,019 cells and 541 bits
@@ -1220,10 +1221,10 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 16,005 standard cells and 3,349 register bits in
-       AP-full against an allocation of 7,000 and 1,200 (``make synth``),
-       and 10,632 cells and 2,233 register bits in AP-lite, with 13.4 and
-       9.4 kbit of macros
+   * - The matcher has 16,192 standard cells and 3,351 register bits in
+       AP-full against an allocation of 7,000 and 1,200, and 10,625 cells
+       and 2,234 register bits in AP-lite, with 13.4 and 9.4 kbit of macros
+       (``make synth`` on commit 0f1a43a)
      - The one-writer rebuild is in: the slot words are written only by
        stage 2, the ports set and clear one- and two-bit flags, opens wait
        in a 32x46 register file and take their slots in stage 2, a retry
@@ -1378,9 +1379,13 @@ with its reason. Failing tests stay in the suite and are listed in
      - Units whose RTL did not change moved by up to about 300 cells, and
        the worst setup slack by up to about 100 ps, between runs during the
        area rework. The figures in this guide are from one ``make synth``
-       run of the merged RTL, where AP-full's worst slack is +10.0 ps. The
-       ingest's multiplier operand paths and the matcher's stage-2 command
-       to the slot flops are the paths that have come closest to failing.
+       run of the RTL of release 1.1 (commit 0f1a43a), where AP-full's
+       worst slack is +67.6 ps and AP-lite's +45.2 ps, and a second run on
+       the same RTL gave the same figures. In earlier runs the ingest's
+       multiplier operand paths and the matcher's stage-2 command to the
+       slot flops came closest to failing, and in this one the IFFT's
+       rotator input in AP-full and the detector's peak product in
+       AP-lite.
    * - The matcher's B1 rule (a flag set wins over a clear in the same
        cycle) is not needed by its current pipeline, so its tests cannot
        tell the rule from its opposite
