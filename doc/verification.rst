@@ -310,7 +310,10 @@ the same as release 1.0, because the area rework keeps every result bit.
 The run also reports the flagged results per cause, from the model and from
 counters 32 to 35, and fails on any. With the integrity checks in, it gave
 AP-full 0.218 ns RMS and 0.303 ns at the 95th percentile and AP-lite 0.108 ns
-and 0.215 ns, with no invalid result and no flagged result in either. ``python3 -m swrmodel.accuracy
+and 0.215 ns, with no invalid result and no flagged result in either. On
+the RTL of release 1.1 (commit dec7997) it gave the same figures, again with
+no invalid and no flagged result, in 16 minutes for AP-full and 12 for
+AP-lite on a machine shared with other jobs. ``python3 -m swrmodel.accuracy
 --integrity --min-snr 40`` (in ``dv/model``) gives the model's figures at
 the integrity defaults for each channel at timing offsets of -300, 0 and
 300/1024 sample. The defaults were set on the 200 development channels.
@@ -832,13 +835,12 @@ gives three invalid records on seed 1, so the 160-cycle lag seen then may
 come from that comparison as much as from x in the unreset datapath
 registers. The exchange from x was not run again.
 
-The gate-level runs of release 1.1 used the RTL of commit 1a79129 and the
-make include of commit a088dda, with seed 2. ``make gate-routed`` ran on
-the final netlists of the layouts in the table above. ``make gate`` ran on
-the netlists that ``make synth-NAME`` wrote from the same RTL with three
-synthesis threads (86,973 standard cells on AP-full and 69,112 on AP-lite). At most two
-simulations ran at once, each on one core of a machine shared with other
-jobs.
+The gate-level runs of release 1.1 used commit dec7997, whose RTL is that of
+commit 0f1a43a, with seed 2. ``make gate-routed`` ran on the final netlists
+of the layouts in the table above. ``make gate`` ran on the netlists of
+``make synth`` from the same commit (87,149 standard cells on AP-full and
+68,930 on AP-lite). Three simulations ran at once, each on one core of a
+machine that was also running unit layouts and proofs.
 
 .. list-table::
    :header-rows: 1
@@ -849,25 +851,25 @@ jobs.
      - Make target
    * - Reset from an unknown state, routed netlist, control outputs known
        for 64 cycles
-     - passed, 12 outputs, 9 s
-     - passed, 9 outputs, 9 s
+     - passed, 12 outputs, 15 s
+     - passed, 9 outputs, 15 s
      - ``make gate-routed``
    * - Responder exchange from a random two-state start, routed netlist
      - passed: 3 records matched the model (1 completed measurement, 2
-       invalid), no port-rule error, 50.8 us simulated in 13 min 27 s
+       invalid), no port-rule error, 50.8 us simulated in 8 min 26 s
      - passed: 3 records matched the model (1 completed measurement, 2
-       invalid), no port-rule error, 50.6 us simulated in 6 min 48 s
+       invalid), no port-rule error, 50.6 us simulated in 6 min 18 s
      - ``make gate-routed``
    * - Reset from an unknown state, synthesized netlist
-     - passed, 12 outputs, 9 s
-     - passed, 9 outputs, 9 s
+     - passed, 12 outputs, 15 s
+     - passed, 9 outputs, 10 s
      - ``make gate``
    * - Responder exchange from a random two-state start, synthesized
        netlist
      - passed: the same 3 records matched the model, no port-rule error,
-       50.8 us simulated in 7 min 59 s
+       50.8 us simulated in 7 min 56 s
      - passed: the same 3 records matched the model, no port-rule error,
-       50.6 us simulated in 5 min 57 s
+       50.6 us simulated in 7 min 11 s
      - ``make gate``
 
 The test alone on the RTL of the same commit, from time zero on seed 2,
@@ -1315,8 +1317,8 @@ with its reason. Failing tests stay in the suite and are listed in
        unknown in the netlist where the RTL picks a branch, so only the reset
        check runs in four states. One seed takes 6 to 26 minutes per build
        and netlist. Seed 2 gave three completed measurements on the RTL of
-       commit b542d68 and gives one on commit 1a79129, in the RTL and the
-       model alike, so the exchange now checks one arrival time per build.
+       commit b542d68 and gives one on the RTL of release 1.1, in the RTL
+       and the model alike, so the exchange now checks one arrival time per build.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
