@@ -1,8 +1,8 @@
 [tasks]
 bmc2: default
 cover2: default
-deepcover2
-deepbmc2
+deepcover2: default
+deepbmc2: default
 bmc4
 prove2
 claims2: default
@@ -14,8 +14,9 @@ cover2: mode cover
 cover2: depth 20
 deepcover2: mode cover
 deepcover2: depth 32
+deepcover2: skip 28
 deepbmc2: mode bmc
-deepbmc2: depth 26
+deepbmc2: depth 32
 bmc4: mode bmc
 bmc4: depth 20
 prove2: mode prove
@@ -26,7 +27,7 @@ claims2: depth 20
 bmc2: abc bmc3
 cover2: smtbmc --nopresat yices
 deepcover2: smtbmc --nopresat yices
-deepbmc2: abc bmc3
+deepbmc2: abc bmc3 -c
 bmc4: abc bmc3
 prove2: abc scorr; dc2; pdr
 claims2: abc bmc3

@@ -534,20 +534,21 @@ module swr_matcher_formal
   end
 
   // Depth witnesses: a re-send, an abort and an exchange of each session
-  c_record_first :
-  cover property (@(posedge clk) rst_n && rec_fire && records_q[record.session] == 2'd0);
-  c_both_sessions :
-  cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0);
-  c_resend :
-  cover property (@(posedge clk) rst_n && open_resend);
-  c_aborted :
-  cover property (@(posedge clk) rst_n && rec_fire && record.status == XST_ABORTED);
+  if (!DEEP_COVER) begin : g_cover
+    c_record_first :
+    cover property (@(posedge clk) rst_n && rec_fire && records_q[record.session] == 2'd0);
+    c_both_sessions :
+    cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0);
+    c_resend :
+    cover property (@(posedge clk) rst_n && open_resend);
+    c_aborted :
+    cover property (@(posedge clk) rst_n && rec_fire && record.status == XST_ABORTED);
+  end
 
-  // A session's second exchange lies deeper than the bounded check
+  // The second exchange of each session, which the deep bounded check must hold
   if (DEEP_COVER) begin : g_deep_cover
-    c_second_exchange :
-    cover property (@(posedge clk) rst_n && records_q[0] != '0 && records_q[1] != '0 &&
-                    (records_q[0] == 2'd2 || records_q[1] == 2'd2));
+    c_second_each :
+    cover property (@(posedge clk) rst_n && records_q[0] == 2'd2 && records_q[1] == 2'd2);
   end
 
 endmodule
