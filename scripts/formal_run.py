@@ -72,6 +72,7 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=300, help="seconds for each job")
     parser.add_argument("--all-tasks", action="store_true", help="run tasks outside the defaults too")
+    parser.add_argument("--jobs", type=int, default=0, help="tasks at once in each job (0 = no limit)")
     args = parser.parse_args()
     jobs = sorted(job for job in glob.glob(os.path.join(args.root, "**", "*.sby"), recursive=True)
                   if not is_workdir(os.path.dirname(job)))
@@ -94,14 +95,17 @@ def main():
             print(f"FAIL {job}: {err}")
             return 1
         print(f"formal {job}: tasks {', '.join(task or 'default' for task in tasks)}")
-        command = ["timeout", "-k", "20", str(args.timeout), "sby", "-f", "--prefix", prefix,
-                   os.path.basename(job)] + [task for task in tasks if task]
+        command = ["timeout", "-k", "20", str(args.timeout), "sby", "-f", "--prefix", prefix]
+        if args.jobs > 0:
+            command += ["-j", str(args.jobs)]
+        command += [os.path.basename(job)] + [task for task in tasks if task]
         log = open(prefix + ".log", "w", encoding="utf-8")
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
         running.append((job, cwd, prefix, tasks, process, log, time.monotonic()))
 
     # Collect each task's verdict and depth
     failures = 0
+    processor = 0
     for job, cwd, prefix, tasks, process, log, start in running:
         code = process.wait()
         log.close()
@@ -127,10 +131,12 @@ def main():
             failures += verdict != "PASS"
             detail = describe_depth(mode, depth, engine, text)
             times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
+            processor += times.get("process", 0)
             if "clock" in times:
                 detail += f", {times['clock']} s wall, {times.get('process', 0)} s processor"
             print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
         print(f"formal {job}: {seconds:.0f} s, logs in {prefix}_*")
+    print(f"formal: {processor} s of processor time over all tasks")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
     return 1 if failures else 0
 
