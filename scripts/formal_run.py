@@ -4,6 +4,7 @@ import argparse
 import glob
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -104,12 +105,16 @@ def main():
         running.append((job, cwd, prefix, tasks, process, log, time.monotonic()))
 
     # Collect each task's verdict and depth
+    # A task's own log gives times since its job started, so processor time is taken per job
     failures = 0
-    processor = 0
+    processor = 0.0
     for job, cwd, prefix, tasks, process, log, start in running:
         code = process.wait()
         log.close()
         seconds = time.monotonic() - start
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        job_processor = usage.ru_utime + usage.ru_stime - processor
+        processor += job_processor
         killed = code in (124, 137)
         for task in tasks:
             workdir = f"{prefix}_{task}" if task else prefix
@@ -131,12 +136,11 @@ def main():
             failures += verdict != "PASS"
             detail = describe_depth(mode, depth, engine, text)
             times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
-            processor += times.get("process", 0)
             if "clock" in times:
-                detail += f", {times['clock']} s wall, {times.get('process', 0)} s processor"
+                detail += f", done {times['clock']} s after its job started"
             print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
-        print(f"formal {job}: {seconds:.0f} s, logs in {prefix}_*")
-    print(f"formal: {processor} s of processor time over all tasks")
+        print(f"formal {job}: {seconds:.0f} s wall, {job_processor:.0f} s processor, logs in {prefix}_*")
+    print(f"formal: {processor:.0f} s of processor time in all")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
     return 1 if failures else 0
 
