@@ -116,6 +116,7 @@ def main():
         job_processor = usage.ru_utime + usage.ru_stime - processor
         processor += job_processor
         killed = code in (124, 137)
+        clocks = []
         for task in tasks:
             workdir = f"{prefix}_{task}" if task else prefix
             label = f"{job}:{task}" if task else job
@@ -137,9 +138,12 @@ def main():
             detail = describe_depth(mode, depth, engine, text)
             times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
             if "clock" in times:
+                clocks.append(times["clock"])
                 detail += f", done {times['clock']} s after its job started"
             print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
-        print(f"formal {job}: {seconds:.0f} s wall, {job_processor:.0f} s processor, logs in {prefix}_*")
+        # A job waited for after another may have ended long before, so take its wall time from its log
+        wall = max(clocks) if clocks and not killed else seconds
+        print(f"formal {job}: {wall:.0f} s wall, {job_processor:.0f} s processor, logs in {prefix}_*")
     print(f"formal: {processor:.0f} s of processor time in all")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
     return 1 if failures else 0
