@@ -21,9 +21,9 @@ its unknown bits back legally. A register-file read of the word written in
 the same cycle returns an unknown word from the macro models, so a unit that
 used such a word would show unknown results.
 
-You run everything that CI runs with ``make lint elab test``. Tests run on
-fixed seeds (``SEED``, default 1) and print their progress and figures as
-they run.
+Tests run on fixed seeds (``SEED``, default 1) and print their progress and
+figures as they run. CI runs every check of this document in one schedule,
+described under `Continuous integration`_.
 
 Test suites
 -----------
@@ -132,10 +132,12 @@ Test suites
        traffic and in the first cycle after reset. The edge cases below are
        also run through the tops.
    * - ``top_perf``
-     - 3
+     - 4
      - AP-full latency and throughput at 160 MHz with four chains at 2048
-       points, and the backlog high-water mark at line rate with the
-       crossing 46 blocks after the search window's start
+       points, and the backlog high-water mark at line rate, once with the
+       crossing 46 blocks after the search window's start and once with
+       every chain in the geometry of the detector's longest hold, each
+       combined first path and result checked against the model
 
 The top-level edge cases each have a test of their own, in both suites
 where the build has the feature. Records are checked against the model and
@@ -354,10 +356,11 @@ Coverage
 ``make coverage`` runs every cocotb testbench in ``dv/tests`` on Verilator
 with line, branch and user cover counters, merges the counters with
 ``verilator_coverage`` and reports the figures of the RTL. The testbenches
-are the ones that ``make test`` runs on the simulator, unchanged. Each test
-is built and run by ``scripts/coverage_test.sh`` in ``build/coverage/<test>``
-from a random initial state of every register and memory, seeded by
-``SEED``. The figures count every file under ``rtl/`` except the exclusions
+are the ones that ``make test`` runs on the simulator, unchanged. Each
+testbench is built once by ``scripts/coverage_test.sh`` in
+``build/coverage/<test>`` and run there, or in the same shards as on the
+simulator, from a random initial state of every register and memory, seeded
+by ``SEED``. The figures count every file under ``rtl/`` except the exclusions
 in ``dv/coverage_waivers.txt``, each with its reason: the memory macro
 models in ``rtl/ram``, the bound checkers in ``rtl/checkers`` and the time
 base's carry-select adder, whose continuous assignments carry no counters.
@@ -534,15 +537,24 @@ the changes below, gave AP-full -64.9 ps and AP-lite -11.4 ps in the IFFT's
 rotators, which were then given registered pre-adds and carry-save sums.
 On the RTL with the matcher's one-writer rebuild and the ranging-integrity
 checks (commit fd96064) both builds meet the clock with no failing endpoint
-(AP-full +45.6 ps, AP-lite +19.0 ps).
+(AP-full +45.6 ps, AP-lite +19.0 ps). The same RTL with the release's
+version constant (commit 1a79129) gave AP-lite -213.3 ps
+and 10 failing endpoints. In the IFFT's stage 8 the ``j b`` decode came from
+a position counter bit with a fan-out of 52 ahead of the butterfly and the
+rotator's pre-add, and in the detector the shift by the chain's size sat
+ahead of the super-block pick. The decode now has a register of its own,
+formed from the next position, and the detector's head block is registered
+during the peak product. Both builds then meet with no failing endpoint
+(commit 0f1a43a: AP-full +67.6 ps and 87,149 cells, AP-lite +45.2 ps and
+68,930 cells). This is the RTL of release 1.1.
 
 The area rework took AP-full from 100,030 to 85,338 cells (target under
 80,000, missed) and AP-lite from 88,544 to 67,932. The matcher's rebuild,
-the IFFT's timing fix and the integrity checks then took AP-full to 87,019
-cells, 14,074 register bits and 358.6 kbit (still missed), and AP-lite to
-68,943 cells and 273.1 kbit. The table gives each unit of AP-full from
-``make synth`` on release 1.0, on commit 068175d and on commit fd96064,
-against the allocation of the area plan.
+the IFFT's timing fixes and the integrity checks then took AP-full to
+87,149 cells, 14,083 register bits and 358.6 kbit (still missed), and
+AP-lite to 68,930 cells and 273.1 kbit. The table gives each unit of
+AP-full from ``make synth`` on release 1.0, on commit 068175d and on
+release 1.1 (commit 0f1a43a), against the allocation of the area plan.
 
 .. list-table:: AP-full per unit: cells / register bits / macro kbit
    :header-rows: 1
@@ -550,72 +562,72 @@ against the allocation of the area plan.
    * - Unit
      - Release 1.0
      - Area rework
-     - Rebuild and integrity
+     - Release 1.1
      - Allocation (cells / register bits)
    * - Time base
      - 7,044 / 1,753 / 4.0
      - 5,210 / 976 / 5.4
-     - 5,165 / 982 / 5.4
+     - 5,191 / 982 / 5.4
      - 4,500 / 1,100
    * - Ingest
      - 12,054 / 1,973 / 128.0
      - 10,908 / 1,659 / 130.9
-     - 10,962 / 1,659 / 130.9
+     - 10,979 / 1,659 / 130.9
      - 8,500 / 1,300
    * - IFFT
      - 29,408 / 3,837 / 69.8
      - 25,407 / 2,861 / 68.6
-     - 26,234 / 2,940 / 68.6
+     - 26,198 / 2,943 / 68.6
      - 27,000 / 3,000
    * - CIR power
      - 3,018 / 567 / 50.9
      - 3,026 / 567 / 50.9
-     - 3,028 / 567 / 50.9
+     - 3,027 / 567 / 50.9
      - 3,100 / 600
    * - First-path detector
      - 2,376 / 409 / 0
      - 2,251 / 410 / 0
-     - 2,937 / 482 / 0
+     - 2,911 / 488 / 0
      - 2,900 / 500
    * - Refinement
      - 9,064 / 1,604 / 8.0
      - 6,708 / 1,064 / 9.4
-     - 6,719 / 1,067 / 9.4
+     - 6,744 / 1,067 / 9.4
      - 7,000 / 1,200
    * - Divider
      - 734 / 104 / 0
      - 722 / 104 / 0
-     - 713 / 104 / 0
+     - 729 / 104 / 0
      - 750 / 110
    * - Scheduler
      - 3,026 / 548 / 77.0
      - 3,262 / 454 / 69.0
-     - 3,249 / 454 / 69.0
+     - 3,213 / 454 / 69.0
      - 3,100 / 560
    * - Matcher
      - 20,909 / 3,208 / 12.0
      - 16,645 / 3,141 / 12.0
-     - 16,093 / 3,351 / 13.4
+     - 16,192 / 3,351 / 13.4
      - 7,000 / 1,200
    * - RTT and averaging
      - 4,841 / 851 / 8.0
      - 4,857 / 851 / 8.0
-     - 5,171 / 850 / 8.0
+     - 5,166 / 850 / 8.0
      - 5,000 / 880
    * - Host
      - 6,409 / 1,697 / 1.4
      - 5,214 / 1,124 / 2.9
-     - 5,618 / 1,441 / 2.9
+     - 5,667 / 1,441 / 2.9
      - 5,000 / 1,200
    * - Top
      - 1,147 / 177 / 0
      - 1,128 / 177 / 0
-     - 1,130 / 177 / 0
+     - 1,132 / 177 / 0
      - 1,150 / 180
    * - Total
      - 100,030 / 16,728 / 359.1
      - 85,338 / 13,388 / 357.1
-     - 87,019 / 14,074 / 358.6
+     - 87,149 / 14,083 / 358.6
      - 75,000 / 11,830
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
@@ -678,6 +690,13 @@ check. Each test stops after ``GATE_WALL_S`` seconds (7,200 by default) and
 then fails. Verilator was tried first and had not finished building a
 netlist after an hour.
 
+``make gate-routed`` runs the same two tests on the final netlist of each
+build from ``make pnr`` (``6_final.v``), with its clock tree, repair buffers
+and tie cells. That netlist leaves out the tap, fill and decap cells, which
+have no logic. The cells run without delays in both targets, so the tests
+check what the netlist computes, and its timing is left to the corner
+timing of the layout.
+
 .. list-table::
    :header-rows: 1
 
@@ -700,10 +719,11 @@ reset there before it has reached them, so their outputs are legitimately
 unknown until the next edge. The cycle numbering that the models use is
 unchanged.
 
-The layout figures below were measured on the RTL of commit 8292300, the
-RTL of release 1.0, with the layout settings and power grid described above,
-three layout threads for AP-full and two for AP-lite, on a machine shared
-with other jobs. The equivalence and gate-level rows name their own commit.
+The layout figures below were measured on commit 1a79129, the RTL of
+release 1.1, with the layout settings and power grid described above. Each
+build was synthesized with three threads and laid out with three
+(``PNR_CORES=3 SYNTH_THREADS=3``), one build at a time, on a machine shared
+with other jobs. The equivalence row names its own commit.
 
 .. list-table::
    :header-rows: 1
@@ -713,36 +733,37 @@ with other jobs. The equivalence and gate-level rows name their own commit.
      - AP-lite
      - Make target
    * - Setup slack at WC / BC
-     - +135.1 ps / +533.8 ps, no failing endpoint
-     - +222.1 ps / +612.5 ps, no failing endpoint
+     - +142.4 ps / +531.6 ps, no failing endpoint
+     - +210.1 ps / +563.1 ps, no failing endpoint
      - ``make pnr``
    * - Hold slack at WC / BC
-     - +39.6 ps / +9.5 ps, no failing endpoint
-     - +41.5 ps / +12.7 ps, no failing endpoint
+     - +36.5 ps / +12.1 ps, no failing endpoint
+     - +31.6 ps / +7.0 ps, no failing endpoint
      - ``make pnr``
    * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0 of 126,391 signal nets, 0
-     - 0, 0 of 106,244 signal nets, 0
+     - 0, 0 of 116,552 signal nets, 0
+     - 0, 0 of 90,347 signal nets, 0
      - ``make pnr``
    * - Instances off the power grid
      - 0
      - 0
      - ``make pnr``
-   * - Standard cells after layout, with tap cells and repair buffers
-     - 129,467
-     - 106,499
+   * - Standard cells after synthesis (flat) and after layout, with tap
+       cells and repair buffers
+     - 86,893 and 117,133
+     - 68,599 and 91,245
      - ``make pnr``
    * - Standard-cell, macro and core area, utilization
-     - 16,075, 16,199 and 75,000 um2, 43.0%
-     - 13,647, 12,444 and 60,794 um2, 42.9%
+     - 14,344, 16,522 and 71,348 um2, 43.3%
+     - 11,174, 13,051 and 56,377 um2, 43.0%
      - ``make pnr``
    * - Macros
-     - 63
-     - 59
+     - 69
+     - 69
      - ``make pnr``
    * - Run time of the layout flow, without synthesis and corner timing
-     - 9 min 39 s
-     - 10 min 6 s
+     - 4 min 23 s
+     - 7 min 9 s
      - ``make pnr``
    * - Equivalence of the routed netlist with the RTL, without the reset
        named (layout of the RTL of commit 79bbff7)
@@ -753,6 +774,8 @@ with other jobs. The equivalence and gate-level rows name their own commit.
 The layout slack is timed with the extracted parasitics of the final
 layout, one SPEF for both corners, and with the 50 ps setup and 10 ps hold
 uncertainty of the constraints kept after the clock tree is built.
+AP-lite ends with +7.0 ps of hold slack at BC, less than the 10 ps margin
+that the repair aims at but not negative, so the target is met.
 
 The gate-level and equivalence figures below were measured on the RTL of
 commit b542d68, with the netlists of ``make synth`` (98,537 standard cells
@@ -807,6 +830,54 @@ of its three measurements. The test run alone on the RTL from time zero
 gives three invalid records on seed 1, so the 160-cycle lag seen then may
 come from that comparison as much as from x in the unreset datapath
 registers. The exchange from x was not run again.
+
+The gate-level runs of release 1.1 used the RTL of commit 1a79129 and the
+make include of commit a088dda, with seed 2. ``make gate-routed`` ran on
+the final netlists of the layouts in the table above. ``make gate`` ran on
+the netlists that ``make synth-NAME`` wrote from the same RTL with three
+synthesis threads (86,973 standard cells on AP-full and 69,112 on AP-lite). At most two
+simulations ran at once, each on one core of a machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - AP-full
+     - AP-lite
+     - Make target
+   * - Reset from an unknown state, routed netlist, control outputs known
+       for 64 cycles
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate-routed``
+   * - Responder exchange from a random two-state start, routed netlist
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.8 us simulated in 13 min 27 s
+     - passed: 3 records matched the model (1 completed measurement, 2
+       invalid), no port-rule error, 50.6 us simulated in 6 min 48 s
+     - ``make gate-routed``
+   * - Reset from an unknown state, synthesized netlist
+     - passed, 12 outputs, 9 s
+     - passed, 9 outputs, 9 s
+     - ``make gate``
+   * - Responder exchange from a random two-state start, synthesized
+       netlist
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.8 us simulated in 7 min 59 s
+     - passed: the same 3 records matched the model, no port-rule error,
+       50.6 us simulated in 5 min 57 s
+     - ``make gate``
+
+The test alone on the RTL of the same commit, from time zero on seed 2,
+gives the same three records (one completed measurement and two invalid)
+at the same simulated end (50.8 us on AP-full, 50.6 us on AP-lite). Every
+AXI4-Lite transfer (time, address and data) and every ring burst that the
+testbench logged in the routed and the synthesized runs matched the RTL run
+line for line (795 lines on AP-full with 3 ring bursts, 746 on AP-lite).
+The channels of seed 2 now give two invalid measurements of three in the
+RTL as well, where the RTL of commit b542d68 completed all three, so the
+exchange checks one arrival time on this RTL.
 
 Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
@@ -966,8 +1037,9 @@ Not signed off unit by unit: the matcher, whose RTL was still changing,
 the top's own logic (``swr_core`` with the averaging unit's sequential
 multiplier, and the two build tops), the IFFT at its full size, AP-lite's
 parameter values, and the units marked above in the form that AP-full
-instantiates. The whole builds were not laid out again on this RTL, and no
-gate-level test has run on a routed netlist.
+instantiates. The whole builds were laid out again on the RTL of release
+1.1, and their routed netlists passed the gate-level tests, but neither
+routed netlist has been proved equal to its RTL.
 
 Mutants
 -------
@@ -998,6 +1070,88 @@ and ``test_mac_ports_alternate`` now kills it. The last full run (``make
 mutants`` in ``.ci/run`` on commit 2c52b10) killed 28 rows, and rows 52 and
 54 survived and are waived.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages, checks that the tools are on the
+path and then runs every check in one make schedule::
+
+   make -k -j$(nproc) --output-sync=target ci-jobs
+   make ci-report
+
+The schedule (``mk/ci.mk``) holds lint, the elaboration check, the model
+self-tests, every unit suite, the shards of the three top-level suites, the
+formal target, the coverage of every testbench and one job for each row of
+the mutant table. The jobs are listed longest first, so the longest test
+starts at once, and formal, coverage and mutants share the machine with the
+tests instead of waiting for them. The coverage of a sharded suite is one
+job, which builds the suite's Verilator model and then runs its shards,
+because make would start a job that waits on another only after the rest of
+the list. The shards, the proof engines and the C++ builds of the Verilator
+models take their extra processes from the jobserver of make, so no more than
+``nproc`` jobs run at once. Each job's output is kept in
+``build/ci/<job>.log`` and printed whole when the job ends, with its exit
+status and time. A failed job does not stop the others. ``make ci-report``
+then reads every results file, merges and reports the coverage, reads the
+outcome of every mutant and lists the jobs by time. CI fails if any job or
+report fails, or if a job of the schedule left no time.
+
+``top_full``, ``top_lite`` and ``top_perf`` run in 6, 4 and 2 shards, on the
+simulator and on Verilator alike. Each shard is a process of its own with its
+own results folder (``build/test/top_full/shard0`` and so on). Every shard
+collects the whole suite and deals it by the test times in
+``dv/test_times.txt``, longest first, each test to the shard with the least
+time so far. A test that is not in the file counts as the median, so a new
+test lands in a shard without editing a list. Each shard writes the whole
+deal to ``collected.txt`` beside its results. The results check fails a suite
+when the results or the deal of any shard are missing or unreadable, when
+the shards dealt differently, or when a test did not run exactly once in its
+own shard. Every test seeds its own generators from ``SEED``, so it gets the
+same stimulus in a shard as in the whole suite. ``make test-top_full`` still
+runs the whole suite in one process, and ``make -j$(nproc) test`` runs the
+shards. ``python3 dv/shard.py RESULTS...`` rewrites the test times from
+results files, which changes only the balance of the shards.
+
+CI aims at half an hour. A clean run of ``.ci/run`` on commit 10ee1a5 in a
+fresh clone, with an empty ``HOME``, took 2,715 seconds and passed. Other
+jobs loaded the machine throughout, and the 1-minute load average on its 8
+cores was 22.8 on average (13.1 to 31.6, sampled every 20 seconds), so the
+run missed the aim. No machine free of other jobs was available for a
+comparison. The longest jobs were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Time
+     - What it holds
+   * - ``coverage-shards-top_full``
+     - 2,071 s
+     - model build 394 s, then 6 shards of 548 to 637 s each
+   * - ``test-top_perf-0``
+     - 1,523 s
+     - the throughput test alone
+   * - ``coverage-shards-top_perf``
+     - 1,463 s
+     - model build 395 s, then the throughput test on Verilator (1,067 s)
+   * - ``coverage-shards-top_lite``
+     - 1,415 s
+     - model build 369 s, then 4 shards of 378 to 481 s each
+   * - ``test-top_full-0`` to ``-5``
+     - 464 to 796 s
+     -
+   * - ``test-top_lite-0`` to ``-3``
+     - 429 to 646 s
+     -
+   * - ``formal``
+     - 616 s
+     - every default task of both jobs
+   * - 30 mutants
+     - 4 to 88 s each
+     -
+
+The throughput test cannot be split, so no schedule finishes before it does.
+
 Known issues
 ------------
 
@@ -1010,13 +1164,13 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 87,019 standard cells against a target of under 80,000
-       (``make synth`` on commit fd96064, clock gating on)
-     - Per unit, against the allocation of the area plan: IFFT 26,234
-       (27,000), matcher 16,093 (7,000), ingest 10,962 (8,500), refinement
-       6,719 (7,000), host 5,618 (5,000), averaging 5,171 (5,000), time
-       base 5,165 (4,500), scheduler 3,249 (3,100), CIR power 3,028
-       (3,100), detector 2,937 (2,900), divider 713 (750), top 1,130
+   * - AP-full has 87,149 standard cells against a target of under 80,000
+       (``make synth`` on commit 0f1a43a, release 1.1, clock gating on)
+     - Per unit, against the allocation of the area plan: IFFT 26,198
+       (27,000), matcher 16,192 (7,000), ingest 10,979 (8,500), refinement
+       6,744 (7,000), host 5,667 (5,000), averaging 5,166 (5,000), time
+       base 5,191 (4,500), scheduler 3,213 (3,100), CIR power 3,027
+       (3,100), detector 2,911 (2,900), divider 729 (750), top 1,132
        (1,150). The matcher is about 9,100 cells over its allocation after
        its one-writer rebuild and a second area attempt (see its own line),
        and it is what keeps AP-full over the target. The IFFT gained about
@@ -1028,7 +1182,7 @@ with its reason. Failing tests stay in the suite and are listed in
        The host is over by the register read paths, the counters and drop
        comparators that the specification fixes, and the scheduler by the
        48-bit subtraction and addition of the follow-up difference.
-       Register bits are 14,074 against 11,830 planned.
+       Register bits are 14,083 against 11,830 planned.
    * - The time base has 5,165 standard cells in AP-full (5,227 in AP-lite)
        against its allocation of 4,500 (``make synth`` on commit fd96064).
        Its 982 register bits, in both builds, are within the allocation of
@@ -1150,15 +1304,18 @@ with its reason. Failing tests stay in the suite and are listed in
        interface ports at the interface defaults, which drops the logic
        behind the wider record fields. A layout wrapper per unit that
        instantiates those interfaces with the core's parameters is needed
-       to prove them as AP-full has them. The whole builds were not laid
-       out again on this RTL, and no gate-level test has run on a routed
-       netlist.
-   * - The gate-level exchange runs from a random two-state start, on one
-       seed, on the synthesized netlists only (``make gate``)
+       to prove them as AP-full has them. The whole builds were laid out
+       again on the RTL of release 1.1 (commit 1a79129), but their routed
+       netlists were not proved.
+   * - The gate-level exchange runs from a random two-state start and on
+       one seed, which completes one measurement of three on the RTL of
+       release 1.1 (``make gate``, ``make gate-routed``)
      - From an unknown start the unreset datapath registers make control
        unknown in the netlist where the RTL picks a branch, so only the reset
-       check runs in four states. One seed takes 17 to 26 minutes per build,
-       and the routed netlists have not been simulated.
+       check runs in four states. One seed takes 6 to 26 minutes per build
+       and netlist. Seed 2 gave three completed measurements on the RTL of
+       commit b542d68 and gives one on commit 1a79129, in the RTL and the
+       model alike, so the exchange now checks one arrival time per build.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
@@ -1249,11 +1406,21 @@ with its reason. Failing tests stay in the suite and are listed in
        about 144 cycles
      - The design review computed that a hold of about 145 cycles at 2048
        points and line rate takes the backlog to about 510 of its 512
-       entries. ``make test-top_perf`` measured a high-water mark of 365
-       with the crossing far from the peak, but the case that reaches the
-       bound (a partial first block that reaches the threshold with no
-       crossing, then a crossing at the end of a block in another
-       super-block, with 8 pre-path reads) has not been run at the top.
+       entries. ``top_perf_backlog_longest_hold`` puts every chain of four
+       measurements, sent 42,500 cycles apart with the chains back to back,
+       in the case that reaches the bound. The window's partial first block
+       reaches the threshold with no crossing, the crossing is the last
+       sample of a block in another super-block, and the check reads 8
+       blocks. The crossing sits at the foot of a 16-sample rise in two
+       measurements and on the peak in the other two. With the rise the
+       power store's input was not ready for 131 cycles per chain and the
+       IFFT was held for 118, and with the crossing on the peak for 124 and
+       111. The backlog high-water mark was 487 of 512 (473 with the
+       crossing on the peak), no measurement was dropped, and every result
+       matched the model. Each cycle of hold per chain adds about 2 entries,
+       so about 12 more cycles would fill the backlog. By that rate a hold
+       at the specified bound of about 144 cycles, 13 or more cycles above
+       the hold measured here, would overflow it.
    * - ``swr_matcher.sv`` holds about 1,200 lines and ``swr_matcher_exec.sv``
        about 850, past the 600 lines of logic at which a module is split
      - The rebuild kept the slot words, the flags and the retirement in the
