@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Run every SymbiYosys job under formal/ and report each task's result and depth."""
+"""Run every SymbiYosys task under formal/ and report each one's result, depth and times."""
 import argparse
 import glob
 import os
 import re
-import resource
+import select
+import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -13,7 +15,6 @@ DONE_RE = re.compile(r"DONE \((?P<status>[A-Z]+), rc=(?P<rc>\d+)\)")
 COVER_RE = re.compile(r"reached cover statement [^ ]*\.(?P<name>\w+) at .* step (?P<step>\d+)|"
                       r"Reached cover statement in step (?P<step2>\d+) at \S+ \S*?(?P<name2>\w+)$",
                       re.MULTILINE)
-ELAPSED_RE = re.compile(r"Elapsed (?P<kind>clock|process) time \[H:MM:SS \(secs\)\]: \S+ \((?P<secs>\d+)\)")
 BMC_STEP_RE = re.compile(r"Checking assertions in step (?P<step>\d+)|engine_\d+: (?P<frame>\d+) \+ :")
 
 
@@ -67,84 +68,200 @@ def describe_depth(mode, depth, engine, log):
     return f"bounded to {depth} steps{checked}"
 
 
+class Slots:
+    """Task slots: one of our own, plus tokens from the jobserver of make when there is one."""
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.read_fd = self.write_fd = None
+        self.tokens = []
+        self.own_free = True
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if not flag.startswith("--jobserver-auth="):
+                continue
+            auth = flag.split("=", 1)[1]
+            try:
+                if auth.startswith("fifo:"):
+                    self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+                else:
+                    read_fd, write_fd = (int(word) for word in auth.split(","))
+                    os.fstat(read_fd)
+                    os.fstat(write_fd)
+                    self.read_fd, self.write_fd = read_fd, write_fd
+            except (OSError, ValueError):
+                self.read_fd = self.write_fd = None
+
+    def describe(self):
+        if self.read_fd is None:
+            return f"at most {self.limit} tasks at once"
+        cap = f", at most {self.limit}" if self.limit else ""
+        return f"tasks at once as make's jobserver allows{cap}"
+
+    def take(self, running):
+        """Return a slot for one more task, or None when none is free."""
+        if self.limit and running >= self.limit:
+            return None
+        if self.own_free:
+            self.own_free = False
+            return "own"
+        if self.read_fd is None:
+            return "local"
+
+        # Poll before reading, because the descriptor may be shared with make and must stay blocking
+        if not select.select([self.read_fd], [], [], 0)[0]:
+            return None
+        try:
+            token = os.read(self.read_fd, 1)
+        except (BlockingIOError, InterruptedError):
+            return None
+        if not token:
+            return None
+        self.tokens.append(token)
+        return token
+
+    def give(self, slot):
+        if slot == "own":
+            self.own_free = True
+        elif slot != "local":
+            self.tokens.remove(slot)
+            os.write(self.write_fd, slot)
+
+    def release_all(self):
+        while self.tokens:
+            os.write(self.write_fd, self.tokens.pop())
+
+
+def list_tasks(root, all_tasks):
+    """Return (job file, folder, task) for every task, alternating between the jobs."""
+    jobs = sorted(job for job in glob.glob(os.path.join(root, "**", "*.sby"), recursive=True)
+                  if not is_workdir(os.path.dirname(job)))
+    per_job = []
+    for job in jobs:
+        cwd = os.path.dirname(os.path.abspath(job))
+        listing = "--dumptasks" if all_tasks else "--dumpdefaults"
+        tasks = sby_lines([listing, os.path.basename(job)], cwd) or [""]
+        print(f"formal {job}: tasks {', '.join(task or 'default' for task in tasks)}")
+        per_job.append([(job, cwd, task) for task in tasks])
+    order = []
+    while any(per_job):
+        for tasks in per_job:
+            if tasks:
+                order.append(tasks.pop(0))
+    return order
+
+
+def report(entry, root, build):
+    """Print one finished task's verdict and return True if it passed."""
+    job, cwd, task = entry["task"]
+    name = os.path.splitext(os.path.relpath(job, root))[0]
+    label = f"{job}:{task}" if task else job
+    workdir = os.path.join(build, f"{name}_{task}" if task else name)
+    try:
+        mode, depth, engine = task_options(os.path.basename(job), task, cwd)
+    except RuntimeError as err:
+        print(f"FAIL {label}: {err}")
+        return False
+    try:
+        with open(os.path.join(workdir, "logfile.txt"), encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError:
+        text = ""
+    done = DONE_RE.search(text)
+    if entry["code"] in (124, 137):
+        status = "TIMEOUT"
+    else:
+        status = done.group("status") if done else "ERROR"
+    verdict = "PASS" if status == "PASS" and entry["code"] == 0 else "FAIL"
+    detail = describe_depth(mode, depth, engine, text)
+    print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}, "
+          f"{entry['wall']:.0f} s wall, {entry['processor']:.0f} s processor", flush=True)
+    return verdict == "PASS"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default="formal")
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=300, help="seconds for each job")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds for each task")
     parser.add_argument("--all-tasks", action="store_true", help="run tasks outside the defaults too")
-    parser.add_argument("--jobs", type=int, default=0, help="tasks at once in each job (0 = no limit)")
+    parser.add_argument("--jobs", type=int, default=0, help="tasks at once (0 = as many as cores)")
     args = parser.parse_args()
-    jobs = sorted(job for job in glob.glob(os.path.join(args.root, "**", "*.sby"), recursive=True)
-                  if not is_workdir(os.path.dirname(job)))
-    if not jobs:
+    build = os.path.abspath(args.build)
+    try:
+        tasks = list_tasks(args.root, args.all_tasks)
+    except RuntimeError as err:
+        print(f"formal: {err}")
+        return 1
+    if not tasks:
         print(f"formal: no .sby files under {args.root}")
         return 1
-    os.environ["TMPDIR"] = "/tmp"
 
-    # Start every job, each in its own folder so relative file names resolve
-    running = []
-    for job in jobs:
-        cwd = os.path.dirname(os.path.abspath(job))
-        name = os.path.splitext(os.path.relpath(job, args.root))[0]
-        prefix = os.path.abspath(os.path.join(args.build, name))
-        os.makedirs(os.path.dirname(prefix), exist_ok=True)
-        try:
-            listing = "--dumptasks" if args.all_tasks else "--dumpdefaults"
-            tasks = sby_lines([listing, os.path.basename(job)], cwd) or [""]
-        except RuntimeError as err:
-            print(f"FAIL {job}: {err}")
-            return 1
-        print(f"formal {job}: tasks {', '.join(task or 'default' for task in tasks)}")
-        command = ["timeout", "-k", "20", str(args.timeout), "sby", "-f", "--prefix", prefix]
-        if args.jobs > 0:
-            command += ["-j", str(args.jobs)]
-        command += [os.path.basename(job)] + [task for task in tasks if task]
-        log = open(prefix + ".log", "w", encoding="utf-8")
-        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
-        running.append((job, cwd, prefix, tasks, process, log, time.monotonic()))
+    # Each task is a run of sby of its own, so it takes exactly one slot and its times are its own
+    environment = dict(os.environ, TMPDIR="/tmp")
+    environment.pop("MAKEFLAGS", None)
+    environment.pop("MFLAGS", None)
+    limit = args.jobs
+    slots = Slots(limit)
+    if not limit and slots.read_fd is None:
+        limit = slots.limit = len(os.sched_getaffinity(0))
+    print(f"formal: {len(tasks)} tasks, {slots.describe()}, {args.timeout} s limit on each", flush=True)
 
-    # Collect each task's verdict and depth
-    # A task's own log gives times since its job started, so processor time is taken per job
-    failures = 0
+    signal.signal(signal.SIGTERM, lambda *_: sys.exit(143))
+    pending = list(tasks)
+    running = {}
+    finished = []
+    start = time.monotonic()
     processor = 0.0
-    for job, cwd, prefix, tasks, process, log, start in running:
-        code = process.wait()
-        log.close()
-        seconds = time.monotonic() - start
-        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-        job_processor = usage.ru_utime + usage.ru_stime - processor
-        processor += job_processor
-        killed = code in (124, 137)
-        clocks = []
-        for task in tasks:
-            workdir = f"{prefix}_{task}" if task else prefix
-            label = f"{job}:{task}" if task else job
-            try:
-                mode, depth, engine = task_options(os.path.basename(job), task, cwd)
-            except RuntimeError as err:
-                print(f"FAIL {label}: {err}")
-                failures += 1
-                continue
-            try:
-                with open(os.path.join(workdir, "logfile.txt"), encoding="utf-8") as handle:
-                    text = handle.read()
-            except OSError:
-                text = ""
-            done = DONE_RE.search(text)
-            status = done.group("status") if done else ("TIMEOUT" if killed else "ERROR")
-            verdict = "PASS" if status == "PASS" else "FAIL"
-            failures += verdict != "PASS"
-            detail = describe_depth(mode, depth, engine, text)
-            times = {match.group("kind"): int(match.group("secs")) for match in ELAPSED_RE.finditer(text)}
-            if "clock" in times:
-                clocks.append(times["clock"])
-                detail += f", done {times['clock']} s after its job started"
-            print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}")
-        # A job waited for after another may have ended long before, so take its wall time from its log
-        wall = max(clocks) if clocks and not killed else seconds
-        print(f"formal {job}: {wall:.0f} s wall, {job_processor:.0f} s processor, logs in {prefix}_*")
-    print(f"formal: {processor:.0f} s of processor time in all")
+    try:
+        while pending or running:
+            # Start what the free slots allow
+            while pending:
+                slot = slots.take(len(running))
+                if slot is None:
+                    break
+                job, cwd, task = pending.pop(0)
+                name = os.path.splitext(os.path.relpath(job, args.root))[0]
+                prefix = os.path.join(build, name)
+                os.makedirs(os.path.dirname(prefix), exist_ok=True)
+                workdir = f"{prefix}_{task}" if task else prefix
+
+                # Name the work folder, because tasks of one job started with a shared prefix
+                # would race on the job's shared status database
+                command = ["timeout", "-k", "20", str(args.timeout), "sby", "-f", "-j", "1",
+                           "-d", workdir, os.path.basename(job)] + ([task] if task else [])
+                with open(workdir + ".log", "w", encoding="utf-8") as log:
+                    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                               env=environment)
+                label = f"{job}:{task}" if task else job
+                print(f"formal: started {label}", flush=True)
+                running[process.pid] = {"task": (job, cwd, task), "slot": slot, "process": process,
+                                        "start": time.monotonic()}
+
+            # Collect every task that has ended
+            ended = False
+            for pid in list(running):
+                got, status, usage = os.wait4(pid, os.WNOHANG)
+                if got == 0:
+                    continue
+                entry = running.pop(pid)
+                slots.give(entry["slot"])
+                entry["code"] = os.waitstatus_to_exitcode(status)
+                entry["wall"] = time.monotonic() - entry["start"]
+                entry["processor"] = usage.ru_utime + usage.ru_stime
+                processor += entry["processor"]
+                entry["passed"] = report(entry, args.root, build)
+                finished.append(entry)
+                ended = True
+            if not ended:
+                time.sleep(0.5)
+    finally:
+        for entry in running.values():
+            entry["process"].terminate()
+        slots.release_all()
+
+    failures = sum(not entry["passed"] for entry in finished)
+    print(f"formal: {len(finished)} tasks in {time.monotonic() - start:.0f} s wall, "
+          f"{processor:.0f} s of processor time in all")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
     return 1 if failures else 0
 

@@ -1,12 +1,12 @@
 [tasks]
-bmc2: default
-cover2: default
-deepcover2: default
 deepbmc2: default
-bmc4
-prove2
+deepcover2: default
 claims2: default
 fullbmc2: default
+cover2: default
+bmc2: default
+bmc4
+prove2
 
 [options]
 bmc2: mode bmc
