@@ -1,10 +1,11 @@
 [tasks]
+fullbmc2: default
 deepbmc2: default
 deepcover2: default
 claims2: default
-fullbmc2: default
 cover2: default
 bmc2: default
+fullcover2
 bmc4
 prove2
 
@@ -24,7 +25,10 @@ prove2: mode prove
 claims2: mode bmc
 claims2: depth 20
 fullbmc2: mode bmc
-fullbmc2: depth 20
+fullbmc2: depth 32
+fullcover2: mode cover
+fullcover2: depth 32
+fullcover2: skip 28
 
 [engines]
 bmc2: abc bmc3
@@ -34,11 +38,13 @@ deepbmc2: abc bmc3 -c
 bmc4: abc bmc3
 prove2: abc scorr; dc2; pdr
 claims2: abc bmc3
-fullbmc2: abc bmc3
+fullbmc2: abc bmc3 -c
+fullcover2: smtbmc --nopresat yices
 
 [script]
 bmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 fullbmc2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+fullcover2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 deepbmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 bmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv

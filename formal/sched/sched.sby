@@ -1,11 +1,11 @@
 [tasks]
 prove: default
-prove2: default
-provelite:
-prove2lite: default
-cover: default
+provelite: default
 cover4: default
+cover: default
 coverinit: default
+prove2: default
+prove2lite: default
 coverdur:
 
 [options]
