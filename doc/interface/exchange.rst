@@ -349,8 +349,8 @@ slot is walked.
    * - ``WIN_ACTION``, ``wdata[1:0] = 3`` (delete)
      - as abort, and the session becomes free
    * - any operation on a session at or above ``NUM_SESSIONS``, an action
-     code of 0, an initiator session started without ``HAS_INITIATOR``, or a
-     start of a session whose ``exchanges`` is 0 or above 32
+       code of 0, an initiator session started without ``HAS_INITIATOR``, or
+       a start of a session whose ``exchanges`` is 0 or above 32
      - refused with ``err``
 
 A write does not change a configuration that a running session uses, so
