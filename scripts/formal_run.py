@@ -246,6 +246,7 @@ def main():
                 entry = running.pop(pid)
                 slots.give(entry["slot"])
                 entry["code"] = os.waitstatus_to_exitcode(status)
+                entry["process"].returncode = entry["code"]
                 entry["wall"] = time.monotonic() - entry["start"]
                 entry["processor"] = usage.ru_utime + usage.ru_stime
                 processor += entry["processor"]
