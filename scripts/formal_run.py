@@ -173,8 +173,14 @@ def report(entry, root, build):
         status = done.group("status") if done else "ERROR"
     verdict = "PASS" if status == "PASS" and entry["code"] == 0 else "FAIL"
     detail = describe_depth(mode, depth, engine, text)
+
+    # A stopped task's solver is not waited for, so its processor time is lost
+    if status == "TIMEOUT":
+        used = "processor time not counted"
+    else:
+        used = f"{entry['processor']:.0f} s processor"
     print(f"{verdict} {label}: {mode} ({engine}) {status}, {detail}, "
-          f"{entry['wall']:.0f} s wall, {entry['processor']:.0f} s processor", flush=True)
+          f"{entry['wall']:.0f} s wall, {used}", flush=True)
     return verdict == "PASS"
 
 
@@ -249,7 +255,8 @@ def main():
                 entry["process"].returncode = entry["code"]
                 entry["wall"] = time.monotonic() - entry["start"]
                 entry["processor"] = usage.ru_utime + usage.ru_stime
-                processor += entry["processor"]
+                if entry["code"] not in (124, 137):
+                    processor += entry["processor"]
                 entry["passed"] = report(entry, args.root, build)
                 finished.append(entry)
                 ended = True
@@ -261,8 +268,10 @@ def main():
         slots.release_all()
 
     failures = sum(not entry["passed"] for entry in finished)
+    stopped = sum(entry["code"] in (124, 137) for entry in finished)
+    counted = f", not counting {stopped} stopped tasks" if stopped else ""
     print(f"formal: {len(finished)} tasks in {time.monotonic() - start:.0f} s wall, "
-          f"{processor:.0f} s of processor time in all")
+          f"{processor:.0f} s of processor time in all{counted}")
     print("formal passed" if not failures else f"formal failed: {failures} tasks not proved")
     return 1 if failures else 0
 
