@@ -7,6 +7,7 @@ cover2: default
 bmc2: default
 fullcover2
 bmc4
+deepbmc4
 prove2
 
 [options]
@@ -21,6 +22,8 @@ deepbmc2: mode bmc
 deepbmc2: depth 32
 bmc4: mode bmc
 bmc4: depth 20
+deepbmc4: mode bmc
+deepbmc4: depth 32
 prove2: mode prove
 claims2: mode bmc
 claims2: depth 20
@@ -36,6 +39,7 @@ cover2: smtbmc --nopresat yices
 deepcover2: smtbmc --nopresat yices
 deepbmc2: abc bmc3 -c
 bmc4: abc bmc3
+deepbmc4: abc bmc3 -c
 prove2: abc scorr; dc2; pdr
 claims2: abc bmc3
 fullbmc2: abc bmc3 -c
@@ -47,6 +51,7 @@ fullbmc2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 --top swr_matcher_formal swr_
 fullcover2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 deepbmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 bmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+deepbmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 deepcover2: read_slang -G SLOTS=2 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 prove2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
