@@ -394,38 +394,41 @@ Formal proofs
 -------------
 
 ``make formal`` runs the default tasks of every SymbiYosys job under
-``formal/`` with its work folders in ``build/formal``, and prints each
-task's result, depth, wall time and processor time. The scheduler's job
-(``formal/sched``) proves that no session is issued twice, that a re-send
-goes only to a session in flight, and that each due session is dispatched
-within a stated bound. Each rule is a one-expression assertion in the proof
-harness and also concurrent SVA in the bound checker that every simulation
-runs. The harness builds the scheduler with the initiator role and lets
-every session be configured in either role, so initiator bursts are in the
-proofs: the averaging-slot claim, a refused claim that puts the session
-back on the wheel, the burst request and its re-send, the local outcomes,
-the close by exchange count or by burst duration, and ``OUT_BURST_END``.
-The rules are proved unbounded by k-induction of depth 14 with bitwuzla at
-4 sessions and 8 wheel slots and at 2 sessions and 2 wheel slots, for any
-tick length, configuration (with at most 32 exchanges per burst, the
-specified range), credits returned, claim answers and result space, with
-lemmas on the session states, the wheel lists and the walk written as
-assertions in the harness. A third proof task builds the scheduler without
-the initiator role, as AP-lite does, at 2 sessions and 2 wheel slots. Three
-cover tasks show in a narrower setting that the proofs' assumptions leave
-in a responder's request, re-send and second request, and an initiator's
-refused claim, burst request, second exchange, close and burst end. A task
-outside CI also reaches the close of a burst by its duration. With the
-matcher's job beside them, the six default tasks passed in 7 minutes 10
-seconds and the whole target took 7 minutes 13 seconds, on a machine
-loaded by other jobs (load average about 10 on 8 cores). At a load average
-of about 17 the target took 11 minutes 57 seconds. The longest scheduler
-task is the proof at 4 sessions (7 minutes 8 seconds, with 7 minutes 49
-seconds of processor time). The lemmas, sizes, engines and results are
-given with the scheduler's specification. A task that fails or ends in an
-error fails the target, and so does every task of a job that is still
-running after ``FORMAL_TIMEOUT`` seconds (1,200 by default, 3,000 in CI), so
-an undecided proof never passes.
+``formal/``. The scheduler's job (``formal/sched``) proves that no session
+is issued twice, that a re-send goes only to a session in flight, and that
+each due session is dispatched within a stated bound. Each rule is a
+one-expression assertion in the proof harness and also concurrent SVA in the
+bound checker that every simulation runs. The harness builds the scheduler
+with the initiator role and lets every session be configured in either role,
+so initiator bursts are in the proofs: the averaging-slot claim, a refused
+claim that puts the session back on the wheel, the burst request and its
+re-send, the local outcomes, the close by exchange count or by burst
+duration, and ``OUT_BURST_END``. The rules are proved unbounded by
+k-induction of depth 14 with bitwuzla at 4 sessions and 8 wheel slots and at
+2 sessions and 2 wheel slots, for any tick length, configuration (with at
+most 32 exchanges per burst, the specified range), credits returned, claim
+answers and result space, with lemmas on the session states, the wheel lists
+and the walk written as assertions in the harness. Two more proof tasks
+build the scheduler without the initiator role, as AP-lite does, at the same
+two sizes. Three cover tasks show in a narrower setting that the proofs'
+assumptions leave in a responder's request, re-send and second request, and
+an initiator's refused claim, burst request, second exchange, close and
+burst end. A task outside CI also reaches the close of a burst by its
+duration. The lemmas, sizes and engines are given with the scheduler's
+specification.
+
+Each task runs as a SymbiYosys process of its own, in
+``build/formal/<job>/<job>_<task>``, and takes one job slot, so the base case
+and the induction of a proof run one after the other. Under ``make -jN`` the
+target takes its slots from make, so it never runs more than N tasks and
+shares the machine with the other jobs of the CI schedule. Without ``-j`` it
+runs as many tasks at once as there are cores, or ``FORMAL_JOBS`` if that is
+set. The tasks start in the order of their jobs' task lists, taking one job
+after the other in turn, so each job lists its longest tasks first. The
+target prints each task's result, depth, wall time and processor time as the
+task ends, and then the totals. A task fails the target if it fails, ends in
+an error or an unknown result, or is still running after ``FORMAL_TIMEOUT``
+seconds (1,200 by default, 3,000 in CI), so an undecided proof never passes.
 
 The matcher's job (``formal/matcher``) checks that every responder exchange
 ends with exactly one record, and that the record names the exchange's own
@@ -449,14 +452,16 @@ sends for a claim after taking its cancel, joins nothing and is counted in
 ``join_unmatched`` (unless the slot's other direction has a claim out with
 the same tag, because an answer does not name its direction).
 
-The matcher is built with 2 sessions, without the initiator role (as in
-AP-lite), and with ``SLOTS = 2``, which lets opens take only the two lowest
-slots and holds the others cleared. Its data register file is replaced by
-a stand-in with free read data, because no obligation reads a stamp. The
+The matcher is built with 2 sessions and with ``SLOTS = 2``, which lets
+opens take only the two lowest slots and holds the others cleared. The
+tasks whose names begin with ``full`` build it with the initiator role (as
+in AP-full) and still open responder exchanges only, so the responder path
+of AP-full's matcher is checked too. The other tasks build it without the
+initiator role (as in AP-lite). The matcher's data register file is replaced
+by a stand-in with free read data, because no obligation reads a stamp. The
 open queue keeps the 32x46 register file's own model, because the opens it
-holds drive every obligation. The
-harness follows the specification of the matcher's neighbours, and each
-rule carries its reason in the harness.
+holds drive every obligation. The harness follows the specification of the
+matcher's neighbours, and each rule carries its reason in the harness.
 
 * The scheduler opens only with a free credit, never a session already in
   flight, and never a session whose abort it is holding. A re-send follows
@@ -479,33 +484,55 @@ rule carries its reason in the harness.
 * Both timeouts lie between 0 and 15 cycles and may change in any cycle.
   Reset is asserted in the first cycle only.
 
-The default tasks are a bounded check (``bmc2``, ABC ``bmc3``) of depth 20,
-the bounded check of the join port (``claims2``, ABC ``bmc3``, depth 20) and
-a cover task (``cover2``) that shows, within the same depth, a re-send
-at step 10, an aborted record and a first record at step 12, and a record
-of each session at step 19. The cover task holds every ready high and sends
-no responses, to shorten its search, and each of its traces is also a trace
-of the full setting. With ``make formal`` the three passed in 8
-minutes 25 seconds, side by side on a machine loaded by other jobs (load
-average about 22 on 8 cores), with 268 seconds of processor time for
-``bmc2``, 356 for ``cover2`` and 427 for ``claims2``, so on one core the
-job takes about 18 minutes. The whole target, with the scheduler's job
-beside it, took 9 minutes 6 seconds. On the matcher with its slot values
-unreset and its burst table written by field group, the matcher's job alone
-passed its three tasks again in 7 minutes 43 seconds. With stage 2 reading
-the table word's slots by index, it passed them in 5 minutes 48 seconds.
+The default tasks are listed below. The bounded checks use ABC ``bmc3``,
+and the two checks of depth 32 run it with CaDiCaL as its SAT solver
+(``bmc3 -c``). The cover tasks use yices through smtbmc. They hold every
+ready high and send no responses, to shorten their search, and each of their
+traces is also a trace of the full setting.
 
-Four further tasks run with ``FORMAL_ALL=1`` only. ``bmc4`` is the bounded
-check of depth 20 at 4 slots. It passed in 3 minutes 10 seconds. ``deepcover2`` shows a
-session's second exchange, which waits for the first exchange's slot to
-retire. It was reached at step 25, in 13 minutes on the loaded machine.
-``deepbmc2`` checks the obligations to depth 26, which holds that second
-exchange. It passed in 8 minutes 57 seconds, with 512 seconds of processor
-time. ``prove2`` is the unbounded proof (ABC ``pdr``
-after ``scorr`` and ``dc2``). It proved the join-request rule, but gave no
-verdict on the three record obligations in 21 minutes. ``bmc4`` and
-``deepbmc2`` were run on a machine with a load average of about 17, before
-the harness modelled late answers.
+.. list-table:: Default tasks of the matcher's job
+   :header-rows: 1
+
+   * - Task
+     - Build and checks
+     - Depth
+   * - ``fullbmc2``
+     - with the initiator role and responder opens, the four obligations
+     - 32
+   * - ``deepbmc2``
+     - without the initiator role, the four obligations
+     - 32
+   * - ``deepcover2``
+     - as ``deepbmc2``, the second record of each session
+       (``c_second_each``), searched from step 28 on
+     - 32
+   * - ``claims2``
+     - as ``deepbmc2``, with the two checks of the join port
+     - 20
+   * - ``cover2``
+     - as ``deepbmc2``, a re-send, a first record, an aborted record and a
+       record of each session
+     - 20
+   * - ``bmc2``
+     - as ``deepbmc2``
+     - 20
+
+``c_second_each`` is reached once each session has sent its second record.
+``deepcover2`` reaches it at step 31, and a depth of 32 checks steps 0 to
+31, so the two checks of depth 32 hold the shortest trace in which each
+session opens and ends a second exchange. A bounded check of the full
+setting to depth 31, with ``c_second_each`` written as an assertion, passed,
+so no shorter trace exists. It was run with the target's script outside the
+job on commit 579fb07 (281 s, 260 s of processor time). In the build with
+the initiator role, ``fullcover2`` reaches the same point at step 31. Note
+that a bounded check holds only the traces that fit its depth, so an
+exchange delayed by longer timeouts or later answers ends beyond it.
+
+Four further tasks run with ``FORMAL_ALL=1`` only. ``fullcover2`` is
+``deepcover2`` in the build with the initiator role. ``bmc4`` and
+``deepbmc4`` are ``bmc2`` and ``deepbmc2`` at 4 slots. ``prove2`` is the
+unbounded proof (ABC ``pdr`` after ``scorr`` and ``dc2``), which fails while
+it gives no verdict.
 
 The same rules run as concurrent assertions in ``swr_matcher_chk``, in
 their own section, so every simulation checks them at full size. There the
@@ -513,6 +540,121 @@ counts cover both roles: a responder record must be owed by its session, an
 initiator record must name a session that has opened a burst, a credit of
 one slot needs a responder record before it, and with no slot out (bursts
 count two) no record is owed.
+
+Results
+^^^^^^^
+
+The table gives one run of ``make -j3 BUILD=build_formal FORMAL_TIMEOUT=3000
+formal`` on commit 10f3a68, which ran at most 3 tasks at once on a machine
+that other jobs loaded to an average of about 7 on 8 cores. The target
+passed in 764 s with 1,809 s of processor time. Each task's wall time
+includes any wait for a core. ``fullbmc2`` started first and ended last, so
+it sets the target's wall time.
+
+.. list-table:: Default tasks, ``make formal`` on commit 10f3a68
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Engine
+     - Wall time
+     - Processor time
+   * - ``sched:prove``
+     - proved, unbounded
+     - k-induction of depth 14, bitwuzla
+     - 118 s
+     - 102 s
+   * - ``sched:provelite``
+     - proved, unbounded
+     - as ``prove``
+     - 110 s
+     - 98 s
+   * - ``sched:prove2``
+     - proved, unbounded
+     - as ``prove``
+     - 26 s
+     - 26 s
+   * - ``sched:prove2lite``
+     - proved, unbounded
+     - as ``prove``
+     - 23 s
+     - 24 s
+   * - ``sched:cover``
+     - ``c_issue``, ``c_resend`` and ``c_second_issue`` at step 45
+     - yices
+     - 66 s
+     - 64 s
+   * - ``sched:cover4``
+     - ``c_issue``, ``c_resend`` and ``c_second_issue`` at step 49
+     - yices
+     - 61 s
+     - 54 s
+   * - ``sched:coverinit``
+     - ``c_claim_refused`` and ``c_burst_request`` at step 28,
+       ``c_close`` at step 29, ``c_second_exchange`` and ``c_burst_end``
+       at step 30
+     - yices
+     - 31 s
+     - 32 s
+   * - ``matcher:fullbmc2``
+     - no failure to depth 32
+     - ABC ``bmc3 -c``
+     - 763 s
+     - 711 s
+   * - ``matcher:deepbmc2``
+     - no failure to depth 32
+     - ABC ``bmc3 -c``
+     - 370 s
+     - 325 s
+   * - ``matcher:deepcover2``
+     - ``c_second_each`` at step 31
+     - yices
+     - 197 s
+     - 175 s
+   * - ``matcher:claims2``
+     - no failure to depth 20
+     - ABC ``bmc3``
+     - 73 s
+     - 71 s
+   * - ``matcher:cover2``
+     - ``c_resend`` at step 10, ``c_record_first`` and ``c_aborted`` at
+       step 12, ``c_both_sessions`` at step 19
+     - yices
+     - 79 s
+     - 81 s
+   * - ``matcher:bmc2``
+     - no failure to depth 20
+     - ABC ``bmc3``
+     - 40 s
+     - 42 s
+
+The tasks outside CI ran in one run of ``make -j3 BUILD=build_formal/all
+FORMAL_ALL=1 FORMAL_TIMEOUT=1500 formal`` on commit 10f3a68, beside the
+default tasks, which passed again. ``deepbmc4`` was added after that run.
+
+* ``fullcover2`` reached ``c_second_each`` at step 31 (720 s, 649 s of
+  processor time).
+* ``bmc4`` found no failure to depth 20 (44 s, 39 s of processor time).
+* ``coverdur`` reached ``c_duration_close`` at step 38 and its other points
+  at step 36 (89 s, 79 s of processor time).
+* ``prove2`` proved at once that join requests name only the slots in use
+  (``p_claim_slot``), but it gave no verdict on the three record obligations
+  before its limit of 1,500 s stopped it. It failed, and the target failed
+  with it (exit status 2).
+* ``deepbmc4`` found no failure to depth 32 (1,144 s, 1,105 s of processor
+  time). It was run with the target's script from a copy of its settings
+  on commit 44535e5, and no cover of the second records was run at 4
+  slots.
+
+In CI the formal target is one job of the make schedule, and its wall time
+is at least that of ``fullbmc2``. In the run of ``.ci/run`` on commit
+10ee1a5 the formal job took 616 s, before the two checks of depth 32,
+``deepcover2`` and ``provelite`` joined it, and the longest job took 2,071 s.
+The target now needs about 1,800 s of processor time, and ``fullbmc2``
+alone needs about 710 s. At that run's mean load of 22.8 on 8 cores a
+single process gets about a third of a core, so ``fullbmc2`` could take
+about 2,000 s there, near the longest job. CI was not run again with these
+tasks.
 
 Synthesis and layout
 --------------------
@@ -1322,34 +1464,36 @@ with its reason. Failing tests stay in the suite and are listed in
        the spare bits of a session row would need a read before every slot
        write, because the macro has no write mask, and a longer list change.
    * - The formal proofs of the scheduler run at 2 sessions and 2 wheel
-       slots and at 4 sessions and 8 wheel slots only, and without the
-       initiator role at 2 sessions and 2 wheel slots only
-       (``make formal``)
+       slots and at 4 sessions and 8 wheel slots only (``make formal``)
      - The lemmas read the tables through the RAM wrapper's flop branch, so
        the build sizes (register files and macros) cannot be proved with
-       this harness. The task without the initiator role at 4 sessions and
-       8 wheel slots (``provelite``) passes but runs only with
-       ``FORMAL_ALL=1``, to keep CI short. The dispatch bound holds for at
-       most 32 exchanges per burst, the specified range. The harness assumes
-       that the window is never written with more. The scheduler now
-       refuses to start a session outside that range, which makes the
-       assumption redundant for running sessions, but the proofs were not
-       run again without it. The same rules run as concurrent assertions in every
-       simulation, in both roles and at the build sizes.
+       this harness. Both sizes are proved with and without the initiator
+       role. The dispatch bound holds for at most 32 exchanges per burst,
+       the specified range. The harness assumes that the window is never
+       written with more. The scheduler now refuses to start a session
+       outside that range, which makes the assumption redundant for running
+       sessions, but the proofs were not run again without it. The same
+       rules run as concurrent assertions in every simulation, in both roles
+       and at the build sizes.
    * - The formal check that the matcher ends every exchange with exactly
-       one record credited to its own session is bounded, covers the
-       responder role only, and does not reach a session's second exchange
-       (``make formal``)
-     - It is checked to depth 20 at 2 sessions and 2 slots, which holds an
-       exchange of each session (step 19). A session's second exchange is
-       reached at step 25, so the default depth does not hold it. The
-       deeper check (``deepbmc2``, depth 26) and the unbounded proof are too
-       slow for CI and run only with ``FORMAL_ALL=1``, and the unbounded
-       proof gave no verdict. The initiator role is left out because its
-       exchanges are opened by peer frames, which the ports do not count as
-       opens, so only the checker's weaker rule (a burst was opened) covers
-       its records. At 4 slots the check ran to depth 20 only
-       (``bmc4``), and 3 slots were not run.
+       one record credited to its own session is bounded and covers
+       responder exchanges only (``make formal``)
+     - It is checked to depth 32 at 2 sessions and 2 slots in both builds,
+       which holds the shortest trace with a second exchange of each session
+       (both second records are sent by step 31). At 4 slots it ran to depth
+       32 outside CI (``deepbmc4``, with ``FORMAL_ALL=1``), and 3 slots were
+       not run. The unbounded proof (``prove2``) gave no verdict on the
+       three record obligations in 1,500 s. It needs lemmas that tie the
+       harness's counts to the open queue, the pipeline and the slot flags,
+       and none are written. Initiator exchanges are left out because they
+       are opened by peer frames, which the ports do not count as opens, so
+       only the checker's weaker rule (a burst was opened) covers their
+       records. To check them, the harness needs its own model of which peer
+       frames open an exchange (a burst that is live after its request's
+       acknowledgment, not closed and below its exchange count, and a token
+       that is no duplicate), stand-ins for the close and for the averaging
+       unit's floor answers, and a depth that holds a burst request and a
+       whole initiator exchange. No such harness is written.
    * - With a search window as long as the CIR (64 samples at 64 points, as
        the top-level exchange tests configure it), the window starts just
        after the peak, so the crossing can fall on the peak's own trailing

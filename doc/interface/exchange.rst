@@ -775,12 +775,15 @@ or later.
        configuration
      - unbounded, k-induction of depth 14 by bitwuzla through smtbmc, with
        the RAMs mapped to flops
+   * - ``provelite``
+     - 4 sessions, 8 wheel slots, built without the initiator role
+       (``INITIATOR = 0``)
+     - as ``prove``
    * - ``prove2``
      - 2 sessions, 2 wheel slots, as ``prove``
      - as ``prove``
    * - ``prove2lite``
-     - 2 sessions, 2 wheel slots, built without the initiator role
-       (``INITIATOR = 0``)
+     - 2 sessions, 2 wheel slots, as ``provelite``
      - as ``prove``
    * - ``cover``
      - 2 sessions, 2 wheel slots, a tick of 1 cycle, ``SHORT_CONFIG`` with
@@ -796,55 +799,18 @@ or later.
        (``DEEP_COVER = 0``)
      - cover points from step 28 to 31, as ``cover``
 
-Two further tasks run with ``FORMAL_ALL=1`` only, because they take longer.
-``provelite`` is ``prove2lite`` at 4 sessions and 8 wheel slots.
-``coverdur`` is ``coverinit`` with ``c_duration_close``, which is reached 8
-steps after the other points, with cover points from step 36 to 39.
+One further task, ``coverdur``, runs with ``FORMAL_ALL=1`` only, because it
+takes longer. It is ``coverinit`` with ``c_duration_close``, which is reached
+8 steps after the other points, with cover points from step 36 to 39.
 
 Every task reads the sources with the reader's own process lowering turned
 off and lowers them without ROMs, because an induction treats a ROM's words
 as free state. The cover tasks drop the assertions, which the proof tasks
 check, to find their traces sooner.
 
-The runs below were made with ``make formal`` on a machine that other jobs
-loaded to an average of about 10 on 8 cores, so the times are long. The
-default tasks run side by side, and each proof task runs its base case and
-its induction as two single-thread processes, so the run takes longer where
-fewer cores are free. Processor time is the total of a task's processes.
-
-.. list-table:: Proof results
-   :header-rows: 1
-
-   * - Task
-     - Result
-   * - ``prove``
-     - passed, unbounded (7 minutes 8 seconds, 7 minutes 49 seconds of
-       processor time)
-   * - ``prove2``
-     - passed, unbounded (2 minutes 26 seconds, 89 seconds of processor
-       time)
-   * - ``prove2lite``
-     - passed, unbounded (1 minute 44 seconds, 59 seconds of processor
-       time)
-   * - ``cover``
-     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 45
-       (4 minutes 25 seconds, 181 seconds of processor time)
-   * - ``cover4``
-     - ``c_issue``, ``c_resend`` and ``c_second_issue`` reached at step 49
-       (6 minutes 8 seconds, 300 seconds of processor time)
-   * - ``coverinit``
-     - ``c_claim_refused`` and ``c_burst_request`` reached at step 28,
-       ``c_close`` at step 29, ``c_second_exchange`` and ``c_burst_end`` at
-       step 30 (3 minutes 28 seconds, 126 seconds of processor time)
-
-``make formal`` took 7 minutes 13 seconds in all, with the matcher's job
-beside it. At a load average of about 17 the same target took 11 minutes
-57 seconds, of which ``prove`` took 11 minutes 52 seconds. The two tasks
-outside CI were run side by side with ``sby`` at a load average of about
-13. ``provelite`` passed, unbounded, in 4 minutes 10 seconds with 171
-seconds of processor time. ``coverdur`` reached ``c_duration_close`` at
-step 38 and its other points at step 36 in 3 minutes 21 seconds, with 122
-seconds of processor time.
+Every task passes. The steps at which the cover points were reached and
+the time of each task are given for the last run in the verification guide,
+under Formal proofs.
 
 The lemmas were checked against four faults planted in copies of the RTL
 and run with ``prove2``. Loading a queue entry whose session is in flight
