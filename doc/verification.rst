@@ -646,15 +646,22 @@ default tasks, which passed again. ``deepbmc4`` was added after that run.
   on commit 44535e5, and no cover of the second records was run at 4
   slots.
 
+A second run, ``make -j3 BUILD=build_formal/head FORMAL_TIMEOUT=3000
+formal`` on commit dc3d4a5, whose default tasks are the same, passed in
+935 s with 2,345 s of processor time, at a similar load.
+There ``fullbmc2`` took 934 s and 926 s of processor time, and ``deepbmc2``
+457 s and 448 s.
+
 In CI the formal target is one job of the make schedule, and its wall time
 is at least that of ``fullbmc2``. In the run of ``.ci/run`` on commit
 10ee1a5 the formal job took 616 s, before the two checks of depth 32,
 ``deepcover2`` and ``provelite`` joined it, and the longest job took 2,071 s.
-The target now needs about 1,800 s of processor time, and ``fullbmc2``
-alone needs about 710 s. At that run's mean load of 22.8 on 8 cores a
-single process gets about a third of a core, so ``fullbmc2`` could take
-about 2,000 s there, near the longest job. CI was not run again with these
-tasks.
+At that run's mean load of 22.8 on 8 cores a single process gets about a
+third of a core, so ``fullbmc2`` (711 s to 926 s of processor time in the
+two runs) could take about 2,000 s to 2,600 s there. The formal target may
+then be as long as the longest job or longer, and set the length of CI. CI
+was not run again with these tasks. With ``fullbmc2`` back at depth 20,
+where it took 64 s on commit 579fb07, ``deepbmc2`` would be the longest task.
 
 Synthesis and layout
 --------------------
