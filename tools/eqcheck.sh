@@ -60,6 +60,13 @@ unset_registers: ${EQCHECK_UNSET_REGISTERS}"
   echo "eqcheck $top: unset registers ${EQCHECK_UNSET_REGISTERS}"
 fi
 
+# Cap the checker's search threads per job (EQCHECK_THREADS); empty leaves its default
+thread_line=""
+if [ -n "${EQCHECK_THREADS:-}" ]; then
+  thread_line="threads: ${EQCHECK_THREADS}"
+  echo "eqcheck $top: ${EQCHECK_THREADS} threads per job"
+fi
+
 # prove(name): one job, its exit status written to name.rc
 prove() {
   local name=$1 start rc verdict
@@ -96,6 +103,7 @@ clock: ['clk']
 $reset_lines
 budget_wall_s: ${EQCHECK_WALL_S:-1800}
 $hint_line
+$thread_line
 JOB
   names+=("$name")
 done

@@ -218,6 +218,10 @@ export EQCHECK_RESET_CYCLES := $(EQUIV_RESET_CYCLES)
 EQUIV_PARALLEL ?= 0
 export EQCHECK_PARALLEL := $(EQUIV_PARALLEL)
 
+# Search threads of each proof (empty: the checker's default, which takes several cores)
+EQUIV_THREADS ?=
+export EQCHECK_THREADS := $(EQUIV_THREADS)
+
 # chosen_after_reset lets the registers with no reset take any value after it (empty: the
 # checker's default)
 EQUIV_UNSET_REGISTERS ?=
