@@ -647,29 +647,24 @@ the power grid, cells, area, macros and run time) is written to
 violation, unrouted net, instance off the power grid or negative slack, and
 on a report or a section it cannot read. ``make pnr-report-NAME`` reads a
 finished layout again. ``make pnr-units`` lays out each unit alone in the
-same way, the IFFT at 128 points and the matcher at 64 sessions without the
-initiator role. Unit ports carry the top-level port delays, so paths
-between units are timed only by the whole build. The averaging unit and the
-host are laid out alone in a core at 25% utilization instead of 40%,
-because the averaging unit's 42 um macro does not fit the smaller core and
-the host's edge has too few pin positions for its ports.
-
-Note that a unit laid out alone takes its interface ports at the
-interface's default parameters, which the layout and equivalence targets
-do not set. A ``swr_vr_if`` port then carries 1-bit data in
-place of its record type, a ``swr_cplx_if`` port 16 bits in place of 18,
-and a ``swr_arith_if`` port 48, 32 and 48 bits. Logic that only such a
-field feeds is removed, so the unit laid out is smaller than the one that
-AP-full instantiates. The divider and the ingest have no port of that kind
-and are laid out as AP-full has them. The units that do are listed in the
-table below.
+same way, at its build's parameters, through the wrapper described below.
+Unit ports carry the top-level port delays, so paths between units are
+timed only by the whole build. The averaging unit and the host are laid
+out alone in a core at 25% utilization instead of 40%, because the
+averaging unit's 42 um macro does not fit the smaller core and the host's
+edge has too few pin positions for its ports.
 
 ``make equiv-NAME`` proves the synthesized and the routed netlist of a
 layout equal to its RTL, with the hints that synthesis writes for its clock
 gates, from a reset with ``rst_n`` low for one cycle. ``make
 equiv-synth-NAME`` proves the netlist of ``make synth`` alone in the same
-way. Each proof has a wall-clock budget of ``EQUIV_WALL_S`` seconds (900
-by default), and a proof that runs out of it fails.
+way, and ``make equiv-top-BUILD`` proves the top's own logic (see below).
+Each proof has a wall-clock budget of ``EQUIV_WALL_S`` seconds (900 by
+default), and a proof that runs out of it fails. ``EQUIV_PARALLEL=1``
+proves the two netlists of a layout at once, which halves the wall time of
+a long budget. ``EQUIV_THREADS`` sets the checker's search threads for each
+netlist. Left empty, the checker takes several cores for each proof, so set
+it when layouts or simulations share the machine.
 
 ``make gate`` runs the synthesized netlist of each build from ``make
 synth`` on the simulator, with the ASAP7 cell models and the macro models,
@@ -883,163 +878,283 @@ Synthesis gates the clock of register banks that share an enable with the
 library's ICG cell, in ``make synth`` and ``make pnr`` alike
 (``SWR_CLOCK_GATING=0`` turns it off). The ASAP7 platform of the layout flow
 bars these cells, so the gated runs allow them. Before the gated cell counts
-were relied on, two units were laid out gated and proved. ``make
-pnr-swr_fp_detect`` and ``make pnr-swr_host`` built the clock tree through
-the gates, routed with no DRC violation, and met setup and hold at WC and BC
-(worst slow-corner slack +199 ps and +150 ps). ``make equiv-swr_fp_detect``
-and ``make equiv-swr_host`` then proved the gated synthesized netlist and
-the routed netlist of each unit equal to its RTL, with the synthesis hints.
+were relied on, two units were laid out gated and proved. The layouts of
+the detector and the host alone built the clock tree through the gates,
+routed with no DRC violation, and met setup and hold at WC and BC (worst
+slow-corner slack +199 ps and +150 ps). Their proofs then showed the gated
+synthesized netlist and the routed netlist of each unit equal to its RTL,
+with the synthesis hints. Every unit layout in the table below is gated
+in the same way.
 The equivalence check holds the netlist to every value that an x of the RTL
 can take.
 
 Every equivalence proof of a whole build has run out of its budget (see the
 known-issues list), and the requirements allow a block of over 40,000 cells
 to be signed off unit by unit from one configuration and SDC. Equivalence
-is therefore signed off unit by unit. Each unit in the table below was
-synthesized alone from the AP-full source list with
-``syn/constraints.sdc``, laid out with ``make pnr-UNIT`` and
-``syn/config.mk``, and then ``make equiv-UNIT`` proved its synthesized and
-its routed netlist equal to its RTL, each proof with the default budget of
-900 s. The runs used the RTL of commit c6c532a, three layout threads and
-two synthesis threads (``PNR_CORES=3 SYNTH_THREADS=2``), one layout at a
-time on a machine shared with other jobs.
+is therefore signed off in two parts. Each unit is laid out alone and its
+synthesized and routed netlists are proved equal to its RTL, and the top's
+own logic is proved with every unit as a black box.
 
-A unit takes the defaults of its own parameters, which are the values that
-AP-full gives it. The IFFT is laid out and proved at 128 points
-(``LOG2N_MAX=7``) by ``PNR_PARAMS_swr_ifft``, so the 2048-point IFFT has
-not been laid out or proved alone. The values by which AP-lite differs were
-not laid out or proved: two chains, 1,024 points and 80 MHz in the ingest,
-the IFFT (``LOG2N_MAX=10``) and the host, and 64 sessions without the
-initiator role in the scheduler and the host, whose AP-lite form also has
-no ring or averaging. The time base, the CIR power unit, the detector and
-the refinement have no parameters. The divider and the averaging unit are
-in AP-full only.
+A unit laid out alone would take its interface ports at the interfaces'
+default parameters, which drops the logic behind the wider record fields.
+Each unit is therefore laid out through a wrapper that
+``scripts/unit_wrapper.py`` writes into the layout's folder at make time.
+The script reads the build as slang elaborates it, instantiates the unit's
+interfaces with the parameters and types that ``swr_core`` gives them in
+that build, instantiates the unit with the core's parameters, and brings
+every signal of each modport out as a flat port. It stops on anything it
+cannot map. The wrapper is named after the unit and its build
+(``swr_ingest_full``, ``swr_ingest_lite``), and ``make pnr-NAME`` and ``make
+equiv-NAME`` take that name. Before synthesis the wrapper is linted with
+Verilator (``-Wall``) and slang, with the waivers of
+``scripts/unit_wrapper.vlt``: interface signals that only the unit's partner
+in the core reads, package constants of other units, and the units' own
+port name ``abort``. ``make wrap-check`` writes and lints every wrapper and
+compares its ports with two references. Against the unit's black box in a
+reference of the build, which keeps every port bit at the width that the
+core gives it, every wrapper port must match in name, direction and width.
+Against the unit's ports in the hierarchical netlist of ``make synth``, no
+port may differ in direction or be wider than the wrapper's, because
+synthesis removes unused bits there. On commit dec7997, which holds the
+RTL of release 1.1, all 20 wrappers passed both comparisons.
 
-.. list-table:: Units laid out alone and proved, RTL of commit c6c532a
+AP-lite instantiates the time base, the CIR power unit, the detector and
+the refinement exactly as AP-full does, which the wrapper script checks, so
+one layout (``NAME_full``) serves both builds. The divider and the averaging
+unit are in AP-full only. The ingest, the IFFT, the scheduler, the matcher
+and the host are laid out once per build. Every unit is laid out at its
+build size, because none is over 40,000 cells. ``make pnr-units`` runs the
+16 layouts, smallest first.
+
+``make equiv-top-BUILD`` proves the top's own logic: ``swr_core`` and the
+build top outside the units, which is the averaging unit's sequential
+multiplier and the glue in AP-full, and the averaging tie-offs and the glue
+in AP-lite. Synthesis reads the build with the 11 units of AP-full (9 of
+AP-lite) as black boxes, each named by its parameter values, and the
+reference keeps the same boxes, so the proof compares the boxes at their
+pins. Only the synthesized netlist is proved, because a layout of the glue
+alone would need an abstract of every unit.
+
+The figures below were measured on the RTL of release 1.1 (commit
+0f1a43a). The unit layouts and their proofs ran on commit 30a4cfc, except
+the AP-full layouts of the IFFT and the matcher and the two proofs of the
+top's own logic, which ran on commit dec7997. The two commits lay out and
+prove in the same way, and 30a4cfc only adds ``EQUIV_THREADS``. Each unit
+was laid out by its own ``make pnr-NAME``, one layout at a time, with three
+layout threads and two synthesis threads (``PNR_CORES=3 SYNTH_THREADS=2``,
+and four layout threads for the IFFT and the matcher of AP-full). Each was
+then proved by ``make equiv-NAME`` with the default budget of 900 s and one
+or two checker threads (``EQUIV_THREADS=1`` or ``2``). The ingest, whose
+proofs ran out, was proved a second time with ``EQUIV_WALL_S=3600
+EQUIV_PARALLEL=1 EQUIV_THREADS=1``. The machine was shared with the
+whole-build layouts and gate-level runs of the same release.
+
+.. list-table:: Units laid out alone through their wrappers, RTL of release 1.1
    :header-rows: 1
 
    * - Unit
+     - Build
      - Parameters
-     - Ports narrowed to the interface defaults
      - Cells after synthesis / after layout
      - Worst setup / hold slack at WC (ps)
      - Worst setup / hold slack at BC (ps)
      - DRC violations, unrouted nets
      - Equivalence, synthesized and routed netlist
-   * - Divider
-     - AP-full (48, 32 and 48 bits)
-     - none
+   * - Divider (``swr_divider_full``)
+     - AP-full
+     - 48, 32 and 48 bits
      - 1,103 / 1,453
-     - +387.1 / +27.5
-     - +1,082.8 / +22.8
+     - +405.7 / +29.5
+     - +1,084.4 / +23.6
      - 0, 0 of 1,489
-     - proved, 3 s and 2 s
-   * - First-path detector
+     - proved, 2 s and 3 s
+   * - First-path detector (``swr_fp_detect_full``)
+     - AP-full and AP-lite (``_full`` layout)
      - none
-     - ``out`` 1 bit
-     - 2,374 / 3,495
-     - +378.6 / +31.0
-     - +706.3 / +17.5
-     - 0, 0 of 3,858
-     - proved, 5 s and 5 s
-   * - CIR power
+     - 3,051 / 4,558
+     - +396.2 / +29.9
+     - +685.7 / +11.3
+     - 0, 0 of 4,966
+     - proved, 7 s and 6 s
+   * - CIR power (``swr_cir_power_full``)
+     - AP-full and AP-lite (``_full`` layout)
      - none
-     - ``in`` 16 bits
-     - 2,830 / 7,380
-     - +618.4 / +52.9
-     - +1,208.6 / +18.3
-     - 0, 0 of 5,199
+     - 3,046 / 6,239
+     - +657.8 / +53.1
+     - +1,200.3 / +18.5
+     - 0, 0 of 5,515
+     - proved, 7 s and 8 s
+   * - Scheduler (``swr_sched_full``)
+     - AP-full
+     - 256 sessions, 256 wheel slots, initiator
+     - 3,117 / 6,054
+     - +87.2 / +64.0
+     - +653.1 / +25.1
+     - 0, 0 of 5,173
+     - proved, 7 s and 7 s
+   * - Scheduler (``swr_sched_lite``)
+     - AP-lite
+     - 64 sessions, 256 wheel slots, responder only
+     - 2,825 / 5,793
+     - +73.0 / +60.0
+     - +613.6 / +12.5
+     - 0, 0 of 5,304
+     - proved, 7 s and 7 s
+   * - RTT and averaging (``swr_rtt_avg_full``)
+     - AP-full
+     - none
+     - 5,295 / 8,150
+     - +94.1 / +27.6
+     - +674.8 / +20.1
+     - 0, 0 of 8,020
+     - proved, 10 s and 9 s
+   * - Time base (``swr_timebase_full``)
+     - AP-full and AP-lite (``_full`` layout)
+     - none
+     - 5,237 / 9,672
+     - +170.3 / +45.5
+     - +611.8 / +16.7
+     - 0, 0 of 9,932
+     - proved, 7 s and 9 s
+   * - Host (``swr_host_full``)
+     - AP-full
+     - 4 chains, 2048 points, 256 sessions, initiator, averaging, ring
+     - 5,940 / 10,823
+     - +211.3 / +44.9
+     - +643.5 / +12.9
+     - 0, 0 of 11,459
+     - proved, 13 s and 12 s
+   * - Host (``swr_host_lite``)
+     - AP-lite
+     - 2 chains, 1024 points, 64 sessions, responder only, result FIFO
+     - 5,670 / 10,005
+     - +258.3 / +55.1
+     - +658.0 / +19.0
+     - 0, 0 of 10,129
+     - proved, 12 s and 14 s
+   * - Refinement (``swr_refine_full``)
+     - AP-full and AP-lite (``_full`` layout)
+     - none
+     - 6,741 / 11,222
+     - +291.9 / +36.3
+     - +736.3 / +11.4
+     - 0, 0 of 11,526
      - proved, 9 s and 11 s
-   * - Scheduler
-     - AP-full (256 sessions, 256 wheel slots, initiator)
-     - ``mac_req`` 1 bit
-     - 2,810 / 5,257
-     - +130.0 / +43.3
-     - +623.5 / +26.5
-     - 0, 0 of 4,532
-     - proved, 5 s and 6 s
-   * - Time base
-     - none
-     - ``result`` 1 bit
-     - 4,863 / 8,121
-     - +140.2 / +26.9
-     - +632.6 / +13.1
-     - 0, 0 of 8,351
-     - proved, 5 s and 5 s
-   * - RTT and averaging
-     - none
-     - ``xchg_in`` and ``summary`` 1 bit, ``mult`` 48, 32 and 48 bits in
-       place of 56, 48 and 56
-     - 2,700 / 4,329
-     - +235.8 / +23.3
-     - +675.9 / +12.7
-     - 0, 0 of 3,951
-     - not proved: the 900 s budget ran out (synthesized 775 s, routed
-       737 s, exit 2)
-   * - Host
-     - AP-full (4 chains, 2048 points, 256 sessions, initiator, averaging,
-       ring)
-     - ``xrec`` and ``srec`` 1 bit
-     - 5,421 / 9,887
-     - +141.8 / +33.6
-     - +586.8 / +16.2
-     - 0, 0 of 9,911
-     - proved, 10 s and 13 s
-   * - Refinement
-     - none
-     - ``fp_in`` and ``result`` 1 bit, ``zoom_in`` 16 bits
-     - 6,333 / 9,768
-     - +309.7 / +42.4
-     - +729.1 / +11.3
-     - 0, 0 of 9,866
-     - proved, 6 s and 5 s
-   * - Ingest
-     - AP-full (4 chains, 2048 points, 160 MHz)
-     - none
-     - 11,291 / 19,729
-     - +291.8 / +41.8
-     - +1,018.7 / +12.6
-     - 0, 0 of 18,476
-     - not proved: the 900 s budget ran out (synthesized 895 s, routed
-       893 s, exit 2)
-   * - IFFT
-     - 128 points (``LOG2N_MAX=7``)
-     - ``out`` 16 bits
-     - 13,680 / 16,716
-     - +452.3 / +40.5
-     - +695.9 / +13.3
-     - 0, 0 of 17,960
-     - proved, 28 s and 29 s
+   * - Ingest (``swr_ingest_full``)
+     - AP-full
+     - 4 chains, 2048 points, 160 MHz
+     - 11,291 / 19,643
+     - +413.8 / +43.2
+     - +1,073.3 / +14.5
+     - 0, 0 of 18,923
+     - not proved: both ran out of 900 s (893 s and 894 s) and of 3,600 s (3,521 s and 3,546 s), exit 2
+   * - Ingest (``swr_ingest_lite``)
+     - AP-lite
+     - 2 chains, 1024 points, 80 MHz
+     - 11,443 / 20,501
+     - +189.3 / +38.7
+     - +939.2 / +11.8
+     - 0, 0 of 18,047
+     - not proved: both ran out of 900 s (894 s and 893 s) and of 3,600 s (3,548 s and 3,575 s), exit 2
+   * - Matcher (``swr_matcher_full``)
+     - AP-full
+     - 256 sessions, initiator
+     - 16,552 / 22,662
+     - +75.2 / +42.3
+     - +501.2 / +15.8
+     - 0, 0 of 21,522
+     - proved, 36 s and 45 s
+   * - Matcher (``swr_matcher_lite``)
+     - AP-lite
+     - 64 sessions, responder only
+     - 10,761 / 15,205
+     - +129.0 / +37.6
+     - +529.8 / +13.5
+     - 0, 0 of 14,507
+     - proved, 28 s and 32 s
+   * - IFFT (``swr_ifft_full``)
+     - AP-full
+     - 2048 points
+     - 26,255 / 31,784
+     - +174.7 / +43.3
+     - +583.2 / +12.6
+     - 0, 0 of 33,578
+     - proved, 68 s and 63 s
+   * - IFFT (``swr_ifft_lite``)
+     - AP-lite
+     - 1024 points
+     - 21,554 / 26,240
+     - +293.0 / +48.6
+     - +616.0 / +14.4
+     - 0, 0 of 27,625
+     - proved, 33 s and 31 s
 
 Cells after layout include tap cells, buffers and repair cells. Slack is
 the worst of the routed netlist with its extracted parasitics. A proof
 passes only with exit 0, and each starts from a reset with ``rst_n`` low
 for one cycle. It pairs registers freely rather than one to one, lets the
 RTL's registers that the reset leaves unset start in whatever state serves
-the match, and takes a library clock gate for the enable of its flops.
+the match, and takes a library clock gate for the enable of its flops. The
+proof times are the checker's own, without the reference.
 
-The ingest and the averaging unit were not proved. On the ingest's
-synthesized netlist the checker found no relation between the registers
-within its budget and named registers of the coefficient path
-(``u_walk.psi_octant``, ``u_coef.sin_base1``) among its suspects. It
-suggested letting the registers that the reset leaves unset take any value
-after it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``), which was not run
-because it weakens the claim for the datapath registers. A second proof of
-the routed ingest netlist alone, by the script of ``make equiv-swr_ingest``
-with a budget of 1,800 s, ran out in the same way (exit 2). In the averaging
-unit laid out alone, two registers (``calc_live`` and ``calc_slot``) are
-never loaded, because the 1-bit ``xchg_in`` data removes the take that
-loads them. Synthesis reports them as read with no driver,
-the reference holds them at x, and the checker named that open value as a
-possible cause when it ran out.
+Every layout but one passed its target, with no DRC violation, no unrouted
+net and positive setup and hold slack at both corners. The CIR power unit
+meets all of these too, but ``make pnr-swr_cir_power_full`` fails the
+maximum-slew check on 6 pins (worst 543.7 ps against the 320 ps limit).
+All 6 are buffers that the hold repair after global routing placed on
+address bits of the power RAM, and each drives the address pins of several
+macros. The buffers change no logic, and both proofs of the unit passed.
 
-Not signed off unit by unit: the matcher, whose RTL was still changing,
-the top's own logic (``swr_core`` with the averaging unit's sequential
-multiplier, and the two build tops), the IFFT at its full size, AP-lite's
-parameter values, and the units marked above in the form that AP-full
-instantiates. The whole builds were laid out again on the RTL of release
-1.1, and their routed netlists passed the gate-level tests, but neither
-routed netlist has been proved equal to its RTL.
+Every unit of both builds but the ingest was proved, synthesized and
+routed, within the 900 s budget. The longest of these proofs were the
+IFFT's, at 2048 points in AP-full and 1024 points in AP-lite, and the
+matcher's at 256 sessions with the initiator role.
+
+The ingest was not proved in either build. With the 900 s budget, all
+four of its proofs ran out (exit 2) with no relation found between the
+registers. The checker named registers of the coefficient path
+(``u_coef.sin_base1``, ``u_walk.psi_octant``) among its suspects and
+suggested that the proof may hold if the registers that the reset leaves
+unset may take any value after it. The second attempt gave each netlist
+3,600 s and ran out in the same way, with the write enable, enable and
+address of the backlog RAM among the points left undecided. It found no
+run in which the two designs differ at a port. The job of the synthesized
+AP-full netlist was also run once by hand with the let-off that
+``EQUIV_UNSET_REGISTERS=chosen_after_reset`` adds, a budget of 900 s and
+one thread, and it ran out after 895 s with no relation found. That let-off would not count for
+sign-off in any case, because it weakens the claim for the datapath
+registers.
+
+.. list-table:: The top's own logic with the units as black boxes, commit dec7997
+   :header-rows: 1
+
+   * - Build
+     - Black boxes
+     - Cells / register bits after synthesis
+     - Equivalence of the synthesized netlist
+   * - AP-full
+     - 11 (every unit and the divider)
+     - 1,128 / 177
+     - proved, 3 s
+   * - AP-lite
+     - 9 (no divider and no averaging unit)
+     - 24 / 0
+     - proved, 1 s
+
+The AP-full glue is mostly the averaging unit's sequential multiplier,
+which holds all 177 register bits. The rest, in both builds, holds the PHY
+and MAC ports off during the reset sweep and routes IFFT blocks to the
+power unit or the refinement. The checker notes that a box's name cannot
+carry the type parameter of the host's ``xrec`` interface. The proof still
+compares the host's box at its pins.
+
+Not signed off: the ingest of either build (see above), the layout of the
+glue, which was proved only as synthesized, and the whole builds as
+routed, whose proofs run out (see the known-issues list). The whole builds
+were laid out again on the RTL of release 1.1, and their routed netlists
+passed the gate-level tests. The proofs unit by unit hold each unit's own
+layout, not the whole build's layout, in which the same RTL is synthesized
+and placed again.
 
 Mutants
 -------
@@ -1279,34 +1394,29 @@ with its reason. Failing tests stay in the suite and are listed in
        no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
        and AP-lite's worst matcher path, from the join answer into the
        ``join_unmatched`` counter, has 45.9 ps.
-   * - No netlist of a whole build has been proved equivalent to its RTL,
-       and the proofs unit by unit do not yet cover the block (``make
-       equiv-synth-NAME``, ``make equiv-UNIT``)
-     - The whole-build jobs name the reset (``rst_n`` low for one cycle), as
-       the checker had asked when the routed netlists ran out of their
-       2,400 s and 2,100 s budgets with no register correspondence found.
-       With the reset named, the synthesized netlists of ``make synth`` ran
-       out of a 1,200 s budget each, with 103,543 compare points undecided
-       on AP-lite and 2,058 registers without a partner on AP-full. A second
-       AP-lite run that let the registers with no reset take any value after
-       it (``EQUIV_UNSET_REGISTERS=chosen_after_reset``) ran out in the same
-       way. Equivalence is therefore signed off unit by unit, as the
-       requirements allow past 40,000 cells. On the RTL of commit c6c532a
-       the synthesized and routed netlists of eight units laid out alone
-       were proved equal to their RTL (divider, detector, CIR power,
-       scheduler, time base, host, refinement, and the IFFT at 128 points).
-       The ingest and the averaging unit ran out of their budgets and are
-       not proved (see "Synthesis and layout"). Not proved either: the
-       matcher, whose RTL was still changing, the top's own logic
-       (``swr_core`` and the two build tops), the IFFT above 128 points, and
-       AP-lite's parameter values. Of the proved units, all but the divider
-       were proved only in the form that they take alone, with their
-       interface ports at the interface defaults, which drops the logic
-       behind the wider record fields. A layout wrapper per unit that
-       instantiates those interfaces with the core's parameters is needed
-       to prove them as AP-full has them. The whole builds were laid out
-       again on the RTL of release 1.1 (commit 1a79129), but their routed
-       netlists were not proved.
+   * - The ingest is not proved equal to its RTL in either build, and no
+       netlist of a whole build has been proved (``make
+       equiv-swr_ingest_full``, ``make equiv-swr_ingest_lite``, ``make
+       equiv-synth-NAME``, ``make equiv-NAME``)
+     - The four proofs of the ingest (synthesized and routed netlists of
+       both builds, commit 30a4cfc) ran out of a 900 s budget each (exit 2
+       after 893 to 894 s) and again of 3,600 s each (exit 2 after 3,521 to
+       3,575 s, ``EQUIV_WALL_S=3600 EQUIV_PARALLEL=1``), with no relation
+       found between the registers and no run found in which the designs
+       differ at a port. Every other unit of both builds and the top's own logic were
+       proved (see "Synthesis and layout"). No whole build was proved on
+       the RTL of release 1.1. On earlier RTL, the routed netlists without
+       the reset named ran out of 2,400 s (AP-full) and 2,100 s (AP-lite)
+       on the layouts of commit 79bbff7, and with the reset named the
+       synthesized netlists of commit b542d68 ran out of 1,200 s each, as
+       did AP-lite's with ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
+   * - ``make pnr-swr_cir_power_full`` fails on 6 maximum-slew violations
+       (worst 543.7 ps against the 320 ps limit, commit 30a4cfc)
+     - The hold repair after global routing places buffers on address bits
+       of the power RAM, and each of them drives the address pins of several
+       macros. The layout has no DRC violation, no unrouted net and positive
+       setup and hold slack at both corners, and both proofs of the unit
+       pass. The layout settings were not changed for this release.
    * - The gate-level exchange runs from a random two-state start and on
        one seed, which completes one measurement of three on the RTL of
        release 1.1 (``make gate``, ``make gate-routed``)
