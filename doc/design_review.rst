@@ -175,9 +175,10 @@ integrity checks.
        Gating is counted only after a gated unit passed layout at both
        corners and the equivalence check.
      - ``make synth`` cells and register bits per unit; ``make
-       pnr-swr_fp_detect`` and ``make pnr-swr_host`` with gating at WC and
-       BC; ``make equiv-swr_fp_detect`` and ``make equiv-swr_host`` on
-       the gated synthesized and routed netlists
+       pnr-units`` on release 1.1, every unit of both builds gated, with
+       setup and hold met at WC and BC; ``make equiv-NAME`` on the gated synthesized and
+       routed netlists of every unit but the ingest, whose proofs ran out
+       of their budgets (listed in the verification guide)
    * - The IFFT cannot fit 28,000 cells. Its 15 real multipliers, twiddle
        table and adders are about 26,900 cells of logic, and the flops the
        plan keeps (lines of 16 samples and less, one register per

@@ -1419,6 +1419,69 @@ comparison. The longest jobs were these.
 
 The throughput test cannot be split, so no schedule finishes before it does.
 
+Runs of release 1.1
+-------------------
+
+Release 1.1 was signed off on the RTL of commit 0f1a43a. The later commits
+change tests, scripts, make includes and documents, and no file under
+``rtl/``. The table lists every check of this guide with the commit it ran
+on and its result, and the sections above give the settings and figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Commit
+     - Result
+   * - Lint, elaboration, every test, formal, coverage and mutants
+     - ``.ci/run``
+     - 10ee1a5
+     - passed in 2,715 s, see `Continuous integration`_
+   * - Formal proofs, default tasks
+     - ``make formal``
+     - 10f3a68, again on dc3d4a5
+     - passed, 13 tasks (also in CI)
+   * - Synthesis of both builds
+     - ``make synth``
+     - 0f1a43a, again on dec7997
+     - both builds meet the clock. AP-full misses the cell target
+   * - Layout of both builds whole
+     - ``make pnr``
+     - dec7997
+     - met at WC and BC, no DRC violation, no unrouted net
+   * - Layout of every unit of both builds alone
+     - ``make pnr-units``
+     - dec7997, 30a4cfc
+     - routed with no DRC violation and setup and hold met at WC and BC.
+       The CIR power unit's layout fails its slew check (listed)
+   * - Equivalence of each unit's synthesized and routed netlists, and of
+       the top's own logic
+     - ``make equiv-NAME``, ``make equiv-top-BUILD``
+     - dec7997, 30a4cfc
+     - proved, except the ingest in both builds (listed)
+   * - Wrappers of the unit layouts against the build's ports
+     - ``make wrap-check``
+     - dec7997
+     - passed
+   * - Gate level, routed and synthesized netlists of both builds
+     - ``make gate-routed``, ``make gate``
+     - dec7997
+     - passed
+   * - The 60 target channels through both tops
+     - ``make accuracy``
+     - dec7997
+     - met, no invalid and no flagged result
+   * - Latency, throughput and backlog at line rate
+     - ``make test-top_perf``
+     - dec7997
+     - passed (also in CI)
+
+Not run on release 1.1: whole-build equivalence proofs, which ran out of
+their budgets on earlier RTL (listed), the formal tasks that run only with
+``FORMAL_ALL=1`` other than those given under "Formal proofs", and the
+gate-level exchange on any seed but 2.
+
 Known issues
 ------------
 
@@ -1622,6 +1685,14 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
+   * - A clean ``.ci/run`` takes longer than the half hour that the
+       requirements aim at: 2,715 s on commit 10ee1a5
+     - The run shared 8 cores with other jobs (mean load average 22.8).
+       Its longest jobs are the coverage of the sharded top-level suites
+       and the throughput test, which cannot be split, and the matcher's
+       record check to depth 32 in the build with the initiator role adds
+       a task of about 700 to 900 s of processor time. No test, proof or
+       mutant was dropped to shorten it.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)

@@ -40,28 +40,38 @@ test plan with the known-issues list in `doc/verification.rst`.
 ```
 make lint      # Verilator -Wall and slang on both builds and the common blocks
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
-make test      # reference-model self-tests and every cocotb test
+make -j$(nproc) test   # reference-model self-tests and every cocotb test, top-level suites in shards
+make test-NAME         # one suite whole, for example make test-top_full
 make formal    # SymbiYosys proofs of the scheduler and the matcher
-make coverage  # line and branch coverage of the same tests on Verilator
-make mutants   # deliberate test bugs from dv/mutants/mutants.tsv
+make -j$(nproc) coverage  # line and branch coverage of the same tests on Verilator
+make -j$(nproc) mutants   # deliberate test bugs from dv/mutants/mutants.tsv
 make accuracy  # the 60 target channels through both tops (outside CI)
 make model     # Murphi protocol models (outside CI, needs the rumur package)
 make synth     # synthesis of both builds for ASAP7, clock gating on (outside CI)
 make pnr       # layout of each build whole, with a summary per corner (outside CI)
-make pnr-units # layout of each unit alone (outside CI)
-make equiv-NAME    # equivalence of a laid-out build or unit with its RTL (outside CI)
+make pnr-units # layout of each unit of both builds alone (outside CI)
+make equiv-NAME     # equivalence of a laid-out unit or build with its RTL (outside CI)
+make equiv-top-BUILD  # equivalence of the top's own logic, units as black boxes (outside CI)
 make gate      # gate-level runs of the synthesized builds (outside CI)
+make gate-routed  # the same runs on the routed netlists of make pnr (outside CI)
 ```
 
-`make lint elab test` is the test command that CI (`.ci/run`) runs, followed
-by the formal, coverage and mutant targets. Tools and their versions are
-listed in `tools/README.rst`.
+The test command of CI (`.ci/run`) runs every check of CI in one make
+schedule, longest jobs first, and then reads the results:
+
+```
+make -k -j$(nproc) --output-sync=target ci-jobs
+make ci-report
+```
+
+The schedule holds lint, the elaboration check, every test, the formal
+proofs, coverage and one job per mutant. Tools and their versions are listed
+in `tools/README.rst`.
 
 ## Release
 
-The register map is still marked release 1.0 (`VERSION` reads 0x00010000),
-because release 1.1 has not been signed off. Since release 1.0 every unit
-has been reworked for area, the matcher has been rebuilt so that one
+This is release 1.1 (`VERSION` reads 0x00010001). Since release 1.0 every
+unit has been reworked for area, the matcher has been rebuilt so that one
 pipeline writes every slot, and the ranging-integrity checks have been
 added. These changes show at the ports, and `doc/interface.rst` gives each:
 
@@ -88,33 +98,38 @@ issue, are listed in `doc/verification.rst`.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the
-customer's. The known-issues list in `doc/verification.rst` lists every
-target that is missed.
+Each figure names the make target that measured it and, below the table,
+its commit. Targets are the customer's. The known-issues list in
+`doc/verification.rst` lists every target that is missed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.218 ns RMS, 0.303 ns 95th percentile, no invalid result | `make accuracy` |
 | First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.108 ns RMS, 0.215 ns 95th percentile, no invalid result | `make accuracy` |
-| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
-| Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 valid results, backlog high-water mark 365 of 512 | `make test-top_perf` |
 | Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
+| Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
+| Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 of 20 accepted, worst latency 34,109 cycles | `make test-top_perf` |
+| Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
+| Backlog at line rate, every chain at the detector's longest hold | no drop | no drop, high-water mark 487 of 512 (see the known issues for the specified bound) | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
+| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
+| Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 | Standard cells, AP-full | under 80,000 | 87,149 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-full | 0 ps or more | +67.6 ps, no failing endpoint | `make synth` |
-| Worst setup slack at 425 MHz before layout, AP-lite | 0 ps or more | +45.2 ps, no failing endpoint | `make synth` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +67.6 ps, AP-lite +45.2 ps, no failing endpoint | `make synth` |
 | Standard cells and SRAM, AP-lite | none given | 68,930 cells, 273.1 kbit | `make synth` |
-| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +135.1 ps and +9.5 ps, AP-lite +222.1 ps and +12.7 ps | `make pnr` |
-| Routed and synthesized netlists equal to the RTL | proved | not met. Every proof of a whole build ran out of its budget, so equivalence is signed off unit by unit, as the requirements allow past 40,000 cells. Eight units laid out alone are proved, seven of them only in their narrower stand-alone form; the ingest and the averaging unit ran out of budget, and the matcher and the top's own logic were not run | `make pnr-UNIT`, `make equiv-UNIT` |
-| Gate level, synthesized netlist of each build | one top-level exchange passes, and every control output known after reset from x | passed on both builds: the responder exchange from a random two-state start, and the reset check from x | `make gate` |
+| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +256.0 ps and +10.1 ps, AP-lite +201.0 ps and +10.1 ps | `make pnr` |
+| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s (not met). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD` |
+| Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
+| Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
+| CI time, clean `.ci/run` | about half an hour | 2,715 s on commit 10ee1a5, on 8 cores that other jobs loaded to a mean load average of 22.8 (missed) | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
-0f1a43a, the accuracy and latency figures on commit 3edd5e5, whose
-measurement path is the same, and the coverage figure on commit d0d57c2.
-The layout
-and gate-level results of whole builds were measured on the RTL of release
-1.0 and have not been repeated since. These and the unit-by-unit layouts and
-proofs are given with their commit in the "Synthesis and layout" section of
-`doc/verification.rst`.
+0f1a43a, the RTL of release 1.1, and again with the same figures on commit
+dec7997. The accuracy figures, the layouts and the gate-level runs were
+measured on commit dec7997, whose RTL is the same, and so were the latency,
+throughput and backlog figures, with the suite run as its two shards. The
+unit layouts and proofs ran on commits dec7997 and 30a4cfc, the
+coverage and mutant figures come from `.ci/run` on commit 10ee1a5, and the
+formal figures from `make formal` on commit 10f3a68. The runs and their
+settings are given in `doc/verification.rst`.
