@@ -375,11 +375,9 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage``, seed 1, on commit d0d57c2) gave 95.9%
-of lines and 96.5% of branches, with all 41 functional cover points hit.
-The run of ``.ci/run`` on commit 2c52b10 before it missed
-``c_rec_no_report``, because the missing-report test's channels gave
-invalid measurements there.
+last full run (``make coverage`` in ``.ci/run``, seed 1, on commit 6fa99bf)
+gave 95.9% of lines and 96.5% of branches, with all 41 functional cover
+points hit.
 
 The functional cover points of the top are ``cover property`` statements in
 ``rtl/checkers/swr_core_cov.sv``, bound to ``swr_core`` in the coverage
@@ -657,14 +655,10 @@ There ``fullbmc2`` took 934 s and 926 s of processor time, and ``deepbmc2``
 
 In CI the formal target is one job of the make schedule, and its wall time
 is at least that of ``fullbmc2``. In the run of ``.ci/run`` on commit
-10ee1a5 the formal job took 616 s, before the two checks of depth 32,
-``deepcover2`` and ``provelite`` joined it, and the longest job took 2,071 s.
-At that run's mean load of 22.8 on 8 cores a single process gets about a
-third of a core, so ``fullbmc2`` (711 s to 926 s of processor time in the
-two runs) could take about 2,000 s to 2,600 s there. The formal target may
-then be as long as the longest job or longer, and set the length of CI. CI
-was not run again with these tasks. With ``fullbmc2`` back at depth 20,
-where it took 64 s on commit 579fb07, ``deepbmc2`` would be the longest task.
+6fa99bf (see `Continuous integration`_) it passed all 13 tasks in 1,553 s
+with 2,126 s of processor time, and was the longest job. ``fullbmc2`` took
+837 s there, and the other tasks waited for job slots while the top-level
+suites ran.
 
 Synthesis and layout
 --------------------
@@ -1334,7 +1328,7 @@ one-writer rebuild removed the line of row 43, which left the table, and
 row 56 was drawn in the rebuilt matcher in its place. Row 34 survived on
 the rebuilt matcher, because no test held events on both MAC ports at once,
 and ``test_mac_ports_alternate`` now kills it. The last full run (``make
-mutants`` in ``.ci/run`` on commit 2c52b10) killed 28 rows, and rows 52 and
+mutants`` in ``.ci/run`` on commit 6fa99bf) killed 28 rows, and rows 52 and
 54 survived and are waived.
 
 Continuous integration
@@ -1379,12 +1373,15 @@ runs the whole suite in one process, and ``make -j$(nproc) test`` runs the
 shards. ``python3 dv/shard.py RESULTS...`` rewrites the test times from
 results files, which changes only the balance of the shards.
 
-CI aims at half an hour. A clean run of ``.ci/run`` on commit 10ee1a5 in a
-fresh clone, with an empty ``HOME``, took 2,715 seconds and passed. Other
-jobs loaded the machine throughout, and the 1-minute load average on its 8
-cores was 22.8 on average (13.1 to 31.6, sampled every 20 seconds), so the
-run missed the aim. No machine free of other jobs was available for a
-comparison. The longest jobs were these.
+CI aims at half an hour. A clean run of ``.ci/run`` on commit 6fa99bf, the
+release's last commit before this figure was written, in a fresh clone with
+an empty ``HOME``, passed in 1,561 seconds, with no other job on the
+machine (1-minute load average 7.9 on average and 9.3 at most on its 8
+cores, sampled every 20 seconds). It ran 394 tests with the one listed
+failure, the 13 formal tasks, coverage and the 30 mutants. An earlier run
+on commit 10ee1a5, before the deeper formal tasks, took 2,715 seconds on a
+machine that other jobs loaded to a mean load average of 22.8. The longest
+jobs of the run on commit 6fa99bf were these.
 
 .. list-table::
    :header-rows: 1
@@ -1392,32 +1389,30 @@ comparison. The longest jobs were these.
    * - Job
      - Time
      - What it holds
+   * - ``formal``
+     - 1,553 s
+     - 13 tasks, which take job slots as the others free them
    * - ``coverage-shards-top_full``
-     - 2,071 s
-     - model build 394 s, then 6 shards of 548 to 637 s each
-   * - ``test-top_perf-0``
-     - 1,523 s
-     - the throughput test alone
-   * - ``coverage-shards-top_perf``
-     - 1,463 s
-     - model build 395 s, then the throughput test on Verilator (1,067 s)
+     - 971 s
+     - the Verilator model, then 6 shards
    * - ``coverage-shards-top_lite``
-     - 1,415 s
-     - model build 369 s, then 4 shards of 378 to 481 s each
+     - 697 s
+     - the Verilator model, then 4 shards
+   * - ``coverage-shards-top_perf``
+     - 638 s
+     - the Verilator model, then 2 shards
+   * - ``test-top_perf-0``
+     - 615 s
+     - the throughput test alone
    * - ``test-top_full-0`` to ``-5``
-     - 464 to 796 s
+     - 240 to 303 s
      -
    * - ``test-top_lite-0`` to ``-3``
-     - 429 to 646 s
+     - 225 to 269 s
      -
-   * - ``formal``
-     - 616 s
-     - every default task of both jobs
    * - 30 mutants
-     - 4 to 88 s each
+     - 3 to 136 s each
      -
-
-The throughput test cannot be split, so no schedule finishes before it does.
 
 Runs of release 1.1
 -------------------
@@ -1436,8 +1431,8 @@ on and its result, and the sections above give the settings and figures.
      - Result
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
-     - 10ee1a5
-     - passed in 2,715 s, see `Continuous integration`_
+     - 6fa99bf
+     - passed in 1,561 s, see `Continuous integration`_
    * - Formal proofs, default tasks
      - ``make formal``
      - 10f3a68, again on dc3d4a5
@@ -1476,6 +1471,11 @@ on and its result, and the sections above give the settings and figures.
      - ``make test-top_perf``
      - dec7997
      - passed (also in CI)
+   * - Murphi protocol models
+     - ``make model``
+     - dec7997
+     - no error in the three models (``exchange`` 3,665,487 states,
+       ``matcher_lanes`` 3,852,252, ``matcher_pipe`` 12,166,027)
 
 Not run on release 1.1: whole-build equivalence proofs, which ran out of
 their budgets on earlier RTL (listed), the formal tasks that run only with
@@ -1685,14 +1685,6 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
-   * - A clean ``.ci/run`` takes longer than the half hour that the
-       requirements aim at: 2,715 s on commit 10ee1a5
-     - The run shared 8 cores with other jobs (mean load average 22.8).
-       Its longest jobs are the coverage of the sharded top-level suites
-       and the throughput test, which cannot be split, and the matcher's
-       record check to depth 32 in the build with the initiator role adds
-       a task of about 700 to 900 s of processor time. No test, proof or
-       mutant was dropped to shorten it.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)

@@ -122,14 +122,13 @@ its commit. Targets are the customer's. The known-issues list in
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s (not met). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 2,715 s on commit 10ee1a5, on 8 cores that other jobs loaded to a mean load average of 22.8 (missed) | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,561 s on 8 cores with no other job, 394 tests passed and the one listed failure | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
 0f1a43a, the RTL of release 1.1, and again with the same figures on commit
-dec7997. The accuracy figures, the layouts and the gate-level runs were
-measured on commit dec7997, whose RTL is the same, and so were the latency,
-throughput and backlog figures, with the suite run as its two shards. The
-unit layouts and proofs ran on commits dec7997 and 30a4cfc, the
-coverage and mutant figures come from `.ci/run` on commit 10ee1a5, and the
-formal figures from `make formal` on commit 10f3a68. The runs and their
+dec7997. The accuracy, latency, throughput and backlog figures, the layouts
+and the gate-level runs were measured on commit dec7997, whose RTL is the
+same. The unit layouts and proofs ran on commits dec7997 and 30a4cfc, the
+formal figures come from `make formal` on commit 10f3a68, and the coverage,
+mutant and CI figures from `.ci/run` on commit 6fa99bf. The runs and their
 settings are given in `doc/verification.rst`.
