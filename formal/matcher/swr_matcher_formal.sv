@@ -48,7 +48,7 @@ module swr_matcher_formal
   mac_txdone_t txd_event;
   mac_rx_t rx_event;
   join_rsp_t rsp;
-  mtch_cnt_t counters;
+  mtch_cnt_evt_t cnt_event;
   /* verilator lint_off UNUSEDSIGNAL */
   logic sweep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -159,7 +159,7 @@ module swr_matcher_formal
       .avg            (avg.src),
       .avg_floor_valid(1'b0),
       .avg_floor_flag (1'b0),
-      .counters       (counters),
+      .cnt_event      (cnt_event),
       .sweep_busy     (sweep_busy)
   );
 
@@ -256,7 +256,6 @@ module swr_matcher_formal
   logic late_other;
   logic late_check_q;
   logic rsp_after;
-  logic [15:0] unmatched_q;
 
   swr_join_op_names u_op_names (
       .link    (ftab.ftab),
@@ -327,7 +326,6 @@ module swr_matcher_formal
         late_shown_q <= 1'b1;
       end
       late_check_q <= late_take && !late_other;
-      unmatched_q <= counters.join_unmatched;
     end
   end
 
@@ -530,7 +528,7 @@ module swr_matcher_formal
     // direction it is for.
     p_late_unmatched :
     assert property (@(posedge clk) !(rst_n && late_check_q) ||
-                     counters.join_unmatched == unmatched_q + 16'd1);
+                     cnt_event.join_unmatched);
   end
 
   // Depth witnesses: a re-send, an abort and an exchange of each session

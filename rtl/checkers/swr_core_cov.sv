@@ -30,7 +30,7 @@ module swr_core_cov
     input logic open_retry,
     input logic abort_valid,
     input logic abort_ready,
-    input mtch_cnt_t matcher_counters,
+    input mtch_cnt_evt_t matcher_events,
 
     // Records, result space and interrupt
     input logic xrec_valid,
@@ -115,17 +115,13 @@ module swr_core_cov
   c_host_abort :
   cover property (@(posedge clk) active && abort_valid && abort_ready);
 
-  // Matcher discard classes, seen as a counter step
+  // Matcher discard classes
   c_match_duplicate :
-  cover property (@(posedge clk) active && matcher_counters.duplicate != $past(
-      matcher_counters.duplicate
-  ));
+  cover property (@(posedge clk) active && matcher_events.duplicate);
   c_match_stale :
-  cover property (@(posedge clk) active && matcher_counters.stale != $past(matcher_counters.stale));
+  cover property (@(posedge clk) active && matcher_events.stale);
   c_match_out_of_order :
-  cover property (@(posedge clk) active && matcher_counters.out_of_order != $past(
-      matcher_counters.out_of_order
-  ));
+  cover property (@(posedge clk) active && matcher_events.out_of_order);
 
   // Exchange record statuses
   c_rec_complete :

@@ -24,7 +24,7 @@ module swr_matcher
     swr_vr_if.src avg,
     input logic avg_floor_valid,
     input logic avg_floor_flag,
-    output mtch_cnt_t counters,
+    output mtch_cnt_evt_t cnt_event,
     output logic sweep_busy
 );
 
@@ -1114,23 +1114,17 @@ module swr_matcher
   assign xchg.credit_count = (retire && slot_q[retire_slot].finish) ? 2'd2 :
       (retire && !slot_q[retire_slot].member) ? 2'd1 : 2'd0;
 
-  // Count discards and errors
-  function automatic logic [15:0] saturate(logic [15:0] value, logic [1:0] step);
-    logic [16:0] sum;
-    sum = {1'b0, value} + 17'(step);
-    return sum[16] ? 16'hffff : sum[15:0];
-  endfunction
-
+  // Signal discards and errors to the counter file
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counters <= '0;
+      cnt_event <= '0;
     end else begin
-      counters.duplicate <= saturate(counters.duplicate, {1'b0, bump.duplicate});
-      counters.stale <= saturate(counters.stale, {1'b0, bump.stale});
-      counters.out_of_order <= saturate(counters.out_of_order, {1'b0, bump.newer});
-      counters.no_burst <= saturate(counters.no_burst, {1'b0, bump.no_burst});
-      counters.join_unmatched <= saturate(counters.join_unmatched, {1'b0, answer_unmatched});
-      counters.protocol <= saturate(counters.protocol, {1'b0, bump.protocol});
+      cnt_event.duplicate <= bump.duplicate;
+      cnt_event.stale <= bump.stale;
+      cnt_event.out_of_order <= bump.newer;
+      cnt_event.no_burst <= bump.no_burst;
+      cnt_event.join_unmatched <= answer_unmatched;
+      cnt_event.protocol <= bump.protocol;
     end
   end
 

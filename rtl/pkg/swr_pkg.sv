@@ -339,15 +339,37 @@ package swr_pkg;
     integ_t integrity;
   } avg_xchg_t;
 
-  // Matcher discard and error counters
+  // Counter events, one-cycle pulses into the host's counter file
+  localparam int unsigned MEAS_DROP_CAUSES = 7;
+
   typedef struct packed {
-    logic [15:0] duplicate;
-    logic [15:0] stale;
-    logic [15:0] out_of_order;
-    logic [15:0] no_burst;
-    logic [15:0] join_unmatched;
-    logic [15:0] protocol;
-  } mtch_cnt_t;
+    logic meas_done;
+    logic meas_invalid;
+    logic evict;
+    logic claim_lost;
+    logic orphan_cfo;
+    logic orphan_result;
+  } tb_cnt_evt_t;
+
+  // Drops by cause, MEAS_DROP_BUSY in bit 0, and up to two lost marks a cycle
+  typedef struct packed {
+    logic [MEAS_DROP_CAUSES-1:0] drop;
+    logic [1:0] mark_lost;
+  } ingest_cnt_evt_t;
+
+  typedef struct packed {
+    logic duplicate;
+    logic stale;
+    logic out_of_order;
+    logic no_burst;
+    logic join_unmatched;
+    logic protocol;
+  } mtch_cnt_evt_t;
+
+  typedef struct packed {
+    logic bursts;
+    logic orphans;
+  } avg_cnt_evt_t;
 
   // Matcher to scheduler outcome
   typedef enum logic [1:0] {

@@ -479,6 +479,16 @@ module swr_core
   );
 
   // Matcher
+  typedef struct packed {
+    logic [15:0] duplicate;
+    logic [15:0] stale;
+    logic [15:0] out_of_order;
+    logic [15:0] no_burst;
+    logic [15:0] join_unmatched;
+    logic [15:0] protocol;
+  } mtch_cnt_t;
+
+  mtch_cnt_evt_t matcher_events;
   mtch_cnt_t matcher_counters;
   logic xrec_done_valid;
   logic avg_floor_valid;
@@ -505,11 +515,31 @@ module swr_core
       .avg            (avg_xchg),
       .avg_floor_valid(avg_floor_valid),
       .avg_floor_flag (avg_floor_flag),
-      .counters       (matcher_counters),
+      .cnt_event      (matcher_events),
       .sweep_busy     (matcher_sweep_busy)
   );
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
+
+  // Count the matcher's events, 16 bits saturating
+  function automatic logic [15:0] saturate(logic [15:0] value, logic step);
+    return (value == 16'hffff) ? value : value + 16'(step);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      matcher_counters <= '0;
+    end else begin
+      matcher_counters.duplicate <= saturate(matcher_counters.duplicate, matcher_events.duplicate);
+      matcher_counters.stale <= saturate(matcher_counters.stale, matcher_events.stale);
+      matcher_counters.out_of_order <= saturate(matcher_counters.out_of_order,
+                                                matcher_events.out_of_order);
+      matcher_counters.no_burst <= saturate(matcher_counters.no_burst, matcher_events.no_burst);
+      matcher_counters.join_unmatched <= saturate(matcher_counters.join_unmatched,
+                                                  matcher_events.join_unmatched);
+      matcher_counters.protocol <= saturate(matcher_counters.protocol, matcher_events.protocol);
+    end
+  end
 
   // RTT and burst averaging
   logic [31:0] cnt_avg_bursts;

@@ -103,7 +103,19 @@ module `SWR_TB_TOP
 );
 
   xchg_cfg_t cfg;
-  mtch_cnt_t count_value;
+  mtch_cnt_evt_t cnt_event;
+
+  // Discard and error counts as the host keeps them, 16 bits saturating
+  typedef struct packed {
+    logic [15:0] duplicate;
+    logic [15:0] stale;
+    logic [15:0] out_of_order;
+    logic [15:0] no_burst;
+    logic [15:0] join_unmatched;
+    logic [15:0] protocol;
+  } count_t;
+
+  count_t count_value;
   join_rsp_t rsp;
 
   swr_vr_if #(
@@ -228,6 +240,24 @@ module `SWR_TB_TOP
   assign avg_data = avg.data;
   assign counters = count_value;
 
+  function automatic logic [15:0] saturate(logic [15:0] value, logic step);
+    return (value == 16'hffff) ? value : value + 16'(step);
+  endfunction
+
+  // Count the matcher's events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_value <= '0;
+    end else begin
+      count_value.duplicate <= saturate(count_value.duplicate, cnt_event.duplicate);
+      count_value.stale <= saturate(count_value.stale, cnt_event.stale);
+      count_value.out_of_order <= saturate(count_value.out_of_order, cnt_event.out_of_order);
+      count_value.no_burst <= saturate(count_value.no_burst, cnt_event.no_burst);
+      count_value.join_unmatched <= saturate(count_value.join_unmatched, cnt_event.join_unmatched);
+      count_value.protocol <= saturate(count_value.protocol, cnt_event.protocol);
+    end
+  end
+
   swr_matcher #(
       .NUM_SESSIONS (NUM_SESSIONS),
       .HAS_INITIATOR(HAS_INITIATOR)
@@ -244,7 +274,7 @@ module `SWR_TB_TOP
       .avg            (avg),
       .avg_floor_valid(avg_floor_valid),
       .avg_floor_flag (avg_floor_flag),
-      .counters       (count_value),
+      .cnt_event      (cnt_event),
       .sweep_busy     (sweep_busy)
   );
 
