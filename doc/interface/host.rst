@@ -97,9 +97,10 @@ ports.
    * - ``sweep_busy``
      - in
      - the scheduler or the matcher is sweeping its tables
-   * - ``counters``
-     - in, 24 x 32 bits
-     - counter values kept by the units, indexed as in the counter table
+   * - ``tb_cnt_event``, ``ingest_cnt_event``, ``match_cnt_event``,
+       ``avg_cnt_event``
+     - in, event structs
+     - one-cycle counter events of the units, see Counters
    * - ``sess_win``, ``tone_win``, ``pulse_win``
      - ``swr_win_if.host``
      - table windows of the scheduler, the ingest and the refinement
@@ -625,69 +626,210 @@ Counters
 ~~~~~~~~
 
 The counter block at 0x0500 holds 36 read-only 32-bit counters at
-0x0500 + 4 x index, up to 0x058C. Counters 0 to 23 are kept by the units and
-wired to the ``counters`` input of ``swr_host``, and counters 24 to 35 are
-the host interface's own. Each counter wraps at 2^32 and is cleared only by
-reset. An index not listed reads zero, and the addresses from 0x0590 to
-0x05FC are not mapped. The host interface reads each unit counter at
-the width given below, so the upper 16 bits of counters 13 to 18, counters 19
-and 20 in AP-lite and counters 21 to 23 read zero whatever ``counters``
-carries.
+0x0500 + 4 x index, up to 0x058C. Thirty indices have a counter. The others
+read zero, and the addresses from 0x0590 to 0x05FC are not mapped. Every
+counter is kept in one 32-row register file in the host interface, the
+counter file. The units and the host interface signal each counted event as
+a one-cycle pulse, and the file adds the pulses up. The matcher's counters
+13 to 18 saturate at 65,535, so their upper 16 bits read zero. Every other
+counter wraps at 2^32. Counters are cleared only by reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Index
+     - Row
      - Name
      - Counts
+     - Source
+     - Events a cycle
    * - 0 to 6
+     - 0 to 6
      - ``DROP_BUSY``, ``DROP_NOEVT``, ``DROP_MAP``, ``DROP_SIZE``,
        ``DROP_OVFL``, ``DROP_COUNT``, ``DROP_INCMP``
      - measurements dropped, one counter per cause ``MEAS_DROP_*``
+     - ingest
+     - 1
    * - 7, 8
+     - 7, 8
      - ``MEAS_DONE``, ``MEAS_INVALID``
      - measurement results with a valid and an invalid first path
-   * - 9 to 11
-     - ``FTAB_EVICT``, ``FTAB_CLAIM_LOST``, ``FTAB_ORPHAN``
-     - frame-table entries reallocated while unclaimed or while claimed, and
-       CFO values or results that found no entry
+     - time base
+     - 1
+   * - 9, 10
+     - 9, 10
+     - ``FTAB_EVICT``, ``FTAB_CLAIM_LOST``
+     - frame-table entries reallocated while unclaimed or while claimed
+     - time base
+     - 1
+   * - 11
+     - 11
+     - ``FTAB_ORPHAN``
+     - CFO values and results that found no entry
+     - time base
+     - 2
    * - 12
+     - 12
      - ``INGEST_MARK_LOST``
      - frame-table status marks the ingest could not place
+     - ingest
+     - 2
    * - 13 to 18
+     - 13 to 18
      - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_NO_BURST``,
        ``MATCH_UNMATCHED``, ``MATCH_PROTOCOL``
-     - the matcher's discard and error counters, zero-extended from 16 bits
+     - the matcher's discards and errors, saturating at 65,535
+     - matcher
+     - 1
    * - 19, 20
+     - 19, 20
      - ``AVG_BURSTS``, ``AVG_ORPHANS``
      - burst summaries produced, and averaging transfers for no known burst
        (AP-full, zero in AP-lite)
+     - averaging
+     - 1
    * - 24, 25
+     - 21, 22
      - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
      - exchange records and burst summaries accepted
+     - host
+     - 1
    * - 26
+     - 23
      - ``HOST_DELIVERED``
      - records delivered (complete in the FIFO, or confirmed in the ring)
+     - host
+     - 1
    * - 27
+     - 24
      - ``HOST_RING_ERR``
-     - ring write responses with an error
+     - ring write responses with an error (zero in AP-lite)
+     - host
+     - 1
    * - 28
+     - 25
      - ``HOST_STRAY``
-     - ring write responses with no write outstanding
+     - ring write responses with no write outstanding (zero in AP-lite)
+     - host
+     - 1
    * - 32 to 35
+     - 26 to 29
      - ``INTEG_LEAD``, ``INTEG_SPREAD``, ``INTEG_PREPATH``,
        ``INTEG_RTT_FLOOR``
      - exchange records accepted with cause bit 0, 1, 2 or 3 of their
        integrity field set, as given in Ranging integrity (counter 35 in
        AP-full, zero in AP-lite)
+     - host
+     - 1
 
-The host interface's counters take turns at two adders, so each shows its
-event a few cycles late. ``HOST_EXCHANGES``, ``HOST_SUMMARIES`` and counters
-32 to 35 include a record in every read that executes 7 or more cycles after
-the record is accepted. ``HOST_DELIVERED``, ``HOST_RING_ERR`` and
-``HOST_STRAY`` include an event in every read that executes 3 or more cycles
-after it. A counter can therefore trail the interrupt cause of the same
-event by those few cycles.
+Rows 30 and 31 hold no counter. A counter that a build does not have reads
+zero, because no event ever reaches its row.
+
+Counting an event
+^^^^^^^^^^^^^^^^^
+
+Each unit registers its event pulses (ports ``cnt_event`` of the time base,
+the ingest, the matcher and the averaging unit), so a pulse reaches the host
+interface in the cycle after its event. The host interface registers its own
+events in the same way: a record accepted on ``xrec`` or ``srec``, a record
+delivered, and a ring write response with an error or with no write
+outstanding. The units' pulses arrive on these ports of ``swr_host``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Rows
+   * - ``tb_cnt_event``
+     - ``tb_cnt_evt_t``
+     - 7 to 11 (``orphan_cfo`` and ``orphan_result`` both count in row 11)
+   * - ``ingest_cnt_event``
+     - ``ingest_cnt_evt_t``
+     - 0 to 6 (``drop``, bit 0 for ``MEAS_DROP_BUSY``) and 12 (the two
+       ``mark_lost`` bits, one lost mark each)
+   * - ``match_cnt_event``
+     - ``mtch_cnt_evt_t``
+     - 13 to 18
+   * - ``avg_cnt_event``
+     - ``avg_cnt_evt_t``
+     - 19 and 20 (tied low in AP-lite)
+
+Every row has a pending count, to which the pulses of its counter add. A
+service pointer walks rows 0 to 29, one row a cycle, through a three-cycle
+read-modify-write pipeline with a single adder. In the first cycle of a step
+it reads the row and takes the row's pending count, which restarts with the
+pulses of that cycle. In the second cycle the value and the pending count
+are added, saturating for rows 13 to 18. In the third cycle the sum is
+written back. When a host read of a counter takes the file's read port, the
+service step of that cycle is not made and the pointer holds.
+
+Reading a counter
+^^^^^^^^^^^^^^^^^
+
+A counter read executes like any register read, once its address is held
+and no read data is waiting. It reads the counter file in that cycle and
+completes in the next one, so RVALID rises two cycles after the read
+executes, and a counter read accepted in cycle n returns RVALID in cycle n+3
+at the earliest. The read returns the row as it stands after the writes of
+earlier cycles. A row written in the cycle the read executes returns the
+value written. A read does not see the pending counts. Back to back, counter
+reads execute at most once every three cycles.
+
+Every read that executes 48 or more cycles after an event includes it. The
+bound is set by the fastest case for the reader, back-to-back counter reads,
+against an event whose row was stepped in the very cycle its pulse arrived:
+
+* the pulse arrives 1 cycle after the event and misses that step,
+* the next step of the row comes 30 service steps later, and with a read
+  taking at most one cycle in three, 30 steps take at most 45 cycles,
+* the add and the write take 2 more cycles, and a read in the cycle of the
+  write returns the written value.
+
+A read that executes earlier may or may not include the event. The counter
+can therefore trail an interrupt cause of the same event (``STRAY``,
+``RING_ERROR`` or ``INTEGRITY``) by up to 48 cycles.
+
+No pending count can overflow. The pending counts are 7 bits wide, and 8 bits
+for ``FTAB_ORPHAN`` and ``INGEST_MARK_LOST``. Between two steps of one row at
+most 45 cycles pass, and the first step of row 29 after reset comes in cycle
+76 at the latest (see below), so a pending count never collects the events of
+more than 76 cycles. No source pulses a counter more often than the table
+above gives (one event a cycle, two for the two counters whose unit can see a
+CFO orphan and a result orphan, or two lost marks, in one cycle), which makes
+at most 76 events (under 128) on a one-event row and 152 (under 256) on a
+two-event row.
+
+Counters after reset
+^^^^^^^^^^^^^^^^^^^^
+
+Reset clears the pending counts. In the cycles after reset, counted from
+cycle 0 as the first cycle with ``rst_n`` high, a sweep writes zero to rows 0
+to 31, one a cycle in cycles 0 to 31, and the service starts at row 0 in
+cycle 32. A counter read that executes in cycles 0 to 31 answers zero without
+reading the file. Events from cycle 0 on wait in the pending counts and are
+counted from zero, so an event in the first cycle after reset is counted.
+Thirty service steps from cycle 32, with at most 15 cycles taken by reads, end
+by cycle 76, and the last write of that first pass comes in cycle 78. An event
+in cycle k after reset is therefore included in every read that executes 48
+or more cycles after it and in cycle 78 or later. A reset in the middle of a
+count loses every count and every pending event.
+
+Changes from release 1.1
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The counter values and indices are unchanged. Their timing is not:
+
+* Release 1.1 included a record in ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
+  and counters 32 to 35 in every read that executed 7 or more cycles after it
+  was accepted, and an event in ``HOST_DELIVERED``, ``HOST_RING_ERR`` and
+  ``HOST_STRAY`` 3 or more cycles after it. The unit counters stepped one
+  cycle after their events. Every counter now has the single 48-cycle bound
+  above, and a read in the first 32 cycles after reset answers zero.
+* A counter read returns RVALID one cycle later than other registers.
+* The ``DROP`` cause is decided when a drop counter is written (see
+  Interrupts), not by comparing every drop counter with ``DROP_THRESH`` in
+  every cycle.
 
 Interrupts
 ~~~~~~~~~~
@@ -735,10 +877,15 @@ the timer, whether or not the cause was still set. After you clear
 ``RECORDS``, read until no record is left, because records already counted
 do not set it again.
 
-The drop cause compares each drop counter with ``DROP_THRESH`` every cycle
-and is set in the cycle after a counter first reads at or above the
-threshold. A counter that wraps and passes the threshold again sets it
-again.
+The drop cause is decided when the counter service writes a drop counter
+(rows 0 to 6). With ``DROP_THRESH`` not zero, the write sets the cause when
+the old value is below the threshold and the new value is at or above it, or
+when the sum wraps past 2^32 and either the old value is below the threshold
+or the new value is at or above it. The cause is set at the end of the write
+cycle, so it shows in every read of ``IRQ_STATUS`` that executes 49 or more
+cycles after the drop. One write sets it at most once, even when it adds
+several drops. Writing ``DROP_THRESH`` alone never sets the cause, and
+``DROP_THRESH`` 0 turns it off.
 
 Table windows
 ~~~~~~~~~~~~~
@@ -977,5 +1124,6 @@ a reset of a single edge, the delayed registers still drive their old values
 to the units in the first cycle after reset. No unit uses them in that cycle,
 because they only matter once a measurement, an exchange or a burst is under
 way, and a register read cannot execute before the second cycle. The host
-interface's counters are cleared the same way, and an event in the first
-cycle after reset is still counted from zero.
+interface's counter file is swept after reset instead, as given in
+Counters, and an event in the first cycle after reset is still counted from
+zero.

@@ -72,15 +72,10 @@ Ports
      - out
      - logic
      - a measurement is in the path
-   * - ``drop_count``
+   * - ``cnt_event``
      - out
-     - 7 x 32
-     - drops per cause, index 0 to 6 for ``BUSY``, ``NOEVT``, ``MAP``,
-       ``SIZE``, ``OVFL``, ``COUNT``, ``INCMP`` (counters 0 to 6)
-   * - ``cnt_mark_lost``
-     - out
-     - 32
-     - status marks lost to a full mark queue
+     - ``ingest_cnt_evt_t``
+     - counter events, one-cycle pulses, see below
    * - ``backlog_level``, ``backlog_high``
      - out
      - 10, 10
@@ -95,8 +90,15 @@ Ports
      - chain, energy, input peak and saturation of the chain just ended
 
 The parameters are ``NUM_CHAINS`` (4), ``LOG2N_MAX`` (11) and ``BW_MAX``
-(3), the limits of the build. AP-lite uses 2, 10 and 2. The counters wrap at
-2^32 and are cleared by reset.
+(3), the limits of the build. AP-lite uses 2, 10 and 2.
+
+The counter events are pulses on the fields of ``cnt_event``, each high in
+the cycle after its event, and the host interface counts them (Counters in
+the host interface section). Bit ``c`` of ``drop`` pulses for a measurement
+dropped with cause ``c`` (bit 0 for ``BUSY``, then ``NOEVT``, ``MAP``,
+``SIZE``, ``OVFL``, ``COUNT`` and ``INCMP``, counters 0 to 6). Each of the
+two ``mark_lost`` bits pulses for one status mark lost to a full mark queue
+(counter 12), so up to two marks can be lost in one cycle.
 
 Tone maps
 ~~~~~~~~~
@@ -280,7 +282,7 @@ marks are produced in one cycle only on an abandonment by tag change, and
 the beat after it produces at most one, so two entries keep every mark of
 measurements of two beats or more. A long run of one-beat measurements with
 changing tags can fill the queue, and a mark that finds it full is lost and
-counted in ``cnt_mark_lost``.
+signalled on a ``mark_lost`` bit of ``cnt_event``.
 
 Backlog
 ~~~~~~~
@@ -437,7 +439,7 @@ Reset
 ~~~~~
 
 Reset empties the input delay, the backlog, the mark queue and the
-datapath, clears the counters, the best chain and the high-water mark, and
+datapath, lowers the counter events, clears the best chain and the high-water mark, and
 leaves the path idle with ``grant`` low. Beats presented during reset are
 ignored, and a beat in the first cycle after reset is the first beat of a
 measurement. The tone-map codes and the record buffers are RAMs and keep

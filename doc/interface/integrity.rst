@@ -201,8 +201,10 @@ Counters and interrupt
 The host interface counts every exchange record it accepts from the matcher
 once for each cause bit set in it, in counters 32 to 35 (``INTEG_LEAD``,
 ``INTEG_SPREAD``, ``INTEG_PREPATH``, ``INTEG_RTT_FLOOR``, at 0x0580 to
-0x058C). They wrap at 2^32 and are cleared only by reset. Summaries are not
-counted, because their exchanges were.
+0x058C). They wrap at 2^32, are cleared only by reset, and include a record
+in every read that executes 48 or more cycles after the record is accepted
+(Counters in the host interface section). Summaries are not counted, because
+their exchanges were.
 
 Interrupt cause 6, ``INTEGRITY``, is set for every exchange record accepted
 with any cause bit set. It is not coalesced. It is masked by bit 6 of

@@ -63,20 +63,22 @@ Ports
      - logic
      - the averaging unit's answer to each averaging transfer, a one-cycle
        pulse with the RTT floor flag (tied low in AP-lite)
-   * - ``counters``
-     - ``mtch_cnt_t``
-     - discard and error counters
+   * - ``cnt_event``
+     - ``mtch_cnt_evt_t``
+     - discard and error events, one-cycle pulses
    * - ``sweep_busy``
      - logic
      - high from reset until the session table is cleared
 
-Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
+Each field of ``cnt_event`` pulses in the cycle after its event, and reset
+lowers them. The host interface counts the pulses in counters 13 to 18, which
+saturate at 65,535 (Counters in the host interface section).
 
-.. list-table:: Counters (``mtch_cnt_t``)
+.. list-table:: Counter events (``mtch_cnt_evt_t``)
    :header-rows: 1
 
    * - Field
-     - Counts
+     - Event
    * - ``duplicate``
      - events and follow-ups whose token equals the session's last ended token
    * - ``stale``

@@ -62,14 +62,14 @@ Ports
    * - ``floor_flag``
      - out
      - the exchange is below the RTT floor, valid with ``floor_valid``
-   * - ``cnt_bursts``
-     - out, 32 bits
-     - summaries accepted by the host (counter ``AVG_BURSTS``)
-   * - ``cnt_orphans``
-     - out, 32 bits
-     - exchanges received with no burst known (counter ``AVG_ORPHANS``)
+   * - ``cnt_event``
+     - out, ``avg_cnt_evt_t``
+     - counter events, one-cycle pulses: ``bursts`` for a summary accepted by
+       the host (counter ``AVG_BURSTS``), ``orphans`` for an exchange received
+       with no burst known (counter ``AVG_ORPHANS``)
 
-Both counters wrap at 2^32 and are cleared by reset.
+Each pulse is high in the cycle after its event, and the host interface
+counts them (Counters in the host interface section).
 
 .. list-table:: Configuration (``avg_cfg_t``)
    :header-rows: 1
@@ -174,7 +174,7 @@ cycle of the transfer.
    * - draining with this session, ``stamps_valid = 0``
      - counted in ``n_exchanges`` and ``n_dropped``
    * - any other state, or another session
-     - counted in ``cnt_orphans`` and dropped
+     - signalled on ``cnt_event.orphans`` and dropped
 
 For every exchange of a live or draining burst, bits 2:0 of the transfer's
 ``integrity`` are ORed into the burst's causes. Bit 3 arrives as 0 and is
@@ -369,7 +369,7 @@ Summary record
 ``rtt_mean``, ``rtt_min`` and ``variance`` are 0 in an invalid or aborted
 summary. ``integrity`` and ``n_flagged`` are given in every summary, an
 aborted one included. ``summary.valid`` holds the record steady until ``summary.ready``.
-From the cycle after the host accepts it, ``cnt_bursts`` includes it and the
+In the cycle after the host accepts it, ``cnt_event.bursts`` pulses and the
 slot is free.
 
 Ordering
@@ -429,7 +429,7 @@ an insertion runs.
 Reset
 ~~~~~
 
-Reset clears every slot to free, the counters, the drain count, the RTT
+Reset clears every slot to free, lowers the counter events, and clears the drain count, the RTT
 engine, the insertion and the close engine. Stored values and bursts in
 progress are forgotten and give no summary. The RAM contents are not reset
 and are not read before they are written again. While ``rst_n`` is low,

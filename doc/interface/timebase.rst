@@ -66,25 +66,34 @@ Ports
      - out
      - ``epoch_t``
      - current trim epoch
-   * - ``cnt_meas_done``, ``cnt_meas_invalid``
+   * - ``cnt_event``
      - out
-     - 32
-     - results accepted with ``valid`` set and clear (counters 7 and 8)
-   * - ``cnt_evict``
-     - out
-     - 32
-     - entries reallocated while live and unclaimed (counter 9)
-   * - ``cnt_claim_lost``
-     - out
-     - 32
-     - entries reallocated while claimed
-   * - ``cnt_orphan``
-     - out
-     - 32
-     - CFO values and results that found no matching entry
+     - ``tb_cnt_evt_t``
+     - counter events, one-cycle pulses
 
-Every counter steps one cycle after the edge at which its event happens,
-wraps at 2^32 and is cleared by reset.
+The counter events are pulses on the fields of ``cnt_event``, each high in
+the cycle after its event, and the host interface counts them (Counters in
+the host interface section).
+
+.. list-table:: Counter events (``tb_cnt_evt_t``)
+   :header-rows: 1
+
+   * - Field
+     - Event
+     - Counter
+   * - ``meas_done``, ``meas_invalid``
+     - a result accepted with ``valid`` set or clear
+     - 7, 8
+   * - ``evict``
+     - an entry reallocated while live and unclaimed
+     - 9
+   * - ``claim_lost``
+     - an entry reallocated while claimed
+     - 10
+   * - ``orphan_cfo``, ``orphan_result``
+     - a CFO value or a result that found no matching entry (both can pulse
+       in one cycle)
+     - 11
 
 Counter
 ~~~~~~~
@@ -283,7 +292,7 @@ arrival time formed, only from written words.
 cycle n into a live RX entry with the same tag, or into the entry that an RX
 event with the same tag allocates at that edge. It may arrive in the same
 cycle as its RX event or later. A CFO value that finds no such entry is
-dropped and counted in ``cnt_orphan``.
+dropped and signalled on ``cnt_event.orphan_cfo``.
 
 **Admission lookup.** The ingest drives ``lookup_tag``, and ``lookup_hit``
 answers in the same cycle from the flops. It is set only for a live RX entry
@@ -339,9 +348,9 @@ takes the port, so the time word is read once more before the high half,
 which adds a cycle or more.
 At each of the two writes, the entry must still be a live RX entry with the
 result's tag and status ``MEAS_PENDING``. Otherwise the result is dropped
-there and counted in ``cnt_orphan``. The status is set at the edge of the second write, and the
-result is counted in ``cnt_meas_done`` or ``cnt_meas_invalid`` for that
-edge, or for the edge at which it is dropped. When neither PHY events nor
+there and signalled on ``cnt_event.orphan_result``. The status is set at the edge of the second write, and the
+result pulses ``cnt_event.meas_done`` or ``cnt_event.meas_invalid`` in the
+cycle after that edge, or after the edge at which it is dropped. When neither PHY events nor
 answer reads come between, a result accepted in cycle n sets the status at
 the edge that ends cycle n+15, and ``result.ready`` is high again from cycle
 n+16.
@@ -444,7 +453,7 @@ Reset
 ~~~~~
 
 Reset frees every entry, empties the answer and miss registers, ends any
-fetch and any result in progress, clears the counters, and sets the time,
+fetch and any result in progress, lowers the counter events, and sets the time,
 fraction, step and epoch to zero. The register file is not cleared, and no
 word of it is used before its entry is allocated again. A result or join request
 is not accepted during reset, and timing events, CFO values and marks
