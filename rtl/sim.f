@@ -3,6 +3,7 @@ checkers/swr_cir_power_chk.sv
 checkers/swr_fifo_chk.sv
 checkers/swr_fp_detect_chk.sv
 checkers/swr_host_chk.sv
+checkers/swr_host_counters_chk.sv
 checkers/swr_host_table_chk.sv
 checkers/swr_ifft_chk.sv
 checkers/swr_ifft_stage_chk.sv

@@ -13,7 +13,7 @@ module swr_core_cov
     input tone_user_t tone_user,
     input logic mark_valid,
     input meas_status_e mark_status,
-    input logic [31:0] no_event_drops,
+    input logic no_event_drop,
     input logic meas_abort,
     input logic fp_valid,
     input logic fp_ready,
@@ -67,15 +67,9 @@ module swr_core_cov
   // Drop causes
   c_drop_busy :
   cover property (@(posedge clk) active && mark_valid && mark_status == MEAS_DROP_BUSY);
-  // A tag without an RX event has no frame-table entry to mark, so watch its counter
-  logic [31:0] no_event_drops_q;
-
-  always_ff @(posedge clk) begin
-    no_event_drops_q <= no_event_drops;
-  end
-
+  // A tag without an RX event has no frame-table entry to mark, so watch its counter event
   c_drop_no_event :
-  cover property (@(posedge clk) active && (no_event_drops != no_event_drops_q));
+  cover property (@(posedge clk) active && no_event_drop);
   c_drop_map :
   cover property (@(posedge clk) active && mark_valid && mark_status == MEAS_DROP_MAP);
   c_drop_size :
@@ -177,38 +171,38 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind swr_core swr_core_cov u_swr_core_cov (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .sweep_busy      (sweep_busy),
-    .tone_valid      (s_tone_tvalid),
-    .tone_user       (tone_user),
-    .mark_valid      (ftab_meas.mark_valid),
-    .mark_status     (ftab_meas.mark_status),
-    .no_event_drops  (drop_count[CNT_DROP_NOEVT]),
-    .meas_abort      (meas_abort),
-    .fp_valid        (fp_result.valid),
-    .fp_ready        (fp_result.ready),
-    .fp_data         (fp_result.data),
-    .result_valid    (meas_result.valid),
-    .result_ready    (meas_result.ready),
-    .result_data     (meas_result.data),
-    .req_valid       (mac_req.valid),
-    .req_ready       (mac_req.ready),
-    .req_data        (mac_req.data),
-    .open_valid      (xchg.open_valid),
-    .open_retry      (xchg.open_retry),
-    .abort_valid     (xchg.abort_valid),
-    .abort_ready     (xchg.abort_ready),
-    .matcher_counters(matcher_counters),
-    .xrec_valid      (xchg_rec.valid),
-    .xrec_ready      (xchg_rec.ready),
-    .xrec_data       (xchg_rec.data),
-    .srec_valid      (summary_rec.valid),
-    .srec_ready      (summary_rec.ready),
-    .srec_data       (summary_rec.data),
-    .space           (credit.space),
-    .ring_bvalid     (m_axi_bvalid),
-    .ring_bready     (m_axi_bready),
-    .ring_bresp      (m_axi_bresp),
-    .irq             (irq)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sweep_busy    (sweep_busy),
+    .tone_valid    (s_tone_tvalid),
+    .tone_user     (tone_user),
+    .mark_valid    (ftab_meas.mark_valid),
+    .mark_status   (ftab_meas.mark_status),
+    .no_event_drop (ingest_events.drop[CNT_DROP_NOEVT]),
+    .meas_abort    (meas_abort),
+    .fp_valid      (fp_result.valid),
+    .fp_ready      (fp_result.ready),
+    .fp_data       (fp_result.data),
+    .result_valid  (meas_result.valid),
+    .result_ready  (meas_result.ready),
+    .result_data   (meas_result.data),
+    .req_valid     (mac_req.valid),
+    .req_ready     (mac_req.ready),
+    .req_data      (mac_req.data),
+    .open_valid    (xchg.open_valid),
+    .open_retry    (xchg.open_retry),
+    .abort_valid   (xchg.abort_valid),
+    .abort_ready   (xchg.abort_ready),
+    .matcher_events(matcher_events),
+    .xrec_valid    (xchg_rec.valid),
+    .xrec_ready    (xchg_rec.ready),
+    .xrec_data     (xchg_rec.data),
+    .srec_valid    (summary_rec.valid),
+    .srec_ready    (summary_rec.ready),
+    .srec_data     (summary_rec.data),
+    .space         (credit.space),
+    .ring_bvalid   (m_axi_bvalid),
+    .ring_bready   (m_axi_bready),
+    .ring_bresp    (m_axi_bresp),
+    .irq           (irq)
 );

@@ -3,9 +3,7 @@
 module swr_host_chk
   import swr_pkg::*;
   import swr_reg_pkg::*;
-#(
-    localparam int unsigned HOST_CNT_NUM = CNT_NUM - CNT_UNIT_NUM
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -61,12 +59,9 @@ module swr_host_chk
     input logic [IRQ_CAUSES-1:0] irq_enable,
     input logic [IRQ_CAUSES-1:0] irq_set,
 
-    // Counters that share an adder
-    input logic [HOST_CNT_NUM-1:0] count_load,
-    input logic [HOST_CNT_NUM-1:0] count_pending,
-    input logic [HOST_CNT_NUM-1:0] count_turn,
-    input logic [HOST_CNT_NUM-1:0] count_write,
-    input logic [HOST_CNT_NUM-1:0] response_turn
+    // Counter reads
+    input logic counter_read,
+    input logic reg_read
 );
 
   // Nothing is accepted while in reset
@@ -187,19 +182,9 @@ module swr_host_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       irq_set[IRQ_INTEGRITY_BIT] && irq_status[IRQ_INTEGRITY_BIT]);
 
-  // A record count is never queued on top of one still waiting for the adder
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (count_load & count_pending & ~count_turn) == '0)
-  else $error("host: record count queued twice, one is lost");
-
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(count_turn))
-  else $error("host: two record counters served at once");
-
-  assert property (@(posedge clk) disable iff (!rst_n) (count_turn & count_write) == '0)
-  else $error("host: record counter served again before its sum was written");
-
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(response_turn))
-  else $error("host: two delivery or response counters served at once");
+  // A counter read completes in the cycle after it reads the file
+  assert property (@(posedge clk) disable iff (!rst_n) counter_read |-> reg_read)
+  else $error("host: counter read did not complete after its file read");
 
 endmodule
 
@@ -246,9 +231,6 @@ bind swr_host swr_host_chk u_host_chk (
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable),
     .irq_set       (u_regs.irq_set),
-    .count_load    (u_regs.record_load),
-    .count_pending (u_regs.record_pending_q),
-    .count_turn    (u_regs.record_turn),
-    .count_write   (u_regs.record_write_q),
-    .response_turn (u_regs.response_turn_q)
+    .counter_read  (u_regs.counter_read_q),
+    .reg_read      (rd_reg)
 );

@@ -48,10 +48,9 @@ module swr_rtt_avg_chk
     input logic [2:0] close_slot,
     input logic [7:0] closing_mask,
 
-    input logic        burst_counted,
-    input logic        orphan_counted,
-    input logic [31:0] cnt_bursts,
-    input logic [31:0] cnt_orphans
+    input logic         burst_counted,
+    input logic         orphan_counted,
+    input avg_cnt_evt_t cnt_event
 );
 
   default clocking cb @(posedge clk);
@@ -168,12 +167,12 @@ module swr_rtt_avg_chk
   a_closing_idle :
   assert property (!close_busy |-> closing_mask == '0);
 
-  // Step each counter by exactly its event, also where the upper bits take their sum
-  a_bursts_step :
-  assert property ($past(rst_n) |-> cnt_bursts == $past(cnt_bursts) + 32'($past(burst_counted)));
+  // Pulse each counter event exactly one cycle after its event
+  a_bursts_pulse :
+  assert property ($past(rst_n) |-> cnt_event.bursts == $past(burst_counted));
 
-  a_orphans_step :
-  assert property ($past(rst_n) |-> cnt_orphans == $past(cnt_orphans) + 32'($past(orphan_counted)));
+  a_orphans_pulse :
+  assert property ($past(rst_n) |-> cnt_event.orphans == $past(orphan_counted));
 
 endmodule
 
@@ -218,6 +217,5 @@ bind swr_rtt_avg swr_rtt_avg_chk u_rtt_avg_chk (
     .closing_mask   (closing_mask),
     .burst_counted  (close_done),
     .orphan_counted (take && !known),
-    .cnt_bursts     (cnt_bursts),
-    .cnt_orphans    (cnt_orphans)
+    .cnt_event      (cnt_event)
 );

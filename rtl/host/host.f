@@ -1,3 +1,4 @@
+swr_host_counters.sv
 swr_host_regs.sv
 swr_host_records.sv
 swr_host_fifo.sv

@@ -67,11 +67,16 @@ module swr_host
     output logic         m_axi_bready,
 
     // Block configuration and status
-    output core_cfg_t                          cfg,
-    input  ts_t                                time_now,
-    input  epoch_t                             time_epoch,
-    input  logic                               sweep_busy,
-    input  logic      [CNT_UNIT_NUM-1:0][31:0] counters,
+    output core_cfg_t cfg,
+    input  ts_t       time_now,
+    input  epoch_t    time_epoch,
+    input  logic      sweep_busy,
+
+    // Counter events
+    input tb_cnt_evt_t     tb_cnt_event,
+    input ingest_cnt_evt_t ingest_cnt_event,
+    input mtch_cnt_evt_t   match_cnt_event,
+    input avg_cnt_evt_t    avg_cnt_event,
 
     // Table windows
     swr_win_if.host sess_win,
@@ -701,6 +706,7 @@ module swr_host
       .wr_data         (w_data_q),
       .wr_strb         (w_strb_q),
       .wr_err          (reg_wr_err),
+      .rd_try          (rd_ready && !rsel.hit),
       .rd_en           (rd_reg),
       .rd_addr         (ar_addr_q),
       .rd_data         (reg_rd_data),
@@ -712,7 +718,10 @@ module swr_host
       .time_epoch      (time_epoch),
       .sweep_busy      (sweep_busy),
       .win_busy        (win_busy),
-      .counters        (counters),
+      .tb_cnt_event    (tb_cnt_event),
+      .ingest_cnt_event(ingest_cnt_event),
+      .match_cnt_event (match_cnt_event),
+      .avg_cnt_event   (avg_cnt_event),
       .space           (space),
       .reserved        (reserved),
       .res_held        (res_held),

@@ -23,6 +23,7 @@ module swr_host_regs
     input  logic      [DATA_W-1:0] wr_data,
     input  logic      [       3:0] wr_strb,
     output logic                   wr_err,
+    input  logic                   rd_try,
     input  logic                   rd_en,
     input  reg_addr_t              rd_addr,
     output logic      [DATA_W-1:0] rd_data,
@@ -34,16 +35,19 @@ module swr_host_regs
     output logic      irq,
 
     // Block status
-    input ts_t                             time_now,
-    input epoch_t                          time_epoch,
-    input logic                            sweep_busy,
-    input logic                            win_busy,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic   [CNT_UNIT_NUM-1:0][31:0] counters,    // read at the widths of the counter table
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic   [    CREDIT_W-1:0]       space,
-    input logic   [     COUNT_W-1:0]       reserved,
-    input logic   [            15:0]       res_held,
+    input ts_t                   time_now,
+    input epoch_t                time_epoch,
+    input logic                  sweep_busy,
+    input logic                  win_busy,
+    input logic   [CREDIT_W-1:0] space,
+    input logic   [ COUNT_W-1:0] reserved,
+    input logic   [        15:0] res_held,
+
+    // Counter events
+    input tb_cnt_evt_t     tb_cnt_event,
+    input ingest_cnt_evt_t ingest_cnt_event,
+    input mtch_cnt_evt_t   match_cnt_event,
+    input avg_cnt_evt_t    avg_cnt_event,
 
     // Record events
     input logic   acc_exchange,
@@ -264,10 +268,8 @@ module swr_host_regs
     W_RING_WR_INDEX
   } write_kind_e;
 
-  localparam int unsigned HOST_CNT_NUM = CNT_NUM - CNT_UNIT_NUM;
   localparam int unsigned COAL_PENDING_W = 8;
   localparam int unsigned COAL_TIMER_W = 24;
-  localparam int unsigned MATCH_CNT_W = 16;
 
   logic [P_NUM-1:0][31:0] plain_q;
   logic [15:0] incr_int_n_q;
@@ -280,11 +282,9 @@ module swr_host_regs
   logic [15:0] time_hi_q;
   epoch_t epoch_q;
   logic [IRQ_CAUSES-1:0] irq_status_q;
-  logic [CNT_DROP_NUM-1:0] drop_above_q;
   logic sweep_q;
   logic [COAL_PENDING_W-1:0] coal_pending_q;
   logic [COAL_TIMER_W-1:0] coal_timer_q;
-  logic [HOST_CNT_NUM-1:0][31:0] host_cnt;
 
   logic [P_NUM-1:0] wsel;
   logic [P_NUM-1:0] rsel;
@@ -461,10 +461,10 @@ module swr_host_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_log2_q <= RING_LOG2_RESET;
-      ring_mask <= RING_IDX_W'((17'd1 << RING_LOG2_RESET) - 17'd1);
+      ring_mask   <= RING_IDX_W'((17'd1 << RING_LOG2_RESET) - 17'd1);
     end else if (write_kind == W_RING_SIZE) begin
       ring_log2_q <= merged[4:0];
-      ring_mask <= RING_IDX_W'((17'd1 << merged[4:0]) - 17'd1);
+      ring_mask   <= RING_IDX_W'((17'd1 << merged[4:0]) - 17'd1);
     end
   end
 
@@ -510,26 +510,55 @@ module swr_host_regs
     end
   end
 
-  // Detect drop counters reaching the threshold
-  logic [CNT_DROP_NUM-1:0] drop_above;
-  logic [31:0] drop_thresh;
-
-  assign drop_thresh = plain_q[P_DROP_THRESH];
-  always_comb begin
-    for (int unsigned cause = 0; cause < CNT_DROP_NUM; cause++) begin
-      drop_above[cause] = (drop_thresh != '0) && (counters[CNT_DROP_FIRST+cause] >= drop_thresh);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b0;
+    end else begin
+      sweep_q <= sweep_busy;
     end
   end
+
+  // Counter file
+  logic counter_hit;
+  logic counter_start;
+  logic counter_read_q;
+  logic drop_reached;
+  logic [31:0] counter_value;
+
+  assign counter_hit   = rd_addr[15:8] == REG_COUNTER[15:8] && rd_addr[7:2] < 6'(CNT_NUM);
+  assign counter_start = rd_try && counter_hit && !counter_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_above_q <= '0;
-      sweep_q      <= 1'b0;
+      counter_read_q <= 1'b0;
     end else begin
-      drop_above_q <= drop_above;
-      sweep_q      <= sweep_busy;
+      counter_read_q <= counter_start;
     end
   end
+
+  swr_host_counters #(
+      .HAS_AVG  (HAS_AVG),
+      .HAS_RING (HAS_RING),
+      .HAS_FLOOR(HAS_FLOOR)
+  ) u_counters (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tb_event      (tb_cnt_event),
+      .ingest_event  (ingest_cnt_event),
+      .match_event   (match_cnt_event),
+      .avg_event     (avg_cnt_event),
+      .acc_exchange  (acc_exchange),
+      .acc_integrity (acc_integrity),
+      .acc_summary   (acc_summary),
+      .delivered     (delivered),
+      .ring_error_rsp(ring_error_rsp),
+      .ring_stray    (ring_stray),
+      .rd_start      (counter_start),
+      .rd_index      (rd_addr[7:2]),
+      .rd_value      (counter_value),
+      .drop_thresh   (plain_q[P_DROP_THRESH]),
+      .drop_reached  (drop_reached)
+  );
 
   // Interrupt causes, a set in the clearing cycle wins
   logic [IRQ_CAUSES-1:0] irq_set;
@@ -539,7 +568,7 @@ module swr_host_regs
     irq_set = '0;
     irq_set[IRQ_RECORDS_BIT] = records_set;
     irq_set[IRQ_RING_ERROR_BIT] = ring_error_rsp;
-    irq_set[IRQ_DROP_BIT] = |(drop_above & ~drop_above_q);
+    irq_set[IRQ_DROP_BIT] = drop_reached;
     irq_set[IRQ_STRAY_BIT] = ring_stray;
     irq_set[IRQ_SWEEP_DONE_BIT] = sweep_q && !sweep_busy;
     irq_set[IRQ_RING_IDLE_BIT] = ring_idle_event;
@@ -560,197 +589,16 @@ module swr_host_regs
   assign irq_enable = plain_q[P_IRQ_ENABLE][IRQ_CAUSES-1:0];
   assign irq = rst_n && |(irq_status_q & irq_enable);
 
-  // Host counters, those of the ring, the summaries and the RTT floor only where the build has them
-  function automatic logic [HOST_CNT_NUM-1:0] host_counts_live();
-    logic [HOST_CNT_NUM-1:0] live = '0;
-    live[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
-    live[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = HAS_AVG;
-    live[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = 1'b1;
-    live[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = HAS_RING;
-    live[CNT_HOST_STRAY-CNT_UNIT_NUM] = HAS_RING;
-    live[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
-    live[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
-    live[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
-    live[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = HAS_FLOOR;
-    return live;
-  endfunction
-
-  // Counters of accepted records, which take turns at one adder. The others count deliveries
-  // and ring responses at a second adder.
-  function automatic logic [HOST_CNT_NUM-1:0] host_counts_record();
-    logic [HOST_CNT_NUM-1:0] record = '0;
-    record[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = 1'b1;
-    record[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = 1'b1;
-    record[CNT_INTEG_LEAD-CNT_UNIT_NUM] = 1'b1;
-    record[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = 1'b1;
-    record[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = 1'b1;
-    record[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = 1'b1;
-    return record & host_counts_live();
-  endfunction
-
-  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_LIVE = host_counts_live();
-  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_RECORD = host_counts_record();
-  localparam logic [HOST_CNT_NUM-1:0] HOST_CNT_RESPONSE = HOST_CNT_LIVE & ~HOST_CNT_RECORD;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // AP-lite leaves the ring, summary and floor counts unused
-  logic [HOST_CNT_NUM-1:0] host_cnt_inc;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    host_cnt_inc = '0;
-    host_cnt_inc[CNT_HOST_EXCHANGES-CNT_UNIT_NUM] = acc_exchange;
-    host_cnt_inc[CNT_HOST_SUMMARIES-CNT_UNIT_NUM] = acc_summary;
-    host_cnt_inc[CNT_HOST_DELIVERED-CNT_UNIT_NUM] = delivered;
-    host_cnt_inc[CNT_HOST_RING_ERR-CNT_UNIT_NUM] = ring_error_rsp;
-    host_cnt_inc[CNT_HOST_STRAY-CNT_UNIT_NUM] = ring_stray;
-    host_cnt_inc[CNT_INTEG_LEAD-CNT_UNIT_NUM] = acc_exchange && acc_integrity.lead;
-    host_cnt_inc[CNT_INTEG_SPREAD-CNT_UNIT_NUM] = acc_exchange && acc_integrity.spread;
-    host_cnt_inc[CNT_INTEG_PREPATH-CNT_UNIT_NUM] = acc_exchange && acc_integrity.prepath;
-    host_cnt_inc[CNT_INTEG_RTT_FLOOR-CNT_UNIT_NUM] = acc_exchange && acc_integrity.rtt_floor;
-  end
-
-  // Queue the record counts and take the lowest one each cycle. The store accepts at most one
-  // record every six cycles, and a record queues at most five counts, so the queue is empty
-  // again before the next record arrives and no count is lost.
-  logic [HOST_CNT_NUM-1:0] record_load;
-  logic [HOST_CNT_NUM-1:0] record_pending_q;
-  logic [HOST_CNT_NUM-1:0] record_turn;
-  logic [31:0] record_value;
-
-  assign record_load = host_cnt_inc & HOST_CNT_RECORD;
-  assign record_turn = record_pending_q & (~record_pending_q + 1'b1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_pending_q <= '0;
-    end else begin
-      record_pending_q <= (record_pending_q & ~record_turn) | record_load;
-    end
-  end
-
-  always_comb begin
-    record_value = '0;
-    for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
-      if (HOST_CNT_RECORD[index]) begin
-        record_value = record_value | ({32{record_turn[index]}} & host_cnt[index]);
-      end
-    end
-  end
-
-  // Add one and write the sum back in the next cycle. The register between keeps each
-  // counter's own value out of its input, so synthesis gates the counters' clocks instead of
-  // holding every bit with a multiplexer. No counter has two turns in a row, because a record
-  // queues each counter once.
-  logic [HOST_CNT_NUM-1:0] record_write_q;
-  logic [31:0] record_sum_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_write_q <= '0;
-    end else begin
-      record_write_q <= record_turn;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    record_sum_q <= record_value + 32'd1;
-  end
-
-  // Count deliveries and ring responses the same way. At most one of them comes in a cycle, but
-  // one can come every cycle, so a sum still waiting to be written is passed straight to the
-  // next turn of its counter. The events are registered first, which keeps the response port
-  // out of the adder's path.
-  logic [HOST_CNT_NUM-1:0] response_turn_q;
-  logic [HOST_CNT_NUM-1:0] response_write_q;
-  logic [31:0] response_value;
-  logic [31:0] response_sum_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      response_turn_q  <= '0;
-      response_write_q <= '0;
-    end else begin
-      response_turn_q  <= host_cnt_inc & HOST_CNT_RESPONSE;
-      response_write_q <= response_turn_q;
-    end
-  end
-
-  always_comb begin
-    response_value = '0;
-    for (int unsigned index = 0; index < HOST_CNT_NUM; index++) begin
-      if (HOST_CNT_RESPONSE[index]) begin
-        response_value = response_value |
-            ({32{response_turn_q[index] && !response_write_q[index]}} & host_cnt[index]);
-      end
-    end
-    if ((response_turn_q & response_write_q) != '0) begin
-      response_value = response_sum_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    response_sum_q <= response_value + 32'd1;
-  end
-
-  // Write sums from the second cycle after reset, when the bank is out of it
-  /* verilator lint_off UNUSEDSIGNAL */  // indices 29 to 31 hold no counter
-  logic [HOST_CNT_NUM-1:0] count_write;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [31:0] record_d;
-  logic [31:0] response_d;
-
-  assign count_write = record_write_q | response_write_q | {HOST_CNT_NUM{!bank_rst_n_q}};
-  assign record_d = bank_rst_n_q ? ~record_sum_q : '1;
-  assign response_d = bank_rst_n_q ? ~response_sum_q : '1;
-
-  // The counters sit in the bank, stored inverted like the plain registers
-  for (genvar index = 0; index < HOST_CNT_NUM; index++) begin : g_host_cnt
-    if (HOST_CNT_LIVE[index]) begin : g_live
-      logic [31:0] count_n_q;
-
-      always_ff @(posedge clk) begin
-        if (count_write[index]) begin
-          count_n_q <= HOST_CNT_RECORD[index] ? record_d : response_d;
-        end
-      end
-
-      assign host_cnt[index] = ~count_n_q;
-
-    end else begin : g_unused
-      assign host_cnt[index] = '0;
-    end
-  end
-
-  // Take the unit counters at their own widths, so that unused bits need no multiplexer
-  logic [CNT_UNIT_NUM-1:0][31:0] unit_cnt;
-
-  always_comb begin
-    unit_cnt = '0;
-    for (int unsigned index = 0; index < CNT_UNIT_NUM; index++) begin
-      if (index <= CNT_MATCH_PROTOCOL) begin
-        unit_cnt[index] = counters[index];
-      end else if (index <= CNT_AVG_ORPHANS && HAS_AVG) begin
-        unit_cnt[index] = counters[index];
-      end
-    end
-    for (int unsigned index = CNT_MATCH_DUP; index <= CNT_MATCH_PROTOCOL; index++) begin
-      unit_cnt[index][31:MATCH_CNT_W] = '0;
-    end
-  end
-
   // Read multiplexer, an AND-OR of one-hot selects so that each input costs one gate input
   logic res_data_hit;
-  logic counter_hit;
-  logic [CNT_NUM-1:0] counter_sel;
-  logic [CNT_NUM-1:0][31:0] counter_all;
   logic [31:0] rd_counter;
   logic [31:0] rd_fifo;
   logic [31:0] rd_other;
 
   assign res_data_hit = !HAS_RING && rd_addr[15:5] == REG_RES_DATA[15:5];
-  assign counter_hit = rd_addr[15:8] == REG_COUNTER[15:8] && rd_addr[7:2] < 6'(CNT_NUM);
-  assign counter_all = {host_cnt, unit_cnt};
-  assign rd_wait = res_data_hit && fifo_records != '0 && !fifo_out_valid;
+  assign rd_counter = counter_hit ? counter_value : '0;
+  assign rd_wait = (res_data_hit && fifo_records != '0 && !fifo_out_valid) ||
+      (counter_hit && !counter_read_q);
   assign fifo_pop = rd_en && res_data_hit && fifo_records != '0;
   assign rd_fifo = (res_data_hit && fifo_records != '0) ? fifo_data : '0;
 
@@ -758,14 +606,6 @@ module swr_host_regs
     rd_plain = '0;
     for (int unsigned index = 0; index < P_NUM; index++) begin
       rd_plain = rd_plain | ({32{rsel[index]}} & plain_q[index]);
-    end
-  end
-
-  always_comb begin
-    rd_counter = '0;
-    for (int unsigned index = 0; index < CNT_NUM; index++) begin
-      counter_sel[index] = counter_hit && rd_addr[7:2] == 6'(index);
-      rd_counter = rd_counter | ({32{counter_sel[index]}} & counter_all[index]);
     end
   end
 

@@ -9,8 +9,6 @@ module swr_ingest
     parameter  int unsigned BW_MAX     = 3,
     localparam int unsigned LEVEL_W    = 10,
     localparam int unsigned BEAT_W     = 2 * TONE_W,
-    localparam int unsigned CAUSES     = 7,
-    localparam int unsigned COUNTER_W  = 32,
     localparam int unsigned ENERGY_W   = 36
 ) (
     input logic        clk,
@@ -35,10 +33,9 @@ module swr_ingest
     /* verilator lint_on SYMRSVDWORD */
     output logic busy,
 
-    output logic [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
-    output logic [COUNTER_W-1:0]                cnt_mark_lost,
-    output logic [  LEVEL_W-1:0]                backlog_level,
-    output logic [  LEVEL_W-1:0]                backlog_high,
+    output ingest_cnt_evt_t               cnt_event,
+    output logic            [LEVEL_W-1:0] backlog_level,
+    output logic            [LEVEL_W-1:0] backlog_high,
 
     output logic                  chain_valid,
     output chain_t                chain_index,
@@ -108,8 +105,7 @@ module swr_ingest
       .admit_toff     (admit_toff),
       .admit_desc     (admit_desc),
       .abandon        (abort),
-      .drop_count     (drop_count),
-      .cnt_mark_lost  (cnt_mark_lost),
+      .cnt_event      (cnt_event),
       .desc_req       (desc_req),
       .desc_map       (desc_map),
       .desc_valid     (desc_valid),

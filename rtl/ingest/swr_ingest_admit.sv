@@ -8,8 +8,7 @@ module swr_ingest_admit
     parameter  int unsigned LOG2N_MAX  = 11,
     parameter  int unsigned BW_MAX     = 3,
     localparam int unsigned BEAT_W     = 2 * TONE_W,
-    localparam int unsigned CAUSES     = 7,
-    localparam int unsigned COUNTER_W  = 32
+    localparam int unsigned CAUSES     = MEAS_DROP_CAUSES
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -31,16 +30,15 @@ module swr_ingest_admit
     output logic              side_valid,
     output logic              side_sat,
 
-    output logic                                         admit,
-    output tag_t                                         admit_tag,
-    output bw_e                                          admit_bw,
-    output logic          [  CHAIN_W-1:0]                admit_chains_m1,
-    output logic          [    MAP_W-1:0]                admit_map,
-    output logic signed   [   TOFF_W-1:0]                admit_toff,
-    output tone_map_cfg_t                                admit_desc,
-    output logic                                         abandon,
-    output logic          [   CAUSES-1:0][COUNTER_W-1:0] drop_count,
-    output logic          [COUNTER_W-1:0]                cnt_mark_lost,
+    output logic                          admit,
+    output tag_t                          admit_tag,
+    output bw_e                           admit_bw,
+    output logic            [CHAIN_W-1:0] admit_chains_m1,
+    output logic            [  MAP_W-1:0] admit_map,
+    output logic signed     [ TOFF_W-1:0] admit_toff,
+    output tone_map_cfg_t                 admit_desc,
+    output logic                          abandon,
+    output ingest_cnt_evt_t               cnt_event,
 
     // Descriptor read: asked at step 3 of the input delay, the word at step 4
     output logic                      desc_req,
@@ -530,16 +528,13 @@ module swr_ingest_admit
   assign admit_toff      = param4.toff;
   assign admit_desc      = desc_word;
 
-  // Count drops
+  // Signal drops to the counter file a cycle later, which keeps the host's pending counts off
+  // the admission decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_count <= '0;
+      cnt_event.drop <= '0;
     end else begin
-      for (int cause = 0; cause < CAUSES; cause++) begin
-        if (count_inc[cause]) begin
-          drop_count[cause] <= drop_count[cause] + 1'b1;
-        end
-      end
+      cnt_event.drop <= count_inc;
     end
   end
 
@@ -566,21 +561,21 @@ module swr_ingest_admit
     mark_taken  = (QUEUE_LEVEL_W'(mark_count) <= queue_free) ? mark_count : 2'(queue_free);
   end
 
-  // Count lost marks a cycle later, which keeps the counter's carry chain
-  // off the frame-table lookup
+  // Signal lost marks a cycle later, one pulse bit for each, which keeps the counter file off
+  // the frame-table lookup
   logic [1:0] marks_lost;
+
+  assign marks_lost = mark_count - mark_taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_head    <= '0;
-      queue_level   <= '0;
-      marks_lost    <= '0;
-      cnt_mark_lost <= '0;
+      queue_head          <= '0;
+      queue_level         <= '0;
+      cnt_event.mark_lost <= '0;
     end else begin
-      queue_head    <= queue_head + QUEUE_PTR_W'(queue_pop);
-      queue_level   <= queue_level - QUEUE_LEVEL_W'(queue_pop) + QUEUE_LEVEL_W'(mark_taken);
-      marks_lost    <= mark_count - mark_taken;
-      cnt_mark_lost <= cnt_mark_lost + COUNTER_W'(marks_lost);
+      queue_head          <= queue_head + QUEUE_PTR_W'(queue_pop);
+      queue_level         <= queue_level - QUEUE_LEVEL_W'(queue_pop) + QUEUE_LEVEL_W'(mark_taken);
+      cnt_event.mark_lost <= {marks_lost == 2'd2, marks_lost != 2'd0};
     end
   end
 

@@ -25,8 +25,7 @@ module swr_rtt_avg
     output logic floor_valid,
     output logic floor_flag,
 
-    output logic [31:0] cnt_bursts,
-    output logic [31:0] cnt_orphans
+    output avg_cnt_evt_t cnt_event
 );
 
   localparam int unsigned INDEX_W = $clog2(AVG_DEPTH);
@@ -474,8 +473,7 @@ module swr_rtt_avg
       end
       finish_pending <= '0;
       close_next <= '0;
-      cnt_bursts <= '0;
-      cnt_orphans <= '0;
+      cnt_event <= '0;
     end else begin
       for (int i = 0; i < AVG_SLOTS; i++) begin
         slot_q[i] <= slot_d[i];
@@ -492,12 +490,9 @@ module swr_rtt_avg
       if (close_start) begin
         close_next <= close_pick + 1'b1;
       end
-      if (close_done) begin
-        cnt_bursts <= cnt_bursts + 1'b1;
-      end
-      if (take && !known) begin
-        cnt_orphans <= cnt_orphans + 1'b1;
-      end
+      // Signal summaries and orphans to the counter file
+      cnt_event.bursts  <= close_done;
+      cnt_event.orphans <= take && !known;
     end
   end
 

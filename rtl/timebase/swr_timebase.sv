@@ -4,11 +4,11 @@ module swr_timebase
   import swr_pkg::*;
   import swr_cfg_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input tb_cfg_t  cfg,
-    swr_tbl_rd_if.client cal_rd,
-    swr_cal_if.store cal_port,
+    input logic                clk,
+    input logic                rst_n,
+    input tb_cfg_t             cfg,
+          swr_tbl_rd_if.client cal_rd,
+          swr_cal_if.store     cal_port,
 
     input logic     phy_evt_valid,
     input phy_evt_t phy_evt,
@@ -23,11 +23,7 @@ module swr_timebase
     output ts_t    time_now,
     output epoch_t epoch_now,
 
-    output logic [31:0] cnt_meas_done,
-    output logic [31:0] cnt_meas_invalid,
-    output logic [31:0] cnt_evict,
-    output logic [31:0] cnt_claim_lost,
-    output logic [31:0] cnt_orphan
+    output tb_cnt_evt_t cnt_event
 );
 
   logic stamp_valid;
@@ -220,11 +216,7 @@ module swr_timebase
       .tx_cal_use          (tx_cal_use),
       .meas                (meas),
       .matcher             (matcher),
-      .cnt_meas_done       (cnt_meas_done),
-      .cnt_meas_invalid    (cnt_meas_invalid),
-      .cnt_evict           (cnt_evict),
-      .cnt_claim_lost      (cnt_claim_lost),
-      .cnt_orphan          (cnt_orphan)
+      .cnt_event           (cnt_event)
   );
 
 endmodule

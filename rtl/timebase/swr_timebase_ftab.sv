@@ -50,7 +50,7 @@ module swr_timebase_ftab
     input  epoch_t                write_epoch,
     input  chain_t                write_chain,
     input  fp_flags_t             write_flags,
-    input  logic      [        2:0] write_causes,
+    input  logic      [      2:0] write_causes,
     input  logic      [SNR_W-1:0] write_snr,
     input  logic      [LOS_W-1:0] write_los,
 
@@ -74,11 +74,7 @@ module swr_timebase_ftab
     swr_ftab_meas_if.ftab meas,
     swr_ftab_join_if.ftab matcher,
 
-    output logic [31:0] cnt_meas_done,
-    output logic [31:0] cnt_meas_invalid,
-    output logic [31:0] cnt_evict,
-    output logic [31:0] cnt_claim_lost,
-    output logic [31:0] cnt_orphan
+    output tb_cnt_evt_t cnt_event
 );
 
   localparam int unsigned N = FTAB_ENTRIES;
@@ -687,50 +683,18 @@ module swr_timebase_ftab
       .wdata(cfo.cfo_hz)
   );
 
-  // Count outcomes one cycle after they happen. The counters are kept as complements and
-  // count down, so that the flops drive the count outputs without an inverter.
-  logic count_done;
-  logic count_invalid;
-  logic count_evict;
-  logic count_lost;
-  logic [1:0] count_orphan;
-  logic [31:0] meas_done_n;
-  logic [31:0] meas_invalid_n;
-  logic [31:0] evict_n;
-  logic [31:0] claim_lost_n;
-  logic [31:0] orphan_n;
-
+  // Signal outcomes to the counter file one cycle after they happen
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_done     <= 1'b0;
-      count_invalid  <= 1'b0;
-      count_evict    <= 1'b0;
-      count_lost     <= 1'b0;
-      count_orphan   <= '0;
-      meas_done_n    <= '1;
-      meas_invalid_n <= '1;
-      evict_n        <= '1;
-      claim_lost_n   <= '1;
-      orphan_n       <= '1;
+      cnt_event <= '0;
     end else begin
-      count_done <= result_done && result_done_valid;
-      count_invalid <= result_done && !result_done_valid;
-      count_evict <= alloc_over_live && !claimed[alloc_index];
-      count_lost <= alloc_over_live && claimed[alloc_index];
-      count_orphan <= 2'(cfo_valid && !cfo_match && !cfo_merge) +
-          2'(result_done && !result_written);
-      meas_done_n <= meas_done_n - 32'(count_done);
-      meas_invalid_n <= meas_invalid_n - 32'(count_invalid);
-      evict_n <= evict_n - 32'(count_evict);
-      claim_lost_n <= claim_lost_n - 32'(count_lost);
-      orphan_n <= orphan_n - 32'(count_orphan);
+      cnt_event.meas_done <= result_done && result_done_valid;
+      cnt_event.meas_invalid <= result_done && !result_done_valid;
+      cnt_event.evict <= alloc_over_live && !claimed[alloc_index];
+      cnt_event.claim_lost <= alloc_over_live && claimed[alloc_index];
+      cnt_event.orphan_cfo <= cfo_valid && !cfo_match && !cfo_merge;
+      cnt_event.orphan_result <= result_done && !result_written;
     end
   end
-
-  assign cnt_meas_done = ~meas_done_n;
-  assign cnt_meas_invalid = ~meas_invalid_n;
-  assign cnt_evict = ~evict_n;
-  assign cnt_claim_lost = ~claim_lost_n;
-  assign cnt_orphan = ~orphan_n;
 
 endmodule

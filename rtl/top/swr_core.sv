@@ -119,7 +119,6 @@ module swr_core
   logic sweep_busy;
   logic path_release;
   logic meas_abort;
-  logic [CNT_UNIT_NUM-1:0][31:0] counters;
 
   // Unit interfaces
   swr_ftab_meas_if ftab_meas (
@@ -313,40 +312,31 @@ module swr_core
       };
 
   // Time base and frame table
-  logic [31:0] cnt_meas_done;
-  logic [31:0] cnt_meas_invalid;
-  logic [31:0] cnt_evict;
-  logic [31:0] cnt_claim_lost;
-  logic [31:0] cnt_orphan;
+  tb_cnt_evt_t tb_events;
 
   /* verilator lint_off PINCONNECTEMPTY */
   swr_timebase u_timebase (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg.tb),
-      .cal_rd          (tbl_toa),
-      .cal_port        (cal_win),
-      .phy_evt_valid   (phy_evt_valid && !sweep_busy),
-      .phy_evt         (phy_evt),
-      .phy_cfo_valid   (phy_cfo_valid && !sweep_busy),
-      .phy_cfo         (phy_cfo),
-      .meas            (ftab_meas),
-      .matcher         (ftab_join),
-      .result          (meas_result),
-      .path_release    (path_release),
-      .time_now        (time_now),
-      .epoch_now       (epoch_now),
-      .cnt_meas_done   (cnt_meas_done),
-      .cnt_meas_invalid(cnt_meas_invalid),
-      .cnt_evict       (cnt_evict),
-      .cnt_claim_lost  (cnt_claim_lost),
-      .cnt_orphan      (cnt_orphan)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg.tb),
+      .cal_rd       (tbl_toa),
+      .cal_port     (cal_win),
+      .phy_evt_valid(phy_evt_valid && !sweep_busy),
+      .phy_evt      (phy_evt),
+      .phy_cfo_valid(phy_cfo_valid && !sweep_busy),
+      .phy_cfo      (phy_cfo),
+      .meas         (ftab_meas),
+      .matcher      (ftab_join),
+      .result       (meas_result),
+      .path_release (path_release),
+      .time_now     (time_now),
+      .epoch_now    (epoch_now),
+      .cnt_event    (tb_events)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Ingest
-  logic [6:0][31:0] drop_count;
-  logic [31:0] cnt_mark_lost;
+  ingest_cnt_evt_t ingest_events;
 
   // Leave the ingest's debug status open, the registers do not show it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -371,8 +361,7 @@ module swr_core
       .path_release (path_release),
       .abort        (meas_abort),
       .busy         (),
-      .drop_count   (drop_count),
-      .cnt_mark_lost(cnt_mark_lost),
+      .cnt_event    (ingest_events),
       .backlog_level(),
       .backlog_high (),
       .chain_valid  (),
@@ -479,17 +468,7 @@ module swr_core
   );
 
   // Matcher
-  typedef struct packed {
-    logic [15:0] duplicate;
-    logic [15:0] stale;
-    logic [15:0] out_of_order;
-    logic [15:0] no_burst;
-    logic [15:0] join_unmatched;
-    logic [15:0] protocol;
-  } mtch_cnt_t;
-
   mtch_cnt_evt_t matcher_events;
-  mtch_cnt_t matcher_counters;
   logic xrec_done_valid;
   logic avg_floor_valid;
   logic avg_floor_flag;
@@ -521,29 +500,8 @@ module swr_core
 
   assign sweep_busy = sched_sweep_busy || matcher_sweep_busy;
 
-  // Count the matcher's events, 16 bits saturating
-  function automatic logic [15:0] saturate(logic [15:0] value, logic step);
-    return (value == 16'hffff) ? value : value + 16'(step);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      matcher_counters <= '0;
-    end else begin
-      matcher_counters.duplicate <= saturate(matcher_counters.duplicate, matcher_events.duplicate);
-      matcher_counters.stale <= saturate(matcher_counters.stale, matcher_events.stale);
-      matcher_counters.out_of_order <= saturate(matcher_counters.out_of_order,
-                                                matcher_events.out_of_order);
-      matcher_counters.no_burst <= saturate(matcher_counters.no_burst, matcher_events.no_burst);
-      matcher_counters.join_unmatched <= saturate(matcher_counters.join_unmatched,
-                                                  matcher_events.join_unmatched);
-      matcher_counters.protocol <= saturate(matcher_counters.protocol, matcher_events.protocol);
-    end
-  end
-
   // RTT and burst averaging
-  logic [31:0] cnt_avg_bursts;
-  logic [31:0] cnt_avg_orphans;
+  avg_cnt_evt_t avg_events;
 
   if (HAS_AVG) begin : g_avg
     swr_arith_if #(
@@ -596,8 +554,7 @@ module swr_core
         .summary        (summary_rec),
         .floor_valid    (avg_floor_valid),
         .floor_flag     (avg_floor_flag),
-        .cnt_bursts     (cnt_avg_bursts),
-        .cnt_orphans    (cnt_avg_orphans)
+        .cnt_event      (avg_events)
     );
 
     swr_mult_seq #(
@@ -624,30 +581,7 @@ module swr_core
     assign avg_floor_flag = 1'b0;
     assign summary_rec.valid = 1'b0;
     assign summary_rec.data = '0;
-    assign cnt_avg_bursts = '0;
-    assign cnt_avg_orphans = '0;
-  end
-
-  // Unit counters for the host
-  always_comb begin
-    counters = '0;
-    for (int unsigned cause = 0; cause < CNT_DROP_NUM; cause++) begin
-      counters[CNT_DROP_FIRST+cause] = drop_count[cause];
-    end
-    counters[CNT_MEAS_DONE] = cnt_meas_done;
-    counters[CNT_MEAS_INVALID] = cnt_meas_invalid;
-    counters[CNT_FTAB_EVICT] = cnt_evict;
-    counters[CNT_FTAB_CLAIM_LOST] = cnt_claim_lost;
-    counters[CNT_FTAB_ORPHAN] = cnt_orphan;
-    counters[CNT_INGEST_MARK_LOST] = cnt_mark_lost;
-    counters[CNT_MATCH_DUP] = 32'(matcher_counters.duplicate);
-    counters[CNT_MATCH_STALE] = 32'(matcher_counters.stale);
-    counters[CNT_MATCH_OOO] = 32'(matcher_counters.out_of_order);
-    counters[CNT_MATCH_NO_BURST] = 32'(matcher_counters.no_burst);
-    counters[CNT_MATCH_UNMATCHED] = 32'(matcher_counters.join_unmatched);
-    counters[CNT_MATCH_PROTOCOL] = 32'(matcher_counters.protocol);
-    counters[CNT_AVG_BURSTS] = cnt_avg_bursts;
-    counters[CNT_AVG_ORPHANS] = cnt_avg_orphans;
+    assign avg_events = '0;
   end
 
   // Host interface
@@ -701,7 +635,10 @@ module swr_core
       .time_now         (time_now),
       .time_epoch       (epoch_now),
       .sweep_busy       (sweep_busy),
-      .counters         (counters),
+      .tb_cnt_event     (tb_events),
+      .ingest_cnt_event (ingest_events),
+      .match_cnt_event  (matcher_events),
+      .avg_cnt_event    (avg_events),
       .sess_win         (sess_win),
       .tone_win         (tone_win),
       .pulse_win        (pulse_win),

@@ -75,6 +75,14 @@ IRQ_RING_IDLE = 1 << 5
 IRQ_INTEGRITY = 1 << 6
 IRQ_ALL = 0x7F
 
+CNT_DROP_FIRST = 0
+CNT_DROP_NUM = 7
+CNT_FTAB_ORPHAN = 11
+CNT_INGEST_MARK_LOST = 12
+CNT_MATCH_FIRST = 13
+CNT_MATCH_LAST = 18
+CNT_AVG_BURSTS = 19
+CNT_AVG_ORPHANS = 20
 CNT_HOST_EXCHANGES = 24
 CNT_HOST_SUMMARIES = 25
 CNT_HOST_DELIVERED = 26
@@ -87,8 +95,32 @@ CNT_INTEG_RTT_FLOOR = 35
 CNT_NUM = 36
 INTEG_COUNTERS = (CNT_INTEG_LEAD, CNT_INTEG_SPREAD, CNT_INTEG_PREPATH, CNT_INTEG_RTT_FLOOR)
 
-# A read that executes this many cycles after a record is accepted sees its counts
-COUNT_LAG = 7
+# A read that executes this many cycles after an event includes it, and a read in this
+# cycle after reset or later includes every event of the sweep
+COUNT_LAG = 48
+COUNT_FIRST_CYCLE = 78
+COUNTER_SWEEP_CYCLES = 32
+MATCH_COUNT_MAX = 0xFFFF
+
+# Unit counters with a row in the counter file, and their bits on the wrapper's unit_events
+# input (time base, ingest, matcher, averaging from the top). Two bits count two events.
+UNIT_EVENT_BITS = {index: (10 + index,) for index in range(CNT_DROP_NUM)}
+UNIT_EVENT_BITS.update({7: (22,), 8: (21,), 9: (20,), 10: (19,), 11: (18, 17), 12: (8, 9)})
+UNIT_EVENT_BITS.update({13 + field: (7 - field,) for field in range(6)})
+UNIT_EVENT_BITS.update({19: (1,), 20: (0,)})
+UNIT_COUNTERS = tuple(sorted(UNIT_EVENT_BITS))
+COUNTER_INDICES = UNIT_COUNTERS + tuple(range(24, 29)) + tuple(range(32, 36))
+
+
+def counter_row(index):
+    """Row of a counter index in the counter file, None for an index without a counter"""
+    if index <= 20:
+        return index
+    if 24 <= index <= 28:
+        return index - 3
+    if 32 <= index <= 35:
+        return index - 6
+    return None
 
 OKAY = 0
 SLVERR = 2
@@ -323,12 +355,11 @@ class HostEnv:
         self.time_base = 0
         self.time_step = 0
         self.time_seen = {}
-        self.counters = [0] * 24
         dut.rst_n.value = 0
         dut.sweep_busy.value = 0
         dut.time_now.value = 0
         dut.time_epoch.value = 0
-        dut.counters.value = 0
+        dut.unit_events.value = 0
         dut.reserve_valid.value = 0
         dut.reserve_count.value = 0
         dut.unreserve_valid.value = 0
@@ -411,9 +442,16 @@ class HostEnv:
         dut.reserve_count.value = 0
 
     def host_counter(self, index):
-        """A host-kept counter as the read multiplexer sees it in this cycle"""
-        value = value_of(self.dut.u_host.u_regs.host_cnt)
-        return value >> (32 * (index - 24)) & 0xFFFFFFFF
+        """A counter as a read executing in this cycle would return it: the file row, or the
+        row being written in this cycle"""
+        counters = self.dut.u_host.u_regs.u_counters
+        row = counter_row(index)
+        if row is None or value_of(counters.sweep_q):
+            return 0
+        if value_of(counters.file_we) and value_of(counters.file_waddr) == row:
+            return value_of(counters.file_wdata)
+        # The file is wider than a counter, and the bits above 31 are never written
+        return int(str(counter_tile(self.dut).mem[row].value)[-32:], 2)
 
     async def wait_for(self, condition, limit=20000, what="condition"):
         for _ in range(limit):
@@ -422,9 +460,28 @@ class HostEnv:
             await RisingEdge(self.dut.clk)
         raise AssertionError(f"timed out waiting for {what}")
 
-    def set_counter(self, index, value):
-        self.counters[index] = value & 0xFFFFFFFF
-        self.dut.counters.value = sum(v << (32 * i) for i, v in enumerate(self.counters))
+    async def send_events(self, counts):
+        """Pulse unit counter events, up to the number of bits of each counter a cycle, until
+        every count is sent"""
+        left = dict(counts)
+        cycles = 0
+        while any(left.values()):
+            vector = 0
+            for index, count in left.items():
+                bits = UNIT_EVENT_BITS[index][:count]
+                for bit in bits:
+                    vector |= 1 << bit
+                left[index] = count - len(bits)
+            self.dut.unit_events.value = vector
+            await RisingEdge(self.dut.clk)
+            cycles += 1
+        self.dut.unit_events.value = 0
+        return cycles
+
+
+def counter_tile(dut):
+    """The register file model that holds the counters"""
+    return dut.u_host.u_regs.u_counters.u_file.g_macro.g_row[0].g_col[0].g_32x46.u_tile
 
 
 # Calibration and tone-map table: RX calibration entries, then one descriptor per map

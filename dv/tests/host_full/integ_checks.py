@@ -77,7 +77,8 @@ async def check_registers(host, full):
 
 
 class CountChecker:
-    """Checks every host-kept record counter a fixed number of cycles after each acceptance"""
+    """Checks every host-kept record counter COUNT_LAG cycles after each acceptance: the count
+    includes that record and every earlier one, and no record accepted after the check began"""
 
     def __init__(self, host, full):
         self.host = host
@@ -109,14 +110,17 @@ class CountChecker:
                 cocotb.start_soon(self._check(seen))
 
     async def _check(self, upto):
-        # The acceptance was seen just after the edge that ends its cycle, so the counts must
-        # show COUNT_LAG - 1 edges later
+        # The acceptance was seen just after the edge that ends its cycle, so a read executing
+        # COUNT_LAG - 1 edges later must include it
         await ClockCycles(self.host.dut.clk, env.COUNT_LAG - 1)
         await ReadOnly()
-        for index, count in self.expected(upto).items():
+        least = self.expected(upto)
+        most = self.expected(len(self.host.acceptances))
+        for index, count in least.items():
             seen = self.host.host_counter(index)
-            assert seen == count, (f"counter {index} is {seen} {env.COUNT_LAG} cycles after "
-                                   f"record {upto}, expected {count}")
+            assert count <= seen <= most[index], (
+                f"counter {index} is {seen} {env.COUNT_LAG} cycles after record {upto}, "
+                f"expected {count} to {most[index]}")
         self.checked += 1
 
     def stop(self):

@@ -154,17 +154,12 @@ async def test_access_types(dut):
         assert resp == env.SLVERR and value == 0, f"read {address:#06x}"
         assert await host.write(address, 0) == env.SLVERR, f"write {address:#06x}"
 
-    # Counters from the units at their widths, and the unused slots
-    for index in range(24):
-        host.set_counter(index, 0x1000 * index + 7 + (0xABC0_0000 if index >= 13 else 0))
+    # Unit counters count their events, and the indices without a counter read zero
+    counts = {index: 3 + index for index in env.UNIT_COUNTERS}
+    await host.send_events(counts)
+    await ClockCycles(dut.clk, env.COUNT_LAG)
     for index in range(env.CNT_NUM):
-        expected = 0x1000 * index + 7
-        if 13 <= index <= 18:
-            expected &= 0xFFFF
-        elif 19 <= index <= 20:
-            expected += 0xABC0_0000
-        elif index > 20:
-            expected = 0
+        expected = counts.get(index, 0)
         assert await host.read32(env.COUNTER + 4 * index) == expected, f"counter {index}"
         assert await host.write(env.COUNTER + 4 * index, 1) == env.SLVERR, f"counter {index}"
     dut._log.info("access types checked")
@@ -321,6 +316,7 @@ async def test_ring_delivery(dut):
     assert reader.records == host.accepted, "ring order differs from acceptance order"
     exchanges = [(r >> 8 & 0xFF, r >> 16 & 0xFF) for r in host.accepted if r & 0xF == 1]
     assert host.done == exchanges, "exchange-ended pulses do not match the records"
+    await ClockCycles(dut.clk, env.COUNT_LAG)
     assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_DELIVERED) == 120
     assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_SUMMARIES) == 24
     assert await host.read32(env.RESERVED) == 0
@@ -354,7 +350,8 @@ async def test_ring_responses_in_a_row(dut):
     in_a_row = sum(1 for first, second in zip(host.delivered, host.delivered[1:])
                    if second == first + 1)
     dut._log.info("%d of 60 deliveries in the cycle after another", in_a_row)
-    assert in_a_row >= 10, "too few deliveries in a row to test the counter's forwarding"
+    assert in_a_row >= 10, "too few deliveries in a row to test the counter's pending count"
+    await ClockCycles(dut.clk, env.COUNT_LAG)
     assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_DELIVERED) == 60
 
 
@@ -546,17 +543,18 @@ async def test_drop_threshold(dut):
     host = await start(dut)
     await host.write32(env.DROP_THRESH, 10)
     await host.write32(env.IRQ_ENABLE, env.IRQ_DROP)
-    host.set_counter(3, 9)
-    host.set_counter(12, 500)
-    await ClockCycles(dut.clk, 5)
+    await host.send_events({3: 9, 12: 500})
+    await ClockCycles(dut.clk, env.COUNT_LAG + 1)
     assert value_of(dut.irq) == 0
-    host.set_counter(3, 10)
-    await ClockCycles(dut.clk, 3)
+    await host.send_events({3: 1})
+    await ClockCycles(dut.clk, env.COUNT_LAG + 1)
     assert value_of(dut.irq) == 1
     await host.write32(env.IRQ_STATUS, env.IRQ_DROP)
-    host.set_counter(3, 11)
-    await ClockCycles(dut.clk, 5)
+    await host.send_events({3: 1})
+    await ClockCycles(dut.clk, env.COUNT_LAG + 1)
     assert value_of(dut.irq) == 0, "the cause was raised again above the threshold"
+    assert await host.read32(env.COUNTER + 4 * 3) == 11
+    assert await host.read32(env.COUNTER + 4 * 12) == 500
     dut._log.info("drop threshold crossing checked")
 
 
@@ -601,6 +599,7 @@ async def test_reset_mid_burst_and_stray(dut):
     host.ram.b_channel.clear()
     await host.ram.b_channel.send(AxiBTransaction(bid=0, bresp=0))
     await host.wait_for(lambda: value_of(dut.irq) == 1, limit=100, what="stray interrupt")
+    await ClockCycles(dut.clk, env.COUNT_LAG)
     assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_STRAY) == 1
     assert await host.read32(env.RING_WR_INDEX) == 0
     assert await host.read32(env.RING_STATUS) & 0x3 == 0x1

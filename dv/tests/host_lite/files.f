@@ -13,6 +13,7 @@
 -F ../../../rtl/host/host.f
 ../../../rtl/timebase/swr_timebase_cal.sv
 ../../../rtl/checkers/swr_host_chk.sv
+../../../rtl/checkers/swr_host_counters_chk.sv
 ../../../rtl/checkers/swr_host_table_chk.sv
 ../../../rtl/checkers/swr_ram_1r1w_chk.sv
 ../../../rtl/checkers/swr_ram_sp_chk.sv

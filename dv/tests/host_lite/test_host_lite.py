@@ -105,6 +105,7 @@ async def test_lite_fifo_delivery(dut):
     assert received == sent == host.accepted
     assert host.done == [(r >> 8 & 0xFF, r >> 16 & 0xFF) for r in sent]
     assert await host.read32(env.SPACE) == FIFO_RECORDS
+    await ClockCycles(dut.clk, env.COUNT_LAG)
     assert await host.read32(env.COUNTER + 4 * env.CNT_HOST_DELIVERED) == 100
     dut._log.info("100 records read from the FIFO in order")
 

@@ -253,7 +253,8 @@ module tb_ingest_unit
   /* verilator lint_off UNUSEDSIGNAL */  // the time base outputs that this test does not read
   logic [47:0] time_now;
   logic [3:0] epoch_now;
-  logic [4:0][31:0] tb_counts;
+  tb_cnt_evt_t tb_events;
+  ingest_cnt_evt_t cnt_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The TX calibration table stays at zero, so its port is never used
@@ -268,26 +269,22 @@ module tb_ingest_unit
   assign cal_if.wstrb = '0;
 
   swr_timebase u_timebase (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (tb_cfg),
-      .cal_rd          (cal_rd_if.client),
-      .cal_port        (cal_if.store),
-      .phy_evt_valid   (evt_valid),
-      .phy_evt         (evt),
-      .phy_cfo_valid   (1'b0),
-      .phy_cfo         (cfo),
-      .meas            (meas_if.ftab),
-      .matcher         (join_if.ftab),
-      .result          (result_if.dst),
-      .path_release    (path_release),
-      .time_now        (time_now),
-      .epoch_now       (epoch_now),
-      .cnt_meas_done   (tb_counts[0]),
-      .cnt_meas_invalid(tb_counts[1]),
-      .cnt_evict       (tb_counts[2]),
-      .cnt_claim_lost  (tb_counts[3]),
-      .cnt_orphan      (tb_counts[4])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (tb_cfg),
+      .cal_rd       (cal_rd_if.client),
+      .cal_port     (cal_if.store),
+      .phy_evt_valid(evt_valid),
+      .phy_evt      (evt),
+      .phy_cfo_valid(1'b0),
+      .phy_cfo      (cfo),
+      .meas         (meas_if.ftab),
+      .matcher      (join_if.ftab),
+      .result       (result_if.dst),
+      .path_release (path_release),
+      .time_now     (time_now),
+      .epoch_now    (epoch_now),
+      .cnt_event    (tb_events)
   );
 
   swr_ingest #(
@@ -311,8 +308,7 @@ module tb_ingest_unit
       .path_release (path_release),
       .abort        (abort),
       .busy         (busy),
-      .drop_count   (drop_count),
-      .cnt_mark_lost(cnt_mark_lost),
+      .cnt_event    (cnt_event),
       .backlog_level(backlog_level),
       .backlog_high (backlog_high),
       .chain_valid  (chain_valid),
@@ -321,5 +317,22 @@ module tb_ingest_unit
       .chain_peak   (chain_peak),
       .chain_sat    (chain_sat)
   );
+
+  // Count drops and lost marks the way the host does, wrapping at 2^32
+  logic [6:0][31:0] drop_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_value    <= '0;
+      cnt_mark_lost <= '0;
+    end else begin
+      for (int cause = 0; cause < MEAS_DROP_CAUSES; cause++) begin
+        drop_value[cause] <= drop_value[cause] + 32'(cnt_event.drop[cause]);
+      end
+      cnt_mark_lost <= cnt_mark_lost + 32'(cnt_event.mark_lost[0]) + 32'(cnt_event.mark_lost[1]);
+    end
+  end
+
+  assign drop_count = drop_value;
 
 endmodule

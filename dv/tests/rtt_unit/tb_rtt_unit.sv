@@ -149,6 +149,8 @@ module tb_rtt_unit
   assign sum_data = summary.data;
   assign summary.ready = sum_ready;
 
+  avg_cnt_evt_t cnt_event;
+
   swr_rtt_avg u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -165,9 +167,19 @@ module tb_rtt_unit
       .summary        (summary),
       .floor_valid    (floor_valid),
       .floor_flag     (floor_flag),
-      .cnt_bursts     (cnt_bursts),
-      .cnt_orphans    (cnt_orphans)
+      .cnt_event      (cnt_event)
   );
+
+  // Count the events the way the host does, wrapping at 2^32
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_bursts  <= '0;
+      cnt_orphans <= '0;
+    end else begin
+      cnt_bursts  <= cnt_bursts + 32'(cnt_event.bursts);
+      cnt_orphans <= cnt_orphans + 32'(cnt_event.orphans);
+    end
+  end
 
   swr_mult_seq #(
       .AW(56),

@@ -7,13 +7,13 @@ module tb_timebase_unit
     input logic clk,
     input logic rst_n,
 
-    input logic [                 15:0] incr_int,
-    input logic [                 31:0] incr_frac,
-    input logic [                 31:0] rate_trim,
-    input logic                         phase_trim_stb,
-    input logic [                 31:0] phase_trim_ps,
-    input logic                         load_stb,
-    input logic [                 47:0] load_value,
+    input  logic [                 15:0] incr_int,
+    input  logic [                 31:0] incr_frac,
+    input  logic [                 31:0] rate_trim,
+    input  logic                         phase_trim_stb,
+    input  logic [                 31:0] phase_trim_ps,
+    input  logic                         load_stb,
+    input  logic [                 47:0] load_value,
     input  logic [CAL_ENTRIES*CAL_W-1:0] tx_cal,
     input  logic [CAL_ENTRIES*CAL_W-1:0] rx_cal,
     output logic                         cal_busy,
@@ -157,7 +157,7 @@ module tb_timebase_unit
     end else begin
       for (int entry = CAL_ENTRIES - 1; entry >= 0; entry--) begin
         if (tx_cal_loaded[entry] != tx_cal_wanted[entry]) begin
-          cal_req <= 1'b1;
+          cal_req   <= 1'b1;
           cal_index <= entry[$clog2(CAL_ENTRIES)-1:0];
         end
       end
@@ -232,27 +232,42 @@ module tb_timebase_unit
   end
   assign res_ready = result_if.ready;
 
+  tb_cnt_evt_t cnt_event;
+
   swr_timebase u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .cal_rd          (cal_rd),
-      .cal_port        (cal_if.store),
-      .phy_evt_valid   (evt_valid),
-      .phy_evt         (evt),
-      .phy_cfo_valid   (cfo_valid),
-      .phy_cfo         (cfo),
-      .meas            (meas_if.ftab),
-      .matcher         (join_if.ftab),
-      .result          (result_if.dst),
-      .path_release    (path_release),
-      .time_now        (time_now),
-      .epoch_now       (epoch_now),
-      .cnt_meas_done   (cnt_meas_done),
-      .cnt_meas_invalid(cnt_meas_invalid),
-      .cnt_evict       (cnt_evict),
-      .cnt_claim_lost  (cnt_claim_lost),
-      .cnt_orphan      (cnt_orphan)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .cal_rd       (cal_rd),
+      .cal_port     (cal_if.store),
+      .phy_evt_valid(evt_valid),
+      .phy_evt      (evt),
+      .phy_cfo_valid(cfo_valid),
+      .phy_cfo      (cfo),
+      .meas         (meas_if.ftab),
+      .matcher      (join_if.ftab),
+      .result       (result_if.dst),
+      .path_release (path_release),
+      .time_now     (time_now),
+      .epoch_now    (epoch_now),
+      .cnt_event    (cnt_event)
   );
+
+  // Count the outcome events the way the host does, wrapping at 2^32
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_meas_done    <= '0;
+      cnt_meas_invalid <= '0;
+      cnt_evict        <= '0;
+      cnt_claim_lost   <= '0;
+      cnt_orphan       <= '0;
+    end else begin
+      cnt_meas_done    <= cnt_meas_done + 32'(cnt_event.meas_done);
+      cnt_meas_invalid <= cnt_meas_invalid + 32'(cnt_event.meas_invalid);
+      cnt_evict        <= cnt_evict + 32'(cnt_event.evict);
+      cnt_claim_lost   <= cnt_claim_lost + 32'(cnt_event.claim_lost);
+      cnt_orphan       <= cnt_orphan + 32'(cnt_event.orphan_cfo) + 32'(cnt_event.orphan_result);
+    end
+  end
 
 endmodule

@@ -1,0 +1,86 @@
+// Counter file checker
+
+module swr_host_counters_chk
+  import swr_reg_pkg::*;
+#(
+    parameter int unsigned ROWS = 30,
+    parameter int unsigned ROW_W = 5,
+    parameter int unsigned PENDING_W = 8,
+    parameter int unsigned PENDING_NARROW_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            sweep,
+    input logic                            step,
+    input logic                            rd_file,
+    input logic [ROW_W-1:0]                pointer,
+    input logic                            file_re,
+    input logic [ROW_W-1:0]                file_raddr,
+    input logic                            file_we,
+    input logic [ROW_W-1:0]                file_waddr,
+    input logic                            s2_valid,
+    input logic [ ROWS-1:0]                take,
+    input logic [ ROWS-1:0][          1:0] row_add,
+    input logic [ ROWS-1:0][PENDING_W-1:0] pending
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The service never reads a row that is being written, so only register reads forward
+  a_service_no_hazard :
+  assert property (step && file_we |-> file_waddr != pointer)
+  else $error("counters: service read meets a write of the same row");
+
+  // Sweep and service never write in one cycle
+  a_sweep_alone :
+  assert property (sweep |-> !s2_valid)
+  else $error("counters: service write during the sweep");
+
+  // A register read never meets the sweep at the file
+  a_read_after_sweep :
+  assert property (rd_file |-> !sweep && !step && file_re)
+  else $error("counters: register read at the file during the sweep or beside a step");
+
+  a_pointer_range :
+  assert property (pointer < ROW_W'(ROWS))
+  else $error("counters: service pointer past the last row");
+
+  // No pending count overflows
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    localparam bit WIDE = (row == CNT_FTAB_ORPHAN) || (row == CNT_INGEST_MARK_LOST);
+    localparam int unsigned PENDING_MAX = (1 << (WIDE ? PENDING_W : PENDING_NARROW_W)) - 1;
+
+    a_pending_fits :
+    assert property (!take[row] |->
+        (PENDING_W + 1)'(pending[row]) + (PENDING_W + 1)'(row_add[row]) <=
+        (PENDING_W + 1)'(PENDING_MAX))
+    else $error("counters: pending count of row %0d overflows", row);
+  end
+
+  c_read_forward :
+  cover property (rd_file && file_we && file_waddr == file_raddr);
+
+  c_read_during_step_hold :
+  cover property (rd_file && !sweep);
+
+endmodule
+
+bind swr_host_counters swr_host_counters_chk u_host_counters_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sweep     (sweep_q),
+    .step      (step),
+    .rd_file   (rd_file),
+    .pointer   (pointer_q),
+    .file_re   (file_re),
+    .file_raddr(file_raddr),
+    .file_we   (file_we),
+    .file_waddr(file_waddr),
+    .s2_valid  (s2_valid_q),
+    .take      (take),
+    .row_add   (row_add),
+    .pending   (pending)
+);

@@ -1,0 +1,291 @@
+// Host counter file
+
+module swr_host_counters
+  import swr_pkg::*;
+  import swr_reg_pkg::*;
+#(
+    parameter bit HAS_AVG = 1'b1,
+    parameter bit HAS_RING = 1'b1,
+    parameter bit HAS_FLOOR = 1'b1,
+    localparam int unsigned INDEX_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Unit events
+    input tb_cnt_evt_t     tb_event,
+    input ingest_cnt_evt_t ingest_event,
+    input mtch_cnt_evt_t   match_event,
+    input avg_cnt_evt_t    avg_event,
+
+    // Host events
+    input logic   acc_exchange,
+    input integ_t acc_integrity,
+    input logic   acc_summary,
+    input logic   delivered,
+    input logic   ring_error_rsp,
+    input logic   ring_stray,
+
+    // Register read, answered in the next cycle
+    input  logic               rd_start,
+    input  logic [INDEX_W-1:0] rd_index,
+    output logic [       31:0] rd_value,
+
+    // Drop cause
+    input  logic [31:0] drop_thresh,
+    output logic        drop_reached
+);
+
+  localparam int unsigned FILE_ROWS = 32;
+  localparam int unsigned ROWS = 30;
+  localparam int unsigned ROW_W = $clog2(FILE_ROWS);
+  localparam int unsigned PENDING_W = 7;
+  localparam int unsigned PENDING_WIDE_W = 8;
+  localparam int unsigned VALUE_W = 32;
+  localparam int unsigned ROW_MATCH_FIRST = CNT_MATCH_DUP;
+  localparam int unsigned ROW_MATCH_LAST = CNT_MATCH_PROTOCOL;
+  localparam logic [VALUE_W-1:0] MATCH_MAX = 32'h0000_FFFF;
+
+  // Rows of the host's own counters
+  localparam int unsigned ROW_HOST_FIRST = CNT_AVG_ORPHANS + 1;
+  localparam int unsigned ROW_INTEG_FIRST = ROW_HOST_FIRST + CNT_HOST_STRAY - CNT_HOST_EXCHANGES + 1;
+
+  // Map a counter index to its row
+  function automatic logic has_row(logic [INDEX_W-1:0] index);
+    return index <= INDEX_W'(CNT_AVG_ORPHANS) ||
+        (index >= INDEX_W'(CNT_HOST_EXCHANGES) && index <= INDEX_W'(CNT_HOST_STRAY)) ||
+        (index >= INDEX_W'(CNT_INTEG_LEAD) && index <= INDEX_W'(CNT_INTEG_RTT_FLOOR));
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(logic [INDEX_W-1:0] index);
+    logic [ROW_W-1:0] low;
+    low = index[ROW_W-1:0];
+    if (index >= INDEX_W'(CNT_INTEG_LEAD)) begin
+      return low + ROW_W'(ROW_INTEG_FIRST) - ROW_W'(CNT_INTEG_LEAD);
+    end else if (index >= INDEX_W'(CNT_HOST_EXCHANGES)) begin
+      return low + ROW_W'(ROW_HOST_FIRST) - ROW_W'(CNT_HOST_EXCHANGES);
+    end
+    return low;
+  endfunction
+
+  // Register the host's own events
+  logic [CNT_HOST_STRAY-CNT_HOST_EXCHANGES:0] host_event_q;
+  integ_t integ_event_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_event_q  <= '0;
+      integ_event_q <= '0;
+    end else begin
+      host_event_q <= {
+        ring_stray && HAS_RING,
+        ring_error_rsp && HAS_RING,
+        delivered,
+        acc_summary && HAS_AVG,
+        acc_exchange
+      };
+      integ_event_q <= acc_exchange ? acc_integrity : '0;
+      if (!HAS_FLOOR) begin
+        integ_event_q.rtt_floor <= 1'b0;
+      end
+    end
+  end
+
+  // Gather the events of each row
+  logic [ROWS-1:0][1:0] row_add;
+
+  always_comb begin
+    row_add = '0;
+    for (int unsigned cause = 0; cause < MEAS_DROP_CAUSES; cause++) begin
+      row_add[CNT_DROP_FIRST+cause] = 2'(ingest_event.drop[cause]);
+    end
+    row_add[CNT_MEAS_DONE] = 2'(tb_event.meas_done);
+    row_add[CNT_MEAS_INVALID] = 2'(tb_event.meas_invalid);
+    row_add[CNT_FTAB_EVICT] = 2'(tb_event.evict);
+    row_add[CNT_FTAB_CLAIM_LOST] = 2'(tb_event.claim_lost);
+    row_add[CNT_FTAB_ORPHAN] = 2'(tb_event.orphan_cfo) + 2'(tb_event.orphan_result);
+    row_add[CNT_INGEST_MARK_LOST] = 2'(ingest_event.mark_lost[0]) + 2'(ingest_event.mark_lost[1]);
+    row_add[CNT_MATCH_DUP] = 2'(match_event.duplicate);
+    row_add[CNT_MATCH_STALE] = 2'(match_event.stale);
+    row_add[CNT_MATCH_OOO] = 2'(match_event.out_of_order);
+    row_add[CNT_MATCH_NO_BURST] = 2'(match_event.no_burst);
+    row_add[CNT_MATCH_UNMATCHED] = 2'(match_event.join_unmatched);
+    row_add[CNT_MATCH_PROTOCOL] = 2'(match_event.protocol);
+    row_add[CNT_AVG_BURSTS] = 2'(avg_event.bursts && HAS_AVG);
+    row_add[CNT_AVG_ORPHANS] = 2'(avg_event.orphans && HAS_AVG);
+    for (int unsigned index = 0; index <= CNT_HOST_STRAY - CNT_HOST_EXCHANGES; index++) begin
+      row_add[ROW_HOST_FIRST+index] = 2'(host_event_q[index]);
+    end
+    row_add[ROW_INTEG_FIRST]   = 2'(integ_event_q.lead);
+    row_add[ROW_INTEG_FIRST+1] = 2'(integ_event_q.spread);
+    row_add[ROW_INTEG_FIRST+2] = 2'(integ_event_q.prepath);
+    row_add[ROW_INTEG_FIRST+3] = 2'(integ_event_q.rtt_floor);
+  end
+
+  // Sweep the file after reset
+  logic sweep_q;
+  logic [ROW_W-1:0] sweep_row_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q     <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == ROW_W'(FILE_ROWS - 1)) begin
+        sweep_q <= 1'b0;
+      end
+    end
+  end
+
+  // Walk the rows, holding for a register read
+  logic rd_file;
+  logic [ROW_W-1:0] rd_row;
+  logic step;
+  logic [ROW_W-1:0] pointer_q;
+  logic [ROWS-1:0] take;
+
+  assign rd_file = rd_start && has_row(rd_index) && !sweep_q;
+  assign rd_row = row_of(rd_index);
+  assign step = !sweep_q && !rd_file;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (step) begin
+      pointer_q <= (pointer_q == ROW_W'(ROWS - 1)) ? '0 : pointer_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    take = '0;
+    take[pointer_q] = step;
+  end
+
+  // Pending counts, two events a cycle on the orphan and lost-mark rows
+  logic [ROWS-1:0][PENDING_WIDE_W-1:0] pending;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_pending
+    localparam bit WIDE = (row == CNT_FTAB_ORPHAN) || (row == CNT_INGEST_MARK_LOST);
+    localparam int unsigned WIDTH = WIDE ? PENDING_WIDE_W : PENDING_W;
+    logic [WIDTH-1:0] count_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else if (take[row] || row_add[row] != '0) begin
+        count_q <= (take[row] ? '0 : count_q) + WIDTH'(row_add[row]);
+      end
+    end
+
+    assign pending[row] = PENDING_WIDE_W'(count_q);
+  end
+
+  // Read the row and take its pending count
+  logic [PENDING_WIDE_W-1:0] taken;
+  logic s1_valid_q;
+  logic [ROW_W-1:0] s1_row_q;
+  logic [PENDING_WIDE_W-1:0] s1_add_q;
+
+  assign taken = pending[pointer_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= step && taken != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_row_q <= pointer_q;
+    s1_add_q <= taken;
+  end
+
+  // Add, saturating on the matcher's rows
+  logic [VALUE_W-1:0] file_rdata;
+  logic [VALUE_W:0] sum;
+  logic match_row;
+  logic s2_valid_q;
+  logic [ROW_W-1:0] s2_row_q;
+  logic [VALUE_W-1:0] s2_sum_q;
+  logic s2_wrap_q;
+  logic s2_below_q;
+
+  assign sum = {1'b0, file_rdata} + (VALUE_W + 1)'(s1_add_q);
+  assign match_row = s1_row_q >= ROW_W'(ROW_MATCH_FIRST) && s1_row_q <= ROW_W'(ROW_MATCH_LAST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_row_q   <= s1_row_q;
+    s2_sum_q   <= (match_row && sum[VALUE_W:16] != '0) ? MATCH_MAX : sum[VALUE_W-1:0];
+    s2_wrap_q  <= sum[VALUE_W];
+    s2_below_q <= file_rdata < drop_thresh;
+  end
+
+  // Write the sum, or zero while sweeping
+  logic file_we;
+  logic [ROW_W-1:0] file_waddr;
+  logic [VALUE_W-1:0] file_wdata;
+  logic file_re;
+  logic [ROW_W-1:0] file_raddr;
+
+  assign file_we = sweep_q || s2_valid_q;
+  assign file_waddr = sweep_q ? sweep_row_q : s2_row_q;
+  assign file_wdata = sweep_q ? '0 : s2_sum_q;
+  assign file_re = rd_file || step;
+  assign file_raddr = rd_file ? rd_row : pointer_q;
+
+  swr_ram_1r1w #(
+      .DEPTH(FILE_ROWS),
+      .WIDTH(VALUE_W),
+      .MACRO(1'b1)
+  ) u_file (
+      .clk  (clk),
+      .re   (file_re),
+      .raddr(file_raddr),
+      .rdata(file_rdata),
+      .we   (file_we),
+      .waddr(file_waddr),
+      .wdata(file_wdata)
+  );
+
+  // Decide the drop cause at the write
+  logic drop_row;
+  logic drop_at;
+
+  assign drop_row = s2_row_q < ROW_W'(CNT_DROP_FIRST + CNT_DROP_NUM);
+  assign drop_at = s2_sum_q >= drop_thresh;
+  assign drop_reached = s2_valid_q && drop_row && drop_thresh != '0 &&
+      (s2_wrap_q ? (s2_below_q || drop_at) : (s2_below_q && drop_at));
+
+  // Answer the register read. The file returns unknown data for a row written in the cycle
+  // it is read, so that write is forwarded.
+  logic rd_hit_q;
+  logic rd_forward_q;
+  logic [VALUE_W-1:0] rd_forward_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_hit_q     <= 1'b0;
+      rd_forward_q <= 1'b0;
+    end else begin
+      rd_hit_q     <= rd_file;
+      rd_forward_q <= rd_file && file_we && file_waddr == rd_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_forward_data_q <= file_wdata;
+  end
+
+  assign rd_value = !rd_hit_q ? '0 : rd_forward_q ? rd_forward_data_q : file_rdata;
+
+endmodule
