@@ -118,6 +118,8 @@ class Host:
             timeline.trim(self.last_write_cycle + 1, picoseconds)
 
     async def counter(self, name):
+        """A counter once every event so far has had time to reach it"""
+        await self.clock.cycles(regs.COUNT_LAG)
         return await self.read32(regs.COUNTERS + 4 * regs.COUNTER[name])
 
     async def time(self):

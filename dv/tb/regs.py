@@ -91,6 +91,8 @@ COUNTER.update(HOST_EXCHANGES=24, HOST_SUMMARIES=25, HOST_DELIVERED=26,
                HOST_RING_ERR=27, HOST_STRAY=28, INTEG_LEAD=32, INTEG_SPREAD=33,
                INTEG_PREPATH=34, INTEG_RTT_FLOOR=35)
 INTEG_COUNTERS = ("INTEG_LEAD", "INTEG_SPREAD", "INTEG_PREPATH", "INTEG_RTT_FLOOR")
+# A counter read includes every event at least this many cycles old
+COUNT_LAG = 48
 
 # Reset values of the read/write registers
 RESET_VALUES = {

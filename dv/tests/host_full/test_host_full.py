@@ -6,6 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 from cocotbext.axi.axi_channels import AxiBTransaction
 
+import counter_checks
 import host_env as env
 import integ_checks
 from host_env import HostEnv, make_record, value_of
@@ -808,3 +809,41 @@ async def test_integrity_interrupt(dut):
     host = await start(dut)
     await arm_ring(host, 7)
     await integ_checks.check_interrupt(host, full=True)
+
+
+@cocotb.test()
+async def test_counter_fastest_back_to_back(dut):
+    """Every unit counter at its fastest under back-to-back counter reads"""
+    host = await start(dut)
+    await ClockCycles(dut.clk, env.COUNTER_SWEEP_CYCLES)
+    await counter_checks.check_fastest_back_to_back(host)
+
+
+@cocotb.test()
+async def test_counter_read_in_sweep(dut):
+    """A counter read in the sweep answers zero, an event in the first cycle is counted"""
+    host = await start(dut)
+    await counter_checks.check_read_in_sweep(host)
+
+
+@cocotb.test()
+async def test_counter_reset_mid_count(dut):
+    """Reset while the counters take events clears them all"""
+    host = await start(dut)
+    await counter_checks.check_reset_mid_count(host)
+
+
+@cocotb.test()
+async def test_counter_drop_cause(dut):
+    """The drop cause at the threshold crossing and at the wrap"""
+    host = await start(dut)
+    await ClockCycles(dut.clk, env.COUNT_FIRST_CYCLE)
+    await counter_checks.check_drop_cause(host)
+
+
+@cocotb.test()
+async def test_counter_match_saturation(dut):
+    """The matcher's counters saturate at 65,535"""
+    host = await start(dut)
+    await ClockCycles(dut.clk, env.COUNT_FIRST_CYCLE)
+    await counter_checks.check_match_saturation(host)

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "host_full"))
 
+import counter_checks  # noqa: E402
 import host_env as env  # noqa: E402
 import integ_checks  # noqa: E402
 from host_env import HostEnv, make_record, value_of  # noqa: E402
@@ -250,3 +251,26 @@ async def test_lite_integrity_interrupt(dut):
     """The INTEGRITY cause in AP-lite"""
     host = await start(dut)
     await integ_checks.check_interrupt(host, full=False, drain=lambda: drain_fifo(host))
+
+
+@cocotb.test()
+async def test_lite_counter_rows(dut):
+    """Unit counters count their events, and the averaging counters read zero in AP-lite"""
+    host = await start(dut)
+    await ClockCycles(dut.clk, env.COUNTER_SWEEP_CYCLES)
+    counts = {index: 2 + index for index in env.UNIT_COUNTERS}
+    await host.send_events(counts)
+    await ClockCycles(dut.clk, env.COUNT_LAG)
+    for index in range(env.CNT_NUM):
+        expected = counts.get(index, 0)
+        if index in (env.CNT_AVG_BURSTS, env.CNT_AVG_ORPHANS):
+            expected = 0
+        assert await host.read32(env.COUNTER + 4 * index) == expected, f"counter {index}"
+    dut._log.info("unit counters counted, averaging counters zero")
+
+
+@cocotb.test()
+async def test_lite_counter_read_in_sweep(dut):
+    """A counter read in the sweep answers zero, an event in the first cycle is counted"""
+    host = await start(dut)
+    await counter_checks.check_read_in_sweep(host)
