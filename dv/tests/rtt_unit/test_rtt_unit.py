@@ -98,6 +98,8 @@ async def test_claims_eight_and_refuse_ninth(dut):
     await env.wait_summaries(8)
     for index in range(8):
         check_summary(env, find(env, 20 + index, index + 1), values[index], 20 + index, index + 1)
+    # The event pulses in the cycle after the summary is accepted, and is counted after it
+    await FallingEdge(dut.clk)
     assert int(dut.cnt_bursts.value) == 8
     for _ in range(8):
         ready, _ = await env.claim()
@@ -347,6 +349,7 @@ async def test_abort_mid_burst(dut):
     await env.wait_summaries(3)
     record = find(env, 2)
     assert record["status"] == rtt_ref.SST_ABORTED and record["n_stored"] == 1
+    await FallingEdge(dut.clk)
     assert int(dut.cnt_bursts.value) == 3
 
     # An abort of a session with no live burst changes nothing
