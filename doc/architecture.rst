@@ -130,6 +130,14 @@ until their write responses sit in a 32x46 register file, six words a record,
 and the last word of a beat is sent straight from the register file's read
 port.
 
+The 30 statistics counters sit in a third 32x46 register file in the host
+interface, one row a counter. The units send one-cycle event pulses instead
+of keeping counts, each row collects its pulses in a pending count of 7 or 8
+bits, and one read-modify-write pipeline with a single adder walks the rows
+and adds the pending counts in. A register read of a counter takes the same
+read port. The host's own counters are fed the same way, so no counter is
+kept in flops and no counter value crosses a unit boundary.
+
 The scheduler keeps a session in one 256-bit row of a 256x256 macro, with
 its configuration, state, wheel and dispatch links and follow-up stamps.
 The row keeps t4 as its 32-bit difference from t1, and the follow-up valid

@@ -114,13 +114,18 @@ Test suites
        behind a last value that moves every entry with its slot claimed
        again at once, sixteen exchanges back to back
    * - ``host_full``, ``host_lite``
-     - 33
+     - 40
      - registers and access types, coherent time read, windows, SLVERR
        cases, ring and FIFO delivery with backpressure, error and stray
        responses, full ring, interrupt coalescing, reset in mid-burst, the
        calibration and tone-map table cleared after a reset with every entry
        written, its read ports granted in priority order with the written
-       words, and a register access held off by the units
+       words, a register access held off by the units, and the counter
+       file: every unit counter at its fastest under back-to-back counter
+       reads checked against the 48-cycle bound, a read in the sweep
+       answering zero, an event in the first cycle after reset, reset in
+       mid-count, the drop cause at the threshold and at the wrap, and the
+       matcher's counters saturating
    * - ``top_full``, ``top_lite``
      - 71
      - end-to-end exchanges checked bit for bit against the model:

@@ -147,8 +147,7 @@ package swr_reg_pkg;
   localparam int unsigned RING_LOG2_MAX = 16;
   localparam int unsigned RING_IDX_W = RING_LOG2_MAX;
 
-  // Counter inputs from the units, index into the counter block
-  localparam int unsigned CNT_UNIT_NUM = 24;
+  // Counter indices in the counter block
   localparam int unsigned CNT_NUM = 36;
   typedef enum int unsigned {
     CNT_DROP_BUSY        = 0,

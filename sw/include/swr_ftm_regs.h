@@ -116,7 +116,7 @@
 #define SWR_AVG_TRIM                0x0490u
 #define SWR_AVG_CARRIER_RECIP       0x0494u
 
-/* Counters, read-only, wrap at 2^32 */
+/* Counters, read-only, wrap at 2^32 (13 to 18 saturate at 65535) */
 #define SWR_COUNTER(index)          (0x0500u + 4u * (index))
 #define SWR_CNT_DROP_BUSY           0u
 #define SWR_CNT_DROP_NOEVT          1u
