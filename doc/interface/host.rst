@@ -641,77 +641,82 @@ counter wraps at 2^32. Counters are cleared only by reset.
      - Row
      - Name
      - Counts
-     - Source
-     - Events a cycle
+     - Fastest source
+     - Pending bits
    * - 0 to 6
      - 0 to 6
      - ``DROP_BUSY``, ``DROP_NOEVT``, ``DROP_MAP``, ``DROP_SIZE``,
        ``DROP_OVFL``, ``DROP_COUNT``, ``DROP_INCMP``
      - measurements dropped, one counter per cause ``MEAS_DROP_*``
-     - ingest
-     - 1
+     - ingest, one a cycle
+     - 7
    * - 7, 8
      - 7, 8
      - ``MEAS_DONE``, ``MEAS_INVALID``
      - measurement results with a valid and an invalid first path
-     - time base
-     - 1
+     - time base, one result in 16 cycles
+     - 3
    * - 9, 10
      - 9, 10
      - ``FTAB_EVICT``, ``FTAB_CLAIM_LOST``
      - frame-table entries reallocated while unclaimed or while claimed
-     - time base
-     - 1
+     - time base, one timing event in 2 cycles
+     - 6
    * - 11
      - 11
      - ``FTAB_ORPHAN``
      - CFO values and results that found no entry
-     - time base
-     - 2
+     - time base, two a cycle (a CFO value and a result)
+     - 8
    * - 12
      - 12
      - ``INGEST_MARK_LOST``
      - frame-table status marks the ingest could not place
-     - ingest
-     - 2
+     - ingest, two a cycle
+     - 8
    * - 13 to 18
      - 13 to 18
      - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_NO_BURST``,
        ``MATCH_UNMATCHED``, ``MATCH_PROTOCOL``
      - the matcher's discards and errors, saturating at 65,535
-     - matcher
-     - 1
-   * - 19, 20
-     - 19, 20
-     - ``AVG_BURSTS``, ``AVG_ORPHANS``
-     - burst summaries produced, and averaging transfers for no known burst
-       (AP-full, zero in AP-lite)
-     - averaging
-     - 1
+     - matcher, one a cycle
+     - 7
+   * - 19
+     - 19
+     - ``AVG_BURSTS``
+     - burst summaries produced (AP-full, zero in AP-lite)
+     - averaging, one summary accepted in 6 cycles
+     - 4
+   * - 20
+     - 20
+     - ``AVG_ORPHANS``
+     - averaging transfers for no known burst (AP-full, zero in AP-lite)
+     - averaging, one a cycle
+     - 7
    * - 24, 25
      - 21, 22
      - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
      - exchange records and burst summaries accepted
-     - host
-     - 1
+     - host, one record accepted in 6 cycles
+     - 4
    * - 26
      - 23
      - ``HOST_DELIVERED``
      - records delivered (complete in the FIFO, or confirmed in the ring)
-     - host
-     - 1
+     - host, one a cycle
+     - 7
    * - 27
      - 24
      - ``HOST_RING_ERR``
      - ring write responses with an error (zero in AP-lite)
-     - host
-     - 1
+     - host, one a cycle
+     - 7
    * - 28
      - 25
      - ``HOST_STRAY``
      - ring write responses with no write outstanding (zero in AP-lite)
-     - host
-     - 1
+     - host, one a cycle
+     - 7
    * - 32 to 35
      - 26 to 29
      - ``INTEG_LEAD``, ``INTEG_SPREAD``, ``INTEG_PREPATH``,
@@ -719,8 +724,8 @@ counter wraps at 2^32. Counters are cleared only by reset.
      - exchange records accepted with cause bit 0, 1, 2 or 3 of their
        integrity field set, as given in Ranging integrity (counter 35 in
        AP-full, zero in AP-lite)
-     - host
-     - 1
+     - host, one record accepted in 6 cycles
+     - 4
 
 Rows 30 and 31 hold no counter. A counter that a build does not have reads
 zero, because no event ever reaches its row.
@@ -790,15 +795,26 @@ A read that executes earlier may or may not include the event. The counter
 can therefore trail an interrupt cause of the same event (``STRAY``,
 ``RING_ERROR`` or ``INTEGRITY``) by up to 48 cycles.
 
-No pending count can overflow. The pending counts are 7 bits wide, and 8 bits
-for ``FTAB_ORPHAN`` and ``INGEST_MARK_LOST``. Between two steps of one row at
-most 45 cycles pass, and the first step of row 29 after reset comes in cycle
-76 at the latest (see below), so a pending count never collects the events of
-more than 76 cycles. No source pulses a counter more often than the table
-above gives (one event a cycle, two for the two counters whose unit can see a
-CFO orphan and a result orphan, or two lost marks, in one cycle), which makes
-at most 76 events (under 128) on a one-event row and 152 (under 256) on a
-two-event row.
+No pending count can overflow. Between two steps of one row at most 45
+cycles pass, and the first step of row 29 after reset comes in cycle 76 at
+the latest (see below), so a pending count never collects the events of more
+than 76 cycles. The table gives each counter's fastest source and the width
+of its pending count, which holds the most events of that source in 76
+cycles:
+
+* one event a cycle gives at most 76, under 128 (7 bits),
+* two events a cycle give at most 152, under 256 (8 bits),
+* a timing event at least every 2 cycles (Least spacing in the time base
+  section) gives at most 38, under 64 (6 bits),
+* a record accepted at most every 6 cycles (Results, 8 cycles in AP-lite)
+  gives at most 13, under 16 (4 bits), for the host's record counters and
+  for ``AVG_BURSTS``, whose event is the host's acceptance of a summary,
+* a measurement result at most every 16 cycles (result port of the time
+  base) gives at most 5, under 8 (3 bits).
+
+A source that broke its stated spacing could overflow its pending count and
+lose events from the counter, and a checker asserts that no pending count
+overflows.
 
 Counters after reset
 ^^^^^^^^^^^^^^^^^^^^

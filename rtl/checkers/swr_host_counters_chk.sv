@@ -1,12 +1,9 @@
 // Counter file checker
 
-module swr_host_counters_chk
-  import swr_reg_pkg::*;
-#(
+module swr_host_counters_chk #(
     parameter int unsigned ROWS = 30,
     parameter int unsigned ROW_W = 5,
-    parameter int unsigned PENDING_W = 8,
-    parameter int unsigned PENDING_NARROW_W = 7
+    parameter int unsigned PENDING_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +19,8 @@ module swr_host_counters_chk
     input logic                            s2_valid,
     input logic [ ROWS-1:0]                take,
     input logic [ ROWS-1:0][          1:0] row_add,
-    input logic [ ROWS-1:0][PENDING_W-1:0] pending
+    input logic [ ROWS-1:0][PENDING_W-1:0] pending,
+    input logic [ ROWS-1:0][PENDING_W-1:0] pending_max
 );
 
   default clocking cb @(posedge clk);
@@ -50,13 +48,10 @@ module swr_host_counters_chk
 
   // No pending count overflows
   for (genvar row = 0; row < ROWS; row++) begin : g_row
-    localparam bit WIDE = (row == CNT_FTAB_ORPHAN) || (row == CNT_INGEST_MARK_LOST);
-    localparam int unsigned PENDING_MAX = (1 << (WIDE ? PENDING_W : PENDING_NARROW_W)) - 1;
-
     a_pending_fits :
     assert property (!take[row] |->
         (PENDING_W + 1)'(pending[row]) + (PENDING_W + 1)'(row_add[row]) <=
-        (PENDING_W + 1)'(PENDING_MAX))
+        (PENDING_W + 1)'(pending_max[row]))
     else $error("counters: pending count of row %0d overflows", row);
   end
 
@@ -69,18 +64,19 @@ module swr_host_counters_chk
 endmodule
 
 bind swr_host_counters swr_host_counters_chk u_host_counters_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .sweep     (sweep_q),
-    .step      (step),
-    .rd_file   (rd_file),
-    .pointer   (pointer_q),
-    .file_re   (file_re),
-    .file_raddr(file_raddr),
-    .file_we   (file_we),
-    .file_waddr(file_waddr),
-    .s2_valid  (s2_valid_q),
-    .take      (take),
-    .row_add   (row_add),
-    .pending   (pending)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sweep      (sweep_q),
+    .step       (step),
+    .rd_file    (rd_file),
+    .pointer    (pointer_q),
+    .file_re    (file_re),
+    .file_raddr (file_raddr),
+    .file_we    (file_we),
+    .file_waddr (file_waddr),
+    .s2_valid   (s2_valid_q),
+    .take       (take),
+    .row_add    (row_add),
+    .pending    (pending),
+    .pending_max(PENDING_MAX)
 );

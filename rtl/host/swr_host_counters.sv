@@ -39,7 +39,6 @@ module swr_host_counters
   localparam int unsigned FILE_ROWS = 32;
   localparam int unsigned ROWS = 30;
   localparam int unsigned ROW_W = $clog2(FILE_ROWS);
-  localparam int unsigned PENDING_W = 7;
   localparam int unsigned PENDING_WIDE_W = 8;
   localparam int unsigned VALUE_W = 32;
   localparam int unsigned ROW_MATCH_FIRST = CNT_MATCH_DUP;
@@ -49,6 +48,36 @@ module swr_host_counters
   // Rows of the host's own counters
   localparam int unsigned ROW_HOST_FIRST = CNT_AVG_ORPHANS + 1;
   localparam int unsigned ROW_INTEG_FIRST = ROW_HOST_FIRST + CNT_HOST_STRAY - CNT_HOST_EXCHANGES + 1;
+
+  // Size each pending count for its fastest source over the longest wait, 76 cycles after reset:
+  // results at most one in 16 cycles, timing events one in 2, accepted records one in 6, two
+  // events a cycle on the orphan and lost-mark rows, and one a cycle elsewhere
+  function automatic int unsigned pending_width(int unsigned row);
+    if (row == CNT_MEAS_DONE || row == CNT_MEAS_INVALID) begin
+      return 3;
+    end else if (row == CNT_FTAB_EVICT || row == CNT_FTAB_CLAIM_LOST) begin
+      return 6;
+    end else if (row == CNT_FTAB_ORPHAN || row == CNT_INGEST_MARK_LOST) begin
+      return 8;
+    end else if (row == CNT_AVG_BURSTS || row == ROW_HOST_FIRST || row == ROW_HOST_FIRST + 1 ||
+                 row >= ROW_INTEG_FIRST) begin
+      return 4;
+    end
+    return 7;
+  endfunction
+
+  function automatic logic [ROWS-1:0][PENDING_WIDE_W-1:0] pending_limits();
+    logic [ROWS-1:0][PENDING_WIDE_W-1:0] limits;
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      limits[row] = PENDING_WIDE_W'((1 << pending_width(row)) - 1);
+    end
+    return limits;
+  endfunction
+
+  // The largest value of each pending count, which the checker holds the counts to
+  /* verilator lint_off UNUSEDPARAM */
+  localparam logic [ROWS-1:0][PENDING_WIDE_W-1:0] PENDING_MAX = pending_limits();
+  /* verilator lint_on UNUSEDPARAM */
 
   // Map a counter index to its row
   function automatic logic has_row(logic [INDEX_W-1:0] index);
@@ -162,12 +191,11 @@ module swr_host_counters
     take[pointer_q] = step;
   end
 
-  // Pending counts, two events a cycle on the orphan and lost-mark rows
+  // Pending counts
   logic [ROWS-1:0][PENDING_WIDE_W-1:0] pending;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_pending
-    localparam bit WIDE = (row == CNT_FTAB_ORPHAN) || (row == CNT_INGEST_MARK_LOST);
-    localparam int unsigned WIDTH = WIDE ? PENDING_WIDE_W : PENDING_W;
+    localparam int unsigned WIDTH = pending_width(row);
     logic [WIDTH-1:0] count_q;
 
     always_ff @(posedge clk) begin
@@ -283,7 +311,9 @@ module swr_host_counters
   end
 
   always_ff @(posedge clk) begin
-    rd_forward_data_q <= file_wdata;
+    if (rd_file) begin
+      rd_forward_data_q <= file_wdata;
+    end
   end
 
   assign rd_value = !rd_hit_q ? '0 : rd_forward_q ? rd_forward_data_q : file_rdata;

@@ -26,9 +26,17 @@ def event_vector(counts):
     return vector
 
 
-def all_events():
-    """Every unit event bit at once, the fastest that every unit source can pulse"""
-    return {index: len(bits) for index, bits in env.UNIT_EVENT_BITS.items()}
+def fastest_events(cycle):
+    """The unit_events value of one cycle with every unit source at its fastest"""
+    return event_vector({index: len(bits) for index, bits in env.UNIT_EVENT_BITS.items()
+                         if cycle % env.EVENT_PERIOD.get(index, 1) == 0})
+
+
+async def drive_fastest(dut, cycles):
+    for cycle in range(cycles):
+        dut.unit_events.value = fastest_events(cycle)
+        await RisingEdge(dut.clk)
+    dut.unit_events.value = 0
 
 
 class Monitor:
@@ -39,6 +47,7 @@ class Monitor:
         self.cycle = 0
         self.pulses = []
         self.reads = []
+        self.most_pending = [0] * 30
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -46,6 +55,9 @@ class Monitor:
         while True:
             await ReadOnly()
             self.pulses.append(value_of(self.dut.unit_events))
+            pending = value_of(counters.pending)
+            for row in range(30):
+                self.most_pending[row] = max(self.most_pending[row], pending >> (8 * row) & 0xFF)
             if value_of(counters.rd_file):
                 self.reads.append((self.cycle, value_of(counters.rd_index)))
             await RisingEdge(self.dut.clk)
@@ -91,9 +103,7 @@ async def check_fastest_back_to_back(host, cycles=600):
     monitor = Monitor(dut)
     indices = [rng.choice(env.UNIT_COUNTERS) for _ in range(cycles // 3)]
     reads = [cocotb.start_soon(host.read(address(index))) for index in indices]
-    dut.unit_events.value = event_vector(all_events())
-    await ClockCycles(dut.clk, cycles)
-    dut.unit_events.value = 0
+    await drive_fastest(dut, cycles)
     values = [await read for read in reads]
     await ClockCycles(dut.clk, 4)
     monitor.stop()
@@ -114,6 +124,7 @@ async def check_fastest_back_to_back(host, cycles=600):
         worst = max(worst, lag)
     dut._log.info("oldest pulse left out of a read: %d cycles before it, bound %d", worst - 1,
                   env.COUNT_LAG - 1)
+    dut._log.info("most pending per row: %s", monitor.most_pending)
     spacing = [b[0] - a[0] for a, b in zip(monitor.reads, monitor.reads[1:])]
     assert min(spacing) == 3, f"counter reads never ran back to back: closest {min(spacing)}"
     dut._log.info("%d counter reads, %d of them back to back, each within its bound",
@@ -168,24 +179,31 @@ async def check_read_in_sweep(host):
 
 
 async def check_reset_mid_count(host):
-    """Reset while every counter takes events and the service is busy: all counters restart
-    from zero, and count again"""
+    """Reset while every counter takes events and the service is busy, then every source at its
+    fastest from the first cycle after reset under back-to-back reads: only the events after
+    reset are counted, and no pending count overflows in the sweep"""
     dut = host.dut
-    dut.unit_events.value = event_vector(all_events())
-    await ClockCycles(dut.clk, 137)
+    rng = random.Random(env.seed() + 22)
+    await drive_fastest(dut, 137)
     dut.rst_n.value = 0
-    dut.unit_events.value = 0
     await ClockCycles(dut.clk, 1)
     dut.rst_n.value = 1
-    await ClockCycles(dut.clk, env.COUNT_FIRST_CYCLE)
-    for index in env.COUNTER_INDICES:
-        assert await host.read32(address(index)) == 0, f"counter {index} after reset"
-    counts = {index: 5 for index in env.UNIT_COUNTERS}
-    await host.send_events(counts)
+    monitor = Monitor(dut)
+    indices = [rng.choice(env.COUNTER_INDICES) for _ in range(40)]
+    reads = [cocotb.start_soon(host.read(address(index))) for index in indices]
+    await drive_fastest(dut, 120)
+    for read in reads:
+        await read
     await ClockCycles(dut.clk, env.COUNT_LAG)
     for index in env.UNIT_COUNTERS:
-        assert await host.read32(address(index)) == 5, f"counter {index} after reset"
-    dut._log.info("reset in mid-count cleared every counter")
+        expected = monitor.pulsed(index, len(monitor.pulses))
+        assert await host.read32(address(index)) == expected, f"counter {index} after reset"
+    for index in env.COUNTER_INDICES:
+        if index not in env.UNIT_COUNTERS:
+            assert await host.read32(address(index)) == 0, f"counter {index} after reset"
+    monitor.stop()
+    dut._log.info("reset in mid-count: only the events after reset counted, most pending %s",
+                  monitor.most_pending)
 
 
 async def drop_cause_after(host, index, start, thresh, events):
@@ -230,21 +248,22 @@ async def check_drop_cause(host):
 async def check_match_saturation(host):
     """The matcher's rows stop at 65,535, the others go on"""
     dut = host.dut
+    other = env.CNT_INGEST_MARK_LOST
     for index in range(env.CNT_MATCH_FIRST, env.CNT_MATCH_LAST + 1):
         await preload(host, index, env.MATCH_COUNT_MAX - 6)
-    await preload(host, 7, env.MATCH_COUNT_MAX - 6)
+    await preload(host, other, env.MATCH_COUNT_MAX - 6)
     counts = {index: 4 + index - env.CNT_MATCH_FIRST
               for index in range(env.CNT_MATCH_FIRST, env.CNT_MATCH_LAST + 1)}
-    counts[7] = 20
+    counts[other] = 20
     await host.send_events(counts)
     await ClockCycles(dut.clk, env.COUNT_LAG)
     for index, count in counts.items():
-        limit = env.MATCH_COUNT_MAX if index != 7 else 0xFFFF_FFFF
+        limit = env.MATCH_COUNT_MAX if index != other else 0xFFFF_FFFF
         expected = min(env.MATCH_COUNT_MAX - 6 + count, limit)
         assert await host.read32(address(index)) == expected, f"counter {index}"
     await host.send_events({index: 3 for index in counts})
     await ClockCycles(dut.clk, env.COUNT_LAG)
     for index in range(env.CNT_MATCH_FIRST, env.CNT_MATCH_LAST + 1):
         assert await host.read32(address(index)) == env.MATCH_COUNT_MAX, f"counter {index}"
-    assert await host.read32(address(7)) == env.MATCH_COUNT_MAX - 6 + 23
-    dut._log.info("matcher rows saturate at 65,535, row 7 counts on")
+    assert await host.read32(address(other)) == env.MATCH_COUNT_MAX - 6 + 23
+    dut._log.info("matcher rows saturate at 65,535, row %d counts on", other)

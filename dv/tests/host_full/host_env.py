@@ -109,6 +109,9 @@ UNIT_EVENT_BITS.update({7: (22,), 8: (21,), 9: (20,), 10: (19,), 11: (18, 17), 1
 UNIT_EVENT_BITS.update({13 + field: (7 - field,) for field in range(6)})
 UNIT_EVENT_BITS.update({19: (1,), 20: (0,)})
 UNIT_COUNTERS = tuple(sorted(UNIT_EVENT_BITS))
+# Least cycles between events of the sources slower than one a cycle: results (7, 8), timing
+# events (9, 10) and accepted summaries (19)
+EVENT_PERIOD = {7: 16, 8: 16, 9: 2, 10: 2, 19: 6}
 COUNTER_INDICES = UNIT_COUNTERS + tuple(range(24, 29)) + tuple(range(32, 36))
 
 
@@ -461,13 +464,15 @@ class HostEnv:
         raise AssertionError(f"timed out waiting for {what}")
 
     async def send_events(self, counts):
-        """Pulse unit counter events, up to the number of bits of each counter a cycle, until
-        every count is sent"""
+        """Pulse unit counter events, each as fast as its source can, until every count is
+        sent"""
         left = dict(counts)
         cycles = 0
         while any(left.values()):
             vector = 0
             for index, count in left.items():
+                if cycles % EVENT_PERIOD.get(index, 1):
+                    continue
                 bits = UNIT_EVENT_BITS[index][:count]
                 for bit in bits:
                     vector |= 1 << bit
