@@ -195,19 +195,26 @@ placed as follows.
      - 64x64 register file, two samples a word
      - The same as above. The RAM wrapper would build these 4,096 bits from
        flops, so the line asks for the register file itself.
-   * - 64 to 4 samples
+   * - 64 to 16 samples
      - register files, two 32x46 for 64 samples and one 32x46 for each of
-       32, 16, 8 and 4
+       32 and 16
      - They give one read and one write a cycle. The read runs one step
-       ahead at the entry after any pop, and an entry leaves at least 4
+       ahead at the entry after any pop, and an entry leaves at least 16
        steps after it was written, so an unknown word read in the cycle of
        its write is read again before it is used.
+   * - 8 and 4 samples
+     - flops, 288 and 152 bits (36 and 38 bits a sample)
+     - A register file of 1,472 bits would be mostly empty. The entries are
+       written in turn and the head is read through one multiplexer. In
+       synthesis of AP-full this took about 430 fewer cells than entries
+       that shift, and the path through the multiplexer and the butterfly
+       kept over 600 ps of slack before layout.
    * - 2 and 1 samples
      - flops
      - Three entries of 38 to 40 bits. The entries shift towards the head,
        so the lines need no read multiplexer.
 
-The IFFT's macros hold 68.6 kbit at 2,048 points, within its allocation of
+The IFFT's macros hold 65.8 kbit at 2,048 points, within its allocation of
 71 kbit.
 
 The rotators after stages 4, 6, 8 and 10 use the three-multiplier form

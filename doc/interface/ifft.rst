@@ -304,7 +304,7 @@ Abort and reset
 In the cycle ``abort`` is high, ``in.ready`` and ``out.valid`` are low. From
 the next cycle the IFFT is empty, ``busy`` is low, and the first beat that
 arrives starts a new block of any size. Reset has the same effect and holds
-``in.ready`` low for as long as ``rst_n`` is low. The delay-line RAMs keep
+``in.ready`` low for as long as ``rst_n`` is low. The delay lines keep
 their contents, which are never read before they are written again.
 
 ``busy`` is high from the cycle after the first beat of a block is taken

@@ -327,8 +327,8 @@ module swr_ifft_stage #(
         .head_data (line_head),
         .nonempty  (nonempty)
     );
-  end else if (DELAY >= 4) begin : g_file_line
-    // Lines of 4 to 64 samples in a register file. The read runs one step
+  end else if (DELAY >= 16) begin : g_file_line
+    // Lines of 16 to 64 samples in a register file. The read runs one step
     // ahead at the entry after any pop, so the head is always on the read
     // port. An entry is popped at least DELAY steps after it was written.
     // A read of the entry being written returns unknown data, which the read
@@ -364,6 +364,36 @@ module swr_ifft_stage #(
         .wdata(line_data)
     );
 
+    assign line_ready = 1'b1;
+  end else if (DELAY >= 4) begin : g_ring_line
+    // Lines of 4 and 8 samples in flops, written in turn and read through one
+    // multiplexer. A full line is pushed only in the step that pops its head.
+    logic [LINE_W-1:0] slot[DELAY];
+    logic [K-1:0] write_addr;
+    logic [K-1:0] read_addr;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        write_addr <= '0;
+        read_addr  <= '0;
+      end else begin
+        if (line_push) begin
+          write_addr <= write_addr + 1'b1;
+        end
+        if (line_pop) begin
+          read_addr <= read_addr + 1'b1;
+        end
+      end
+    end
+
+    // Store the pushed sample
+    always_ff @(posedge clk) begin
+      if (line_push) begin
+        slot[write_addr] <= line_data;
+      end
+    end
+
+    assign line_head  = slot[read_addr];
     assign line_ready = 1'b1;
   end else begin : g_shift_line
     // Short lines shift towards the head on a pop, and a push lands behind
