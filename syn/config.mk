@@ -48,3 +48,6 @@ export HOLD_SLACK_MARGIN ?= 10
 # Repair setup and hold after the clock tree and again on global-route parasitics
 export SKIP_CTS_REPAIR_TIMING = 0
 export SKIP_INCREMENTAL_REPAIR = 0
+
+# Repair slew and capacitance again after the hold repair of global routing
+export POST_GLOBAL_ROUTE_TCL = $(SWR_ROOT)/syn/grt_repair.tcl
