@@ -780,7 +780,9 @@ release 1.1 (commit 0f1a43a), against the allocation of the area plan.
 the same constraints and takes it through the stock OpenROAD-flow-scripts
 with ``syn/config.mk`` to a routed GDS. Setup and hold are repaired after
 the clock tree and again on global-route parasitics, with 10 ps of hold
-margin. Every port but the clock carries both a minimum and a maximum input
+margin. Slew and capacitance are then repaired once more where a violation
+is found (``syn/grt_repair.tcl``), because a hold buffer can land in front
+of a wide net. Every port but the clock carries both a minimum and a maximum input
 or output delay in ``syn/constraints.sdc``, so hold is timed at the ports
 too. The power grid of ``syn/pdn.tcl`` gives each RAM macro its own M5
 straps, because the narrowest macro can fall between two pairs of the core
@@ -1248,8 +1250,15 @@ net and positive setup and hold slack at both corners. The CIR power unit
 meets all of these too, but ``make pnr-swr_cir_power_full`` fails the
 maximum-slew check on 6 pins (worst 543.7 ps against the 320 ps limit).
 All 6 are buffers that the hold repair after global routing placed on
-address bits of the power RAM, and each drives the address pins of several
-macros. The buffers change no logic, and both proofs of the unit passed.
+address bits of the power RAM, and each drives the address pins of nine to
+twelve macros. The buffers change no logic, and both proofs of the unit passed.
+After the release the design rules are repaired again after that hold
+repair (commit 6b4506d). The unit's layout then passes with no slew
+violation (worst slew 260 ps), 6,245 cells, 0 of 5,521 nets unrouted, no
+DRC violation, setup and hold slack of +658.8 and +53.1 ps at WC and
++1,199.3 and +16.3 ps at BC, and both proofs pass (13 s and 11 s). The
+divider's layout, which has no violation for the repair to find, came out
+as before.
 
 Every unit of both builds but the ingest was proved, synthesized and
 routed, within the 900 s budget. The longest of these proofs were the
@@ -1449,7 +1458,8 @@ on and its result, and the sections above give the settings and figures.
      - ``make pnr-units``
      - dec7997, 30a4cfc
      - routed with no DRC violation and setup and hold met at WC and BC.
-       The CIR power unit's layout fails its slew check (listed)
+       The CIR power unit's layout failed its slew check, which a later
+       repair step mends (see "Synthesis and layout")
    * - Equivalence of each unit's synthesized and routed netlists, and of
        the top's own logic
      - ``make equiv-NAME``, ``make equiv-top-BUILD``
@@ -1625,13 +1635,6 @@ with its reason. Failing tests stay in the suite and are listed in
        on the layouts of commit 79bbff7, and with the reset named the
        synthesized netlists of commit b542d68 ran out of 1,200 s each, as
        did AP-lite's with ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
-   * - ``make pnr-swr_cir_power_full`` fails on 6 maximum-slew violations
-       (worst 543.7 ps against the 320 ps limit, commit 30a4cfc)
-     - The hold repair after global routing places buffers on address bits
-       of the power RAM, and each of them drives the address pins of several
-       macros. The layout has no DRC violation, no unrouted net and positive
-       setup and hold slack at both corners, and both proofs of the unit
-       pass. The layout settings were not changed for this release.
    * - The gate-level exchange runs from a random two-state start and on
        one seed, which completes one measurement of three on the RTL of
        release 1.1 (``make gate``, ``make gate-routed``)
