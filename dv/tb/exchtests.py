@@ -393,7 +393,7 @@ async def backpressure(env):
 async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report_last=True,
                         limit=600000, report_timeout=None, trim_frac=None, abort_at=None,
                         on_abort=None, rtt_for=None, integrity=None, first_tag=1,
-                        channel=None):
+                        channel=None, withhold=()):
     """One initiator burst (AP-full): exchange records, then the burst summary"""
     config = exchange_config(log2n)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
@@ -412,7 +412,8 @@ async def run_initiator(env, session, exchanges, log2n=6, bw=0, chains=2, report
 
     peer = InitiatorPeer(env, config, predictor(config, bw), channel_for, bw, exchanges,
                          seed=env.seed, report_last=report_last, abort_at=abort_at,
-                         on_abort=on_abort, rtt_for=rtt_for, tags=Tags(first_tag))
+                         on_abort=on_abort, rtt_for=rtt_for, tags=Tags(first_tag),
+                         withhold=withhold)
     peer.start()
     await env.host.start_ring()
     await sessions.configure(env.host, session, sessions.Session(exchanges=exchanges, role=1))

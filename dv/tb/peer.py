@@ -235,7 +235,7 @@ class InitiatorPeer:
 
     def __init__(self, env, config, predict, channel_for, bw, exchanges, tone_map=0, seed=1,
                  scoreboard=None, tags=None, report_last=True, peer_tokens=None,
-                 abort_at=None, on_abort=None, rtt_for=None):
+                 abort_at=None, on_abort=None, rtt_for=None, withhold=()):
         self.env = env
         self.config = config
         self.predict = predict
@@ -255,6 +255,7 @@ class InitiatorPeer:
         self.abort_at = abort_at  # exchange whose frame is in flight when the host aborts
         self.on_abort = on_abort  # awaited with the request and the frame's token
         self.rtt_for = rtt_for  # exchange index -> true RTT in ps
+        self.withhold = set(withhold)  # frames sent without the report of the exchange before
         self.loop = None
 
     def start(self):
@@ -306,7 +307,12 @@ class InitiatorPeer:
             await env.clock.cycles(3)
             tones = cocotb.start_soon(env.phy.measurement(rx_tag, channel))
             event = RxEvent(request.session, token, rx_tag, 1)
-            if previous is not None:
+            if previous is not None and index in self.withhold:
+                # that report never comes, so its exchange ends without one
+                if previous[1] is not None:
+                    status = "XST_ABORTED" if index + 1 == self.abort_at else None
+                    self._expect_unreported(request, previous[1], status)
+            elif previous is not None:
                 event.fu_valid, event.fu_token, event.fu_ta, event.fu_tb = previous[0]
                 if previous[1] is not None:
                     self._expect(request, previous[1], previous[0])
@@ -366,11 +372,15 @@ class InitiatorPeer:
                     self._expect(request, previous[1], previous[0])
                 await env.mac.rx.send(report)
             elif previous[1] is not None:
-                token, rx, tx, _ = previous[1]
-                fields = ex.initiator_record(request.session, token, rx, tx, None)
-                fields["burst_seq"] = 1
-                self.scoreboard.expect(fields)
-                self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False, rx.causes))
+                self._expect_unreported(request, previous[1])
+
+    def _expect_unreported(self, request, held, status=None):
+        """Record of an exchange joined locally whose report never comes"""
+        token, rx, tx, _ = held
+        fields = ex.initiator_record(request.session, token, rx, tx, None, status=status)
+        fields["burst_seq"] = 1
+        self.scoreboard.expect(fields)
+        self.ended.append((0, fields["t2"], fields["t3"], 0, rx.cfo_hz, False, rx.causes))
 
     async def _finished(self):
         return await measurements_finished(self.env.host)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from . import exchtests, hosttests, integtests, jointests, meastests, ringtests
+from . import cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests
 from .env import Env
 
 FULL = "full"
@@ -84,6 +84,15 @@ SUITE = (
     ("integrity_prepath_wrap", integtests.integrity_prepath_wrap, BOTH, {}),
     ("integrity_interrupt", integtests.integrity_interrupt, BOTH, {}),
     ("integrity_rtt_floor", integtests.integrity_rtt_floor, (FULL,), {}),
+    ("counter_events", cnttests.counter_events, BOTH, {}),
+    ("counter_results", cnttests.counter_results, BOTH, {}),
+    ("integrity_counters", cnttests.integrity_counters, BOTH, {}),
+    ("counter_back_to_back", cnttests.counter_back_to_back, BOTH, {}),
+    ("matcher_saturation", cnttests.matcher_saturation, BOTH, {}),
+    ("counters_across_reset", cnttests.counters_across_reset, BOTH, {}),
+    ("counter_read_timing", cnttests.counter_read_timing, BOTH, {}),
+    ("initiator_abort_two_open", cnttests.abort_two_open, (FULL,), {}),
+    ("initiator_late_report", cnttests.late_report_missing_one, (FULL,), {}),
 )
 
 # Tests whose channels are made to trip an integrity check. In every other test no
