@@ -597,8 +597,9 @@ async def matcher_saturation(env):
     first = 1000
     last = await send_discards(env, session, token, first)
     sent = env.mac.txd.sent
-    spacing = min(later[0] - earlier[0] for earlier, later in zip(sent, sent[1:]))
-    env.log(f"{first} stale TX-done events taken by cycle {last}, at least {spacing} cycles apart")
+    gaps = [later[0] - earlier[0] for earlier, later in zip(sent, sent[1:])]
+    spacing = {gap: gaps.count(gap) for gap in sorted(set(gaps))}
+    env.log(f"{first} stale TX-done events taken by cycle {last}, cycles between them {spacing}")
     ledger.add(MATCH_STALE=first)
     while env.clock.now() < last + MAC_EVENT_MARGIN + INCLUDE_CYCLES:
         await env.clock.cycles(1)
