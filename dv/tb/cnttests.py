@@ -549,9 +549,10 @@ async def counter_back_to_back(env):
     boundary = last + INCLUDE_CYCLES
     run = cocotb.start_soon(cfo_run(env, 0x5D, first, count))
 
-    # reads while the run goes on, each bounded by the events before it
+    # reads back to back while the run goes on and after it, each bounded by the events
+    # before it, so that the service is held up by reads until the last one
     samples = []
-    while env.clock.now() < boundary - timing.delay - 12:
+    while env.clock.now() < boundary - timing.delay - 7:
         value, executed, _ = await timing.read(counter_address(orphan))
         samples.append((executed, value))
     cycles = await run
