@@ -8,6 +8,9 @@ from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "matcher_unit"))
 
+from matcher_cases import (eval_beside_retire, retire_beside_open,  # noqa: E402
+                           retire_beside_open_full, timeout_under_flood)
+from matcher_cases import setup as setup_with  # noqa: E402
 from matcher_env import (MASK48, MEAS_DONE, MEAS_TX, OUT_NEXT, OUT_RETRY, RXK_FRAME,  # noqa: E402
                          RXK_REPORT, TXK_ACK, TXS_NO_ACK, TXS_SENT, MatcherEnv)
 
@@ -102,3 +105,36 @@ async def test_lite_causes(dut):
     env.log.info("seen: %s", got)
     assert got == {40: (0b101, 0), 41: (0b011, 1), 42: (0b000, 2)}
     assert not env.avgs
+
+
+@cocotb.test()
+async def test_lite_retire_beside_open(dut):
+    """A responder slot retires beside an open of another session, from 4 cycles before the
+    acceptance of its record to 6 after."""
+    env = await setup_with(dut)
+    await retire_beside_open(env, range(-4, 7))
+
+
+@cocotb.test()
+async def test_lite_retire_beside_open_full(dut):
+    """Every slot taken, and the scheduler's next open arrives 1 to 3 cycles after the credit of
+    the slot that retired."""
+    env = await setup_with(dut, xchg_timeout=1 << 20)
+    await retire_beside_open_full(env, [1, 2, 3], initiator=False)
+
+
+@cocotb.test()
+async def test_lite_eval_beside_retire(dut):
+    """A responder exchange is evaluated to its end beside the retirement of its session's
+    previous slot, and the session's row keeps the result."""
+    env = await setup_with(dut)
+    await eval_beside_retire(env, range(-8, 9))
+
+
+@cocotb.test()
+async def test_lite_timeout_under_flood(dut):
+    """A timeout falls due while both MAC ports carry discarded events in every cycle; the
+    record comes within the stated bound."""
+    env = await setup_with(dut, report_timeout=1 << 20)
+    for index, timeout in enumerate((100, 1000, 5000)):
+        await timeout_under_flood(env, timeout, index, reports=False)

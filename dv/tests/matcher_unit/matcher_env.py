@@ -100,6 +100,10 @@ class MatcherEnv:
         self.cancel_withdraws = True
         self.hold_records = False
         self.hold_requests = False
+        self.hold_accepts = False
+        self.hold_answers = False
+        self.open_not_before = 0
+        self.credit_log = []
         # Averaging unit stand-in: one floor answer per transfer, in order, a cycle or more later
         self.floor_rng = random.Random(seed + 7)
         self.floor_delay = (1, 6)
@@ -108,6 +112,12 @@ class MatcherEnv:
         self.floors = []
         self.hold_floor = False
         self.log = dut._log
+        # Count lane stall cycles where the design shows its stage-2 hold, else leave them at 0
+        try:
+            self.stall_probe = (self.core.r2_valid, self.core.s2_stall)
+        except AttributeError:
+            self.stall_probe = None
+            self.log.warning("no stage-2 stall probe in this design, stall cycles are not counted")
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
         dut = self.dut
@@ -225,7 +235,7 @@ class MatcherEnv:
         state = {}
 
         # Scheduler opens, one per cycle
-        if self.opens and int(dut.rst_n.value):
+        if self.opens and int(dut.rst_n.value) and self.cycle >= self.open_not_before:
             item = self.opens.popleft()
             dut.open_valid.value = 1
             for key, value in item.items():
@@ -260,7 +270,8 @@ class MatcherEnv:
 
         # Frame-table answers whose time has come, each held until rsp_ready
         self.answers.sort(key=lambda item: item[0])
-        if self.answer_held is None and self.answers and self.answers[0][0] <= self.cycle:
+        if self.answer_held is None and self.answers and self.answers[0][0] <= self.cycle and \
+                not self.hold_answers:
             self.answer_held = self.answers.pop(0)
         if self.answer_held is not None:
             _, slot, tag, info = self.answer_held
@@ -280,7 +291,7 @@ class MatcherEnv:
             dut.join_rsp_valid.value = 0
 
         # Host accepts records in order
-        if self.pending_accept and self.pending_accept[0] <= self.cycle:
+        if self.pending_accept and self.pending_accept[0] <= self.cycle and not self.hold_accepts:
             self.pending_accept.popleft()
             self.accepts.append(self.cycle)
             dut.rec_accepted.value = 1
@@ -336,6 +347,7 @@ class MatcherEnv:
             self.floor_queue.append((due, item, int(self.floor_rule(item))))
         if int(dut.credit_valid.value):
             self.credits += int(dut.credit_count.value)
+            self.credit_log.append((self.cycle, int(dut.credit_count.value)))
         if int(dut.abort_valid.value) and int(dut.abort_ready.value):
             done["abort"] = True
         if int(dut.close_valid.value) and int(dut.close_ready.value):
@@ -348,7 +360,8 @@ class MatcherEnv:
                 done["answer"] = True
             else:
                 self.answer_wait_cycles += 1
-        if int(self.core.r2_valid.value) and int(self.core.s2_stall.value):
+        if self.stall_probe is not None and int(self.stall_probe[0].value) and \
+                int(self.stall_probe[1].value):
             self.stall_cycles += 1
         return done
 
@@ -405,7 +418,10 @@ SHOWN = ["busy", "primary", "member", "partner", "burst", "xstate", "session", "
 
 def dump_slots(dut):
     """Decode the matcher's slot flops for a failure report."""
-    value = int(dut.u_dut.slot_q.value)
+    try:
+        value = int(dut.u_dut.slot_q.value)
+    except AttributeError:
+        return ["slot flops not found in this design"]
     lines = []
     for index in range(16):
         word = (value >> (index * SLOT_W)) & ((1 << SLOT_W) - 1)

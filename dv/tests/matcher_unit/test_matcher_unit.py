@@ -4,6 +4,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
+from matcher_cases import (Tags, eval_beside_retire, last_answer, no_change, outcomes_of,
+                           records_of, release_accepts, requested, retire_beside_open,
+                           retire_beside_open_full,
+                           timeout_under_flood, until)
 from matcher_env import (JOIN_CANCEL, MASK48, MEAS_DONE, MEAS_DROP_INCMP, MEAS_TX, OUT_BURST_END,
                          OUT_NEXT, OUT_RETRY, RXK_FRAME, RXK_REPORT, RXK_RESPONSE, TXK_ACK,
                          TXS_ACKED, TXS_NO_ACK, TXS_SENT, MatcherEnv, dump_slots)
@@ -1380,3 +1384,413 @@ async def test_two_acks_before_frames(dut):
     assert records[70]["t2"] == 1000 and records[71]["t2"] == 3000
     assert all(item["stamps_valid"] == 1 for item in env.avgs)
     assert env.counters()["out_of_order"] == 0
+
+
+# Pipeline hazards of one burst and one session (review findings C1 and C2)
+
+class Burst:
+    """One initiator burst of a session, with the peer's frames and follow-ups."""
+
+    def __init__(self, env, tags, session, token, exchanges, avg_slot=0):
+        self.env = env
+        self.tags = tags
+        self.session = session
+        self.token = token
+        self.exchanges = exchanges
+        self.avg_slot = avg_slot
+        self.frames = {}
+
+    async def start(self):
+        env = self.env
+        env.open(self.session, self.token, role=1, exchanges=self.exchanges,
+                 avg_slot=self.avg_slot)
+        env.txd(self.session, self.token, self.tags(), status=TXS_ACKED, delay=2)
+        await env.wait_for(lambda: not [e for _, e in env.txd_queue
+                                        if e["session"] == self.session],
+                           what=f"burst request of session {self.session}")
+        await env.idle(10)
+
+    def stamps(self, token):
+        return (token, 1_000 * self.session + 7 * token + 1, 1_000 * self.session + 9 * token + 2)
+
+    def t2(self, token):
+        return 1_000_000 * (self.session + 1) + 1_000 * token
+
+    def frame(self, token, fu_token=None, t2_delay=0):
+        env = self.env
+        rx_tag, tx_tag = self.tags(), self.tags()
+        env.frame(rx_tag, MEAS_DONE, self.t2(token), delay=t2_delay)
+        env.frame(tx_tag, MEAS_TX, self.t2(token) + 300)
+        fu = self.stamps(fu_token) if fu_token is not None else None
+        env.rx(self.session, token, rx_tag, kind=RXK_FRAME, fu=fu, delay=1)
+        env.txd(self.session, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+        self.frames[token] = (rx_tag, tx_tag)
+        return rx_tag, tx_tag
+
+    def report(self, fu_token, delay=2):
+        self.env.rx(self.session, fu_token % 255 + 1, self.tags(), kind=RXK_REPORT,
+                    fu=self.stamps(fu_token), delay=delay)
+
+    def local_outcomes(self):
+        return len(outcomes_of(self.env, self.session, OUT_NEXT))
+
+    async def wait_local(self, count):
+        await self.env.wait_for(lambda: self.local_outcomes() >= count,
+                                what=f"local outcome {count} of session {self.session}")
+
+    def ends(self):
+        return outcomes_of(self.env, self.session, OUT_BURST_END)
+
+    def check(self, expected):
+        """Compare the records of the given tokens with {token: status}; a COMPLETE record
+        carries its follow-up, any other none."""
+        mine = [r for r in records_of(self.env, self.session) if r["token"] in expected and
+                r["t2"] // 1_000_000 == self.session + 1]
+        seen = {record["token"]: record["status"] for record in mine}
+        assert len(mine) == len(seen), f"session {self.session}: two records for one exchange"
+        assert seen == expected, f"session {self.session}: records {seen}, expected {expected}"
+        for record in mine:
+            token = record["token"]
+            assert record["t2"] == self.t2(token) and record["t3"] == self.t2(token) + 300, record
+            if record["status"] == "COMPLETE":
+                assert (record["t1"], record["t4"]) == self.stamps(token)[1:], record
+            else:
+                assert record["t1"] == 0 and record["t4"] == 0, record
+
+
+async def everything_free(env, tags, sessions, first_token):
+    """Run one burst on each of eight sessions at once, which needs all sixteen slots and all
+    eight burst entries, so that a slot or entry left behind by an earlier case shows here."""
+    before = env.counters()
+    credits = env.credits
+    bursts = [Burst(env, tags, session, first_token, exchanges=1, avg_slot=index)
+              for index, session in enumerate(sessions)]
+    for burst in bursts:
+        env.open(burst.session, burst.token, role=1, exchanges=1, avg_slot=burst.avg_slot)
+        env.txd(burst.session, burst.token, tags(), status=TXS_ACKED, delay=3)
+    await env.wait_for(lambda: not env.txd_queue and not env.opens, what="eight burst requests")
+    await env.idle(20)
+    for burst in bursts:
+        burst.frame(first_token + 10)
+    for burst in bursts:
+        await burst.wait_local(1)
+    for burst in bursts:
+        env.close(burst.session)
+        burst.report(first_token + 10, delay=5)
+    await env.wait_for(lambda: all(burst.ends() for burst in bursts) and
+                       env.credits == credits + 16, limit=20000, what="eight burst ends")
+    for burst in bursts:
+        burst.check({first_token + 10: "COMPLETE"})
+    no_change(env, before, "eight bursts at once")
+
+
+@cocotb.test()
+async def test_lanes_retire_back_to_back(dut):
+    """Both lanes of a burst retire in consecutive cycles, after an abort, after their reports
+    and after their report timeouts. The burst ends once, its two credits come back together,
+    and afterwards eight bursts at once find every slot and burst entry free."""
+    env = await setup(dut, report_timeout=600)
+    tags = Tags()
+    cases = [("abort", 0), ("abort", 1), ("report", 0), ("report", 1), ("report", 2),
+             ("timeout", 0), ("timeout", 1)]
+    for index, (ending, gap) in enumerate(cases):
+        session = 1 + index
+        burst = Burst(env, tags, session, 40, exchanges=2, avg_slot=index % 8)
+        await burst.start()
+        burst.frame(100)
+        await burst.wait_local(1)
+        burst.frame(101)
+        await burst.wait_local(2)
+        credits = len(env.credit_log)
+        env.hold_accepts = True
+        if ending == "abort":
+            env.abort(session)
+        else:
+            env.close(session)
+            if ending == "report":
+                burst.report(100)
+                burst.report(101, delay=4)
+        await env.wait_for(lambda: len(records_of(env, session)) == 2, what="two lane records")
+        await env.idle(10)
+        assert len(env.credit_log) == credits, "credits came back before the records' acceptance"
+        release_accepts(env, env.cycle + 2, gap)
+        await env.wait_for(lambda: len(env.credit_log) > credits, what="burst credits")
+        await env.idle(60)
+        returned = env.credit_log[credits:]
+        status = {"abort": "ABORTED", "report": "COMPLETE", "timeout": "NO_REPORT"}[ending]
+        env.log.info("%s, acceptances %d cycles apart: expected two credits at once and %s burst "
+                     "end; seen credits %s, burst ends %d", ending, gap + 1,
+                     "no" if ending == "abort" else "one", returned, len(burst.ends()))
+        assert [count for _, count in returned] == [2], returned
+        assert len(burst.ends()) == (0 if ending == "abort" else 1)
+        burst.check({100: status, 101: status})
+    await everything_free(env, tags, list(range(8, 16)), 60)
+    assert env.counters()["protocol"] == 0 and env.counters()["no_burst"] == 0
+
+
+@cocotb.test()
+async def test_lane_retire_beside_close(dut):
+    """The last lane of a burst retires a few cycles before or after the scheduler's close. The
+    burst ends exactly once with its two credits, and its entry can be taken again."""
+    env = await setup(dut)
+    tags = Tags()
+    for index, offset in enumerate(range(-4, 7)):
+        session = 1 + index % 6
+        token = 20 + 4 * index
+        burst = Burst(env, tags, session, token, exchanges=1, avg_slot=index % 8)
+        await burst.start()
+        burst.frame(token + 1)
+        await burst.wait_local(burst.local_outcomes() + 1)
+        env.hold_accepts = True
+        burst.report(token + 1)
+        await env.wait_for(lambda: any(r["token"] == token + 1 for r in records_of(env, session)),
+                           what="lane record")
+        await env.idle(6)
+        credits = len(env.credit_log)
+        ends = len(burst.ends())
+        release = env.cycle + 6
+        for cycle, step in sorted([(release, "accept"), (release + offset, "close")]):
+            await until(env, cycle)
+            if step == "accept":
+                release_accepts(env, cycle)
+            else:
+                env.close(session)
+        await env.wait_for(lambda: len(env.credit_log) > credits, what="burst credits")
+        await env.idle(60)
+        returned = env.credit_log[credits:]
+        env.log.info("close %+d cycles from the acceptance: expected one burst end and two "
+                     "credits, seen %d burst ends and credits %s", offset,
+                     len(burst.ends()) - ends, returned)
+        assert len(burst.ends()) == ends + 1 and [count for _, count in returned] == [2]
+        record = [r for r in records_of(env, session) if r["token"] == token + 1][0]
+        assert record["status"] == "COMPLETE"
+    await everything_free(env, tags, list(range(8, 16)), 90)
+
+
+@cocotb.test()
+async def test_burst_retire_beside_open(dut):
+    """With every slot and burst entry taken, a closed burst's lanes retire back to back and the
+    scheduler opens the next burst 1 to 3 cycles after the credits; it must find both slots and
+    the burst entry that were freed."""
+    env = await setup(dut, xchg_timeout=1 << 20, report_timeout=1 << 20)
+    tags = Tags()
+    occupants = [Burst(env, tags, session, 30, exchanges=2, avg_slot=session)
+                 for session in range(1, 8)]
+    for burst in occupants:
+        await burst.start()
+    owner = Burst(env, tags, 0, 70, exchanges=2)
+    for index, offset in enumerate([1, 2, 3]):
+        owner.token = 70 + 4 * index
+        await owner.start()
+        first = owner.token + 1
+        owner.frame(first)
+        await owner.wait_local(2 * index + 1)
+        owner.frame(first + 1)
+        await owner.wait_local(2 * index + 2)
+        env.hold_accepts = True
+        env.close(owner.session)
+        owner.report(first)
+        owner.report(first + 1, delay=4)
+        await env.wait_for(lambda: len(records_of(env, 0)) == 2 * index + 2, what="owner records")
+        await env.idle(6)
+        credits = len(env.credit_log)
+        release_accepts(env, env.cycle + 2)
+        await env.wait_for(lambda: len(env.credit_log) > credits, what="owner credits")
+        await until(env, env.credit_log[-1][0] + offset)
+        newcomer = Burst(env, tags, 8 + index, 50, exchanges=1)
+        await newcomer.start()
+        newcomer.frame(51)
+        await newcomer.wait_local(1)
+        env.close(newcomer.session)
+        newcomer.report(51)
+        await env.wait_for(lambda: newcomer.ends(), what="newcomer burst end")
+        env.log.info("open %d cycles after the credits: expected no protocol count and a "
+                     "COMPLETE exchange, seen protocol %d and %s", offset,
+                     env.counters()["protocol"], [r["status"] for r in records_of(env, 8 + index)])
+        newcomer.check({51: "COMPLETE"})
+        assert len(owner.ends()) == index + 1
+        assert env.counters()["protocol"] == 0
+    for burst in occupants:
+        env.close(burst.session)
+    await env.wait_for(lambda: all(burst.ends() for burst in occupants), what="occupant ends")
+    await env.idle(20)
+    assert env.credits == 2 * (3 + 3 + 7)
+    assert env.counters()["protocol"] == 0 and env.counters()["no_burst"] == 0
+
+
+@cocotb.test()
+async def test_eval_beside_lane_retire(dut):
+    """One lane's exchange is evaluated to its local outcome a few cycles before or after the
+    other lane of the same burst retires. The session's row must keep both updates: the next
+    frame's follow-up completes the evaluated exchange and the frame takes the retired lane."""
+    env = await setup(dut)
+    tags = Tags()
+    session = 5
+    for index, offset in enumerate(range(-6, 9)):
+        token = 10 + 5 * index
+        burst = Burst(env, tags, session, token, exchanges=3, avg_slot=2)
+        await burst.start()
+        before = env.counters()
+        local = burst.local_outcomes()
+        older, newer, third = token + 1, token + 2, token + 3
+        burst.frame(older)
+        await burst.wait_local(local + 1)
+
+        # Open the newer exchange with its answers held, then report the older one
+        env.hold_answers = True
+        rx_tag, tx_tag = burst.frame(newer)
+        await env.wait_for(lambda: requested(env, rx_tag) and requested(env, tx_tag),
+                           what="claims of the newer exchange")
+        env.hold_accepts = True
+        burst.report(older)
+        await env.wait_for(lambda: any(r["token"] == older for r in records_of(env, session)),
+                           what="older record")
+        await env.idle(4)
+        release = env.cycle + 6
+        for cycle, step in sorted([(release, "answers"), (release + offset, "accept")]):
+            await until(env, cycle)
+            if step == "accept":
+                release_accepts(env, cycle)
+            else:
+                env.hold_answers = False
+        await burst.wait_local(local + 2)
+
+        # The next frame reports the newer exchange and takes the older one's lane
+        burst.frame(third, fu_token=newer)
+        await burst.wait_local(local + 3)
+        env.close(session)
+        burst.report(third)
+        await env.wait_for(lambda: len(burst.ends()) == index + 1, what="burst end")
+        seen = {r["token"]: r["status"] for r in records_of(env, session)
+                if r["token"] in (older, newer, third)}
+        env.log.info("retirement %+d cycles from the answers: expected three COMPLETE, seen %s",
+                     offset, seen)
+        burst.check({older: "COMPLETE", newer: "COMPLETE", third: "COMPLETE"})
+        no_change(env, before, f"retirement {offset:+d}")
+
+
+@cocotb.test()
+async def test_report_names_newer_candidate(dut):
+    """Exchange 4 waits for a report that never comes, exchange 5 completes locally, and then
+    the report for token 5 arrives: alone after the close, alone before it, or in the next
+    frame. Exchange 5 ends COMPLETE with its report, exchange 4 ends NO_REPORT only after its
+    report timeout, and nothing is discarded."""
+    timeout = 1500
+    env = await setup(dut, report_timeout=timeout)
+    tags = Tags()
+    for index, carrier in enumerate(["after close", "before close", "next frame", "older first"]):
+        session = 1 + index
+        burst = Burst(env, tags, session, 9, exchanges=3, avg_slot=index)
+        await burst.start()
+        before = env.counters()
+        burst.frame(4)
+        await burst.wait_local(1)
+        last_four = last_answer(env, burst.frames[4])
+        burst.frame(5)
+        await burst.wait_local(2)
+        expected = {4: "NO_REPORT", 5: "COMPLETE"}
+        if carrier == "after close":
+            env.close(session)
+            burst.report(5)
+        elif carrier == "before close":
+            burst.report(5)
+            await env.idle(40)
+            env.close(session)
+        elif carrier == "next frame":
+            burst.frame(6, fu_token=5)
+            await burst.wait_local(3)
+            env.close(session)
+            burst.report(6)
+            expected[6] = "COMPLETE"
+        else:
+            burst.report(4)
+            await env.idle(40)
+            env.close(session)
+            burst.report(5)
+            expected[4] = "COMPLETE"
+        reported = env.cycle
+        await env.wait_for(lambda: any(r["token"] == 5 for r in records_of(env, session)),
+                           what="record of exchange 5")
+        five = [r for r in records_of(env, session) if r["token"] == 5][0]
+        await env.wait_for(lambda: burst.ends(), limit=timeout + 4000, what="burst end")
+        await env.idle(20)
+        burst.check(expected)
+        four = [r for r in records_of(env, session) if r["token"] == 4][0]
+        env.log.info("report %s: expected 5 COMPLETE within 300 cycles and 4 %s; seen 5 %s after "
+                     "%d cycles, 4 %s %d cycles after its last answer", carrier, expected[4],
+                     five["status"], five["cycle"] - reported, four["status"],
+                     four["cycle"] - last_four)
+        assert five["cycle"] - reported < 300
+        if expected[4] == "NO_REPORT":
+            assert four["cycle"] > last_four + timeout, "exchange 4 ended before its timeout"
+            assert four["cycle"] > five["cycle"]
+        transfers = {item["t2"]: item["stamps_valid"] for item in env.avgs
+                     if item["session"] == session}
+        assert transfers == {burst.t2(token): int(status == "COMPLETE")
+                             for token, status in expected.items()}, transfers
+        no_change(env, before, f"report {carrier}")
+
+
+@cocotb.test()
+async def test_reports_late_one_missing(dut):
+    """A burst of eight whose every report comes one exchange late in the next frame, the last
+    after the close, with one report missing at the start, the middle, the end or last."""
+    timeout = 2000
+    env = await setup(dut, report_timeout=timeout)
+    tags = Tags()
+    for index, missing in enumerate([0, 3, 6, 7]):
+        session = 1 + index
+        burst = Burst(env, tags, session, 200, exchanges=8, avg_slot=index)
+        await burst.start()
+        before = env.counters()
+        tokens = [101 + number for number in range(8)]
+        for number, token in enumerate(tokens):
+            follow = tokens[number - 1] if number > 0 and number - 1 != missing else None
+            burst.frame(token, fu_token=follow)
+            await burst.wait_local(number + 1)
+            await env.idle(30)
+        env.close(session)
+        if missing != 7:
+            burst.report(tokens[7])
+        await env.wait_for(lambda: burst.ends(), limit=timeout + 6000, what="burst end")
+        await env.idle(20)
+        expected = {token: "COMPLETE" for token in tokens}
+        expected[tokens[missing]] = "NO_REPORT"
+        env.log.info("report of exchange %d missing: records %s", missing,
+                     {r["token"]: r["status"] for r in records_of(env, session)})
+        burst.check(expected)
+        assert len([a for a in env.avgs if a["session"] == session]) == 8
+        no_change(env, before, f"report {missing} missing")
+
+
+@cocotb.test()
+async def test_retire_beside_open(dut):
+    """A responder slot retires beside an open of another session, from 4 cycles before the
+    acceptance of its record to 6 after."""
+    env = await setup(dut)
+    await retire_beside_open(env, range(-4, 7))
+
+
+@cocotb.test()
+async def test_retire_beside_open_full(dut):
+    """Every slot taken, seven by burst requests, and the scheduler's next open arrives 1 to 3
+    cycles after the credit of the responder slot that retired."""
+    env = await setup(dut, xchg_timeout=1 << 20)
+    await retire_beside_open_full(env, [1, 2, 3], initiator=True)
+
+
+@cocotb.test()
+async def test_eval_beside_retire(dut):
+    """A responder exchange is evaluated to its end beside the retirement of its session's
+    previous slot, and the session's row keeps the result."""
+    env = await setup(dut)
+    await eval_beside_retire(env, range(-8, 9))
+
+
+@cocotb.test()
+async def test_timeout_under_flood(dut):
+    """A timeout falls due while both MAC ports carry discarded events, some of them reports
+    that read two candidates; the record comes within the stated bound."""
+    env = await setup(dut, report_timeout=1 << 20)
+    for index, timeout in enumerate((100, 1000, 5000)):
+        await timeout_under_flood(env, timeout, index, reports=True)

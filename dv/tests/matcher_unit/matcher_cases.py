@@ -1,0 +1,326 @@
+"""Pipeline hazard scenarios shared by the matcher's full and responder-only suites."""
+import os
+from collections import deque
+
+from matcher_env import (MEAS_DONE, MEAS_TX, OUT_BURST_END, OUT_NEXT, RXK_FRAME, RXK_REPORT,
+                         TXK_ACK, TXS_ACKED, TXS_SENT, MatcherEnv)
+
+COUNTER_NAMES = ["duplicate", "stale", "out_of_order", "no_burst", "join_unmatched", "protocol"]
+
+
+class Tags:
+    """Frame tags handed out in turn, skipping 0."""
+
+    def __init__(self, first=1):
+        self.value = first - 1
+
+    def __call__(self):
+        self.value = self.value % 255 + 1
+        return self.value
+
+
+def next_token(token):
+    return token % 255 + 1
+
+
+async def setup(dut, **kwargs):
+    timeouts = {key: kwargs.pop(key) for key in ["xchg_timeout", "report_timeout"] if key in kwargs}
+    env = MatcherEnv(dut, **kwargs)
+    await env.start(**timeouts)
+    await env.wait_sweep()
+    return env
+
+
+async def until(env, cycle):
+    """Return in time to change what the stand-ins drive in the given cycle."""
+    await env.wait_for(lambda: env.cycle >= cycle - 1, what=f"cycle {cycle}")
+
+
+def release_accepts(env, start, gap=0):
+    """Accept every record that waits, the first in cycle start, then one every gap + 1 cycles."""
+    env.pending_accept = deque(start + index * (gap + 1) for index in range(len(env.pending_accept)))
+    env.hold_accepts = False
+
+
+def records_of(env, session):
+    return [record for record in env.records if record["session"] == session]
+
+
+def outcomes_of(env, session, kind=None):
+    return [out for out in env.outcomes
+            if out["session"] == session and (kind is None or out["kind"] == kind)]
+
+
+def counter_change(env, before):
+    after = env.counters()
+    return {name: after[name] - before[name] for name in COUNTER_NAMES}
+
+
+def no_change(env, before, what):
+    change = counter_change(env, before)
+    env.log.info("%s: counter changes %s", what, change)
+    assert all(value == 0 for value in change.values()), f"{what}: counters moved {change}"
+
+
+def responder(env, tags, session, token, t1, t4, txd_delay=2, rx_delay=4):
+    tx_tag, rx_tag = tags(), tags()
+    env.open(session, token)
+    env.frame(tx_tag, MEAS_TX, t1)
+    env.frame(rx_tag, MEAS_DONE, t4)
+    env.txd(session, token, tx_tag, delay=txd_delay)
+    env.rx(session, token, rx_tag, delay=rx_delay)
+    return tx_tag, rx_tag
+
+
+def requested(env, tag):
+    return any(item[0] == "request" and item[4] == tag and item[2] != 2 for item in env.join_log)
+
+
+def last_answer(env, tags):
+    return max(item[1] for item in env.join_log if item[0] == "answer" and item[3] in tags)
+
+
+# Responder scenarios, both builds
+
+def record_waits(env):
+    return bool(int(env.dut.rec_valid.value))
+
+
+async def retire_beside_open(env, offsets):
+    """A finished responder slot retires once the host takes its record, and an open of
+    another session arrives a given number of cycles before or after the host takes it."""
+    tags = Tags()
+    token = 20
+    for index, offset in enumerate(offsets):
+        first, second = 1, 2
+        env.hold_records = True
+        responder(env, tags, first, token, 1000 + index, 2000 + index)
+        await env.wait_for(lambda: record_waits(env) and
+                           len(outcomes_of(env, first)) == index + 1, what="first record")
+        await env.idle(4)
+        release = env.cycle + 8
+        steps = sorted([(release, "record"), (release + offset, "open")])
+        for cycle, step in steps:
+            await until(env, cycle)
+            if step == "record":
+                env.hold_records = False
+            else:
+                responder(env, tags, second, token, 3000 + index, 4000 + index, txd_delay=1,
+                          rx_delay=2)
+        await env.wait_for(lambda: len(records_of(env, second)) == index + 1 and
+                           env.credits == 2 * (index + 1), what="second record")
+        got = records_of(env, second)[-1]
+        env.log.info("open %+d cycles from the record: expected COMPLETE t1 %d t4 %d, seen "
+                     "%s t1 %d t4 %d", offset, 3000 + index, 4000 + index, got["status"],
+                     got["t1"], got["t4"])
+        assert got["status"] == "COMPLETE" and got["token"] == token
+        assert got["t1"] == 3000 + index and got["t4"] == 4000 + index
+        assert records_of(env, first)[-1]["status"] == "COMPLETE"
+        token = next_token(token)
+    assert env.counters()["protocol"] == 0, env.counters()
+
+
+async def fill_slots(env, tags, sessions, initiator):
+    """Occupy fifteen slots: responder exchanges, or in the full build seven burst requests
+    and one responder exchange, none of which gets an event."""
+    if initiator:
+        for session in sessions[:7]:
+            env.open(session, 60, role=1, exchanges=2, avg_slot=session % 8)
+        env.open(sessions[7], 60)
+    else:
+        for session in sessions[:15]:
+            env.open(session, 60)
+    await env.wait_for(lambda: not env.opens, what="occupying opens")
+    await env.idle(20)
+
+
+async def retire_beside_open_full(env, offsets, initiator):
+    """Every slot busy, one of them a finished exchange whose record the host holds off. Its
+    credit comes back on retirement, and the scheduler's next open arrives 1 to 3 cycles later;
+    it must find the slot that retired."""
+    tags = Tags(100)
+    owner = 0
+    newcomer = 9 if initiator else 20
+    occupants = list(range(1, 9)) if initiator else list(range(21, 36))
+    await fill_slots(env, tags, occupants, initiator)
+    token = 30
+    credits = env.credits
+    for index, offset in enumerate(offsets):
+        env.hold_records = True
+        responder(env, tags, owner, token, 500 + index, 600 + index)
+        await env.wait_for(lambda: record_waits(env) and
+                           len(outcomes_of(env, owner)) == index + 1, what="owner record")
+        await env.idle(4)
+        logged = len(env.credit_log)
+        env.hold_records = False
+        await env.wait_for(lambda: len(env.credit_log) > logged, what="owner credit")
+        credit_cycle = env.credit_log[-1][0]
+        await until(env, credit_cycle + offset)
+        responder(env, tags, newcomer, token, 700 + index, 800 + index, txd_delay=1, rx_delay=1)
+        await env.wait_for(lambda: len(records_of(env, newcomer)) == index + 1 and
+                           env.credits == credits + 2 * (index + 1), what="newcomer record")
+        got = records_of(env, newcomer)[-1]
+        env.log.info("open %d cycles after the credit: expected COMPLETE, seen %s, protocol %d",
+                     offset, got["status"], env.counters()["protocol"])
+        assert got["status"] == "COMPLETE" and got["t1"] == 700 + index and got["t4"] == 800 + index
+        assert env.counters()["protocol"] == 0
+        token = next_token(token)
+
+    # Abort the occupants, which must give their records and credits back
+    for session in occupants:
+        env.abort(session)
+    want = credits + 2 * len(offsets) + 15
+    await env.wait_for(lambda: env.abort_done == len(occupants) and env.credits == want,
+                       limit=20000, what="occupants aborted")
+    aborted = [r for r in env.records if r["session"] in occupants]
+    assert len(aborted) == len(occupants) and all(r["status"] == "ABORTED" for r in aborted)
+    assert env.counters()["protocol"] == 0
+
+
+async def eval_beside_retire(env, offsets):
+    """A responder session's next exchange is evaluated to its end around the cycle that its
+    previous exchange's slot retires, which is when the host takes that slot's record. The session's row must keep the evaluation's update:
+    the finished token is the session's last, and the next open is not a protocol error."""
+    tags = Tags(40)
+    session = 3
+    token = 10
+    done = 0
+    for offset in offsets:
+        env.hold_records = True
+        responder(env, tags, session, token, 100 * token, 100 * token + 1)
+        done += 1
+        await env.wait_for(lambda: record_waits(env) and
+                           len(outcomes_of(env, session)) == done, what="older record")
+        second = next_token(token)
+        env.hold_answers = True
+        tx_tag, rx_tag = responder(env, tags, session, second, 100 * second, 100 * second + 1,
+                                   txd_delay=1, rx_delay=2)
+        done += 1
+        await env.wait_for(lambda: requested(env, tx_tag) and requested(env, rx_tag),
+                           what="claims of the newer exchange")
+        await env.idle(4)
+        release = env.cycle + 6
+        steps = sorted([(release, "answers"), (release + offset, "record")])
+        for cycle, step in steps:
+            await until(env, cycle)
+            if step == "record":
+                env.hold_records = False
+            else:
+                env.hold_answers = False
+        await env.wait_for(lambda: len(records_of(env, session)) == done and
+                           env.credits == done, what="newer record")
+        await env.idle(10)
+        got = records_of(env, session)[-1]
+        assert got["status"] == "COMPLETE" and got["token"] == second, got
+
+        # Classify one event of each token against the row
+        before = env.counters()
+        env.rx(session, second, tags(), delay=1)
+        env.rx(session, token, tags(), delay=2)
+        env.txd(session, next_token(next_token(second)), tags(), delay=3)
+        await env.idle(40)
+        change = counter_change(env, before)
+        env.log.info("retirement %+d cycles from the answers: expected one duplicate, one stale "
+                     "and one out of order, seen %s", offset, change)
+        assert change == {"duplicate": 1, "stale": 1, "out_of_order": 1, "no_burst": 0,
+                          "join_unmatched": 0, "protocol": 0}, change
+        token = next_token(second)
+    assert all(r["status"] == "COMPLETE" for r in records_of(env, session))
+
+
+# Timeout lateness under a flood of discarded MAC events
+
+def timeout_late_bound(timeout):
+    """Cycles from a slot's open to its TIMEOUT record, beyond the timeout itself, that the
+    specification allows. MATCHER_TIMEOUT_LATE overrides the slack for a bound not yet stated."""
+    shift = 0
+    while timeout >> shift >= 128:
+        shift += 1
+    slack = os.environ.get("MATCHER_TIMEOUT_LATE")
+    if slack is not None:
+        return int(slack)
+    # Marked within 3 x 2^G + 19 cycles of the timeout, then ended, read and presented
+    return 3 * (1 << shift) + 19 + OPEN_TO_STAMP + MARK_TO_RECORD
+
+
+# Cycles from the open to the stamp of its slot, and from the mark to the record's first cycle
+OPEN_TO_STAMP = 8
+MARK_TO_RECORD = 12
+
+
+async def timeout_under_flood(env, timeout, round_index, reports):
+    """One responder slot gets no event and times out while both MAC ports carry a discarded
+    event in every cycle they can take one. With reports, half the RX events are follow-ups
+    for a session with two report-awaiting exchanges, which read both candidates."""
+    tags = Tags(200)
+    session, other, burst = 2, 6, 4
+    base = 20 * round_index
+    bound = timeout_late_bound(timeout)
+    env.dut.xchg_timeout.value = timeout
+    await env.idle(5)
+    before = env.counters()
+    if reports:
+        env.open(burst, 50 + base, role=1, exchanges=3, avg_slot=1)
+        env.txd(burst, 50 + base, tags(), status=TXS_ACKED, delay=2)
+        await env.idle(30)
+        local = len(outcomes_of(env, burst, OUT_NEXT))
+        for token in (100 + base, 101 + base):
+            rx_tag, tx_tag = tags(), tags()
+            env.frame(rx_tag, MEAS_DONE, 1000 * token)
+            env.frame(tx_tag, MEAS_TX, 1000 * token + 40)
+            env.rx(burst, token, rx_tag, kind=RXK_FRAME, delay=1)
+            env.txd(burst, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+            local += 1
+            await env.wait_for(lambda: len(outcomes_of(env, burst, OUT_NEXT)) == local,
+                               what="local outcome")
+        await env.idle(20)
+
+    # Queue more discarded events than the ports can take in the whole window
+    span = timeout + bound + 200
+    token = 9 + base
+    for index in range(span):
+        env.txd(other, 200, tags(), delay=0)
+        if reports and index % 2:
+            env.rx(burst, 103, tags(), kind=RXK_REPORT, fu=(200, 1, 2), delay=0)
+        elif index % 2:
+            env.rx(session, token - 1, tags(), delay=0)
+        else:
+            env.rx(other, 201, tags(), delay=0)
+    await env.idle(40)
+
+    # Open the slot that will time out, with the ports already busy
+    queued = len(env.txd_queue) + len(env.rx_queue)
+    opened = env.cycle + 1
+    env.open(session, token)
+    done = len(records_of(env, session))
+    await env.wait_for(lambda: len(records_of(env, session)) > done, limit=span + 2000,
+                       what="timeout record")
+    record = records_of(env, session)[-1]
+    taken = queued - len(env.txd_queue) - len(env.rx_queue)
+    late = record["cycle"] - opened - timeout
+    env.log.info("timeout %d: expected the TIMEOUT record %d to %d cycles after the open, seen "
+                 "%s after %d (%d past the timeout), %d flood events taken in %d cycles",
+                 timeout, timeout + 1, timeout + bound, record["status"],
+                 record["cycle"] - opened, late, taken, record["cycle"] - opened + 40)
+    assert env.txd_queue and env.rx_queue, "the flood ran dry before the record"
+    assert taken >= (record["cycle"] - opened) // 8, "the flood events were not taken"
+    assert record["status"] == "TIMEOUT" and record["token"] == token
+    assert 1 <= late <= bound, f"record {late} cycles past the timeout, bound {bound}"
+
+    # Drop the rest of the flood and finish the burst
+    for queue in (env.txd_queue, env.rx_queue):
+        del queue[1:]
+    await env.idle(20)
+    change = counter_change(env, before)
+    assert change["protocol"] == 0 and change["join_unmatched"] == 0, change
+    if reports:
+        ended = len(records_of(env, burst))
+        assert ended == 2 * round_index, "a report-awaiting exchange ended during the flood"
+        env.close(burst)
+        env.rx(burst, 102 + base, tags(), kind=RXK_REPORT, fu=(100 + base, 11, 22), delay=5)
+        env.rx(burst, 103 + base, tags(), kind=RXK_REPORT, fu=(101 + base, 33, 44), delay=9)
+        await env.wait_for(lambda: len(outcomes_of(env, burst, OUT_BURST_END)) > round_index,
+                           what="burst end")
+        status = {r["token"]: (r["status"], r["t1"], r["t4"]) for r in records_of(env, burst)[ended:]}
+        assert status == {100 + base: ("COMPLETE", 11, 22), 101 + base: ("COMPLETE", 33, 44)}, status
+
