@@ -133,8 +133,8 @@ async def test_lite_eval_beside_retire(dut):
 
 @cocotb.test()
 async def test_lite_timeout_under_flood(dut):
-    """A timeout falls due while both MAC ports carry discarded events in every cycle; the
-    record comes within the stated bound."""
+    """Sixteen timeouts fall due, one slot every few cycles, while both MAC ports carry discarded
+    events in every cycle; each TIMEOUT record comes within the stated bound."""
     env = await setup_with(dut, report_timeout=1 << 20)
     for index, timeout in enumerate((100, 1000, 5000)):
-        await timeout_under_flood(env, timeout, index, reports=False)
+        await timeout_under_flood(env, timeout, index, list(range(16)), 20)

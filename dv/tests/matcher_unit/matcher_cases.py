@@ -230,97 +230,111 @@ async def eval_beside_retire(env, offsets):
 
 # Timeout lateness under a flood of discarded MAC events
 
+# Cycles from an open to its slot's stamp (the open waits behind one sweep check and the
+# longest command, an abort of 16 cycles, and acts two cycles after it issues), and from a
+# slot's end to its record on the port (a sweep check, the longest command, the record pass
+# and the emitter's read of four data words)
+OPEN_TO_STAMP = 24
+END_TO_RECORD = 32
+
+
 def timeout_late_bound(timeout):
-    """Cycles from a slot's open to its TIMEOUT record, beyond the timeout itself, that the
-    specification allows. MATCHER_TIMEOUT_LATE overrides the slack for a bound not yet stated."""
+    """Cycles past the timeout, counted from the open, by which the TIMEOUT record must be
+    presented: the specification's 3 x 2^G + 340 cycles from the timeout to the slot's end,
+    with the open's and the record's own latency added. MATCHER_TIMEOUT_LATE overrides it."""
     shift = 0
     while timeout >> shift >= 128:
         shift += 1
     slack = os.environ.get("MATCHER_TIMEOUT_LATE")
     if slack is not None:
         return int(slack)
-    # Marked within 3 x 2^G + 19 cycles of the timeout, then ended, read and presented
-    return 3 * (1 << shift) + 19 + OPEN_TO_STAMP + MARK_TO_RECORD
+    return 3 * (1 << shift) + 340 + OPEN_TO_STAMP + END_TO_RECORD
 
 
-# Cycles from the open to the stamp of its slot, and from the mark to the record's first cycle
-OPEN_TO_STAMP = 8
-MARK_TO_RECORD = 12
+async def hold_reports(env, tags, sessions):
+    """Give each session a live burst with two exchanges waiting for their reports."""
+    for session in sessions:
+        env.open(session, 50, role=1, exchanges=3, avg_slot=session % 8)
+        env.txd(session, 50, tags(), status=TXS_ACKED, delay=2)
+    await env.wait_for(lambda: not env.opens and not env.txd_queue, what="burst requests")
+    await env.idle(20)
+    for token in (100, 101):
+        for session in sessions:
+            rx_tag, tx_tag = tags(), tags()
+            env.frame(rx_tag, MEAS_DONE, 1000 * token + session)
+            env.frame(tx_tag, MEAS_TX, 1000 * token + session + 40)
+            env.rx(session, token, rx_tag, kind=RXK_FRAME, delay=1)
+            env.txd(session, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
+        await env.wait_for(lambda: all(len(outcomes_of(env, session, OUT_NEXT)) == token - 99
+                                       for session in sessions), what="local outcomes")
+    await env.idle(20)
 
 
-async def timeout_under_flood(env, timeout, round_index, reports):
-    """One responder slot gets no event and times out while both MAC ports carry a discarded
-    event in every cycle they can take one. With reports, half the RX events are follow-ups
+async def finish_reports(env, tags, sessions):
+    """Close the bursts of hold_reports and send both reports; both exchanges complete."""
+    for session in sessions:
+        env.close(session)
+        env.rx(session, 102, tags(), kind=RXK_REPORT, fu=(100, 11, 22), delay=5)
+        env.rx(session, 103, tags(), kind=RXK_REPORT, fu=(101, 33, 44), delay=9)
+    await env.wait_for(lambda: all(outcomes_of(env, session, OUT_BURST_END) for session in sessions),
+                       what="burst ends")
+    for session in sessions:
+        status = {r["token"]: (r["status"], r["t1"], r["t4"]) for r in records_of(env, session)}
+        assert status == {100: ("COMPLETE", 11, 22), 101: ("COMPLETE", 33, 44)}, status
+
+
+async def timeout_under_flood(env, timeout, round_index, timed, spare, report_session=None):
+    """Responder slots get no event and time out while both MAC ports carry a discarded event
+    in every cycle they can take one. With a report session, half the RX events are follow-ups
     for a session with two report-awaiting exchanges, which read both candidates."""
     tags = Tags(200)
-    session, other, burst = 2, 6, 4
-    base = 20 * round_index
     bound = timeout_late_bound(timeout)
     env.dut.xchg_timeout.value = timeout
     await env.idle(5)
     before = env.counters()
-    if reports:
-        env.open(burst, 50 + base, role=1, exchanges=3, avg_slot=1)
-        env.txd(burst, 50 + base, tags(), status=TXS_ACKED, delay=2)
-        await env.idle(30)
-        local = len(outcomes_of(env, burst, OUT_NEXT))
-        for token in (100 + base, 101 + base):
-            rx_tag, tx_tag = tags(), tags()
-            env.frame(rx_tag, MEAS_DONE, 1000 * token)
-            env.frame(tx_tag, MEAS_TX, 1000 * token + 40)
-            env.rx(burst, token, rx_tag, kind=RXK_FRAME, delay=1)
-            env.txd(burst, token, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=3)
-            local += 1
-            await env.wait_for(lambda: len(outcomes_of(env, burst, OUT_NEXT)) == local,
-                               what="local outcome")
-        await env.idle(20)
+    token = 9 + 20 * round_index
 
     # Queue more discarded events than the ports can take in the whole window
-    span = timeout + bound + 200
-    token = 9 + base
+    span = timeout + bound + 4 * len(timed) + 200
     for index in range(span):
-        env.txd(other, 200, tags(), delay=0)
-        if reports and index % 2:
-            env.rx(burst, 103, tags(), kind=RXK_REPORT, fu=(200, 1, 2), delay=0)
+        env.txd(spare, 200, tags(), delay=0)
+        if report_session is not None and index % 2:
+            env.rx(report_session, 103, tags(), kind=RXK_REPORT, fu=(200, 1, 2), delay=0)
         elif index % 2:
-            env.rx(session, token - 1, tags(), delay=0)
+            env.rx(timed[0], token - 1, tags(), delay=0)
         else:
-            env.rx(other, 201, tags(), delay=0)
+            env.rx(spare, 201, tags(), delay=0)
     await env.idle(40)
 
-    # Open the slot that will time out, with the ports already busy
+    # Open the slots that will time out, with the ports already busy
     queued = len(env.txd_queue) + len(env.rx_queue)
-    opened = env.cycle + 1
-    env.open(session, token)
-    done = len(records_of(env, session))
-    await env.wait_for(lambda: len(records_of(env, session)) > done, limit=span + 2000,
-                       what="timeout record")
-    record = records_of(env, session)[-1]
+    done = {session: len(records_of(env, session)) for session in timed}
+    opened = {}
+    start = env.cycle
+    for session in timed:
+        opened[session] = env.cycle + 1
+        env.open(session, token)
+        await env.idle(3)
+    await env.wait_for(lambda: all(len(records_of(env, session)) > done[session]
+                                   for session in timed), limit=span + 4000,
+                       what="timeout records")
     taken = queued - len(env.txd_queue) - len(env.rx_queue)
-    late = record["cycle"] - opened - timeout
-    env.log.info("timeout %d: expected the TIMEOUT record %d to %d cycles after the open, seen "
-                 "%s after %d (%d past the timeout), %d flood events taken in %d cycles",
-                 timeout, timeout + 1, timeout + bound, record["status"],
-                 record["cycle"] - opened, late, taken, record["cycle"] - opened + 40)
-    assert env.txd_queue and env.rx_queue, "the flood ran dry before the record"
-    assert taken >= (record["cycle"] - opened) // 8, "the flood events were not taken"
-    assert record["status"] == "TIMEOUT" and record["token"] == token
-    assert 1 <= late <= bound, f"record {late} cycles past the timeout, bound {bound}"
+    lates = {}
+    for session in timed:
+        record = records_of(env, session)[-1]
+        assert record["status"] == "TIMEOUT" and record["token"] == token, record
+        lates[session] = record["cycle"] - opened[session] - timeout
+    env.log.info("timeout %d: expected each TIMEOUT record 1 to %d cycles past the timeout, seen "
+                 "%d to %d over %d slots; %d flood events taken in %d cycles", timeout, bound,
+                 min(lates.values()), max(lates.values()), len(timed), taken, env.cycle - start)
+    assert env.txd_queue and env.rx_queue, "the flood ran dry before the records"
+    assert taken >= (env.cycle - start) // 8, "the flood events were not taken"
+    for session, late in lates.items():
+        assert 1 <= late <= bound, f"session {session}: record {late} past the timeout, bound {bound}"
 
-    # Drop the rest of the flood and finish the burst
+    # Drop the rest of the flood
     for queue in (env.txd_queue, env.rx_queue):
         del queue[1:]
     await env.idle(20)
     change = counter_change(env, before)
     assert change["protocol"] == 0 and change["join_unmatched"] == 0, change
-    if reports:
-        ended = len(records_of(env, burst))
-        assert ended == 2 * round_index, "a report-awaiting exchange ended during the flood"
-        env.close(burst)
-        env.rx(burst, 102 + base, tags(), kind=RXK_REPORT, fu=(100 + base, 11, 22), delay=5)
-        env.rx(burst, 103 + base, tags(), kind=RXK_REPORT, fu=(101 + base, 33, 44), delay=9)
-        await env.wait_for(lambda: len(outcomes_of(env, burst, OUT_BURST_END)) > round_index,
-                           what="burst end")
-        status = {r["token"]: (r["status"], r["t1"], r["t4"]) for r in records_of(env, burst)[ended:]}
-        assert status == {100 + base: ("COMPLETE", 11, 22), 101 + base: ("COMPLETE", 33, 44)}, status
-

@@ -4,10 +4,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from matcher_cases import (Tags, eval_beside_retire, last_answer, no_change, outcomes_of,
-                           records_of, release_accepts, requested, retire_beside_open,
-                           retire_beside_open_full,
-                           timeout_under_flood, until)
+from matcher_cases import (Tags, counter_change, eval_beside_retire, finish_reports, hold_reports, last_answer,
+                           no_change, outcomes_of, records_of, release_accepts, requested,
+                           retire_beside_open, retire_beside_open_full, timeout_under_flood,
+                           until)
 from matcher_env import (JOIN_CANCEL, MASK48, MEAS_DONE, MEAS_DROP_INCMP, MEAS_TX, OUT_BURST_END,
                          OUT_NEXT, OUT_RETRY, RXK_FRAME, RXK_REPORT, RXK_RESPONSE, TXK_ACK,
                          TXS_ACKED, TXS_NO_ACK, TXS_SENT, MatcherEnv, dump_slots)
@@ -1789,8 +1789,223 @@ async def test_eval_beside_retire(dut):
 
 @cocotb.test()
 async def test_timeout_under_flood(dut):
-    """A timeout falls due while both MAC ports carry discarded events, some of them reports
-    that read two candidates; the record comes within the stated bound."""
+    """Every slot taken, fourteen by exchanges waiting for their reports, while two timeouts fall
+    due and both MAC ports carry discarded events, half the RX events reports that read two
+    candidates; each TIMEOUT record comes within the stated bound."""
     env = await setup(dut, report_timeout=1 << 20)
+    tags = Tags(100)
+    bursts = list(range(1, 8))
+    await hold_reports(env, tags, bursts)
     for index, timeout in enumerate((100, 1000, 5000)):
-        await timeout_under_flood(env, timeout, index, reports=True)
+        await timeout_under_flood(env, timeout, index, [8, 9], 10, report_session=bursts[0])
+    await finish_reports(env, tags, bursts)
+
+
+async def frame_waits_for_lane(env, tags, session, token):
+    """Two exchanges wait for reports, and a third frame ends the older NO_REPORT and then
+    waits for that lane, whose record the host has taken but not accepted."""
+    burst = Burst(env, tags, session, token, exchanges=3, avg_slot=1)
+    await burst.start()
+    burst.frame(token + 1)
+    await burst.wait_local(1)
+    burst.frame(token + 2)
+    await burst.wait_local(2)
+    env.hold_accepts = True
+    rx_tag, tx_tag = tags(), tags()
+    third = token + 3
+    env.frame(rx_tag, MEAS_DONE, burst.t2(third))
+    env.frame(tx_tag, MEAS_TX, burst.t2(third) + 300)
+    burst.frames[third] = (rx_tag, tx_tag)
+    env.rx(session, third, rx_tag, kind=RXK_FRAME, delay=1)
+    await env.wait_for(lambda: any(r["token"] == token + 1 for r in records_of(env, session)),
+                       what="record of the older exchange")
+    await env.idle(20)
+    assert not requested(env, rx_tag), "the third frame claimed a lane that was not free"
+    return burst, tx_tag
+
+
+@cocotb.test()
+async def test_ack_while_frame_waits(dut):
+    """A peer frame waits for its lane, and the TX-done of our acknowledgment of it comes in the
+    meantime. The exchange still claims that acknowledgment's t3 once it takes the lane."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 3, 30
+    before = env.counters()
+    burst, tx_tag = await frame_waits_for_lane(env, tags, session, token)
+    third = token + 3
+    env.txd(session, third, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=1)
+    await env.idle(40)
+    release_accepts(env, env.cycle + 2)
+    await burst.wait_local(3)
+    burst.report(token + 2)
+    await env.idle(30)
+    env.close(session)
+    burst.report(third)
+    await env.wait_for(lambda: burst.ends(), what="burst end")
+    await env.idle(20)
+    seen = {r["token"]: (r["status"], r["t3"]) for r in records_of(env, session)}
+    env.log.info("expected: %d NO_REPORT, %d and %d COMPLETE, t3 of %d %d; seen %s", token + 1,
+                 token + 2, third, third, burst.t2(third) + 300, seen)
+    burst.check({token + 1: "NO_REPORT", token + 2: "COMPLETE", third: "COMPLETE"})
+    no_change(env, before, "acknowledgment while the frame waits")
+
+
+@cocotb.test()
+async def test_close_while_frame_waits(dut):
+    """A peer frame taken before the close waits for its lane while the scheduler closes the
+    burst. The frame still opens its exchange, which ends with its report, and the burst ends
+    after it."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 4, 40
+    before = env.counters()
+    burst, tx_tag = await frame_waits_for_lane(env, tags, session, token)
+    third = token + 3
+    env.close(session)
+    await env.idle(40)
+    release_accepts(env, env.cycle + 2)
+    env.txd(session, third, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=4)
+    await env.wait_for(lambda: burst.local_outcomes() == 3 or burst.ends(), what="third outcome")
+    burst.report(token + 2)
+    burst.report(third, delay=8)
+    await env.wait_for(lambda: burst.ends(), what="burst end")
+    await env.idle(20)
+    seen = {r["token"]: r["status"] for r in records_of(env, session)}
+    env.log.info("expected: %d NO_REPORT, %d and %d COMPLETE, no no_burst count; seen %s, "
+                 "counters %s", token + 1, token + 2, third, seen, counter_change(env, before))
+    burst.check({token + 1: "NO_REPORT", token + 2: "COMPLETE", third: "COMPLETE"})
+    end = burst.ends()[0]
+    assert end["cycle"] > max(r["cycle"] for r in records_of(env, session))
+    no_change(env, before, "close while the frame waits")
+
+
+@cocotb.test()
+async def test_abort_while_frame_waits(dut):
+    """A peer frame waits for its lane while the host aborts the session, and the scheduler opens
+    a new burst of the session at once. The waiting frame is either recorded ABORTED in the old
+    burst or discarded as no_burst, exactly once, and never lands in the new burst."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 5, 50
+    before = env.counters()
+    burst, tx_tag = await frame_waits_for_lane(env, tags, session, token)
+    third = token + 3
+    env.abort(session)
+    await env.idle(40)
+    release_accepts(env, env.cycle + 2)
+    await env.wait_for(lambda: env.abort_done == 1, what="abort")
+    env.log.info("abort done at cycle %d", env.cycle)
+    fresh = Burst(env, tags, session, token + 10, exchanges=1, avg_slot=2)
+    env.open(session, fresh.token, role=1, exchanges=1, avg_slot=2, burst_seq=9, gen=1)
+    env.txd(session, fresh.token, tags(), status=TXS_ACKED, delay=1)
+    await env.idle(40)
+    fresh.frame(third + 10)
+    await env.wait_for(lambda: any(o["token"] == third + 10 and o["kind"] == OUT_NEXT
+                                   for o in env.outcomes), what="local outcome in the new burst")
+    env.close(session)
+    fresh.report(third + 10)
+    await env.wait_for(lambda: fresh.ends(), what="new burst end")
+    try:
+        await env.wait_for(lambda: env.credits == 4, what="credits")
+    except AssertionError:
+        env.log.error("credits %s, records %s, outcomes %s, accepts %s, avgs %s, counters %s",
+                      env.credit_log,
+                      [(r["token"], r["status"], r["burst_seq"], r["cycle"]) for r in env.records],
+                      [(o["token"], o["kind"], o["cycle"]) for o in env.outcomes], env.accepts,
+                      [(a["t2"], a["cycle"]) for a in env.avgs], env.counters())
+        raise
+    await env.idle(20)
+    change = counter_change(env, before)
+    mine = [r for r in records_of(env, session) if r["token"] == third]
+    env.log.info("expected: frame %d recorded ABORTED in burst 0 or counted no_burst, once; seen "
+                 "records %s, counters %s", third,
+                 [(r["status"], r["burst_seq"], r["t2"]) for r in mine], change)
+    assert len(mine) + change["no_burst"] == 1, (mine, change)
+    for record in mine:
+        assert record["status"] == "ABORTED" and record["burst_seq"] == 0, record
+    fresh.check({third + 10: "COMPLETE"})
+    late = [r for r in records_of(env, session) if r["burst_seq"] == 9]
+    assert [r["token"] for r in late] == [third + 10], late
+    assert change["protocol"] == 0 and change["out_of_order"] == 0, change
+
+
+async def reopen_while_aborted_lanes_retire(dut, hold):
+    env = await setup(dut)
+    tags = Tags()
+    session = 6
+    before = env.counters()
+    old = Burst(env, tags, session, 20, exchanges=2, avg_slot=1)
+    await old.start()
+    old.frame(21)
+    await old.wait_local(1)
+    old.frame(22)
+    await old.wait_local(2)
+    if hold == "records":
+        env.hold_records = True
+    else:
+        env.hold_accepts = True
+    env.abort(session)
+    await env.wait_for(lambda: env.abort_done == 1, what="abort")
+    fresh = Burst(env, tags, session, 30, exchanges=1, avg_slot=2)
+    env.open(session, 30, role=1, exchanges=1, avg_slot=2, burst_seq=9, gen=1)
+    env.txd(session, 30, tags(), status=TXS_ACKED, delay=1)
+    await env.idle(40)
+    if hold == "records":
+        env.hold_records = False
+    fresh.frame(31)
+    await env.wait_for(lambda: any(o["token"] == 31 for o in env.outcomes), what="new local outcome")
+    release_accepts(env, env.cycle + 2)
+    env.close(session)
+    fresh.report(31)
+    await env.wait_for(lambda: fresh.ends(), what="new burst end")
+    await env.idle(200)
+    env.log.info("expected: credits 2 and 2, records 21 and 22 ABORTED and 31 COMPLETE, one burst "
+                 "end (token 30, generation 1); seen credits %s, records %s, burst ends %s",
+                 env.credit_log, [(r["token"], r["status"], r["burst_seq"], r["cycle"])
+                                  for r in records_of(env, session)],
+                 [(o["token"], o["gen"], o["cycle"]) for o in old.ends()])
+    assert [count for _, count in env.credit_log] == [2, 2], env.credit_log
+    old.check({21: "ABORTED", 22: "ABORTED"})
+    fresh.check({31: "COMPLETE"})
+    assert [(o["token"], o["gen"]) for o in old.ends()] == [(30, 1)], old.ends()
+    no_change(env, before, "re-open while aborted lanes retire")
+
+
+@cocotb.test()
+async def test_reopen_while_aborted_records_wait(dut):
+    """The host aborts a burst whose two exchanges wait for reports, and the scheduler opens a
+    new burst of the same session right after abort_ready, while the host holds off the aborted
+    exchanges' records. Both bursts give back their two credits, only the new burst gives
+    OUT_BURST_END, and it ends normally."""
+    await reopen_while_aborted_lanes_retire(dut, "records")
+
+
+@cocotb.test()
+async def test_reopen_while_aborted_lanes_retire(dut):
+    """As above, with the aborted records taken at once and their acceptance held off."""
+    await reopen_while_aborted_lanes_retire(dut, "accepts")
+
+
+@cocotb.test()
+async def test_abort_while_frame_waits_alone(dut):
+    """A peer frame waits for its lane while the host aborts the session, with no new burst
+    after it. The burst's two credits come back once and it gives no OUT_BURST_END."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 7, 70
+    before = env.counters()
+    burst, _ = await frame_waits_for_lane(env, tags, session, token)
+    env.abort(session)
+    await env.idle(40)
+    release_accepts(env, env.cycle + 2)
+    await env.wait_for(lambda: env.abort_done == 1, what="abort")
+    await env.idle(300)
+    change = counter_change(env, before)
+    env.log.info("expected: two credits once, no burst end; seen credits %s, burst ends %s, "
+                 "records %s, counters %s", env.credit_log, burst.ends(),
+                 [(r["token"], r["status"]) for r in records_of(env, session)], change)
+    assert [count for _, count in env.credit_log] == [2], env.credit_log
+    assert not burst.ends()
+    mine = [r for r in records_of(env, session) if r["token"] == token + 3]
+    assert len(mine) + change["no_burst"] == 1, (mine, change)
