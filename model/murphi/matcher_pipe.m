@@ -1,232 +1,250 @@
--- Scrubwren matcher pipeline, cycle by cycle, responder role
+-- Scrubwren matcher pipeline passes, cycle by cycle, one initiator burst in its two slots
 
 const
-  NSESS: 2;            -- sessions
-  NSLOT: 2;            -- exchange slots
-  QDEPTH: 2;           -- open queue entries, one per slot
-  NTOK: 3;             -- tokens 1 and 2, 0 never issued
-  NEXCH: 1;            -- exchanges per session in a round
-  ABORT_STEPS: 4;      -- stage-2 steps of an abort: exchange, two lanes, burst
+  NFRAMES: 3;            -- peer frames in the burst, and its exchange limit
+  ACK_FIRST: false;      -- our acknowledgment may be reported before its frame
+  EARLY_CLOSE: true;     -- the scheduler may close the live burst at any time
+  TIMEOUTS: true;        -- a report timeout may run out
 
   -- Rules of the pipeline under test
-  BYPASS: true;        -- stage 2 forwards the table word it writes to stage 1
-  CHECK_SET_WINS: true; -- a join answer's check set wins over the check taken that cycle
-  JOIN_RESTART_WINS: true; -- a stage-2 restart of the joins wins over an answer's set
-  NOACK_RESPONSE: true; -- the peer may respond to a frame that the MAC reports unacknowledged
-  LATE_ANSWERS: false; -- the frame table may answer a claim after taking its cancel
-  TIMEOUTS: true;      -- a waiting exchange may time out
-
-  -- At most one disturbance a round: an abort, a timeout or a late answer
+  EARLY_ISSUE: false;    -- the next pass may issue in the act cycle of the pass before
+  ONE_CANDIDATE: false;  -- a report pass reads only the older report-awaiting slot
+  LANE_RECHECK: true;    -- a waiting frame's lane pass checks again that the burst is open
+  CLOSE_WAITS_FRAME: true; -- a close waits while a peer frame waits for its lane
+  FRAME_ORDER: true;     -- check that a frame taken before the close opens its exchange
 
 type
-  sess_t: scalarset(NSESS);
-  slot_t: 0..NSLOT-1;
-  tok_t: 0..NTOK-1;
-  xid_t: 0..NEXCH-1;
-  att_t: 0..1;
-  step_t: 0..ABORT_STEPS-1;
-  credit_t: 0..NSLOT;
-  qcount_t: 0..QDEPTH;
-  read_t: 0..4;
-
+  slot_t: 0..1;          -- the burst's primary (0) and secondary (1)
+  fid_t: 0..NFRAMES;     -- peer frame number and token, 0 for the burst request
+  ofs_t: 0..5;
   claim_t: enum { CL_NONE, CL_REQ, CL_OUT, CL_CANCEL };
-  xstate_t: enum { XS_FREE, XS_WAIT, XS_RETRY, XS_END };
-  status_t: enum { ST_COMPLETE, ST_FAILED, ST_TIMEOUT, ST_ABORTED };
-  cmdk_t: enum { C_OPEN, C_ABORT, C_EVAL, C_RX, C_TXD };
+  xstate_t: enum { XS_FREE, XS_WAIT, XS_REPORT, XS_END };
+  status_t: enum { ST_COMPLETE, ST_NO_REPORT };
+  pass_t: enum { P_OPEN1, P_OPEN2, P_REQ_ACK, P_REPORT, P_DROP, P_LANE, P_CLOSE,
+                 P_SWEEP, P_RETIRE, P_CHECK, P_RECORD, P_OUTCOME };
+  evk_t: enum { E_FRAME, E_REPORT, E_ACK };
 
-  -- Ghost name of one attempt of one exchange
-  owner_t: record
-    s: sess_t;
-    x: xid_t;
-    a: att_t;
-  end;
-
+  -- Session row, in the session RAM
   word_t: record
     xv: boolean;
-    xslot: slot_t;
+    rv0: boolean;
+    rslot0: slot_t;
+    rv1: boolean;
+    rslot1: slot_t;
+    bv: boolean;
   end;
 
-  open_t: record
-    s: sess_t;
-    gen: boolean;
-    tok: tok_t;
-    retry: boolean;
-    can_retry: boolean;
-    gx: xid_t;
-    ga: att_t;
-  end;
-
-  slot_rec_t: record
-    -- slot word, written by stage 2 alone
-    s: sess_t;
-    gen: boolean;
-    xid: xid_t;
-    att: att_t;
-    tok: tok_t;
+  -- Slot row and burst rows, in the slot store
+  row_t: record
     xs: xstate_t;
-    can_retry: boolean;
-    txd_seen: boolean;
-    rx_seen: boolean;
+    fid: fid_t;
     status: status_t;
-    -- flags, each with its own set and clear
+  end;
+
+  b0_t: record
+    count: 0..NFRAMES;
+    newest: fid_t;
+  end;
+
+  b1_t: record
+    ack: fid_t;          -- token of the kept acknowledgment
+  end;
+
+  -- Flags in flops
+  flag_t: record
     busy: boolean;
     active: boolean;
-    ev: boolean;
-    expired: boolean;
+    ended: boolean;
+    request: boolean;
+    finish: boolean;
+    txd_seen: boolean;
+    report_seen: boolean;
+    local_done: boolean;
+    chk: boolean;
+    due: boolean;
     rec_pend: boolean;
+    acc_pend: boolean;
     out_pend: boolean;
+    averaged: boolean;
     txc: claim_t;
     rxc: claim_t;
-    rx_held: boolean;
-    tx_early: boolean;
-    rx_early: boolean;
     txj: boolean;
     rxj: boolean;
-    -- data words: which attempt wrote t1 (word 0) and t4 (word 1)
-    d0v: boolean;
-    d0: owner_t;
-    d1v: boolean;
-    d1: owner_t;
   end;
 
-  cmd_t: record
-    kind: cmdk_t;
-    s: sess_t;
-    slot: slot_t;
-    tok: tok_t;
-    ack: boolean;
-    go: owner_t;          -- ghost: attempt the MAC event belongs to
-  end;
-
-  design_t: record
-    tbl: array [sess_t] of word_t;
-    sl: array [slot_t] of slot_rec_t;
-    -- open queue and its head
-    q: array [0..QDEPTH-1] of open_t;
-    qn: qcount_t;
-    loading: boolean;
-    ld: open_t;
-    head_v: boolean;
-    head: open_t;
-    open_busy: boolean;
-    -- pipeline
-    rdata: word_t;
-    r1v: boolean;
-    r1fresh: boolean;
-    r1cmd: cmd_t;
-    r1word: word_t;
-    r2v: boolean;
-    r2step: step_t;
-    r2cmd: cmd_t;
-    r2word: word_t;
-    r2first: slot_t;
-    r2free: boolean;
-    favor_rx: boolean;
-    abort_busy: boolean;
-    -- join request port
-    cand_v: boolean;
-    cand_slot: slot_t;
-    cand_tx: boolean;
-    reqv: boolean;
-    reqslot: slot_t;
-    reqtx: boolean;
-    reqcancel: boolean;
-    -- slot data port
-    rsp_second: boolean;
-    wq: boolean;
-    wqslot: slot_t;
-    words_full: boolean;
-    words_slot: slot_t;
-    -- record and outcome ports
-    xlock: boolean;
-    xslot: slot_t;
-    xsent: boolean;
-    rnext: read_t;
-    st0v: boolean;
-    st0: owner_t;
-    st1v: boolean;
-    st1: owner_t;
-    olock: boolean;
-    oslot: slot_t;
-  end;
-
-  ev_in_t: record
-    v: boolean;
-    s: sess_t;
-    tok: tok_t;
-    ack: boolean;
-    go: owner_t;
-  end;
-
-  sched_state_t: enum { SC_IDLE, SC_FLIGHT, SC_RETRY, SC_STOP };
-  sched_t: record
-    st: sched_state_t;
-    gen: boolean;
-    xid: 0..NEXCH;
-    tok: tok_t;
-  end;
-
-  mac_t: record
-    active: boolean;
-    tok: tok_t;
-    ack: boolean;
-    go: owner_t;
-    txd_sent: boolean;
-    rx_sent: boolean;
-  end;
-
-  ft_t: record
-    claimed: boolean;
-    late: boolean;
-    go: owner_t;
+  ev_t: record
+    kind: evk_t;
+    fid: fid_t;
+    fu: fid_t;           -- follow-up carried, 0 for none
   end;
 
 var
-  d: design_t;
+  -- Design state
+  tbl: word_t;
+  row: array [slot_t] of row_t;
+  b0: b0_t;
+  b1: b1_t;
+  fl: array [slot_t] of flag_t;
+  used: boolean;
+  live: boolean;
+  closed: boolean;
+  ackv: boolean;
+  wb0_v: boolean;        -- burst row 0 write of the last act, landing at the end of this cycle
+  wb0: b0_t;
+  wb1_n: 0..2;           -- burst row 1 write of the last act, landing after this many cycles
+  wb1: b1_t;
 
-  -- Inputs: the open pulse is taken by the next cycle, the others are held until ready
-  open_in: record v: boolean; o: open_t; end;
-  txd_in: ev_in_t;
-  rx_in: ev_in_t;
-  abort_in: record v: boolean; s: sess_t; end;
-  rsp_in: record v: boolean; slot: slot_t; tx: boolean; go: owner_t; end;
-  mark_in: record v: boolean; slot: slot_t; end;
+  -- Pass in flight and its reads
+  pv: boolean;
+  pk: pass_t;
+  pofs: ofs_t;
+  pslot: slot_t;
+  pev: ev_t;
+  rw: word_t;
+  rr: array [slot_t] of row_t;
+  rrv: array [slot_t] of boolean;
+  rb0: b0_t;
+  rb1: b1_t;
+  last_sweep: boolean;
+  last_retire: boolean;  -- the last pass that acted was a retirement
+  nv: boolean;           -- the next pass of the same command
+  nk: pass_t;
+  nev: ev_t;
+  fr_v: boolean;         -- a peer frame waiting for its lane
+  fr: ev_t;
+  favor_rx: boolean;
+  head_v: boolean;
+  open_busy: boolean;
+  close_busy: boolean;
 
-  -- Environment
-  ft: array [slot_t] of array [boolean] of ft_t;
-  sch: array [sess_t] of sched_t;
-  mac: array [sess_t] of mac_t;
-  credits: credit_t;
-  disturbed: boolean;
+  -- Join request port, emitter and outcome register
+  cand_v: boolean;
+  cand_slot: slot_t;
+  cand_tx: boolean;
+  reqv: boolean;
+  reqslot: slot_t;
+  reqtx: boolean;
+  reqcancel: boolean;
+  xlock: boolean;
+  xslot: slot_t;
+  xfid: fid_t;
+  xavg: boolean;
+  xsent: boolean;
+  rnext: 0..2;
+  olock: boolean;
+  oslot: slot_t;
+  ofid: fid_t;
+  ofinish: boolean;
+  accq: array [0..1] of slot_t;
+  accn: 0..2;
+  acc_pop: boolean;
+  fq: array [0..1] of slot_t;
+  fqn: 0..2;
+  fseen: array [slot_t] of boolean;
+  fbit: array [slot_t] of boolean;
 
-  -- Ghosts
-  opened: array [sess_t] of array [xid_t] of boolean;
-  recs: array [sess_t] of array [xid_t] of 0..1;
+  -- Inputs
+  open_in: boolean;
+  close_in: boolean;
+  txd_in: record v: boolean; req: boolean; fid: fid_t; end;
+  rx_in: record v: boolean; kind: evk_t; fid: fid_t; fu: fid_t; end;
+  rsp_in: record v: boolean; slot: slot_t; tx: boolean; fid: fid_t; end;
+  accept_in: boolean;
+  host_ready: boolean;
+  floor_in: record v: boolean; flag: boolean; fid: fid_t; end;
 
-function next_tok(t: tok_t): tok_t;
+  -- Environment and ghosts
+  g_b0: b0_t;            -- burst rows as last decided, for the stale-read check
+  g_b1: b1_t;
+  ft: array [slot_t] of array [boolean] of record claimed: boolean; fid: fid_t; end;
+  sent: fid_t;
+  acked: array [fid_t] of boolean;
+  reported: array [fid_t] of boolean;
+  taken: array [fid_t] of boolean;     -- frame taken by the matcher while the burst was open
+  opened: array [fid_t] of boolean;    -- frame that opened its exchange
+  rep_taken: array [fid_t] of boolean; -- report of the exchange taken by the matcher
+  recs: array [fid_t] of 0..1;
+  avgs: array [fid_t] of 0..1;
+  locals: array [fid_t] of 0..1;
+  unaccepted: 0..2;
+  aq: array [0..1] of fid_t;
+  aqn: 0..2;
+  flags: array [fid_t] of boolean;
+  burst_end: boolean;
+  credits_back: boolean;
+  phase_env: enum { E_IDLE, E_OPENED, E_LIVE, E_CLOSED, E_DONE };
+
+function act_ofs(k: pass_t): ofs_t;
 begin
-  if t = NTOK-1 then return 1; else return t + 1; endif;
+  switch k
+  case P_OPEN1, P_OPEN2, P_REQ_ACK, P_DROP: return 2;
+  case P_REPORT: return 5;
+  case P_LANE: return 4;
+  else return 3;
+  endswitch;
 end;
 
-function same(a: owner_t; b: owner_t): boolean;
+-- Passes named by a slot read the slot row first and the session row a cycle later
+function slot_first(k: pass_t): boolean;
 begin
-  return a.s = b.s & a.x = b.x & a.a = b.a;
+  return k = P_SWEEP | k = P_RETIRE | k = P_CHECK | k = P_RECORD | k = P_OUTCOME;
 end;
 
-function owner_of(r: slot_rec_t): owner_t;
-var o: owner_t;
+function xst(k: slot_t): xstate_t;
 begin
-  o.s := r.s;
-  o.x := r.xid;
-  o.a := r.att;
-  return o;
-end;
-
--- State as the ports read it: a slot is free until stage 2 writes its exchange
-function xst(r: slot_rec_t): xstate_t;
-begin
-  if r.busy & r.active then return r.xs; endif;
+  if fl[k].busy & fl[k].active then return row[k].xs; endif;
   return XS_FREE;
+end;
+
+function live_lane(r: row_t): boolean;
+begin
+  return r.xs = XS_WAIT | r.xs = XS_REPORT;
+end;
+
+function same_row(a: row_t; b: row_t): boolean;
+begin
+  if a.xs != b.xs then return false; endif;
+  if a.xs = XS_FREE then return true; endif;
+  if a.fid != b.fid then return false; endif;
+  if a.xs = XS_END then return a.status = b.status; endif;
+  return true;
+end;
+
+function same_word(a: word_t; b: word_t): boolean;
+begin
+  if a.xv != b.xv | a.rv0 != b.rv0 | a.rv1 != b.rv1 | a.bv != b.bv then return false; endif;
+  if a.rv0 then if a.rslot0 != b.rslot0 then return false; endif; endif;
+  if a.rv1 then if a.rslot1 != b.rslot1 then return false; endif; endif;
+  return true;
+end;
+
+procedure clear_flags(var f: flag_t);
+begin
+  f.busy := false;
+  f.active := false;
+  f.ended := false;
+  f.request := false;
+  f.finish := false;
+  f.txd_seen := false;
+  f.report_seen := false;
+  f.local_done := false;
+  f.chk := false;
+  f.due := false;
+  f.rec_pend := false;
+  f.acc_pend := false;
+  f.out_pend := false;
+  f.averaged := false;
+  f.txc := CL_NONE;
+  f.rxc := CL_NONE;
+  f.txj := false;
+  f.rxj := false;
+end;
+
+procedure clear_row(var r: row_t);
+begin
+  r.xs := XS_FREE;
+  undefine r.fid;
+  undefine r.status;
 end;
 
 function cancel_claim(c: claim_t): claim_t;
@@ -236,1060 +254,999 @@ begin
   return c;
 end;
 
-function stamps(r: slot_rec_t): boolean;
-begin
-  return xst(r) = XS_END & r.status = ST_COMPLETE;
-end;
-
--- End an RX cancel, letting a claim held behind it go next
-procedure release_rx(var r: slot_rec_t);
-begin
-  if r.rx_held then
-    r.rxc := CL_REQ;
-    r.rx_held := false;
-  else
-    r.rxc := CL_NONE;
-  endif;
-end;
-
 procedure clear_word(var w: word_t);
 begin
   w.xv := false;
-  undefine w.xslot;
+  w.rv0 := false; undefine w.rslot0;
+  w.rv1 := false; undefine w.rslot1;
+  w.bv := false;
 end;
 
-procedure free_slot(var r: slot_rec_t);
+procedure drop_ref(var w: word_t; k: slot_t);
 begin
-  undefine r;
-  r.busy := false;
-  r.active := false;
-  r.ev := false;
-  r.expired := false;
-  r.rec_pend := false;
-  r.out_pend := false;
-  r.txc := CL_NONE;
-  r.rxc := CL_NONE;
-  r.rx_held := false;
-  r.tx_early := false;
-  r.rx_early := false;
-  r.txj := false;
-  r.rxj := false;
-  r.d0v := false;
-  r.d1v := false;
+  if w.rv0 then
+    if w.rslot0 = k then
+      w.rv0 := w.rv1;
+      if w.rv1 then w.rslot0 := w.rslot1; else undefine w.rslot0; endif;
+      w.rv1 := false;
+      undefine w.rslot1;
+      return;
+    endif;
+  endif;
+  if w.rv1 then
+    if w.rslot1 = k then w.rv1 := false; undefine w.rslot1; endif;
+  endif;
 end;
 
-procedure mac_idle(var m: mac_t);
+-- The lane that no open exchange of the word uses
+function free_lane(w: word_t): slot_t;
 begin
-  undefine m;
-  m.active := false;
+  if w.rv0 then return 1 - w.rslot0; endif;
+  return 0;
 end;
 
--- Stage-2 claim change of the slot it writes
-function claim_after(ask: boolean; cancel: boolean; own: claim_t): claim_t;
+-- End an exchange in stage 2: record pending, claims cancelled, reference dropped
+procedure end_slot(k: slot_t; st: status_t; f: fid_t; var w: word_t);
 begin
-  if ask then return CL_REQ; endif;
-  if cancel then return cancel_claim(own); endif;
-  return own;
+  if st = ST_NO_REPORT then
+    assert !rep_taken[f] | fl[k].report_seen "report taken but never matched to its exchange";
+  endif;
+  row[k].xs := XS_END;
+  row[k].fid := f;
+  row[k].status := st;
+  fl[k].ended := true;
+  fl[k].rec_pend := true;
+  fl[k].txc := cancel_claim(fl[k].txc);
+  fl[k].rxc := cancel_claim(fl[k].rxc);
+  fl[k].due := false;
+  drop_ref(w, k);
 end;
 
--- One clock edge of the matcher; late_ok lets a cancelled claim still be answered
-procedure cycle(late_ok: boolean);
+-- Stage 2 of one pass, from its reads and the flags as they stand
+procedure act(var next_v: boolean; var next_k: pass_t; var wait_lane: boolean);
 var
-  p: design_t;
   w: word_t;
-  w1: word_t;
-  c: cmd_t;
-  sc: cmd_t;
-  v: slot_rec_t;
+  k: slot_t;
+  lane: slot_t;
+  hit: boolean;
+  accept: boolean;
+  nb0: b0_t;
+  nb1: b1_t;
+  wr0: boolean;
+  wr1: boolean;
+  partner: slot_t;
+begin
+  next_v := false;
+  undefine next_k;
+  wait_lane := false;
+  wr0 := false;
+  wr1 := false;
+  nb0 := g_b0;
+  nb1 := g_b1;
+
+  -- Every row a pass read must hold the last decided value
+  assert same_word(rw, tbl) "stale session row read";
+  for i: slot_t do
+    if rrv[i] then assert same_row(rr[i], row[i]) "stale slot row read"; endif;
+  endfor;
+  if pk = P_REPORT | pk = P_LANE | pk = P_CLOSE | slot_first(pk) then
+    assert rb0.count = g_b0.count & rb0.newest = g_b0.newest "stale burst row 0 read";
+  endif;
+  if pk = P_REPORT | pk = P_LANE | slot_first(pk) then
+    if ackv then assert rb1.ack = g_b1.ack "stale burst row 1 read"; endif;
+  endif;
+
+  w := rw;
+  switch pk
+  case P_OPEN1:
+    assert !w.xv & !w.bv "second burst of one session";
+    row[0].xs := XS_WAIT;
+    row[0].fid := 0;
+    undefine row[0].status;
+    fl[0].active := true;
+    fl[0].request := true;
+    used := true;
+    live := false;
+    closed := false;
+    ackv := false;
+    nb0.count := 0;
+    nb0.newest := 0;
+    wr0 := true;
+    nb1.ack := 0;
+    wr1 := true;
+    fl[0].busy := true;
+    fl[1].busy := true;
+    w.xv := true;
+    w.bv := true;
+    next_v := true;
+    next_k := P_OPEN2;
+  case P_OPEN2:
+    clear_row(row[1]);
+  case P_REQ_ACK:
+    if w.xv & rrv[0] then
+      if rr[0].xs = XS_WAIT & rr[0].fid = 0 & fl[0].busy & fl[0].active & !fl[0].txd_seen then
+        fl[0].txd_seen := true;
+        clear_row(row[0]);
+        fl[0].active := false;
+        fl[0].request := false;
+        live := true;
+        w.xv := false;
+        fl[0].chk := true;
+      endif;
+    endif;
+  case P_REPORT:
+    -- Both candidates, acting on the one whose token matches
+    hit := false;
+    lane := 0;
+    for i: slot_t do
+      if rrv[i] & !hit then
+        if pev.kind = E_ACK then
+          if rr[i].xs = XS_WAIT & rr[i].fid = pev.fid & !fl[i].txd_seen then hit := true; lane := i; endif;
+        elsif pev.fu != 0 then
+          if live_lane(rr[i]) & rr[i].fid = pev.fu & !fl[i].report_seen then hit := true; lane := i; endif;
+        endif;
+      endif;
+    endfor;
+    if hit & rw.rv0 & rw.rv1 then
+      if lane = rw.rslot1 then
+        if pev.kind = E_ACK then
+          cover "an acknowledgment joins the newer of two exchanges" true;
+        else
+          cover "a follow-up completes the newer of two exchanges" true;
+        endif;
+      endif;
+    endif;
+    if pev.kind = E_ACK then
+      if hit then
+        fl[lane].txd_seen := true;
+        fl[lane].txc := CL_REQ;
+        fl[lane].due := false;
+      elsif w.bv & live & !closed & (rb0.count = 0 | pev.fid > rb0.newest) then
+        -- an acknowledgment that overtook its frame waits in the burst
+        ackv := true;
+        nb1.ack := pev.fid;
+        wr1 := true;
+      endif;
+    else
+      if hit then
+        fl[lane].report_seen := true;
+        if rr[lane].xs = XS_REPORT then
+          end_slot(lane, ST_COMPLETE, rr[lane].fid, w);
+        endif;
+      endif;
+      if pev.kind = E_FRAME then
+        accept := w.bv & live & !closed & rb0.count < NFRAMES &
+                  !(rb0.count != 0 & pev.fid = rb0.newest);
+        if accept then
+          taken[pev.fid] := true;
+          next_v := true;
+          if w.rv0 & w.rv1 then next_k := P_DROP; else next_k := P_LANE; endif;
+        endif;
+      endif;
+    endif;
+  case P_DROP:
+    cover "a drop pass ends the older exchange" w.rv0;
+    if w.rv0 & rrv[0] then
+      k := w.rslot0;
+      end_slot(k, ST_NO_REPORT, row[k].fid, w);
+      if !fl[k].local_done then fl[k].out_pend := true; endif;
+    endif;
+    next_v := true;
+    next_k := P_LANE;
+  case P_LANE:
+    lane := free_lane(w);
+    accept := w.bv & live;
+    if LANE_RECHECK then accept := accept & !closed; endif;
+    if accept then
+      assert !fl[0].finish "exchange opened in a finished burst";
+      assert rrv[lane] & (rr[lane].xs = XS_FREE) "frame takes a lane with an exchange";
+      row[lane].xs := XS_WAIT;
+      row[lane].fid := pev.fid;
+      undefine row[lane].status;
+      fl[lane].active := true;
+      fl[lane].ended := false;
+      fl[lane].txd_seen := false;
+      fl[lane].report_seen := false;
+      fl[lane].local_done := false;
+      fl[lane].due := false;
+      fl[lane].txj := false;
+      fl[lane].rxj := false;
+      fl[lane].rxc := CL_REQ;
+      fl[lane].txc := CL_NONE;
+      if ackv then
+        if rb1.ack = pev.fid then
+          fl[lane].txd_seen := true;
+          fl[lane].txc := CL_REQ;
+        endif;
+        if rb1.ack <= pev.fid then ackv := false; endif;
+      endif;
+      if w.rv0 then w.rv1 := true; w.rslot1 := lane; else w.rv0 := true; w.rslot0 := lane; endif;
+      opened[pev.fid] := true;
+      nb0.count := rb0.count + 1;
+      nb0.newest := pev.fid;
+      wr0 := true;
+    endif;
+  case P_CLOSE:
+    if w.bv & fl[0].busy then
+      closed := true;
+      fl[0].chk := true;
+    endif;
+  case P_CHECK:
+    k := pslot;
+    partner := 1 - k;
+    if fl[k].busy & rrv[k] then
+      if rr[k].xs = XS_WAIT & fl[k].active & fl[k].txj & fl[k].rxj &
+         fl[k].txc = CL_NONE & fl[k].rxc = CL_NONE then
+        if fl[k].report_seen then
+          end_slot(k, ST_COMPLETE, rr[k].fid, w);
+          if !fl[k].local_done then fl[k].out_pend := true; endif;
+        else
+          row[k].xs := XS_REPORT;
+          fl[k].local_done := true;
+          fl[k].out_pend := true;
+          fl[k].due := false;
+        endif;
+      elsif k = 0 & closed & !fl[0].finish & !fl[0].active & !fl[1].active then
+        row[0].xs := XS_END;
+        row[0].fid := 0;
+        row[0].status := ST_COMPLETE;
+        fl[0].active := true;
+        fl[0].ended := true;
+        fl[0].finish := true;
+        fl[0].out_pend := true;
+        w.bv := false;
+      endif;
+    endif;
+  case P_SWEEP:
+    k := pslot;
+    if fl[k].busy & rrv[k] & fl[k].due then
+      if rr[k].xs = XS_REPORT & fl[k].active then
+        cover "a sweep check ends an exchange NO_REPORT" true;
+        end_slot(k, ST_NO_REPORT, rr[k].fid, w);
+      endif;
+      fl[k].due := false;
+    endif;
+  case P_RETIRE:
+    k := pslot;
+    cover "both lanes retire in consecutive passes" last_retire & !fl[k].finish;
+    assert fl[k].busy & fl[k].ended & !fl[k].rec_pend & !fl[k].acc_pend & !fl[k].out_pend
+      "retirement of a slot still in use";
+    if fl[k].finish then
+      assert !credits_back "credits returned twice";
+      credits_back := true;
+      clear_flags(fl[0]);
+      clear_flags(fl[1]);
+      clear_row(row[0]);
+      clear_row(row[1]);
+      used := false;
+      live := false;
+      closed := false;
+      ackv := false;
+    else
+      clear_row(row[k]);
+      fl[k].active := false;
+      fl[k].ended := false;
+      fl[k].averaged := false;
+      fl[k].txj := false;
+      fl[k].rxj := false;
+      fl[0].chk := true;
+    endif;
+  case P_RECORD:
+    k := pslot;
+    assert !xlock "record pass while the emitter is busy";
+    xlock := true;
+    xslot := k;
+    xfid := rr[k].fid;
+    xavg := !fl[k].averaged;
+    xsent := false;
+    rnext := 0;
+  case P_OUTCOME:
+    k := pslot;
+    olock := true;
+    oslot := k;
+    ofinish := fl[k].finish;
+    if fl[k].finish then ofid := 0; else ofid := rr[k].fid; endif;
+  endswitch;
+
+  -- The slot row and the session row land now, burst rows 0 and 1 one and two cycles later
+  tbl := w;
+  if wr0 then
+    g_b0 := nb0;
+    wb0_v := true;
+    wb0 := nb0;
+  endif;
+  if wr1 then
+    g_b1 := nb1;
+    wb1_n := 2;
+    wb1 := nb1;
+  endif;
+
+  -- A frame whose lane still holds an ended exchange waits in the frame register
+  if next_v then
+    if next_k = P_LANE then
+      lane := free_lane(w);
+      wait_lane := fl[lane].active;
+    endif;
+  endif;
+end;
+
+-- Reads of a pass at its offset, from the rows as they stood before this edge
+procedure pass_reads(p_tbl: word_t; p_row: array [slot_t] of row_t; p_b0: b0_t; p_b1: b1_t);
+var lane: slot_t;
+begin
+  if slot_first(pk) then
+    if pofs = 0 then rr[pslot] := p_row[pslot]; rrv[pslot] := true; endif;
+    if pofs = 1 then rw := p_tbl; rb0 := p_b0; endif;
+    if pofs = 2 then rb1 := p_b1; endif;
+    return;
+  endif;
+  if pofs = 0 then rw := p_tbl; endif;
+  switch pk
+  case P_REQ_ACK:
+    if pofs = 1 & rw.xv then rr[0] := p_row[0]; rrv[0] := true; endif;
+  case P_REPORT:
+    if pofs = 1 & rw.rv0 then rr[rw.rslot0] := p_row[rw.rslot0]; rrv[rw.rslot0] := true; endif;
+    if pofs = 2 & rw.rv1 & !ONE_CANDIDATE then
+      rr[rw.rslot1] := p_row[rw.rslot1];
+      rrv[rw.rslot1] := true;
+    endif;
+    if pofs = 3 then rb0 := p_b0; endif;
+    if pofs = 4 then rb1 := p_b1; endif;
+  case P_DROP:
+    if pofs = 1 & rw.rv0 then rr[rw.rslot0] := p_row[rw.rslot0]; rrv[rw.rslot0] := true; endif;
+  case P_LANE:
+    if pofs = 1 then
+      lane := free_lane(rw);
+      rr[lane] := p_row[lane];
+      rrv[lane] := true;
+    endif;
+    if pofs = 2 then rb0 := p_b0; endif;
+    if pofs = 3 then rb1 := p_b1; endif;
+  case P_CLOSE:
+    if pofs = 1 then rr[0] := p_row[0]; rrv[0] := true; endif;
+    if pofs = 2 then rb0 := p_b0; endif;
+  else
+  endswitch;
+end;
+
+procedure end_pass();
+begin
+  pv := false;
+  undefine pk;
+  pofs := 0;
+  undefine pslot;
+  undefine pev;
+  clear_word(rw);
+  for i: slot_t do rrv[i] := false; undefine rr[i]; endfor;
+  undefine rb0;
+  undefine rb1;
+end;
+
+-- One clock edge
+procedure cycle();
+var
+  p_fl: array [slot_t] of flag_t;
+  p_row: array [slot_t] of row_t;
+  p_tbl: word_t;
+  p_b0: b0_t;
+  p_b1: b1_t;
+  p_xlock: boolean;
+  p_olock: boolean;
+  p_fseen: array [slot_t] of boolean;
+  p_fbit: array [slot_t] of boolean;
+  acted: boolean;
+  next_v: boolean;
+  next_k: pass_t;
+  wait_lane: boolean;
+  sev: ev_t;
   can_issue: boolean;
-  open_queued: boolean;
-  internal: boolean;
-  anyev: boolean;
-  evk: slot_t;
-  take_open: boolean;
-  take_abort: boolean;
-  take_eval: boolean;
+  issue: boolean;
+  ik: pass_t;
+  islot: slot_t;
+  iev: ev_t;
+  found: boolean;
   take_rx: boolean;
   take_txd: boolean;
-  issue: boolean;
-  head_free: boolean;
-  head_direct: boolean;
-  queue_we: boolean;
-  queue_re: boolean;
-  open_done: boolean;
-  abort_done: boolean;
-  stall: boolean;
-  s2_write: boolean;
-  tgt: slot_t;
-  tx_ask: boolean;
-  tx_cancel: boolean;
-  rx_ask: boolean;
-  rx_cancel: boolean;
-  refresh: boolean;
-  restart_joins: boolean;
-  x: slot_t;
   k: slot_t;
-  seq_hold: boolean;
-  hold: boolean;
+  f: fid_t;
+  pickv: boolean;
   tx_hit: boolean;
   rx_hit: boolean;
   tx_join: boolean;
   rx_join: boolean;
-  rx_first: boolean;
-  take: boolean;
   sent_tx: boolean;
   sent_rx: boolean;
   locked_tx: boolean;
   locked_rx: boolean;
-  req_ready: boolean;
-  req_done: boolean;
-  pickv: boolean;
-  we: boolean;
-  weslot: slot_t;
-  retv: boolean;
-  rets: slot_t;
-  choose: boolean;
-  reuse: boolean;
-  release: boolean;
-  mark: boolean;
-  firstv: boolean;
-  first: slot_t;
-  found: boolean;
-  open_slot: slot_t;
-  tx_open: array [slot_t] of boolean;
-  rx_open: array [slot_t] of boolean;
   any_open: boolean;
   cand_new: slot_t;
-  jk: slot_t;
+  tx_open: array [slot_t] of boolean;
+  rx_open: array [slot_t] of boolean;
 begin
-  p := d;
-  open_done := false;
-  abort_done := false;
-  stall := false;
-  s2_write := false;
-  tgt := 0;
-  tx_ask := false; tx_cancel := false; rx_ask := false; rx_cancel := false;
-  refresh := false;
-  restart_joins := false;
-  we := false;
-  weslot := 0;
+  p_fl := fl;
+  p_row := row;
+  p_tbl := tbl;
+  p_b0 := b0;
+  p_b1 := b1;
+  p_xlock := xlock;
+  p_olock := olock;
+  p_fseen := fseen;
+  p_fbit := fbit;
+  acted := false;
+  next_v := false;
+  wait_lane := false;
 
-  -- Open queue head
-  open_queued := (p.head_v & !p.open_busy) | p.loading | p.qn != 0;
-
-  -- Stage 0: one command, lowest check first, the MAC ports in turn
-  can_issue := !p.r2v;
-  anyev := false;
-  evk := 0;
-  for i: slot_t do
-    if p.sl[i].ev & !anyev then anyev := true; evk := i; endif;
-  endfor;
-  internal := open_queued | (abort_in.v & !p.abort_busy);
-  take_open := can_issue & p.head_v & !p.open_busy;
-  take_abort := can_issue & !open_queued & !open_in.v & abort_in.v & !p.abort_busy;
-  take_eval := can_issue & !internal & anyev;
-  take_rx := rx_in.v & can_issue & !internal & !anyev & (!txd_in.v | p.favor_rx);
-  take_txd := txd_in.v & can_issue & !internal & !anyev & (!rx_in.v | !p.favor_rx);
-  issue := take_open | take_abort | take_eval | take_rx | take_txd;
-  undefine c;
-  if take_open then
-    c.kind := C_OPEN;
-    c.s := p.head.s;
-  elsif take_abort then
-    c.kind := C_ABORT;
-    c.s := abort_in.s;
-  elsif take_eval then
-    c.kind := C_EVAL;
-    c.s := p.sl[evk].s;
-    c.slot := evk;
-  elsif take_rx then
-    c.kind := C_RX;
-    c.s := rx_in.s;
-    c.tok := rx_in.tok;
-    c.go := rx_in.go;
-  elsif take_txd then
-    c.kind := C_TXD;
-    c.s := txd_in.s;
-    c.tok := txd_in.tok;
-    c.ack := txd_in.ack;
-    c.go := txd_in.go;
+  -- Pass in flight: its reads, then stage 2 at its act offset
+  if pv then
+    pofs := pofs + 1;
+    pass_reads(p_tbl, p_row, p_b0, p_b1);
   endif;
-  if take_eval then
-    d.sl[evk].ev := false;
+
+  -- Burst row writes of earlier acts land at the end of this cycle
+  if wb0_v then
+    b0 := wb0;
+    wb0_v := false;
+  endif;
+  if wb1_n = 1 then b1 := wb1; endif;
+  if wb1_n != 0 then wb1_n := wb1_n - 1; endif;
+
+  if pv then
+    if pofs = act_ofs(pk) then
+      act(next_v, next_k, wait_lane);
+      last_retire := pk = P_RETIRE;
+      acted := true;
+      sev := pev;
+      if pk = P_OPEN2 then
+        open_busy := false;
+        head_v := false;
+      endif;
+      if pk = P_CLOSE then
+        close_busy := false;
+        close_in := false;
+      endif;
+      end_pass();
+      if next_v & wait_lane then
+        fr_v := true;
+        fr := sev;
+      elsif next_v then
+        nv := true;
+        nk := next_k;
+        nev := sev;
+      endif;
+    endif;
   endif;
 
   -- Join request port: the candidate registered a cycle ago is taken if its claim still waits
   pickv := false;
-  if !p.reqv & p.cand_v then
-    k := p.cand_slot;
-    if p.cand_tx then
-      pickv := p.sl[k].txc = CL_REQ | p.sl[k].txc = CL_CANCEL;
+  if !reqv & cand_v then
+    k := cand_slot;
+    if cand_tx then
+      pickv := p_fl[k].txc = CL_REQ | p_fl[k].txc = CL_CANCEL;
     else
-      pickv := p.sl[k].rxc = CL_REQ | p.sl[k].rxc = CL_CANCEL;
+      pickv := p_fl[k].rxc = CL_REQ | p_fl[k].rxc = CL_CANCEL;
     endif;
   endif;
   if pickv then
-    k := p.cand_slot;
-    if p.cand_tx & p.sl[k].txc = CL_REQ then d.sl[k].txc := CL_OUT; endif;
-    if !p.cand_tx & p.sl[k].rxc = CL_REQ then d.sl[k].rxc := CL_OUT; endif;
+    k := cand_slot;
+    if cand_tx & p_fl[k].txc = CL_REQ then fl[k].txc := CL_OUT; endif;
+    if !cand_tx & p_fl[k].rxc = CL_REQ then fl[k].rxc := CL_OUT; endif;
   endif;
-
-  -- The frame table takes the presented request unless a late answer of that claim waits
-  req_ready := true;
-  if p.reqv then
-    req_ready := !ft[p.reqslot][p.reqtx].late;
-  endif;
-  req_done := p.reqv & req_ready;
-  if req_done then
-    k := p.reqslot;
-    if p.reqcancel then
-      if ft[k][p.reqtx].claimed then
-        ft[k][p.reqtx].claimed := false;
-        if LATE_ANSWERS & !disturbed & late_ok then
-          ft[k][p.reqtx].late := true;
-          disturbed := true;
-        else
-          undefine ft[k][p.reqtx].go;
-        endif;
-      endif;
-      if p.reqtx then d.sl[k].txc := CL_NONE; else release_rx(d.sl[k]); endif;
+  if reqv then
+    k := reqslot;
+    if reqcancel then
+      ft[k][reqtx].claimed := false;
+      undefine ft[k][reqtx].fid;
+      if reqtx then fl[k].txc := CL_NONE; else fl[k].rxc := CL_NONE; endif;
     else
-      assert !ft[k][p.reqtx].claimed & !ft[k][p.reqtx].late "claim ahead of the cancel of the last one";
-      ft[k][p.reqtx].claimed := true;
-      ft[k][p.reqtx].go := owner_of(p.sl[k]);
+      assert !ft[k][reqtx].claimed "claim ahead of the cancel of the last one";
+      ft[k][reqtx].claimed := true;
+      ft[k][reqtx].fid := p_row[k].fid;
     endif;
   endif;
 
-  -- Join answer, held in the stage-2 cycle of a responder open and for an RX join's first word
-  seq_hold := false;
-  if p.r2v then
-    if p.r2cmd.kind = C_OPEN then seq_hold := !p.head.retry; endif;
-  endif;
-  hold := seq_hold;
-  tx_hit := false; rx_hit := false; tx_join := false; rx_join := false;
-  locked_tx := false; locked_rx := false;
-  jk := 0;
+  -- Join answers
   if rsp_in.v then
     k := rsp_in.slot;
-    jk := k;
-    locked_tx := (p.reqv & p.reqtx & p.reqslot = k) | (pickv & p.cand_tx & p.cand_slot = k);
-    locked_rx := (p.reqv & !p.reqtx & p.reqslot = k) | (pickv & !p.cand_tx & p.cand_slot = k);
-    sent_tx := !(p.reqv & p.reqtx & p.reqslot = k & !p.reqcancel) & !p.sl[k].tx_early;
-    sent_rx := !(p.reqv & !p.reqtx & p.reqslot = k & !p.reqcancel) & !p.sl[k].rx_early;
-    tx_hit := rsp_in.tx & sent_tx & (p.sl[k].txc = CL_OUT | p.sl[k].txc = CL_CANCEL);
-    rx_hit := !rsp_in.tx & sent_rx & (p.sl[k].rxc = CL_OUT | p.sl[k].rxc = CL_CANCEL);
-    tx_join := tx_hit & p.sl[k].txc = CL_OUT & xst(p.sl[k]) != XS_END;
-    rx_join := !tx_hit & rx_hit & p.sl[k].rxc = CL_OUT & xst(p.sl[k]) != XS_END;
-  endif;
-  rx_first := rsp_in.v & rx_join & !p.rsp_second & !hold;
-  take := rsp_in.v & !hold & !rx_first;
-  if rx_first then
-    d.rsp_second := true;
-    assert same(rsp_in.go, owner_of(p.sl[rsp_in.slot])) "t4 of another attempt";
-    we := true;
-    weslot := rsp_in.slot;
-    d.sl[rsp_in.slot].d1v := true;
-    d.sl[rsp_in.slot].d1 := rsp_in.go;
-  elsif take then
-    d.rsp_second := false;
-    k := rsp_in.slot;
+    locked_tx := (reqv & reqtx & reqslot = k) | (pickv & cand_tx & cand_slot = k);
+    locked_rx := (reqv & !reqtx & reqslot = k) | (pickv & !cand_tx & cand_slot = k);
+    sent_tx := !(reqv & reqtx & reqslot = k & !reqcancel);
+    sent_rx := !(reqv & !reqtx & reqslot = k & !reqcancel);
+    tx_hit := rsp_in.tx & sent_tx & (p_fl[k].txc = CL_OUT | p_fl[k].txc = CL_CANCEL);
+    rx_hit := !rsp_in.tx & sent_rx & (p_fl[k].rxc = CL_OUT | p_fl[k].rxc = CL_CANCEL);
+    tx_join := tx_hit & p_fl[k].txc = CL_OUT & !p_fl[k].ended;
+    rx_join := !tx_hit & rx_hit & p_fl[k].rxc = CL_OUT & !p_fl[k].ended;
     if tx_hit then
-      if p.sl[k].txc = CL_OUT | !locked_tx then d.sl[k].txc := CL_NONE; endif;
+      if p_fl[k].txc = CL_OUT | !locked_tx then fl[k].txc := CL_NONE; endif;
     elsif rx_hit then
-      if p.sl[k].rxc = CL_OUT then
-        d.sl[k].rxc := CL_NONE;
-      elsif !locked_rx then
-        release_rx(d.sl[k]);
-      endif;
+      if p_fl[k].rxc = CL_OUT | !locked_rx then fl[k].rxc := CL_NONE; endif;
     endif;
     if tx_join then
-      assert same(rsp_in.go, owner_of(p.sl[k])) "t1 of another attempt";
-      d.sl[k].txj := true;
-      d.sl[k].ev := true;
-      we := true;
-      weslot := k;
-      d.sl[k].d0v := true;
-      d.sl[k].d0 := rsp_in.go;
+      assert rsp_in.fid = p_row[k].fid "t3 of another exchange";
+      fl[k].txj := true;
+      fl[k].chk := true;
     endif;
     if rx_join then
-      assert same(rsp_in.go, owner_of(p.sl[k])) "t4 of another attempt";
-      d.sl[k].rxj := true;
-      d.sl[k].ev := true;
-      we := true;
-      weslot := k;
+      assert rsp_in.fid = p_row[k].fid "t2 of another exchange";
+      fl[k].rxj := true;
+      fl[k].chk := true;
     endif;
   endif;
-  if take then
-    for i: slot_t do
-      d.sl[i].tx_early := false;
-      d.sl[i].rx_early := false;
-    endfor;
+  if rsp_in.v then
+    rsp_in.v := false; undefine rsp_in.slot; undefine rsp_in.tx; undefine rsp_in.fid;
   endif;
-  if req_done & !p.reqcancel then
-    if p.reqtx then
-      d.sl[p.reqslot].tx_early := rsp_in.v & !take;
+
+  -- Floor answer for the oldest averaged slot
+  if floor_in.v then
+    assert fqn > 0 "floor answer with no transfer waiting";
+    k := fq[0];
+    assert p_fl[k].busy & p_fl[k].averaged & p_row[k].fid = floor_in.fid "floor answer kept with another exchange";
+    assert !p_fseen[k] "second floor answer for one slot";
+    fseen[k] := true;
+    fbit[k] := floor_in.flag;
+    if fqn = 2 then fq[0] := fq[1]; else undefine fq[0]; endif;
+    undefine fq[1];
+    fqn := fqn - 1;
+    floor_in.v := false;
+    undefine floor_in.flag;
+    undefine floor_in.fid;
+  endif;
+
+  -- Emitter: reads the data words, then presents the averaging transfer or the record
+  if xlock & rnext = 2 & !xsent then
+    k := xslot;
+    f := xfid;
+    if xavg then
+      assert avgs[f] = 0 "second averaging transfer";
+      assert recs[f] = 0 "averaging after the record";
+      avgs[f] := 1;
+      fl[k].averaged := true;
+      fq[fqn] := k;
+      fqn := fqn + 1;
+      aq[aqn] := f;
+      aqn := aqn + 1;
+      xsent := true;
+    elsif host_ready then
+      assert recs[f] = 0 "second record for one exchange";
+      assert avgs[f] = 1 "record before its averaging transfer";
+      assert p_fseen[k] "record before its floor answer";
+      assert p_fbit[k] = flags[f] "record with another exchange's floor flag";
+      recs[f] := 1;
+      fl[k].rec_pend := false;
+      fl[k].acc_pend := true;
+      fseen[k] := false;
+      undefine fbit[k];
+      accq[accn] := k;
+      accn := accn + 1;
+      unaccepted := unaccepted + 1;
+      xsent := true;
+    endif;
+  elsif xlock & xsent then
+    xlock := false;
+    xsent := false;
+    undefine xslot;
+    undefine xfid;
+    undefine xavg;
+    rnext := 0;
+  elsif xlock then
+    rnext := rnext + 1;
+  endif;
+
+  -- The host's acceptance reaches the oldest record a cycle after its pulse
+  if acc_pop then
+    k := accq[0];
+    fl[k].acc_pend := false;
+    if accn = 2 then accq[0] := accq[1]; else undefine accq[0]; endif;
+    undefine accq[1];
+    accn := accn - 1;
+    acc_pop := false;
+  endif;
+  if accept_in then
+    acc_pop := true;
+    accept_in := false;
+  endif;
+
+  -- Outcome register, always taken
+  if p_olock then
+    k := oslot;
+    assert p_fl[k].busy & p_fl[k].out_pend "outcome of a slot with none to give";
+    if ofinish then
+      assert !burst_end "second burst end";
+      for g: fid_t do
+        assert g = 0 | !(opened[g] | FRAME_ORDER & taken[g]) | (recs[g] = 1 & avgs[g] = 1)
+          "burst end before an exchange ended";
+      endfor;
+      if FRAME_ORDER | !LANE_RECHECK then
+        assert !fr_v "burst end while a frame waits for its lane";
+      endif;
+      assert unaccepted = 0 & !accept_in & !acc_pop "burst end before a record was accepted";
+      burst_end := true;
     else
-      d.sl[p.reqslot].rx_early := rsp_in.v & !take;
+      assert locals[ofid] = 0 "second local outcome";
+      locals[ofid] := 1;
     endif;
-  endif;
-  if !CHECK_SET_WINS & take_eval & (tx_join | rx_join) & take & jk = evk then
-    d.sl[evk].ev := false;
-  endif;
-  if take then
-    rsp_in.v := false;
-    undefine rsp_in.slot;
-    undefine rsp_in.tx;
-    undefine rsp_in.go;
+    fl[k].out_pend := false;
+    olock := false;
+    undefine oslot;
+    undefine ofid;
+    undefine ofinish;
   endif;
 
-  -- Record and outcome ports, always ready
-  if p.xlock & p.rnext = 4 & !p.xsent then
-    k := p.xslot;
-    v := p.sl[k];
-    assert recs[v.s][v.xid] = 0 "second record for one exchange";
-    recs[v.s][v.xid] := 1;
-    if v.txj then
-      assert p.st0v & same(p.st0, owner_of(v)) "record t1 from another attempt";
-    endif;
-    if v.rxj then
-      assert p.st1v & same(p.st1, owner_of(v)) "record t4 from another attempt";
-    endif;
-    d.sl[k].rec_pend := false;
-  endif;
-  if p.olock then
-    k := p.oslot;
-    v := p.sl[k];
-    assert v.busy & v.out_pend "outcome of a slot with none to give";
-    if stamps(v) then
-      assert p.xlock & p.rnext = 4 & p.xslot = k "outcome stamps not staged";
-      assert p.st0v & same(p.st0, owner_of(v)) & p.st1v & same(p.st1, owner_of(v))
-        "outcome stamps from another attempt";
-    endif;
-    if sch[v.s].st != SC_STOP & sch[v.s].gen = v.gen then
-      assert sch[v.s].st = SC_FLIGHT & sch[v.s].xid = v.xid "outcome for an exchange not in flight";
-      if xst(v) = XS_RETRY then
-        sch[v.s].st := SC_RETRY;
-      else
-        sch[v.s].st := SC_IDLE;
-        sch[v.s].xid := sch[v.s].xid + 1;
-      endif;
-    endif;
-    d.sl[k].out_pend := false;
-  endif;
-
-  -- Stage 2: decide against the registered slots, write one slot word and the table word
-  if p.r2v then
-    w := p.r2word;
-    sc := p.r2cmd;
-    switch sc.kind
-    case C_OPEN:
-      open_done := true;
-      if !p.head.retry then
-        assert p.r2free "open with no free slot";
-        tgt := p.r2first;
-        s2_write := true;
-        assert !w.xv "second exchange of one session in flight";
-        d.sl[tgt].s := p.head.s;
-        d.sl[tgt].gen := p.head.gen;
-        d.sl[tgt].xid := p.head.gx;
-        d.sl[tgt].att := p.head.ga;
-        d.sl[tgt].tok := p.head.tok;
-        d.sl[tgt].xs := XS_WAIT;
-        d.sl[tgt].active := true;
-        d.sl[tgt].busy := true;
-        d.sl[tgt].can_retry := p.head.can_retry;
-        d.sl[tgt].txd_seen := false;
-        d.sl[tgt].rx_seen := false;
-        undefine d.sl[tgt].status;
-        restart_joins := true;
-        refresh := true;
-        w.xv := true;
-        w.xslot := tgt;
-      else
-        assert w.xv "retry without its slot";
-        tgt := w.xslot;
-        assert xst(p.sl[tgt]) = XS_RETRY "retry of a slot not waiting for it";
-        s2_write := true;
-        d.sl[tgt].xs := XS_WAIT;
-        d.sl[tgt].tok := p.head.tok;
-        d.sl[tgt].att := p.head.ga;
-        d.sl[tgt].can_retry := p.head.can_retry;
-        d.sl[tgt].txd_seen := false;
-        d.sl[tgt].rx_seen := false;
-        restart_joins := true;
-        refresh := true;
-      endif;
-    case C_TXD:
-      if w.xv then
-        x := w.xslot;
-        tgt := x;
-        s2_write := true;
-        v := p.sl[x];
-        if xst(v) = XS_WAIT & v.tok = sc.tok & !v.txd_seen then
-          assert same(sc.go, owner_of(v)) "TX-done credited to another attempt";
-          refresh := true;
-          if sc.ack then
-            d.sl[x].txd_seen := true;
-            tx_ask := true;
-          else
-            d.sl[x].rx_seen := false;
-            rx_cancel := true;
-            if JOIN_RESTART_WINS | !(take & rx_join & jk = x) then d.sl[x].rxj := false; endif;
-            if v.can_retry then
-              d.sl[x].xs := XS_RETRY;
-              d.sl[x].out_pend := true;
-            else
-              d.sl[x].xs := XS_END;
-              d.sl[x].status := ST_FAILED;
-              d.sl[x].rec_pend := true;
-              d.sl[x].out_pend := true;
-              tx_cancel := true;
-              w.xv := false;
-              undefine w.xslot;
-            endif;
-          endif;
-        endif;
-      endif;
-    case C_RX:
-      if w.xv then
-        x := w.xslot;
-        tgt := x;
-        s2_write := true;
-        v := p.sl[x];
-        if xst(v) = XS_WAIT & v.tok = sc.tok & !v.rx_seen then
-          assert same(sc.go, owner_of(v)) "response credited to another attempt";
-          d.sl[x].rx_seen := true;
-          rx_ask := true;
-          refresh := true;
-        endif;
-      endif;
-    case C_EVAL:
-      k := sc.slot;
-      tgt := k;
-      s2_write := true;
-      v := p.sl[k];
-      if v.busy then
-        if v.s = sc.s then
-          if xst(v) = XS_WAIT & v.expired then
-            d.sl[k].xs := XS_END;
-            d.sl[k].status := ST_TIMEOUT;
-            d.sl[k].rec_pend := true;
-            d.sl[k].out_pend := true;
-            tx_cancel := true;
-            rx_cancel := true;
-            if w.xv then
-              if w.xslot = k then w.xv := false; undefine w.xslot; endif;
-            endif;
-          elsif xst(v) = XS_WAIT & v.txj & v.rxj & v.txc = CL_NONE & v.rxc = CL_NONE then
-            d.sl[k].xs := XS_END;
-            d.sl[k].status := ST_COMPLETE;
-            d.sl[k].rec_pend := true;
-            d.sl[k].out_pend := true;
-            tx_cancel := true;
-            rx_cancel := true;
-            if w.xv then
-              if w.xslot = k then w.xv := false; undefine w.xslot; endif;
-            endif;
-          endif;
-        endif;
-      endif;
-    case C_ABORT:
-      -- One slot a step: the exchange first, then the lanes and the burst, which
-      -- responder sessions do not have
-      if p.r2step = 0 then
-        if w.xv then
-          x := w.xslot;
-          tgt := x;
-          s2_write := true;
-          v := p.sl[x];
-          if xst(v) != XS_END & xst(v) != XS_FREE then
-            d.sl[x].xs := XS_END;
-            d.sl[x].status := ST_ABORTED;
-            d.sl[x].rec_pend := true;
-            tx_cancel := true;
-            rx_cancel := true;
-          endif;
-        endif;
-        w.xv := false;
-        undefine w.xslot;
-      endif;
-      if p.r2step = ABORT_STEPS-1 then
-        abort_done := true;
-      else
-        stall := true;
-      endif;
-    endswitch;
-    d.tbl[sc.s] := w;
-  endif;
-
-  -- Apply the stage-2 step to the claims and join flags of its slot
-  if s2_write then
-    k := tgt;
-    d.sl[k].txc := claim_after(tx_ask, tx_cancel, d.sl[k].txc);
-    if rx_ask & d.sl[k].rxc = CL_CANCEL then
-      -- the new claim waits behind the cancel of the last one
-      d.sl[k].rx_held := true;
-    elsif rx_ask | rx_cancel then
-      d.sl[k].rxc := claim_after(rx_ask, rx_cancel, d.sl[k].rxc);
-      d.sl[k].rx_held := false;
-    endif;
-    if restart_joins then
-      if JOIN_RESTART_WINS | !(take & (tx_join | rx_join) & jk = k) then
-        d.sl[k].txj := false;
-        d.sl[k].rxj := false;
-      endif;
-    endif;
-    if refresh then
-      d.sl[k].expired := false;
-    endif;
-  endif;
-
-  -- Seal the table word that stage 2 wrote; the burst_seq write of an open goes first
-  if seq_hold & p.r2free then
-    we := true;
-    weslot := p.r2first;
-  endif;
-
-  -- Timeout mark from the sweep, dropped if the slot was stamped this cycle
-  mark := false;
-  if mark_in.v then
-    k := mark_in.slot;
-    mark := p.sl[k].busy & !p.sl[k].expired & xst(p.sl[k]) = XS_WAIT & !(refresh & s2_write & tgt = k);
-    if mark then
-      d.sl[k].expired := true;
-      d.sl[k].ev := true;
-    endif;
-    mark_in.v := false;
-    undefine mark_in.slot;
-  endif;
-
-  -- Retire one finished slot
-  retv := false;
-  rets := 0;
-  for i: slot_t do
-    if !retv & p.sl[i].busy & xst(p.sl[i]) = XS_END & !p.sl[i].rec_pend & !p.sl[i].out_pend &
-       p.sl[i].txc = CL_NONE & p.sl[i].rxc = CL_NONE then
-      retv := true;
-      rets := i;
-    endif;
-  endfor;
-  if retv then
-    free_slot(d.sl[rets]);
-    assert credits < NSLOT "credit returned twice";
-    credits := credits + 1;
-  endif;
-
-  -- Record transfers: choose, read four words, present, release
-  release := p.xlock & p.xsent & !(p.sl[p.xslot].out_pend & stamps(p.sl[p.xslot]));
-  choose := false;
-  first := 0;
-  firstv := false;
-  for i: slot_t do
-    if !firstv & p.sl[i].busy & xst(p.sl[i]) = XS_END & p.sl[i].rec_pend then
-      firstv := true; first := i;
-    endif;
-  endfor;
-  if !p.xlock & !p.wq & firstv then choose := true; endif;
-  reuse := false;
-  if p.words_full then reuse := p.words_slot = first; endif;
-  if p.xlock then
-    if release then
-      d.xlock := false;
-      d.xsent := false;
-      undefine d.xslot;
-      d.rnext := 0;
-    elsif p.rnext = 4 & !p.xsent then
-      d.xsent := true;
-    endif;
-    if p.rnext < 4 then
-      d.rnext := p.rnext + 1;
-      if p.rnext = 1 then
-        d.st1v := p.sl[p.xslot].d1v;
-        if p.sl[p.xslot].d1v then d.st1 := p.sl[p.xslot].d1; else undefine d.st1; endif;
-      endif;
-      if p.rnext = 3 then d.words_full := true; endif;
-    endif;
-  elsif choose then
-    d.xlock := true;
-    d.xslot := first;
-    if reuse then
-      d.rnext := 4;
+  -- Stage 0: the next pass of a command first, then the commands in their order
+  can_issue := !pv & (!acted | EARLY_ISSUE);
+  issue := false;
+  ik := P_CHECK;
+  islot := 0;
+  undefine iev;
+  if can_issue then
+    if nv then
+      issue := true;
+      ik := nk;
+      iev := nev;
+      nv := false;
+      undefine nk;
+      undefine nev;
     else
-      d.rnext := 1;
-      d.words_full := false;
-      d.words_slot := first;
-      d.st0v := p.sl[first].d0v;
-      if p.sl[first].d0v then d.st0 := p.sl[first].d0; else undefine d.st0; endif;
-    endif;
-  endif;
-  if !(p.xlock & p.rnext = 3) & !(choose & !reuse) & p.wq & p.words_full then
-    if p.wqslot = p.words_slot then d.words_full := false; endif;
-  endif;
-  d.wq := we;
-  if we then d.wqslot := weslot; else undefine d.wqslot; endif;
-
-  -- Outcome port, lowest slot first; a COMPLETE outcome waits for its staged words
-  if p.olock then
-    d.olock := false;
-    undefine d.oslot;
-  else
-    found := false;
-    for i: slot_t do
-      if !found & p.sl[i].busy & p.sl[i].out_pend then
-        if !stamps(p.sl[i]) | (p.xlock & p.rnext = 4 & p.xslot = i) then
-          found := true;
-          d.olock := true;
-          d.oslot := i;
+      found := false;
+      if !last_sweep then
+        for i: slot_t do
+          if !found & fl[i].busy & fl[i].due then found := true; islot := i; ik := P_SWEEP; endif;
+        endfor;
+      endif;
+      if !found & head_v & !open_busy then
+        found := true; ik := P_OPEN1; open_busy := true;
+      endif;
+      if !found & close_in & !close_busy & !head_v & !open_in & !(CLOSE_WAITS_FRAME & fr_v) then
+        found := true; ik := P_CLOSE; close_busy := true;
+      endif;
+      for i: slot_t do
+        if !found & fl[i].busy & fl[i].ended & !fl[i].rec_pend & !fl[i].acc_pend &
+           !fl[i].out_pend & fl[i].txc = CL_NONE & fl[i].rxc = CL_NONE &
+           !(xlock & xslot = i) & !(olock & oslot = i) then
+          found := true; islot := i; ik := P_RETIRE;
+        endif;
+      endfor;
+      for i: slot_t do
+        if !found & fl[i].chk then found := true; islot := i; ik := P_CHECK; endif;
+      endfor;
+      if !xlock then
+        for i: slot_t do
+          if !found & fl[i].busy & fl[i].ended & fl[i].rec_pend & (!fl[i].averaged | fseen[i]) then
+            found := true; islot := i; ik := P_RECORD;
+          endif;
+        endfor;
+      endif;
+      if !olock then
+        for i: slot_t do
+          if !found & fl[i].busy & fl[i].out_pend then found := true; islot := i; ik := P_OUTCOME; endif;
+        endfor;
+      endif;
+      if found then
+        issue := true;
+        if ik = P_CHECK then fl[islot].chk := false; endif;
+      elsif fr_v then
+        -- the waiting frame's lane pass, in the place of an RX event
+        if !fl[free_lane(tbl)].active then
+          cover "a waiting frame takes its lane" true;
+          issue := true; ik := P_LANE; iev := fr;
+          fr_v := false;
+          undefine fr;
+        endif;
+      else
+        take_rx := rx_in.v & (!txd_in.v | favor_rx);
+        take_txd := txd_in.v & !take_rx;
+        if take_rx then
+          issue := true; ik := P_REPORT;
+          iev.kind := rx_in.kind; iev.fid := rx_in.fid; iev.fu := rx_in.fu;
+          if rx_in.fu != 0 then rep_taken[rx_in.fu] := true; endif;
+          rx_in.v := false; undefine rx_in.kind; undefine rx_in.fid; undefine rx_in.fu;
+          favor_rx := false;
+        elsif take_txd then
+          issue := true;
+          if txd_in.req then ik := P_REQ_ACK; else ik := P_REPORT; endif;
+          iev.kind := E_ACK; iev.fid := txd_in.fid; iev.fu := 0;
+          txd_in.v := false; undefine txd_in.req; undefine txd_in.fid;
+          favor_rx := true;
         endif;
       endif;
-    endfor;
+    endif;
+  endif;
+  if issue then
+    last_sweep := ik = P_SWEEP;
+    pv := true;
+    pk := ik;
+    pofs := 0;
+    pslot := islot;
+    pev := iev;
+    pass_reads(p_tbl, p_row, p_b0, p_b1);
   endif;
 
   -- Join request port: lock the taken candidate, register the next one
-  if p.reqv then
-    if req_done then
-      d.reqv := false;
-      undefine d.reqslot; undefine d.reqtx; undefine d.reqcancel;
-    endif;
+  if reqv then
+    reqv := false;
+    undefine reqslot; undefine reqtx; undefine reqcancel;
   elsif pickv then
-    d.reqv := true;
-    d.reqslot := p.cand_slot;
-    d.reqtx := p.cand_tx;
-    if p.cand_tx then
-      d.reqcancel := p.sl[p.cand_slot].txc = CL_CANCEL;
-    else
-      d.reqcancel := p.sl[p.cand_slot].rxc = CL_CANCEL;
-    endif;
+    reqv := true;
+    reqslot := cand_slot;
+    reqtx := cand_tx;
+    if cand_tx then reqcancel := p_fl[cand_slot].txc = CL_CANCEL;
+    else reqcancel := p_fl[cand_slot].rxc = CL_CANCEL; endif;
   endif;
   any_open := false;
   cand_new := 0;
   for i: slot_t do
-    tx_open[i] := p.sl[i].txc = CL_REQ | p.sl[i].txc = CL_CANCEL;
-    rx_open[i] := p.sl[i].rxc = CL_REQ | p.sl[i].rxc = CL_CANCEL;
-    if p.reqv & p.reqslot = i then
-      if p.reqtx then tx_open[i] := false; else rx_open[i] := false; endif;
-    endif;
+    tx_open[i] := p_fl[i].txc = CL_REQ | p_fl[i].txc = CL_CANCEL;
+    rx_open[i] := p_fl[i].rxc = CL_REQ | p_fl[i].rxc = CL_CANCEL;
     if !any_open & (tx_open[i] | rx_open[i]) then any_open := true; cand_new := i; endif;
   endfor;
-  d.cand_v := any_open;
+  cand_v := any_open;
   if any_open then
-    d.cand_slot := cand_new;
-    d.cand_tx := tx_open[cand_new];
+    cand_slot := cand_new;
+    cand_tx := tx_open[cand_new];
   else
-    undefine d.cand_slot;
-    undefine d.cand_tx;
+    undefine cand_slot;
+    undefine cand_tx;
   endif;
 
-  -- Open queue: push every open, load the head when it frees
-  head_free := !p.head_v | open_done;
-  head_direct := open_in.v & head_free & !p.loading & p.qn = 0;
-  queue_we := open_in.v & !head_direct;
-  queue_re := head_free & !p.loading & p.qn != 0;
-  if p.loading then
-    d.head_v := true;
-    d.head := p.ld;
-  elsif head_direct then
-    d.head_v := true;
-    d.head := open_in.o;
-  elsif open_done then
-    d.head_v := false;
-    undefine d.head;
-  endif;
-  d.loading := queue_re;
-  if queue_re then
-    d.ld := p.q[0];
-    for i: 0..QDEPTH-2 do
-      d.q[i] := p.q[i+1];
-    endfor;
-    undefine d.q[QDEPTH-1];
-    d.qn := p.qn - 1;
-  else
-    undefine d.ld;
-  endif;
-  if queue_we then
-    assert d.qn < QDEPTH "open queue overflow";
-    d.q[d.qn] := open_in.o;
-    d.qn := d.qn + 1;
-  endif;
-  if open_in.v then
-    open_in.v := false;
-    undefine open_in.o;
-  endif;
-  if take_open then
-    d.open_busy := true;
-  elsif open_done then
-    d.open_busy := false;
-  endif;
-
-  -- Stage 1 word, with the stage-2 bypass
-  undefine w1;
-  if p.r1v then
-    if p.r1fresh then w1 := p.rdata; else w1 := p.r1word; endif;
-    if BYPASS & p.r2v & p.r2cmd.s = p.r1cmd.s then
-      w1 := d.tbl[p.r2cmd.s];
-    endif;
-  endif;
-
-  -- Advance the pipeline, or hold stages 1 and 2 while stage 2 takes another step
-  if p.r2v & stall then
-    d.r2step := p.r2step + 1;
-    d.r2word := d.tbl[p.r2cmd.s];
-    if p.r1v then
-      d.r1word := w1;
-      d.r1fresh := false;
-    endif;
-  else
-    d.r2v := p.r1v;
-    d.r2step := 0;
-    if p.r1v then
-      d.r2cmd := p.r1cmd;
-      d.r2word := w1;
-      -- allocation as the free slots stand when the command leaves stage 1
-      firstv := false;
-      for i: slot_t do
-        if !firstv & !p.sl[i].busy then firstv := true; first := i; endif;
-      endfor;
-      d.r2free := firstv;
-      if firstv then d.r2first := first; else undefine d.r2first; endif;
-    else
-      undefine d.r2cmd;
-      undefine d.r2word;
-      d.r2free := false;
-      undefine d.r2first;
-    endif;
-    d.r1v := issue;
-    d.r1fresh := issue;
-    if issue then
-      d.r1cmd := c;
-      undefine d.r1word;
-      d.rdata := p.tbl[c.s];
-    else
-      undefine d.r1cmd;
-      undefine d.r1word;
-      undefine d.rdata;
-    endif;
-  endif;
-  if d.r2v then
-    if d.r2cmd.kind != C_OPEN | d.r2step != 0 then
-      d.r2free := false;
-      undefine d.r2first;
-    endif;
-  endif;
-
-  -- Inputs taken this cycle
-  if take_rx then
-    rx_in.v := false;
-    undefine rx_in.s; undefine rx_in.tok; undefine rx_in.ack; undefine rx_in.go;
-  endif;
-  if take_txd then
-    txd_in.v := false;
-    undefine txd_in.s; undefine txd_in.tok; undefine txd_in.ack; undefine txd_in.go;
-  endif;
-  if take_rx then d.favor_rx := false; elsif take_txd then d.favor_rx := true; endif;
-  if take_abort then d.abort_busy := true; endif;
-  if abort_done then
-    d.abort_busy := false;
-    abort_in.v := false;
-    undefine abort_in.s;
+  -- Open head
+  if open_in then
+    head_v := true;
+    open_in := false;
   endif;
 end;
 
--- The frame table takes the cancel of a claim it holds in this cycle
-function cancel_due(): boolean;
+rule "clock"
+  true
+==>
 begin
-  if d.reqv then
-    if d.reqcancel then
-      return ft[d.reqslot][d.reqtx].claimed & !ft[d.reqslot][d.reqtx].late;
-    endif;
-  endif;
-  return false;
+  cycle();
 end;
 
-function busy_slots(): 0..NSLOT;
-var n: 0..NSLOT;
+-- The host holds a presented record as long as it likes, and accepts records in order
+rule "host holds the record"
+  host_ready & xlock & rnext = 2 & !xsent & !xavg
+==>
 begin
-  n := 0;
-  for i: slot_t do
-    if d.sl[i].busy then n := n + 1; endif;
-  endfor;
-  return n;
+  host_ready := false;
 end;
 
--- New opens given, queued, loading or at the head
-function new_opens(): 0..QDEPTH+3;
-var n: 0..QDEPTH+3;
+rule "host ready"
+  !host_ready
+==>
 begin
-  n := 0;
-  if open_in.v then
-    if !open_in.o.retry then n := n + 1; endif;
-  endif;
-  for i: 0..QDEPTH-1 do
-    if i < d.qn then
-      if !d.q[i].retry then n := n + 1; endif;
-    endif;
-  endfor;
-  if d.loading then
-    if !d.ld.retry then n := n + 1; endif;
-  endif;
-  if d.head_v then
-    if !d.head.retry then n := n + 1; endif;
-  endif;
-  return n;
+  host_ready := true;
 end;
 
--- A cycle of the matcher
-ruleset late: boolean do
-  rule "clock"
-    late -> (LATE_ANSWERS & !disturbed & cancel_due())
-  ==>
-  begin
-    cycle(late);
-  end;
+rule "host accepts"
+  unaccepted > 0 & !accept_in & !acc_pop
+==>
+begin
+  unaccepted := unaccepted - 1;
+  accept_in := true;
 end;
 
--- The scheduler opens the next exchange of a session
-ruleset s: sess_t; r: boolean; a: boolean do
-  rule "open"
-    sch[s].st = SC_IDLE & sch[s].xid < NEXCH & credits > 0 & !open_in.v &
-    !mac[s].active & (sch[s].xid = 0 | (!r & a))
-  ==>
-  begin
-    credits := credits - 1;
-    sch[s].tok := next_tok(sch[s].tok);
-    sch[s].st := SC_FLIGHT;
-    opened[s][sch[s].xid] := true;
-    open_in.v := true;
-    open_in.o.s := s;
-    open_in.o.gen := sch[s].gen;
-    open_in.o.tok := sch[s].tok;
-    open_in.o.retry := false;
-    open_in.o.can_retry := r;
-    open_in.o.gx := sch[s].xid;
-    open_in.o.ga := 0;
-    mac[s].active := true;
-    mac[s].tok := sch[s].tok;
-    mac[s].ack := a;
-    mac[s].go.s := s;
-    mac[s].go.x := sch[s].xid;
-    mac[s].go.a := 0;
-    mac[s].txd_sent := false;
-    mac[s].rx_sent := false;
-  end;
+-- The scheduler opens the burst, the MAC acknowledges the request
+rule "open burst"
+  phase_env = E_IDLE & !open_in
+==>
+begin
+  open_in := true;
+  phase_env := E_OPENED;
 end;
 
--- The scheduler re-sends after a missing acknowledgment
-ruleset s: sess_t do
-  rule "retry"
-    sch[s].st = SC_RETRY & !open_in.v & !mac[s].active
-  ==>
-  begin
-    sch[s].tok := next_tok(sch[s].tok);
-    sch[s].st := SC_FLIGHT;
-    open_in.v := true;
-    open_in.o.s := s;
-    open_in.o.gen := sch[s].gen;
-    open_in.o.tok := sch[s].tok;
-    open_in.o.retry := true;
-    open_in.o.can_retry := false;
-    open_in.o.gx := sch[s].xid;
-    open_in.o.ga := 1;
-    mac[s].active := true;
-    mac[s].tok := sch[s].tok;
-    mac[s].ack := true;
-    mac[s].go.s := s;
-    mac[s].go.x := sch[s].xid;
-    mac[s].go.a := 1;
-    mac[s].txd_sent := false;
-    mac[s].rx_sent := false;
-  end;
+rule "request acknowledged"
+  phase_env = E_OPENED & !open_in & !head_v & !txd_in.v
+==>
+begin
+  txd_in.v := true;
+  txd_in.req := true;
+  txd_in.fid := 0;
+  phase_env := E_LIVE;
 end;
 
--- The MAC reports on a frame it has taken, never in the cycle of its open
-ruleset s: sess_t do
-  rule "tx done"
-    mac[s].active & !mac[s].txd_sent & !txd_in.v & !(open_in.v & open_in.o.s = s)
+-- The peer sends its next frame, with or without the last follow-up
+ruleset withfu: boolean do
+  rule "peer frame"
+    (phase_env = E_LIVE & live | phase_env = E_CLOSED) & sent < NFRAMES & !rx_in.v
   ==>
   begin
-    txd_in.v := true;
-    txd_in.s := s;
-    txd_in.tok := mac[s].tok;
-    txd_in.ack := mac[s].ack;
-    txd_in.go := mac[s].go;
-    mac[s].txd_sent := true;
-    if !mac[s].ack | mac[s].rx_sent then mac_idle(mac[s]); endif;
-  end;
-
-  rule "response"
-    mac[s].active & (mac[s].ack | NOACK_RESPONSE) & !mac[s].rx_sent & !rx_in.v &
-    !(open_in.v & open_in.o.s = s)
-  ==>
-  begin
+    sent := sent + 1;
     rx_in.v := true;
-    rx_in.s := s;
-    rx_in.tok := mac[s].tok;
-    rx_in.ack := true;
-    rx_in.go := mac[s].go;
-    mac[s].rx_sent := true;
-    if mac[s].txd_sent then mac_idle(mac[s]); endif;
-  end;
-
-  rule "abort"
-    !disturbed & (sch[s].st = SC_FLIGHT | sch[s].st = SC_RETRY) & !abort_in.v
-  ==>
-  begin
-    disturbed := true;
-    sch[s].st := SC_STOP;
-    sch[s].gen := !sch[s].gen;
-    abort_in.v := true;
-    abort_in.s := s;
+    rx_in.kind := E_FRAME;
+    rx_in.fid := sent;
+    if withfu & sent > 1 then
+      rx_in.fu := sent - 1;
+      reported[sent - 1] := true;
+    else
+      rx_in.fu := 0;
+    endif;
   end;
 end;
 
--- The frame table answers a claim, or the late answer of a cancelled one, in any order
+-- Our acknowledgment of a frame, reported in either order with the frame
+ruleset f: 1..NFRAMES do
+  rule "acknowledgment sent"
+    (phase_env = E_LIVE | phase_env = E_CLOSED) & (f <= sent | (ACK_FIRST & f = sent + 1)) &
+    !acked[f] & !txd_in.v & forall g: fid_t do (g = 0 | g >= f | acked[g]) endforall
+  ==>
+  begin
+    acked[f] := true;
+    txd_in.v := true;
+    txd_in.req := false;
+    txd_in.fid := f;
+  end;
+end;
+
+-- The scheduler closes the burst by its duration, or once every frame has its local outcome
+rule "close"
+  phase_env = E_LIVE & live & !close_in &
+  (EARLY_CLOSE | sent = NFRAMES & forall f: fid_t do f = 0 | locals[f] = 1 | recs[f] = 1 endforall)
+==>
+begin
+  close_in := true;
+  phase_env := E_CLOSED;
+end;
+
+-- The report of the newest frame comes after the close, or never
+rule "last report"
+  phase_env = E_CLOSED & !close_in & !rx_in.v & sent > 0 & !reported[sent]
+==>
+begin
+  rx_in.v := true;
+  rx_in.kind := E_REPORT;
+  rx_in.fid := 0;
+  rx_in.fu := sent;
+  reported[sent] := true;
+end;
+
+-- The report timeout of a waiting exchange runs out
+ruleset k: slot_t do
+  rule "report timeout"
+    TIMEOUTS & fl[k].busy & fl[k].active & row[k].xs = XS_REPORT & !fl[k].due
+  ==>
+  begin
+    fl[k].due := true;
+  end;
+end;
+
+-- The frame table answers a claim
 ruleset k: slot_t; t: boolean do
   rule "answer"
-    (ft[k][t].claimed | ft[k][t].late) & !rsp_in.v
+    ft[k][t].claimed & !rsp_in.v
   ==>
   begin
     rsp_in.v := true;
     rsp_in.slot := k;
     rsp_in.tx := t;
-    rsp_in.go := ft[k][t].go;
+    rsp_in.fid := ft[k][t].fid;
     ft[k][t].claimed := false;
-    ft[k][t].late := false;
-    undefine ft[k][t].go;
-  end;
-
-  rule "cancel withdraws the answer"
-    ft[k][t].late
-  ==>
-  begin
-    ft[k][t].late := false;
-    undefine ft[k][t].go;
+    undefine ft[k][t].fid;
   end;
 end;
 
--- The sweep marks a waiting exchange expired
-ruleset k: slot_t do
-  rule "timeout"
-    TIMEOUTS & !disturbed & !mark_in.v & d.sl[k].busy & xst(d.sl[k]) = XS_WAIT & !d.sl[k].expired
+-- The averaging unit answers its transfers in order, after any delay
+ruleset flag: boolean do
+  rule "floor answer"
+    aqn > 0 & !floor_in.v
   ==>
   begin
-    disturbed := true;
-    mark_in.v := true;
-    mark_in.slot := k;
+    floor_in.v := true;
+    floor_in.flag := flag;
+    floor_in.fid := aq[0];
+    flags[aq[0]] := flag;
+    if aqn = 2 then aq[0] := aq[1]; else undefine aq[0]; endif;
+    undefine aq[1];
+    aqn := aqn - 1;
   end;
 end;
 
--- Start the next round once every exchange has ended and the matcher has drained
-rule "restart"
-  forall s: sess_t do (sch[s].st = SC_STOP | (sch[s].st = SC_IDLE & sch[s].xid = NEXCH)) &
-    !mac[s].active endforall &
-  forall i: slot_t do !d.sl[i].busy endforall &
-  forall i: slot_t do forall t: boolean do !ft[i][t].claimed & !ft[i][t].late endforall endforall &
-  !d.r1v & !d.r2v & !d.head_v & !d.loading & d.qn = 0 & !open_in.v & !txd_in.v & !rx_in.v &
-  !abort_in.v & !rsp_in.v & !mark_in.v & !d.reqv & !d.xlock & !d.olock
+rule "finished"
+  burst_end & credits_back & phase_env != E_DONE
 ==>
 begin
-  for s: sess_t do
-    for x: xid_t do
-      assert !opened[s][x] | recs[s][x] = 1 "exchange ended without a record";
-    endfor;
+  for f: fid_t do
+    if f != 0 & (opened[f] | FRAME_ORDER & taken[f]) then
+      assert recs[f] = 1 & avgs[f] = 1 & locals[f] = 1 "frame without its record, average or outcome";
+    endif;
   endfor;
-  assert credits = NSLOT "credits not all back";
-  disturbed := false;
-  for s: sess_t do
-    sch[s].st := SC_IDLE;
-    sch[s].gen := false;
-    sch[s].xid := 0;
-    sch[s].tok := 0;
-    for x: xid_t do
-      opened[s][x] := false;
-      recs[s][x] := 0;
-    endfor;
+  phase_env := E_DONE;
+end;
+
+rule "restart"
+  phase_env = E_DONE & !rx_in.v & !txd_in.v & !pv & !nv & !fr_v & !xlock & !olock & !reqv &
+  !head_v & !open_busy & !rsp_in.v & unaccepted = 0 & !accept_in & !acc_pop & aqn = 0 &
+  fqn = 0 & !floor_in.v & wb1_n = 0 & !wb0_v
+==>
+begin
+  phase_env := E_IDLE;
+  sent := 0;
+  burst_end := false;
+  credits_back := false;
+  clear_word(tbl);
+  cand_v := false; undefine cand_slot; undefine cand_tx;
+  last_sweep := false;
+  last_retire := false;
+  favor_rx := false;
+  for f: fid_t do
+    acked[f] := (f = 0);
+    reported[f] := (f = 0);
+    taken[f] := false;
+    opened[f] := false;
+    rep_taken[f] := false;
+    recs[f] := 0;
+    avgs[f] := 0;
+    locals[f] := 0;
+    flags[f] := false;
   endfor;
-  d.words_full := false;
-  undefine d.words_slot;
-  d.st0v := false;
-  undefine d.st0;
-  d.st1v := false;
-  undefine d.st1;
-  d.cand_v := false;
-  undefine d.cand_slot;
-  undefine d.cand_tx;
-  d.rsp_second := false;
-  d.favor_rx := false;
 end;
 
 startstate
 begin
-  undefine d;
-  for s: sess_t do
-    clear_word(d.tbl[s]);
-    sch[s].st := SC_IDLE;
-    sch[s].gen := false;
-    sch[s].xid := 0;
-    sch[s].tok := 0;
-    mac_idle(mac[s]);
-    for x: xid_t do
-      opened[s][x] := false;
-      recs[s][x] := 0;
-    endfor;
-  endfor;
+  clear_word(tbl);
   for i: slot_t do
-    free_slot(d.sl[i]);
+    clear_row(row[i]);
+    clear_flags(fl[i]);
     for t: boolean do
-      undefine ft[i][t];
       ft[i][t].claimed := false;
-      ft[i][t].late := false;
+      undefine ft[i][t].fid;
     endfor;
+    fseen[i] := false;
+    undefine fbit[i];
   endfor;
-  d.qn := 0;
-  d.loading := false;
-  d.head_v := false;
-  d.open_busy := false;
-  d.r1v := false;
-  d.r1fresh := false;
-  d.r2v := false;
-  d.r2step := 0;
-  d.r2free := false;
-  d.favor_rx := false;
-  d.abort_busy := false;
-  d.cand_v := false;
-  d.reqv := false;
-  d.rsp_second := false;
-  d.wq := false;
-  d.words_full := false;
-  d.xlock := false;
-  d.xsent := false;
-  d.rnext := 0;
-  d.st0v := false;
-  d.st1v := false;
-  d.olock := false;
-  undefine open_in;
-  open_in.v := false;
-  undefine txd_in;
-  txd_in.v := false;
-  undefine rx_in;
-  rx_in.v := false;
-  undefine abort_in;
-  abort_in.v := false;
-  undefine rsp_in;
-  rsp_in.v := false;
-  undefine mark_in;
-  mark_in.v := false;
-  credits := NSLOT;
-  disturbed := false;
+  b0.count := 0; b0.newest := 0;
+  b1.ack := 0;
+  g_b0 := b0;
+  g_b1 := b1;
+  used := false; live := false; closed := false; ackv := false;
+  wb0_v := false; undefine wb0;
+  wb1_n := 0; undefine wb1;
+  pv := false; undefine pk; pofs := 0; undefine pslot; undefine pev;
+  clear_word(rw);
+  for i: slot_t do rrv[i] := false; undefine rr[i]; endfor;
+  undefine rb0; undefine rb1;
+  last_sweep := false;
+  last_retire := false;
+  nv := false; undefine nk; undefine nev;
+  fr_v := false; undefine fr;
+  favor_rx := false;
+  head_v := false; open_busy := false; close_busy := false;
+  cand_v := false; undefine cand_slot; undefine cand_tx;
+  reqv := false; undefine reqslot; undefine reqtx; undefine reqcancel;
+  xlock := false; undefine xslot; undefine xfid; undefine xavg; xsent := false; rnext := 0;
+  olock := false; undefine oslot; undefine ofid; undefine ofinish;
+  undefine accq; accn := 0; acc_pop := false;
+  undefine fq; fqn := 0;
+  open_in := false; close_in := false;
+  txd_in.v := false; undefine txd_in.req; undefine txd_in.fid;
+  rx_in.v := false; undefine rx_in.kind; undefine rx_in.fid; undefine rx_in.fu;
+  rsp_in.v := false; undefine rsp_in.slot; undefine rsp_in.tx; undefine rsp_in.fid;
+  accept_in := false;
+  host_ready := false;
+  floor_in.v := false; undefine floor_in.flag; undefine floor_in.fid;
+  sent := 0;
+  unaccepted := 0;
+  undefine aq; aqn := 0;
+  for f: fid_t do
+    acked[f] := (f = 0);
+    reported[f] := (f = 0);
+    taken[f] := false;
+    opened[f] := false;
+    rep_taken[f] := false;
+    recs[f] := 0;
+    avgs[f] := 0;
+    locals[f] := 0;
+    flags[f] := false;
+  endfor;
+  burst_end := false;
+  credits_back := false;
+  phase_env := E_IDLE;
 end;
 
--- Every slot in use, and every new open not yet applied, was counted out of the credits
-invariant "credits match the slots and queued opens"
-  credits + new_opens() + busy_slots() = NSLOT;
+-- The session row names only open exchanges of the burst, each once
+invariant "session row names open lanes"
+  (tbl.rv0 -> (xst(tbl.rslot0) = XS_WAIT | xst(tbl.rslot0) = XS_REPORT)) &
+  (tbl.rv1 -> (xst(tbl.rslot1) = XS_WAIT | xst(tbl.rslot1) = XS_REPORT)) &
+  ((tbl.rv0 & tbl.rv1) -> tbl.rslot0 != tbl.rslot1);
 
--- A table word names only a live slot of its own session
-invariant "table names own slot"
-  forall s: sess_t do
-    d.tbl[s].xv -> (d.sl[d.tbl[s].xslot].busy & d.sl[d.tbl[s].xslot].s = s &
-                    xst(d.sl[d.tbl[s].xslot]) != XS_END & xst(d.sl[d.tbl[s].xslot]) != XS_FREE)
-  endforall;
-
+-- Only one pass is in stages 1 and 2
+invariant "one pass in flight"
+  pv -> pofs <= act_ofs(pk);

@@ -2009,3 +2009,42 @@ async def test_abort_while_frame_waits_alone(dut):
     assert not burst.ends()
     mine = [r for r in records_of(env, session) if r["token"] == token + 3]
     assert len(mine) + change["no_burst"] == 1, (mine, change)
+
+
+@cocotb.test()
+async def test_ack_names_newer_candidate(dut):
+    """Exchange 4 waits for its report while the TX-done of our acknowledgment of frame 5 comes
+    after frame 5, or before it. The acknowledgment joins exchange 5, the newer of the two, which
+    completes with its report; exchange 4 ends NO_REPORT after its timeout."""
+    timeout = 1200
+    env = await setup(dut, report_timeout=timeout)
+    tags = Tags()
+    for index, ack_first in enumerate([False, True]):
+        session = 10 + index
+        burst = Burst(env, tags, session, 9, exchanges=2, avg_slot=index)
+        await burst.start()
+        before = env.counters()
+        burst.frame(4)
+        await burst.wait_local(1)
+        rx_tag, tx_tag = tags(), tags()
+        env.frame(rx_tag, MEAS_DONE, burst.t2(5))
+        env.frame(tx_tag, MEAS_TX, burst.t2(5) + 300)
+        burst.frames[5] = (rx_tag, tx_tag)
+        if ack_first:
+            env.txd(session, 5, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=1)
+            env.rx(session, 5, rx_tag, kind=RXK_FRAME, delay=20)
+        else:
+            env.rx(session, 5, rx_tag, kind=RXK_FRAME, delay=1)
+            await env.wait_for(lambda: requested(env, rx_tag), what="claim of frame 5")
+            await env.idle(30)
+            env.txd(session, 5, tx_tag, kind=TXK_ACK, status=TXS_SENT, delay=1)
+        await burst.wait_local(2)
+        env.close(session)
+        burst.report(5)
+        await env.wait_for(lambda: burst.ends(), limit=timeout + 4000, what="burst end")
+        await env.idle(20)
+        seen = {r["token"]: (r["status"], r["t3"]) for r in records_of(env, session)}
+        env.log.info("acknowledgment %s the frame: expected 4 NO_REPORT and 5 COMPLETE with t3 %d, "
+                     "seen %s", "before" if ack_first else "after", burst.t2(5) + 300, seen)
+        burst.check({4: "NO_REPORT", 5: "COMPLETE"})
+        no_change(env, before, "acknowledgment of the newer exchange")
