@@ -510,6 +510,7 @@ module swr_host_regs
     end
   end
 
+  // Remember the sweep for its done cause
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_q <= 1'b0;
@@ -518,7 +519,8 @@ module swr_host_regs
     end
   end
 
-  // Counter file
+  // Counter file. A counter read waits one cycle for the file's read data, and the read
+  // completes in that second cycle.
   logic counter_hit;
   logic counter_start;
   logic counter_read_q;
