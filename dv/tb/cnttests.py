@@ -15,6 +15,7 @@ from .exchtests import check_settled, check_summary, run_initiator, run_responde
 from .integtests import FLOOR_PS, FLOOR_RTTS, LEAD, PREPATH, SPREAD, run_case
 from .mac import RxEvent, TxDone
 from .meastests import OVERFLOW_BINS, wait_counter
+from .peer import wait_measurements
 from .ringtests import ring_error
 from .signals import read
 
@@ -746,6 +747,11 @@ async def counter_read_timing(env):
     assert seen == expected, f"RVALID after execution {seen}, expected {expected}"
 
 
+async def log_counters(env, text):
+    seen = await read_all(env)
+    env.log(f"{text}: {dict((label(index), value) for index, value in enumerate(seen) if value)}")
+
+
 def clean_channel(request):
     """One clear path, so that every exchange joins locally and only its report decides"""
     return channels.single_path(3.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
@@ -782,9 +788,15 @@ async def abort_two_open(env):
     assert state["state"] == "idle", f"session after abort: {state}"
     await check_settled(env)
 
+    # let the aborted frame's measurement leave the path, or the next frame is dropped busy
+    await wait_measurements(env, 3)
+
     # a new burst takes an averaging slot and a burst entry again
-    peer, summary, config = await run_initiator(env, session + 1, exchanges=3, first_tag=60,
-                                                channel=clean_channel)
+    try:
+        peer, summary, config = await run_initiator(env, session + 1, exchanges=3, first_tag=60,
+                                                    channel=clean_channel)
+    finally:
+        await log_counters(env, "counters after the second burst")
     peer.stop()
     check_summary(env, peer, summary, config, session + 1)
     await check_settled(env)
