@@ -122,7 +122,7 @@ Test suites
        written, its read ports granted in priority order with the written
        words, and a register access held off by the units
    * - ``top_full``, ``top_lite``
-     - 71
+     - 87
      - end-to-end exchanges checked bit for bit against the model:
        registers, admission, responder and initiator exchanges, many
        sessions, undetectable paths, wrapped first paths (single and under
@@ -282,6 +282,68 @@ later echo as the first path.
        those turnarounds, and the next request must carry t1 and t4 below
        2^32 ps and ``fu_valid``, ``fu_token``, ``fu_t1`` and ``fu_t4`` all
        zero at or above it.
+   * - ``counter_events``
+     - both
+     - Each counter is stepped at the ports by its own event: every drop
+       cause (``DROP_SIZE`` in AP-lite only, because AP-full takes every
+       size the fields can name), a valid and an invalid result, an orphan
+       CFO value, a TX event on a live entry, a result whose entry a newer
+       frame took, a claimed entry reallocated before its tones, late,
+       stale and early MAC events, a peer frame with no burst, a TX-done
+       that the matcher must refuse, and sixteen one-beat measurements with
+       a new tag every cycle. After each step all 36 indices must read what
+       the step's own stimulus gives, 64 cycles after its last event. The
+       split of the one-beat run into ``DROP_INCMP`` and ``DROP_BUSY`` and
+       the lost marks are not fixed by the specification, so the drops must
+       add up to one per measurement and at least one mark must be lost.
+   * - ``counter_results``
+     - both
+     - Responder exchanges (with one ring write answered SLVERR and a stray
+       response in AP-full) and an initiator burst. Every index must match
+       the records delivered, the measurements behind them and the two ring
+       events.
+   * - ``integrity_counters``
+     - both
+     - One flagged record of each detector check and, in AP-full, the RTT
+       floor burst of ``integrity_rtt_floor``. Every index must match the
+       records.
+   * - ``counter_back_to_back``
+     - both
+     - An orphan CFO value in each of 400 cycles while counter reads run
+       back to back. Every read must lie between the events at least 48
+       cycles older and those before it, and a read placed exactly 48
+       cycles after the last one must give 400.
+   * - ``matcher_saturation``
+     - both
+     - Stale TX-done events as fast as the matcher takes them: exact 48
+       cycles after the first 1,000, then 65,535 after 65,540 and three
+       more.
+   * - ``counters_across_reset``
+     - both
+     - Reset while orphan CFO values arrive every cycle, with the values
+       going on into the first cycle after reset and, in AP-full, a stray
+       write response in that cycle. Reads in the counter sweep, and every
+       read but that of ``HOST_STRAY``, must answer zero, and
+       ``HOST_STRAY`` must read 1 in cycle 78. New events are then counted
+       from zero.
+   * - ``counter_read_timing``
+     - both
+     - RVALID two cycles after a counter read executes and one cycle after
+       any other register read.
+   * - ``initiator_abort_two_open``
+     - AP-full
+     - An abort while the second exchange of a burst awaits its report and
+       the third is measured, so two slots of one burst retire back to back.
+       Both records are ``XST_ABORTED`` as the model gives them, the burst
+       ends ``SST_ABORTED`` and its credits and reservations come back. A
+       new burst then gives a summary equal to the model's.
+   * - ``initiator_late_report``
+     - AP-full
+     - Six exchanges whose reports come one exchange late, with the fourth
+       report missing, so the reports of the fifth and sixth exchanges each
+       find two exchanges awaiting a report. Every record matches the model,
+       the fourth ends ``XST_NO_REPORT`` at the report timeout and the
+       summary stores five values.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
