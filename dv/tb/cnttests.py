@@ -477,6 +477,17 @@ async def counter_events(env):
         env.log("AP-lite: AVG_BURSTS, AVG_ORPHANS and INTEG_RTT_FLOOR read zero throughout")
 
 
+def late_follow_ups(words, session):
+    """Follow-ups that the initiator peer sends for exchanges already ended at their joins
+
+    Each names the session's last ended token, so the matcher discards it as a
+    duplicate.
+    """
+    records = [ex.decode(word) for word in words]
+    return sum(1 for record in records if isinstance(record, ex.Record) and record.role == 1
+               and record.session == session and record.status_name != "XST_COMPLETE")
+
+
 async def drain(env, limit=40):
     """Collect every record left, with the ring or FIFO empty at the end"""
     for _ in range(limit):
@@ -514,6 +525,8 @@ async def counter_results(env):
         peer.stop()
     await drain(env)
     ledger.add_records(env.host.records)
+    if env.full:
+        ledger.add(MATCH_DUP=late_follow_ups(env.host.records, 10))
     await ledger.check(f"{len(env.host.records)} records delivered")
 
 
@@ -531,6 +544,7 @@ async def integrity_counters(env):
     ledger = Ledger(env)
     await drain(env)
     ledger.add_records(env.host.records)
+    ledger.add(MATCH_DUP=late_follow_ups(env.host.records, 26))
     expected = [1, 1, 1, sum(1 for value in FLOOR_RTTS if value < FLOOR_PS) if env.full else 0]
     counted = [ledger.value(name) for name in regs.INTEG_COUNTERS]
     assert counted == expected, f"flagged records per cause {counted}, expected {expected}"
