@@ -15,6 +15,7 @@ from .exchtests import check_settled, check_summary, run_initiator, run_responde
 from .integtests import FLOOR_PS, FLOOR_RTTS, LEAD, PREPATH, SPREAD, run_case
 from .mac import RxEvent, TxDone
 from .meastests import OVERFLOW_BINS, wait_counter
+from .peer import wait_measurements
 from .ringtests import ring_error
 from .signals import read
 
@@ -476,6 +477,17 @@ async def counter_events(env):
         env.log("AP-lite: AVG_BURSTS, AVG_ORPHANS and INTEG_RTT_FLOOR read zero throughout")
 
 
+def late_follow_ups(words, session):
+    """Follow-ups that the initiator peer sends for exchanges already ended at their joins
+
+    Each names the session's last ended token, so the matcher discards it as a
+    duplicate.
+    """
+    records = [ex.decode(word) for word in words]
+    return sum(1 for record in records if isinstance(record, ex.Record) and record.role == 1
+               and record.session == session and record.status_name != "XST_COMPLETE")
+
+
 async def drain(env, limit=40):
     """Collect every record left, with the ring or FIFO empty at the end"""
     for _ in range(limit):
@@ -513,6 +525,8 @@ async def counter_results(env):
         peer.stop()
     await drain(env)
     ledger.add_records(env.host.records)
+    if env.full:
+        ledger.add(MATCH_DUP=late_follow_ups(env.host.records, 10))
     await ledger.check(f"{len(env.host.records)} records delivered")
 
 
@@ -530,6 +544,7 @@ async def integrity_counters(env):
     ledger = Ledger(env)
     await drain(env)
     ledger.add_records(env.host.records)
+    ledger.add(MATCH_DUP=late_follow_ups(env.host.records, 26))
     expected = [1, 1, 1, sum(1 for value in FLOOR_RTTS if value < FLOOR_PS) if env.full else 0]
     counted = [ledger.value(name) for name in regs.INTEG_COUNTERS]
     assert counted == expected, f"flagged records per cause {counted}, expected {expected}"
@@ -746,6 +761,11 @@ async def counter_read_timing(env):
     assert seen == expected, f"RVALID after execution {seen}, expected {expected}"
 
 
+async def log_counters(env, text):
+    seen = await read_all(env)
+    env.log(f"{text}: {dict((label(index), value) for index, value in enumerate(seen) if value)}")
+
+
 def clean_channel(request):
     """One clear path, so that every exchange joins locally and only its report decides"""
     return channels.single_path(3.0, n_fft=64, bw_mhz=20, chains=2, snr_db=30,
@@ -782,9 +802,15 @@ async def abort_two_open(env):
     assert state["state"] == "idle", f"session after abort: {state}"
     await check_settled(env)
 
+    # let the aborted frame's measurement leave the path, or the next frame is dropped busy
+    await wait_measurements(env, 3)
+
     # a new burst takes an averaging slot and a burst entry again
-    peer, summary, config = await run_initiator(env, session + 1, exchanges=3, first_tag=60,
-                                                channel=clean_channel)
+    try:
+        peer, summary, config = await run_initiator(env, session + 1, exchanges=3, first_tag=60,
+                                                    channel=clean_channel)
+    finally:
+        await log_counters(env, "counters after the second burst")
     peer.stop()
     check_summary(env, peer, summary, config, session + 1)
     await check_settled(env)
