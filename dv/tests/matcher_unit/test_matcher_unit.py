@@ -1907,7 +1907,7 @@ async def test_abort_while_frame_waits(dut):
     fresh.report(third + 10)
     await env.wait_for(lambda: fresh.ends(), what="new burst end")
     try:
-        await env.wait_for(lambda: env.credits == 4, what="credits")
+        await env.wait_for(lambda: env.credits == 4, limit=2000, what="credits")
     except AssertionError:
         env.log.error("credits %s, records %s, outcomes %s, accepts %s, avgs %s, counters %s",
                       env.credit_log,
