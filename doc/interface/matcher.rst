@@ -4,11 +4,12 @@ MAC event matcher
 The matcher (``swr_matcher``) pairs the scheduler's opens with the MAC's
 TX-done and RX events, claims the frames those events name in the time
 base's frame table, and turns every exchange into exactly one 256-bit
-record. It keeps the control state of 16 exchange slots in flops that only
-its pipeline writes, their stamps and exchange data in a 64x64 register
-file, the state of up to eight initiator bursts in a small table, queued
-opens in a 32x46 register file, and a per-session table in a RAM used
-through one port. Each table entry names the slots its session uses, so
+record. It keeps the rows of 16 exchange slots and of up to eight initiator
+bursts in a 32x46 register file that only its pipeline reads and writes,
+their one-bit flags in flops, their stamps and exchange data in a 64x64
+register file, queued opens in a 32x46 register file, and a per-session
+table in a RAM used through one port. Each table entry names the slots its
+session uses, so
 every event is matched by a direct index into the slots, with no search.
 
 Ports
@@ -159,40 +160,92 @@ the proofs' 2) stay in flops.
 A table reference is removed in the same step that moves its slot to the end
 state, so a table word never names a slot that another session can take.
 
-A slot's control state is kept in flops, because the record, outcome, claim
-and retirement ports choose among all slots at once. It is split in two
-parts.
+Slot store
+^^^^^^^^^^
 
-* The slot word holds every field of more than two bits and the one-bit
-  fields that only an exchange's steps change: state, session, generation,
-  role, token, retry count and budget, status, the TX tag, the RX tag and the
-  tag of an RX claim held behind a cancel, partner slot, burst entry, and
-  the request, primary, member, finish, TX-seen, RX-seen, report-seen and
-  local-outcome bits. It has exactly one writer, stage 2 of the pipeline,
-  which writes one slot a step, and only the fields its step changes.
-* Flags are set and cleared directly by the ports: busy, exchange present,
-  check pending, expired, the record, record-accepted and outcome pendings,
-  the averaged and floor-answered bits, per claim the two-bit claim state,
-  the early bit, the joined and valid bits, the held bit of the RX claim,
-  and the epoch-step bit. A set wins over a clear in the same cycle, except that a stage-2
-  step that restarts a join clears the joined and valid bits even if an
-  answer sets them in that cycle (see Pipeline).
+A slot's fields of more than two bits sit in one 46-bit row of the slot
+store, a 32x46 register file (``swr_ram_1r1w``, ``MACRO=1``). Rows 0 to 15
+hold the slots and rows 16 to 31 the burst table, two rows a burst. Only the
+pipeline reads and writes the store, one row a cycle, so no port chooses a
+slot by a multi-bit field.
 
-The epoch of a slot's first join (4 bits) is kept per slot beside the flags
-and is written by the join port alone, which compares it with the second
-join's epoch and sets or clears the step bit.
+.. list-table:: Slot row (row ``slot``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - token
+   * - 15:8
+     - session
+   * - 19:16
+     - generation
+   * - 22:20
+     - state
+   * - 26:23
+     - status
+   * - 30:27
+     - retry count
+   * - 33:31
+     - burst entry
+   * - 37:34
+     - partner slot
+   * - 45:38
+     - timeout stamp
+
+.. list-table:: Burst rows (rows ``16 + 2 x burst`` and ``17 + 2 x burst``)
+   :header-rows: 1
+
+   * - Row
+     - Bits
+     - Field
+   * - 0
+     - 5:0, 11:6
+     - exchange count, exchange limit
+   * - 0
+     - 19:12, 27:20
+     - burst request token, token of the newest frame
+   * - 0
+     - 31:28
+     - secondary slot
+   * - 1
+     - 15:0
+     - tokens of the two kept acknowledgments
+   * - 1
+     - 31:16
+     - tags of the two kept acknowledgments
+
+The one-bit fields of a slot are flag vectors in flops, written by stage 2
+alone: role, request, primary, member, finish, retry budget left, TX-seen,
+RX-seen, report-seen, local outcome given, and ended (the state is end).
+Each burst keeps its used, live, closed and aborted bits and the two
+acknowledgment valid bits as flags too. The ports set and clear the other
+flags directly: busy, exchange present, check pending, the record,
+record-accepted, averaging and outcome pendings, the averaged and
+floor-answered bits, per claim the two-bit claim state, the early bit, the
+joined and valid bits, the held bit of the RX claim, and the epoch-step bit.
+A set wins over a clear in the same cycle, except that a stage-2 step that
+restarts a join clears the joined and valid bits even if an answer sets them
+in that cycle.
+
+The claim tags (TX, RX and the RX tag held behind a cancel) and the epoch of
+a slot's first join are kept in flops beside the flags, 448 bits in all.
+The join request port reads the tag of the claim it presents and the answer
+port the tags of the slot an answer names, in the cycle that stage 2 may
+write them, which is more accesses than a register file has ports.
 
 A slot reads as free when its exchange-present flag is clear, whatever its
-word holds. Retirement therefore changes only flags: it clears busy (or,
-for a burst lane, only the exchange-present flag), and the next step that
-takes the slot writes every word field that the new exchange reads.
+row holds. Retirement therefore changes only flags, and the pass that takes
+the slot writes its whole row. The slot store and the burst rows are not
+reset.
 
-Its stamps and exchange data are in four words of the register file
-(``swr_ram_1r1w``, 64 x 64, ``MACRO=1``), written when stage 2 allocates a
-responder exchange, when a join answer or a follow-up arrives, and read when
-the record is built. A burst's exchanges take ``burst_seq`` from the burst
-table. The burst table is written only by stage 2, one entry a step, except
-for its used bit, which the retirement of the burst's last slot clears.
+Slot data
+^^^^^^^^^
+
+A slot's stamps and exchange data are in four words of the register file
+(``swr_ram_1r1w``, 64 x 64, ``MACRO=1``), written when an open pass takes
+the slot, when a join answer or a follow-up arrives, and read when the
+record is built.
 
 .. list-table:: Slot data words (word ``4 x slot + n``)
    :header-rows: 1
@@ -207,7 +260,11 @@ for its used bit, which the retirement of the burst's last slot clears.
      - the TX answer
    * - 0
      - 63:52
-     - low 12 bits of ``burst_seq`` of a responder exchange
+     - low 12 bits of ``burst_seq``
+     - the open
+   * - 0
+     - 50:48
+     - ``avg_slot`` of a burst's two slots
      - the open
    * - 1
      - 47:0, 55:48, 63:56
@@ -227,7 +284,7 @@ for its used bit, which the retirement of the burst's last slot clears.
      - the RX answer, second cycle
 
 Words 0 and 3 are written under a write mask by both of their writers.
-Bits 51:48 of word 0 and 63:61 of word 3 are not used. The epochs are not stored. The slot keeps
+Bit 51 of word 0 and bits 63:61 of word 3 are not used. The epochs are not stored. The slot keeps
 the epoch of its first join and a flag that the second join's epoch differs,
 which is all the status needs.
 
@@ -242,26 +299,27 @@ queue cannot overflow while the scheduler keeps to its credits, because
 every queued open maps to a distinct slot: a new open to a free slot that
 its credit reserves, and a retry open to a slot in the retry state. The
 head of the queue enters the pipeline as an open command, and it leaves the
-queue when its last stage-2 step is done, so at most one open is in the
+queue when its last pass has acted, so at most one open is in the
 pipeline at a time. An open given while the queue and the pipeline hold no
 open can issue in the next cycle.
 
 In stage 2 an open is applied as follows.
 
-* A responder open takes the lowest free slot, as the free slots stood when
-  the open left stage 1. It writes the slot word, sets busy and exchange
+* A responder open takes the lowest free slot, as the free slots stood in
+  its act cycle. It writes the slot row, sets busy and exchange
   present, stamps the timeout, writes the session's table word and writes
   ``burst_seq`` into the slot's first data word.
 * An initiator open takes the two lowest free slots (the lower is the
   primary) and the lowest free burst table entry, chosen in the same way,
-  and takes two stage-2 steps. The first writes the primary's word, the
-  whole burst entry and the table word, and sets busy on both slots. The
-  second writes the secondary's word.
+  and takes two passes. The first writes the primary's row, both burst rows
+  and the table word, and sets busy on both slots. The second writes the
+  secondary's row. Each writes ``burst_seq`` and ``avg_slot`` into its
+  slot's first data word.
 * An open with ``open_retry = 1`` allocates nothing. It takes the slot that
   the session's table word names in ``xslot`` (the responder exchange or the
   burst request) if that slot is in the retry state, and writes the new
   token, retry budget and count, clears the slot's joins and stamps the
-  timeout. A burst request also writes the new token into its burst entry.
+  timeout. A burst request also writes the new token into burst row 0.
 
 An open that finds no free slot, fewer than two or no free burst entry, or
 a retry open whose session names no slot in the retry state, is dropped and
@@ -379,22 +437,29 @@ A free-running 25-bit cycle counter gives each timeout its own coarse tick,
 the counter shifted right by ``G`` bits, where ``G`` is the smallest shift
 that brings the timeout below 128 (0 for timeouts up to 127). The counter
 is one bit wider than the timeouts, so the tick has 8 bits and wraps at 256
-even at the largest shift (17). A slot keeps an 8-bit start stamp in ticks
-of the timeout of its state, taken when it is opened, re-targeted or moved
-by an event, and when it enters the report state. A sweeping pointer visits one slot per cycle. It marks a slot expired
-when its age in ticks has reached the limit of its state, which is the
-timeout itself for ``G = 0`` and ``(timeout >> G) + 2`` otherwise. The
-pipeline then ends the slot with ``TIMEOUT`` (and ``OUT_NEXT``) or
-``NO_REPORT``. The slot is read in one cycle, its age is compared in the
-next, and the mark is set in the third, only if the slot is still busy,
-unmarked and in the same state and was not stamped in between, so a mark
-never lands on a newer exchange. A slot is therefore marked no sooner than
-``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles after its stamp, and
-at most 3 x 2^G + 19 cycles after the timeout, which is under 5 % of the
-timeout plus 20 cycles. A change of either timeout while slots are waiting shifts
-their expiry. The retry state has no timeout because the scheduler's spacing
-bounds it. An event that moves an expired slot before the pipeline acts on
-the mark clears the mark.
+even at the largest shift (17). A slot keeps an 8-bit start stamp in its row,
+in ticks of the timeout of its state, taken when it is opened, re-targeted or
+moved by an event, and when it enters the report state.
+
+A sweeping pointer visits the slots in turn. It passes a slot whose busy flag
+is clear in one cycle. At a busy slot it asks for a sweep check and moves on
+once the check has issued. The sweep check is a pass of its own (see
+Pipeline): it reads the slot's row and, if the slot waits in the wait or
+report state and its age in ticks has reached the limit of that state, ends
+it with ``TIMEOUT`` (and ``OUT_NEXT``) or ``NO_REPORT`` in its act cycle.
+The limit is the timeout itself for ``G = 0`` and ``(timeout >> G) + 2``
+otherwise. The retry state has no timeout because the scheduler's spacing
+bounds it.
+
+A waiting sweep check issues before any other command whenever the command
+issued last was not a sweep check, so at most one other command runs between
+two checks. The longest command is an abort (four passes, 16 cycles), and a
+peer frame with its report pass, which reads both report-awaiting slots,
+takes 14. A check pass takes 4 cycles, so a busy slot is checked again
+within 16 x 20 + 16 = 336 cycles, whatever the MAC traffic. A slot therefore
+ends no sooner than ``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles
+after its stamp, and at most 3 x 2^G + 340 cycles after the timeout. A
+change of either timeout while slots are waiting shifts their expiry.
 
 Abort
 ^^^^^
@@ -403,7 +468,7 @@ Abort
 The matcher ends every slot its table word names with ``ABORTED`` (slots
 already in the end state keep their status), cancels their open claims with
 ``JOIN_CANCEL``, closes the session's burst, and clears the word except
-``last``. An abort takes four pipeline steps, one for each slot the word can
+``last``. An abort takes four pipeline passes, one for each slot the word can
 name (``xslot``, ``rslot0``, ``rslot1``) and one for the burst, and
 ``abort_ready`` comes with the last. Aborted exchanges give no outcome, and
 an aborted burst gives no ``OUT_BURST_END``, so only its credits come back.
@@ -569,125 +634,168 @@ fetch that has not reached its load step.
 Pipeline
 ^^^^^^^^
 
-Every change to a table word, a slot word or a burst entry goes through a
-three-stage pipeline, one command at a time in each stage. Stage 0 picks one
-command and reads the session's word. Stage 1 receives the word. Stage 2
-compares the command's token and follow-up token with the token of every
-slot at once, and keeps only the results of the slots that the word names,
-each through its own index. Only a slot check compares a
-session, to confirm that its slot still serves it. A slot named by a
-session's word needs no such compare, because it is always a live slot of
-that session. Stage 2 decides, writes at most one slot word, the burst
-table entry, and the table word.
+Every change to a session row, a slot row or a burst entry goes through the
+pipeline as a command. A command takes one or more passes, and a pass names
+the slots it reads. Stage 0 issues the pass and presents its first read.
+Stage 1 reads the session row, the slot rows and the burst rows that the
+pass needs, one store row a cycle, in the order given below. Stage 2 then
+acts in one cycle: it decides, writes at most one slot row, the session row,
+the burst entry and the flags of the slot it acts on, and hands fields to
+the emitter or the join request port.
 
-Commands are taken in this priority.
+A read presented in one cycle gives its data in the next. Stage 2 writes
+the slot row and the session row in its act cycle (``S``), the first burst
+row in ``S + 1`` and the second in ``S + 2``. The next pass issues no
+earlier than ``S + 1``. Every pass reads a slot row before any burst row and
+burst row 0 before row 1, and its first store read comes no earlier than its
+issue cycle, so each row it reads was written at least one cycle before the
+read, and no read needs forwarding. Only one pass is in stages 1 and 2 at a
+time, so a burst entry or a session row shared by several slots is never
+read between a stage-2 decision and its write (C1 in the design review).
+The acts of two passes are at least three cycles apart, so the write port is
+never asked twice in a cycle.
+
+.. list-table:: Reads of a pass (cycle of the address, issue cycle ``I``)
+   :header-rows: 1
+
+   * - Pass
+     - Session row
+     - Store rows
+     - Act
+   * - open, new exchange or burst
+     - ``I``
+     - none
+     - ``I + 2``
+   * - open, re-send
+     - ``I``
+     - ``xslot`` at ``I + 1``, burst row 0 at ``I + 2``
+     - ``I + 3``
+   * - TX-done or RX event of kind 0
+     - ``I``
+     - ``xslot`` at ``I + 1``
+     - ``I + 2``
+   * - report pass: TX-done of kind 1, RX event of kind 1 or 2
+     - ``I``
+     - ``rslot0`` at ``I + 1``, ``rslot1`` at ``I + 2``, burst rows 0 and 1
+       at ``I + 3`` and ``I + 4``
+     - ``I + 5``
+   * - drop pass of a peer frame
+     - ``I``
+     - ``rslot0`` at ``I + 1``
+     - ``I + 2``
+   * - lane pass of a peer frame
+     - ``I``
+     - the lane at ``I + 1``, burst rows 0 and 1 at ``I + 2`` and ``I + 3``
+     - ``I + 4``
+   * - abort (four passes) and close
+     - ``I``
+     - the slot of the pass at ``I + 1``, burst row 0 at ``I + 2``
+     - ``I + 3``
+   * - check, sweep check, retirement, record, outcome
+     - ``I + 1``, from the slot row
+     - the slot at ``I``, burst rows 0 and 1 at ``I + 1`` and ``I + 2``
+     - ``I + 3``
+
+A pass for a slot that the session row does not name (``rv1`` clear, for
+example) reads nothing for it and treats it as absent, and its act cycle
+stays where the table puts it. A responder slot's burst reads return rows it
+ignores.
+
+Commands issue in this order, the first that waits winning.
 
 .. list-table:: Pipeline commands
    :header-rows: 1
 
    * - Command
-     - Queued by
-     - Slot it writes
+     - Waits while
+     - Passes
+   * - sweep check
+     - the pointer's slot is busy and the command issued last was not a
+       sweep check
+     - one, the pointer's slot
    * - open
-     - the head of the open queue
-     - the lowest free slot (the two lowest for a burst), or ``xslot`` for a
-       retry
-   * - abort
-     - ``abort_valid``, while no open waits in the queue or is given
-     - ``xslot``, ``rslot0``, ``rslot1``, one a step
-   * - close
-     - ``close_valid``, while no open waits in the queue or is given
-     - ``bslot`` (its burst entry only)
-   * - slot check
-     - a join answer that joins, the sweep's mark, a burst lane retiring, a
-       closed or aborted burst; lowest slot first
-     - the slot checked
+     - the open queue's head is loaded
+     - one, two for a new burst (primary, then secondary)
+   * - abort, close
+     - ``abort_valid`` or ``close_valid``, and no open waits in the queue or
+       is given
+     - four for an abort (``xslot``, ``rslot0``, ``rslot1``, burst), one for
+       a close
+   * - retirement
+     - a slot has ended, delivered its record and outcome and settled its
+       claims (lowest slot first)
+     - one
+   * - check
+     - a slot's check-pending flag is set (lowest first)
+     - one
+   * - record
+     - a slot has a record or averaging transfer pending and the emitter's
+       record side is idle (lowest first)
+     - one
+   * - outcome
+     - a slot has an outcome pending and the outcome register is empty
+       (lowest first)
+     - one
    * - RX event, TX-done
-     - the MAC ports, alternately when both wait
-     - the slot the table word names for the token
+     - the MAC ports, alternately when both wait, and nothing above waits
+     - one for kind 0, up to three for a peer frame (report, drop, lane)
 
-A slot check is a check-pending flag per slot, set by the join port, the
-sweep, the retirement and stage 2, and cleared when the check is taken. A
-set in the cycle of the clear wins, so the slot is checked again. Stage 2
-reads the slot two cycles after the check is taken, so it sees every answer
-taken until then.
+The passes of one command issue back to back, each in the cycle after the
+act of the one before, and nothing issues between them. A slot is chosen
+from flag vectors alone (busy, ended, check pending, record, averaging and
+outcome pendings, claim states), never by a compare of a multi-bit field
+across slots.
 
-Stage 2 reads the slot words and flags as registered, and its write lands
-at the end of its cycle. A command in stage 2 therefore always sees the word
-that the previous step wrote, and no forwarding of slot words is needed. The
-table word has one forward.
+A report pass reads both report-awaiting slots that the session row names,
+``rslot0`` and then ``rslot1``, and acts on the one whose token equals the
+follow-up token (RX event) or the event's token (TX-done). Neither is
+preferred, because at most one can match, so a report for the newer exchange
+is taken while the older still waits (C2 in the design review). The pass
+also reads the burst's two rows, which give the newest frame, the count and
+limit, the kept acknowledgments and the secondary slot. A peer frame that
+opens an exchange then takes a drop pass only if two exchanges are open (the
+older ends ``NO_REPORT``), and a lane pass for the lane that no open exchange
+uses, which is the primary (``bslot``) or the secondary from burst row 0.
 
-* Bypass. When stage 2 writes the word of the session held in stage 1, stage
-  1 takes the written word instead of the one it read, in every step.
+A lane whose last exchange has not yet delivered its record is not free. A
+peer frame that needs such a lane stops after its drop pass and waits in the
+frame register with ``rx.ready`` low, so the pipeline goes on with other
+commands. Its lane pass issues as a command of its own, in the place of an
+RX event, once the lane's exchange-present flag is clear.
 
-A command holds stage 2, and stages 0 and 1 behind it, in these cases.
+The sweep check, a check and an abort pass all end a slot in stage 2 from its
+row, so a slot's end is decided in one place. Stage 2 removes the table
+reference in the pass that moves a slot to the end state. A record pass hands
+the emitter the slot index, session, token, status, retry count and role,
+and an outcome pass hands the outcome register the session, generation,
+token and kind (the burst request token from burst row 0 for
+``OUT_BURST_END``). The emitter reads the data words itself. A retirement
+pass reads the partner and burst entry from the row, clears the slot's
+busy or exchange-present flag, returns credits, frees the burst entry after
+the burst's last slot, and sets the check-pending flag of the primary when a
+lane retires.
 
-* An initiator open takes two steps (primary, then secondary).
-* An abort takes four steps (``xslot``, ``rslot0``, ``rslot1``, then the
-  burst), with ``abort_ready`` in the last.
-* An RX event of kind 1 takes the follow-up step (only if ``fu_valid``),
-  then the step that ends the older exchange ``NO_REPORT`` (only if two are
-  open), then the lane step. A frame that opens nothing ends at its first
-  step after the follow-up.
-* Lane stall. A peer frame whose lane is still in the end state (its record
-  not yet delivered) repeats its lane step until the lane is free. The
-  follow-up step is not repeated.
+A command waits in stage 0, and its port's ready stays low, in these cases.
 
-The session table has one port, so stage 0 issues only while stage 2 is
-empty. A read never meets a write on the RAM port, and stage 2 is the only
-stage that can hold a newer word. ``txdone.ready`` and ``rx.ready`` are low
-while stage 0 cannot issue, while an open waits in the queue (an open that
-has entered the pipeline no longer holds them), while an abort or close
-waits, and while a slot check is pending. MAC events take at least two
-cycles each.
+* A pass has issued and has not yet reached ``S + 1`` of its act.
+* An abort or a close waits while an open is queued or given.
+* An RX event that carries a follow-up waits while the previous follow-up's
+  stamps are still being written.
+* A peer frame waits in the frame register for its lane.
+* The reset sweep of the session table runs.
 
-A follow-up's stamps are held in one register from the cycle its RX event is
-taken until both words are written, two cycles after the follow-up step
-and one more for each responder allocation in between, whose write goes
-first. While they are held, ``rx.ready`` is low for another RX event that
-carries a follow-up, and TX-done events may go first.
+MAC events therefore take at least three cycles each, six for a report.
 
-The flags are written outside stage 2 as follows. Stage 2 sets and clears
-them only for the slot it writes.
-
-.. list-table:: Slot flags
-   :header-rows: 1
-
-   * - Flag
-     - Set by
-     - Cleared by
-   * - busy
-     - stage 2, allocating
-     - retirement
-   * - exchange present
-     - stage 2, writing a state other than free
-     - stage 2, writing the free state (an acknowledged burst request);
-       retirement
-   * - expired
-     - the sweep's mark, unless stage 2 stamps the slot in that cycle
-     - stage 2, stamping; retirement
-   * - record, outcome pending
-     - stage 2
-     - the record and outcome ports
-   * - averaged
-     - the averaging port
-     - the record port
-   * - floor answered
-     - ``avg_floor_valid``, for the oldest averaged slot not yet answered
-     - the record port
-   * - record accepted
-     - the record port, for an exchange that was averaged
-     - ``rec_accepted``, a cycle after the pulse for its record
-   * - claim state, early, held
-     - stage 2 (ask, cancel), the join request port
-     - the join request port, join answers, stage 2
-   * - joined, valid, step
-     - join answers
-     - stage 2 restarting the joins (allocation, retry, new lane, a
-       frame not acknowledged), which wins; retirement
+The register file of the data words keeps its own rules (see Records,
+outcomes and credits, and Frame-table joins). An open writes ``burst_seq``
+into word 0 of every slot it takes in its act cycle, and ``rsp_ready`` is
+low in that cycle.
 
 Pipeline models
 ^^^^^^^^^^^^^^^
+
+The models below were written for the previous pipeline, in which stage 2
+read every slot from flops and a frame repeated its lane step in stage 2.
 
 The pipeline above is checked cycle by cycle by two Murphi models in
 ``model/murphi``. ``make model`` runs both, with the message-level exchange
