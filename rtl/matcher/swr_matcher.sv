@@ -123,13 +123,35 @@ module swr_matcher
 
   // Burst table
   mburst_t [BURSTS-1:0] burst_q;
-  mburst_t [BURSTS-1:0] burst_table;
+  burst_flags_t [BURSTS-1:0] burst_flags_q;
+  mburst_t s2_burst_in;
   logic [BURSTS-1:0] burst_used_q;
   logic [BURSTS-1:0] burst_end;
   logic s2_burst_write;
   burst_t s2_burst_index;
   logic s2_burst_claim;
+  logic s2_row0_write;
+  logic s2_row1_write;
   mburst_t s2_burst;
+
+  // Slot store: burst rows, read by stage 1 and written by stage 2
+  logic store_re;
+  logic [STORE_AW-1:0] store_raddr;
+  /* verilator lint_off UNUSEDSIGNAL */  // the burst rows are narrower than the store
+  logic [STORE_W-1:0] store_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic store_we;
+  logic [STORE_AW-1:0] store_waddr;
+  logic [STORE_W-1:0] store_wdata;
+  logic store_we_q;
+  logic [STORE_AW-1:0] store_waddr_q;
+  logic [STORE_W-1:0] store_wdata_q;
+  logic r1_rows;
+  logic r1_touch;
+  logic r2_loading;
+  logic r2_first_act;
+  burst_row0_t r2_row0;
+  burst_row1_t r2_row1;
 
   // Pipeline
   logic can_issue;
@@ -150,6 +172,7 @@ module swr_matcher
   entry_t r1_entry;
   entry_t r1_word;
   logic r2_valid;
+  logic s2_act;
   logic [1:0] r2_phase;
   cmd_t r2_cmd;
   entry_t r2_entry;
@@ -415,7 +438,9 @@ module swr_matcher
 
   // Pick one command per free pipeline
   // Every port is closed while reset is asserted, before the first edge clears the state
-  assign can_issue = rst_n && !sweep_busy && !r2_valid;
+  // A command that reads or writes burst rows goes through stages 1 and 2 alone, so every row
+  // read was written at least a cycle before.
+  assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch);
   assign eval_pick = lowest(eval_q);
   assign take_open = can_issue && head_valid && !open_busy;
   // An open in the same cycle as the abort or close reaches the table first
@@ -430,10 +455,8 @@ module swr_matcher
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
-    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked &&
-        (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) &&
-        (!rx.valid || rx_blocked || !favor_rx);
+    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked && (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || rx_blocked || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
@@ -508,13 +531,13 @@ module swr_matcher
   assign xchg.close_ready = rst_n && s2_close_done;
 
   // Session table
-  assign ram_en = sweep_busy || issue || r2_valid;
-  assign ram_we = sweep_busy || r2_valid;
+  assign ram_en = sweep_busy || issue || s2_act;
+  assign ram_we = sweep_busy || s2_act;
   always_comb begin
     if (sweep_busy) begin
       ram_addr  = init_addr;
       ram_wdata = '0;
-    end else if (r2_valid) begin
+    end else if (s2_act) begin
       ram_addr  = SESSION_AW'(r2_cmd.session);
       ram_wdata = s2_entry;
     end else begin
@@ -568,7 +591,25 @@ module swr_matcher
     end
   end
 
-  assign s2_done = r2_valid && !s2_stall;
+  assign s2_act  = r2_valid && !r2_loading;
+  assign s2_done = s2_act && !s2_stall;
+
+  // Find the commands that read the session's burst rows
+  always_comb begin
+    r1_rows = 1'b0;
+    if (HAS_INITIATOR) begin
+      case (r1_cmd.kind)
+        CMD_OPEN: r1_rows = open_head.retry;
+        CMD_TXD:  r1_rows = r1_cmd.event_kind[0] != TXK_FRAME;
+        CMD_RX:   r1_rows = r1_cmd.event_kind != RXK_RESPONSE;
+        CMD_EVAL: r1_rows = slot_q[r1_cmd.slot].primary;
+        default:  r1_rows = 1'b0;
+      endcase
+    end
+  end
+
+  assign r1_touch = r1_rows || (HAS_INITIATOR && r1_cmd.kind == CMD_OPEN && !open_head.retry &&
+      open_head.role == ROLE_INITIATOR);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -576,7 +617,10 @@ module swr_matcher
       r1_fresh <= 1'b0;
       r2_valid <= 1'b0;
       r2_phase <= '0;
+      r2_loading <= 1'b0;
+      r2_first_act <= 1'b0;
     end else begin
+      r2_first_act <= r2_loading;
       if (issue) begin
         r1_valid <= 1'b1;
         r1_fresh <= 1'b1;
@@ -585,11 +629,14 @@ module swr_matcher
       end else begin
         r1_fresh <= 1'b0;
       end
-      if (r2_valid && s2_stall) begin
+      if (r2_loading) begin
+        r2_loading <= 1'b0;
+      end else if (r2_valid && s2_stall) begin
         r2_phase <= s2_next_phase;
       end else begin
-        r2_valid <= r1_valid;
-        r2_phase <= '0;
+        r2_valid   <= r1_valid;
+        r2_phase   <= '0;
+        r2_loading <= r1_valid && r1_rows;
       end
     end
   end
@@ -599,7 +646,7 @@ module swr_matcher
       r1_cmd <= issue_cmd;
     end
     r1_entry <= r1_word;
-    if (r2_valid && s2_stall) begin
+    if (r2_loading || (r2_valid && s2_stall)) begin
       r2_entry <= s2_entry;
     end else begin
       r2_cmd   <= r1_cmd;
@@ -633,8 +680,7 @@ module swr_matcher
     /* verilator lint_on UNUSEDSIGNAL */
     answered = slot_q[rsp.slot];
     locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
-    locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
-        picked_rx[rsp.slot];
+    locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) || picked_rx[rsp.slot];
     sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
         !answered.tx.early;
     sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
@@ -659,9 +705,9 @@ module swr_matcher
 
   // Claim states, moved by the request port, the join answers and stage 2
   always_comb begin
-    tx_state_d = tx_state_q;
+    tx_state_d   = tx_state_q;
     rx_state_pre = rx_state_q;
-    rx_held_pre = rx_held_q;
+    rx_held_pre  = rx_held_q;
 
     // Move claims picked and sent by the request port
     for (int i = 0; i < XCHG_SLOTS; i++) begin
@@ -697,7 +743,7 @@ module swr_matcher
     // An RX claim asked while the slot's cancel still waits is held behind it, because the
     // frame table must drop the old claim before it sees the new one.
     rx_state_d = rx_state_pre;
-    rx_held_d = rx_held_pre;
+    rx_held_d  = rx_held_pre;
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       rx_behind[i] = s2_rx_op == CLAIM_ASK && rx_state_pre[i] == CL_CANCEL;
       if (s2_we[i]) begin
@@ -734,37 +780,39 @@ module swr_matcher
   swr_matcher_exec #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_exec (
-      .valid      (r2_valid),
-      .phase      (r2_phase),
-      .command_in (r2_cmd),
-      .entry_in   (r2_entry),
-      .open_in    (open_head),
-      .alloc      (r2_alloc),
-      .slot_q     (slot_q),
-      .burst_in   (burst_q[r2_entry.bidx]),
-      .burst_write(s2_burst_write),
-      .burst_index(s2_burst_index),
-      .burst_out  (s2_burst),
-      .burst_claim(s2_burst_claim),
-      .busy_set   (s2_busy_set),
-      .open_done  (s2_open_done),
-      .open_drop  (open_drop),
-      .write      (s2_write),
-      .target     (s2_target),
-      .target_hot (s2_target_hot),
-      .slot_write (s2_put),
-      .slot_out   (s2_slot),
-      .tx_op      (s2_tx_op),
-      .rx_op      (s2_rx_op),
-      .refresh    (s2_refresh),
-      .eval_set   (s2_eval),
-      .fu_write   (s2_fu),
-      .entry_out  (s2_entry),
-      .bump       (bump),
-      .stall      (s2_stall),
-      .next_phase (s2_next_phase),
-      .abort_done (s2_abort_done),
-      .close_done (s2_close_done)
+      .valid           (s2_act),
+      .phase           (r2_phase),
+      .command_in      (r2_cmd),
+      .entry_in        (r2_entry),
+      .open_in         (open_head),
+      .alloc           (r2_alloc),
+      .slot_q          (slot_q),
+      .burst_in        (s2_burst_in),
+      .burst_write     (s2_burst_write),
+      .burst_index     (s2_burst_index),
+      .burst_out       (s2_burst),
+      .burst_claim     (s2_burst_claim),
+      .burst_row0_write(s2_row0_write),
+      .burst_row1_write(s2_row1_write),
+      .busy_set        (s2_busy_set),
+      .open_done       (s2_open_done),
+      .open_drop       (open_drop),
+      .write           (s2_write),
+      .target          (s2_target),
+      .target_hot      (s2_target_hot),
+      .slot_write      (s2_put),
+      .slot_out        (s2_slot),
+      .tx_op           (s2_tx_op),
+      .rx_op           (s2_rx_op),
+      .refresh         (s2_refresh),
+      .eval_set        (s2_eval),
+      .fu_write        (s2_fu),
+      .entry_out       (s2_entry),
+      .bump            (bump),
+      .stall           (s2_stall),
+      .next_phase      (s2_next_phase),
+      .abort_done      (s2_abort_done),
+      .close_done      (s2_close_done)
   );
 
   assign s2_we = {XCHG_SLOTS{s2_write}} & s2_target_hot;
@@ -812,7 +860,7 @@ module swr_matcher
     // Mark the slot found expired a cycle ago
     if (expire_mark) begin
       expired_d[expire_slot_q] = 1'b1;
-      eval_pre[expire_slot_q] = 1'b1;
+      eval_pre[expire_slot_q]  = 1'b1;
     end
 
     // Mark a claim taken while an answer waits, until an answer is taken
@@ -902,7 +950,7 @@ module swr_matcher
     eval_d = eval_d | eval_pre;
     eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
     if (retire && slot_q[retire_slot].member && !slot_q[retire_slot].finish) begin
-      eval_d[slot_q[retire_slot].primary ? retire_slot : word_q[retire_slot].partner] = 1'b1;
+      eval_d[slot_q[retire_slot].primary?retire_slot : word_q[retire_slot].partner] = 1'b1;
     end
   end
 
@@ -911,39 +959,40 @@ module swr_matcher
   assign refresh = {XCHG_SLOTS{s2_refresh}} & s2_we;
 
   // Hold follow-up stamps from issue until stage 2 has placed them
-  assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
+  assign follow_step = s2_act && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
-  // A responder open writes its burst_seq into the slot's TX word in its stage-2 cycle
-  assign seq_hold = r2_valid && r2_cmd.kind == CMD_OPEN && !open_head.retry &&
-      open_head.role == ROLE_RESPONDER;
-  assign seq_write = seq_hold && r2_alloc.one_free;
+  // An open writes burst_seq and the averaging slot into each slot's TX word as it takes it
+  assign seq_hold = s2_act && r2_cmd.kind == CMD_OPEN && !open_head.retry;
+  assign seq_write = seq_hold && ((open_head.role == ROLE_RESPONDER) ? r2_alloc.one_free :
+      HAS_INITIATOR && r2_alloc.two_free && r2_alloc.burst_free);
 
   swr_matcher_data u_data (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seq_hold     (seq_hold),
-      .seq_write    (seq_write),
-      .seq_slot     (r2_alloc.first),
-      .seq_value    (BURST_SEQ_W'(open_head.burst_seq)),
-      .follow_take  (take_rx && rx_event.fu_valid),
-      .follow_ta    (rx_event.fu_ta),
-      .follow_tb    (rx_event.fu_tb),
-      .follow_step  (follow_step),
-      .follow_hit   (s2_fu),
-      .follow_slot  (s2_target),
-      .follow_busy  (fu_busy),
-      .rsp_valid    (ftab.rsp_valid),
-      .rsp          (rsp),
-      .tx_join      (tx_join),
-      .rx_join      (rx_join),
-      .rsp_ready    (ftab.rsp_ready),
-      .rsp_take     (rsp_take),
-      .data_hold    (data_hold),
-      .written      (data_written),
-      .written_slot (data_written_slot),
-      .re           (data_re),
-      .raddr        (data_raddr),
-      .rdata        (data_rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_hold    (seq_hold),
+      .seq_write   (seq_write),
+      .seq_slot    ((r2_phase == 2'd1) ? r2_alloc.second : r2_alloc.first),
+      .seq_value   (BURST_SEQ_W'(open_head.burst_seq)),
+      .seq_avg     ((open_head.role == ROLE_RESPONDER) ? '0 : open_head.avg_slot),
+      .follow_take (take_rx && rx_event.fu_valid),
+      .follow_ta   (rx_event.fu_ta),
+      .follow_tb   (rx_event.fu_tb),
+      .follow_step (follow_step),
+      .follow_hit  (s2_fu),
+      .follow_slot (s2_target),
+      .follow_busy (fu_busy),
+      .rsp_valid   (ftab.rsp_valid),
+      .rsp         (rsp),
+      .tx_join     (tx_join),
+      .rx_join     (rx_join),
+      .rsp_ready   (ftab.rsp_ready),
+      .rsp_take    (rsp_take),
+      .data_hold   (data_hold),
+      .written     (data_written),
+      .written_slot(data_written_slot),
+      .re          (data_re),
+      .raddr       (data_raddr),
+      .rdata       (data_rdata)
   );
 
   // Write the slot words, one slot a step and each field group under its own enable
@@ -1073,27 +1122,108 @@ module swr_matcher
     end
   end
 
-  // Read the burst table, which a build without the initiator role never fills
+  // Show the burst flags, which a build without the initiator role never sets
   always_comb begin
     for (int k = 0; k < BURSTS; k++) begin
-      burst_q[k] = HAS_INITIATOR ? burst_table[k] : '0;
+      burst_q[k] = '0;
       burst_q[k].used = HAS_INITIATOR && burst_used_q[k];
+      burst_q[k].live = HAS_INITIATOR && burst_flags_q[k].live;
+      burst_q[k].closed = HAS_INITIATOR && burst_flags_q[k].closed;
+      burst_q[k].aborted = HAS_INITIATOR && burst_flags_q[k].aborted;
+      burst_q[k].ack_valid = HAS_INITIATOR ? burst_flags_q[k].ack_valid : '0;
     end
   end
 
-  // Write the burst entry that stage 2 names
+  // Write the flags of the burst entry that stage 2 names
   always_ff @(posedge clk) begin
     for (int k = 0; k < BURSTS; k++) begin
-      if (s2_burst_write && s2_burst_index == BURST_W'(k)) begin
-        burst_table[k] <= s2_burst;
-      end
       if (!rst_n) begin
-        burst_table[k].live <= 1'b0;
-        burst_table[k].closed <= 1'b0;
-        burst_table[k].aborted <= 1'b0;
-        burst_table[k].ack_valid <= '0;
+        burst_flags_q[k] <= '0;
+      end else if (s2_burst_write && s2_burst_index == BURST_W'(k)) begin
+        burst_flags_q[k].live <= s2_burst.live;
+        burst_flags_q[k].closed <= s2_burst.closed;
+        burst_flags_q[k].aborted <= s2_burst.aborted;
+        burst_flags_q[k].ack_valid <= s2_burst.ack_valid;
       end
     end
+  end
+
+  // Read the session's burst rows, row 0 from stage 1 and row 1 while stage 2 loads
+  always_comb begin
+    store_re = 1'b0;
+    store_raddr = burst_row(r1_word.bidx, 1'b0);
+    if (r2_loading) begin
+      store_re = 1'b1;
+      store_raddr = burst_row(r2_entry.bidx, 1'b1);
+    end else if (r1_valid && r1_rows && (!r2_valid || s2_done)) begin
+      store_re = 1'b1;
+    end
+  end
+
+  // Keep the rows across the steps of one command, each step seeing the one before
+  always_ff @(posedge clk) begin
+    if (r2_loading) begin
+      r2_row0 <= burst_row0_t'(store_rdata[BURST_ROW0_W-1:0]);
+    end else if (s2_act) begin
+      r2_row0 <= row0_of(s2_burst);
+      r2_row1 <= row1_of(s2_burst);
+    end
+  end
+
+  always_comb begin
+    burst_row1_t row1;
+    row1 = r2_first_act ? burst_row1_t'(store_rdata[BURST_ROW1_W-1:0]) : r2_row1;
+    s2_burst_in = burst_q[r2_entry.bidx];
+    s2_burst_in.count = r2_row0.count;
+    s2_burst_in.limit = r2_row0.limit;
+    s2_burst_in.token = r2_row0.token;
+    s2_burst_in.newest = r2_row0.newest;
+    s2_burst_in.ack_token = row1.ack_token;
+    s2_burst_in.ack_tag = row1.ack_tag;
+  end
+
+  // Write a changed burst row, one a step, registered for the macro's input timing
+  assign store_we = s2_act && (s2_row0_write || s2_row1_write);
+  assign store_waddr = burst_row(s2_burst_index, s2_row1_write);
+  assign store_wdata = s2_row1_write ? STORE_W'(row1_of(s2_burst)) : STORE_W'(row0_of(s2_burst));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_we_q <= 1'b0;
+    end else begin
+      store_we_q <= store_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_we) begin
+      store_waddr_q <= store_waddr;
+      store_wdata_q <= store_wdata;
+    end
+  end
+
+  // A build without the initiator role has no burst rows yet
+  if (HAS_INITIATOR) begin : g_store
+    swr_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(STORE_W),
+        .MACRO(1'b1)
+    ) u_store (
+        .clk  (clk),
+        .re   (store_re),
+        .raddr(store_raddr),
+        .rdata(store_rdata),
+        .we   (store_we_q),
+        .waddr(store_waddr_q),
+        .wdata(store_wdata_q)
+    );
+  end else begin : g_no_store
+    // Fold the unused port, so that it is visibly unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_store;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_store = ^{store_re, store_raddr, store_we_q, store_waddr_q, store_wdata_q};
+    assign store_rdata  = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -1131,47 +1261,46 @@ module swr_matcher
   swr_matcher_emit #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_emit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slots       (slot_q),
-      .bursts      (burst_q),
-      .data_hold   (data_hold),
-      .data_written(data_written),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slots            (slot_q),
+      .data_hold        (data_hold),
+      .data_written     (data_written),
       .data_written_slot(data_written_slot),
-      .data_re     (data_re),
-      .data_raddr  (data_raddr),
-      .data_rdata  (data_rdata),
-      .rec_valid   (rec.valid),
-      .rec_ready   (rec.ready),
-      .rec_data    (rec_record),
-      .rec_accepted(rec_accepted),
-      .rec_done    (rec_done),
-      .acc_done    (acc_done),
-      .avg_valid   (avg.valid),
-      .avg_ready   (avg.ready),
-      .avg_data    (avg_value),
-      .avg_done    (avg_done),
-      .floor_valid (avg_floor_valid),
-      .floor_flag  (avg_floor_flag),
-      .out_valid   (xchg.out_valid),
-      .out_ready   (xchg.out_ready),
-      .out_session (xchg.out_session),
-      .out_gen     (xchg.out_gen),
-      .out_token   (xchg.out_token),
-      .out_kind    (xchg.out_kind),
-      .out_fu_valid(xchg.out_fu_valid),
-      .out_fu_t1   (xchg.out_fu_t1),
-      .out_fu_t4   (xchg.out_fu_t4),
-      .out_done    (out_done),
-      .req_valid   (ftab.req_valid),
-      .req_ready   (ftab.req_ready),
-      .req_cancel  (req_cancel),
-      .req_tag     (ftab.req_tag),
-      .req_slot    (ftab.req_slot),
-      .picked_tx   (picked_tx),
-      .picked_rx   (picked_rx),
-      .req_done    (req_done),
-      .req_is_tx   (req_is_tx)
+      .data_re          (data_re),
+      .data_raddr       (data_raddr),
+      .data_rdata       (data_rdata),
+      .rec_valid        (rec.valid),
+      .rec_ready        (rec.ready),
+      .rec_data         (rec_record),
+      .rec_accepted     (rec_accepted),
+      .rec_done         (rec_done),
+      .acc_done         (acc_done),
+      .avg_valid        (avg.valid),
+      .avg_ready        (avg.ready),
+      .avg_data         (avg_value),
+      .avg_done         (avg_done),
+      .floor_valid      (avg_floor_valid),
+      .floor_flag       (avg_floor_flag),
+      .out_valid        (xchg.out_valid),
+      .out_ready        (xchg.out_ready),
+      .out_session      (xchg.out_session),
+      .out_gen          (xchg.out_gen),
+      .out_token        (xchg.out_token),
+      .out_kind         (xchg.out_kind),
+      .out_fu_valid     (xchg.out_fu_valid),
+      .out_fu_t1        (xchg.out_fu_t1),
+      .out_fu_t4        (xchg.out_fu_t4),
+      .out_done         (out_done),
+      .req_valid        (ftab.req_valid),
+      .req_ready        (ftab.req_ready),
+      .req_cancel       (req_cancel),
+      .req_tag          (ftab.req_tag),
+      .req_slot         (ftab.req_slot),
+      .picked_tx        (picked_tx),
+      .picked_rx        (picked_rx),
+      .req_done         (req_done),
+      .req_is_tx        (req_is_tx)
   );
 
   assign ftab.req_op = join_op(req_cancel, req_is_tx);

@@ -7,20 +7,21 @@ module swr_matcher_data
     input logic clk,
     input logic rst_n,
 
-    // A responder's burst_seq, written in the cycle of its open ahead of every other write
+    // An open's burst_seq and averaging slot, written in its act cycle ahead of every other write
     input logic seq_hold,
     input logic seq_write,
     input slot_t seq_slot,
     input burst_seq_t seq_value,
+    input logic [AVG_W-1:0] seq_avg,
 
     // Follow-up stamps, from the RX event's issue to stage 2's match
-    input logic follow_take,
-    input ts_t follow_ta,
-    input ts_t follow_tb,
-    input logic follow_step,
-    input logic follow_hit,
-    input slot_t follow_slot,
-    output logic follow_busy,
+    input  logic  follow_take,
+    input  ts_t   follow_ta,
+    input  ts_t   follow_tb,
+    input  logic  follow_step,
+    input  logic  follow_hit,
+    input  slot_t follow_slot,
+    output logic  follow_busy,
 
     // Join answers and whether they join their claim
     input logic rsp_valid,
@@ -92,9 +93,9 @@ module swr_matcher_data
   end
 
   // Hold answers while the follow-up is written, and an RX answer for its second word
-  assign rsp_hold = follow_state != 2'd0 || seq_hold;
-  assign rx_first = rsp_valid && rx_join && !rsp_second && !rsp_hold;
-  assign rsp_take = rsp_valid && !rsp_hold && !rx_first;
+  assign rsp_hold  = follow_state != 2'd0 || seq_hold;
+  assign rx_first  = rsp_valid && rx_join && !rsp_second && !rsp_hold;
+  assign rsp_take  = rsp_valid && !rsp_hold && !rx_first;
   assign rsp_ready = rst_n && !rsp_hold && !rx_first;
 
   always_ff @(posedge clk) begin
@@ -116,8 +117,8 @@ module swr_matcher_data
     if (seq_hold) begin
       we = seq_write;
       waddr = {seq_slot, WORD_TX};
-      wdata = {seq_value, {SEQ_LSB{1'b0}}};
-      wmask = {{BURST_SEQ_W{1'b1}}, {SEQ_LSB{1'b0}}};
+      wdata = {seq_value, 1'b0, seq_avg, {AVG_LSB{1'b0}}};
+      wmask = {{BURST_SEQ_W{1'b1}}, 1'b0, {AVG_W{1'b1}}, {AVG_LSB{1'b0}}};
     end else if (follow_state == 2'd1) begin
       we = 1'b1;
       waddr = {follow_target, WORD_FU_LOW};

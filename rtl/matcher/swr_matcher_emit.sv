@@ -9,7 +9,6 @@ module swr_matcher_emit
     input logic clk,
     input logic rst_n,
     input mslot_t [XCHG_SLOTS-1:0] slots,
-    input mburst_t [BURSTS-1:0] bursts,
 
     // Data word reads, held off while a follow-up is being written
     input logic data_hold,
@@ -147,8 +146,8 @@ module swr_matcher_emit
       avg_want[i] = ended[i] && averaged[i] && !slots[i].avg_pend;
       out_want[i] = slots[i].busy && slots[i].out_pend &&
           (!outcome_stamps(slots[i]) || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
-      tx_want[i]  = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
-      rx_want[i]  = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
+      tx_want[i] = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
+      rx_want[i] = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
     end
   end
 
@@ -157,8 +156,9 @@ module swr_matcher_emit
   // The first word is read in the cycle of the choice, and a transfer of the slot whose
   // words are still staged reads nothing. The staged words stay while an outcome still
   // needs the slot's stamps.
-  assign xfer_release = xfer_sent &&
-      !(slots[xfer_slot].out_pend && outcome_stamps(slots[xfer_slot]));
+  assign xfer_release = xfer_sent && !(slots[xfer_slot].out_pend && outcome_stamps(
+      slots[xfer_slot]
+  ));
 
   always_comb begin
     choose = 1'b0;
@@ -236,7 +236,7 @@ module swr_matcher_emit
       words_slot <= '0;
     end else begin
       capture_valid <= data_re;
-      capture_word <= data_raddr[1:0];
+      capture_word  <= data_raddr[1:0];
       if (xfer_lock) begin
         read_next <= read_next + 3'(data_re);
       end else if (choose) begin
@@ -285,15 +285,14 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(xfer_view, staged_words, bursts[xfer_view.burst].burst_seq,
-                                    floor_bits[xfer_slot]);
+  assign xfer_record = build_record(xfer_view, staged_words, floor_bits[xfer_slot]);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
   always_comb begin
     avg_data = '0;
     avg_data.session = xfer_view.session;
-    avg_data.avg_slot = bursts[xfer_view.burst].avg;
+    avg_data.avg_slot = staged_words[WORD_TX][AVG_LSB+:AVG_W];
     avg_data.stamps_valid = xfer_view.status == XST_COMPLETE;
     avg_data.t1 = xfer_record.t1;
     avg_data.t2 = xfer_record.t2;
@@ -319,7 +318,7 @@ module swr_matcher_emit
     out_valid = rst_n && out_lock;
     out_session = slot.session;
     out_gen = slot.gen;
-    out_token = slot.finish ? bursts[slot.burst].token : slot.token;
+    out_token = slot.token;
     out_kind = out_kind_q;
     out_fu_valid = outcome_stamps(slot);
     out_fu_t1 = out_fu_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;

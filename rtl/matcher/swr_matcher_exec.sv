@@ -10,7 +10,9 @@ module swr_matcher_exec
     input logic [1:0] phase,
     input cmd_t command_in,
     input entry_t entry_in,
+    /* verilator lint_off UNUSEDSIGNAL */  // burst_seq and the averaging slot go to the data words
     input open_cmd_t open_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     input alloc_t alloc,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mburst_t burst_in,
@@ -18,6 +20,8 @@ module swr_matcher_exec
     output burst_t burst_index,
     output mburst_t burst_out,
     output logic burst_claim,
+    output logic burst_row0_write,
+    output logic burst_row1_write,
     output logic [XCHG_SLOTS-1:0] busy_set,
     output logic open_done,
     output logic open_drop,
@@ -346,6 +350,8 @@ module swr_matcher_exec
     burst_write = valid;
     burst_index = entry.bidx;
     burst_claim = 1'b0;
+    burst_row0_write = 1'b0;
+    burst_row1_write = 1'b0;
     busy_set = '0;
     open_done = 1'b0;
     open_drop = 1'b0;
@@ -386,7 +392,7 @@ module swr_matcher_exec
               restart();
               if (command.status == TXS_ACKED) begin
                 next.txd_seen = 1'b1;
-                put.txd_seen = 1'b1;
+                put.txd_seen  = 1'b1;
                 if (view.request) begin
                   next.xstate = XS_FREE;
                   put.xstate = 1'b1;
@@ -447,9 +453,11 @@ module swr_matcher_exec
                 ) == TC_NEWER)) begin
               // Keep an acknowledgment that overtook its frame until the frame opens
               // Entry 0 holds the newest, and the older entry of two is pushed out.
+              // An empty entry moves as zeros, because its row was never written
               burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
-              burst.ack_token = {burst_in.ack_token[0], command.token};
-              burst.ack_tag   = {burst_in.ack_tag[0], command.tag};
+              burst.ack_token = {burst_in.ack_valid[0] ? burst_in.ack_token[0] : '0, command.token};
+              burst.ack_tag = {burst_in.ack_valid[0] ? burst_in.ack_tag[0] : '0, command.tag};
+              burst_row1_write = 1'b1;
             end else begin
               count_class(command.token, word.last);
             end
@@ -527,6 +535,7 @@ module swr_matcher_exec
               add_lane = 1'b1;
               burst.count = burst_in.count + 1'b1;
               burst.newest = command.token;
+              burst_row0_write = 1'b1;
             end
           end
         end
@@ -631,6 +640,7 @@ module swr_matcher_exec
       restart();
       if (view.request) begin
         burst.token = open_in.token;
+        burst_row0_write = 1'b1;
       end
     end else begin
       drop_open();
@@ -715,9 +725,8 @@ module swr_matcher_exec
     burst = '0;
     burst.used = 1'b1;
     burst.limit = open_in.exchanges;
-    burst.avg = open_in.avg_slot;
-    burst.burst_seq = BURST_SEQ_W'(open_in.burst_seq);
     burst.token = open_in.token;
+    burst_row0_write = 1'b1;
   endfunction
 
   // Name the new exchange, and a burst's primary, in the session's word
@@ -753,7 +762,7 @@ module swr_matcher_exec
     rx_op = CLAIM_CANCEL;
     if (give_outcome && !local_done) begin
       next.out_pend = 1'b1;
-      put.out_pend = 1'b1;
+      put.out_pend  = 1'b1;
     end
   endfunction
 
@@ -867,6 +876,9 @@ module swr_matcher_exec
       put.xstate = 1'b1;
       next.finish = 1'b1;
       put.finish = 1'b1;
+      // The outcome names the burst request, whose token the primary keeps from here on
+      next.token = burst_in.token;
+      put.token = 1'b1;
       next.out_pend = !burst_in.aborted;
       put.out_pend = 1'b1;
       if (word.bv && word.bslot == command.slot) begin

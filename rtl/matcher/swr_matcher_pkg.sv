@@ -68,8 +68,10 @@ package swr_matcher_pkg;
   localparam int unsigned CHAIN_LSB = CFO_LSB + CFO_W;
   localparam int unsigned CAUSE_W = 3;
   localparam int unsigned CAUSE_LSB = CHAIN_LSB + CHAIN_W;
-  // A responder's burst_seq sits above the TX stamp
+  // Every slot's burst_seq sits above the TX stamp, and a burst slot's averaging slot below it
   localparam int unsigned SEQ_LSB = DATA_W - BURST_SEQ_W;
+  localparam int unsigned AVG_W = 3;
+  localparam int unsigned AVG_LSB = TS_W;
 
   // Coarse start stamps of the timeout sweep
   localparam int unsigned STAMP_W = 8;
@@ -179,12 +181,12 @@ package swr_matcher_pkg;
 
   // Slot allocation for an open, chosen as stage 1 hands the open to stage 2
   typedef struct packed {
-    slot_t first;
-    slot_t second;
-    logic one_free;
-    logic two_free;
+    slot_t  first;
+    slot_t  second;
+    logic   one_free;
+    logic   two_free;
     burst_t burst;
-    logic burst_free;
+    logic   burst_free;
   } alloc_t;
 
   // Slot fields a stage-2 step writes, one enable a field
@@ -222,6 +224,7 @@ package swr_matcher_pkg;
   localparam int unsigned EARLY_ACKS = 2;
 
   // Burst state, indexed from the table word and the burst's slots
+  // The one-bit fields are flags in flops, and the rest sits in two rows of the slot store.
   typedef struct packed {
     logic used;
     logic live;
@@ -229,14 +232,62 @@ package swr_matcher_pkg;
     logic aborted;
     logic [COUNT_W-1:0] count;
     logic [COUNT_W-1:0] limit;
-    logic [2:0] avg;
-    burst_seq_t burst_seq;
     token_t token;
     token_t newest;
     logic [EARLY_ACKS-1:0] ack_valid;
     token_t [EARLY_ACKS-1:0] ack_token;
     tag_t [EARLY_ACKS-1:0] ack_tag;
   } mburst_t;
+
+  // Slot store, a 32x46 register file whose upper half holds the burst rows
+  localparam int unsigned STORE_W = 46;
+  localparam int unsigned STORE_DEPTH = 32;
+  localparam int unsigned STORE_AW = $clog2(STORE_DEPTH);
+  localparam int unsigned BURST_ROW0_W = 2 * COUNT_W + 2 * TOKEN_W;
+  localparam int unsigned BURST_ROW1_W = EARLY_ACKS * (TOKEN_W + TAG_W);
+
+  typedef struct packed {
+    token_t token;
+    token_t newest;
+    logic [COUNT_W-1:0] limit;
+    logic [COUNT_W-1:0] count;
+  } burst_row0_t;
+
+  typedef struct packed {
+    tag_t [EARLY_ACKS-1:0]   ack_tag;
+    token_t [EARLY_ACKS-1:0] ack_token;
+  } burst_row1_t;
+
+  // Burst flags, kept in flops
+  typedef struct packed {
+    logic live;
+    logic closed;
+    logic aborted;
+    logic [EARLY_ACKS-1:0] ack_valid;
+  } burst_flags_t;
+
+  function automatic logic [STORE_AW-1:0] burst_row(burst_t index, logic row);
+    return {1'b1, index, row};
+  endfunction
+
+  // Split a burst entry into its rows, leaving out its flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic burst_row0_t row0_of(mburst_t burst);
+    burst_row0_t row;
+    row.token  = burst.token;
+    row.newest = burst.newest;
+    row.limit  = burst.limit;
+    row.count  = burst.count;
+    return row;
+  endfunction
+
+  function automatic burst_row1_t row1_of(mburst_t burst);
+    burst_row1_t row;
+    row.ack_tag   = burst.ack_tag;
+    row.ack_token = burst.ack_token;
+    return row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pipeline commands
   typedef enum logic [2:0] {
@@ -311,11 +362,9 @@ package swr_matcher_pkg;
   endfunction
 
   // Record of an ended slot from its staged data words
-  // A burst's exchanges take burst_seq from the burst table, a responder from its TX word.
   // Only an exchange that went to the averaging unit has a floor answer for cause 4.
-  function automatic xchg_rec_t build_record(mslot_t slot,
-                                             logic [DATA_WORDS-1:0][DATA_W-1:0] words,
-                                             burst_seq_t burst_seq, logic rtt_floor);
+  function automatic xchg_rec_t build_record(mslot_t slot, logic [DATA_WORDS-1:0][DATA_W-1:0] words,
+                                             logic rtt_floor);
     xchg_rec_t record;
     logic tx_valid;
     logic rx_valid;
@@ -337,7 +386,7 @@ package swr_matcher_pkg;
     record.session = slot.session;
     record.token = slot.token;
     record.role = slot.role;
-    record.burst_seq = XREC_SEQ_W'(slot.member ? burst_seq : words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
+    record.burst_seq = XREC_SEQ_W'(words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
     record.integrity = {rtt_floor && needs_avg(slot), causes};
     record.toa_valid = rx_valid;
     if (slot.rx.joined) begin
@@ -360,8 +409,7 @@ package swr_matcher_pkg;
   endfunction
 
   // CFO of an ended slot, kept above the follow-up bits
-  function automatic logic signed [CFO_W-1:0] staged_cfo(
-      logic [DATA_WORDS-1:0][DATA_W-1:0] words);
+  function automatic logic signed [CFO_W-1:0] staged_cfo(logic [DATA_WORDS-1:0][DATA_W-1:0] words);
     return words[WORD_FU_HIGH][CFO_LSB+:CFO_W];
   endfunction
 
