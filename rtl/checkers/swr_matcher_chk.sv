@@ -43,6 +43,16 @@ module swr_matcher_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mburst_t [BURSTS-1:0] burst_q,
+    // Slot store writes and the timeout checks that read it
+    input logic r1_valid,
+    input logic s2_act,
+    input logic row0_write,
+    input logic row1_write,
+    input logic row_pending,
+    input logic stamp_load,
+    input logic stamp_pending,
+    input logic take_timeout,
+    input logic store_idle,
     // Record ownership, from ports only
     input session_t open_session,
     input role_e open_role,
@@ -204,8 +214,8 @@ module swr_matcher_chk
         owed_q[s] <= '0;
       end
       owed_total_q <= '0;
-      recorded_q <= '0;
-      slots_out_q <= '0;
+      recorded_q   <= '0;
+      slots_out_q  <= '0;
       burst_seen_q <= '0;
     end else begin
       for (int s = 0; s < MAX_SESSIONS; s++) begin
@@ -243,6 +253,18 @@ module swr_matcher_chk
   // Never more slots out than the matcher has
   a_slots_out :
   assert property (32'(slots_out_q) <= XCHG_SLOTS);
+
+  // A step writes at most one burst row
+  a_one_burst_row :
+  assert property (s2_act |-> !(row0_write && row1_write));
+
+  // A waiting stamp is written before the next one replaces it
+  a_stamp_kept :
+  assert property (stamp_load && stamp_pending |-> !row_pending);
+
+  // A timeout check enters empty stages after the store's last write
+  a_timeout_alone :
+  assert property (take_timeout |-> !r1_valid && !r2_valid && store_idle);
 
 endmodule
 
@@ -284,6 +306,15 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .r2_entry       (r2_entry),
     .slot_q         (slot_q),
     .burst_q        (burst_q),
+    .r1_valid       (r1_valid),
+    .s2_act         (s2_act),
+    .row0_write     (s2_row0_write),
+    .row1_write     (s2_row1_write),
+    .row_pending    (store_we_q),
+    .stamp_load     (stamp_load),
+    .stamp_pending  (stamp_pending),
+    .take_timeout   (take_timeout),
+    .store_idle     (store_idle),
     .open_session   (xchg.open_session),
     .open_role      (xchg.open_role),
     .open_retry     (xchg.open_retry),

@@ -52,8 +52,6 @@ module swr_matcher
   logic [XCHG_SLOTS-1:0] busy_d;
   logic [XCHG_SLOTS-1:0] active_q;
   logic [XCHG_SLOTS-1:0] active_d;
-  logic [XCHG_SLOTS-1:0] expired_q;
-  logic [XCHG_SLOTS-1:0] expired_d;
   logic [XCHG_SLOTS-1:0] rec_pend_q;
   logic [XCHG_SLOTS-1:0] rec_pend_d;
   logic [XCHG_SLOTS-1:0] acc_pend_q;
@@ -88,12 +86,19 @@ module swr_matcher
   epoch_t [XCHG_SLOTS-1:0] epoch_q;
   logic epoch_write;
 
-  logic [XCHG_SLOTS-1:0] refresh;
   logic [XCHG_SLOTS-1:0] eval_q;
   logic [XCHG_SLOTS-1:0] eval_d;
-  slot_t expire_slot_q;
-  logic expire_live;
-  logic expire_mark;
+
+  // Timeout checks, one busy slot at a time
+  logic timeout_want;
+  slot_t timeout_slot;
+  logic timeout_turn;
+  logic timeout_ready;
+  logic take_timeout;
+  logic last_timeout;
+  logic timeout_expired;
+  logic [STAMP_W-1:0] xchg_tick;
+  logic [STAMP_W-1:0] report_tick;
 
   // Session table sweep after reset
   logic [SESSION_AW-1:0] init_addr;
@@ -146,6 +151,15 @@ module swr_matcher
   logic store_we_q;
   logic [STORE_AW-1:0] store_waddr_q;
   logic [STORE_W-1:0] store_wdata_q;
+  logic store_idle;
+  logic stamp_load;
+  logic stamp_pending;
+  slot_t stamp_slot;
+  logic [STAMP_W-1:0] stamp_value;
+  logic row_we;
+  logic [STORE_AW-1:0] row_waddr;
+  logic [STORE_W-1:0] row_wdata;
+  logic [STORE_W-1:0] row_wmask;
   logic r1_rows;
   logic r1_touch;
   logic r2_loading;
@@ -323,7 +337,6 @@ module swr_matcher
       slot_q[i].rx.ok = rx_ok_q[i];
       slot_q[i].rx_held = rx_held_q[i];
       slot_q[i].rx_held_tag = word_q[i].rx_tag;
-      slot_q[i].expired = expired_q[i];
       slot_q[i].epoch = epoch_q[i];
       slot_q[i].step = step_q[i];
       slot_q[i].rec_pend = rec_pend_q[i];
@@ -440,7 +453,13 @@ module swr_matcher
   // Every port is closed while reset is asserted, before the first edge clears the state
   // A command that reads or writes burst rows goes through stages 1 and 2 alone, so every row
   // read was written at least a cycle before.
-  assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch);
+  // A timeout check takes every second issue while others wait, and goes through the stages
+  // alone once the store's writes have landed, so it reads the stamp that stage 2 wrote last.
+  assign timeout_turn = timeout_want && !last_timeout;
+  assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch) && !timeout_turn;
+  assign timeout_ready = rst_n && !sweep_busy && !r1_valid && !r2_valid && store_idle;
+  assign take_timeout = timeout_ready && timeout_want &&
+      !(take_open || take_abort || take_close || take_eval || take_rx || take_txd);
   assign eval_pick = lowest(eval_q);
   assign take_open = can_issue && head_valid && !open_busy;
   // An open in the same cycle as the abort or close reaches the table first
@@ -461,7 +480,8 @@ module swr_matcher
 
   assign take_rx = rx.valid && rx.ready;
   assign take_txd = txdone.valid && txdone.ready;
-  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd;
+  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd ||
+      take_timeout;
 
   always_comb begin
     issue_cmd = '0;
@@ -478,6 +498,10 @@ module swr_matcher
       issue_cmd.kind = CMD_EVAL;
       issue_cmd.session = slot_q[eval_pick].session;
       issue_cmd.slot = eval_pick;
+    end else if (take_timeout) begin
+      issue_cmd.kind = CMD_SWEEP;
+      issue_cmd.session = slot_q[timeout_slot].session;
+      issue_cmd.slot = timeout_slot;
     end else if (take_rx) begin
       issue_cmd.kind = CMD_RX;
       issue_cmd.session = rx_event.session;
@@ -501,9 +525,13 @@ module swr_matcher
     if (!rst_n) begin
       abort_busy <= 1'b0;
       close_busy <= 1'b0;
-      open_busy  <= 1'b0;
-      favor_rx   <= 1'b0;
+      open_busy <= 1'b0;
+      favor_rx <= 1'b0;
+      last_timeout <= 1'b0;
     end else begin
+      if (issue) begin
+        last_timeout <= take_timeout;
+      end
       if (take_abort) begin
         abort_busy <= 1'b1;
       end else if (s2_abort_done) begin
@@ -608,8 +636,9 @@ module swr_matcher
     end
   end
 
-  assign r1_touch = r1_rows || (HAS_INITIATOR && r1_cmd.kind == CMD_OPEN && !open_head.retry &&
-      open_head.role == ROLE_INITIATOR);
+  assign r1_touch = r1_rows || r1_cmd.kind == CMD_SWEEP ||
+      (HAS_INITIATOR && r1_cmd.kind == CMD_OPEN && !open_head.retry &&
+       open_head.role == ROLE_INITIATOR);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -660,16 +689,17 @@ module swr_matcher
       .rst_n         (rst_n),
       .xchg_timeout  (cfg.xchg_timeout),
       .report_timeout(cfg.report_timeout),
-      .slot_q        (slot_q),
-      .refresh       (s2_write && s2_refresh),
-      .refresh_slot  (s2_target),
-      .refresh_report(r2_cmd.kind == CMD_EVAL),
-      .expire        (expire_live),
-      .expire_slot   (expire_slot_q)
+      .busy          (busy_q),
+      .take          (take_timeout),
+      .want          (timeout_want),
+      .slot          (timeout_slot),
+      .xchg_tick     (xchg_tick),
+      .report_tick   (report_tick),
+      .check_wait    (slot_q[r2_cmd.slot].xstate == XS_WAIT),
+      .check_report  (slot_q[r2_cmd.slot].xstate == XS_REPORT),
+      .check_stamp   (store_rdata[STAMP_LSB+:STAMP_W]),
+      .check_expired (timeout_expired)
   );
-
-  // A mark meeting a stamp of the same slot is dropped, because the stamp restarts the wait
-  assign expire_mark = expire_live && !refresh[expire_slot_q];
 
   // Find the claim a join answer belongs to
   // An answer shown before its claim was taken belongs to an older claim, such as the late
@@ -788,6 +818,7 @@ module swr_matcher
       .alloc           (r2_alloc),
       .slot_q          (slot_q),
       .burst_in        (s2_burst_in),
+      .sweep_expired   (timeout_expired),
       .burst_write     (s2_burst_write),
       .burst_index     (s2_burst_index),
       .burst_out       (s2_burst),
@@ -842,7 +873,6 @@ module swr_matcher
   always_comb begin
     busy_d = busy_q & ~retire_free;
     active_d = active_q & ~retire_clear & ~retire_free;
-    expired_d = expired_q & ~retire_clear;
     rec_pend_d = rec_pend_q & ~rec_done;
     acc_pend_d = acc_pend_q & ~acc_done;
     avg_pend_d = avg_pend_q & ~rec_done;
@@ -856,12 +886,6 @@ module swr_matcher
     step_d = step_q;
     eval_d = eval_q;
     eval_pre = '0;
-
-    // Mark the slot found expired a cycle ago
-    if (expire_mark) begin
-      expired_d[expire_slot_q] = 1'b1;
-      eval_pre[expire_slot_q]  = 1'b1;
-    end
 
     // Mark a claim taken while an answer waits, until an answer is taken
     if (rsp_take) begin
@@ -918,9 +942,6 @@ module swr_matcher
         if (s2_put.xstate) begin
           active_d[i] = s2_slot.xstate != XS_FREE;
         end
-        if (s2_put.expired) begin
-          expired_d[i] = 1'b0;
-        end
         if (s2_put.rec_pend && s2_slot.rec_pend) begin
           rec_pend_d[i] = 1'b1;
         end
@@ -953,10 +974,6 @@ module swr_matcher
       eval_d[slot_q[retire_slot].primary?retire_slot : word_q[retire_slot].partner] = 1'b1;
     end
   end
-
-  // Stamp a slot opened or moved this cycle
-  // Only a slot check stamps a slot into the report state.
-  assign refresh = {XCHG_SLOTS{s2_refresh}} & s2_we;
 
   // Hold follow-up stamps from issue until stage 2 has placed them
   assign follow_step = s2_act && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
@@ -1073,7 +1090,6 @@ module swr_matcher
     if (!rst_n) begin
       busy_q <= '0;
       active_q <= '0;
-      expired_q <= '0;
       rec_pend_q <= '0;
       acc_pend_q <= '0;
       avg_pend_q <= '0;
@@ -1091,7 +1107,6 @@ module swr_matcher
     end else begin
       busy_q <= busy_d;
       active_q <= active_d;
-      expired_q <= expired_d;
       rec_pend_q <= rec_pend_d;
       acc_pend_q <= acc_pend_d;
       avg_pend_q <= avg_pend_d;
@@ -1148,15 +1163,21 @@ module swr_matcher
     end
   end
 
-  // Read the session's burst rows, row 0 from stage 1 and row 1 while stage 2 loads
+  // Read the session's burst rows, row 0 from stage 1 and row 1 while stage 2 loads, or the
+  // row of the slot that a timeout check names
   always_comb begin
     store_re = 1'b0;
     store_raddr = burst_row(r1_word.bidx, 1'b0);
     if (r2_loading) begin
       store_re = 1'b1;
       store_raddr = burst_row(r2_entry.bidx, 1'b1);
-    end else if (r1_valid && r1_rows && (!r2_valid || s2_done)) begin
-      store_re = 1'b1;
+    end else if (r1_valid && (!r2_valid || s2_done)) begin
+      if (r1_cmd.kind == CMD_SWEEP) begin
+        store_re = 1'b1;
+        store_raddr = slot_row(r1_cmd.slot);
+      end else if (r1_rows) begin
+        store_re = 1'b1;
+      end
     end
   end
 
@@ -1202,29 +1223,57 @@ module swr_matcher
     end
   end
 
-  // A build without the initiator role has no burst rows yet
-  if (HAS_INITIATOR) begin : g_store
-    swr_ram_1r1w #(
-        .DEPTH(STORE_DEPTH),
-        .WIDTH(STORE_W),
-        .MACRO(1'b1)
-    ) u_store (
-        .clk  (clk),
-        .re   (store_re),
-        .raddr(store_raddr),
-        .rdata(store_rdata),
-        .we   (store_we_q),
-        .waddr(store_waddr_q),
-        .wdata(store_wdata_q)
-    );
-  end else begin : g_no_store
-    // Fold the unused port, so that it is visibly unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_store;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_store = ^{store_re, store_raddr, store_we_q, store_waddr_q, store_wdata_q};
-    assign store_rdata  = '0;
+  // Stamp a slot opened or moved, in ticks of the state it waits in
+  // The stamp follows the step's burst row into the store. Only a slot check stamps a slot into
+  // the report state.
+  assign stamp_load = s2_act && s2_write && s2_refresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_pending <= 1'b0;
+    end else if (stamp_load) begin
+      stamp_pending <= 1'b1;
+    end else if (!store_we_q) begin
+      stamp_pending <= 1'b0;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (stamp_load) begin
+      stamp_slot  <= s2_target;
+      stamp_value <= (r2_cmd.kind == CMD_EVAL) ? report_tick : xchg_tick;
+    end
+  end
+
+  assign store_idle = !store_we_q && !stamp_pending;
+
+  always_comb begin
+    row_we = store_we_q || stamp_pending;
+    row_waddr = store_waddr_q;
+    row_wdata = store_wdata_q;
+    row_wmask = '1;
+    if (!store_we_q) begin
+      row_waddr = slot_row(stamp_slot);
+      row_wdata = {stamp_value, {STAMP_LSB{1'b0}}};
+      row_wmask = {{STAMP_W{1'b1}}, {STAMP_LSB{1'b0}}};
+    end
+  end
+
+  swr_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W),
+      .MACRO(1'b1)
+  ) u_store (
+      .clk  (clk),
+      .re   (store_re),
+      .raddr(store_raddr),
+      .rdata(store_rdata),
+      .we   (row_we),
+      .waddr(row_waddr),
+      .wdata(row_wdata),
+      .wmask(row_wmask)
+  );
+
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < BURSTS; k++) begin

@@ -16,6 +16,7 @@ module swr_matcher_exec
     input alloc_t alloc,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mburst_t burst_in,
+    input logic sweep_expired,
     output logic burst_write,
     output burst_t burst_index,
     output mburst_t burst_out,
@@ -214,7 +215,7 @@ module swr_matcher_exec
   always_comb begin
     view_hot = x_hot;
     case (command.kind)
-      CMD_EVAL: begin
+      CMD_EVAL, CMD_SWEEP: begin
         view_hot = command_hot;
       end
       CMD_ABORT: begin
@@ -285,7 +286,7 @@ module swr_matcher_exec
             end
           end
         end
-        CMD_EVAL: begin
+        CMD_EVAL, CMD_SWEEP: begin
           pick = command.slot;
           pick_hot = command_hot;
           pick_write = 1'b1;
@@ -546,6 +547,12 @@ module swr_matcher_exec
           end
         end
 
+        CMD_SWEEP: begin
+          if (view.busy && view.session == command.session && sweep_expired) begin
+            evaluate();
+          end
+        end
+
         CMD_ABORT: begin
           stall = 1'b1;
           next_phase = phase + 1'b1;
@@ -746,8 +753,6 @@ module swr_matcher_exec
   // Restart the timeout of the target slot
   function automatic void restart();
     refresh = 1'b1;
-    next.expired = 1'b0;
-    put.expired = 1'b1;
   endfunction
 
   // Move the target slot to the end state
@@ -840,20 +845,23 @@ module swr_matcher_exec
   endfunction
 
   // Look at one slot after a join answer, a timeout or a lane retiring
+  // A sweep check that found the slot's wait too old ends it
   function automatic void evaluate();
     xchg_status_e status;
+    logic expired;
+    expired = command.kind == CMD_SWEEP && sweep_expired;
     if (view.tx.joined && view.tx.ok && view.rx.joined && view.rx.ok) begin
       status = view.step ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
-    if (view.xstate == XS_WAIT && view.expired) begin
+    if (view.xstate == XS_WAIT && expired) begin
       end_slot(XST_TIMEOUT, !view.request, view.local_done);
       if (view.request) begin
         burst.closed = 1'b1;
       end
       forget();
-    end else if (view.xstate == XS_REPORT && view.expired) begin
+    end else if (view.xstate == XS_REPORT && expired) begin
       end_slot(XST_NO_REPORT, 1'b0, view.local_done);
       forget();
     end else if (view.xstate == XS_WAIT && view.tx.joined && view.rx.joined &&

@@ -124,7 +124,6 @@ package swr_matcher_pkg;
     claim_t rx;
     logic rx_held;
     tag_t rx_held_tag;
-    logic expired;
     epoch_t epoch;
     logic step;
     // Delivery
@@ -214,7 +213,6 @@ package swr_matcher_pkg;
     logic rx_tag;
     logic rx_joined;
     logic rx_ok;
-    logic expired;
     logic rec_pend;
     logic out_pend;
     logic finish;
@@ -270,6 +268,13 @@ package swr_matcher_pkg;
     return {1'b1, index, row};
   endfunction
 
+  // A slot's row holds its timeout stamp in the top bits
+  localparam int unsigned STAMP_LSB = STORE_W - STAMP_W;
+
+  function automatic logic [STORE_AW-1:0] slot_row(slot_t index);
+    return {1'b0, index};
+  endfunction
+
   // Split a burst entry into its rows, leaving out its flags
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic burst_row0_t row0_of(mburst_t burst);
@@ -296,7 +301,8 @@ package swr_matcher_pkg;
     CMD_CLOSE = 3'd2,
     CMD_EVAL  = 3'd3,
     CMD_RX    = 3'd4,
-    CMD_TXD   = 3'd5
+    CMD_TXD   = 3'd5,
+    CMD_SWEEP = 3'd6
   } cmd_kind_e;
 
   typedef struct packed {
