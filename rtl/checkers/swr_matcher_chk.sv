@@ -48,9 +48,9 @@ module swr_matcher_chk
     input logic s2_act,
     input logic row0_write,
     input logic row1_write,
-    input logic row_pending,
+    input logic row_write,
     input logic stamp_load,
-    input logic stamp_pending,
+    input logic stamp_held,
     input logic take_timeout,
     input logic store_idle,
     // Record ownership, from ports only
@@ -258,9 +258,9 @@ module swr_matcher_chk
   a_one_burst_row :
   assert property (s2_act |-> !(row0_write && row1_write));
 
-  // A waiting stamp is written before the next one replaces it
+  // A stamp waits behind a burst row only while no other write comes
   a_stamp_kept :
-  assert property (stamp_load && stamp_pending |-> !row_pending);
+  assert property (stamp_held |-> !stamp_load && !row_write);
 
   // A timeout check enters empty stages after the store's last write
   a_timeout_alone :
@@ -310,9 +310,9 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .s2_act         (s2_act),
     .row0_write     (s2_row0_write),
     .row1_write     (s2_row1_write),
-    .row_pending    (store_we_q),
+    .row_write      (store_we),
     .stamp_load     (stamp_load),
-    .stamp_pending  (stamp_pending),
+    .stamp_held     (stamp_held),
     .take_timeout   (take_timeout),
     .store_idle     (store_idle),
     .open_session   (xchg.open_session),

@@ -148,18 +148,19 @@ module swr_matcher
   logic store_we;
   logic [STORE_AW-1:0] store_waddr;
   logic [STORE_W-1:0] store_wdata;
-  logic store_we_q;
-  logic [STORE_AW-1:0] store_waddr_q;
-  logic [STORE_W-1:0] store_wdata_q;
   logic store_idle;
   logic stamp_load;
-  logic stamp_pending;
+  logic stamp_held;
   slot_t stamp_slot;
   logic [STAMP_W-1:0] stamp_value;
   logic row_we;
   logic [STORE_AW-1:0] row_waddr;
   logic [STORE_W-1:0] row_wdata;
   logic [STORE_W-1:0] row_wmask;
+  logic row_we_q;
+  logic [STORE_AW-1:0] row_waddr_q;
+  logic [STORE_W-1:0] row_wdata_q;
+  logic [STORE_W-1:0] row_wmask_q;
   logic r1_rows;
   logic r1_touch;
   logic r2_loading;
@@ -1203,38 +1204,21 @@ module swr_matcher
     s2_burst_in.ack_tag = row1.ack_tag;
   end
 
-  // Write a changed burst row, one a step, registered for the macro's input timing
+  // Write a changed burst row, one a step
   assign store_we = s2_act && (s2_row0_write || s2_row1_write);
   assign store_waddr = burst_row(s2_burst_index, s2_row1_write);
   assign store_wdata = s2_row1_write ? STORE_W'(row1_of(s2_burst)) : STORE_W'(row0_of(s2_burst));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      store_we_q <= 1'b0;
-    end else begin
-      store_we_q <= store_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (store_we) begin
-      store_waddr_q <= store_waddr;
-      store_wdata_q <= store_wdata;
-    end
-  end
-
   // Stamp a slot opened or moved, in ticks of the state it waits in
-  // The stamp follows the step's burst row into the store. Only a slot check stamps a slot into
-  // the report state.
+  // Only a slot check stamps a slot into the report state. A stamp of a step that also writes a
+  // burst row waits a cycle behind it.
   assign stamp_load = s2_act && s2_write && s2_refresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stamp_pending <= 1'b0;
-    end else if (stamp_load) begin
-      stamp_pending <= 1'b1;
-    end else if (!store_we_q) begin
-      stamp_pending <= 1'b0;
+      stamp_held <= 1'b0;
+    end else begin
+      stamp_held <= stamp_load && store_we;
     end
   end
 
@@ -1245,19 +1229,39 @@ module swr_matcher
     end
   end
 
-  assign store_idle = !store_we_q && !stamp_pending;
-
+  // Register the store's write port, because the macro's inputs need most of the cycle
   always_comb begin
-    row_we = store_we_q || stamp_pending;
-    row_waddr = store_waddr_q;
-    row_wdata = store_wdata_q;
+    row_we = store_we || stamp_held || stamp_load;
+    row_waddr = store_waddr;
+    row_wdata = store_wdata;
     row_wmask = '1;
-    if (!store_we_q) begin
-      row_waddr = slot_row(stamp_slot);
-      row_wdata = {stamp_value, {STAMP_LSB{1'b0}}};
+    if (!store_we) begin
+      row_waddr = slot_row(stamp_held ? stamp_slot : s2_target);
+      row_wdata = {
+        stamp_held ? stamp_value : ((r2_cmd.kind == CMD_EVAL) ? report_tick : xchg_tick),
+        {STAMP_LSB{1'b0}}
+      };
       row_wmask = {{STAMP_W{1'b1}}, {STAMP_LSB{1'b0}}};
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_we_q <= 1'b0;
+    end else begin
+      row_we_q <= row_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_we) begin
+      row_waddr_q <= row_waddr;
+      row_wdata_q <= row_wdata;
+      row_wmask_q <= row_wmask;
+    end
+  end
+
+  assign store_idle = !row_we_q && !stamp_held;
 
   swr_ram_1r1w #(
       .DEPTH(STORE_DEPTH),
@@ -1268,10 +1272,10 @@ module swr_matcher
       .re   (store_re),
       .raddr(store_raddr),
       .rdata(store_rdata),
-      .we   (row_we),
-      .waddr(row_waddr),
-      .wdata(row_wdata),
-      .wmask(row_wmask)
+      .we   (row_we_q),
+      .waddr(row_waddr_q),
+      .wdata(row_wdata_q),
+      .wmask(row_wmask_q)
   );
 
 
