@@ -295,7 +295,7 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .open_valid     (xchg.open_valid),
     .open_drop      (open_drop),
     .queue_write    (queue_we),
-    .queue_full     (queue_count == (OPEN_AW + 1)'(OPEN_DEPTH)),
+    .queue_full     (queue_full),
     .abort_valid    (xchg.abort_valid),
     .abort_ready    (xchg.abort_ready),
     .close_valid    (xchg.close_valid),

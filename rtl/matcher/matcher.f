@@ -3,4 +3,6 @@ swr_matcher_emit.sv
 swr_matcher_exec.sv
 swr_matcher_data.sv
 swr_matcher_sweep.sv
+swr_matcher_opens.sv
+swr_matcher_table.sv
 swr_matcher.sv

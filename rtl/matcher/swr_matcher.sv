@@ -28,12 +28,6 @@ module swr_matcher
     output logic sweep_busy
 );
 
-  localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
-  localparam int unsigned TABLE_FLOP_BITS = 512;
-  localparam int unsigned TABLE_REGFILE_BITS = 4096;
-  // A 64-bit word makes the wrapper take one 64x64 register file rather than two 32x46
-  localparam int unsigned TABLE_REGFILE_W = 64;
-  localparam int unsigned OPEN_AW = $clog2(OPEN_DEPTH);
 
   typedef ftab.join_op_e join_op_t;
 
@@ -100,27 +94,17 @@ module swr_matcher
   logic [STAMP_W-1:0] xchg_tick;
   logic [STAMP_W-1:0] report_tick;
 
-  // Session table sweep after reset
-  logic [SESSION_AW-1:0] init_addr;
 
   // Open queue, with its head in flops
-  logic open_push;
-  open_cmd_t open_in;
   open_cmd_t open_head;
   logic head_valid;
-  logic head_free;
-  logic head_direct;
   logic open_busy;
   logic open_queued;
   logic take_open;
-  logic open_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic queue_we;
-  logic queue_re;
-  logic queue_loading;
-  logic [OPEN_AW-1:0] queue_wptr;
-  logic [OPEN_AW-1:0] queue_rptr;
-  logic [OPEN_AW:0] queue_count;
-  logic [OPEN_W-1:0] queue_rdata;
+  logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Allocation for the open entering stage 2
   alloc_t alloc_next;
@@ -241,12 +225,8 @@ module swr_matcher
   logic [DATA_AW-1:0] data_raddr;
   logic [DATA_W-1:0] data_rdata;
 
-  // RAM port
-  logic ram_en;
-  logic ram_we;
-  logic [SESSION_AW-1:0] ram_addr;
-  logic [ENTRY_W-1:0] ram_wdata;
-  logic [ENTRY_W-1:0] ram_rdata;
+  // Session table read
+  entry_t ram_rdata;
 
   // Emitter links
   logic [XCHG_SLOTS-1:0] rec_done;
@@ -348,85 +328,18 @@ module swr_matcher
     end
   end
 
-  // Clear the session table after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_busy <= 1'b1;
-      init_addr  <= '0;
-    end else if (sweep_busy) begin
-      init_addr <= init_addr + 1'b1;
-      if (init_addr == SESSION_AW'(NUM_SESSIONS - 1)) begin
-        sweep_busy <= 1'b0;
-      end
-    end
-  end
-
   // Queue every open
-  always_comb begin
-    open_in.session = xchg.open_session;
-    open_in.gen = xchg.open_gen;
-    open_in.role = xchg.open_role;
-    open_in.token = xchg.open_token;
-    open_in.retry = xchg.open_retry;
-    open_in.can_retry = xchg.open_retries_left != '0;
-    open_in.burst_seq = xchg.open_burst_seq[OPEN_SEQ_W-1:0];
-    open_in.exchanges = xchg.open_exchanges;
-    open_in.avg_slot = xchg.open_avg_slot;
-  end
-
-  assign open_push = rst_n && xchg.open_valid;
-  assign open_pop = s2_open_done;
-  assign head_free = !head_valid || open_pop;
-  assign head_direct = open_push && head_free && !queue_loading && queue_count == '0;
-  assign queue_we = open_push && !head_direct;
-  assign queue_re = head_free && !queue_loading && queue_count != '0;
-  // An open that has entered the pipeline orders everything taken after it
-  assign open_queued = (head_valid && !open_busy) || queue_loading || queue_count != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-      queue_loading <= 1'b0;
-      queue_wptr <= '0;
-      queue_rptr <= '0;
-      queue_count <= '0;
-    end else begin
-      if (queue_loading || head_direct) begin
-        head_valid <= 1'b1;
-      end else if (open_pop) begin
-        head_valid <= 1'b0;
-      end
-      queue_loading <= queue_re;
-      if (queue_we) begin
-        queue_wptr <= queue_wptr + 1'b1;
-      end
-      if (queue_re) begin
-        queue_rptr <= queue_rptr + 1'b1;
-      end
-      queue_count <= queue_count + (OPEN_AW + 1)'(queue_we) - (OPEN_AW + 1)'(queue_re);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_loading) begin
-      open_head <= open_cmd_t'(queue_rdata);
-    end else if (head_direct) begin
-      open_head <= open_in;
-    end
-  end
-
-  swr_ram_1r1w #(
-      .DEPTH(OPEN_DEPTH),
-      .WIDTH(OPEN_W),
-      .MACRO(1'b1)
-  ) u_open_queue (
-      .clk  (clk),
-      .re   (queue_re),
-      .raddr(queue_rptr),
-      .rdata(queue_rdata),
-      .we   (queue_we),
-      .waddr(queue_wptr),
-      .wdata(open_in)
+  swr_matcher_opens u_opens (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .xchg       (xchg),
+      .open_pop   (s2_open_done),
+      .open_busy  (open_busy),
+      .head_valid (head_valid),
+      .open_head  (open_head),
+      .open_queued(open_queued),
+      .queue_we   (queue_we),
+      .queue_full (queue_full)
   );
 
   // Choose the slots and burst entry an open would take
@@ -560,57 +473,19 @@ module swr_matcher
   assign xchg.close_ready = rst_n && s2_close_done;
 
   // Session table
-  assign ram_en = sweep_busy || issue || s2_act;
-  assign ram_we = sweep_busy || s2_act;
-  always_comb begin
-    if (sweep_busy) begin
-      ram_addr  = init_addr;
-      ram_wdata = '0;
-    end else if (s2_act) begin
-      ram_addr  = SESSION_AW'(r2_cmd.session);
-      ram_wdata = s2_entry;
-    end else begin
-      ram_addr  = SESSION_AW'(issue_cmd.session);
-      ram_wdata = '0;
-    end
-  end
-
-  // Keep a table of 513 to 4,096 bits in a register file, which the one-port wrapper would
-  // leave in flops. Stage 0 reads only while nothing writes, so one address serves both ports.
-  if (NUM_SESSIONS * ENTRY_W > TABLE_FLOP_BITS && NUM_SESSIONS * ENTRY_W <= TABLE_REGFILE_BITS)
-  begin : g_table_regfile
-    /* verilator lint_off UNUSEDSIGNAL */  // the padding reads back as zero
-    logic [TABLE_REGFILE_W-1:0] table_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    swr_ram_1r1w #(
-        .DEPTH(NUM_SESSIONS),
-        .WIDTH(TABLE_REGFILE_W),
-        .MACRO(1'b1)
-    ) u_table (
-        .clk  (clk),
-        .re   (ram_en && !ram_we),
-        .raddr(ram_addr),
-        .rdata(table_rdata),
-        .we   (ram_we),
-        .waddr(ram_addr),
-        .wdata(TABLE_REGFILE_W'(ram_wdata))
-    );
-
-    assign ram_rdata = table_rdata[ENTRY_W-1:0];
-  end else begin : g_table_sp
-    swr_ram_sp #(
-        .DEPTH(NUM_SESSIONS),
-        .WIDTH(ENTRY_W)
-    ) u_table (
-        .clk  (clk),
-        .en   (ram_en),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata)
-    );
-  end
+  swr_matcher_table #(
+      .NUM_SESSIONS(NUM_SESSIONS)
+  ) u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read         (issue),
+      .read_session (issue_cmd.session),
+      .write        (s2_act),
+      .write_session(r2_cmd.session),
+      .write_entry  (s2_entry),
+      .rdata        (ram_rdata),
+      .sweep_busy   (sweep_busy)
+  );
 
   // Take the word written by stage 2 for the same session
   always_comb begin
