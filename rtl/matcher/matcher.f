@@ -5,4 +5,5 @@ swr_matcher_data.sv
 swr_matcher_sweep.sv
 swr_matcher_opens.sv
 swr_matcher_table.sv
+swr_matcher_store.sv
 swr_matcher.sv

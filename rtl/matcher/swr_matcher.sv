@@ -111,8 +111,9 @@ module swr_matcher
   alloc_t r2_alloc;
 
   // Burst table
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   mburst_t [BURSTS-1:0] burst_q;
-  burst_flags_t [BURSTS-1:0] burst_flags_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   mburst_t s2_burst_in;
   logic [BURSTS-1:0] burst_used_q;
   logic [BURSTS-1:0] burst_end;
@@ -123,34 +124,18 @@ module swr_matcher
   logic s2_row1_write;
   mburst_t s2_burst;
 
-  // Slot store: burst rows, read by stage 1 and written by stage 2
-  logic store_re;
-  logic [STORE_AW-1:0] store_raddr;
-  /* verilator lint_off UNUSEDSIGNAL */  // the burst rows are narrower than the store
-  logic [STORE_W-1:0] store_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic store_we;
-  logic [STORE_AW-1:0] store_waddr;
-  logic [STORE_W-1:0] store_wdata;
+  // Slot store, read by stage 1 and written by stage 2
+  logic [STAMP_W-1:0] check_stamp;
   logic store_idle;
   logic stamp_load;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic store_we;
   logic stamp_held;
-  slot_t stamp_slot;
-  logic [STAMP_W-1:0] stamp_value;
-  logic row_we;
-  logic [STORE_AW-1:0] row_waddr;
-  logic [STORE_W-1:0] row_wdata;
-  logic [STORE_W-1:0] row_wmask;
-  logic row_we_q;
-  logic [STORE_AW-1:0] row_waddr_q;
-  logic [STORE_W-1:0] row_wdata_q;
-  logic [STORE_W-1:0] row_wmask_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic r1_rows;
   logic r1_touch;
   logic r2_loading;
   logic r2_first_act;
-  burst_row0_t r2_row0;
-  burst_row1_t r2_row1;
 
   // Pipeline
   logic can_issue;
@@ -573,7 +558,7 @@ module swr_matcher
       .report_tick   (report_tick),
       .check_wait    (slot_q[r2_cmd.slot].xstate == XS_WAIT),
       .check_report  (slot_q[r2_cmd.slot].xstate == XS_REPORT),
-      .check_stamp   (store_rdata[STAMP_LSB+:STAMP_W]),
+      .check_stamp   (check_stamp),
       .check_expired (timeout_expired)
   );
 
@@ -1013,158 +998,44 @@ module swr_matcher
     end
   end
 
-  // Show the burst flags, which a build without the initiator role never sets
-  always_comb begin
-    for (int k = 0; k < BURSTS; k++) begin
-      burst_q[k] = '0;
-      burst_q[k].used = HAS_INITIATOR && burst_used_q[k];
-      burst_q[k].live = HAS_INITIATOR && burst_flags_q[k].live;
-      burst_q[k].closed = HAS_INITIATOR && burst_flags_q[k].closed;
-      burst_q[k].aborted = HAS_INITIATOR && burst_flags_q[k].aborted;
-      burst_q[k].ack_valid = HAS_INITIATOR ? burst_flags_q[k].ack_valid : '0;
-    end
-  end
-
-  // Write the flags of the burst entry that stage 2 names
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < BURSTS; k++) begin
-      if (!rst_n) begin
-        burst_flags_q[k] <= '0;
-      end else if (s2_burst_write && s2_burst_index == BURST_W'(k)) begin
-        burst_flags_q[k].live <= s2_burst.live;
-        burst_flags_q[k].closed <= s2_burst.closed;
-        burst_flags_q[k].aborted <= s2_burst.aborted;
-        burst_flags_q[k].ack_valid <= s2_burst.ack_valid;
-      end
-    end
-  end
-
-  // Read the session's burst rows, row 0 from stage 1 and row 1 while stage 2 loads, or the
-  // row of the slot that a timeout check names
-  always_comb begin
-    store_re = 1'b0;
-    store_raddr = burst_row(r1_word.bidx, 1'b0);
-    if (r2_loading) begin
-      store_re = 1'b1;
-      store_raddr = burst_row(r2_entry.bidx, 1'b1);
-    end else if (r1_valid && (!r2_valid || s2_done)) begin
-      if (r1_cmd.kind == CMD_SWEEP) begin
-        store_re = 1'b1;
-        store_raddr = slot_row(r1_cmd.slot);
-      end else if (r1_rows) begin
-        store_re = 1'b1;
-      end
-    end
-  end
-
-  // Keep the rows across the steps of one command, each step seeing the one before
-  always_ff @(posedge clk) begin
-    if (r2_loading) begin
-      r2_row0 <= burst_row0_t'(store_rdata[BURST_ROW0_W-1:0]);
-    end else if (s2_act) begin
-      r2_row0 <= row0_of(s2_burst);
-      r2_row1 <= row1_of(s2_burst);
-    end
-  end
-
-  always_comb begin
-    burst_row1_t row1;
-    row1 = r2_first_act ? burst_row1_t'(store_rdata[BURST_ROW1_W-1:0]) : r2_row1;
-    s2_burst_in = burst_q[r2_entry.bidx];
-    s2_burst_in.count = r2_row0.count;
-    s2_burst_in.limit = r2_row0.limit;
-    s2_burst_in.token = r2_row0.token;
-    s2_burst_in.newest = r2_row0.newest;
-    s2_burst_in.ack_token = row1.ack_token;
-    s2_burst_in.ack_tag = row1.ack_tag;
-  end
-
-  // Write a changed burst row, one a step
-  assign store_we = s2_act && (s2_row0_write || s2_row1_write);
-  assign store_waddr = burst_row(s2_burst_index, s2_row1_write);
-  assign store_wdata = s2_row1_write ? STORE_W'(row1_of(s2_burst)) : STORE_W'(row0_of(s2_burst));
-
-  // Stamp a slot opened or moved, in ticks of the state it waits in
-  // Only a slot check stamps a slot into the report state. A stamp of a step that also writes a
-  // burst row waits a cycle behind it.
-  assign stamp_load = s2_act && s2_write && s2_refresh;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stamp_held <= 1'b0;
-    end else begin
-      stamp_held <= stamp_load && store_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stamp_load) begin
-      stamp_slot  <= s2_target;
-      stamp_value <= (r2_cmd.kind == CMD_EVAL) ? report_tick : xchg_tick;
-    end
-  end
-
-  // Register the store's write port, because the macro's inputs need most of the cycle
-  always_comb begin
-    row_we = store_we || stamp_held || stamp_load;
-    row_waddr = store_waddr;
-    row_wdata = store_wdata;
-    row_wmask = '1;
-    if (!store_we) begin
-      row_waddr = slot_row(stamp_held ? stamp_slot : s2_target);
-      row_wdata = {
-        stamp_held ? stamp_value : ((r2_cmd.kind == CMD_EVAL) ? report_tick : xchg_tick),
-        {STAMP_LSB{1'b0}}
-      };
-      row_wmask = {{STAMP_W{1'b1}}, {STAMP_LSB{1'b0}}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      row_we_q <= 1'b0;
-    end else begin
-      row_we_q <= row_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_we) begin
-      row_waddr_q <= row_waddr;
-      row_wdata_q <= row_wdata;
-      row_wmask_q <= row_wmask;
-    end
-  end
-
-  assign store_idle = !row_we_q && !stamp_held;
-
-  swr_ram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(STORE_W),
-      .MACRO(1'b1)
+  // Burst flags and rows, and the slot store
+  swr_matcher_store #(
+      .HAS_INITIATOR(HAS_INITIATOR)
   ) u_store (
-      .clk  (clk),
-      .re   (store_re),
-      .raddr(store_raddr),
-      .rdata(store_rdata),
-      .we   (row_we_q),
-      .waddr(row_waddr_q),
-      .wdata(row_wdata_q),
-      .wmask(row_wmask_q)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .burst_end   (burst_end),
+      .act         (s2_act),
+      .burst_write (s2_burst_write),
+      .burst_claim (s2_burst_claim),
+      .burst_index (s2_burst_index),
+      .burst_out   (s2_burst),
+      .row0_write  (s2_row0_write),
+      .row1_write  (s2_row1_write),
+      .stamp_load  (stamp_load),
+      .stamp_slot  (s2_target),
+      .stamp_report(r2_cmd.kind == CMD_EVAL),
+      .xchg_tick   (xchg_tick),
+      .report_tick (report_tick),
+      .r1_valid    (r1_valid),
+      .r1_bidx     (r1_word.bidx),
+      .r1_rows     (r1_rows),
+      .r1_check    (r1_cmd.kind == CMD_SWEEP),
+      .r1_slot     (r1_cmd.slot),
+      .r1_move     (!r2_valid || s2_done),
+      .r2_loading  (r2_loading),
+      .r2_first_act(r2_first_act),
+      .r2_bidx     (r2_entry.bidx),
+      .bursts      (burst_q),
+      .burst_used  (burst_used_q),
+      .burst_in    (s2_burst_in),
+      .check_stamp (check_stamp),
+      .store_idle  (store_idle),
+      .store_we    (store_we),
+      .stamp_held  (stamp_held)
   );
 
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < BURSTS; k++) begin
-      if (!rst_n) begin
-        burst_used_q[k] <= 1'b0;
-      end else if (s2_burst_claim && s2_burst_index == BURST_W'(k)) begin
-        burst_used_q[k] <= 1'b1;
-      end else if (burst_end[k]) begin
-        burst_used_q[k] <= 1'b0;
-      end
-    end
-  end
+  assign stamp_load = s2_act && s2_write && s2_refresh;
 
   // Return credits
   assign xchg.credit_valid = rst_n && retire &&
