@@ -6,4 +6,5 @@ swr_matcher_sweep.sv
 swr_matcher_opens.sv
 swr_matcher_table.sv
 swr_matcher_store.sv
+swr_matcher_slots.sv
 swr_matcher.sv

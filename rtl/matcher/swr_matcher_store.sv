@@ -202,7 +202,6 @@ module swr_matcher_store
       .wmask(row_wmask_q)
   );
 
-
   always_ff @(posedge clk) begin
     for (int k = 0; k < BURSTS; k++) begin
       if (!rst_n) begin
