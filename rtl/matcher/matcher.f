@@ -1,5 +1,6 @@
 swr_matcher_pkg.sv
 swr_matcher_emit.sv
+swr_matcher_view.sv
 swr_matcher_exec.sv
 swr_matcher_data.sv
 swr_matcher_sweep.sv
