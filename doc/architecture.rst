@@ -141,22 +141,31 @@ AP-lite sit in 64x64 register files, which hold 64 words and instantiate a
 quarter of the bits of a 256-word macro.
 
 The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
-register file, four words a slot. The rest of a slot is split by writer.
-The slot word (72 bits a slot) holds every field wider than two bits and
-is written only by stage 2 of the matcher's pipeline, one slot a step, so
-each slot's word sits behind one write port with its own clock gates and no
-multiplexer per writer. Flags that the record, outcome, join and sweep
-ports change directly (busy, exchange present, expired, check pending, the
-delivery pendings and the two-bit claim states) are kept per slot with
-their own set and clear. The words stay in flops rather than in a register
-file, because stage 2 reads up to four slots of a session in one step and
-the record, outcome, claim-request and retirement ports each choose among
-all 16 slots in every cycle. Opens are queued in a 32x46 register file (16
-entries of 44 bits), because the scheduler's opens have no ready and stage
-2 allocates the slot. The burst table (544 bits) is in flops, because stage
-2, the averaging transfer and the outcome port each read a different entry
-in the same cycle. AP-lite's 64-entry session table is one 64x64 register
-file.
+register file, four words a slot, with each slot's ``burst_seq`` and, for a
+burst, its averaging slot in the first word. A 32x46 register file, the slot
+store, holds a row per slot (rows 0 to 15) and two rows per burst entry
+(rows 16 to 31), and only the matcher's pipeline reads or writes it, one row
+a cycle. A slot's row holds its timeout stamp, which a timeout check reads
+as a pipeline command of its own. A burst's rows hold its exchange count and
+limit, its request token, its newest frame and the two acknowledgments kept
+ahead of their frames. A command that needs them reads row 0 as it moves
+into stage 2 and row 1 in one extra cycle there, and such a command and a
+timeout check go through stages 1 and 2 alone, so every row they read was
+written at least a cycle earlier. The burst's used, live, closed and aborted
+bits and the kept acknowledgments' valid bits are flags in flops.
+
+The rest of a slot is still in flops. The slot word (72 bits a slot) holds
+every other field wider than two bits and is written only by stage 2, one
+slot a step. Flags that the record, outcome and join ports change directly
+(busy, exchange present, check pending, the delivery pendings and the
+two-bit claim states) are kept per slot with their own set and clear. The
+words stay in flops because stage 2 reads up to four slots of a session in
+one step and the record, outcome, claim-request and retirement ports still
+read slot fields by index. The interface specification gives the slot row
+that takes these fields, and the known issues list what remains. Opens are
+queued in a 32x46 register file (16 entries of 44 bits), because the
+scheduler's opens have no ready and stage 2 allocates the slot. AP-lite's
+64-entry session table is one 64x64 register file.
 
 IFFT
 ----

@@ -64,16 +64,18 @@ Ports
      - logic
      - the averaging unit's answer to each averaging transfer, a one-cycle
        pulse with the RTT floor flag (tied low in AP-lite)
-   * - ``counters``
-     - ``mtch_cnt_t``
-     - discard and error counters
+   * - ``cnt_event``
+     - ``mtch_cnt_evt_t``
+     - discard and error events for the host's counter file
    * - ``sweep_busy``
      - logic
      - high from reset until the session table is cleared
 
-Every counter is 16 bits wide and saturates at 65,535. Reset clears them.
+Each field of ``cnt_event`` is a registered one-cycle pulse for every event
+it counts, and the host's counter file keeps the counts. Reset clears the
+pulses.
 
-.. list-table:: Counters (``mtch_cnt_t``)
+.. list-table:: Counter events (``mtch_cnt_evt_t``)
    :header-rows: 1
 
    * - Field
@@ -204,7 +206,7 @@ slot by a multi-bit field.
      - exchange count, exchange limit
    * - 0
      - 19:12, 27:20
-     - burst request token, token of the newest frame
+     - token of the newest frame, burst request token
    * - 0
      - 31:28
      - secondary slot
