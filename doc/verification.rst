@@ -1550,11 +1550,30 @@ with its reason. Failing tests stay in the suite and are listed in
        203 and the output 224 (energy, best energy, peak, square and sample
        stages). Taking the rounded sample straight into the record and the
        energy sum missed setup by 223 ps and was not kept.
-   * - The matcher has 16,192 standard cells and 3,351 register bits in
-       AP-full against an allocation of 7,000 and 1,200, and 10,625 cells
-       and 2,234 register bits in AP-lite, with 13.4 and 9.4 kbit of macros
-       (``make synth`` on commit 0f1a43a)
-     - The one-writer rebuild is in: the slot words are written only by
+   * - The matcher has 13,887 standard cells and 2,617 register bits in
+       AP-full against an allocation of 8,500, and 10,052 cells and 2,020
+       register bits in AP-lite, with 14.9 and 10.9 kbit of macros (``make
+       synth`` on commit b38fbdc). On commit b9258d4, before the slot store,
+       it had 16,116 cells, 3,261 bits and 13.4 kbit in AP-full and 10,020
+       cells, 2,112 bits and 9.4 kbit in AP-lite, and release 1.1 (commit
+       0f1a43a) had 16,192 cells and 3,351 bits in AP-full
+     - The slot store's first moves are in. The burst table's counts,
+       tokens and kept acknowledgments sit in two rows a burst of a 32x46
+       register file, read by stage 1 and written by stage 2, with the
+       burst flags in flops and ``burst_seq`` and the averaging slot in each
+       slot's first data word. The timeout stamps sit in the slot rows of
+       the same file, and each busy slot is checked by a pipeline command
+       that takes every second issue, in place of the sweep's stamp flops,
+       its marks and the expired flags. The matcher is split into modules
+       of under about 660 lines of logic. This took 2,229 cells and 644
+       register bits off AP-full's matcher and 92 register bits off
+       AP-lite's, whose cells rose by 32, at one 32x46 file more in each
+       build. The
+       slot words are still in flops (16 x 72 bits), and stage 2, the
+       record, outcome, claim-request and retirement ports still read
+       their fields by index (see the next line).
+
+       Before the slot store, the one-writer rebuild went in: the slot words are written only by
        stage 2, the ports set and clear one- and two-bit flags, opens wait
        in a 32x46 register file and take their slots in stage 2, a retry
        finds its slot through the session's table word, and AP-lite's
@@ -1609,6 +1628,29 @@ with its reason. Failing tests stay in the suite and are listed in
        no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
        and AP-lite's worst matcher path, from the join answer into the
        ``join_unmatched`` counter, has 45.9 ps.
+   * - The matcher's pipeline does not yet follow the passes of its
+       interface specification (Slot store, Pipeline)
+     - Only the burst rows and the timeout stamps are in the slot store. The
+       other slot fields are not yet in their slot rows, the record,
+       outcome and retirement passes are not built (the emitter and the
+       retirement still read slot fields by index), and a peer frame still
+       repeats its lane step in stage 2 instead of waiting in a frame
+       register. Commands that neither read nor write store rows still enter
+       stage 1 while another command is there, a command that needs burst
+       rows loads row 1 in an extra cycle of stage 2, and burst row 0 does
+       not yet hold the secondary slot, so the RTL's read cycles differ
+       from the pass table.
+   * - A timeout can end later than the specified bound while a peer frame
+       waits in stage 2 for its lane
+     - The lane stall holds stage 2 until the lane's record has been
+       accepted, and a timeout check cannot issue meanwhile. The frame
+       register of the specification removes this. Without a lane stall the
+       RTL checks each busy slot well within the bound.
+   * - AP-full's macro bits are 368,640 on this tree, one bit over the target
+       of under 360 kbit (``make synth`` on commit b38fbdc)
+     - The slot store adds one 32x46 register file. The two IFFT delay lines
+       that move into flops free two files, one of which the host's counter
+       file takes, which brings the total back to 367,168 bits.
    * - The ingest is not proved equal to its RTL in either build, and no
        netlist of a whole build has been proved (``make
        equiv-swr_ingest_full``, ``make equiv-swr_ingest_lite``, ``make
