@@ -28,13 +28,6 @@ module swr_matcher
     output logic sweep_busy
 );
 
-  localparam int unsigned SESSION_AW = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
-  localparam int unsigned TABLE_FLOP_BITS = 512;
-  localparam int unsigned TABLE_REGFILE_BITS = 4096;
-  // A 64-bit word makes the wrapper take one 64x64 register file rather than two 32x46
-  localparam int unsigned TABLE_REGFILE_W = 64;
-  localparam int unsigned OPEN_AW = $clog2(OPEN_DEPTH);
-
   typedef ftab.join_op_e join_op_t;
 
   mac_txdone_t txd_event;
@@ -43,93 +36,63 @@ module swr_matcher
   join_rsp_t rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Slot words, written by stage 2 alone, and the slots as everyone reads them
-  sword_t [XCHG_SLOTS-1:0] word_q;
+  // Slots as the ports and stage 2 read them, and their flags
   mslot_t [XCHG_SLOTS-1:0] slot_q;
-
-  // Slot flags, each with its own set and clear
   logic [XCHG_SLOTS-1:0] busy_q;
-  logic [XCHG_SLOTS-1:0] busy_d;
-  logic [XCHG_SLOTS-1:0] active_q;
-  logic [XCHG_SLOTS-1:0] active_d;
-  logic [XCHG_SLOTS-1:0] expired_q;
-  logic [XCHG_SLOTS-1:0] expired_d;
-  logic [XCHG_SLOTS-1:0] rec_pend_q;
-  logic [XCHG_SLOTS-1:0] rec_pend_d;
-  logic [XCHG_SLOTS-1:0] acc_pend_q;
-  logic [XCHG_SLOTS-1:0] acc_pend_d;
-  logic [XCHG_SLOTS-1:0] avg_pend_q;
-  logic [XCHG_SLOTS-1:0] avg_pend_d;
-  logic [XCHG_SLOTS-1:0] out_pend_q;
-  logic [XCHG_SLOTS-1:0] out_pend_d;
-  logic [XCHG_SLOTS-1:0] tx_early_q;
-  logic [XCHG_SLOTS-1:0] tx_early_d;
-  logic [XCHG_SLOTS-1:0] rx_early_q;
-  logic [XCHG_SLOTS-1:0] rx_early_d;
-  logic [XCHG_SLOTS-1:0] tx_joined_q;
-  logic [XCHG_SLOTS-1:0] tx_joined_d;
-  logic [XCHG_SLOTS-1:0] rx_joined_q;
-  logic [XCHG_SLOTS-1:0] rx_joined_d;
-  logic [XCHG_SLOTS-1:0] tx_ok_q;
-  logic [XCHG_SLOTS-1:0] tx_ok_d;
-  logic [XCHG_SLOTS-1:0] rx_ok_q;
-  logic [XCHG_SLOTS-1:0] rx_ok_d;
-  logic [XCHG_SLOTS-1:0] step_q;
-  logic [XCHG_SLOTS-1:0] step_d;
-  logic [XCHG_SLOTS-1:0] rx_held_q;
-  logic [XCHG_SLOTS-1:0] rx_held_d;
-  logic [XCHG_SLOTS-1:0] rx_behind;
-  claim_e [XCHG_SLOTS-1:0] tx_state_q;
-  claim_e [XCHG_SLOTS-1:0] tx_state_d;
-  claim_e [XCHG_SLOTS-1:0] rx_state_q;
-  claim_e [XCHG_SLOTS-1:0] rx_state_pre;
-  claim_e [XCHG_SLOTS-1:0] rx_state_d;
-  logic [XCHG_SLOTS-1:0] rx_held_pre;
-  epoch_t [XCHG_SLOTS-1:0] epoch_q;
-  logic epoch_write;
-
-  logic [XCHG_SLOTS-1:0] refresh;
   logic [XCHG_SLOTS-1:0] eval_q;
-  logic [XCHG_SLOTS-1:0] eval_d;
-  slot_t expire_slot_q;
-  logic expire_live;
-  logic expire_mark;
 
-  // Session table sweep after reset
-  logic [SESSION_AW-1:0] init_addr;
+  // Timeout checks, one busy slot at a time
+  logic timeout_want;
+  slot_t timeout_slot;
+  logic timeout_turn;
+  logic timeout_ready;
+  logic take_timeout;
+  logic last_timeout;
+  logic timeout_expired;
+  logic [STAMP_W-1:0] xchg_tick;
+  logic [STAMP_W-1:0] report_tick;
 
   // Open queue, with its head in flops
-  logic open_push;
-  open_cmd_t open_in;
   open_cmd_t open_head;
   logic head_valid;
-  logic head_free;
-  logic head_direct;
   logic open_busy;
   logic open_queued;
   logic take_open;
-  logic open_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic queue_we;
-  logic queue_re;
-  logic queue_loading;
-  logic [OPEN_AW-1:0] queue_wptr;
-  logic [OPEN_AW-1:0] queue_rptr;
-  logic [OPEN_AW:0] queue_count;
-  logic [OPEN_W-1:0] queue_rdata;
+  logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Allocation for the open entering stage 2
   alloc_t alloc_next;
   alloc_t r2_alloc;
 
   // Burst table
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   mburst_t [BURSTS-1:0] burst_q;
-  mburst_t [BURSTS-1:0] burst_table;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mburst_t s2_burst_in;
   logic [BURSTS-1:0] burst_used_q;
   logic [BURSTS-1:0] burst_end;
   logic s2_burst_write;
   burst_t s2_burst_index;
   logic s2_burst_claim;
+  logic s2_row0_write;
+  logic s2_row1_write;
   mburst_t s2_burst;
+
+  // Slot store, read by stage 1 and written by stage 2
+  logic [STAMP_W-1:0] check_stamp;
+  logic store_idle;
+  logic stamp_load;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic store_we;
+  logic stamp_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic r1_rows;
+  logic r1_touch;
+  logic r2_loading;
+  logic r2_first_act;
 
   // Pipeline
   logic can_issue;
@@ -150,6 +113,7 @@ module swr_matcher
   entry_t r1_entry;
   entry_t r1_word;
   logic r2_valid;
+  logic s2_act;
   logic [1:0] r2_phase;
   cmd_t r2_cmd;
   entry_t r2_entry;
@@ -161,7 +125,6 @@ module swr_matcher
   claim_op_t s2_tx_op;
   claim_op_t s2_rx_op;
   logic [XCHG_SLOTS-1:0] s2_target_hot;
-  logic [XCHG_SLOTS-1:0] s2_we;
   slot_write_t s2_put;
   /* verilator lint_off UNUSEDSIGNAL */  // delivery and claim fields are not written this way
   mslot_t s2_slot;
@@ -179,16 +142,9 @@ module swr_matcher
   logic s2_close_done;
   bump_t bump;
   logic answer_unmatched;
-  logic [XCHG_SLOTS-1:0] eval_pre;
 
   // Join answers and follow-ups through the slot data port
   logic rsp_take;
-  logic locked_tx;
-  logic locked_rx;
-  logic sent_tx;
-  logic sent_rx;
-  logic tx_hit;
-  logic rx_hit;
   logic tx_join;
   logic rx_join;
   logic fu_busy;
@@ -203,12 +159,8 @@ module swr_matcher
   logic [DATA_AW-1:0] data_raddr;
   logic [DATA_W-1:0] data_rdata;
 
-  // RAM port
-  logic ram_en;
-  logic ram_we;
-  logic [SESSION_AW-1:0] ram_addr;
-  logic [ENTRY_W-1:0] ram_wdata;
-  logic [ENTRY_W-1:0] ram_rdata;
+  // Session table read
+  entry_t ram_rdata;
 
   // Emitter links
   logic [XCHG_SLOTS-1:0] rec_done;
@@ -224,11 +176,8 @@ module swr_matcher
   avg_xchg_t avg_value;
 
   // Retirement
-  logic [XCHG_SLOTS-1:0] retire_want;
   logic retire;
   slot_t retire_slot;
-  logic [XCHG_SLOTS-1:0] retire_free;
-  logic [XCHG_SLOTS-1:0] retire_clear;
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -266,130 +215,59 @@ module swr_matcher
     return vector;
   endfunction
 
-  // Assemble the slots from their words and flags
-  // A slot reads as free until stage 2 has written its exchange and set busy.
-  always_comb begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      slot_q[i].busy = busy_q[i];
-      slot_q[i].primary = busy_q[i] && word_q[i].primary;
-      slot_q[i].member = busy_q[i] && word_q[i].member;
-      slot_q[i].partner = word_q[i].partner;
-      slot_q[i].burst = word_q[i].burst;
-      slot_q[i].xstate = (busy_q[i] && active_q[i]) ? word_q[i].xstate : XS_FREE;
-      slot_q[i].request = word_q[i].request;
-      slot_q[i].status = word_q[i].status;
-      slot_q[i].session = word_q[i].session;
-      slot_q[i].gen = word_q[i].gen;
-      slot_q[i].role = word_q[i].role;
-      slot_q[i].token = word_q[i].token;
-      slot_q[i].can_retry = word_q[i].can_retry;
-      slot_q[i].retries = word_q[i].retries;
-      slot_q[i].txd_seen = word_q[i].txd_seen;
-      slot_q[i].rx_seen = word_q[i].rx_seen;
-      slot_q[i].report_seen = word_q[i].report_seen;
-      slot_q[i].local_done = word_q[i].local_done;
-      slot_q[i].tx.state = tx_state_q[i];
-      slot_q[i].tx.tag = word_q[i].tx_tag;
-      slot_q[i].tx.early = tx_early_q[i];
-      slot_q[i].tx.joined = tx_joined_q[i];
-      slot_q[i].tx.ok = tx_ok_q[i];
-      slot_q[i].rx.state = rx_state_q[i];
-      slot_q[i].rx.tag = rx_held_q[i] ? word_q[i].cancel_tag : word_q[i].rx_tag;
-      slot_q[i].rx.early = rx_early_q[i];
-      slot_q[i].rx.joined = rx_joined_q[i];
-      slot_q[i].rx.ok = rx_ok_q[i];
-      slot_q[i].rx_held = rx_held_q[i];
-      slot_q[i].rx_held_tag = word_q[i].rx_tag;
-      slot_q[i].expired = expired_q[i];
-      slot_q[i].epoch = epoch_q[i];
-      slot_q[i].step = step_q[i];
-      slot_q[i].rec_pend = rec_pend_q[i];
-      slot_q[i].acc_pend = acc_pend_q[i];
-      slot_q[i].avg_pend = avg_pend_q[i];
-      slot_q[i].out_pend = out_pend_q[i];
-      slot_q[i].finish = busy_q[i] && word_q[i].finish;
-    end
-  end
-
-  // Clear the session table after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_busy <= 1'b1;
-      init_addr  <= '0;
-    end else if (sweep_busy) begin
-      init_addr <= init_addr + 1'b1;
-      if (init_addr == SESSION_AW'(NUM_SESSIONS - 1)) begin
-        sweep_busy <= 1'b0;
-      end
-    end
-  end
+  // Slot words, flags and claims
+  swr_matcher_slots #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s2_write        (s2_write),
+      .s2_target_hot   (s2_target_hot),
+      .s2_put          (s2_put),
+      .s2_slot         (s2_slot),
+      .s2_tx_op        (s2_tx_op),
+      .s2_rx_op        (s2_rx_op),
+      .s2_busy_set     (s2_busy_set),
+      .s2_eval         (s2_eval),
+      .take_eval       (take_eval),
+      .eval_pick       (eval_pick),
+      .req_valid       (ftab.req_valid),
+      .req_slot        (ftab.req_slot),
+      .req_done        (req_done),
+      .req_is_tx       (req_is_tx),
+      .req_cancel      (req_cancel),
+      .picked_tx       (picked_tx),
+      .picked_rx       (picked_rx),
+      .rsp_valid       (ftab.rsp_valid),
+      .rsp             (rsp),
+      .rsp_take        (rsp_take),
+      .tx_join         (tx_join),
+      .rx_join         (rx_join),
+      .answer_unmatched(answer_unmatched),
+      .rec_done        (rec_done),
+      .acc_done        (acc_done),
+      .avg_done        (avg_done),
+      .out_done        (out_done),
+      .slot_q          (slot_q),
+      .busy_q          (busy_q),
+      .eval_q          (eval_q),
+      .retire          (retire),
+      .retire_slot     (retire_slot),
+      .burst_end       (burst_end)
+  );
 
   // Queue every open
-  always_comb begin
-    open_in.session = xchg.open_session;
-    open_in.gen = xchg.open_gen;
-    open_in.role = xchg.open_role;
-    open_in.token = xchg.open_token;
-    open_in.retry = xchg.open_retry;
-    open_in.can_retry = xchg.open_retries_left != '0;
-    open_in.burst_seq = xchg.open_burst_seq[OPEN_SEQ_W-1:0];
-    open_in.exchanges = xchg.open_exchanges;
-    open_in.avg_slot = xchg.open_avg_slot;
-  end
-
-  assign open_push = rst_n && xchg.open_valid;
-  assign open_pop = s2_open_done;
-  assign head_free = !head_valid || open_pop;
-  assign head_direct = open_push && head_free && !queue_loading && queue_count == '0;
-  assign queue_we = open_push && !head_direct;
-  assign queue_re = head_free && !queue_loading && queue_count != '0;
-  // An open that has entered the pipeline orders everything taken after it
-  assign open_queued = (head_valid && !open_busy) || queue_loading || queue_count != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-      queue_loading <= 1'b0;
-      queue_wptr <= '0;
-      queue_rptr <= '0;
-      queue_count <= '0;
-    end else begin
-      if (queue_loading || head_direct) begin
-        head_valid <= 1'b1;
-      end else if (open_pop) begin
-        head_valid <= 1'b0;
-      end
-      queue_loading <= queue_re;
-      if (queue_we) begin
-        queue_wptr <= queue_wptr + 1'b1;
-      end
-      if (queue_re) begin
-        queue_rptr <= queue_rptr + 1'b1;
-      end
-      queue_count <= queue_count + (OPEN_AW + 1)'(queue_we) - (OPEN_AW + 1)'(queue_re);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_loading) begin
-      open_head <= open_cmd_t'(queue_rdata);
-    end else if (head_direct) begin
-      open_head <= open_in;
-    end
-  end
-
-  swr_ram_1r1w #(
-      .DEPTH(OPEN_DEPTH),
-      .WIDTH(OPEN_W),
-      .MACRO(1'b1)
-  ) u_open_queue (
-      .clk  (clk),
-      .re   (queue_re),
-      .raddr(queue_rptr),
-      .rdata(queue_rdata),
-      .we   (queue_we),
-      .waddr(queue_wptr),
-      .wdata(open_in)
+  swr_matcher_opens u_opens (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .xchg       (xchg),
+      .open_pop   (s2_open_done),
+      .open_busy  (open_busy),
+      .head_valid (head_valid),
+      .open_head  (open_head),
+      .open_queued(open_queued),
+      .queue_we   (queue_we),
+      .queue_full (queue_full)
   );
 
   // Choose the slots and burst entry an open would take
@@ -415,7 +293,15 @@ module swr_matcher
 
   // Pick one command per free pipeline
   // Every port is closed while reset is asserted, before the first edge clears the state
-  assign can_issue = rst_n && !sweep_busy && !r2_valid;
+  // A command that reads or writes burst rows goes through stages 1 and 2 alone, so every row
+  // read was written at least a cycle before.
+  // A timeout check takes every second issue while others wait, and goes through the stages
+  // alone once the store's writes have landed, so it reads the stamp that stage 2 wrote last.
+  assign timeout_turn = timeout_want && !last_timeout;
+  assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch) && !timeout_turn;
+  assign timeout_ready = rst_n && !sweep_busy && !r1_valid && !r2_valid && store_idle;
+  assign take_timeout = timeout_ready && timeout_want &&
+      !(take_open || take_abort || take_close || take_eval || take_rx || take_txd);
   assign eval_pick = lowest(eval_q);
   assign take_open = can_issue && head_valid && !open_busy;
   // An open in the same cycle as the abort or close reaches the table first
@@ -430,15 +316,14 @@ module swr_matcher
         (xchg.close_valid && !close_busy);
     take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
-    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked &&
-        (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) &&
-        (!rx.valid || rx_blocked || !favor_rx);
+    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked && (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || rx_blocked || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
   assign take_txd = txdone.valid && txdone.ready;
-  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd;
+  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd ||
+      take_timeout;
 
   always_comb begin
     issue_cmd = '0;
@@ -455,6 +340,10 @@ module swr_matcher
       issue_cmd.kind = CMD_EVAL;
       issue_cmd.session = slot_q[eval_pick].session;
       issue_cmd.slot = eval_pick;
+    end else if (take_timeout) begin
+      issue_cmd.kind = CMD_SWEEP;
+      issue_cmd.session = slot_q[timeout_slot].session;
+      issue_cmd.slot = timeout_slot;
     end else if (take_rx) begin
       issue_cmd.kind = CMD_RX;
       issue_cmd.session = rx_event.session;
@@ -478,9 +367,13 @@ module swr_matcher
     if (!rst_n) begin
       abort_busy <= 1'b0;
       close_busy <= 1'b0;
-      open_busy  <= 1'b0;
-      favor_rx   <= 1'b0;
+      open_busy <= 1'b0;
+      favor_rx <= 1'b0;
+      last_timeout <= 1'b0;
     end else begin
+      if (issue) begin
+        last_timeout <= take_timeout;
+      end
       if (take_abort) begin
         abort_busy <= 1'b1;
       end else if (s2_abort_done) begin
@@ -508,57 +401,19 @@ module swr_matcher
   assign xchg.close_ready = rst_n && s2_close_done;
 
   // Session table
-  assign ram_en = sweep_busy || issue || r2_valid;
-  assign ram_we = sweep_busy || r2_valid;
-  always_comb begin
-    if (sweep_busy) begin
-      ram_addr  = init_addr;
-      ram_wdata = '0;
-    end else if (r2_valid) begin
-      ram_addr  = SESSION_AW'(r2_cmd.session);
-      ram_wdata = s2_entry;
-    end else begin
-      ram_addr  = SESSION_AW'(issue_cmd.session);
-      ram_wdata = '0;
-    end
-  end
-
-  // Keep a table of 513 to 4,096 bits in a register file, which the one-port wrapper would
-  // leave in flops. Stage 0 reads only while nothing writes, so one address serves both ports.
-  if (NUM_SESSIONS * ENTRY_W > TABLE_FLOP_BITS && NUM_SESSIONS * ENTRY_W <= TABLE_REGFILE_BITS)
-  begin : g_table_regfile
-    /* verilator lint_off UNUSEDSIGNAL */  // the padding reads back as zero
-    logic [TABLE_REGFILE_W-1:0] table_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    swr_ram_1r1w #(
-        .DEPTH(NUM_SESSIONS),
-        .WIDTH(TABLE_REGFILE_W),
-        .MACRO(1'b1)
-    ) u_table (
-        .clk  (clk),
-        .re   (ram_en && !ram_we),
-        .raddr(ram_addr),
-        .rdata(table_rdata),
-        .we   (ram_we),
-        .waddr(ram_addr),
-        .wdata(TABLE_REGFILE_W'(ram_wdata))
-    );
-
-    assign ram_rdata = table_rdata[ENTRY_W-1:0];
-  end else begin : g_table_sp
-    swr_ram_sp #(
-        .DEPTH(NUM_SESSIONS),
-        .WIDTH(ENTRY_W)
-    ) u_table (
-        .clk  (clk),
-        .en   (ram_en),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata)
-    );
-  end
+  swr_matcher_table #(
+      .NUM_SESSIONS(NUM_SESSIONS)
+  ) u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read         (issue),
+      .read_session (issue_cmd.session),
+      .write        (s2_act),
+      .write_session(r2_cmd.session),
+      .write_entry  (s2_entry),
+      .rdata        (ram_rdata),
+      .sweep_busy   (sweep_busy)
+  );
 
   // Take the word written by stage 2 for the same session
   always_comb begin
@@ -568,7 +423,26 @@ module swr_matcher
     end
   end
 
-  assign s2_done = r2_valid && !s2_stall;
+  assign s2_act  = r2_valid && !r2_loading;
+  assign s2_done = s2_act && !s2_stall;
+
+  // Find the commands that read the session's burst rows
+  always_comb begin
+    r1_rows = 1'b0;
+    if (HAS_INITIATOR) begin
+      case (r1_cmd.kind)
+        CMD_OPEN: r1_rows = open_head.retry;
+        CMD_TXD:  r1_rows = r1_cmd.event_kind[0] != TXK_FRAME;
+        CMD_RX:   r1_rows = r1_cmd.event_kind != RXK_RESPONSE;
+        CMD_EVAL: r1_rows = slot_q[r1_cmd.slot].primary;
+        default:  r1_rows = 1'b0;
+      endcase
+    end
+  end
+
+  assign r1_touch = r1_rows || r1_cmd.kind == CMD_SWEEP ||
+      (HAS_INITIATOR && r1_cmd.kind == CMD_OPEN && !open_head.retry &&
+       open_head.role == ROLE_INITIATOR);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -576,7 +450,10 @@ module swr_matcher
       r1_fresh <= 1'b0;
       r2_valid <= 1'b0;
       r2_phase <= '0;
+      r2_loading <= 1'b0;
+      r2_first_act <= 1'b0;
     end else begin
+      r2_first_act <= r2_loading;
       if (issue) begin
         r1_valid <= 1'b1;
         r1_fresh <= 1'b1;
@@ -585,11 +462,14 @@ module swr_matcher
       end else begin
         r1_fresh <= 1'b0;
       end
-      if (r2_valid && s2_stall) begin
+      if (r2_loading) begin
+        r2_loading <= 1'b0;
+      end else if (r2_valid && s2_stall) begin
         r2_phase <= s2_next_phase;
       end else begin
-        r2_valid <= r1_valid;
-        r2_phase <= '0;
+        r2_valid   <= r1_valid;
+        r2_phase   <= '0;
+        r2_loading <= r1_valid && r1_rows;
       end
     end
   end
@@ -599,7 +479,7 @@ module swr_matcher
       r1_cmd <= issue_cmd;
     end
     r1_entry <= r1_word;
-    if (r2_valid && s2_stall) begin
+    if (r2_loading || (r2_valid && s2_stall)) begin
       r2_entry <= s2_entry;
     end else begin
       r2_cmd   <= r1_cmd;
@@ -613,500 +493,132 @@ module swr_matcher
       .rst_n         (rst_n),
       .xchg_timeout  (cfg.xchg_timeout),
       .report_timeout(cfg.report_timeout),
-      .slot_q        (slot_q),
-      .refresh       (s2_write && s2_refresh),
-      .refresh_slot  (s2_target),
-      .refresh_report(r2_cmd.kind == CMD_EVAL),
-      .expire        (expire_live),
-      .expire_slot   (expire_slot_q)
+      .busy          (busy_q),
+      .take          (take_timeout),
+      .want          (timeout_want),
+      .slot          (timeout_slot),
+      .xchg_tick     (xchg_tick),
+      .report_tick   (report_tick),
+      .check_wait    (slot_q[r2_cmd.slot].xstate == XS_WAIT),
+      .check_report  (slot_q[r2_cmd.slot].xstate == XS_REPORT),
+      .check_stamp   (check_stamp),
+      .check_expired (timeout_expired)
   );
-
-  // A mark meeting a stamp of the same slot is dropped, because the stamp restarts the wait
-  assign expire_mark = expire_live && !refresh[expire_slot_q];
-
-  // Find the claim a join answer belongs to
-  // An answer shown before its claim was taken belongs to an older claim, such as the late
-  // answer of a cancelled claim with the same tag, so it neither joins nor voids the claim.
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
-    mslot_t answered;
-    /* verilator lint_on UNUSEDSIGNAL */
-    answered = slot_q[rsp.slot];
-    locked_tx = (ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot) || picked_tx[rsp.slot];
-    locked_rx = (ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot) ||
-        picked_rx[rsp.slot];
-    sent_tx = !(ftab.req_valid && req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
-        !answered.tx.early;
-    sent_rx = !(ftab.req_valid && !req_is_tx && ftab.req_slot == rsp.slot && !req_cancel) &&
-        !answered.rx.early;
-    tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
-        (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
-    rx_hit = answered.rx.tag == rsp.tag && sent_rx &&
-        (answered.rx.state == CL_OUT || answered.rx.state == CL_CANCEL);
-    tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
-    rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
-  end
-
-  // Keep the epoch of a slot's first join to compare at the second
-  assign epoch_write = rsp_take && ((tx_join && !slot_q[rsp.slot].rx.joined) ||
-      (rx_join && !slot_q[rsp.slot].tx.joined));
-
-  always_ff @(posedge clk) begin
-    if (epoch_write) begin
-      epoch_q[rsp.slot] <= rsp.epoch;
-    end
-  end
-
-  // Claim states, moved by the request port, the join answers and stage 2
-  always_comb begin
-    tx_state_d = tx_state_q;
-    rx_state_pre = rx_state_q;
-    rx_held_pre = rx_held_q;
-
-    // Move claims picked and sent by the request port
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (picked_tx[i] && tx_state_q[i] == CL_REQ) begin
-        tx_state_d[i] = CL_OUT;
-      end
-      if (picked_rx[i] && rx_state_q[i] == CL_REQ) begin
-        rx_state_pre[i] = CL_OUT;
-      end
-    end
-    if (req_done && req_cancel) begin
-      if (req_is_tx) begin
-        tx_state_d[ftab.req_slot] = CL_NONE;
-      end else begin
-        release_rx(ftab.req_slot);
-      end
-    end
-
-    // Settle the claim an answer hits
-    if (rsp_take && tx_hit) begin
-      if (tx_state_q[rsp.slot] == CL_OUT || !locked_tx) begin
-        tx_state_d[rsp.slot] = CL_NONE;
-      end
-    end else if (rsp_take && rx_hit) begin
-      if (rx_state_q[rsp.slot] == CL_OUT) begin
-        rx_state_pre[rsp.slot] = CL_NONE;
-      end else if (!locked_rx) begin
-        release_rx(rsp.slot);
-      end
-    end
-
-    // Apply the stage-2 step to its slot
-    // An RX claim asked while the slot's cancel still waits is held behind it, because the
-    // frame table must drop the old claim before it sees the new one.
-    rx_state_d = rx_state_pre;
-    rx_held_d = rx_held_pre;
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      rx_behind[i] = s2_rx_op == CLAIM_ASK && rx_state_pre[i] == CL_CANCEL;
-      if (s2_we[i]) begin
-        tx_state_d[i] = claim_after(s2_tx_op, tx_state_d[i]);
-        rx_state_d[i] = rx_behind[i] ? CL_CANCEL : claim_after(s2_rx_op, rx_state_pre[i]);
-        if (s2_rx_op != CLAIM_KEEP) begin
-          rx_held_d[i] = rx_behind[i];
-        end
-      end
-    end
-  end
-
-  // End an RX cancel, letting a claim held behind it go next
-  function automatic void release_rx(slot_t index);
-    if (rx_held_q[index]) begin
-      rx_state_pre[index] = CL_REQ;
-      rx_held_pre[index]  = 1'b0;
-    end else begin
-      rx_state_pre[index] = CL_NONE;
-    end
-  endfunction
-
-  // Apply a claim change to the slot's own state, which keeps the choice of the slot
-  // off this path
-  function automatic claim_e claim_after(claim_op_t op, claim_e own);
-    case (op)
-      CLAIM_ASK:    return CL_REQ;
-      CLAIM_CANCEL: return cancel_claim(own);
-      CLAIM_CLEAR:  return CL_NONE;
-      default:      return own;
-    endcase
-  endfunction
 
   swr_matcher_exec #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_exec (
-      .valid      (r2_valid),
-      .phase      (r2_phase),
-      .command_in (r2_cmd),
-      .entry_in   (r2_entry),
-      .open_in    (open_head),
-      .alloc      (r2_alloc),
-      .slot_q     (slot_q),
-      .burst_in   (burst_q[r2_entry.bidx]),
-      .burst_write(s2_burst_write),
-      .burst_index(s2_burst_index),
-      .burst_out  (s2_burst),
-      .burst_claim(s2_burst_claim),
-      .busy_set   (s2_busy_set),
-      .open_done  (s2_open_done),
-      .open_drop  (open_drop),
-      .write      (s2_write),
-      .target     (s2_target),
-      .target_hot (s2_target_hot),
-      .slot_write (s2_put),
-      .slot_out   (s2_slot),
-      .tx_op      (s2_tx_op),
-      .rx_op      (s2_rx_op),
-      .refresh    (s2_refresh),
-      .eval_set   (s2_eval),
-      .fu_write   (s2_fu),
-      .entry_out  (s2_entry),
-      .bump       (bump),
-      .stall      (s2_stall),
-      .next_phase (s2_next_phase),
-      .abort_done (s2_abort_done),
-      .close_done (s2_close_done)
+      .valid           (s2_act),
+      .phase           (r2_phase),
+      .command_in      (r2_cmd),
+      .entry_in        (r2_entry),
+      .open_in         (open_head),
+      .alloc           (r2_alloc),
+      .slot_q          (slot_q),
+      .burst_in        (s2_burst_in),
+      .sweep_expired   (timeout_expired),
+      .burst_write     (s2_burst_write),
+      .burst_index     (s2_burst_index),
+      .burst_out       (s2_burst),
+      .burst_claim     (s2_burst_claim),
+      .burst_row0_write(s2_row0_write),
+      .burst_row1_write(s2_row1_write),
+      .busy_set        (s2_busy_set),
+      .open_done       (s2_open_done),
+      .open_drop       (open_drop),
+      .write           (s2_write),
+      .target          (s2_target),
+      .target_hot      (s2_target_hot),
+      .slot_write      (s2_put),
+      .slot_out        (s2_slot),
+      .tx_op           (s2_tx_op),
+      .rx_op           (s2_rx_op),
+      .refresh         (s2_refresh),
+      .eval_set        (s2_eval),
+      .fu_write        (s2_fu),
+      .entry_out       (s2_entry),
+      .bump            (bump),
+      .stall           (s2_stall),
+      .next_phase      (s2_next_phase),
+      .abort_done      (s2_abort_done),
+      .close_done      (s2_close_done)
   );
-
-  assign s2_we = {XCHG_SLOTS{s2_write}} & s2_target_hot;
-
-  // Retire one finished slot
-  always_comb begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      retire_want[i] = busy_q[i] && slot_q[i].xstate == XS_END && !rec_pend_q[i] &&
-          !acc_pend_q[i] && !avg_pend_q[i] && !out_pend_q[i] &&
-          tx_state_q[i] == CL_NONE && rx_state_q[i] == CL_NONE;
-    end
-    retire = |retire_want;
-    retire_slot = lowest(retire_want);
-    retire_free = '0;
-    retire_clear = '0;
-    if (retire) begin
-      retire_clear = hot(retire_slot);
-      if (slot_q[retire_slot].finish) begin
-        retire_free = hot(retire_slot) | hot(word_q[retire_slot].partner);
-      end else if (!slot_q[retire_slot].member) begin
-        retire_free = hot(retire_slot);
-      end
-    end
-  end
-
-  // Apply the clears before the sets, so that a set wins
-  always_comb begin
-    busy_d = busy_q & ~retire_free;
-    active_d = active_q & ~retire_clear & ~retire_free;
-    expired_d = expired_q & ~retire_clear;
-    rec_pend_d = rec_pend_q & ~rec_done;
-    acc_pend_d = acc_pend_q & ~acc_done;
-    avg_pend_d = avg_pend_q & ~rec_done;
-    out_pend_d = out_pend_q & ~out_done;
-    tx_early_d = tx_early_q & ~retire_clear;
-    rx_early_d = rx_early_q & ~retire_clear;
-    tx_joined_d = tx_joined_q & ~retire_clear;
-    rx_joined_d = rx_joined_q & ~retire_clear;
-    tx_ok_d = tx_ok_q;
-    rx_ok_d = rx_ok_q;
-    step_d = step_q;
-    eval_d = eval_q;
-    eval_pre = '0;
-
-    // Mark the slot found expired a cycle ago
-    if (expire_mark) begin
-      expired_d[expire_slot_q] = 1'b1;
-      eval_pre[expire_slot_q] = 1'b1;
-    end
-
-    // Mark a claim taken while an answer waits, until an answer is taken
-    if (rsp_take) begin
-      tx_early_d = '0;
-      rx_early_d = '0;
-    end
-    if (req_done && !req_cancel) begin
-      if (req_is_tx) begin
-        tx_early_d[ftab.req_slot] = ftab.rsp_valid && !rsp_take;
-      end else begin
-        rx_early_d[ftab.req_slot] = ftab.rsp_valid && !rsp_take;
-      end
-    end
-
-    // Take join answers
-    answer_unmatched = 1'b0;
-    if (rsp_take) begin
-      if (tx_hit) begin
-        if (tx_join) begin
-          tx_joined_d[rsp.slot] = 1'b1;
-          tx_ok_d[rsp.slot] = rsp.status == MEAS_TX;
-          step_d[rsp.slot] = slot_q[rsp.slot].rx.joined && epoch_q[rsp.slot] != rsp.epoch;
-          eval_pre[rsp.slot] = 1'b1;
-        end
-      end else if (rx_hit) begin
-        if (rx_join) begin
-          rx_joined_d[rsp.slot] = 1'b1;
-          rx_ok_d[rsp.slot] = rsp.status == MEAS_DONE;
-          step_d[rsp.slot] = slot_q[rsp.slot].tx.joined && epoch_q[rsp.slot] != rsp.epoch;
-          eval_pre[rsp.slot] = 1'b1;
-        end
-      end else begin
-        answer_unmatched = 1'b1;
-      end
-    end
-
-    // Pass deliveries down the chain
-    // An averaged exchange marks its transfer in avg_pend until its record leaves, and then
-    // waits in acc_pend for the host to accept the record.
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (avg_done[i]) begin
-        avg_pend_d[i] = 1'b1;
-      end
-      if (rec_done[i] && HAS_INITIATOR && needs_avg(slot_q[i])) begin
-        acc_pend_d[i] = 1'b1;
-      end
-    end
-
-    // Apply the stage-2 step
-    // A step that restarts the joins clears them even against an answer in the same cycle,
-    // because it decided on the slot before that answer.
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (s2_we[i]) begin
-        if (s2_put.xstate) begin
-          active_d[i] = s2_slot.xstate != XS_FREE;
-        end
-        if (s2_put.expired) begin
-          expired_d[i] = 1'b0;
-        end
-        if (s2_put.rec_pend && s2_slot.rec_pend) begin
-          rec_pend_d[i] = 1'b1;
-        end
-        if (s2_put.out_pend && s2_slot.out_pend) begin
-          out_pend_d[i] = 1'b1;
-        end
-        if (s2_put.tx_joined) begin
-          tx_joined_d[i] = s2_slot.tx.joined;
-        end
-        if (s2_put.tx_ok) begin
-          tx_ok_d[i] = s2_slot.tx.ok;
-        end
-        if (s2_put.rx_joined) begin
-          rx_joined_d[i] = s2_slot.rx.joined;
-        end
-        if (s2_put.rx_ok) begin
-          rx_ok_d[i] = s2_slot.rx.ok;
-        end
-      end
-    end
-    busy_d = busy_d | s2_busy_set;
-
-    // Queue slot checks
-    if (take_eval) begin
-      eval_d[eval_pick] = 1'b0;
-    end
-    eval_d = eval_d | eval_pre;
-    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
-    if (retire && slot_q[retire_slot].member && !slot_q[retire_slot].finish) begin
-      eval_d[slot_q[retire_slot].primary ? retire_slot : word_q[retire_slot].partner] = 1'b1;
-    end
-  end
-
-  // Stamp a slot opened or moved this cycle
-  // Only a slot check stamps a slot into the report state.
-  assign refresh = {XCHG_SLOTS{s2_refresh}} & s2_we;
 
   // Hold follow-up stamps from issue until stage 2 has placed them
-  assign follow_step = r2_valid && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
+  assign follow_step = s2_act && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
 
-  // A responder open writes its burst_seq into the slot's TX word in its stage-2 cycle
-  assign seq_hold = r2_valid && r2_cmd.kind == CMD_OPEN && !open_head.retry &&
-      open_head.role == ROLE_RESPONDER;
-  assign seq_write = seq_hold && r2_alloc.one_free;
+  // An open writes burst_seq and the averaging slot into each slot's TX word as it takes it
+  assign seq_hold = s2_act && r2_cmd.kind == CMD_OPEN && !open_head.retry;
+  assign seq_write = seq_hold && ((open_head.role == ROLE_RESPONDER) ? r2_alloc.one_free :
+      HAS_INITIATOR && r2_alloc.two_free && r2_alloc.burst_free);
 
   swr_matcher_data u_data (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seq_hold     (seq_hold),
-      .seq_write    (seq_write),
-      .seq_slot     (r2_alloc.first),
-      .seq_value    (BURST_SEQ_W'(open_head.burst_seq)),
-      .follow_take  (take_rx && rx_event.fu_valid),
-      .follow_ta    (rx_event.fu_ta),
-      .follow_tb    (rx_event.fu_tb),
-      .follow_step  (follow_step),
-      .follow_hit   (s2_fu),
-      .follow_slot  (s2_target),
-      .follow_busy  (fu_busy),
-      .rsp_valid    (ftab.rsp_valid),
-      .rsp          (rsp),
-      .tx_join      (tx_join),
-      .rx_join      (rx_join),
-      .rsp_ready    (ftab.rsp_ready),
-      .rsp_take     (rsp_take),
-      .data_hold    (data_hold),
-      .written      (data_written),
-      .written_slot (data_written_slot),
-      .re           (data_re),
-      .raddr        (data_raddr),
-      .rdata        (data_rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_hold    (seq_hold),
+      .seq_write   (seq_write),
+      .seq_slot    ((r2_phase == 2'd1) ? r2_alloc.second : r2_alloc.first),
+      .seq_value   (BURST_SEQ_W'(open_head.burst_seq)),
+      .seq_avg     ((open_head.role == ROLE_RESPONDER) ? '0 : open_head.avg_slot),
+      .follow_take (take_rx && rx_event.fu_valid),
+      .follow_ta   (rx_event.fu_ta),
+      .follow_tb   (rx_event.fu_tb),
+      .follow_step (follow_step),
+      .follow_hit  (s2_fu),
+      .follow_slot (s2_target),
+      .follow_busy (fu_busy),
+      .rsp_valid   (ftab.rsp_valid),
+      .rsp         (rsp),
+      .tx_join     (tx_join),
+      .rx_join     (rx_join),
+      .rsp_ready   (ftab.rsp_ready),
+      .rsp_take    (rsp_take),
+      .data_hold   (data_hold),
+      .written     (data_written),
+      .written_slot(data_written_slot),
+      .re          (data_re),
+      .raddr       (data_raddr),
+      .rdata       (data_rdata)
   );
 
-  // Write the slot words, one slot a step and each field group under its own enable
-  // The words are not reset, because a slot reads as free until stage 2 writes it.
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (s2_we[i]) begin
-        if (s2_put.primary) begin
-          word_q[i].primary <= s2_slot.primary;
-        end
-        if (s2_put.member) begin
-          word_q[i].member <= s2_slot.member;
-        end
-        if (s2_put.partner) begin
-          word_q[i].partner <= s2_slot.partner;
-        end
-        if (s2_put.burst) begin
-          word_q[i].burst <= s2_slot.burst;
-        end
-        if (s2_put.xstate) begin
-          word_q[i].xstate <= s2_slot.xstate;
-        end
-        if (s2_put.request) begin
-          word_q[i].request <= s2_slot.request;
-        end
-        if (s2_put.status) begin
-          word_q[i].status <= s2_slot.status;
-        end
-        if (s2_put.session) begin
-          word_q[i].session <= s2_slot.session;
-        end
-        if (s2_put.gen) begin
-          word_q[i].gen <= s2_slot.gen;
-        end
-        if (s2_put.role) begin
-          word_q[i].role <= s2_slot.role;
-        end
-        if (s2_put.token) begin
-          word_q[i].token <= s2_slot.token;
-        end
-        if (s2_put.can_retry) begin
-          word_q[i].can_retry <= s2_slot.can_retry;
-        end
-        if (s2_put.retries) begin
-          word_q[i].retries <= s2_slot.retries;
-        end
-        if (s2_put.txd_seen) begin
-          word_q[i].txd_seen <= s2_slot.txd_seen;
-        end
-        if (s2_put.rx_seen) begin
-          word_q[i].rx_seen <= s2_slot.rx_seen;
-        end
-        if (s2_put.report_seen) begin
-          word_q[i].report_seen <= s2_slot.report_seen;
-        end
-        if (s2_put.local_done) begin
-          word_q[i].local_done <= s2_slot.local_done;
-        end
-        if (s2_put.tx_tag) begin
-          word_q[i].tx_tag <= s2_slot.tx.tag;
-        end
-        if (s2_put.rx_tag) begin
-          word_q[i].rx_tag <= s2_slot.rx.tag;
-        end
-        // Keep the tag under cancel when a newer claim goes behind it
-        if (s2_put.rx_tag && rx_behind[i] && !rx_held_pre[i]) begin
-          word_q[i].cancel_tag <= word_q[i].rx_tag;
-        end
-        if (s2_put.finish) begin
-          word_q[i].finish <= s2_slot.finish;
-        end
-      end
-    end
-  end
+  // Burst flags and rows, and the slot store
+  swr_matcher_store #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .burst_end   (burst_end),
+      .act         (s2_act),
+      .burst_write (s2_burst_write),
+      .burst_claim (s2_burst_claim),
+      .burst_index (s2_burst_index),
+      .burst_out   (s2_burst),
+      .row0_write  (s2_row0_write),
+      .row1_write  (s2_row1_write),
+      .stamp_load  (stamp_load),
+      .stamp_slot  (s2_target),
+      .stamp_report(r2_cmd.kind == CMD_EVAL),
+      .xchg_tick   (xchg_tick),
+      .report_tick (report_tick),
+      .r1_valid    (r1_valid),
+      .r1_bidx     (r1_word.bidx),
+      .r1_rows     (r1_rows),
+      .r1_check    (r1_cmd.kind == CMD_SWEEP),
+      .r1_slot     (r1_cmd.slot),
+      .r1_move     (!r2_valid || s2_done),
+      .r2_loading  (r2_loading),
+      .r2_first_act(r2_first_act),
+      .r2_bidx     (r2_entry.bidx),
+      .bursts      (burst_q),
+      .burst_used  (burst_used_q),
+      .burst_in    (s2_burst_in),
+      .check_stamp (check_stamp),
+      .store_idle  (store_idle),
+      .store_we    (store_we),
+      .stamp_held  (stamp_held)
+  );
 
-  // Register the flags
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-      active_q <= '0;
-      expired_q <= '0;
-      rec_pend_q <= '0;
-      acc_pend_q <= '0;
-      avg_pend_q <= '0;
-      out_pend_q <= '0;
-      tx_early_q <= '0;
-      rx_early_q <= '0;
-      tx_joined_q <= '0;
-      rx_joined_q <= '0;
-      rx_held_q <= '0;
-      eval_q <= '0;
-      for (int i = 0; i < XCHG_SLOTS; i++) begin
-        tx_state_q[i] <= CL_NONE;
-        rx_state_q[i] <= CL_NONE;
-      end
-    end else begin
-      busy_q <= busy_d;
-      active_q <= active_d;
-      expired_q <= expired_d;
-      rec_pend_q <= rec_pend_d;
-      acc_pend_q <= acc_pend_d;
-      avg_pend_q <= avg_pend_d;
-      out_pend_q <= out_pend_d;
-      tx_early_q <= tx_early_d;
-      rx_early_q <= rx_early_d;
-      tx_joined_q <= tx_joined_d;
-      rx_joined_q <= rx_joined_d;
-      rx_held_q <= rx_held_d;
-      eval_q <= eval_d;
-      tx_state_q <= tx_state_d;
-      rx_state_q <= rx_state_d;
-    end
-  end
-
-  // The valid bits and the step are read only with their joined bit
-  always_ff @(posedge clk) begin
-    tx_ok_q <= tx_ok_d;
-    rx_ok_q <= rx_ok_d;
-    step_q  <= step_d;
-  end
-
-  // Free burst entries as their burst's last slot retires
-  always_comb begin
-    for (int k = 0; k < BURSTS; k++) begin
-      burst_end[k] = retire && slot_q[retire_slot].finish &&
-          word_q[retire_slot].burst == BURST_W'(k);
-    end
-  end
-
-  // Read the burst table, which a build without the initiator role never fills
-  always_comb begin
-    for (int k = 0; k < BURSTS; k++) begin
-      burst_q[k] = HAS_INITIATOR ? burst_table[k] : '0;
-      burst_q[k].used = HAS_INITIATOR && burst_used_q[k];
-    end
-  end
-
-  // Write the burst entry that stage 2 names
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < BURSTS; k++) begin
-      if (s2_burst_write && s2_burst_index == BURST_W'(k)) begin
-        burst_table[k] <= s2_burst;
-      end
-      if (!rst_n) begin
-        burst_table[k].live <= 1'b0;
-        burst_table[k].closed <= 1'b0;
-        burst_table[k].aborted <= 1'b0;
-        burst_table[k].ack_valid <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < BURSTS; k++) begin
-      if (!rst_n) begin
-        burst_used_q[k] <= 1'b0;
-      end else if (s2_burst_claim && s2_burst_index == BURST_W'(k)) begin
-        burst_used_q[k] <= 1'b1;
-      end else if (burst_end[k]) begin
-        burst_used_q[k] <= 1'b0;
-      end
-    end
-  end
+  assign stamp_load = s2_act && s2_write && s2_refresh;
 
   // Return credits
   assign xchg.credit_valid = rst_n && retire &&
@@ -1131,47 +643,46 @@ module swr_matcher
   swr_matcher_emit #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_emit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slots       (slot_q),
-      .bursts      (burst_q),
-      .data_hold   (data_hold),
-      .data_written(data_written),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slots            (slot_q),
+      .data_hold        (data_hold),
+      .data_written     (data_written),
       .data_written_slot(data_written_slot),
-      .data_re     (data_re),
-      .data_raddr  (data_raddr),
-      .data_rdata  (data_rdata),
-      .rec_valid   (rec.valid),
-      .rec_ready   (rec.ready),
-      .rec_data    (rec_record),
-      .rec_accepted(rec_accepted),
-      .rec_done    (rec_done),
-      .acc_done    (acc_done),
-      .avg_valid   (avg.valid),
-      .avg_ready   (avg.ready),
-      .avg_data    (avg_value),
-      .avg_done    (avg_done),
-      .floor_valid (avg_floor_valid),
-      .floor_flag  (avg_floor_flag),
-      .out_valid   (xchg.out_valid),
-      .out_ready   (xchg.out_ready),
-      .out_session (xchg.out_session),
-      .out_gen     (xchg.out_gen),
-      .out_token   (xchg.out_token),
-      .out_kind    (xchg.out_kind),
-      .out_fu_valid(xchg.out_fu_valid),
-      .out_fu_t1   (xchg.out_fu_t1),
-      .out_fu_t4   (xchg.out_fu_t4),
-      .out_done    (out_done),
-      .req_valid   (ftab.req_valid),
-      .req_ready   (ftab.req_ready),
-      .req_cancel  (req_cancel),
-      .req_tag     (ftab.req_tag),
-      .req_slot    (ftab.req_slot),
-      .picked_tx   (picked_tx),
-      .picked_rx   (picked_rx),
-      .req_done    (req_done),
-      .req_is_tx   (req_is_tx)
+      .data_re          (data_re),
+      .data_raddr       (data_raddr),
+      .data_rdata       (data_rdata),
+      .rec_valid        (rec.valid),
+      .rec_ready        (rec.ready),
+      .rec_data         (rec_record),
+      .rec_accepted     (rec_accepted),
+      .rec_done         (rec_done),
+      .acc_done         (acc_done),
+      .avg_valid        (avg.valid),
+      .avg_ready        (avg.ready),
+      .avg_data         (avg_value),
+      .avg_done         (avg_done),
+      .floor_valid      (avg_floor_valid),
+      .floor_flag       (avg_floor_flag),
+      .out_valid        (xchg.out_valid),
+      .out_ready        (xchg.out_ready),
+      .out_session      (xchg.out_session),
+      .out_gen          (xchg.out_gen),
+      .out_token        (xchg.out_token),
+      .out_kind         (xchg.out_kind),
+      .out_fu_valid     (xchg.out_fu_valid),
+      .out_fu_t1        (xchg.out_fu_t1),
+      .out_fu_t4        (xchg.out_fu_t4),
+      .out_done         (out_done),
+      .req_valid        (ftab.req_valid),
+      .req_ready        (ftab.req_ready),
+      .req_cancel       (req_cancel),
+      .req_tag          (ftab.req_tag),
+      .req_slot         (ftab.req_slot),
+      .picked_tx        (picked_tx),
+      .picked_rx        (picked_rx),
+      .req_done         (req_done),
+      .req_is_tx        (req_is_tx)
   );
 
   assign ftab.req_op = join_op(req_cancel, req_is_tx);

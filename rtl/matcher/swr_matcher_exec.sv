@@ -10,14 +10,19 @@ module swr_matcher_exec
     input logic [1:0] phase,
     input cmd_t command_in,
     input entry_t entry_in,
+    /* verilator lint_off UNUSEDSIGNAL */  // burst_seq and the averaging slot go to the data words
     input open_cmd_t open_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     input alloc_t alloc,
     input mslot_t [XCHG_SLOTS-1:0] slot_q,
     input mburst_t burst_in,
+    input logic sweep_expired,
     output logic burst_write,
     output burst_t burst_index,
     output mburst_t burst_out,
     output logic burst_claim,
+    output logic burst_row0_write,
+    output logic burst_row1_write,
     output logic [XCHG_SLOTS-1:0] busy_set,
     output logic open_done,
     output logic open_drop,
@@ -52,17 +57,6 @@ module swr_matcher_exec
 
   entry_t entry;
   cmd_t command;
-  slot_t x;
-  slot_t r0;
-  slot_t r1;
-  slot_t primary;
-  slot_t partner;
-  logic [XCHG_SLOTS-1:0] x_hot;
-  logic [XCHG_SLOTS-1:0] r0_hot;
-  logic [XCHG_SLOTS-1:0] r1_hot;
-  logic [XCHG_SLOTS-1:0] primary_hot;
-  logic [XCHG_SLOTS-1:0] partner_hot;
-  logic [XCHG_SLOTS-1:0] command_hot;
   logic x_ok;
   logic r0_ok;
   logic r1_ok;
@@ -70,7 +64,6 @@ module swr_matcher_exec
   slot_t pick;
   logic [XCHG_SLOTS-1:0] pick_hot;
   logic pick_write;
-  logic [XCHG_SLOTS-1:0] view_hot;
   /* verilator lint_off UNUSEDSIGNAL */  // each read keeps only the fields its step needs
   mslot_t view;
   mslot_t owner;
@@ -82,22 +75,14 @@ module swr_matcher_exec
   slot_write_t put;
   entry_t word;
   mburst_t burst;
-  logic [XCHG_SLOTS-1:0] free;
   logic x_fits;
   logic x_token_hit;
-  logic owner_partner_free;
   logic view_partner_free;
   logic txd_hit0;
   logic txd_hit1;
   logic follow_hit0;
   logic follow_hit1;
-  logic keep_owner;
   logic lane_free;
-  logic [XCHG_SLOTS-1:0] token_match;
-  logic [XCHG_SLOTS-1:0] follow_match;
-  logic [XCHG_SLOTS-1:0] txd_open;
-  logic [XCHG_SLOTS-1:0] follow_open;
-  logic [XCHG_SLOTS-1:0] in_report;
   logic lane0_token_hit;
   logic lane1_token_hit;
   logic late_report;
@@ -107,12 +92,8 @@ module swr_matcher_exec
   logic add_lane;
   logic [EARLY_ACKS-1:0] ack_hit;
 
-  assign entry = entry_in;
+  assign entry   = entry_in;
   assign command = command_in;
-  assign x = entry.xslot;
-  assign r0 = entry.rslot0;
-  assign r1 = entry.rslot1;
-  assign primary = entry.bslot;
 
   function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
     logic [XCHG_SLOTS-1:0] vector;
@@ -121,202 +102,46 @@ module swr_matcher_exec
     return vector;
   endfunction
 
-  // Read a slot through a one-hot choice
-  function automatic mslot_t read_slot(logic [XCHG_SLOTS-1:0] choice);
-    mslot_t value;
-    value = '0;
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      if (choice[i]) begin
-        value = value | slot_q[i];
-      end
-    end
-    return value;
-  endfunction
 
-  // Mark the free slots
-  always_comb begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      free[i] = slot_q[i].xstate == XS_FREE;
-    end
-  end
+  // Read the slots the command names and choose the one this step writes
+  swr_matcher_view #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_view (
+      .valid            (valid),
+      .phase            (phase),
+      .command          (command),
+      .entry            (entry),
+      .open_retry       (open_in.retry),
+      .alloc            (alloc),
+      .slot_q           (slot_q),
+      .burst_in         (burst_in),
+      .x_ok             (x_ok),
+      .r0_ok            (r0_ok),
+      .r1_ok            (r1_ok),
+      .b_ok             (b_ok),
+      .view             (view),
+      .owner            (owner),
+      .lane0            (lane0),
+      .lane1            (lane1),
+      .late             (late),
+      .x_fits           (x_fits),
+      .x_token_hit      (x_token_hit),
+      .view_partner_free(view_partner_free),
+      .txd_hit0         (txd_hit0),
+      .txd_hit1         (txd_hit1),
+      .follow_hit0      (follow_hit0),
+      .follow_hit1      (follow_hit1),
+      .late_report      (late_report),
+      .lane0_token_hit  (lane0_token_hit),
+      .lane1_token_hit  (lane1_token_hit),
+      .lane_free        (lane_free),
+      .ack_hit          (ack_hit),
+      .pick             (pick),
+      .pick_hot         (pick_hot),
+      .pick_write       (pick_write)
+  );
 
-  // Decode the table word's slots
-  assign x_hot = hot(x);
-  assign r0_hot = hot(r0);
-  assign r1_hot = hot(r1);
-  assign primary_hot = hot(primary);
-  assign command_hot = hot(command.slot);
-
-  // Trust the table word's slots without a session compare
-  // A reference leaves the word in the step that ends its slot, so a named slot is
-  // always a live slot of the command's session (the checker asserts it).
-  assign x_ok = entry.xv;
-  assign r0_ok = entry.rv0;
-  assign r1_ok = entry.rv1;
-  assign b_ok = entry.bv && owner.primary;
   assign burst_out = burst;
-
-  // Read the slots the table word names, each through its own decode. These use
-  // always_comb because read_slot reads slot_q, which is not its argument.
-  always_comb owner = read_slot(primary_hot);
-  always_comb lane0 = read_slot(r0_hot);
-  always_comb lane1 = read_slot(r1_hot);
-  assign partner = owner.partner;
-  assign partner_hot = hot(owner.partner);
-
-  // Compare every slot with the command before the table word chooses one
-  // The compares run beside the slot decode rather than after the slot multiplexer, which
-  // keeps the lane decisions and the stalled word off the stage's longest path.
-  always_comb begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      token_match[i] = slot_q[i].token == command.token;
-      follow_match[i] = slot_q[i].token == command.fu_token;
-      txd_open[i] = slot_q[i].xstate == XS_WAIT && !slot_q[i].txd_seen;
-      follow_open[i] = (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT) &&
-          !slot_q[i].report_seen;
-      in_report[i] = slot_q[i].xstate == XS_REPORT;
-    end
-  end
-
-  // Find the kept acknowledgment of a frame that opens
-  always_comb begin
-    for (int e = 0; e < EARLY_ACKS; e++) begin
-      ack_hit[e] = burst_in.ack_valid[e] && burst_in.ack_token[e] == command.token;
-    end
-  end
-
-  // Find the report lanes that a TX-done or a follow-up fits
-  assign lane0_token_hit = |(r0_hot & token_match);
-  assign lane1_token_hit = |(r1_hot & token_match);
-  assign txd_hit0 = entry.rv0 && |(r0_hot & token_match & txd_open);
-  assign txd_hit1 = entry.rv1 && |(r1_hot & token_match & txd_open);
-  assign follow_hit0 = entry.rv0 && |(r0_hot & follow_match & follow_open);
-  assign follow_hit1 = entry.rv1 && |(r1_hot & follow_match & follow_open);
-  assign late_report = follow_hit0 ? |(r0_hot & in_report) : |(r1_hot & in_report);
-
-  // Match the exchange slot, which the view reads for every command that asks
-  assign x_token_hit = |(view_hot & token_match);
-  assign x_fits = entry.xv && view.xstate == XS_WAIT && x_token_hit && !view.txd_seen;
-
-  // Read the partner's free state through the slot that names it
-  assign owner_partner_free = free[owner.partner];
-  assign view_partner_free = free[view.partner];
-
-  // Choose the lane a new exchange takes: the one no open exchange uses
-  assign keep_owner = entry.rv0 ? r0 != primary : |(primary_hot & free);
-  assign lane_free = keep_owner ? |(primary_hot & free) : owner_partner_free;
-
-  // Choose the slot that the early fields of the command name
-  always_comb begin
-    view_hot = x_hot;
-    case (command.kind)
-      CMD_EVAL: begin
-        view_hot = command_hot;
-      end
-      CMD_ABORT: begin
-        case (phase)
-          STEP_EXCHANGE: view_hot = x_hot;
-          STEP_LANE0: view_hot = r0_hot;
-          STEP_LANE1: view_hot = r1_hot;
-          default: view_hot = primary_hot;
-        endcase
-      end
-      CMD_CLOSE: begin
-        view_hot = primary_hot;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_comb view = read_slot(view_hot);
-
-  // A report lane that a TX-done or a follow-up hit, the first lane when both hit
-  always_comb begin
-    if (command.kind == CMD_TXD) begin
-      late = txd_hit0 ? lane0 : lane1;
-    end else begin
-      late = follow_hit0 ? lane0 : lane1;
-    end
-  end
-
-  // Choose the one slot this step may write
-  // The choice is kept one-hot as well, from decoded table fields, so that the late hit
-  // and lane decisions only steer the slot multiplexers and not their address decode.
-  always_comb begin
-    pick = x;
-    pick_hot = x_hot;
-    pick_write = 1'b0;
-    if (valid) begin
-      case (command.kind)
-        CMD_OPEN: begin
-          pick_write = 1'b1;
-          if (!open_in.retry) begin
-            pick = (phase == STEP_SECONDARY) ? alloc.second : alloc.first;
-            pick_hot = hot(pick);
-          end
-        end
-        CMD_TXD: begin
-          if (command.event_kind[0] == TXK_FRAME) begin
-            pick_write = 1'b1;
-          end else begin
-            pick = txd_hit0 ? r0 : txd_hit1 ? r1 : primary;
-            pick_hot = txd_hit0 ? r0_hot : txd_hit1 ? r1_hot : primary_hot;
-            pick_write = HAS_INITIATOR;
-          end
-        end
-        CMD_RX: begin
-          pick_write = 1'b1;
-          if (command.event_kind != RXK_RESPONSE) begin
-            pick_write = HAS_INITIATOR;
-            if (command.fu_valid && phase == STEP_FOLLOW) begin
-              pick = follow_hit0 ? r0 : r1;
-              pick_hot = follow_hit0 ? r0_hot : r1_hot;
-            end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
-              pick = r0;
-              pick_hot = r0_hot;
-            end else begin
-              pick = keep_owner ? primary : partner;
-              pick_hot = keep_owner ? primary_hot : partner_hot;
-            end
-          end
-        end
-        CMD_EVAL: begin
-          pick = command.slot;
-          pick_hot = command_hot;
-          pick_write = 1'b1;
-        end
-        CMD_ABORT: begin
-          case (phase)
-            STEP_EXCHANGE: begin
-              pick = x;
-              pick_hot = x_hot;
-            end
-            STEP_LANE0: begin
-              pick = r0;
-              pick_hot = r0_hot;
-            end
-            STEP_LANE1: begin
-              pick = r1;
-              pick_hot = r1_hot;
-            end
-            default: begin
-              pick = primary;
-              pick_hot = primary_hot;
-            end
-          endcase
-          pick_write = 1'b1;
-        end
-        CMD_CLOSE: begin
-          pick = primary;
-          pick_hot = primary_hot;
-          pick_write = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
 
   // Decide one command against the registered slots
   // Only the fields a step changes are written, each with its own enable, so the slot
@@ -346,6 +171,8 @@ module swr_matcher_exec
     burst_write = valid;
     burst_index = entry.bidx;
     burst_claim = 1'b0;
+    burst_row0_write = 1'b0;
+    burst_row1_write = 1'b0;
     busy_set = '0;
     open_done = 1'b0;
     open_drop = 1'b0;
@@ -386,7 +213,7 @@ module swr_matcher_exec
               restart();
               if (command.status == TXS_ACKED) begin
                 next.txd_seen = 1'b1;
-                put.txd_seen = 1'b1;
+                put.txd_seen  = 1'b1;
                 if (view.request) begin
                   next.xstate = XS_FREE;
                   put.xstate = 1'b1;
@@ -447,9 +274,11 @@ module swr_matcher_exec
                 ) == TC_NEWER)) begin
               // Keep an acknowledgment that overtook its frame until the frame opens
               // Entry 0 holds the newest, and the older entry of two is pushed out.
+              // An empty entry moves as zeros, because its row was never written
               burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
-              burst.ack_token = {burst_in.ack_token[0], command.token};
-              burst.ack_tag   = {burst_in.ack_tag[0], command.tag};
+              burst.ack_token = {burst_in.ack_valid[0] ? burst_in.ack_token[0] : '0, command.token};
+              burst.ack_tag = {burst_in.ack_valid[0] ? burst_in.ack_tag[0] : '0, command.tag};
+              burst_row1_write = 1'b1;
             end else begin
               count_class(command.token, word.last);
             end
@@ -527,12 +356,19 @@ module swr_matcher_exec
               add_lane = 1'b1;
               burst.count = burst_in.count + 1'b1;
               burst.newest = command.token;
+              burst_row0_write = 1'b1;
             end
           end
         end
 
         CMD_EVAL: begin
           if (view.busy && view.session == command.session) begin
+            evaluate();
+          end
+        end
+
+        CMD_SWEEP: begin
+          if (view.busy && view.session == command.session && sweep_expired) begin
             evaluate();
           end
         end
@@ -631,6 +467,7 @@ module swr_matcher_exec
       restart();
       if (view.request) begin
         burst.token = open_in.token;
+        burst_row0_write = 1'b1;
       end
     end else begin
       drop_open();
@@ -715,9 +552,8 @@ module swr_matcher_exec
     burst = '0;
     burst.used = 1'b1;
     burst.limit = open_in.exchanges;
-    burst.avg = open_in.avg_slot;
-    burst.burst_seq = BURST_SEQ_W'(open_in.burst_seq);
     burst.token = open_in.token;
+    burst_row0_write = 1'b1;
   endfunction
 
   // Name the new exchange, and a burst's primary, in the session's word
@@ -737,8 +573,6 @@ module swr_matcher_exec
   // Restart the timeout of the target slot
   function automatic void restart();
     refresh = 1'b1;
-    next.expired = 1'b0;
-    put.expired = 1'b1;
   endfunction
 
   // Move the target slot to the end state
@@ -753,7 +587,7 @@ module swr_matcher_exec
     rx_op = CLAIM_CANCEL;
     if (give_outcome && !local_done) begin
       next.out_pend = 1'b1;
-      put.out_pend = 1'b1;
+      put.out_pend  = 1'b1;
     end
   endfunction
 
@@ -831,20 +665,23 @@ module swr_matcher_exec
   endfunction
 
   // Look at one slot after a join answer, a timeout or a lane retiring
+  // A sweep check that found the slot's wait too old ends it
   function automatic void evaluate();
     xchg_status_e status;
+    logic expired;
+    expired = command.kind == CMD_SWEEP && sweep_expired;
     if (view.tx.joined && view.tx.ok && view.rx.joined && view.rx.ok) begin
       status = view.step ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
-    if (view.xstate == XS_WAIT && view.expired) begin
+    if (view.xstate == XS_WAIT && expired) begin
       end_slot(XST_TIMEOUT, !view.request, view.local_done);
       if (view.request) begin
         burst.closed = 1'b1;
       end
       forget();
-    end else if (view.xstate == XS_REPORT && view.expired) begin
+    end else if (view.xstate == XS_REPORT && expired) begin
       end_slot(XST_NO_REPORT, 1'b0, view.local_done);
       forget();
     end else if (view.xstate == XS_WAIT && view.tx.joined && view.rx.joined &&
@@ -867,6 +704,9 @@ module swr_matcher_exec
       put.xstate = 1'b1;
       next.finish = 1'b1;
       put.finish = 1'b1;
+      // The outcome names the burst request, whose token the primary keeps from here on
+      next.token = burst_in.token;
+      put.token = 1'b1;
       next.out_pend = !burst_in.aborted;
       put.out_pend = 1'b1;
       if (word.bv && word.bslot == command.slot) begin
