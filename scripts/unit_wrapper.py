@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout wrapper of one unit of swr_core at the parameters of one build.
+"""Layout wrapper of one unit of swr_core, or of one part of a unit, at the parameters of one build.
 
 The wrapper instantiates the unit's interfaces with the parameters and types
 that swr_core gives them in the build, instantiates the unit with the core's
@@ -214,6 +214,11 @@ class Wrapper:
             raise MapError(f"{build} has no u_core of swr_core")
         members = core_scopes(core)
         units = [m for m in members if m.get("kind") == "Instance" and body_of(m, index).get("name") == unit]
+        # Look one level down for a part of a unit, such as the ingest's admission
+        if not units:
+            units = [m for parent in members if parent.get("kind") == "Instance"
+                     for m in body_of(parent, index).get("members", [])
+                     if m.get("kind") == "Instance" and body_of(m, index).get("name") == unit]
         if len(units) != 1:
             raise MapError(f"swr_core of {build} has {len(units)} instances of {unit}, not one")
         self.instance = units[0]
