@@ -90,13 +90,19 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 # scripts/unit_wrapper.py writes at make time: it gives the unit the interfaces, types and
 # parameters that the core gives it in one build, with every modport signal as a flat port.
 # NAME_full and NAME_lite name the build. The lists run smallest first.
+#
+# The ingest's proof runs out whole, so its parts are also laid out and proved alone, and its
+# own logic is proved with the parts as black boxes (make equiv-top-swr_ingest_BUILD)
+INGEST_PARTS := swr_ingest_cmul swr_ingest_coef swr_ingest_walk swr_ingest_out swr_ingest_admit
+SPLIT_UNITS := swr_ingest_full swr_ingest_lite
+
 PNR_UNITS_FULL := swr_divider swr_fp_detect swr_cir_power swr_sched swr_rtt_avg swr_timebase \
-	swr_host swr_refine swr_ingest swr_matcher swr_ifft
-PNR_UNITS_LITE := swr_sched swr_host swr_matcher swr_ingest swr_ifft
+	swr_host swr_refine swr_ingest swr_matcher swr_ifft $(INGEST_PARTS)
+PNR_UNITS_LITE := swr_sched swr_host swr_matcher swr_ingest swr_ifft swr_ingest_admit
 
 # AP-lite instantiates these exactly as AP-full does, so their AP-full layout serves both;
 # the wrapper script fails if the two builds ever differ
-PNR_UNITS_SHARED := swr_fp_detect swr_cir_power swr_timebase swr_refine
+PNR_UNITS_SHARED := swr_fp_detect swr_cir_power swr_timebase swr_refine $(filter-out swr_ingest_admit,$(INGEST_PARTS))
 
 PNR_UNITS := $(addsuffix _full,$(PNR_UNITS_FULL)) $(addsuffix _lite,$(PNR_UNITS_LITE))
 PNR_DIR := $(BUILD)/pnr
@@ -180,7 +186,9 @@ $(addprefix pnr-,$(PNR_BUILDS) $(PNR_UNITS)): pnr-%:
 
 # Write and lint every unit wrapper, then compare its ports with the unit's black box in a
 # reference of the build (every bit at the width that the core gives it) and with the unit's
-# ports in the hierarchical netlist of make synth, which must have run
+# ports in the hierarchical netlist of make synth, which must have run. The ingest's parts are
+# compared with their boxes in a reference of the ingest's wrapper, and with no netlist,
+# because synthesis keeps no hierarchy inside a unit.
 wrap-check:
 	@status=0; for build in $(SYNTH_BUILDS); do \
 	  out=$(abspath $(PNR_DIR))/wrap; mkdir -p $$out; \
@@ -191,13 +199,25 @@ wrap-check:
 	  gatesyn ref --top $$build $(addprefix --lib ,$(SYNTH_LIBS)) $$boxes -o $$out/$$build.v $$files \
 	    >$$out/$$build.log 2>&1 || { echo "wrap-check: no reference of $$build, see $$out/$$build.log"; exit 1; }; \
 	done; \
+	for split in $(SPLIT_UNITS); do \
+	  out=$(abspath $(PNR_DIR))/wrap/parts_$$split; mkdir -p $$out; \
+	  ( $(MAKE) --no-print-directory -s wrap-one-$$split WRAP_OUT=$$out ) || exit 1; \
+	  files=$$($(FLIST) rtl/swr_ftm_$${split##*_}.f) || exit 1; files="$$(echo $$files) $$out/$$split.sv"; \
+	  gatesyn ref --top $$split $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --blackbox ,$(INGEST_PARTS)) \
+	    -o $$out/$$split.v $$files >$$out/ref.log 2>&1 \
+	    || { echo "wrap-check: no reference of $$split, see $$out/ref.log"; exit 1; }; \
+	done; \
 	for name in $(PNR_UNITS) $(addsuffix _lite,$(PNR_UNITS_SHARED)); do \
 	  build=swr_ftm_$${name##*_}; out=$(abspath $(PNR_DIR))/wrap/$$name; mkdir -p $$out; \
-	  netlist=$(SYNTH_DIR)/$$build/$$build.v; \
-	  test -f $$netlist || { echo "wrap-check: no netlist $$netlist, run make synth first"; exit 1; }; \
+	  boxes=$(abspath $(PNR_DIR))/wrap/$$build.v.boxes; \
+	  netlist=$(SYNTH_DIR)/$$build/$$build.v; checks="--check-netlist $$netlist"; \
+	  case " $(INGEST_PARTS) " in *" $${name%_*} "*) \
+	    boxes=$(abspath $(PNR_DIR))/wrap/parts_swr_ingest_$${name##*_}/swr_ingest_$${name##*_}.v.boxes; checks="";; \
+	  esac; \
+	  test -z "$$checks" || test -f $$netlist || { echo "wrap-check: no netlist $$netlist, run make synth first"; exit 1; }; \
 	  ( $(MAKE) --no-print-directory -s wrap-one-$$name WRAP_OUT=$$out ) || status=1; \
 	  $(PYTHON) scripts/unit_wrapper.py --build $$build --unit $${name%_*} --out $$out/$$name.sv \
-	    --check-boxes $(abspath $(PNR_DIR))/wrap/$$build.v.boxes --check-netlist $$netlist || status=1; \
+	    --check-boxes $$boxes $$checks || status=1; \
 	done; exit $$status
 
 wrap-one-%:
@@ -242,12 +262,15 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 # sequential multiplier included): synthesize the build with every laid-out unit as a black
 # box, then prove that netlist with the same boxes in the reference. Only the synthesized
 # netlist is proved, because a layout of the glue alone would need an abstract of every unit.
-.PHONY: $(addprefix equiv-top-,$(SYNTH_BUILDS))
+# A split unit (equiv-top-swr_ingest_BUILD) is proved in the same way through its wrapper,
+# with its parts as the boxes.
+.PHONY: $(addprefix equiv-top-,$(SYNTH_BUILDS) $(SPLIT_UNITS))
 
-$(addprefix equiv-top-,$(SYNTH_BUILDS)): equiv-top-%:
+$(addprefix equiv-top-,$(SYNTH_BUILDS) $(SPLIT_UNITS)): equiv-top-%:
 	@out=$(abspath $(PNR_DIR))/top_$*; rm -rf $$out; mkdir -p $$out; \
-	files=$$($(FLIST) rtl/$*.f) || exit 1; files=$$(echo $$files); \
-	boxes=""; for unit in $(SYNTH_UNITS); do \
+	$(if $(filter $*,$(SYNTH_BUILDS)),,$(call unit_wrap,$*,$$out);) \
+	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files="$$(echo $$files) $(call pnr_wrapper,$*,$$out)"; \
+	boxes=""; for unit in $(if $(filter $*,$(SYNTH_BUILDS)),$(SYNTH_UNITS),$(INGEST_PARTS)); do \
 	  case " $$files " in *"/$$unit.sv "*) boxes="$$boxes $$unit";; esac; \
 	done; \
 	echo "equiv-top $*: synthesis with black boxes$$boxes"; \
