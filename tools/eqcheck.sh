@@ -60,6 +60,10 @@ unset_registers: ${EQCHECK_UNSET_REGISTERS}"
   echo "eqcheck $top: unset registers ${EQCHECK_UNSET_REGISTERS}"
 fi
 
+# Let an x of the reference take any value that serves (EQCHECK_GOLDEN_X=dont_care), which the pass line names
+golden_x=${EQCHECK_GOLDEN_X:-free}
+[ "$golden_x" = free ] || echo "eqcheck $top: golden_x $golden_x"
+
 # Cap the checker's search threads per job (EQCHECK_THREADS); empty leaves its default
 thread_line=""
 if [ -n "${EQCHECK_THREADS:-}" ]; then
@@ -96,7 +100,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock_gates: as_enables
 clock: ['clk']

@@ -247,6 +247,14 @@ export EQCHECK_THREADS := $(EQUIV_THREADS)
 EQUIV_UNSET_REGISTERS ?=
 export EQCHECK_UNSET_REGISTERS := $(EQUIV_UNSET_REGISTERS)
 
+# golden_x of each proof: free holds the netlist to every value of an x of the RTL, dont_care
+# lets an x take any value. The ingest's coefficient part takes dont_care, because its octant
+# sine table leaves the entries past 128 open and the part's ports reach them. In the ingest
+# the walk folds every octant index that it writes into 0 to 128.
+EQUIV_GOLDEN_X ?= free
+EQUIV_GOLDEN_X_swr_ingest_coef := dont_care
+equiv_golden_x = $(or $(EQUIV_GOLDEN_X_$(call unit_module,$(1))),$(EQUIV_GOLDEN_X))
+
 .PHONY: $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS))
 
 $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
@@ -254,7 +262,7 @@ $(addprefix equiv-,$(PNR_BUILDS) $(PNR_UNITS)): equiv-%:
 	files=$$($(FLIST) $(call pnr_files,$*)) || exit 1; files="$$(echo $$files) $(call pnr_wrapper,$*,$$out)"; \
 	hints=""; test ! -d $$out/hints || hints=$$out/hints; \
 	test -f $$out/flow/results/asap7/$*/base/6_final.v || { echo "eqcheck $*: no layout, run make pnr-$* first"; exit 1; }; \
-	EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
+	EQCHECK_GOLDEN_X=$(call equiv_golden_x,$*) EQCHECK_WALL_S=$(EQUIV_WALL_S) timeout $$(( 2 * $(EQUIV_WALL_S) + 600 )) \
 	  tools/eqcheck.sh $* $$out/eqcheck "$(SYNTH_LIBS)" "$$hints" $$out/$*.v \
 	  $$out/flow/results/asap7/$*/base/6_final.v -- $$files
 
