@@ -23,6 +23,7 @@ module swr_ingest_chk
     input logic             fifo_ready,
     input logic             grant,
     input logic             iss_valid,
+    input logic      [ 7:0] iss_octant,
     input logic             busy,
     input logic             admit,
     input logic      [ 1:0] mark_level,
@@ -75,6 +76,10 @@ module swr_ingest_chk
   // Ownership of the multiplier and the path
   a_lend_when_idle :
   assert property (grant |-> !iss_valid);
+
+  // Coefficient table index, whose entries past 128 are left open
+  a_octant_folded :
+  assert property (iss_valid |-> iss_octant <= 8'd128);
 
   a_abort_pulse :
   assert property (abort |=> !abort);
@@ -135,6 +140,7 @@ bind swr_ingest swr_ingest_chk u_swr_ingest_chk (
     .fifo_ready   (u_out.queue_ready),
     .grant        (grant),
     .iss_valid    (iss_valid),
+    .iss_octant   (iss_octant),
     .busy         (walk_busy),
     .admit        (admit),
     .mark_level   (u_admit.queue_level),
