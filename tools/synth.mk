@@ -93,12 +93,13 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 #
 # The ingest's proof runs out whole, so its parts are also laid out and proved alone, and its
 # own logic is proved with the parts as black boxes (make equiv-top-swr_ingest_BUILD)
-INGEST_PARTS := swr_ingest_cmul swr_ingest_coef swr_ingest_walk swr_ingest_out swr_ingest_admit
+INGEST_PARTS := swr_ingest_admit swr_ingest_walk swr_ingest_coef swr_ingest_cmul swr_ingest_out
 SPLIT_UNITS := swr_ingest_full swr_ingest_lite
 
-PNR_UNITS_FULL := swr_divider swr_fp_detect swr_cir_power swr_sched swr_rtt_avg swr_timebase \
-	swr_host swr_refine swr_ingest swr_matcher swr_ifft $(INGEST_PARTS)
-PNR_UNITS_LITE := swr_sched swr_host swr_matcher swr_ingest swr_ifft swr_ingest_admit
+PNR_UNITS_FULL := swr_divider swr_ingest_walk swr_ingest_out swr_ingest_admit swr_ingest_coef \
+	swr_ingest_cmul swr_fp_detect swr_cir_power swr_sched swr_rtt_avg swr_timebase swr_host \
+	swr_refine swr_ingest swr_matcher swr_ifft
+PNR_UNITS_LITE := swr_ingest_admit swr_sched swr_host swr_matcher swr_ingest swr_ifft
 
 # AP-lite instantiates these exactly as AP-full does, so their AP-full layout serves both;
 # the wrapper script fails if the two builds ever differ
