@@ -1070,7 +1070,7 @@ one layout (``NAME_full``) serves both builds. The divider and the averaging
 unit are in AP-full only. The ingest, the IFFT, the scheduler, the matcher
 and the host are laid out once per build. Every unit is laid out at its
 build size, because none is over 40,000 cells. ``make pnr-units`` runs the
-16 layouts, smallest first.
+22 layouts, the ingest's parts included (see below), smallest first.
 
 ``make equiv-top-BUILD`` proves the top's own logic: ``swr_core`` and the
 build top outside the units, which is the averaging unit's sequential
@@ -1256,20 +1256,124 @@ routed, within the 900 s budget. The longest of these proofs were the
 IFFT's, at 2048 points in AP-full and 1024 points in AP-lite, and the
 matcher's at 256 sessions with the initiator role.
 
-The ingest was not proved in either build. With the 900 s budget, all
-four of its proofs ran out (exit 2) with no relation found between the
-registers. The checker named registers of the coefficient path
-(``u_coef.sin_base1``, ``u_walk.psi_octant``) among its suspects and
-suggested that the proof may hold if the registers that the reset leaves
-unset may take any value after it. The second attempt gave each netlist
-3,600 s and ran out in the same way, with the write enable, enable and
-address of the backlog RAM among the points left undecided. It found no
-run in which the two designs differ at a port. The job of the synthesized
-AP-full netlist was also run once by hand with the let-off that
-``EQUIV_UNSET_REGISTERS=chosen_after_reset`` adds, a budget of 900 s and
-one thread, and it ran out after 895 s with no relation found. That let-off would not count for
-sign-off in any case, because it weakens the claim for the datapath
-registers.
+The ingest was not proved whole in either build. With the 900 s budget,
+all four of its proofs ran out (exit 2) with no relation found between the
+registers, and with ``u_coef.sin_base1`` and ``u_walk.psi_octant`` among
+the suspects. They ran out again with 3,600 s each, and the synthesized
+AP-full netlist ran out of 900 s with
+``EQUIV_UNSET_REGISTERS=chosen_after_reset`` as well. No run was found in
+which the two designs differ at a port.
+
+The ingest is therefore proved by its parts, as the builds are by their
+units. ``make pnr-units`` also lays out each of its five parts alone,
+through a wrapper that ``scripts/unit_wrapper.py`` writes as for a unit
+(the script looks one level below the core for a part). The parts are the
+admission (``swr_ingest_admit``), the walk (``swr_ingest_walk``), the
+coefficients with both tables (``swr_ingest_coef``), the multiplier
+(``swr_ingest_cmul``) and the output (``swr_ingest_out``). ``make
+equiv-NAME`` proves each part, synthesized and routed. ``make
+equiv-top-swr_ingest_BUILD`` proves the ingest's own logic (the backlog and
+flag queues, the high-water mark and the descriptor read) with the five
+parts as black boxes. As for the top, only its synthesized netlist is
+proved. Only the admission differs between the builds, so the AP-full
+layouts of the other four parts serve AP-lite too. ``make wrap-check``
+compares each part's wrapper with the part's black box in a reference of
+the ingest.
+
+The coefficient part showed why the whole proofs ran out. Its octant sine
+table leaves the entries past 128 open, the reference writes them as x,
+and ``golden_x: free`` holds the netlist to every value of an x. In the
+ingest only the walk's folded index (0 to 128) reaches the table, but a
+proof of the whole ingest would have to find that invariant of the walk's
+phase registers. Alone, the part has its index as a port, and the proof of
+its synthesized netlist ran out of 900 s (exit 2) with ``sin_base1`` among
+the suspects. This part is therefore proved with ``golden_x: dont_care``,
+which lets an x of the RTL take any value and which the pass line names.
+Every other proof keeps ``free``. The assertion ``a_octant_folded`` of the
+ingest's checker holds the walk's index to 128 or less whenever it issues
+a tone. ``make test-ingest_unit`` passed with it (9 tests), and it failed
+on a copy of the RTL whose walk skipped the fold.
+
+The parts were laid out and proved on the RTL of commit b9258d4, one run
+at a time, with ``PNR_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2`` and the
+default budget of 900 s, on a machine shared with other layouts and
+proofs. The make include of commits 6f5f6b4 to fd5d1e4 lays out and proves
+the parts alike, except for the ``golden_x`` setting that 18bd003 adds.
+
+.. list-table:: The ingest's parts laid out alone, RTL of commit b9258d4
+   :header-rows: 1
+
+   * - Part
+     - Build
+     - Cells after synthesis / after layout
+     - Worst setup / hold slack at WC (ps)
+     - Worst setup / hold slack at BC (ps)
+     - DRC violations, unrouted nets
+     - Equivalence, synthesized and routed netlist
+   * - Walk (``swr_ingest_walk_full``)
+     - AP-full and AP-lite
+     - 1,608 / 3,304
+     - +671.1 / +48.8
+     - +790.8 / +19.1
+     - 0, 0 of 2,912
+     - proved, 6 s and 6 s
+   * - Output (``swr_ingest_out_full``)
+     - AP-full and AP-lite
+     - 1,706 / 6,756, and 25 RAM macros
+     - +420.7 / +57.4
+     - +681.3 / +20.6
+     - 0, 0 of 3,895
+     - proved, 4 s and 4 s
+   * - Admission (``swr_ingest_admit_full``)
+     - AP-full
+     - 2,040 / 3,362
+     - +261.1 / +24.6
+     - +594.0 / +12.9
+     - 0, 0 of 3,160
+     - proved, 5 s and 4 s
+   * - Admission (``swr_ingest_admit_lite``)
+     - AP-lite
+     - 2,164 / 3,540
+     - +220.1 / +22.0
+     - +576.4 / +12.1
+     - 0, 0 of 3,327
+     - proved, 4 s and 4 s
+   * - Coefficients (``swr_ingest_coef_full``)
+     - AP-full and AP-lite
+     - 2,728 / 3,311
+     - +200.2 / +23.8
+     - +921.1 / +17.6
+     - 0, 0 of 3,371
+     - proved with ``golden_x: dont_care``, 19 s and 21 s
+   * - Multiplier (``swr_ingest_cmul_full``)
+     - AP-full and AP-lite
+     - 3,041 / 3,868
+     - +447.4 / +39.0
+     - +834.6 / +16.7
+     - 0, 0 of 4,467
+     - proved, 7 s and 5 s
+   * - The ingest's own logic (``make equiv-top-swr_ingest_full``)
+     - AP-full
+     - 593, not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - proved, 4 s (synthesized netlist only)
+   * - The ingest's own logic (``make equiv-top-swr_ingest_lite``)
+     - AP-lite
+     - 593, not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - proved, 4 s (synthesized netlist only)
+
+Every part routed with no DRC violation and no unrouted net, and met setup
+and hold at both corners. The output part fails its maximum-slew check on
+one pin (341.6 ps against the 320 ps limit), as the CIR power unit does.
+The hold repair after global routing placed a buffer on bit 0 of the
+record address, and it drives that pin of 8 record RAM tiles. The
+ingest's own logic holds 146 register bits and the backlog RAM, which the
+proof compares at its pins with the five parts.
 
 .. list-table:: The top's own logic with the units as black boxes, commit dec7997
    :header-rows: 1
@@ -1294,9 +1398,8 @@ power unit or the refinement. The checker notes that a box's name cannot
 carry the type parameter of the host's ``xrec`` interface. The proof still
 compares the host's box at its pins.
 
-Not signed off: the ingest of either build (see above), the layout of the
-glue, which was proved only as synthesized, and the whole builds as
-routed, whose proofs run out (see the known-issues list). The whole builds
+Not signed off: the layout of the glue and of the ingest's own logic,
+which were proved only as synthesized, and the whole builds as routed, whose proofs run out (see the known-issues list). The whole builds
 were laid out again on the RTL of release 1.1, and their routed netlists
 passed the gate-level tests. The proofs unit by unit hold each unit's own
 layout, not the whole build's layout, in which the same RTL is synthesized
@@ -1609,29 +1712,32 @@ with its reason. Failing tests stay in the suite and are listed in
        no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
        and AP-lite's worst matcher path, from the join answer into the
        ``join_unmatched`` counter, has 45.9 ps.
-   * - The ingest is not proved equal to its RTL in either build, and no
-       netlist of a whole build has been proved (``make
-       equiv-swr_ingest_full``, ``make equiv-swr_ingest_lite``, ``make
-       equiv-synth-NAME``, ``make equiv-NAME``)
-     - The four proofs of the ingest (synthesized and routed netlists of
-       both builds, commit 30a4cfc) ran out of a 900 s budget each (exit 2
-       after 893 to 894 s) and again of 3,600 s each (exit 2 after 3,521 to
-       3,575 s, ``EQUIV_WALL_S=3600 EQUIV_PARALLEL=1``), with no relation
-       found between the registers and no run found in which the designs
-       differ at a port. Every other unit of both builds and the top's own logic were
-       proved (see "Synthesis and layout"). No whole build was proved on
+   * - The ingest is proved by its parts, not whole, and no netlist of a
+       whole build has been proved (``make equiv-swr_ingest_full``, ``make
+       equiv-swr_ingest_lite``, ``make equiv-synth-NAME``, ``make
+       equiv-NAME``)
+     - The four whole proofs of the ingest (commit 30a4cfc) ran out of
+       900 s and of 3,600 s each (exit 2). Its five parts, synthesized and
+       routed, and its own logic, synthesized, were proved on the RTL of
+       commit b9258d4 (see "Synthesis and layout"). The coefficient part
+       is proved with ``golden_x: dont_care``, because its sine table
+       leaves the entries past 128 open. These runs are to be repeated on
+       the RTL of the next release. Every other unit of both builds and the
+       top's own logic were proved. No whole build was proved on
        the RTL of release 1.1. On earlier RTL, the routed netlists without
        the reset named ran out of 2,400 s (AP-full) and 2,100 s (AP-lite)
        on the layouts of commit 79bbff7, and with the reset named the
        synthesized netlists of commit b542d68 ran out of 1,200 s each, as
        did AP-lite's with ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
    * - ``make pnr-swr_cir_power_full`` fails on 6 maximum-slew violations
-       (worst 543.7 ps against the 320 ps limit, commit 30a4cfc)
+       (worst 543.7 ps against the 320 ps limit, commit 30a4cfc), and
+       ``make pnr-swr_ingest_out_full`` on 1 (341.6 ps, commit c4c3935)
      - The hold repair after global routing places buffers on address bits
-       of the power RAM, and each of them drives the address pins of several
-       macros. The layout has no DRC violation, no unrouted net and positive
-       setup and hold slack at both corners, and both proofs of the unit
-       pass. The layout settings were not changed for this release.
+       of the power RAM and of the ingest's record RAM, and each of them
+       drives the address pins of several macros. Both layouts have no DRC
+       violation, no unrouted net and positive setup and hold slack at both
+       corners, and the proofs of both pass. The layout settings were not
+       changed for this release.
    * - The gate-level exchange runs from a random two-state start and on
        one seed, which completes one measurement of three on the RTL of
        release 1.1 (``make gate``, ``make gate-routed``)

@@ -49,9 +49,10 @@ make accuracy  # the 60 target channels through both tops (outside CI)
 make model     # Murphi protocol models (outside CI, needs the rumur package)
 make synth     # synthesis of both builds for ASAP7, clock gating on (outside CI)
 make pnr       # layout of each build whole, with a summary per corner (outside CI)
-make pnr-units # layout of each unit of both builds alone (outside CI)
+make pnr-units # layout of each unit of both builds alone, and of the ingest's parts (outside CI)
 make equiv-NAME     # equivalence of a laid-out unit or build with its RTL (outside CI)
 make equiv-top-BUILD  # equivalence of the top's own logic, units as black boxes (outside CI)
+make equiv-top-swr_ingest_BUILD  # the same for the ingest's own logic, its parts as black boxes
 make gate      # gate-level runs of the synthesized builds (outside CI)
 make gate-routed  # the same runs on the routed netlists of make pnr (outside CI)
 ```
@@ -119,7 +120,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +67.6 ps, AP-lite +45.2 ps, no failing endpoint | `make synth` |
 | Standard cells and SRAM, AP-lite | none given | 68,930 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +256.0 ps and +10.1 ps, AP-lite +201.0 ps and +10.1 ps | `make pnr` |
-| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s (not met). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD` |
+| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
 | CI time, clean `.ci/run` | about half an hour | 1,561 s on 8 cores with no other job, 394 tests passed and the one listed failure | `.ci/run` |
