@@ -1292,7 +1292,11 @@ which lets an x of the RTL take any value and which the pass line names.
 Every other proof keeps ``free``. The assertion ``a_octant_folded`` of the
 ingest's checker holds the walk's index to 128 or less whenever it issues
 a tone. ``make test-ingest_unit`` passed with it (9 tests), and it failed
-on a copy of the RTL whose walk skipped the fold.
+on a copy of the RTL whose walk skipped the fold. The whole AP-full ingest
+was also laid out again (the same 11,291 and 19,643 cells and slack as in
+the table above) and proved with ``EQUIV_GOLDEN_X=dont_care``, in 149 s
+and 131 s, which confirms the cause. That run lets every x of the ingest
+take any value, not only the table's, so the parts remain the sign-off.
 
 The parts were laid out and proved on the RTL of commit b9258d4, one run
 at a time, with ``PNR_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2`` and the
