@@ -1282,27 +1282,32 @@ the ingest.
 
 The coefficient part showed why the whole proofs ran out. Its octant sine
 table leaves the entries past 128 open, the reference writes them as x,
-and ``golden_x: free`` holds the netlist to every value of an x. In the
+and the proofs hold the netlist to every value that an x can take. In the
 ingest only the walk's folded index (0 to 128) reaches the table, but a
 proof of the whole ingest would have to find that invariant of the walk's
 phase registers. Alone, the part has its index as a port, and the proof of
 its synthesized netlist ran out of 900 s (exit 2) with ``sin_base1`` among
-the suspects. This part is therefore proved with ``golden_x: dont_care``,
-which lets an x of the RTL take any value and which the pass line names.
-Every other proof keeps ``free``. The assertion ``a_octant_folded`` of the
+the suspects. This part's proofs therefore let an x of the RTL take any
+value (``EQUIV_GOLDEN_X_swr_ingest_coef`` in the make include), which the
+checker names in its verdict, and every other proof keeps the stricter
+rule. The assertion ``a_octant_folded`` of the
 ingest's checker holds the walk's index to 128 or less whenever it issues
 a tone. ``make test-ingest_unit`` passed with it (9 tests), and it failed
 on a copy of the RTL whose walk skipped the fold. The whole AP-full ingest
 was also laid out again (the same 11,291 and 19,643 cells and slack as in
-the table above) and proved with ``EQUIV_GOLDEN_X=dont_care``, in 149 s
-and 131 s, which confirms the cause. That run lets every x of the ingest
+the table above) and proved with every x of the RTL free to take any value
+(``EQUIV_GOLDEN_X=dont_care``), in 149 s and 131 s, which confirms the
+cause. That run lets every x of the ingest
 take any value, not only the table's, so the parts remain the sign-off.
 
 The parts were laid out and proved on the RTL of commit b9258d4, one run
 at a time, with ``PNR_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2`` and the
 default budget of 900 s, on a machine shared with other layouts and
 proofs. The make include of commits 6f5f6b4 to fd5d1e4 lays out and proves
-the parts alike, except for the ``golden_x`` setting that 18bd003 adds.
+the parts alike, except for the coefficient part's x rule that 18bd003
+adds. The table gives the times of the first passing proofs. On commit
+f565201 all 14 proofs were repeated on the same layouts and passed again,
+in 2 to 11 s each.
 
 .. list-table:: The ingest's parts laid out alone, RTL of commit b9258d4
    :header-rows: 1
@@ -1348,7 +1353,7 @@ the parts alike, except for the ``golden_x`` setting that 18bd003 adds.
      - +200.2 / +23.8
      - +921.1 / +17.6
      - 0, 0 of 3,371
-     - proved with ``golden_x: dont_care``, 19 s and 21 s
+     - proved with the RTL's x as don't-care, 19 s and 21 s
    * - Multiplier (``swr_ingest_cmul_full``)
      - AP-full and AP-lite
      - 3,041 / 3,868
@@ -1724,7 +1729,7 @@ with its reason. Failing tests stay in the suite and are listed in
        900 s and of 3,600 s each (exit 2). Its five parts, synthesized and
        routed, and its own logic, synthesized, were proved on the RTL of
        commit b9258d4 (see "Synthesis and layout"). The coefficient part
-       is proved with ``golden_x: dont_care``, because its sine table
+       is proved with the RTL's x as don't-care, because its sine table
        leaves the entries past 128 open. These runs are to be repeated on
        the RTL of the next release. Every other unit of both builds and the
        top's own logic were proved. No whole build was proved on
