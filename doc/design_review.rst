@@ -6,13 +6,15 @@ requirements and the plan. Each finding below was shown with a failing case,
 and the plan was fixed before the RTL was written. A second reading of the
 plan added the cases at the end of the table. The last column names the test
 or run that covers the finding. Every test named there is in the CI suite
-and passes on release 1.1. The runs outside CI (``make synth``, the layouts
+and passes. The runs outside CI (``make synth``, the layouts
 and proofs, ``make model`` and ``make accuracy``) are given with their
 commits and results in the verification guide. A review of the area
 plan, which cut every unit to a cell, register-bit and macro allocation,
 added the next five rows. A review of the second area plan and the
 integrity checks added the rows after those, the last two for the
-integrity checks.
+integrity checks. A review of the third area plan (the matcher's slot
+store in a register file, the counter file and the IFFT's short delay
+lines in flops) added the last five rows.
 
 .. list-table::
    :header-rows: 1
@@ -312,3 +314,60 @@ integrity checks.
        flagged by a floor of 0, kept and the signed minimum with a floor of
        -401) and ``test_floor_below``; ``top_full_integrity_rtt_floor``
        against the model
+   * - Two aborted slots of one burst retire in consecutive steps. The
+       second reads the burst entry in stage 1 while the first writes it in
+       stage 2, so the burst's count drops by one instead of two, the burst
+       never closes and its averaging slot is never freed. An evaluation
+       beside a retirement of the same session leaves a stale session row
+       the same way.
+     - serious
+     - A command that reads or writes slot-store rows enters stage 1 only
+       when the pass before it has written its rows, so every read sees the
+       last write of its row.
+     - ``matcher_unit`` ``test_lanes_retire_back_to_back``,
+       ``test_lane_retire_beside_close``, ``test_burst_retire_beside_open``,
+       ``test_eval_beside_lane_retire``, ``test_retire_beside_open``,
+       ``test_eval_beside_retire``; ``matcher_lite``
+       ``test_lite_retire_beside_open`` and ``test_lite_eval_beside_retire``;
+       ``top_full_initiator_abort_two_open``; the pipeline model with an
+       early issue finds the stale read (``make model``)
+   * - Exchange 4 of a session waits for a report that never comes,
+       exchange 5 completes locally, and the report for token 5 arrives. A
+       command that reads one candidate reads token 4, discards the report
+       as out of order, and exchange 5 ends with no report.
+     - serious
+     - A report reads both report-awaiting candidates of its session and
+       acts on the one whose token matches. The sweep's bound on a
+       timeout's lateness counts the extra step.
+     - ``matcher_unit`` ``test_report_names_newer_candidate``,
+       ``test_reports_late_one_missing``, ``test_ack_names_newer_candidate``,
+       ``test_timeout_under_flood``; ``top_full_initiator_late_report``
+       against the model; the pipeline model reading one candidate
+       deadlocks (``make model``)
+   * - 36 counter indices in a 32-row file leave four without a row, and a
+       second file would take AP-full to exactly 360 kbit.
+     - medium
+     - The 30 counters that exist take rows 0 to 29 by the row map of the
+       interface specification, and no file is added. The matcher's slot
+       store takes the other freed file.
+     - ``make synth``: AP-full 367,168 macro bits, under the limit of
+       368,639 (see the verification guide for the commit)
+   * - A stray ring response in the first cycle after reset pulses its
+       counter, the service writes 1 to the uncleared row, and the sweep
+       then writes zero over it.
+     - minor
+     - The service starts only after the sweep has cleared every row.
+       Events wait in pending counts sized to cover the sweep, and a read
+       during the sweep answers zero.
+     - ``host_full`` ``test_counter_read_in_sweep``,
+       ``test_counter_reset_mid_count``; ``top_*_counters_across_reset``
+       (a stray response taken in the first cycle after reset is counted,
+       AP-full)
+   * - The IFFT's lines of 8 and 4 samples are 36 and 38 bits wide, so
+       moving them into flops takes 440 flops, not 408.
+     - minor
+     - The plan counts about 950 cells. The lines are rings with one read
+       multiplexer, which cost less than lines that shift.
+     - ``make synth``: the IFFT grew by 760 cells and 441 register bits in
+       AP-full, and ``make test-ifft_core`` keeps its SQNR (78.6 dB at 64
+       points to 65.6 dB at 2048) bit for bit

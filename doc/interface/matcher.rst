@@ -793,178 +793,135 @@ outcomes and credits, and Frame-table joins). An open writes ``burst_seq``
 into word 0 of every slot it takes in its act cycle, and ``rsp_ready`` is
 low in that cycle.
 
-Pipeline models
-^^^^^^^^^^^^^^^
+Pipeline model
+^^^^^^^^^^^^^^
 
-The models below were written for the previous pipeline, in which stage 2
-read every slot from flops and a frame repeated its lane step in stage 2.
+The Murphi model ``model/murphi/matcher_pipe.m`` checks the pipeline above
+cycle by cycle. ``make model`` runs it with the message-level exchange model,
+and ``model/murphi/run.sh MODEL BUILD_DIR`` runs one model. It holds one
+initiator session with one burst in its two slots, which is the smallest
+case in which two slots share a session row and a burst entry. The model
+contains the session row, the two slot rows and the two burst rows of the
+slot store, and the flags. One pass at a time runs through stages 0 to 2.
+Each pass reads its rows at the cycles of the table Reads of a pass and acts
+in its act cycle ``S``. The slot row and the session row are written in
+``S``, burst row 0 in ``S + 1`` and burst row 1 in ``S + 2``, and a read
+returns what was written before the cycle in which it is presented.
+Commands issue in the order of the table Pipeline commands: sweep checks,
+the two passes of the open, the close, retirements, checks, record and
+outcome passes, the lane pass of a waiting frame, and RX and TX-done events
+in turn. A peer frame takes its report pass, a drop pass when two exchanges
+are open, and a lane pass, and it waits in the frame register while its
+lane still holds an exchange. The model also holds the join request port,
+the join answers, the emitter's averaging transfers and records with their
+floor answers, the host's acceptance and the outcome register.
 
-The pipeline above is checked cycle by cycle by two Murphi models in
-``model/murphi``. ``make model`` runs both, with the message-level exchange
-model, and ``model/murphi/run.sh MODEL BUILD_DIR`` runs one. Each model
-holds the session table and its read register, the open queue and its
-head, stages 0 to 2 with the table-word bypass and the stalls listed above,
-the slot words written by stage 2 alone, the slot flags with their own set
-and clear, and the join request port with its candidate chosen a cycle
-ahead. They also hold the join answers with their early marks and the hold
-of an RX join for its second word, the record, averaging and outcome ports
-with the four-cycle read of the data words, and retirement. Stand-ins play
-the scheduler, the MAC, the frame table, which answers claims in any
-order, and in ``matcher_lanes.m`` the averaging unit.
+The RTL does not yet follow every pass of the pipeline above (see the
+known issues in the verification guide), so the model checks the pipeline
+as specified, against which the RTL is being completed.
 
-``matcher_pipe.m`` covers the responder role. Two sessions share two slots
-and open one exchange each a round, which may be re-sent once. The MAC
-reports TX-done and response in either order and back to back, and the peer
-may respond to a frame that the MAC then reports unacknowledged. One of
-three disturbances may come in a round: the host aborts one session (four
-stage-2 steps), the sweep marks a waiting exchange expired, or the frame
-table answers a claim after taking its cancel (``LATE_ANSWERS``, off as
-shipped). The next round starts when every exchange has its record and the
-matcher has drained. The model tracks which attempt wrote each stamp word,
-and checks that a record and a ``COMPLETE`` outcome show only the stamps of
-their own attempt.
+Stand-ins play the scheduler, the MAC, the frame table, the averaging unit
+and the host. The scheduler opens the burst and may close it at any time
+while it is live. The MAC acknowledges the burst request and reports three
+peer frames, each with or without the follow-up of the one before, our
+acknowledgments in order, and the report of the newest frame after the
+close or never. The frame table answers claims in any order, the averaging
+unit answers transfers in order with either flag, and the host holds a
+presented record as long as it likes and accepts records in order. The
+report timeout of an exchange that waits for its report may run out in any
+cycle.
 
-``matcher_lanes.m`` covers one initiator burst in its two slots. The open
-takes its two stage-2 steps, the burst request is acknowledged, and the peer
-sends three frames, each with or without the follow-up of the one before.
-Our acknowledgments are reported in order, each before or after its frame,
-the last report comes after the close or never, and report timeouts run out
-at any time. The host holds a presented record as long as it likes and
-accepts records in order whenever it likes, so frames wait for lanes. A
-stand-in for the averaging unit answers the transfers in order, each a
-cycle or more after its transfer and with either flag. It may hold two
-answers, which is looser than the averaging unit itself (that unit answers
-a transfer before it takes the next), so the matcher is checked against its
-own port contract. The model holds the floor queue and each slot's floor
-answered bit and flag.
+The model checks the following.
 
-Both check that every exchange ends with exactly one record, that a MAC
-event or join answer is applied only to the slot of its own exchange and
-attempt, that every outcome names an exchange in flight and comes once, that
-``OUT_BURST_END`` follows every exchange of its burst, that credits come
-back once, that no claim reaches the frame table before the cancel of the
-last claim of its slot and direction, and that a table word names only live
-slots of its own session. ``matcher_pipe.m`` also checks that the credits
-match the busy slots and the new opens not yet applied, and that the open
-queue never overflows. ``matcher_lanes.m`` also checks that every exchange
-of the burst goes to the averaging unit exactly once and before its record,
-that a floor answer comes only while a transfer waits and is kept with the
-slot of that transfer, that a record is offered only after its floor answer
-and carries that answer's flag, and that ``OUT_BURST_END`` comes only after
-every record of the burst has been accepted.
+* Every row that a pass reads still holds the value last decided for it when
+  the pass acts, so no session row, slot row or burst row is read between a
+  decision and its write.
+* A join answer, a follow-up and a floor answer are applied only to the
+  exchange they belong to.
+* Every exchange that opens gets exactly one averaging transfer, floor answer
+  and record, in that order, and one local outcome.
+* A report that the matcher takes is matched to its exchange while that
+  exchange is open.
+* ``OUT_BURST_END`` comes once, after every record of the burst has been
+  accepted and while no frame of the burst waits for its lane. The credits
+  come back once, and a retirement takes only a slot that has ended and
+  delivered its record and outcome.
+* No claim reaches the frame table before the cancel of the last claim of
+  its slot and direction, and the session row names only open exchanges,
+  each once.
+* A frame that the matcher takes while the burst is live and not closed
+  opens its exchange (``FRAME_ORDER``).
 
-Both models are run with stuttering deadlock detection, so a state in which
-no input can arrive and the clock changes nothing is reported. In
-``matcher_lanes.m`` the host lowers its ready only while a record is
-presented and the averaging unit answers only a waiting transfer, so a
-pipeline that stays stuck once the host takes records and the averaging
-unit gives its answers is reported. A cycle of states that never ends the
-burst would not be.
+It runs with stuttering deadlock detection, so a state in which no input can
+arrive and the clock changes nothing is reported. Its cover statements show
+that the run reaches a follow-up that completes the newer of two open
+exchanges, a drop pass, a frame that waits for its lane and then takes it,
+both lanes retiring in consecutive passes, and a sweep check that ends an
+exchange.
 
-The order between the two lanes is free, as for any two slots (see Records,
-outcomes and credits). ``EXCHANGE_ORDER`` turns on a check that transfers and
-records leave in the burst's exchange order, and ``TRANSFER_ORDER`` one that
-records leave in transfer order. Both are off as shipped, because each gives
-a counterexample that the design allows (see the findings below).
+The model leaves out the responder role, other sessions and slots (one pass
+runs at a time, so another session's pass only delays this one), aborts, the
+reset sweep, the open queue, re-sends, a burst request that is not
+acknowledged, a timeout in the wait state, the timer and stamps (a timeout
+is a choice of the model), the classification counters, the holds of the
+join answer port, the data word writes (the emitter takes two cycles), the
+second kept acknowledgment (one is kept), backpressure on the outcome and
+averaging ports, tags, epochs and answer statuses. As shipped, our
+acknowledgments are reported after their frames (``ACK_FIRST`` false),
+because with acknowledgments ahead of their frames the run takes longer
+than five minutes. That setting was run once, as the table shows. The unit
+tests cover what the model leaves out.
 
 .. list-table:: Model runs
    :header-rows: 1
 
-   * - Model
-     - Settings
+   * - Settings
      - Threads
      - States
      - Time
      - Result
-   * - ``matcher_pipe.m``
-     - as shipped
+   * - as shipped
      - 2
-     - 12,166,027
-     - 173 s
+     - 8,545,914
+     - 93 s
      - no error
-   * - ``matcher_lanes.m``
-     - as shipped
+   * - ``ACK_FIRST`` true
      - 2
-     - 3,852,252
-     - 36 s
+     - 31,640,712
+     - 314 s
      - no error
-   * - ``matcher_pipe.m``
-     - ``TIMEOUTS`` false
-     - 1
-     - 5,849,845
-     - 135 s
-     - no error
-   * - ``matcher_pipe.m``
-     - ``CHECK_SET_WINS`` false
-     - 1
-     - 12,020,782
-     - 318 s
-     - no error
-   * - ``matcher_pipe.m``
-     - staged words kept across rounds
+   * - ``EARLY_ISSUE`` true
      - 2
-     - over 23,450,000
-     - stopped at 307 s
-     - no error so far
-   * - ``matcher_pipe.m``
-     - staged words kept, ``LATE_ANSWERS`` true
-     - 2
-     - over 17,990,000
-     - stopped at 277 s
-     - no error so far
-   * - ``matcher_lanes.m``
-     - ``BYPASS`` false
-     - 1
-     - 96
+     - 14
      - under 1 s
+     - stale session row read
+   * - ``ONE_CANDIDATE`` true
+     - 2
+     - about 237,000
+     - 2 s
      - deadlock
-   * - ``matcher_lanes.m``
-     - ``LANE_STALL`` false
-     - 1
-     - 5,702
-     - under 1 s
-     - claim ahead of the cancel of the last one
-   * - ``matcher_lanes.m``
-     - ``EXCHANGE_ORDER`` true
-     - 1
-     - 1,440,600
-     - 26 s
-     - averaging transfers out of exchange order
-   * - ``matcher_lanes.m``
-     - ``TRANSFER_ORDER`` true
-     - 1
-     - 1,842,048
-     - 34 s
-     - records out of transfer order
+   * - ``CLOSE_WAITS_FRAME`` false
+     - 2
+     - about 250,000
+     - 2 s
+     - burst end before an exchange ended
+   * - ``CLOSE_WAITS_FRAME`` and ``LANE_RECHECK`` false
+     - 2
+     - about 852,000
+     - 7 s
+     - burst end before an exchange ended
+   * - ``CLOSE_WAITS_FRAME`` and ``FRAME_ORDER`` false
+     - 2
+     - 10,234,826
+     - 78 s
+     - no error
 
-The runs were made on a machine shared with other jobs. Each time is the
-check alone, and generating and compiling a verifier takes another 30 to 80
-seconds. ``MODEL_THREADS=2 make model`` took 5 minutes 4 seconds in all,
-the exchange model included. The stopped run with late answers used an earlier revision of
-``matcher_pipe.m`` that also kept the tokens from one round to the next.
-
-The models leave out the timer (a timeout is a choice of the model), the
-classification counters and ``last``, backpressure on the outcome, join
-request and averaging ports (always ready, except that with
-``LATE_ANSWERS`` the frame table holds off a claim while a late answer of
-its slot and direction waits), tags (an answer's tag is taken to equal that of the claim of its slot and
-direction, the hardest case), the epochs and answer statuses (every answer
-is valid), the record count limit of 31, and the reuse of staged words by
-a slot's next exchange. ``matcher_lanes.m`` also leaves out the contents of
-the data words, a burst request that is not acknowledged or times out, an
-exchange that times out in the wait state, abort of a burst, bursts
-together with responder sessions, and a record that uses the words its
-averaging transfer left staged (every transfer reads the four words).
-``matcher_pipe.m`` leaves out a second exchange of a session within a round
-and a re-send of a re-send. It had to
-be cut to these settings to finish in five minutes, as the stopped runs in
-the table show. The unit tests cover what the models leave out.
-
-The models of the earlier pipeline gave the first three counterexamples
-below, and the models above give them again where a rule of the design is
-turned off. The last two come from the order checks of ``matcher_lanes.m``.
-No run of the models above found a fault of the RTL, so no test was added
-to the known failures.
+The runs were made on a machine shared with other jobs, and each time is the
+check alone. Generating and compiling a verifier takes another 20 to 60
+seconds. ``MODEL_THREADS=2 make model`` took 3 minutes 14 seconds in all,
+the exchange model included. The other runs were made with the constants
+changed in a copy of the model. A run that stops at an error explores a
+slightly different number of states on each run with two threads.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -972,52 +929,55 @@ to the known failures.
    * - Case
      - Decision
      - Test
-   * - A slot check ends an exchange and drops its lane from the table word
-       while the next peer frame waits in stage 1 with the word read before.
-       Without the bypass (``BYPASS`` false in ``matcher_lanes.m``) the
-       frame's first step writes the old word back, and the table names a
-       lane that has ended. The earlier models found the same with an abort
-       and a response. The lane model now stops sooner on a deadlock: the
-       burst request's acknowledgment reads the word from before the open's
-       second step, finds no exchange, and writes that word back, so the
-       burst never goes live.
-     - Stage 2 forwards the table word it writes to stage 1, in every step.
-     - ``test_abort_then_event``, ``test_lane_stall``
-   * - A retry open given in the same cycle as ``abort_valid`` was overtaken
-       by the abort, which left the retry without its slot (earlier models,
-       a fault of the RTL then, fixed since).
-     - The abort and the close wait while an open is given or queued.
-     - ``test_abort_with_retry_open``, ``test_retry_open_then_event``
-   * - A third peer frame ends the older open exchange, whose RX claim is
-       still out, and in its next step needs that lane. Without the lane
-       stall (``LANE_STALL`` false in ``matcher_lanes.m``) the frame's new
-       claim replaces the waiting cancel, and the frame table receives a
-       claim for a slot whose last claim it still holds. The earlier models
-       found that the new exchange then went to the averaging unit before
-       its record.
-     - A frame repeats its lane step until the lane is free.
-     - ``test_lane_stall``, ``test_frame_ends_older_with_claim_out``
-   * - A join answer sets a slot's check in the cycle in which the pipeline
-       takes that slot's check. With the clear winning (``CHECK_SET_WINS``
-       false in ``matcher_pipe.m``) no error is found, because stage 2 reads
-       the slot two cycles after it takes the check.
-     - The set wins over the clear, which keeps the slot checked again even
-       if stage 2 ever reads the slot earlier.
-     - ``test_answer_meets_eval_clear``, ``test_claim_meets_result``
-   * - The third exchange of a burst ends before the second, because its
-       answers or its report come first, so it goes to the averaging unit
-       and the host first (``EXCHANGE_ORDER`` true).
-     - The order is free. The averaging unit sorts the values, and each
-       record carries the flag of its own transfer's answer.
-     - ``test_later_exchange_averaged_first``
-   * - The secondary lane's exchange goes to the averaging unit first and the
-       primary's next, and both floor answers arrive before the next record
-       is chosen. The primary's record then leaves first, against the
-       transfer order (``TRANSFER_ORDER`` true).
-     - The order is free. Records leave lowest slot first, and the floor
-       answer stays with its slot, so each record still carries its own
-       flag.
-     - ``test_records_after_both_answers``
+   * - The scheduler's close is taken while a peer frame, taken before it,
+       waits in the frame register for its lane. When the lane retires, its
+       retirement sets the primary's check, and the check pass goes ahead of
+       the frame's lane pass, finds the burst closed and both lanes free,
+       and gives ``OUT_BURST_END`` while the frame still waits
+       (``CLOSE_WAITS_FRAME`` false). If the lane pass then checks the close
+       again (``LANE_RECHECK``), a frame that the matcher took before the
+       close is dropped. If it does not, the frame opens an exchange in a
+       burst that has ended and whose credits have gone back.
+     - A close waits while a peer frame waits in the frame register, as it
+       waits while an open is queued, so a frame taken before the close
+       opens its exchange and the burst ends after it. An abort waits the
+       same way. The rule must be added to the list of cases in which a
+       command waits in stage 0.
+     - ``test_close_while_frame_waits``, ``test_abort_while_frame_waits``
+   * - A pass that issues in the act cycle of the pass before it reads the
+       session row before that act's write (``EARLY_ISSUE`` true). This is
+       finding C1 of the design review, and the same holds for the burst
+       rows, which are written one and two cycles after the act.
+     - The next pass issues no earlier than ``S + 1``, and every pass reads a
+       slot row before any burst row and burst row 0 before row 1.
+     - ``test_lanes_retire_back_to_back``, ``test_eval_beside_lane_retire``,
+       ``test_eval_beside_retire``, ``test_retire_beside_open``
+   * - A report pass that reads only ``rslot0`` (``ONE_CANDIDATE`` true) misses
+       the acknowledgment and the follow-up of the newer exchange. The newer
+       exchange never gets its t3, and in the model, which has no timeout in
+       the wait state, the burst never ends. This is finding C2 of the
+       design review, and it applies to TX-done events of kind 1 as well as
+       to follow-ups.
+     - The report pass reads both candidates and acts on the one whose token
+       matches.
+     - ``test_report_names_newer_candidate``,
+       ``test_ack_names_newer_candidate``, ``test_reports_late_one_missing``
+   * - A follow-up arrives for an exchange that still waits for its own
+       answers, and the next frame then finds two exchanges open. Its drop
+       pass ends the older exchange ``NO_REPORT`` although its follow-up has
+       arrived.
+     - The model allows it, because the lane is needed and the exchange has
+       no t2 or t3. The record's status and stamps for this case are not
+       yet stated.
+     - none yet
+   * - With no exchange open, a peer frame's lane pass takes the primary, so
+       a frame waits for the primary's ended exchange even while the
+       secondary is free (the first ``CLOSE_WAITS_FRAME`` counterexample
+       starts this way).
+     - The model keeps the previous pipeline's choice. The table of the lane
+       pass should state which lane a frame takes when neither holds an
+       open exchange.
+     - none yet
 
 Reset
 ^^^^^
