@@ -340,10 +340,12 @@ module swr_matcher
       issue_cmd.kind = CMD_EVAL;
       issue_cmd.session = slot_q[eval_pick].session;
       issue_cmd.slot = eval_pick;
+      issue_cmd.burst = slot_q[eval_pick].burst;
     end else if (take_timeout) begin
       issue_cmd.kind = CMD_SWEEP;
       issue_cmd.session = slot_q[timeout_slot].session;
       issue_cmd.slot = timeout_slot;
+      issue_cmd.burst = slot_q[timeout_slot].burst;
     end else if (take_rx) begin
       issue_cmd.kind = CMD_RX;
       issue_cmd.session = rx_event.session;
@@ -601,14 +603,14 @@ module swr_matcher
       .xchg_tick   (xchg_tick),
       .report_tick (report_tick),
       .r1_valid    (r1_valid),
-      .r1_bidx     (r1_word.bidx),
+      .r1_bidx     (pass_burst(r1_cmd, r1_word)),
       .r1_rows     (r1_rows),
       .r1_check    (r1_cmd.kind == CMD_SWEEP),
       .r1_slot     (r1_cmd.slot),
       .r1_move     (!r2_valid || s2_done),
       .r2_loading  (r2_loading),
       .r2_first_act(r2_first_act),
-      .r2_bidx     (r2_entry.bidx),
+      .r2_bidx     (pass_burst(r2_cmd, r2_entry)),
       .bursts      (burst_q),
       .burst_used  (burst_used_q),
       .burst_in    (s2_burst_in),

@@ -315,7 +315,15 @@ package swr_matcher_pkg;
     tx_status_e status;
     logic fu_valid;
     token_t fu_token;
+    burst_t burst;
   } cmd_t;
+
+  // Choose the burst entry whose rows and flags a pass uses
+  // A slot check takes its slot's own entry, because after an abort the scheduler may open the
+  // session again, and the session's word then names the new burst while the old one drains.
+  function automatic burst_t pass_burst(cmd_t command, entry_t entry);
+    return (command.kind == CMD_EVAL || command.kind == CMD_SWEEP) ? command.burst : entry.bidx;
+  endfunction
 
   // Counter steps from stage 2
   typedef struct packed {
