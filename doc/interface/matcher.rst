@@ -470,17 +470,28 @@ Abort
 The matcher ends every slot its table word names with ``ABORTED`` (slots
 already in the end state keep their status), cancels their open claims with
 ``JOIN_CANCEL``, closes the session's burst, and clears the word except
-``last``. An abort takes four pipeline passes, one for each slot the word can
-name (``xslot``, ``rslot0``, ``rslot1``) and one for the burst, and
-``abort_ready`` comes with the last. Aborted exchanges give no outcome, and
-an aborted burst gives no ``OUT_BURST_END``, so only its credits come back.
-An outcome already presented on ``out_valid`` when the abort ends its slot
-is still delivered as it was presented (for example ``OUT_RETRY``), with
-the old generation. Opens reach the table
-before an abort, so an open given in the same cycle as ``abort_valid``, or
-earlier, is aborted too (a retry open in that cycle re-targets its slot
-first). The scheduler must not open the session again before
-``abort_ready``. ``close_valid`` and ``close_ready`` follow the same rule.
+``last`` and the burst reference (``bv``, ``bslot``, ``bidx``), which the
+burst's primary drops when the burst ends. An abort takes four pipeline
+passes, one for each slot the word can name (``xslot``, ``rslot0``,
+``rslot1``) and one for the burst, and ``abort_ready`` comes with the last.
+Aborted exchanges give no outcome, and an aborted burst gives no
+``OUT_BURST_END``, so only its credits come back. An outcome already
+presented on ``out_valid`` when the abort ends its slot is still delivered
+as it was presented (for example ``OUT_RETRY``), with the old generation.
+Opens reach the table before an abort, so an open given in the same cycle as
+``abort_valid``, or earlier, is aborted too (a retry open in that cycle
+re-targets its slot first). The scheduler must not open the session again
+before ``abort_ready``. ``close_valid`` and ``close_ready`` follow the same
+rule.
+
+The scheduler may open the session again once ``abort_ready`` has come,
+while the aborted slots still wait for their records and their acceptance.
+The new open replaces the burst reference in the word, so the aborted burst
+is then found only through its slots. Every slot keeps its burst entry in
+its row, and a check or sweep check reads the rows and flags of that entry,
+never the entry the word names. The aborted burst therefore returns its two
+credits once, after its last record is accepted, and gives no
+``OUT_BURST_END``, whatever the new burst of the session does meanwhile.
 
 Records, outcomes and credits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -695,7 +706,8 @@ never asked twice in a cycle.
      - ``I + 3``
    * - check, sweep check, retirement, record, outcome
      - ``I + 1``, from the slot row
-     - the slot at ``I``, burst rows 0 and 1 at ``I + 1`` and ``I + 2``
+     - the slot at ``I``, the rows of the slot's own burst entry at ``I + 1``
+       and ``I + 2``
      - ``I + 3``
 
 A pass for a slot that the session row does not name (``rv1`` clear, for

@@ -174,6 +174,11 @@ module swr_matcher_chk
                      slot_q[slot_q[i].partner].session == slot_q[i].session);
     a_member_burst :
     assert property (slot_q[i].busy && slot_q[i].member |-> burst_q[slot_q[i].burst].used);
+    // A finished burst owes its end outcome exactly when it was not aborted
+    a_finish_outcome :
+    assert property ($rose(
+        slot_q[i].finish
+    ) |-> slot_q[i].out_pend == !burst_q[slot_q[i].burst].aborted);
     a_free_idle :
     assert property (!slot_q[i].busy |-> slot_q[i].xstate == XS_FREE && !slot_q[i].out_pend &&
                      !slot_q[i].rec_pend);

@@ -169,7 +169,7 @@ module swr_matcher_exec
     add_lane = 1'b0;
     accept = 1'b0;
     burst_write = valid;
-    burst_index = pass_burst(command, entry);
+    burst_index = pass_burst(command.kind, command.burst, entry.bidx);
     burst_claim = 1'b0;
     burst_row0_write = 1'b0;
     burst_row1_write = 1'b0;

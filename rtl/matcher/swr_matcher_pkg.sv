@@ -321,8 +321,8 @@ package swr_matcher_pkg;
   // Choose the burst entry whose rows and flags a pass uses
   // A slot check takes its slot's own entry, because after an abort the scheduler may open the
   // session again, and the session's word then names the new burst while the old one drains.
-  function automatic burst_t pass_burst(cmd_t command, entry_t entry);
-    return (command.kind == CMD_EVAL || command.kind == CMD_SWEEP) ? command.burst : entry.bidx;
+  function automatic burst_t pass_burst(cmd_kind_e kind, burst_t own, burst_t named);
+    return (kind == CMD_EVAL || kind == CMD_SWEEP) ? own : named;
   endfunction
 
   // Counter steps from stage 2
