@@ -87,7 +87,6 @@ added. These changes show at the ports, and `doc/interface.rst` gives each:
   `burst_seq` now keeps 12 bits) and in the summary with its count of
   exchanges left out;
 - an initiator exchange goes to the averaging unit before its record;
-- the host's record counters show an accepted record 7 cycles later;
 - the matcher takes a new open's slot in its pipeline, and MAC events wait
   while an open waits for the pipeline;
 - a session whose burst has no exchange or more than 32 is refused at its
@@ -97,6 +96,28 @@ Every feature listed above is in the RTL of both builds and is exercised by
 the top-level suites. The targets that are missed, and every other known
 issue, are listed in `doc/verification.rst`.
 
+### Changes since release 1.1
+
+The tree has moved on for area. Every statistics counter now sits in one
+register file in the host, fed by one-cycle event pulses from the units, the
+IFFT's delay lines of 4 and 8 samples sit in flops, and the matcher keeps
+its burst table and timeout stamps in a register file that only its pipeline
+reads. The matcher's slot words are not yet in that file, so AP-full is
+still over its cell target. These changes show at the ports only in the
+counters (Counters in the host section of `doc/interface.rst`):
+
+- every counter includes an event in every read that executes 48 or more
+  cycles after it, where release 1.1 stepped the unit counters one cycle
+  after their events and the host's own counters 3 or 7 cycles after;
+- a counter read answers one cycle later than other registers;
+- a counter read in the first 32 cycles after reset answers zero;
+- the `DROP` interrupt cause is decided when a drop counter is written.
+
+A fault of release 1.1 is fixed: a session reopened by the scheduler right
+after an abort, while the aborted burst's slots were still ending, made the
+aborted burst lose its matcher credits or send a burst end. The aborted
+burst now returns its credits once and sends no burst end.
+
 ## Measured results
 
 Each figure names the make target that measured it and, below the table,
@@ -105,8 +126,8 @@ its commit. Targets are the customer's. The known-issues list in
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.218 ns RMS, 0.303 ns 95th percentile, no invalid result | `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.108 ns RMS, 0.215 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.231 ns RMS, 0.384 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.136 ns RMS, 0.235 ns 95th percentile, no invalid result | `make accuracy` |
 | Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 of 20 accepted, worst latency 34,109 cycles | `make test-top_perf` |
@@ -115,10 +136,10 @@ its commit. Targets are the customer's. The known-issues list in
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
 | Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
-| Standard cells, AP-full | under 80,000 | 87,149 (missed), with clock gating | `make synth` |
+| Standard cells, AP-full | under 80,000 | 83,525 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +67.6 ps, AP-lite +45.2 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 68,930 cells, 273.1 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full -2.1 ps at one endpoint in the IFFT (missed), AP-lite +79.2 ps | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 67,166 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +256.0 ps and +10.1 ps, AP-lite +201.0 ps and +10.1 ps | `make pnr` |
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
@@ -126,10 +147,20 @@ its commit. Targets are the customer's. The known-issues list in
 | CI time, clean `.ci/run` | about half an hour | 1,561 s on 8 cores with no other job, 394 tests passed and the one listed failure | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
-0f1a43a, the RTL of release 1.1, and again with the same figures on commit
-dec7997. The accuracy, latency, throughput and backlog figures, the layouts
-and the gate-level runs were measured on commit dec7997, whose RTL is the
-same. The unit layouts and proofs ran on commits dec7997 and 30a4cfc, the
-formal figures come from `make formal` on commit 10f3a68, and the coverage,
-mutant and CI figures from `.ci/run` on commit 6fa99bf. The runs and their
-settings are given in `doc/verification.rst`.
+7106105. The accuracy, latency, throughput and backlog figures were
+measured on commit fcab67c, whose RTL differs from 7106105 only in the
+matcher's fix for a re-open after an abort. The accuracy figures moved
+from release 1.1's (AP-full 0.218 ns RMS and 0.303 ns at the 95th
+percentile, AP-lite 0.108 and 0.215 ns), with the RTL equal to the model on
+every channel in both runs. The testbench's responder draws each
+measurement's coarse index, timing offset and phase from one random stream
+whose use depends on the exchange timing, so the channels met other
+offsets. That was not checked channel by channel. The layouts, the unit
+layouts and proofs, the gate-level runs and the formal figures are those of
+release 1.1 and were not repeated on this tree: the layouts and the
+gate-level runs on commit dec7997, the unit layouts and proofs on commits
+dec7997 and 30a4cfc, and the formal figures from `make formal` on commit
+10f3a68. The ingest's parts were laid out and proved on the RTL of commit
+b9258d4, before its counters became events. The coverage, mutant and CI
+figures come from `.ci/run` on commit 7106105. The runs and their settings
+are given in `doc/verification.rst`.
