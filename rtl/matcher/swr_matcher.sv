@@ -183,17 +183,6 @@ module swr_matcher
   assign rx_event  = rx.data;
   assign rsp       = ftab.rsp;
 
-  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
-    slot_t index;
-    index = '0;
-    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = SLOT_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Take the join opcodes from the port's enum, which lists the RX claim, the TX claim and
   // the cancel in that order. Neither Verilator nor the proof's front end reads its labels
   // through the interface port, and the front end has no next() either.
@@ -206,13 +195,6 @@ module swr_matcher
       op = join_op_t'(op + 1'b1);
     end
     return op;
-  endfunction
-
-  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
-    logic [XCHG_SLOTS-1:0] vector;
-    vector = '0;
-    vector[index] = 1'b1;
-    return vector;
   endfunction
 
   // Slot words, flags and claims

@@ -124,17 +124,6 @@ module swr_matcher_emit
   logic [XCHG_SLOTS-1:0] floor_seen;
   logic [XCHG_SLOTS-1:0] floor_bits;
 
-  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
-    slot_t index;
-    index = '0;
-    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = SLOT_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Find the slots that want each port
   // An exchange for the averaging unit goes there first, and its record waits for the floor
   // answer, which avg_pend marks from the transfer to the record.

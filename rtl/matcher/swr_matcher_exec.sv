@@ -45,16 +45,6 @@ module swr_matcher_exec
     output logic close_done
 );
 
-  // Steps of a peer frame, an abort and a burst open, one slot each
-  localparam logic [1:0] STEP_PRIMARY = 2'd0;
-  localparam logic [1:0] STEP_SECONDARY = 2'd1;
-  localparam logic [1:0] STEP_FOLLOW = 2'd0;
-  localparam logic [1:0] STEP_DROP = 2'd1;
-  localparam logic [1:0] STEP_OPEN = 2'd2;
-  localparam logic [1:0] STEP_EXCHANGE = 2'd0;
-  localparam logic [1:0] STEP_LANE0 = 2'd1;
-  localparam logic [1:0] STEP_LANE1 = 2'd2;
-
   entry_t entry;
   cmd_t command;
   logic x_ok;
@@ -94,14 +84,6 @@ module swr_matcher_exec
 
   assign entry   = entry_in;
   assign command = command_in;
-
-  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
-    logic [XCHG_SLOTS-1:0] vector;
-    vector = '0;
-    vector[index] = 1'b1;
-    return vector;
-  endfunction
-
 
   // Read the slots the command names and choose the one this step writes
   swr_matcher_view #(

@@ -429,4 +429,33 @@ package swr_matcher_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Steps of a peer frame, an abort and a burst open, one slot each
+  localparam logic [1:0] STEP_PRIMARY = 2'd0;
+  localparam logic [1:0] STEP_SECONDARY = 2'd1;
+  localparam logic [1:0] STEP_FOLLOW = 2'd0;
+  localparam logic [1:0] STEP_DROP = 2'd1;
+  localparam logic [1:0] STEP_OPEN = 2'd2;
+  localparam logic [1:0] STEP_EXCHANGE = 2'd0;
+  localparam logic [1:0] STEP_LANE0 = 2'd1;
+  localparam logic [1:0] STEP_LANE1 = 2'd2;
+
+  // Lowest slot of a vector, and a slot as a one-hot vector
+  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
+    slot_t index;
+    index = '0;
+    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
+      if (vector[i]) begin
+        index = SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
+    logic [XCHG_SLOTS-1:0] vector;
+    vector = '0;
+    vector[index] = 1'b1;
+    return vector;
+  endfunction
+
 endpackage

@@ -111,24 +111,6 @@ module swr_matcher_slots
   logic [XCHG_SLOTS-1:0] retire_free;
   logic [XCHG_SLOTS-1:0] retire_clear;
 
-  function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);
-    slot_t index;
-    index = '0;
-    for (int i = XCHG_SLOTS - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = SLOT_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
-    logic [XCHG_SLOTS-1:0] vector;
-    vector = '0;
-    vector[index] = 1'b1;
-    return vector;
-  endfunction
-
   // Assemble the slots from their words and flags
   // A slot reads as free until stage 2 has written its exchange and set busy.
   always_comb begin

@@ -42,14 +42,6 @@ module swr_matcher_view
     output logic pick_write
 );
 
-  // Steps of a peer frame and an abort, one slot each
-  localparam logic [1:0] STEP_SECONDARY = 2'd1;
-  localparam logic [1:0] STEP_FOLLOW = 2'd0;
-  localparam logic [1:0] STEP_OPEN = 2'd2;
-  localparam logic [1:0] STEP_EXCHANGE = 2'd0;
-  localparam logic [1:0] STEP_LANE0 = 2'd1;
-  localparam logic [1:0] STEP_LANE1 = 2'd2;
-
   slot_t x;
   slot_t r0;
   slot_t r1;
@@ -75,13 +67,6 @@ module swr_matcher_view
   assign r0 = entry.rslot0;
   assign r1 = entry.rslot1;
   assign primary = entry.bslot;
-
-  function automatic logic [XCHG_SLOTS-1:0] hot(slot_t index);
-    logic [XCHG_SLOTS-1:0] vector;
-    vector = '0;
-    vector[index] = 1'b1;
-    return vector;
-  endfunction
 
   // Read a slot through a one-hot choice
   function automatic mslot_t read_slot(logic [XCHG_SLOTS-1:0] choice);
