@@ -2052,7 +2052,7 @@ with its reason. Failing tests stay in the suite and are listed in
        so about 12 more cycles would fill the backlog. By that rate a hold
        at the specified bound of about 144 cycles, 13 or more cycles above
        the hold measured here, would overflow it.
-   * - ``swr_matcher.sv`` holds 692 lines and ``swr_matcher_exec.sv`` 727,
+   * - ``swr_matcher.sv`` holds 676 lines and ``swr_matcher_exec.sv`` 709,
        slightly past the 600 lines of logic at which a module is split
      - The slot store, the slot words and flags, stage 2's slot choice, the
        opens and the session table now sit in modules of their own. The
