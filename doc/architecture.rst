@@ -250,9 +250,10 @@ beside its output, as a signed upper half and the lower ten bits with their
 carry, added separately. In the next step the partial products are
 registered. A full 20 by 18 bit product does not fit
 the clock, so each coefficient is split into a low 9-bit part and a signed
-high part, and a data operand of 19 bits or more (``re + im`` after stage
-4) into a low 10-bit part and a signed high part. The ``k1`` multiplier takes
-the low half with its carry as a second product into the same part. The
+high part, and a data operand of 19 bits or more into a low 10-bit part and
+a signed high part. The ``k1`` multiplier always takes the two halves of
+``re + im`` as products of their own, the low half with its carry, because
+one product with the shifted add of both halves misses the clock. The
 third step joins all partial products and the rounding offset in one sum,
 and clipping of the result follows its register, ahead of the next stage.
 

@@ -16,9 +16,9 @@ module swr_ifft_twiddle #(
     localparam int unsigned FULL_W      = W + 17,
     localparam int unsigned FRAC_BITS   = 15,
     localparam int unsigned LOW_W       = 10,
-    // A data operand of 19 bits or more is split as well, so that no partial
-    // product is much over 20 bits
-    localparam int unsigned K1_PARTS    = (X_W >= 19) ? 4 : 2,
+    // Multiply each half of the k1 sum apart at every width, because one part
+    // with the shifted add of both halves misses the clock at 16 bits
+    localparam int unsigned K1_PARTS    = 4,
     localparam int unsigned PAIR_PARTS  = (W >= 19) ? 4 : 2,
     localparam int unsigned K1_PROD_W   = COEF_W + X_W,
     localparam int unsigned PAIR_PROD_W = Y_W + W,

@@ -28,6 +28,11 @@ module swr_ifft_twiddle_mult #(
     $error("swr_ifft_twiddle_mult takes a low data piece of 10 or 11 bits");
   end
 
+  // Take an overlapping low piece as a product of its own
+  if (LOW_W != LOW_WEIGHT && DATA_PARTS != 2) begin : g_parts_check
+    $error("swr_ifft_twiddle_mult takes a low data piece of 11 bits in two parts");
+  end
+
   // Register one partial product per pair of parts. A low part is taken as
   // unsigned and the top part carries the sign.
   for (genvar c = 0; c < COEF_PARTS; c++) begin : g_coef
@@ -65,20 +70,9 @@ module swr_ifft_twiddle_mult #(
 
       logic signed [PART_W-1:0] part;
 
-      // Multiply a joined operand at once, and a split one as two products
-      // into one sum, so that no carry chain runs ahead of the multiplier
-      if (LOW_W == LOW_WEIGHT) begin : g_joined
-        always_ff @(posedge clk) begin
-          if (adv) begin
-            part <= PART_W'(PART_W'(coef_part) * PART_W'($signed({data_high, data_low})));
-          end
-        end
-      end else begin : g_carried
-        always_ff @(posedge clk) begin
-          if (adv) begin
-            part <= PART_W'((PART_W'(coef_part) * PART_W'(data_high)) <<< LOW_WEIGHT) +
-                PART_W'(PART_W'(coef_part) * PART_W'({1'b0, data_low}));
-          end
+      always_ff @(posedge clk) begin
+        if (adv) begin
+          part <= PART_W'(PART_W'(coef_part) * PART_W'($signed({data_high, data_low})));
         end
       end
 
