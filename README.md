@@ -134,33 +134,37 @@ its commit. Targets are the customer's. The known-issues list in
 | Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
 | Backlog at line rate, every chain at the detector's longest hold | no drop | no drop, high-water mark 487 of 512 (see the known issues for the specified bound) | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 95.9% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
-| Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
-| Standard cells, AP-full | under 80,000 | 83,525 (missed), with clock gating | `make synth` |
+| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.0% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
+| Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 27 of 30 killed (row 57 only by a test that stops on the macro hierarchy), 3 waived as equivalent (missed: one more than allowed, and row 58's waiver is argued, not proved) | `make mutants` |
+| Standard cells, AP-full | under 80,000 | 83,172 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full -2.1 ps at one endpoint in the IFFT (missed), AP-lite +79.2 ps | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 67,166 cells, 273.1 kbit | `make synth` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +43.2 ps, AP-lite +42.8 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 66,916 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +256.0 ps and +10.1 ps, AP-lite +201.0 ps and +10.1 ps | `make pnr` |
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 1,561 s on 8 cores with no other job, 394 tests passed and the one listed failure | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 2,077 s on 8 cores shared with other runs (mean load 9.0), 438 tests passed and the one listed failure; the formal job, at 2,068 s, is the longest | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
-7106105. The accuracy, latency, throughput and backlog figures were
-measured on commit fcab67c, whose RTL differs from 7106105 only in the
-matcher's fix for a re-open after an abort. The accuracy figures moved
+0a4625d. The accuracy, latency, throughput and backlog figures were
+measured on commit fcab67c, whose RTL differs from 0a4625d only in the
+matcher's fix for a re-open after an abort, the matcher's shared
+functions moved into its package, and the IFFT rotators' k1 product
+registered in two halves, whose output is the same bit for bit. The
+accuracy figures moved
 from release 1.1's (AP-full 0.218 ns RMS and 0.303 ns at the 95th
 percentile, AP-lite 0.108 and 0.215 ns), with the RTL equal to the model on
 every channel in both runs. The testbench's responder draws each
 measurement's coarse index, timing offset and phase from one random stream
 whose use depends on the exchange timing, so the channels met other
 offsets. That was not checked channel by channel. The layouts, the unit
-layouts and proofs, the gate-level runs and the formal figures are those of
-release 1.1 and were not repeated on this tree: the layouts and the
-gate-level runs on commit dec7997, the unit layouts and proofs on commits
-dec7997 and 30a4cfc, and the formal figures from `make formal` on commit
-10f3a68. The ingest's parts were laid out and proved on the RTL of commit
-b9258d4, before its counters became events. The coverage, mutant and CI
-figures come from `.ci/run` on commit 7106105. The runs and their settings
+layouts and proofs and the gate-level runs are those of release 1.1 and
+were not repeated on this tree: the layouts and the gate-level runs on
+commit dec7997, and the unit layouts and proofs on commits dec7997 and
+30a4cfc. The ingest's parts were laid out and proved on the RTL of commit
+b9258d4, before its counters became events. The formal, coverage, mutant and
+CI figures come from `.ci/run` on commit 7106105, after which the matcher
+took its shared functions from its package and the IFFT rotators their
+split k1 product, and row 58 was waived. The runs and their settings
 are given in `doc/verification.rst`.
