@@ -442,8 +442,8 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage`` in ``.ci/run``, seed 1, on commit 6fa99bf)
-gave 95.9% of lines and 96.5% of branches, with all 41 functional cover
+last full run (``make coverage`` in ``.ci/run``, seed 1, on commit 6b3dc0a)
+gave 96.0% of lines and 96.5% of branches, with all 41 functional cover
 points hit.
 
 The functional cover points of the top are ``cover property`` statements in
@@ -1553,9 +1553,9 @@ clears the closed flag that an abort sets on the burst of its request slot,
 and the abort's last step sets the same flag, with the aborted flag, before
 any other command can read it, so it is waived as equivalent. That was
 argued from the RTL and not proved, and it is a third waiver where two are
-allowed (listed in the known issues). The last full run before this change (``make mutants`` in
-``.ci/run`` on commit 6fa99bf) killed 28 rows, and rows 52 and 54 survived
-and are waived.
+allowed (listed in the known issues). The last full run (``make mutants``
+in ``.ci/run`` on commit 6b3dc0a) killed 27 rows, and rows 52, 54 and 58
+survived and are waived.
 
 Continuous integration
 ----------------------
@@ -1599,15 +1599,14 @@ runs the whole suite in one process, and ``make -j$(nproc) test`` runs the
 shards. ``python3 dv/shard.py RESULTS...`` rewrites the test times from
 results files, which changes only the balance of the shards.
 
-CI aims at half an hour. A clean run of ``.ci/run`` on commit 6fa99bf, the
-release's last commit before this figure was written, in a fresh clone with
-an empty ``HOME``, passed in 1,561 seconds, with no other job on the
-machine (1-minute load average 7.9 on average and 9.3 at most on its 8
-cores, sampled every 20 seconds). It ran 394 tests with the one listed
-failure, the 13 formal tasks, coverage and the 30 mutants. An earlier run
-on commit 10ee1a5, before the deeper formal tasks, took 2,715 seconds on a
-machine that other jobs loaded to a mean load average of 22.8. The longest
-jobs of the run on commit 6fa99bf were these.
+CI aims at half an hour. A clean run of ``.ci/run`` on commit 6b3dc0a, in
+a fresh clone with an empty ``HOME``, passed in 1,721 seconds on 8 cores
+(1-minute load average 7.7 on average and 9.1 at most, sampled every 20
+seconds). It ran 438 tests with the one listed failure, the 13 formal
+tasks, coverage and the 30 mutants. The run of release 1.1 on commit
+6fa99bf took 1,561 seconds with 394 tests. The matcher's record check at
+depth 32 now takes longer on the slot store, so the formal job is the
+longest. The longest jobs of the run on commit 6b3dc0a were these.
 
 .. list-table::
    :header-rows: 1
@@ -1616,28 +1615,28 @@ jobs of the run on commit 6fa99bf were these.
      - Time
      - What it holds
    * - ``formal``
-     - 1,553 s
+     - 1,713 s
      - 13 tasks, which take job slots as the others free them
    * - ``coverage-shards-top_full``
-     - 971 s
+     - 1,174 s
      - the Verilator model, then 6 shards
    * - ``coverage-shards-top_lite``
-     - 697 s
+     - 870 s
      - the Verilator model, then 4 shards
    * - ``coverage-shards-top_perf``
-     - 638 s
+     - 706 s
      - the Verilator model, then 2 shards
    * - ``test-top_perf-0``
-     - 615 s
+     - 690 s
      - the throughput test alone
    * - ``test-top_full-0`` to ``-5``
-     - 240 to 303 s
+     - 285 to 411 s
      -
    * - ``test-top_lite-0`` to ``-3``
-     - 225 to 269 s
+     - 219 to 346 s
      -
    * - 30 mutants
-     - 3 to 136 s each
+     - 3 to 110 s each
      -
 
 Runs of release 1.1

@@ -144,7 +144,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 2,077 s on 8 cores shared with other runs (mean load 9.0), 438 tests passed and the one listed failure; the formal job, at 2,068 s, is the longest | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,721 s on 8 cores (mean load 7.7), 438 tests passed and the one listed failure; the formal job, at 1,713 s, is the longest | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
 0a4625d. The accuracy, latency, throughput and backlog figures were
@@ -164,7 +164,6 @@ were not repeated on this tree: the layouts and the gate-level runs on
 commit dec7997, and the unit layouts and proofs on commits dec7997 and
 30a4cfc. The ingest's parts were laid out and proved on the RTL of commit
 b9258d4, before its counters became events. The formal, coverage, mutant and
-CI figures come from `.ci/run` on commit 7106105, after which the matcher
-took its shared functions from its package and the IFFT rotators their
-split k1 product, and row 58 was waived. The runs and their settings
+CI figures come from `.ci/run` on a clean clone of commit 6b3dc0a, whose
+RTL is that of 0a4625d. The runs and their settings
 are given in `doc/verification.rst`.
