@@ -1849,7 +1849,11 @@ with its reason. Failing tests stay in the suite and are listed in
      - The lane stall holds stage 2 until the lane's record has been
        accepted, and a timeout check cannot issue meanwhile. The frame
        register of the specification removes this. Without a lane stall the
-       RTL checks each busy slot well within the bound.
+       RTL checks each busy slot well within the bound. A timeout stamp keeps
+       8 bits of coarse ticks, so a stall of more than about 128 ticks can
+       wrap a slot's age and miss its timeout altogether. That needs a
+       programmed timeout under 128 cycles, whose tick is one cycle, and was
+       found by reading the RTL, not by a test.
    * - The ingest is proved by its parts, not whole, and no netlist of a
        whole build has been proved (``make equiv-swr_ingest_full``, ``make
        equiv-swr_ingest_lite``, ``make equiv-synth-NAME``, ``make
