@@ -382,12 +382,25 @@ An RX event of kind 1 or 2 for the session is handled in two steps.
    token is not a duplicate of the burst's newest frame or of an open
    exchange (counted as ``duplicate``). Otherwise it is counted as
    ``no_burst``. If two exchanges are still open, the older ends
-   ``NO_REPORT`` first. The new exchange takes the lane that no open
-   exchange uses and claims the frame's RX tag (t2).
+   ``NO_REPORT`` first, unless its follow-up has arrived. The new exchange
+   takes a lane that holds no open exchange and claims the frame's RX tag
+   (t2).
+
+An exchange whose follow-up has arrived is never ended ``NO_REPORT``. If it
+is the older of two open exchanges when a frame opens a third, it ends by
+its own rules: when its joins answer, with the status of the table above
+(``COMPLETE`` with all four stamps when both answers are good), or with
+``TIMEOUT`` when its exchange timeout runs out first, with t1 and t4 from
+the follow-up and t2 and t3 as far as their answers arrived. The frame waits
+until one of the two open exchanges has ended and its lane is free, and then
+takes that lane.
 
 The lane of an exchange that has ended stays taken until its record and
-averaging transfer are delivered. A frame that needs such a lane waits for
-it in the pipeline (see Pipeline).
+averaging transfer are delivered. A frame takes a lane that holds no open
+exchange and whose last exchange has been delivered, the primary when both
+qualify. When no lane qualifies, the frame waits for the first that does
+(see Pipeline), so a frame never waits for the primary while the secondary
+is free.
 
 The TX-done of kind 1 with status 3 for an open exchange's token claims the
 TX tag (t3). Any other status ends that exchange ``FAILED``. When both joins
@@ -436,10 +449,10 @@ Timeouts
 ^^^^^^^^
 
 A free-running 25-bit cycle counter gives each timeout its own coarse tick,
-the counter shifted right by ``G`` bits, where ``G`` is the smallest shift
-that brings the timeout below 128 (0 for timeouts up to 127). The counter
-is one bit wider than the timeouts, so the tick has 8 bits and wraps at 256
-even at the largest shift (17). A slot keeps an 8-bit start stamp in its row,
+the counter shifted right by ``G`` bits, where ``G`` is the smallest shift of
+at least 2 that brings the timeout below 128 (2 for timeouts up to 511). The
+counter is one bit wider than the timeouts, so the tick has 8 bits and wraps
+at 256 even at the largest shift (17). A slot keeps an 8-bit start stamp in its row,
 in ticks of the timeout of its state, taken when it is opened, re-targeted or
 moved by an event, and when it enters the report state.
 
@@ -449,8 +462,7 @@ once the check has issued. The sweep check is a pass of its own (see
 Pipeline): it reads the slot's row and, if the slot waits in the wait or
 report state and its age in ticks has reached the limit of that state, ends
 it with ``TIMEOUT`` (and ``OUT_NEXT``) or ``NO_REPORT`` in its act cycle.
-The limit is the timeout itself for ``G = 0`` and ``(timeout >> G) + 2``
-otherwise. The retry state has no timeout because the scheduler's spacing
+The limit is ``(timeout >> G) + 2`` ticks, at most 129. The retry state has no timeout because the scheduler's spacing
 bounds it.
 
 A waiting sweep check issues before any other command whenever the command
@@ -458,10 +470,20 @@ issued last was not a sweep check, so at most one other command runs between
 two checks. The longest command is an abort (four passes, 16 cycles), and a
 peer frame with its report pass, which reads both report-awaiting slots,
 takes 14. A check pass takes 4 cycles, so a busy slot is checked again
-within 16 x 20 + 16 = 336 cycles, whatever the MAC traffic. A slot therefore
-ends no sooner than ``xchg_timeout`` + 1 (or ``report_timeout`` + 1) cycles
-after its stamp, and at most 3 x 2^G + 340 cycles after the timeout. A
-change of either timeout while slots are waiting shifts their expiry.
+within 16 x 20 + 16 = 336 cycles, whatever the MAC traffic and however long
+the host holds records, because no pass waits in stages 1 and 2 for a port
+and a frame that waits for its lane waits outside the pipeline. A slot
+therefore ends no sooner than ``xchg_timeout`` + 1 (or ``report_timeout`` +
+1) cycles after its stamp, and at most 3 x 2^G + 340 cycles after the
+timeout.
+
+The age can never wrap before the check that ends the slot. A tick is at
+least 4 cycles, so 336 cycles are at most 85 ticks, and a check reads an age
+of at most 129 + 85 = 214 ticks, below the 256 at which the 8-bit age wraps.
+This is why ``G`` is at least 2: with one-cycle ticks, a check every 256
+cycles would read the same age each time and never end the slot. A change of
+either timeout while slots are waiting shifts their expiry, early or late,
+by up to the new timeout.
 
 Abort
 ^^^^^
@@ -767,15 +789,19 @@ preferred, because at most one can match, so a report for the newer exchange
 is taken while the older still waits (C2 in the design review). The pass
 also reads the burst's two rows, which give the newest frame, the count and
 limit, the kept acknowledgments and the secondary slot. A peer frame that
-opens an exchange then takes a drop pass only if two exchanges are open (the
-older ends ``NO_REPORT``), and a lane pass for the lane that no open exchange
-uses, which is the primary (``bslot``) or the secondary from burst row 0.
+opens an exchange then takes a drop pass only if two exchanges are open and
+the older has no follow-up (the older ends ``NO_REPORT``), and a lane pass.
+The lane pass takes the primary (``bslot``) or the secondary from burst row
+0, whichever holds no open exchange and has its exchange-present flag clear,
+the primary when both do.
 
 A lane whose last exchange has not yet delivered its record is not free. A
-peer frame that needs such a lane stops after its drop pass and waits in the
-frame register with ``rx.ready`` low, so the pipeline goes on with other
+peer frame that finds no free lane stops after its drop pass and waits in
+the frame register with ``rx.ready`` low, so the pipeline goes on with other
 commands. Its lane pass issues as a command of its own, in the place of an
-RX event, once the lane's exchange-present flag is clear.
+RX event, once a lane that holds no open exchange has its exchange-present
+flag clear. A frame that waits behind two open exchanges, the older with its
+follow-up, waits the same way until one of them ends and is delivered.
 
 The sweep check, a check and an abort pass all end a slot in stage 2 from its
 row, so a slot's end is decided in one place. Stage 2 removes the table
