@@ -53,6 +53,13 @@ module swr_matcher_chk
     input logic stamp_held,
     input logic take_timeout,
     input logic store_idle,
+    // Sweep checks, stamps and the timeouts they are measured against
+    input slot_t timeout_slot,
+    input slot_t stamp_slot,
+    input logic [TIMER_W-1:0] xchg_timeout,
+    input logic [TIMER_W-1:0] report_timeout,
+    // Peer frame waiting for its lane
+    input logic frame_wait,
     // Record ownership, from ports only
     input session_t open_session,
     input role_e open_role,
@@ -271,6 +278,90 @@ module swr_matcher_chk
   a_timeout_alone :
   assert property (take_timeout |-> !r1_valid && !r2_valid && store_idle);
 
+  // A waiting frame keeps the RX port and the host's abort and close out
+  a_frame_rx :
+  assert property (frame_wait |-> !rx_ready);
+  a_frame_abort :
+  assert property (frame_wait |-> !abort_ready && !close_ready);
+
+  // Sweep checks and timeout ends
+  // Every waiting slot is checked again within CHECK_GAP cycles of its last check or stamp.
+  // A shadow count of whole cycles since the stamp shows a slot that outlives its timeout by
+  // more than three ticks and one round of checks, which is what a wrapped 8-bit age would do.
+  // A slot stamped under other timeouts than the current ones is left out, because a change
+  // of either timeout shifts the expiry of slots already waiting.
+  localparam int unsigned CHECK_GAP = 336;
+  localparam int unsigned END_SLACK = 340;
+  localparam int unsigned GAP_W = 10;
+  localparam int unsigned SHADOW_W = 32;
+
+  logic [XCHG_SLOTS-1:0] waiting;
+  logic [XCHG_SLOTS-1:0] checked;
+  logic [XCHG_SLOTS-1:0] stamped;
+  logic [GAP_W-1:0] gap_q[XCHG_SLOTS];
+  logic [SHADOW_W-1:0] shadow_q[XCHG_SLOTS];
+  logic [XCHG_SLOTS-1:0] same_cfg_q;
+  logic cfg_moved;
+  logic [SHADOW_W-1:0] xchg_bound;
+  logic [SHADOW_W-1:0] report_bound;
+
+  // Find the tick shift of a timeout, at least 2, that brings it below 128
+  function automatic int unsigned tick_shift(logic [TIMER_W-1:0] timeout);
+    int unsigned shift;
+    shift = 2;
+    while ((32'(timeout) >> shift) >= 128) begin
+      shift++;
+    end
+    return shift;
+  endfunction
+
+  assign xchg_bound = SHADOW_W'(xchg_timeout) + (SHADOW_W'(3) << tick_shift(
+      xchg_timeout
+  )) + SHADOW_W'(END_SLACK);
+  assign report_bound = SHADOW_W'(report_timeout) + (SHADOW_W'(3) << tick_shift(
+      report_timeout
+  )) + SHADOW_W'(END_SLACK);
+  assign cfg_moved = xchg_timeout != $past(xchg_timeout) || report_timeout != $past(report_timeout);
+
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      waiting[i] = slot_q[i].busy && (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT);
+      checked[i] = take_timeout && timeout_slot == SLOT_W'(i);
+      stamped[i] = stamp_load && stamp_slot == SLOT_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (!rst_n || !waiting[i] || checked[i] || stamped[i]) begin
+        gap_q[i] <= '0;
+      end else if (gap_q[i] != '1) begin
+        gap_q[i] <= gap_q[i] + 1'b1;
+      end
+      if (!rst_n || stamped[i]) begin
+        shadow_q[i] <= '0;
+      end else if (shadow_q[i] != '1) begin
+        shadow_q[i] <= shadow_q[i] + 1'b1;
+      end
+      if (!rst_n || stamped[i]) begin
+        same_cfg_q[i] <= 1'b1;
+      end else if (cfg_moved) begin
+        same_cfg_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < XCHG_SLOTS; i++) begin : g_sweep
+    a_check_gap :
+    assert property (32'(gap_q[i]) <= CHECK_GAP);
+    a_wait_ends :
+    assert property (!(slot_q[i].busy && slot_q[i].xstate == XS_WAIT && same_cfg_q[i] &&
+                       shadow_q[i] > xchg_bound));
+    a_report_ends :
+    assert property (!(slot_q[i].busy && slot_q[i].xstate == XS_REPORT && same_cfg_q[i] &&
+                       shadow_q[i] > report_bound));
+  end
+
 endmodule
 
 bind swr_matcher swr_matcher_chk u_matcher_chk (
@@ -320,6 +411,11 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .stamp_held     (stamp_held),
     .take_timeout   (take_timeout),
     .store_idle     (store_idle),
+    .timeout_slot   (timeout_slot),
+    .stamp_slot     (s2_target),
+    .xchg_timeout   (cfg.xchg_timeout),
+    .report_timeout (cfg.report_timeout),
+    .frame_wait     (frame_wait),
     .open_session   (xchg.open_session),
     .open_role      (xchg.open_role),
     .open_retry     (xchg.open_retry),

@@ -103,6 +103,7 @@ module swr_matcher
   logic take_eval;
   logic take_rx;
   logic take_txd;
+  logic take_lane;
   logic favor_rx;
   slot_t eval_pick;
   logic abort_busy;
@@ -119,6 +120,8 @@ module swr_matcher
   entry_t r2_entry;
   entry_t s2_entry;
   logic s2_stall;
+  logic s2_park;
+  logic [XCHG_SLOTS-1:0] s2_park_lanes;
   logic [1:0] s2_next_phase;
   logic s2_write;
   slot_t s2_target;
@@ -178,6 +181,13 @@ module swr_matcher
   // Retirement
   logic retire;
   slot_t retire_slot;
+
+  // Peer frame waiting for a lane
+  logic frame_wait;
+  logic frame_wake;
+  cmd_t frame_cmd;
+  logic [XCHG_SLOTS-1:0] frame_lanes;
+  logic [XCHG_SLOTS-1:0] lane_free;
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -283,29 +293,45 @@ module swr_matcher
   assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch) && !timeout_turn;
   assign timeout_ready = rst_n && !sweep_busy && !r1_valid && !r2_valid && store_idle;
   assign take_timeout = timeout_ready && timeout_want &&
-      !(take_open || take_abort || take_close || take_eval || take_rx || take_txd);
+      !(take_open || take_abort || take_close || take_eval || take_rx || take_lane || take_txd);
   assign eval_pick = lowest(eval_q);
   assign take_open = can_issue && head_valid && !open_busy;
   // An open in the same cycle as the abort or close reaches the table first
-  assign take_abort = can_issue && !open_queued && !xchg.open_valid && xchg.abort_valid &&
-      !abort_busy;
-  assign take_close = can_issue && !open_queued && !xchg.open_valid && !take_abort &&
-      xchg.close_valid && !close_busy;
+  // An abort or a close also waits while a peer frame waits for its lane, so that a frame
+  // taken before the close still opens its exchange before the burst ends.
+  assign take_abort = can_issue && !open_queued && !xchg.open_valid && !frame_wait &&
+      xchg.abort_valid && !abort_busy;
+  assign take_close = can_issue && !open_queued && !xchg.open_valid && !frame_wait &&
+      !take_abort && xchg.close_valid && !close_busy;
 
+  // Wake a waiting frame once one of its burst's lanes holds no exchange
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      lane_free[i] = slot_q[i].xstate == XS_FREE;
+    end
+  end
+
+  assign frame_wake = frame_wait && |(frame_lanes & lane_free);
+
+  // The waiting frame's lane pass takes the RX port's turn
   always_comb begin
     logic internal;
-    internal = open_queued || (xchg.abort_valid && !abort_busy) ||
-        (xchg.close_valid && !close_busy);
+    logic rx_side;
+    internal = open_queued || (xchg.abort_valid && !abort_busy && !frame_wait) ||
+        (xchg.close_valid && !close_busy && !frame_wait);
     take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
-    rx.ready = can_issue && !internal && !(|eval_q) && !rx_blocked && (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx.valid || rx_blocked || !favor_rx);
+    rx_side = frame_wait ? frame_wake : rx.valid && !rx_blocked;
+    rx.ready = can_issue && !internal && !(|eval_q) && !frame_wait && !rx_blocked &&
+        (!txdone.valid || favor_rx);
+    take_lane = can_issue && !internal && !(|eval_q) && frame_wake && (!txdone.valid || favor_rx);
+    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx_side || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
   assign take_txd = txdone.valid && txdone.ready;
-  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_txd ||
-      take_timeout;
+  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_lane ||
+      take_txd || take_timeout;
 
   always_comb begin
     issue_cmd = '0;
@@ -328,6 +354,9 @@ module swr_matcher
       issue_cmd.session = slot_q[timeout_slot].session;
       issue_cmd.slot = timeout_slot;
       issue_cmd.burst = slot_q[timeout_slot].burst;
+    end else if (take_lane) begin
+      issue_cmd = frame_cmd;
+      issue_cmd.resume = 1'b1;
     end else if (take_rx) begin
       issue_cmd.kind = CMD_RX;
       issue_cmd.session = rx_event.session;
@@ -373,11 +402,30 @@ module swr_matcher
       end else if (s2_open_done) begin
         open_busy <= 1'b0;
       end
-      if (take_rx) begin
+      if (take_rx || take_lane) begin
         favor_rx <= 1'b0;
       end else if (take_txd) begin
         favor_rx <= 1'b1;
       end
+    end
+  end
+
+  // Hold a peer frame that found no free lane until its lane pass issues
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_wait <= 1'b0;
+    end else if (s2_done && s2_park) begin
+      frame_wait <= 1'b1;
+    end else if (take_lane) begin
+      frame_wait <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_done && s2_park) begin
+      frame_cmd <= r2_cmd;
+      frame_cmd.fu_valid <= 1'b0;
+      frame_lanes <= s2_park_lanes;
     end
   end
 
@@ -452,7 +500,7 @@ module swr_matcher
         r2_phase <= s2_next_phase;
       end else begin
         r2_valid   <= r1_valid;
-        r2_phase   <= '0;
+        r2_phase   <= r1_cmd.resume ? STEP_OPEN : '0;
         r2_loading <= r1_valid && r1_rows;
       end
     end
@@ -523,6 +571,8 @@ module swr_matcher
       .entry_out       (s2_entry),
       .bump            (bump),
       .stall           (s2_stall),
+      .park            (s2_park),
+      .park_lanes      (s2_park_lanes),
       .next_phase      (s2_next_phase),
       .abort_done      (s2_abort_done),
       .close_done      (s2_close_done)

@@ -40,6 +40,8 @@ module swr_matcher_exec
     output entry_t entry_out,
     output bump_t bump,
     output logic stall,
+    output logic park,
+    output logic [XCHG_SLOTS-1:0] park_lanes,
     output logic [1:0] next_phase,
     output logic abort_done,
     output logic close_done
@@ -73,6 +75,7 @@ module swr_matcher_exec
   logic follow_hit0;
   logic follow_hit1;
   logic lane_free;
+  logic drop_older;
   logic lane0_token_hit;
   logic lane1_token_hit;
   logic late_report;
@@ -117,6 +120,8 @@ module swr_matcher_exec
       .lane0_token_hit  (lane0_token_hit),
       .lane1_token_hit  (lane1_token_hit),
       .lane_free        (lane_free),
+      .drop_older       (drop_older),
+      .lanes_hot        (park_lanes),
       .ack_hit          (ack_hit),
       .pick             (pick),
       .pick_hot         (pick_hot),
@@ -141,6 +146,7 @@ module swr_matcher_exec
     eval_set = 1'b0;
     bump = '0;
     stall = 1'b0;
+    park = 1'b0;
     next_phase = phase;
     abort_done = 1'b0;
     close_done = 1'b0;
@@ -310,7 +316,7 @@ module swr_matcher_exec
             end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
                          (entry.rv0 && lane0_token_hit) || (entry.rv1 && lane1_token_hit)) begin
               bump.duplicate = 1'b1;
-            end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
+            end else if (drop_older && phase != STEP_OPEN) begin
               // End the older open exchange first
               end_slot(XST_NO_REPORT, 1'b1, lane0.local_done);
               word.last = lane0.token;
@@ -318,8 +324,8 @@ module swr_matcher_exec
               stall = 1'b1;
               next_phase = STEP_OPEN;
             end else if (!lane_free) begin
-              stall = 1'b1;
-              next_phase = STEP_OPEN;
+              // Wait in the frame register, outside the pipeline, for a lane to retire
+              park = 1'b1;
             end else begin
               open_lane(command.token, command.tag);
               tx_op = CLAIM_CLEAR;

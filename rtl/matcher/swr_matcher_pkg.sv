@@ -76,6 +76,7 @@ package swr_matcher_pkg;
   // Coarse start stamps of the timeout sweep
   localparam int unsigned STAMP_W = 8;
   localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned MIN_SHIFT = 2;
 
   // Bursts, at most one for every two slots
   localparam int unsigned BURSTS = XCHG_SLOTS / 2;
@@ -316,6 +317,7 @@ package swr_matcher_pkg;
     logic fu_valid;
     token_t fu_token;
     burst_t burst;
+    logic resume;
   } cmd_t;
 
   // Choose the burst entry whose rows and flags a pass uses

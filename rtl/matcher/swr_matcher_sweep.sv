@@ -37,10 +37,13 @@ module swr_matcher_sweep
   logic [STAMP_W-1:0] report_age;
 
   // Scale each timeout to a coarse tick that keeps it under 128 ticks
+  // The shift is at least 2, because a tick of four cycles or more keeps the 336 cycles between
+  // two checks of a slot under 85 ticks, so the 8-bit age cannot wrap before the check that
+  // ends the slot.
   function automatic logic [SHIFT_W-1:0] coarse_shift(logic [TIMER_W-1:0] timeout);
     logic [SHIFT_W-1:0] shift;
-    shift = '0;
-    for (int i = STAMP_W - 1; i < TIMER_W; i++) begin
+    shift = SHIFT_W'(MIN_SHIFT);
+    for (int i = STAMP_W - 2 + MIN_SHIFT; i < TIMER_W; i++) begin
       if (timeout[i]) begin
         shift = SHIFT_W'(i - (STAMP_W - 2));
       end
@@ -48,10 +51,10 @@ module swr_matcher_sweep
     return shift;
   endfunction
 
-  // Add two ticks to a scaled limit, so that a slot never ends before its timeout
+  // Add two ticks to the scaled limit, so that a slot never ends before its timeout
   function automatic logic [STAMP_W-1:0] coarse_limit(logic [TIMER_W-1:0] timeout,
                                                       logic [SHIFT_W-1:0] shift);
-    return STAMP_W'(timeout >> shift) + ((shift != '0) ? STAMP_W'(2) : '0);
+    return STAMP_W'(timeout >> shift) + STAMP_W'(2);
   endfunction
 
   assign xchg_shift = coarse_shift(xchg_timeout);

@@ -36,6 +36,8 @@ module swr_matcher_view
     output logic lane0_token_hit,
     output logic lane1_token_hit,
     output logic lane_free,
+    output logic drop_older,
+    output logic [XCHG_SLOTS-1:0] lanes_hot,
     output logic [EARLY_ACKS-1:0] ack_hit,
     output slot_t pick,
     output logic [XCHG_SLOTS-1:0] pick_hot,
@@ -148,9 +150,14 @@ module swr_matcher_view
   assign owner_partner_free = free[owner.partner];
   assign view_partner_free = free[view.partner];
 
-  // Choose the lane a new exchange takes: the one no open exchange uses
-  assign keep_owner = entry.rv0 ? r0 != primary : |(primary_hot & free);
-  assign lane_free = keep_owner ? |(primary_hot & free) : owner_partner_free;
+  // Choose the lane a new exchange takes, the primary when both are free
+  // A free lane holds no open exchange, and an ended one is not free until it retires.
+  assign keep_owner = |(primary_hot & free);
+  assign lane_free = keep_owner || owner_partner_free;
+  assign lanes_hot = primary_hot | partner_hot;
+
+  // End the older of two open exchanges only while its follow-up has not arrived
+  assign drop_older = entry.rv0 && entry.rv1 && !lane0.report_seen;
 
   // Choose the slot that the early fields of the command name
   always_comb begin
@@ -218,7 +225,7 @@ module swr_matcher_view
             if (command.fu_valid && phase == STEP_FOLLOW) begin
               pick = follow_hit0 ? r0 : r1;
               pick_hot = follow_hit0 ? r0_hot : r1_hot;
-            end else if (entry.rv0 && entry.rv1 && phase != STEP_OPEN) begin
+            end else if (drop_older && phase != STEP_OPEN) begin
               pick = r0;
               pick_hot = r0_hot;
             end else begin

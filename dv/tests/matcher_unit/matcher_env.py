@@ -112,12 +112,12 @@ class MatcherEnv:
         self.floors = []
         self.hold_floor = False
         self.log = dut._log
-        # Count lane stall cycles where the design shows its stage-2 hold, else leave them at 0
+        # Count the cycles in which a peer frame waits in the frame register for its lane
         try:
-            self.stall_probe = (self.core.r2_valid, self.core.s2_stall)
+            self.stall_probe = self.core.frame_wait
         except AttributeError:
             self.stall_probe = None
-            self.log.warning("no stage-2 stall probe in this design, stall cycles are not counted")
+            self.log.warning("no frame register probe in this design, lane waits are not counted")
 
     async def start(self, xchg_timeout=2000, report_timeout=4000):
         dut = self.dut
@@ -360,8 +360,7 @@ class MatcherEnv:
                 done["answer"] = True
             else:
                 self.answer_wait_cycles += 1
-        if self.stall_probe is not None and int(self.stall_probe[0].value) and \
-                int(self.stall_probe[1].value):
+        if self.stall_probe is not None and int(self.stall_probe.value):
             self.stall_cycles += 1
         return done
 
