@@ -349,6 +349,41 @@ later echo as the first path.
        find two exchanges awaiting a report. Every record matches the model,
        the fourth ends ``XST_NO_REPORT`` at the report timeout and the
        summary stores five values.
+   * - ``timeout_ring_held``
+     - AP-full
+     - The ring's write address channel is held and the host interface is
+       filled with failed exchanges, so no record can be delivered. The
+       first two exchanges of an initiator burst complete and wait for
+       delivery in both lanes, so the third peer frame must wait. With
+       ``XCHG_TIMEOUT`` at 0, its least value, a responder session of three
+       exchanges is never answered. Each of its exchanges must end within
+       352 cycles of its stamp. The end is seen as the session's next
+       request, which may add 164 cycles (the open's issue, one tick of 100
+       cycles and the dispatch). The ring is held for at least 6,000 cycles,
+       and then every record and the summary must match the model.
+   * - ``timeout_ring_held_responder``
+     - AP-full
+     - The same held ring and least timeout with no initiator burst.
+   * - ``followed_exchange_not_dropped``
+     - AP-full
+     - The TX-done of our acknowledgment of the first frame is held back,
+       so the second frame brings the first exchange's follow-up while it
+       waits for t3, and the third frame, with no report, finds two
+       exchanges open. The first must not end ``XST_NO_REPORT``. Once its
+       TX-done comes it ends ``XST_COMPLETE`` with the model's four stamps,
+       and the third frame takes its lane. The later reports come in
+       report-only events, and every record and the summary match the
+       model.
+   * - ``frame_takes_free_lane``
+     - AP-full
+     - With the ring held and the host interface full, the first exchange
+       of a burst of two completes and cannot be delivered. The second
+       frame, the TX-done of our acknowledgment and the report that
+       completes the second exchange must each be taken within 2,000
+       cycles while the ring is still held. After the release the two lanes
+       retire back to back with the burst's end, every record and the
+       summary match the model, and every credit and reservation comes
+       back.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
@@ -1933,6 +1968,20 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
+   * - ``top_full_timeout_ring_held`` fails: a responder exchange at an
+       ``XCHG_TIMEOUT`` of 0 does not end while a peer frame waits for a
+       lane whose record cannot be delivered
+     - The frame's lane stall holds stage 2, as listed above, so the
+       responder's open is applied only once the ring is released, and the
+       exchange then ends at the timeout in force. No second request came
+       in the 6,148 cycles the ring was held, where 516 are allowed, and
+       the matcher checker's stall bound fails from about 3,800 cycles into
+       the stall.
+   * - ``top_full_followed_exchange_not_dropped`` fails: the first exchange
+       ends ``XST_NO_REPORT`` with t3 at 0
+     - The RTL still ends the older of two open exchanges when a third
+       frame opens, even when its follow-up has arrived. The specification
+       (Initiator burst) lets such an exchange end by its own joins.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)

@@ -2,7 +2,8 @@
 
 import cocotb
 
-from . import cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests
+from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests,
+               timeouttests)
 from .env import Env
 
 FULL = "full"
@@ -93,6 +94,10 @@ SUITE = (
     ("counter_read_timing", cnttests.counter_read_timing, BOTH, {}),
     ("initiator_abort_two_open", cnttests.abort_two_open, (FULL,), {}),
     ("initiator_late_report", cnttests.late_report_missing_one, (FULL,), {}),
+    ("timeout_ring_held", timeouttests.timeout_ring_held, (FULL,), {}),
+    ("timeout_ring_held_responder", timeouttests.timeout_ring_held_responder, (FULL,), {}),
+    ("followed_exchange_not_dropped", timeouttests.followed_exchange_not_dropped, (FULL,), {}),
+    ("frame_takes_free_lane", timeouttests.frame_takes_free_lane, (FULL,), {}),
 )
 
 # Tests whose channels are made to trip an integrity check. In every other test no
