@@ -380,8 +380,19 @@ later echo as the first path.
        of a burst of two completes and cannot be delivered. The second
        frame, the TX-done of our acknowledgment and the report that
        completes the second exchange must each be taken within 2,000
-       cycles while the ring is still held. After the release the two lanes
-       retire back to back with the burst's end, every record and the
+       cycles while the ring is still held. After the release both lanes
+       retire and the burst ends, every record and the summary match the
+       model, and every credit and reservation comes back.
+   * - ``frame_takes_delivered_lane``
+     - AP-full
+     - The host interface is filled until it has no room and no record
+       waits. Two frames of a burst of three open both lanes with no
+       follow-ups, the ring is opened for exactly one write, and a report
+       completes the second exchange, whose record takes that room. A
+       report then completes the first exchange, whose record cannot be
+       delivered. The third frame, the TX-done of our acknowledgment and
+       its report must each be taken within 2,000 cycles while the ring is
+       still held, because the secondary lane is free. Every record and the
        summary match the model, and every credit and reservation comes
        back.
 

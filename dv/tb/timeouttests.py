@@ -1,5 +1,6 @@
 """Timeouts, drops and lanes of initiator bursts under a held ring"""
 
+import itertools
 import random
 from types import SimpleNamespace
 
@@ -192,6 +193,48 @@ async def fill_ring(rig, session=3, exchanges=10):
     assert accepted < exchanges, \
         f"the host interface took all {exchanges} filler records with the ring held"
     return accepted
+
+
+class BurstCounter:
+    """Counts the ring's write bursts as their addresses are taken"""
+
+    def __init__(self, env):
+        self.env = env
+        self.count = 0
+        self.task = cocotb.start_soon(self._loop())
+
+    async def _loop(self):
+        dut = self.env.dut
+        while True:
+            await self.env.clock.edge()
+            await ReadOnly()
+            if read(dut.m_axi_awvalid) and read(dut.m_axi_awready):
+                self.count += 1
+
+
+async def let_one_out(env, bursts):
+    """Open the held address channel for one cycle, so exactly one record is written"""
+    before = bursts.count
+    env.host.ram.aw_channel.set_pause_generator(itertools.chain([False], itertools.repeat(True)))
+    await env.clock.cycles(100)
+    env.host.ram.aw_channel.clear_pause_generator()
+    env.host.ram.aw_channel.pause = True
+    assert bursts.count == before + 1, f"{bursts.count - before} ring bursts in one opening"
+
+
+async def fill_ring_whole(rig, session=3, exchanges=10):
+    """Fill the host interface as fill_ring does, then let single records out until none waits"""
+    env = rig.env
+    accepted = await fill_ring(rig, session, exchanges)
+    bursts = BurstCounter(env)
+    for _ in range(exchanges):
+        if accepted == exchanges:
+            break
+        await let_one_out(env, bursts)
+        accepted = await settle_counter(env, "HOST_EXCHANGES")
+    assert accepted == exchanges, f"{accepted} of {exchanges} filler records accepted"
+    env.log(f"host interface full with no record waiting, {bursts.count} records let out")
+    return accepted, bursts
 
 
 async def send_within(env, source, item, cycles):
@@ -594,9 +637,9 @@ async def frame_takes_free_lane(env):
     must take the secondary lane at once. This is seen at the ports while
     the ring is still held: the TX-done of our acknowledgment of the second
     frame and the report-only event that completes the second exchange are
-    each taken within 2,000 cycles. After the release the two lanes retire
-    back to back with the burst's end, and every record and the summary
-    must match the model, with every credit and reservation back.
+    each taken within 2,000 cycles. After the release both lanes retire and
+    the burst ends, and every record and the summary must match the model,
+    with every credit and reservation back.
     """
     rig = await setup(env)
     accepted = await fill_ring(rig)
@@ -620,6 +663,72 @@ async def frame_takes_free_lane(env):
     if not await burst.report(second, limit=2000):
         failures.append("the report of the second exchange was not taken within 2,000 cycles")
     burst.expect_complete(second)
+    await env.clock.cycles(500)
+    await check_ring_held(env, accepted)
+    hold_ring(env, False)
+    env.log("ring released")
+    await burst.finish()
+    assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
+    rig.stop()
+    await check_settled(env)
+    assert not failures, f"{len(failures)} waits on the held lane, first: {failures[0]}"
+
+
+async def frame_takes_delivered_lane(env):
+    """A peer frame takes the secondary lane, delivered, while the primary's record is held
+
+    The ring's write address channel is held, and the host interface is
+    filled until it has no room and no record waits at the matcher's port.
+    The first two frames of a burst of three open exchanges in both lanes
+    with no follow-ups. The ring is opened for exactly one burst, so there
+    is room for one record, and a report-only event completes the second
+    exchange, whose record takes that room. A second report then completes
+    the first exchange, whose record cannot be delivered. The third frame
+    finds the primary lane held and the secondary delivered, and must take
+    the secondary at once. This is seen at the ports while the ring is
+    still held: the third frame, the TX-done of our acknowledgment and the
+    report that completes the third exchange are each taken within 2,000
+    cycles. After the release every record and the summary must match the
+    model, with every credit and reservation back.
+    """
+    rig = await setup(env)
+    accepted, bursts = await fill_ring_whole(rig)
+    burst = Burst(rig, 14, exchanges=3)
+    await burst.start()
+
+    # both lanes open, neither with a report
+    first = await burst.frame()
+    await burst.acknowledge(first)
+    await env.clock.cycles(300)
+    second = await burst.frame()
+    await burst.acknowledge(second)
+    await env.clock.cycles(300)
+
+    # room for the secondary's record only
+    await let_one_out(env, bursts)
+    await burst.report(second)
+    burst.expect_complete(second)
+    now = await settle_counter(env, "HOST_EXCHANGES")
+    assert now == accepted + 1, f"{now - accepted} records accepted for one place"
+    accepted = now
+
+    # the primary's record stays in the matcher
+    await burst.report(first)
+    burst.expect_complete(first)
+    await env.clock.cycles(500)
+    await check_ring_held(env, accepted)
+
+    failures = []
+    third = await burst.frame(limit=2000)
+    if not third.rx_done.is_set():
+        failures.append("the third frame was not taken within 2,000 cycles")
+    await burst.acknowledge(third, send=False)
+    if not await burst.send_ack(third, limit=2000):
+        failures.append("the TX-done of the third frame was not taken within 2,000 cycles")
+    await env.clock.cycles(300)
+    if not await burst.report(third, limit=2000):
+        failures.append("the report of the third exchange was not taken within 2,000 cycles")
+    burst.expect_complete(third)
     await env.clock.cycles(500)
     await check_ring_held(env, accepted)
     hold_ring(env, False)

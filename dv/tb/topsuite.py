@@ -98,6 +98,7 @@ SUITE = (
     ("timeout_ring_held_responder", timeouttests.timeout_ring_held_responder, (FULL,), {}),
     ("followed_exchange_not_dropped", timeouttests.followed_exchange_not_dropped, (FULL,), {}),
     ("frame_takes_free_lane", timeouttests.frame_takes_free_lane, (FULL,), {}),
+    ("frame_takes_delivered_lane", timeouttests.frame_takes_delivered_lane, (FULL,), {}),
 )
 
 # Tests whose channels are made to trip an integrity check. In every other test no
