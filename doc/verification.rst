@@ -374,6 +374,13 @@ later echo as the first path.
        and the third frame takes its lane. The later reports come in
        report-only events, and every record and the summary match the
        model.
+   * - ``followed_exchange_timeout``
+     - AP-full
+     - As ``followed_exchange_not_dropped``, but the TX-done of the first
+       acknowledgment never comes, with ``XCHG_TIMEOUT`` at 20,000 cycles.
+       The first exchange must end ``XST_TIMEOUT`` with t1 and t4 from its
+       follow-up, t2 from its RX answer and t3 at 0, and the summary counts
+       it dropped, as the model gives them.
    * - ``frame_takes_free_lane``
      - AP-full
      - With the ring held and the host interface full, the first exchange
@@ -1993,6 +2000,9 @@ with its reason. Failing tests stay in the suite and are listed in
      - The RTL still ends the older of two open exchanges when a third
        frame opens, even when its follow-up has arrived. The specification
        (Initiator burst) lets such an exchange end by its own joins.
+   * - ``top_full_followed_exchange_timeout`` fails: the first exchange ends
+       ``XST_NO_REPORT`` instead of ``XST_TIMEOUT``
+     - The same cause as ``top_full_followed_exchange_not_dropped``.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)

@@ -115,10 +115,10 @@ class Rig:
                      f"{summaries - len(self.summaries)} summaries missing")
 
 
-async def setup(env, report_timeout=None):
+async def setup(env, report_timeout=None, xchg_timeout=WORKING_TIMEOUT):
     config = exchange_config(6, tick=TICK)
     config.carrier_recip = rtt.carrier_recip(5.18e9)
-    config.xchg_timeout = WORKING_TIMEOUT
+    config.xchg_timeout = xchg_timeout
     if report_timeout is not None:
         config.report_timeout = report_timeout
     await env.host.wait_sweep()
@@ -379,6 +379,15 @@ class Burst:
         self.ended.append((t1, fields["t2"], fields["t3"], t4, xchg.rx.cfo_hz, True,
                            xchg.rx.causes))
 
+    def expect_timeout(self, xchg):
+        """The model's record of an exchange with its follow-up whose t3 never came"""
+        missing = ex.Stamp("MEAS_NONE")
+        fields = ex.initiator_record(self.session, xchg.token, xchg.rx, missing, xchg.follow_up,
+                                     burst_seq=1, status="XST_TIMEOUT")
+        self.rig.scoreboard.expect(fields)
+        self.ended.append((fields["t1"], fields["t2"], 0, fields["t4"], xchg.rx.cfo_hz, False,
+                           xchg.rx.causes))
+
     async def report(self, xchg, limit=None):
         """A report-only event with the follow-up of a frame"""
         event = RxEvent(self.session, self._next_token(), 0, 2, 1, xchg.token, *xchg.follow_up)
@@ -458,6 +467,16 @@ async def check_ring_held(env, accepted):
     assert now == accepted, f"{now - accepted} records accepted while the ring was held"
 
 
+async def wait_rx_ready(env, limit):
+    """Cycles until mac_rx_ready is high, which it is not while a frame waits for its lane"""
+    for cycle in range(limit):
+        await env.clock.edge()
+        await ReadOnly()
+        if read(env.dut.mac_rx_ready):
+            return cycle
+    raise AssertionError(f"mac_rx_ready low for {limit} cycles")
+
+
 async def rx_ready_low(env, cycles):
     """Cycles out of the given count in which mac_rx_ready is low"""
     low = 0
@@ -530,7 +549,9 @@ async def timeout_ring_held(env):
 
     # the third exchange goes on once a lane is delivered
     await third.rx_done.wait()
-    await env.clock.cycles(1000)
+    waited = await wait_rx_ready(env, 20000)
+    env.log(f"RX port ready again {waited} cycles after the release")
+    await env.clock.cycles(100)
     await burst.acknowledge(third)
     await env.clock.cycles(300)
     await burst.report(third)
@@ -611,7 +632,9 @@ async def followed_exchange_not_dropped(env):
     assert await burst.send_ack(first, limit=2000), "TX-done of the first exchange not taken"
     env.log("TX-done of the first exchange sent")
     await third.rx_done.wait()
-    await env.clock.cycles(300)
+    waited = await wait_rx_ready(env, 20000)
+    env.log(f"RX port ready again {waited} cycles after that TX-done")
+    await env.clock.cycles(100)
     await burst.acknowledge(third)
     await env.clock.cycles(300)
 
@@ -738,3 +761,47 @@ async def frame_takes_delivered_lane(env):
     rig.stop()
     await check_settled(env)
     assert not failures, f"{len(failures)} waits on the held lane, first: {failures[0]}"
+
+
+async def followed_exchange_timeout(env):
+    """An exchange with its follow-up whose t3 never comes ends XST_TIMEOUT, not dropped
+
+    As in followed_exchange_not_dropped, but the TX-done of our
+    acknowledgment of the first frame never comes, with XCHG_TIMEOUT at
+    20,000 cycles. The third frame, with no report, finds two exchanges
+    open, the older with its follow-up. The first exchange must end
+    XST_TIMEOUT with t1 and t4 from the follow-up, t2 from its RX answer and
+    t3 at 0, as the model gives it, and the third frame then takes its lane.
+    Every record and the summary (one exchange dropped) must match the
+    model.
+    """
+    rig = await setup(env, xchg_timeout=20000)
+    burst = Burst(rig, 15, exchanges=3)
+    await burst.start()
+
+    # the first exchange never gets its t3
+    first = await burst.frame()
+    await burst.acknowledge(first, send=False)
+    await env.clock.cycles(300)
+    second = await burst.frame(first)
+    burst.expect_timeout(first)
+    await burst.acknowledge(second)
+    await env.clock.cycles(300)
+
+    # two exchanges open until the first times out
+    third = await burst.frame(limit=300)
+    await third.rx_done.wait()
+    await env.clock.cycles(300)
+    waited = await wait_rx_ready(env, 40000)
+    env.log(f"RX port ready again {waited} cycles after the third frame was taken")
+    await burst.acknowledge(third)
+    await env.clock.cycles(300)
+    await burst.report(second)
+    burst.expect_complete(second)
+    await env.clock.cycles(100)
+    await burst.report(third)
+    burst.expect_complete(third)
+    await burst.finish()
+    assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
+    rig.stop()
+    await check_settled(env)

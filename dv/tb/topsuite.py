@@ -97,6 +97,7 @@ SUITE = (
     ("timeout_ring_held", timeouttests.timeout_ring_held, (FULL,), {}),
     ("timeout_ring_held_responder", timeouttests.timeout_ring_held_responder, (FULL,), {}),
     ("followed_exchange_not_dropped", timeouttests.followed_exchange_not_dropped, (FULL,), {}),
+    ("followed_exchange_timeout", timeouttests.followed_exchange_timeout, (FULL,), {}),
     ("frame_takes_free_lane", timeouttests.frame_takes_free_lane, (FULL,), {}),
     ("frame_takes_delivered_lane", timeouttests.frame_takes_delivered_lane, (FULL,), {}),
 )
