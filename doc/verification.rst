@@ -1989,12 +1989,11 @@ with its reason. Failing tests stay in the suite and are listed in
    * - ``top_full_timeout_ring_held`` fails: a responder exchange at an
        ``XCHG_TIMEOUT`` of 0 does not end while a peer frame waits for a
        lane whose record cannot be delivered
-     - The frame's lane stall holds stage 2, as listed above, so the
-       responder's open is applied only once the ring is released, and the
-       exchange then ends at the timeout in force. No second request came
-       in the 6,148 cycles the ring was held, where 516 are allowed, and
-       the matcher checker's stall bound fails from about 3,800 cycles into
-       the stall.
+     - The frame's lane stall holds stage 2, as listed above. No second
+       request of the responder came in the 6,148 cycles the ring was held,
+       where 516 are allowed, and the matcher checker's stall bound fails
+       from about 3,800 cycles into the stall. The exchange ended only about
+       50,000 cycles after the release, the timeout restored by then.
    * - ``top_full_followed_exchange_not_dropped`` fails: the first exchange
        ends ``XST_NO_REPORT`` with t3 at 0
      - The RTL still ends the older of two open exchanges when a third
