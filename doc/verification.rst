@@ -356,8 +356,8 @@ later echo as the first path.
        first two exchanges of an initiator burst complete and wait for
        delivery in both lanes, so the third peer frame must wait. With
        ``XCHG_TIMEOUT`` at 0, its least value, a responder session of three
-       exchanges is never answered. Each of its exchanges must end within
-       352 cycles of its stamp. The end is seen as the session's next
+       exchanges is never answered. Its first two exchanges must each end
+       within 352 cycles of their stamps. The end is seen as the session's next
        request, which may add 164 cycles (the open's issue, one tick of 100
        cycles and the dispatch). The ring is held for at least 6,000 cycles,
        and then every record and the summary must match the model.

@@ -497,8 +497,8 @@ async def timeout_ring_held(env):
     (G = 2, the end due at most 352 cycles after the stamp), a responder
     session of three exchanges is started and never answered.
 
-    The end of each of its exchanges is observed as the cycle in which the
-    MAC takes the session's next request, because the timeout gives
+    The ends of its first two exchanges are timed, each observed as the
+    cycle in which the MAC takes the session's next request, because the timeout gives
     OUT_NEXT and the scheduler places the session one tick (100 cycles)
     ahead. The stamp is no earlier than the request of the exchange. The
     gap between two requests may therefore exceed the bound by at most 20
@@ -570,8 +570,8 @@ async def timeout_ring_held_responder(env):
     The ring's write address channel is held and the host interface is
     filled with failed exchanges, so no record can be delivered. With
     XCHG_TIMEOUT at 0, a responder session of three exchanges is started
-    and never answered. Each end is observed as the next request of the
-    session, as in timeout_ring_held, which adds at most 20 + 100 + 44
+    and never answered. The ends of the first two are timed by the next
+    request of the session, as in timeout_ring_held, which adds at most 20 + 100 + 44
     cycles to the bound of 352. After at least 5,000 cycles the ring is
     released, and every record must match the model (the three exchanges
     XST_TIMEOUT with no stamps).
