@@ -380,7 +380,11 @@ later echo as the first path.
        acknowledgment never comes, with ``XCHG_TIMEOUT`` at 20,000 cycles.
        The first exchange must end ``XST_TIMEOUT`` with t1 and t4 from its
        follow-up, t2 from its RX answer and t3 at 0, and the summary counts
-       it dropped, as the model gives them.
+       it dropped, as the model gives them. ``mac_rx_ready`` stays low while
+       the third frame waits, and must rise more than 20,000 and at most
+       21,428 cycles after the first frame was taken (the bound of 21,108
+       at G = 8, 20 cycles for the open and 300 for the delivery that frees
+       the lane).
    * - ``frame_takes_free_lane``
      - AP-full
      - With the ring held and the host interface full, the first exchange

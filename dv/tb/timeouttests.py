@@ -46,6 +46,10 @@ def latest_end(timeout):
 OPEN_SLACK = 20
 DISPATCH_SLACK = 44
 
+# An ended initiator exchange reaches the ring through the averaging unit and
+# the host interface before its lane is free again.
+DELIVERY_SLACK = 300
+
 
 class Rig:
     """Sends every request to the handler of its session, and keeps the expected records"""
@@ -255,6 +259,7 @@ class Exchange:
         self.tx = None
         self.ack_tag = None
         self.rx_done = None
+        self.taken = None
         self.follow_up = None
 
 
@@ -321,6 +326,7 @@ class Burst:
         text = f" with the follow-up of {follow_up.token}" if follow_up is not None else ""
         if limit is None:
             await env.mac.rx.send(event)
+            xchg.taken = env.mac.rx.sent[-1][0]
             await tones
             await wait_measurements(env, finished + 1)
             env.log(f"frame {xchg.token}{text} taken and measured")
@@ -774,8 +780,15 @@ async def followed_exchange_timeout(env):
     t3 at 0, as the model gives it, and the third frame then takes its lane.
     Every record and the summary (one exchange dropped) must match the
     model.
+
+    The end is timed by mac_rx_ready, which stays low while the third frame
+    waits for a lane. It must rise more than 20,000 cycles after the first
+    frame was taken, because the stamp comes no earlier, and at most
+    21,108 cycles (G = 8) plus 20 for the open and 300 for the delivery of
+    the record that frees the lane.
     """
-    rig = await setup(env, xchg_timeout=20000)
+    timeout = 20000
+    rig = await setup(env, xchg_timeout=timeout)
     burst = Burst(rig, 15, exchanges=3)
     await burst.start()
 
@@ -793,7 +806,14 @@ async def followed_exchange_timeout(env):
     await third.rx_done.wait()
     await env.clock.cycles(300)
     waited = await wait_rx_ready(env, 40000)
-    env.log(f"RX port ready again {waited} cycles after the third frame was taken")
+    age = env.clock.now() - first.taken
+    allowed = latest_end(timeout) + OPEN_SLACK + DELIVERY_SLACK
+    env.log(f"RX port ready again {waited} cycles after the third frame was taken, "
+            f"{age} after the first frame, {timeout + 1} to {allowed} allowed")
+    failures = []
+    if not timeout < age <= allowed:
+        failures.append(f"the third frame left its register {age} cycles after the first "
+                        f"frame, {timeout + 1} to {allowed} allowed")
     await burst.acknowledge(third)
     await env.clock.cycles(300)
     await burst.report(second)
@@ -805,3 +825,4 @@ async def followed_exchange_timeout(env):
     assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
     rig.stop()
     await check_settled(env)
+    assert not failures, failures[0]
