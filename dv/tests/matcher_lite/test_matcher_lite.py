@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "matcher_unit")
 from matcher_cases import (eval_beside_retire, retire_beside_open,  # noqa: E402
                            retire_beside_open_full, timeout_under_flood)
 from matcher_cases import setup as setup_with  # noqa: E402
+from matcher_cases import timeout_edges, timeouts_while_held  # noqa: E402
 from matcher_env import (MASK48, MEAS_DONE, MEAS_TX, OUT_NEXT, OUT_RETRY, RXK_FRAME,  # noqa: E402
                          RXK_REPORT, TXK_ACK, TXS_NO_ACK, TXS_SENT, MatcherEnv)
 
@@ -138,3 +139,22 @@ async def test_lite_timeout_under_flood(dut):
     env = await setup_with(dut, report_timeout=1 << 20)
     for index, timeout in enumerate((100, 1000, 5000)):
         await timeout_under_flood(env, timeout, index, list(range(16)), 20)
+
+
+@cocotb.test()
+async def test_lite_timeout_wrap_edge_held_records(dut):
+    """The least exchange timeout while the host holds off every acceptance for 3000 cycles;
+    slots opened in that time still end TIMEOUT inside the stated window."""
+    env = await setup_with(dut, report_timeout=1 << 20)
+    sessions = [30, 31, 32, 33, 34]
+    await timeouts_while_held(env, 0, sessions, 10, hold=3000, gap=700)
+    await env.wait_for(lambda: env.credits == len(sessions), what="credits")
+    assert env.counters()["protocol"] == 0 and env.counters()["join_unmatched"] == 0
+
+
+@cocotb.test()
+async def test_lite_timeout_bounds_at_shift_edges(dut):
+    """Exchange timeouts of 0, 127, 128, 511 and 512 cycles, each on eight slots opened a cycle
+    apart, end inside the stated window."""
+    env = await setup_with(dut)
+    await timeout_edges(env, [0, 127, 128, 511, 512], list(range(50, 58)), 60)

@@ -338,3 +338,96 @@ async def timeout_under_flood(env, timeout, round_index, timed, spare, report_se
     await env.idle(20)
     change = counter_change(env, before)
     assert change["protocol"] == 0 and change["join_unmatched"] == 0, change
+
+
+# Timeout bounds with a tick of at least four cycles
+
+# The earliest an open can take its stamp: it issues in the cycle after it is given and acts
+# two cycles later
+OPEN_TO_EARLIEST_STAMP = 3
+
+
+def timeout_shift(timeout):
+    """The tick's shift G: the smallest of at least 2 that brings the timeout below 128."""
+    shift = 2
+    while timeout >> shift >= 128:
+        shift += 1
+    return shift
+
+
+def timeout_window(timeout):
+    """Cycles from an open to its TIMEOUT record, as (earliest, latest). The slot ends no sooner
+    than the timeout + 1 after its stamp and no later than 3 x 2^G + 340 past the timeout; the
+    open's and the record's own latency widen the window."""
+    early = timeout + 1 + OPEN_TO_EARLIEST_STAMP
+    late = timeout + 3 * (1 << timeout_shift(timeout)) + 340 + OPEN_TO_STAMP + END_TO_RECORD
+    return early, late
+
+
+async def timeouts_in_window(env, timeout, sessions, token, gap=1, what="timeouts"):
+    """Open a responder exchange that gets no event on each session, gap cycles apart, and
+    check that each ends TIMEOUT inside the window of timeout_window."""
+    early, late = timeout_window(timeout)
+    env.dut.xchg_timeout.value = timeout
+    await env.idle(2)
+    done = {session: len(records_of(env, session)) for session in sessions}
+    opened = {}
+    for session in sessions:
+        opened[session] = env.cycle + 1
+        env.open(session, token)
+        await env.idle(gap)
+    limit = late + 200
+    try:
+        await env.wait_for(lambda: all(len(records_of(env, session)) > done[session]
+                                       for session in sessions), limit=limit,
+                           what="TIMEOUT records")
+    except AssertionError:
+        seen = {session: [(r["status"], r["cycle"] - opened[session])
+                          for r in records_of(env, session)[done[session]:]]
+                for session in sessions}
+        raise AssertionError(f"{what}, timeout {timeout}: expected a TIMEOUT record {early} to "
+                             f"{late} cycles after each open; seen by cycle {env.cycle} "
+                             f"(session: status, cycles after the open) {seen}") from None
+    spans = {}
+    for session in sessions:
+        record = records_of(env, session)[done[session]]
+        assert record["status"] == "TIMEOUT" and record["token"] == token, record
+        spans[session] = record["cycle"] - opened[session]
+    env.log.info("%s, timeout %d (G %d): expected records %d to %d cycles after their opens, "
+                 "seen %d to %d", what, timeout, timeout_shift(timeout), early, late,
+                 min(spans.values()), max(spans.values()))
+    for session, span in spans.items():
+        assert early <= span <= late, \
+            f"{what}: session {session} record {span} cycles after its open, window {early} to {late}"
+    return spans
+
+
+async def timeout_edges(env, timeouts, sessions, first_token):
+    """Exchange timeouts at the edges of the tick's shift, each on staggered slots."""
+    token = first_token
+    for timeout in timeouts:
+        await timeouts_in_window(env, timeout, sessions, token, gap=1,
+                                 what=f"timeout {timeout} at a shift edge")
+        await env.wait_for(lambda: not env.pending_accept, what="acceptances")
+        await env.idle(20)
+        token = next_token(token)
+
+
+async def timeouts_while_held(env, timeout, sessions, token, hold, gap):
+    """The host holds off every acceptance for hold cycles while responder slots with the given
+    exchange timeout are opened gap cycles apart. Each still ends TIMEOUT inside its window."""
+    tags = Tags(150)
+    env.hold_accepts = True
+    responder(env, tags, sessions[0], token, 777, 888)
+    await env.wait_for(lambda: records_of(env, sessions[0]), what="held record")
+    held_from = env.cycle
+    accepted = len(env.accepts)
+    await timeouts_in_window(env, timeout, sessions[1:], next_token(token), gap=gap,
+                             what="timeouts with acceptances held")
+    assert len(env.accepts) == accepted, "a record was accepted while acceptances were held"
+    await until(env, held_from + hold)
+    env.log.info("acceptances held for %d cycles, %d records wait", env.cycle - held_from,
+                 len(env.pending_accept))
+    env.dut.xchg_timeout.value = 2000
+    release_accepts(env, env.cycle + 2)
+    await env.wait_for(lambda: not env.pending_accept, what="acceptances")

@@ -1,5 +1,6 @@
 """Directed and random tests of the MAC event matcher."""
 import random
+from collections import deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
@@ -11,6 +12,8 @@ from matcher_cases import (Tags, counter_change, eval_beside_retire, finish_repo
 from matcher_env import (JOIN_CANCEL, MASK48, MEAS_DONE, MEAS_DROP_INCMP, MEAS_TX, OUT_BURST_END,
                          OUT_NEXT, OUT_RETRY, RXK_FRAME, RXK_REPORT, RXK_RESPONSE, TXK_ACK,
                          TXS_ACKED, TXS_NO_ACK, TXS_SENT, MatcherEnv, dump_slots)
+from matcher_cases import (END_TO_RECORD, timeout_edges, timeout_shift,  # noqa: E402
+                           timeouts_in_window)
 
 
 async def setup(dut, **kwargs):
@@ -2048,3 +2051,482 @@ async def test_ack_names_newer_candidate(dut):
                      "seen %s", "before" if ack_first else "after", burst.t2(5) + 300, seen)
         burst.check({4: "NO_REPORT", 5: "COMPLETE"})
         no_change(env, before, "acknowledgment of the newer exchange")
+
+
+# Drop, lane and timeout rules of a burst's peer frames
+
+FAR = 1 << 40
+
+
+class Peer:
+    """One peer frame of a burst with its answers, acknowledgment and follow-up stamps."""
+
+    def __init__(self, env, tags, session, token, chain=2, snr=41, los=9, causes=0b101, cfo=-321):
+        self.env = env
+        self.tags = tags
+        self.session = session
+        self.token = token
+        self.rx_tag, self.tx_tag = tags(), tags()
+        self.t2 = 1_000_000 * (session + 1) + 1_000 * token
+        self.t3 = self.t2 + 450
+        self.t1 = 500_000 * (session + 1) + 7 * token
+        self.t4 = self.t1 + 1_900
+        self.answer = dict(chain=chain, snr=snr, los=los, integrity=causes, cfo=cfo)
+
+    def send(self, hold_rx=False, hold_tx=False, ack=True, fu=None):
+        env = self.env
+        env.frame(self.rx_tag, MEAS_DONE, self.t2, delay=FAR if hold_rx else 0, **self.answer)
+        env.frame(self.tx_tag, MEAS_TX, self.t3, delay=FAR if hold_tx else 0)
+        env.rx(self.session, self.token, self.rx_tag, kind=RXK_FRAME,
+               fu=fu.follow_up() if fu is not None else None, delay=1)
+        if ack:
+            self.ack()
+
+    def ack(self, delay=3):
+        self.env.txd(self.session, self.token, self.tx_tag, kind=TXK_ACK, status=TXS_SENT,
+                     delay=delay)
+
+    def follow_up(self):
+        return (self.token, self.t1, self.t4)
+
+    def report(self, delay=2):
+        self.env.rx(self.session, next_token(self.token), self.tags(), kind=RXK_REPORT,
+                    fu=self.follow_up(), delay=delay)
+
+    def records(self):
+        return [r for r in records_of(self.env, self.session) if r["token"] == self.token]
+
+    def claimed(self):
+        return requested(self.env, self.rx_tag)
+
+    def slot(self):
+        return claim_of(self.env, self.rx_tag)[1]
+
+    def expected(self, status, burst_seq, flag=0, t2=True, t3=True, fu=True):
+        """Record fields by the record table, with the stamps that arrived."""
+        answer = self.answer if t2 else dict(chain=0, snr=0, los=0, integrity=0)
+        return dict(rtype=1, status=status, session=self.session, token=self.token, role=1,
+                    t1=self.t1 if fu else 0, t2=self.t2 if t2 else 0, t3=self.t3 if t3 else 0,
+                    t4=self.t4 if fu else 0, toa_valid=int(t2), toa_chain=answer["chain"],
+                    snr=answer["snr"], los=answer["los"], retries=0,
+                    burst_seq=burst_seq & 0xFFF, integrity=(answer["integrity"] & 7) | flag << 3)
+
+
+def next_token(token):
+    return token % 255 + 1
+
+
+def claim_of(env, tag):
+    """(cycle, slot) of the first claim of a tag, or (None, None)."""
+    for item in env.join_log:
+        if item[0] == "request" and item[4] == tag and item[2] != JOIN_CANCEL:
+            return item[1], item[3]
+    return None, None
+
+
+def hold_answer(env, tag):
+    if tag in env.frames:
+        env.frames[tag]["ready"] = FAR
+    env.answers = [(FAR if item[2] == tag else item[0], *item[1:]) for item in env.answers]
+
+
+def release_answer(env, tag, delay=1):
+    due = env.cycle + delay
+    if tag in env.frames:
+        env.frames[tag]["ready"] = due
+    env.answers = [(min(item[0], due) if item[2] == tag else item[0], *item[1:])
+                   for item in env.answers]
+
+
+def answered(env, tag):
+    return any(item[0] == "answer" and item[3] == tag for item in env.join_log)
+
+
+def accept_first(env, start):
+    """Accept only the oldest waiting record, in cycle start."""
+    env.pending_accept = deque([start] + [FAR] * (len(env.pending_accept) - 1))
+    env.hold_accepts = False
+
+
+def check_fields(record, expected, what):
+    wrong = {key: (record[key], value) for key, value in expected.items() if record[key] != value}
+    text = ", ".join(f"{key} seen {seen} expected {want}" for key, (seen, want) in wrong.items())
+    assert not wrong, f"{what}: {text}"
+
+
+def check_transfer(env, peer, avg_slot, stamps_valid, record):
+    mine = [item for item in env.avgs if item["session"] == peer.session and
+            item["t1"] == record["t1"] and item["t2"] == record["t2"] and
+            item["t3"] == record["t3"] and item["t4"] == record["t4"]]
+    assert len(mine) == 1, f"token {peer.token}: averaging transfers {mine}"
+    item = mine[0]
+    assert item["avg_slot"] == avg_slot and item["stamps_valid"] == stamps_valid, item
+    assert item["integrity"] == record["integrity"] & 7, item
+    if record["toa_valid"]:
+        assert item["cfo"] == peer.answer["cfo"], item
+
+
+async def rx_ready_high(env, cycles):
+    """How many of the next cycles have rx.ready high."""
+    high = 0
+    for _ in range(cycles):
+        await FallingEdge(env.dut.clk)
+        await ReadOnly()
+        high += int(env.dut.rx_ready.value)
+    return high
+
+
+async def wait_claim(env, peer, limit, what):
+    """Wait up to limit cycles for the RX claim of a peer frame."""
+    start = env.cycle
+    for _ in range(limit):
+        if peer.claimed():
+            return env.cycle - start
+        await env.idle(1)
+    raise AssertionError(f"{what}: expected the RX claim of frame {peer.token} within {limit} "
+                         f"cycles, seen none")
+
+
+async def followed_exchange_left_open(env, tags, session, burst_seq, tx_answer):
+    """Frame A waits for its joins, with its answers held back, when frame B brings A's
+    follow-up and opens the second lane. Frame C then finds both exchanges open."""
+    await start_burst(env, session, 20, exchanges=4, avg_slot=5, tag=tags(), burst_seq=burst_seq)
+    first, second, third = (Peer(env, tags, session, token) for token in (31, 32, 33))
+
+    # Send A with both answers held
+    opened = env.cycle
+    first.send(hold_rx=True, hold_tx=True)
+    await env.wait_for(lambda: first.claimed() and requested(env, first.tx_tag),
+                       what="both claims of A")
+    if tx_answer:
+        release_answer(env, first.tx_tag)
+        await env.wait_for(lambda: answered(env, first.tx_tag), what="TX answer of A")
+
+    # Send B with A's follow-up and let it complete locally
+    second.send(fu=first)
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == 1,
+                       what="local outcome of B")
+    settled = env.cycle
+    await env.idle(20)
+    assert not first.records(), f"A ended early: {first.records()}"
+
+    # Send C, which must wait while A and B are open
+    third.send(ack=False)
+    await env.idle(30)
+    high = await rx_ready_high(env, 200)
+    seen = [r["status"] for r in first.records()]
+    env.log.info("frame C with A (follow-up in, joins out) and B open: expected no record of A, "
+                 "no claim of C and rx.ready low; seen records of A %s, claim of C %s, rx.ready "
+                 "high in %d of 200 cycles", seen, third.claimed(), high)
+    assert not seen, f"A must not end while its joins are out, seen {seen}"
+    assert not third.claimed(), "C claimed a lane while both exchanges were open"
+    assert high == 0, f"rx.ready was high in {high} cycles while C waited"
+    return first, second, third, opened, settled
+
+
+async def finish_three(env, session, second, third, before, burst_seq):
+    """C claims A's lane after A's record; then B and C complete with their reports."""
+    third.ack(delay=1)
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == 3,
+                       what="local outcomes of A, B and C")
+    env.close(session)
+    second.report()
+    third.report(delay=8)
+    await env.wait_for(lambda: outcomes_of(env, session, OUT_BURST_END) and env.credits == 2,
+                       what="burst end")
+    await env.idle(20)
+    for peer in (second, third):
+        records = peer.records()
+        assert len(records) == 1, f"token {peer.token}: records {records}"
+        check_fields(records[0], peer.expected("COMPLETE", burst_seq), f"record of {peer.token}")
+        check_transfer(env, peer, 5, 1, records[0])
+    no_change(env, before, "burst with a followed exchange left open")
+
+
+@cocotb.test()
+async def test_drop_keeps_followed_exchange(dut):
+    """Exchange A has its follow-up but still waits for its joins when a third frame C finds
+    A and B open. A is not ended NO_REPORT, C waits with rx.ready low, and once A's answers
+    come A ends COMPLETE with all four stamps and C takes A's lane."""
+    env = await setup(dut, report_timeout=1 << 20, xchg_timeout=1 << 20)
+    tags = Tags()
+    session, burst_seq = 3, 0x5A7C
+    env.floor_rule = lambda item: int(item["t1"] == 500_000 * (session + 1) + 7 * 31)
+    before = env.counters()
+    first, second, third, _, _ = await followed_exchange_left_open(env, tags, session,
+                                                                   burst_seq, tx_answer=False)
+
+    # Let A's answers come
+    release_answer(env, first.rx_tag)
+    release_answer(env, first.tx_tag, delay=3)
+    await env.wait_for(lambda: first.records(), what="record of A")
+    record = first.records()[0]
+    env.log.info("A's answers released: expected COMPLETE with t1 %d t2 %d t3 %d t4 %d, seen %s "
+                 "with t1 %d t2 %d t3 %d t4 %d", first.t1, first.t2, first.t3, first.t4,
+                 record["status"], record["t1"], record["t2"], record["t3"], record["t4"])
+    check_fields(record, first.expected("COMPLETE", burst_seq, flag=1), "record of A")
+    check_transfer(env, first, 5, 1, record)
+
+    # C takes A's lane after A's record
+    await wait_claim(env, third, 400, "C after A's record")
+    claimed, slot = claim_of(env, third.rx_tag)
+    env.log.info("expected C in A's lane %d after A's record at %d, seen lane %d at %d",
+                 first.slot(), record["cycle"], slot, claimed)
+    assert slot == first.slot() and claimed > record["cycle"]
+    await finish_three(env, session, second, third, before, burst_seq)
+
+
+@cocotb.test()
+async def test_frame_waits_followed_exchange_timeout(dut):
+    """As above, but A's t2 answer never comes. A ends TIMEOUT by its exchange timeout with t1
+    and t4 from the follow-up and its t3, C waits until then and takes A's lane."""
+    timeout = 1500
+    env = await setup(dut, report_timeout=1 << 20, xchg_timeout=timeout)
+    tags = Tags()
+    session, burst_seq = 6, 0x0123
+    env.floor_rule = lambda item: int(item["t1"] == 500_000 * (session + 1) + 7 * 31)
+    before = env.counters()
+    first, second, third, opened, settled = await followed_exchange_left_open(
+        env, tags, session, burst_seq, tx_answer=True)
+
+    # Wait for A's exchange timeout
+    early, late = timeout + 1, timeout + 3 * (1 << timeout_shift(timeout)) + 340 + \
+        END_TO_RECORD + 16
+    await env.wait_for(lambda: first.records(), limit=timeout + late + 400, what="record of A")
+    record = first.records()[0]
+    env.log.info("A without its t2: expected TIMEOUT t1 %d t2 0 t3 %d t4 %d, %d cycles or more "
+                 "after its frame and at most %d after B's outcome; seen %s t1 %d t2 %d t3 %d t4 "
+                 "%d, %d and %d cycles", first.t1, first.t3, first.t4, early, late,
+                 record["status"], record["t1"], record["t2"], record["t3"], record["t4"],
+                 record["cycle"] - opened, record["cycle"] - settled)
+    check_fields(record, first.expected("TIMEOUT", burst_seq, flag=1, t2=False), "record of A")
+    check_transfer(env, first, 5, 0, record)
+    assert record["cycle"] - opened >= early, "A ended before its timeout"
+    assert record["cycle"] - settled <= late, "A ended after the bound"
+    assert any(item[0] == "request" and item[2] == JOIN_CANCEL and item[4] == first.rx_tag
+               for item in env.join_log), "A's RX claim was not cancelled"
+
+    # C takes A's lane after A's record
+    await wait_claim(env, third, 400, "C after A's record")
+    claimed, slot = claim_of(env, third.rx_tag)
+    env.log.info("expected C in A's lane %d after A's record at %d, seen lane %d at %d",
+                 first.slot(), record["cycle"], slot, claimed)
+    assert slot == first.slot() and claimed > record["cycle"]
+    await finish_three(env, session, second, third, before, burst_seq)
+
+
+async def lane_round(env, peers, session, count):
+    """Send a frame with its acknowledgment and wait for its local outcome."""
+    for peer in peers:
+        peer.send()
+        count += 1
+        await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == count,
+                           what=f"local outcome of {peer.token}")
+    return count
+
+
+@cocotb.test()
+async def test_lane_takes_free_secondary(dut):
+    """Neither lane holds an open exchange. With the primary's ended exchange waiting for its
+    acceptance, the next frame takes the free secondary at once; with the secondary's
+    waiting, it takes the free primary."""
+    env = await setup(dut)
+    tags = Tags()
+    session = 4
+    await start_burst(env, session, 20, exchanges=4, avg_slot=3, tag=tags())
+    before = env.counters()
+    first, second, third = (Peer(env, tags, session, token) for token in (31, 32, 33))
+    count = await lane_round(env, [first], session, 0)
+    primary = first.slot()
+
+    # End the primary's exchange and hold its acceptance
+    env.hold_accepts = True
+    first.report()
+    await env.wait_for(lambda: first.records(), what="record of 31")
+    await env.idle(20)
+    accepted = len(env.accepts)
+    second.send()
+    waited = await wait_claim(env, second, 200, "primary undelivered, secondary free")
+    env.log.info("primary %d undelivered: expected 32 in the other lane without waiting, seen "
+                 "lane %d after %d cycles, %d acceptances since", primary, second.slot(), waited,
+                 len(env.accepts) - accepted)
+    assert second.slot() != primary and len(env.accepts) == accepted
+    release_accepts(env, env.cycle + 2)
+    count += 1
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == count,
+                       what="local outcome of 32")
+    secondary = second.slot()
+
+    # End the secondary's exchange and hold its acceptance
+    env.hold_accepts = True
+    second.report()
+    await env.wait_for(lambda: second.records(), what="record of 32")
+    await env.idle(20)
+    accepted = len(env.accepts)
+    third.send()
+    waited = await wait_claim(env, third, 200, "secondary undelivered, primary free")
+    env.log.info("secondary %d undelivered: expected 33 in the primary %d, seen lane %d after %d "
+                 "cycles", secondary, primary, third.slot(), waited)
+    assert third.slot() == primary and len(env.accepts) == accepted
+    release_accepts(env, env.cycle + 2)
+    count += 1
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == count,
+                       what="local outcome of 33")
+    env.close(session)
+    third.report()
+    await env.wait_for(lambda: outcomes_of(env, session, OUT_BURST_END) and env.credits == 2,
+                       what="burst end")
+    for peer in (first, second, third):
+        check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
+    no_change(env, before, "lane choice")
+
+
+@cocotb.test()
+async def test_frame_waits_both_lanes_undelivered(dut):
+    """Both lanes hold ended exchanges whose records wait for acceptance. The next frame waits
+    with rx.ready low and takes the lane delivered first: the secondary, then the primary."""
+    env = await setup(dut)
+    tags = Tags()
+    session = 5
+    await start_burst(env, session, 20, exchanges=6, avg_slot=4, tag=tags())
+    before = env.counters()
+    peers = {token: Peer(env, tags, session, token) for token in range(31, 36)}
+    count = await lane_round(env, [peers[31], peers[32]], session, 0)
+    lanes = {"primary": peers[31].slot(), "secondary": peers[32].slot()}
+    assert lanes["primary"] != lanes["secondary"], lanes
+
+    # Each round ends both lanes, the named one first, and a frame waits for them
+    rounds = [("secondary", 32, 31, 33), ("primary", 34, 33, 35)]
+    for index, (lane, ends_first, ends_second, waiting) in enumerate(rounds):
+        if index:
+            count = await lane_round(env, [peers[34]], session, count)
+            assert peers[34].slot() == lanes["primary"], "34 did not take the free primary"
+        env.hold_accepts = True
+        peers[ends_first].report()
+        await env.wait_for(lambda: peers[ends_first].records(), what=f"record of {ends_first}")
+        peers[ends_second].report()
+        await env.wait_for(lambda: peers[ends_second].records(), what=f"record of {ends_second}")
+        await env.idle(20)
+        frame = peers[waiting]
+        frame.send(ack=False)
+        await env.idle(30)
+        high = await rx_ready_high(env, 200)
+        env.log.info("both lanes undelivered: expected no claim of %d and rx.ready low, seen "
+                     "claim %s, rx.ready high in %d of 200 cycles", waiting, frame.claimed(), high)
+        assert not frame.claimed() and high == 0
+        accepted = len(env.accepts)
+        accept_first(env, env.cycle + 2)
+        await wait_claim(env, frame, 300, f"{lane} delivered first")
+        env.log.info("%s delivered first: expected %d in lane %d, seen lane %d with %d "
+                     "acceptances", lane, waiting, lanes[lane], frame.slot(),
+                     len(env.accepts) - accepted)
+        assert frame.slot() == lanes[lane] and len(env.accepts) == accepted + 1
+        frame.ack(delay=1)
+        release_accepts(env, env.cycle + 2)
+        count += 1
+        await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == count,
+                           what=f"local outcome of {waiting}")
+
+    env.close(session)
+    peers[35].report()
+    await env.wait_for(lambda: outcomes_of(env, session, OUT_BURST_END) and env.credits == 2,
+                       what="burst end")
+    for peer in peers.values():
+        check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
+    no_change(env, before, "both lanes undelivered")
+
+
+@cocotb.test()
+async def test_timeout_wrap_edge_held_records(dut):
+    """The least exchange timeout and then the least report timeout, while the host holds off
+    every acceptance for 3000 cycles and a peer frame waits for its lane. Slots opened in that
+    time still end TIMEOUT or NO_REPORT inside the stated bounds."""
+    least, hold = 0, 3000
+    env = await setup(dut, xchg_timeout=3000, report_timeout=1 << 20)
+    tags = Tags()
+    owner, other = 2, 3
+    await start_burst(env, owner, 20, exchanges=6, avg_slot=1, tag=tags())
+    await start_burst(env, other, 40, exchanges=2, avg_slot=2, tag=tags())
+    before = env.counters()
+    peers = {token: Peer(env, tags, owner, token) for token in range(31, 36)}
+    count = await lane_round(env, [peers[31], peers[32]], owner, 0)
+
+    # Fill both lanes with ended, undelivered exchanges, then make a frame wait
+    async def lanes_held(tokens, waiting):
+        env.hold_accepts = True
+        for token in tokens:
+            peers[token].report()
+            await env.wait_for(lambda: peers[token].records(), what=f"record of {token}")
+        await env.idle(20)
+        peers[waiting].send(ack=False)
+        await env.idle(30)
+        assert not peers[waiting].claimed(), f"{waiting} claimed a lane that was not free"
+        return env.cycle
+
+    async def release(waiting):
+        release_accepts(env, env.cycle + 2)
+        await wait_claim(env, peers[waiting], 400, "frame after the acceptances")
+        peers[waiting].ack(delay=1)
+
+    # Least exchange timeout on responder slots opened across the hold
+    held_from = await lanes_held([31, 32], 33)
+    await timeouts_in_window(env, least, [8, 9, 10, 11], 70, gap=700,
+                             what="least exchange timeout, frame waiting")
+    assert not peers[33].claimed() and len(env.pending_accept) == 6
+    await until(env, held_from + hold)
+    env.dut.xchg_timeout.value = 3000
+    await release(33)
+    count += 1
+    await env.wait_for(lambda: len(outcomes_of(env, owner, OUT_NEXT)) == count,
+                       what="local outcome of 33")
+    count = await lane_round(env, [peers[34]], owner, count)
+
+    # Least report timeout on the other burst's exchange, which reaches its report state
+    # during the hold
+    guest = Peer(env, tags, other, 51)
+    guest.send(hold_rx=True)
+    await env.wait_for(lambda: guest.claimed() and answered(env, guest.tx_tag),
+                       what="claims of the other burst's frame")
+    held_from = await lanes_held([33, 34], 35)
+    env.dut.report_timeout.value = least
+    await env.idle(100)
+    release_answer(env, guest.rx_tag)
+    await env.wait_for(lambda: outcomes_of(env, other, OUT_NEXT), what="local outcome of 51")
+    local = outcomes_of(env, other, OUT_NEXT)[0]["cycle"]
+    last = last_answer(env, [guest.rx_tag, guest.tx_tag])
+    early, late = least + 1, least + 3 * 4 + 340 + END_TO_RECORD + 16
+    await env.wait_for(lambda: guest.records(), limit=late + 200, what="record of 51")
+    record = guest.records()[0]
+    env.log.info("least report timeout, frame waiting: expected NO_REPORT %d or more cycles after "
+                 "the last answer and at most %d after the local outcome, seen %s after %d and "
+                 "%d", early, late, record["status"], record["cycle"] - last,
+                 record["cycle"] - local)
+    assert record["status"] == "NO_REPORT"
+    assert early <= record["cycle"] - last and record["cycle"] - local <= late
+    assert not peers[35].claimed()
+    await until(env, held_from + hold)
+    env.dut.report_timeout.value = 1 << 20
+    await release(35)
+    count += 1
+    await env.wait_for(lambda: len(outcomes_of(env, owner, OUT_NEXT)) == count,
+                       what="local outcome of 35")
+
+    # Finish both bursts
+    env.close(owner)
+    env.close(other)
+    peers[35].report()
+    await env.wait_for(lambda: outcomes_of(env, owner, OUT_BURST_END) and
+                       outcomes_of(env, other, OUT_BURST_END), what="burst ends")
+    await env.idle(40)
+    assert env.credits == 4 + 4, env.credit_log
+    for peer in peers.values():
+        check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
+    no_change(env, before, "timeouts while acceptances are held")
+
+
+@cocotb.test()
+async def test_timeout_bounds_at_shift_edges(dut):
+    """Exchange timeouts of 0, 127, 128, 511 and 512 cycles, each on eight slots opened a cycle
+    apart, end inside the stated window."""
+    env = await setup(dut)
+    await timeout_edges(env, [0, 127, 128, 511, 512], list(range(1, 9)), 60)
