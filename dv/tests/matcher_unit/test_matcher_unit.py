@@ -2530,3 +2530,126 @@ async def test_timeout_bounds_at_shift_edges(dut):
     apart, end inside the stated window."""
     env = await setup(dut)
     await timeout_edges(env, [0, 127, 128, 511, 512], list(range(1, 9)), 60)
+
+
+
+async def local_outcome(env, session, count, what):
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) >= count,
+                       what=f"local outcome of {what}")
+
+
+@cocotb.test()
+async def test_lane_retire_beside_lane_pass(dut):
+    """One lane's ended exchange retires when its record is accepted, from 6 cycles before to 8
+    after a peer frame that takes a lane of the same burst. The burst keeps its count: the next
+    frame takes the other lane, a frame past the limit is counted no_burst, and the burst ends
+    once with its two credits."""
+    env = await setup(dut)
+    tags = Tags()
+    for index, offset in enumerate(range(-6, 9)):
+        session = 1 + index % 7
+        token = 20 + index
+        await start_burst(env, session, token, exchanges=3, avg_slot=index % 8, tag=tags())
+        before = env.counters()
+        credits = env.credits
+        base = len(outcomes_of(env, session, OUT_NEXT))
+        peers = [Peer(env, tags, session, 40 + 4 * index + number) for number in range(4)]
+        await lane_round(env, peers[:1], session, base)
+        env.hold_accepts = True
+        peers[0].report()
+        await env.wait_for(lambda: peers[0].records(), what="record of the first exchange")
+        await env.idle(10)
+
+        # Accept the first record beside the second frame
+        release = env.cycle + 8
+        for cycle, step in sorted([(release, "accept"), (release + offset, "frame")]):
+            await until(env, cycle)
+            if step == "accept":
+                release_accepts(env, cycle)
+            else:
+                peers[1].send()
+        await local_outcome(env, session, base + 2, "the second exchange")
+        peers[2].send(fu=peers[1])
+        await local_outcome(env, session, base + 3, "the third exchange")
+
+        # Send a frame past the limit, then close
+        peers[3].send(ack=False)
+        await env.idle(60)
+        env.close(session)
+        peers[2].report()
+        await env.wait_for(lambda: outcomes_of(env, session, OUT_BURST_END) and
+                           env.credits == credits + 2, what="burst end")
+        await env.idle(30)
+        change = counter_change(env, before)
+        lanes = [peer.slot() for peer in peers[:3]]
+        seen = {peer.token: [r["status"] for r in peer.records()] for peer in peers}
+        env.log.info("frame %+d cycles from the acceptance: expected the second and third in "
+                     "different lanes, three COMPLETE, one no_burst and one burst end; seen lanes "
+                     "%s, records %s, counters %s, burst ends %d", offset, lanes, seen, change,
+                     len([end for end in outcomes_of(env, session, OUT_BURST_END)
+                          if end["token"] == token]))
+        assert lanes[1] != lanes[2] and lanes[0] in lanes[1:], lanes
+        for peer in peers[:3]:
+            check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
+        assert not peers[3].records() and not peers[3].claimed()
+        assert change == {"duplicate": 0, "stale": 0, "out_of_order": 0, "no_burst": 1,
+                          "join_unmatched": 0, "protocol": 0}, change
+        assert len([end for end in outcomes_of(env, session, OUT_BURST_END)
+                    if end["token"] == token]) == 1
+    await everything_free(env, tags, list(range(8, 16)), 120)
+
+
+@cocotb.test()
+async def test_retire_beside_burst_end(dut):
+    """The last lane of a closed burst retires and ends the burst 1 to 6 cycles before or after a
+    lane of another burst retires. Each burst ends once with its two credits, and the other
+    burst's next frame takes its retired lane."""
+    env = await setup(dut)
+    tags = Tags()
+    cases = [(gap, ending_first) for gap in range(1, 7) for ending_first in (True, False)]
+    for index, (gap, ending_first) in enumerate(cases):
+        ending, going = 1 + index % 3, 4 + index % 3
+        token = 10 + index
+        await start_burst(env, ending, token, exchanges=1, avg_slot=0, tag=tags())
+        await start_burst(env, going, token, exchanges=2, avg_slot=1, tag=tags())
+        before = env.counters()
+        credits = env.credits
+        ends = {session: len(outcomes_of(env, session, OUT_BURST_END)) for session in (ending, going)}
+        base = len(outcomes_of(env, going, OUT_NEXT))
+        last = Peer(env, tags, ending, 60 + 3 * index)
+        lane, next_frame = (Peer(env, tags, going, 61 + 3 * index + number) for number in (0, 1))
+        await lane_round(env, [last], ending, len(outcomes_of(env, ending, OUT_NEXT)))
+        await lane_round(env, [lane], going, base)
+
+        # End both exchanges with their acceptances held, then accept them gap cycles apart
+        env.hold_accepts = True
+        env.close(ending)
+        for peer in ([last, lane] if ending_first else [lane, last]):
+            peer.report()
+            await env.wait_for(lambda: peer.records(), what=f"record of {peer.token}")
+        await env.idle(10)
+        release_accepts(env, env.cycle + 2, gap - 1)
+        await env.wait_for(lambda: len(outcomes_of(env, ending, OUT_BURST_END)) > ends[ending] and
+                           env.credits == credits + 2, what="end of the closed burst")
+
+        # The other burst goes on in its retired lane
+        next_frame.send()
+        await local_outcome(env, going, base + 2, "the next frame")
+        env.close(going)
+        next_frame.report(delay=6)
+        await env.wait_for(lambda: len(outcomes_of(env, going, OUT_BURST_END)) > ends[going] and
+                           env.credits == credits + 4, what="end of the other burst")
+        await env.idle(20)
+        env.log.info("acceptances %d cycles apart, %s first: expected one end each, credits +4 and "
+                     "the next frame in lane %d; seen ends %d and %d, credits %+d, lane %d", gap,
+                     "the ending burst" if ending_first else "the other burst", lane.slot(),
+                     len(outcomes_of(env, ending, OUT_BURST_END)) - ends[ending],
+                     len(outcomes_of(env, going, OUT_BURST_END)) - ends[going],
+                     env.credits - credits, next_frame.slot())
+        assert len(outcomes_of(env, ending, OUT_BURST_END)) == ends[ending] + 1
+        assert len(outcomes_of(env, going, OUT_BURST_END)) == ends[going] + 1
+        assert env.credits == credits + 4 and next_frame.slot() == lane.slot()
+        for peer in (last, lane, next_frame):
+            check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
+        no_change(env, before, f"acceptances {gap} apart")
+    await everything_free(env, tags, list(range(8, 16)), 150)
