@@ -2267,7 +2267,7 @@ async def test_drop_keeps_followed_exchange(dut):
     check_fields(record, first.expected("COMPLETE", burst_seq, flag=1), "record of A")
     check_transfer(env, first, 5, 1, record)
 
-    # C takes A's lane after A's record
+    # Check that C takes A's lane after A's record
     await wait_claim(env, third, 400, "C after A's record")
     claimed, slot = claim_of(env, third.rx_tag)
     env.log.info("expected C in A's lane %d after A's record at %d, seen lane %d at %d",
@@ -2306,7 +2306,7 @@ async def test_frame_waits_followed_exchange_timeout(dut):
     assert any(item[0] == "request" and item[2] == JOIN_CANCEL and item[4] == first.rx_tag
                for item in env.join_log), "A's RX claim was not cancelled"
 
-    # C takes A's lane after A's record
+    # Check that C takes A's lane after A's record
     await wait_claim(env, third, 400, "C after A's record")
     claimed, slot = claim_of(env, third.rx_tag)
     env.log.info("expected C in A's lane %d after A's record at %d, seen lane %d at %d",
@@ -2395,7 +2395,7 @@ async def test_frame_waits_both_lanes_undelivered(dut):
     lanes = {"primary": peers[31].slot(), "secondary": peers[32].slot()}
     assert lanes["primary"] != lanes["secondary"], lanes
 
-    # Each round ends both lanes, the named one first, and a frame waits for them
+    # End both lanes, the named one first, and make a frame wait for them
     rounds = [("secondary", 32, 31, 33), ("primary", 34, 33, 35)]
     for index, (lane, ends_first, ends_second, waiting) in enumerate(rounds):
         if index:
@@ -2468,7 +2468,7 @@ async def test_timeout_wrap_edge_held_records(dut):
         await wait_claim(env, peers[waiting], 400, "frame after the acceptances")
         peers[waiting].ack(delay=1)
 
-    # Least exchange timeout on responder slots opened across the hold
+    # Time out responder slots opened across the hold
     held_from = await lanes_held([31, 32], 33)
     await timeouts_in_window(env, least, [8, 9, 10, 11], 70, gap=700,
                              what="least exchange timeout, frame waiting")
@@ -2481,8 +2481,7 @@ async def test_timeout_wrap_edge_held_records(dut):
                        what="local outcome of 33")
     count = await lane_round(env, [peers[34]], owner, count)
 
-    # Least report timeout on the other burst's exchange, which reaches its report state
-    # during the hold
+    # Time out the other burst's exchange, which reaches its report state during the hold
     guest = Peer(env, tags, other, 51)
     guest.send(hold_rx=True)
     await env.wait_for(lambda: guest.claimed() and answered(env, guest.tx_tag),
@@ -2632,7 +2631,7 @@ async def test_retire_beside_burst_end(dut):
         await env.wait_for(lambda: len(outcomes_of(env, ending, OUT_BURST_END)) > ends[ending] and
                            env.credits == credits + 2, what="end of the closed burst")
 
-        # The other burst goes on in its retired lane
+        # Go on with the other burst in its retired lane
         next_frame.send()
         await local_outcome(env, going, base + 2, "the next frame")
         env.close(going)
