@@ -242,7 +242,7 @@ def timeout_late_bound(timeout):
     """Cycles past the timeout, counted from the open, by which the TIMEOUT record must be
     presented: the specification's 3 x 2^G + 340 cycles from the timeout to the slot's end,
     with the open's and the record's own latency added. MATCHER_TIMEOUT_LATE overrides it."""
-    shift = 0
+    shift = 2
     while timeout >> shift >= 128:
         shift += 1
     slack = os.environ.get("MATCHER_TIMEOUT_LATE")
