@@ -5,6 +5,9 @@ const
   ACK_FIRST: false;      -- our acknowledgment may be reported before its frame
   EARLY_CLOSE: true;     -- the scheduler may close the live burst at any time
   TIMEOUTS: true;        -- a report timeout may run out
+  WAIT_TIMEOUTS: true;   -- the exchange timeout of an exchange whose follow-up came first may run out
+  WAIT_TIMEOUT_ANYTIME: false; -- it may run out while no frame waits for its lane, too
+  ANY_WAIT_TIMEOUT: false; -- the exchange timeout of any exchange that waits for its joins may run out
 
   -- Rules of the pipeline under test
   EARLY_ISSUE: false;    -- the next pass may issue in the act cycle of the pass before
@@ -12,6 +15,9 @@ const
   LANE_RECHECK: true;    -- a waiting frame's lane pass checks again that the burst is open
   CLOSE_WAITS_FRAME: true; -- a close waits while a peer frame waits for its lane
   FRAME_ORDER: true;     -- check that a frame taken before the close opens its exchange
+  DROP_FOLLOWED: false;  -- a drop pass ends the older exchange even when its follow-up has arrived
+  LANE_BY_TABLE: false;  -- the lane pass takes the lane no open exchange uses, the primary when none is
+  TXD_WHILE_WAIT: true;  -- TX-done events go on while a frame waits for its lane
 
 type
   slot_t: 0..1;          -- the burst's primary (0) and secondary (1)
@@ -19,7 +25,7 @@ type
   ofs_t: 0..5;
   claim_t: enum { CL_NONE, CL_REQ, CL_OUT, CL_CANCEL };
   xstate_t: enum { XS_FREE, XS_WAIT, XS_REPORT, XS_END };
-  status_t: enum { ST_COMPLETE, ST_NO_REPORT };
+  status_t: enum { ST_COMPLETE, ST_NO_REPORT, ST_TIMEOUT };
   pass_t: enum { P_OPEN1, P_OPEN2, P_REQ_ACK, P_REPORT, P_DROP, P_LANE, P_CLOSE,
                  P_SWEEP, P_RETIRE, P_CHECK, P_RECORD, P_OUTCOME };
   evk_t: enum { E_FRAME, E_REPORT, E_ACK };
@@ -278,11 +284,40 @@ begin
   endif;
 end;
 
--- The lane that no open exchange of the word uses
+-- The lane that no open exchange of the word uses, the primary when none is open
 function free_lane(w: word_t): slot_t;
 begin
   if w.rv0 then return 1 - w.rslot0; endif;
   return 0;
+end;
+
+-- A lane qualifies when it holds no open exchange and its exchange-present flag is clear
+function lane_ok(w: word_t; k: slot_t): boolean;
+begin
+  if fl[k].active then return false; endif;
+  if w.rv0 then if w.rslot0 = k then return false; endif; endif;
+  if w.rv1 then if w.rslot1 = k then return false; endif; endif;
+  return true;
+end;
+
+function any_lane_ok(w: word_t): boolean;
+begin
+  return lane_ok(w, 0) | lane_ok(w, 1);
+end;
+
+-- Lane of the lane pass
+function pick_lane(w: word_t): slot_t;
+begin
+  if LANE_BY_TABLE then return free_lane(w); endif;
+  if lane_ok(w, 0) then return 0; endif;
+  return 1;
+end;
+
+-- The lane pass may issue
+function lane_ready(w: word_t): boolean;
+begin
+  if LANE_BY_TABLE then return !fl[free_lane(w)].active; endif;
+  return any_lane_ok(w);
 end;
 
 -- End an exchange in stage 2: record pending, claims cancelled, reference dropped
@@ -290,6 +325,7 @@ procedure end_slot(k: slot_t; st: status_t; f: fid_t; var w: word_t);
 begin
   if st = ST_NO_REPORT then
     assert !rep_taken[f] | fl[k].report_seen "report taken but never matched to its exchange";
+    assert !fl[k].report_seen "exchange with its follow-up ended NO_REPORT";
   endif;
   row[k].xs := XS_END;
   row[k].fid := f;
@@ -412,6 +448,9 @@ begin
         fl[lane].report_seen := true;
         if rr[lane].xs = XS_REPORT then
           end_slot(lane, ST_COMPLETE, rr[lane].fid, w);
+        else
+          cover "a follow-up arrives before its exchange's joins" true;
+          fl[lane].due := false;
         endif;
       endif;
       if pev.kind = E_FRAME then
@@ -420,7 +459,10 @@ begin
         if accept then
           taken[pev.fid] := true;
           next_v := true;
-          if w.rv0 & w.rv1 then next_k := P_DROP; else next_k := P_LANE; endif;
+          next_k := P_LANE;
+          if w.rv0 & w.rv1 then
+            if DROP_FOLLOWED | !fl[w.rslot0].report_seen then next_k := P_DROP; endif;
+          endif;
         endif;
       endif;
     endif;
@@ -434,12 +476,15 @@ begin
     next_v := true;
     next_k := P_LANE;
   case P_LANE:
-    lane := free_lane(w);
+    lane := pslot;
     accept := w.bv & live;
     if LANE_RECHECK then accept := accept & !closed; endif;
     if accept then
       assert !fl[0].finish "exchange opened in a finished burst";
       assert rrv[lane] & (rr[lane].xs = XS_FREE) "frame takes a lane with an exchange";
+      assert lane = 0 | !lane_ok(w, 0) "frame passes over a free primary";
+      cover "a frame takes the secondary while the primary holds an ended exchange"
+        lane = 1 & !w.rv0 & fl[0].active & fl[0].ended;
       row[lane].xs := XS_WAIT;
       row[lane].fid := pev.fid;
       undefine row[lane].status;
@@ -478,6 +523,7 @@ begin
       if rr[k].xs = XS_WAIT & fl[k].active & fl[k].txj & fl[k].rxj &
          fl[k].txc = CL_NONE & fl[k].rxc = CL_NONE then
         if fl[k].report_seen then
+          cover "an exchange with its follow-up ends COMPLETE while a frame waits" fr_v;
           end_slot(k, ST_COMPLETE, rr[k].fid, w);
           if !fl[k].local_done then fl[k].out_pend := true; endif;
         else
@@ -503,6 +549,10 @@ begin
       if rr[k].xs = XS_REPORT & fl[k].active then
         cover "a sweep check ends an exchange NO_REPORT" true;
         end_slot(k, ST_NO_REPORT, rr[k].fid, w);
+      elsif rr[k].xs = XS_WAIT & fl[k].active & !fl[k].request then
+        cover "an exchange with its follow-up ends TIMEOUT while a frame waits" fr_v & fl[k].report_seen;
+        end_slot(k, ST_TIMEOUT, rr[k].fid, w);
+        if !fl[k].local_done then fl[k].out_pend := true; endif;
       endif;
       fl[k].due := false;
     endif;
@@ -561,11 +611,17 @@ begin
     wb1 := nb1;
   endif;
 
-  -- A frame whose lane still holds an ended exchange waits in the frame register
+  -- A frame that finds no lane waits in the frame register
   if next_v then
     if next_k = P_LANE then
-      lane := free_lane(w);
-      wait_lane := fl[lane].active;
+      wait_lane := !lane_ready(w);
+      if wait_lane then
+        assert !any_lane_ok(w) "frame waits while a lane qualifies";
+        cover "a frame waits behind an older exchange with its follow-up"
+          w.rv0 & w.rv1 & fl[w.rslot0].report_seen;
+        cover "a frame waits while both lanes hold ended exchanges"
+          !w.rv0 & fl[0].ended & fl[1].ended;
+      endif;
     endif;
   endif;
 end;
@@ -596,7 +652,8 @@ begin
     if pofs = 1 & rw.rv0 then rr[rw.rslot0] := p_row[rw.rslot0]; rrv[rw.rslot0] := true; endif;
   case P_LANE:
     if pofs = 1 then
-      lane := free_lane(rw);
+      lane := pick_lane(rw);
+      pslot := lane;
       rr[lane] := p_row[lane];
       rrv[lane] := true;
     endif;
@@ -647,6 +704,7 @@ var
   found: boolean;
   take_rx: boolean;
   take_txd: boolean;
+  take_lane: boolean;
   k: slot_t;
   f: fid_t;
   pickv: boolean;
@@ -923,18 +981,22 @@ begin
       if found then
         issue := true;
         if ik = P_CHECK then fl[islot].chk := false; endif;
-      elsif fr_v then
-        -- the waiting frame's lane pass, in the place of an RX event
-        if !fl[free_lane(tbl)].active then
+      else
+        -- The waiting frame's lane pass takes the place of an RX event
+        take_lane := fr_v & lane_ready(tbl);
+        take_rx := (take_lane | !fr_v & rx_in.v) & (!txd_in.v | favor_rx | fr_v & !TXD_WHILE_WAIT);
+        take_txd := txd_in.v & !take_rx & (!fr_v | TXD_WHILE_WAIT);
+        if fr_v & any_lane_ok(tbl) then
+          assert take_rx | take_txd "frame waits while a lane qualifies";
+        endif;
+        if take_rx & fr_v then
           cover "a waiting frame takes its lane" true;
+          cover "a waiting frame takes the secondary" pick_lane(tbl) = 1;
           issue := true; ik := P_LANE; iev := fr;
           fr_v := false;
           undefine fr;
-        endif;
-      else
-        take_rx := rx_in.v & (!txd_in.v | favor_rx);
-        take_txd := txd_in.v & !take_rx;
-        if take_rx then
+          favor_rx := false;
+        elsif take_rx then
           issue := true; ik := P_REPORT;
           iev.kind := rx_in.kind; iev.fid := rx_in.fid; iev.fu := rx_in.fu;
           if rx_in.fu != 0 then rep_taken[rx_in.fu] := true; endif;
@@ -1108,6 +1170,18 @@ ruleset k: slot_t do
   end;
 end;
 
+-- The exchange timeout of an exchange that waits for its joins runs out
+ruleset k: slot_t do
+  rule "exchange timeout"
+    TIMEOUTS & WAIT_TIMEOUTS & fl[k].busy & fl[k].active & row[k].xs = XS_WAIT &
+    !fl[k].request & (fl[k].report_seen | ANY_WAIT_TIMEOUT) & (fr_v | WAIT_TIMEOUT_ANYTIME) &
+    !fl[k].due
+  ==>
+  begin
+    fl[k].due := true;
+  end;
+end;
+
 -- The frame table answers a claim
 ruleset k: slot_t; t: boolean do
   rule "answer"
@@ -1250,3 +1324,10 @@ invariant "session row names open lanes"
 -- Only one pass is in stages 1 and 2
 invariant "one pass in flight"
   pv -> pofs <= act_ofs(pk);
+
+-- An exchange whose follow-up has arrived never ends NO_REPORT
+invariant "followed exchange never ends NO_REPORT"
+  forall k: slot_t do
+    (fl[k].busy & fl[k].active & row[k].xs = XS_END & row[k].status = ST_NO_REPORT) ->
+      !fl[k].report_seen
+  endforall;

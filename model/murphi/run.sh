@@ -43,4 +43,11 @@ if [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
   echo "model: $name FAILED"
   exit 1
 fi
+
+# A cover statement that the run never reached fails it too
+if grep -q 'hit 0 times' "$build/$name.log"; then
+  grep 'hit 0 times' "$build/$name.log"
+  echo "model: $name FAILED, cover not reached"
+  exit 1
+fi
 echo "model: $name passed"
