@@ -144,6 +144,25 @@ def timeout_record(session, token, tx=None, retries=0, burst_seq=0):
     return fields
 
 
+def initiator_end_record(session, token, status, rx=None, tx=None, follow_up=None,
+                         burst_seq=0, floor_flag=False):
+    """Record of an initiator exchange that ended with any status
+
+    rx and tx are the join answers that arrived (None for one that did not),
+    so a stamp and the quality fields stay 0 without their answer.
+    """
+    t1, t4 = follow_up if follow_up is not None else (0, 0)
+    valid_rx = rx is not None and rx.valid_rx
+    return dict(
+        rtype=REC["REC_EXCHANGE"], status=XST[status], session=session, token=token, role=1,
+        t1=t1, t2=rx.stamp if valid_rx else 0,
+        t3=tx.stamp if tx is not None and tx.valid_tx else 0, t4=t4,
+        toa_valid=int(valid_rx), toa_chain=rx.chain if rx is not None else 0,
+        snr=rx.snr if rx is not None else 0, los_ratio=rx.los_ratio if rx is not None else 0,
+        retries=0, burst_seq=burst_seq & BURST_SEQ_MASK,
+        integrity=(rx.causes if rx is not None else 0) | (integ.RTT_FLOOR if floor_flag else 0))
+
+
 def initiator_record(session, token, rx, tx, follow_up=None, burst_seq=0, status=None,
                      floor_flag=False):
     """Expected record of an initiator exchange

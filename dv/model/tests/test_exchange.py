@@ -63,3 +63,15 @@ def test_timeout_record_keeps_tx_stamp():
     assert fields["t1"] == 4242 and fields["t4"] == 0 and fields["toa_valid"] == 0
     assert (fields["retries"], fields["burst_seq"]) == (1, 3)
     assert ex.timeout_record(2, 9)["t1"] == 0
+
+
+def test_initiator_end_record_matches_joined_record():
+    tx = ex.Stamp("MEAS_TX", stamp=77, epoch=2)
+    rx = ex.Stamp("MEAS_DONE", stamp=55, epoch=2, snr=9, los_ratio=3, chain=1, integrity=2)
+    joined = ex.initiator_record(4, 8, rx, tx, (1, 2), burst_seq=5, floor_flag=True)
+    ended = ex.initiator_end_record(4, 8, "XST_COMPLETE", rx, tx, (1, 2), burst_seq=5,
+                                    floor_flag=True)
+    assert joined == ended
+    partial = ex.initiator_end_record(4, 8, "XST_TIMEOUT", rx=None, tx=tx, follow_up=(1, 2))
+    assert (partial["t1"], partial["t2"], partial["t3"], partial["t4"]) == (1, 0, 77, 2)
+    assert partial["toa_valid"] == 0 and partial["snr"] == 0 and partial["integrity"] == 0
