@@ -847,12 +847,15 @@ in its act cycle ``S``. The slot row and the session row are written in
 returns what was written before the cycle in which it is presented.
 Commands issue in the order of the table Pipeline commands: sweep checks,
 the two passes of the open, the close, retirements, checks, record and
-outcome passes, the lane pass of a waiting frame, and RX and TX-done events
-in turn. A peer frame takes its report pass, a drop pass when two exchanges
-are open, and a lane pass, and it waits in the frame register while its
-lane still holds an exchange. The model also holds the join request port,
-the join answers, the emitter's averaging transfers and records with their
-floor answers, the host's acceptance and the outcome register.
+outcome passes, and then the MAC ports in turn, where the lane pass of a
+waiting frame takes the place of the RX event. A peer frame takes its report
+pass, a drop pass when two exchanges are open and the older has no
+follow-up, and a lane pass. The lane pass takes the lane that holds no open
+exchange and has its exchange-present flag clear, the primary when both do.
+While no lane qualifies the frame waits in the frame register, and TX-done
+events go on meanwhile. The model also holds the join request port, the join
+answers, the emitter's averaging transfers and records with their floor
+answers, the host's acceptance and the outcome register.
 
 The RTL does not yet follow every pass of the pipeline above (see the
 known issues in the verification guide), so the model checks the pipeline
@@ -863,11 +866,14 @@ and the host. The scheduler opens the burst and may close it at any time
 while it is live. The MAC acknowledges the burst request and reports three
 peer frames, each with or without the follow-up of the one before, our
 acknowledgments in order, and the report of the newest frame after the
-close or never. The frame table answers claims in any order, the averaging
-unit answers transfers in order with either flag, and the host holds a
-presented record as long as it likes and accepts records in order. The
-report timeout of an exchange that waits for its report may run out in any
-cycle.
+close or never. The frame table answers claims in any order and after any
+delay, so a follow-up can arrive before the answers of its exchange. The
+averaging unit answers transfers in order with either flag, and the host
+holds a presented record as long as it likes and accepts records in order.
+The report timeout of an exchange that waits for its report may run out in
+any cycle. The exchange timeout of an exchange whose follow-up has arrived
+and that still waits for its answers may run out in any cycle in which a
+frame waits for its lane.
 
 The model checks the following.
 
@@ -879,7 +885,12 @@ The model checks the following.
 * Every exchange that opens gets exactly one averaging transfer, floor answer
   and record, in that order, and one local outcome.
 * A report that the matcher takes is matched to its exchange while that
-  exchange is open.
+  exchange is open, and an exchange whose follow-up has arrived never ends
+  ``NO_REPORT``.
+* A frame waits in the frame register only while no lane qualifies. Once a
+  lane qualifies, its lane pass issues as soon as no command ahead of it
+  waits (or after one TX-done, in turn), and it never passes over a
+  qualifying primary.
 * ``OUT_BURST_END`` comes once, after every record of the burst has been
   accepted and while no frame of the burst waits for its lane. The credits
   come back once, and a retirement takes only a slot that has ended and
@@ -893,22 +904,30 @@ The model checks the following.
 It runs with stuttering deadlock detection, so a state in which no input can
 arrive and the clock changes nothing is reported. Its cover statements show
 that the run reaches a follow-up that completes the newer of two open
-exchanges, a drop pass, a frame that waits for its lane and then takes it,
-both lanes retiring in consecutive passes, and a sweep check that ends an
-exchange.
+exchanges, a follow-up that arrives before its exchange's answers, a drop
+pass, a frame that waits behind an older exchange with its follow-up, a
+frame that waits while both lanes hold ended exchanges, such an exchange
+ending ``COMPLETE`` at its joins and ending ``TIMEOUT`` while the frame
+waits, a waiting frame that takes its lane and one that takes the
+secondary, a frame that takes the secondary while the primary holds an
+ended exchange, both lanes retiring in consecutive passes, and a sweep
+check that ends an exchange. ``run.sh`` fails a run in which a cover
+statement is never reached.
 
 The model leaves out the responder role, other sessions and slots (one pass
 runs at a time, so another session's pass only delays this one), aborts, the
 reset sweep, the open queue, re-sends, a burst request that is not
-acknowledged, a timeout in the wait state, the timer and stamps (a timeout
-is a choice of the model), the classification counters, the holds of the
-join answer port, the data word writes (the emitter takes two cycles), the
-second kept acknowledgment (one is kept), backpressure on the outcome and
-averaging ports, tags, epochs and answer statuses. As shipped, our
-acknowledgments are reported after their frames (``ACK_FIRST`` false),
-because with acknowledgments ahead of their frames the run takes longer
-than five minutes. That setting was run once, as the table shows. The unit
-tests cover what the model leaves out.
+acknowledged, the exchange timeout of an exchange without its follow-up, the
+timer and stamps (a timeout is a choice of the model), the classification
+counters, the holds of the join answer port, the data word writes (the
+emitter takes two cycles), the second kept acknowledgment (one is kept),
+backpressure on the outcome and averaging ports, tags, epochs and answer
+statuses. As shipped, our acknowledgments are reported after their frames
+(``ACK_FIRST`` false), because with acknowledgments ahead of their frames
+the run took longer than five minutes even before the exchange timeout was
+added. For the same reason the exchange timeout runs out only while a frame
+waits (``WAIT_TIMEOUT_ANYTIME`` false). That setting was run once, as the
+table shows. The unit tests cover what the model leaves out.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -920,14 +939,24 @@ tests cover what the model leaves out.
      - Result
    * - as shipped
      - 2
-     - 8,545,914
-     - 93 s
+     - 22,001,009
+     - 200 s
      - no error
-   * - ``ACK_FIRST`` true
+   * - ``WAIT_TIMEOUT_ANYTIME`` true
      - 2
-     - 31,640,712
-     - 314 s
+     - 63,100,359
+     - 563 s
      - no error
+   * - ``DROP_FOLLOWED`` true
+     - 2
+     - about 47,000
+     - 1 s
+     - exchange with its follow-up ended ``NO_REPORT``
+   * - ``LANE_BY_TABLE`` true
+     - 2
+     - about 130,000
+     - 1 s
+     - frame waits while a lane qualifies
    * - ``EARLY_ISSUE`` true
      - 2
      - 14
@@ -935,31 +964,46 @@ tests cover what the model leaves out.
      - stale session row read
    * - ``ONE_CANDIDATE`` true
      - 2
-     - about 237,000
-     - 2 s
-     - deadlock
+     - about 928,000
+     - 7 s
+     - report taken but never matched to its exchange
    * - ``CLOSE_WAITS_FRAME`` false
      - 2
-     - about 250,000
-     - 2 s
+     - about 18,600,000
+     - 170 s
      - burst end before an exchange ended
    * - ``CLOSE_WAITS_FRAME`` and ``LANE_RECHECK`` false
      - 2
-     - about 852,000
-     - 7 s
+     - about 1,155,000
+     - 10 s
      - burst end before an exchange ended
-   * - ``CLOSE_WAITS_FRAME`` and ``FRAME_ORDER`` false
+   * - ``TXD_WHILE_WAIT`` and ``WAIT_TIMEOUTS`` false
+     - 2
+     - about 225,000
+     - 2 s
+     - deadlock
+   * - ``ACK_FIRST`` true, before the drop and lane rules changed
+     - 2
+     - 31,640,712
+     - 314 s
+     - no error
+   * - ``CLOSE_WAITS_FRAME`` and ``FRAME_ORDER`` false, before the drop
+       and lane rules changed
      - 2
      - 10,234,826
      - 78 s
      - no error
 
 The runs were made on a machine shared with other jobs, and each time is the
-check alone. Generating and compiling a verifier takes another 20 to 60
-seconds. ``MODEL_THREADS=2 make model`` took 3 minutes 14 seconds in all,
-the exchange model included. The other runs were made with the constants
+check alone. Generating and compiling a verifier takes another 15 to 60
+seconds. The last two rows were run on the model before the exchange
+timeout, the kept followed exchange and the lane choice were added, and
+have not been run since. The other runs were made with the constants
 changed in a copy of the model. A run that stops at an error explores a
 slightly different number of states on each run with two threads.
+The shipped model's run was made with ``MODEL_THREADS=2
+model/murphi/run.sh model/murphi/matcher_pipe.m``, and the whole of ``make
+model`` has not been run since the drop and lane rules changed.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -968,9 +1012,10 @@ slightly different number of states on each run with two threads.
      - Decision
      - Test
    * - The scheduler's close is taken while a peer frame, taken before it,
-       waits in the frame register for its lane. When the lane retires, its
-       retirement sets the primary's check, and the check pass goes ahead of
-       the frame's lane pass, finds the burst closed and both lanes free,
+       waits in the frame register for a lane. When the lanes retire, the
+       last retirement sets the primary's check, and the check pass goes
+       ahead of the frame's lane pass, finds the burst closed and both lanes
+       free,
        and gives ``OUT_BURST_END`` while the frame still waits
        (``CLOSE_WAITS_FRAME`` false). If the lane pass then checks the close
        again (``LANE_RECHECK``), a frame that the matcher took before the
@@ -992,10 +1037,10 @@ slightly different number of states on each run with two threads.
        ``test_eval_beside_retire``, ``test_retire_beside_open``
    * - A report pass that reads only ``rslot0`` (``ONE_CANDIDATE`` true) misses
        the acknowledgment and the follow-up of the newer exchange. The newer
-       exchange never gets its t3, and in the model, which has no timeout in
-       the wait state, the burst never ends. This is finding C2 of the
-       design review, and it applies to TX-done events of kind 1 as well as
-       to follow-ups.
+       exchange never gets its t3, or it ends ``NO_REPORT`` at its report
+       timeout although its follow-up was taken (the run's error). This is
+       finding C2 of the design review, and it applies to TX-done events of
+       kind 1 as well as to follow-ups.
      - The report pass reads both candidates and acts on the one whose token
        matches.
      - ``test_report_names_newer_candidate``,
@@ -1003,19 +1048,47 @@ slightly different number of states on each run with two threads.
    * - A follow-up arrives for an exchange that still waits for its own
        answers, and the next frame then finds two exchanges open. Its drop
        pass ends the older exchange ``NO_REPORT`` although its follow-up has
-       arrived.
-     - The model allows it, because the lane is needed and the exchange has
-       no t2 or t3. The record's status and stamps for this case are not
-       yet stated.
-     - none yet
+       arrived (``DROP_FOLLOWED`` true). The trace: the burst request is
+       acknowledged, frame 1 opens an exchange on the primary and is neither
+       acknowledged nor answered, frame 2 carries the follow-up of 1 and
+       opens an exchange on the secondary, and frame 3 comes with no
+       follow-up.
+     - The drop pass is taken only when the older exchange has no
+       follow-up. Otherwise frame 3 waits in the frame register with
+       ``rx.ready`` low while TX-done events go on. Exchange 1 ends
+       ``COMPLETE`` with all four stamps once our acknowledgment of frame 1
+       and both answers arrive, or ``TIMEOUT`` with t1 and t4 from the
+       follow-up and t2 and t3 as far as they were answered when its
+       exchange timeout runs out first. Frame 3 takes lane 0 once exchange
+       1 has delivered its record, and exchange 2 stays open.
+     - ``test_drop_keeps_followed_exchange``,
+       ``test_frame_waits_followed_exchange_timeout``
    * - With no exchange open, a peer frame's lane pass takes the primary, so
        a frame waits for the primary's ended exchange even while the
-       secondary is free (the first ``CLOSE_WAITS_FRAME`` counterexample
-       starts this way).
-     - The model keeps the previous pipeline's choice. The table of the lane
-       pass should state which lane a frame takes when neither holds an
-       open exchange.
-     - none yet
+       secondary is free (``LANE_BY_TABLE`` true). The trace: frame 1 opens
+       an exchange on the primary, our acknowledgment and both answers
+       arrive, and frame 2 carries the follow-up of 1, which ends exchange 1
+       ``COMPLETE`` while its record has not yet been delivered.
+     - The lane pass takes the lane that holds no open exchange and has its
+       exchange-present flag clear, the primary when both do. Frame 2 takes
+       the secondary at once, with no wait for the record of exchange 1.
+       When both lanes hold ended exchanges that have not been delivered,
+       the frame waits and takes the first lane whose record is delivered,
+       the secondary if its record goes first.
+     - ``test_lane_takes_free_secondary``,
+       ``test_frame_waits_both_lanes_undelivered``
+   * - A peer frame that waits behind an older exchange with its follow-up
+       also holds TX-done events (``TXD_WHILE_WAIT`` and ``WAIT_TIMEOUTS``
+       false). The trace: frame 1 opens on the primary, frame 2 carries the
+       follow-up of 1 and opens on the secondary, frame 3 waits, and our
+       acknowledgment of frame 1 then waits at the TX-done port while both
+       RX answers arrive. Exchange 1 cannot get its t3, so without its
+       exchange timeout nothing moves, and with it exchange 1 ends
+       ``TIMEOUT`` although its acknowledgment was offered.
+     - Only ``rx.ready`` is low while a frame waits. TX-done events go on,
+       and the lane pass takes the place of an RX event in the turn of the
+       two MAC ports.
+     - ``test_ack_taken_while_frame_waits``
 
 Reset
 ^^^^^
