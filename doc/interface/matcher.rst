@@ -1001,9 +1001,8 @@ timeout, the kept followed exchange and the lane choice were added, and
 have not been run since. The other runs were made with the constants
 changed in a copy of the model. A run that stops at an error explores a
 slightly different number of states on each run with two threads.
-The shipped model's run was made with ``MODEL_THREADS=2
-model/murphi/run.sh model/murphi/matcher_pipe.m``, and the whole of ``make
-model`` has not been run since the drop and lane rules changed.
+``MODEL_THREADS=2 make model`` took 3 minutes 55 seconds in all, the
+exchange model included, and its check of the shipped model took 170 s.
 
 .. list-table:: Model findings
    :header-rows: 1
