@@ -454,7 +454,8 @@ at least 2 that brings the timeout below 128 (2 for timeouts up to 511). The
 counter is one bit wider than the timeouts, so the tick has 8 bits and wraps
 at 256 even at the largest shift (17). A slot keeps an 8-bit start stamp in its row,
 in ticks of the timeout of its state, taken when it is opened, re-targeted or
-moved by an event, and when it enters the report state.
+moved by an event, and when it enters the report state. A follow-up that
+reaches an exchange still in the wait state does not restart its timeout.
 
 A sweeping pointer visits the slots in turn. It passes a slot whose busy flag
 is clear in one cycle. At a busy slot it asks for a sweep check and moves on
@@ -818,11 +819,19 @@ lane retires.
 A command waits in stage 0, and its port's ready stays low, in these cases.
 
 * A pass has issued and has not yet reached ``S + 1`` of its act.
-* An abort or a close waits while an open is queued or given.
+* An abort or a close waits while an open is queued or given, and while a
+  peer frame waits in the frame register.
 * An RX event that carries a follow-up waits while the previous follow-up's
   stamps are still being written.
-* A peer frame waits in the frame register for its lane.
+* An RX event waits while a peer frame waits in the frame register. TX-done
+  events and every other command go on meanwhile, so an acknowledgment that
+  the older exchange still needs is taken.
 * The reset sweep of the session table runs.
+
+A frame waits in the frame register until an exchange of its burst ends and
+that lane's record is accepted, so the wait, and an abort or a close behind
+it, lasts at most the exchange timeout and its lateness bound plus the time
+the host takes to accept the record.
 
 MAC events therefore take at least three cycles each, six for a report.
 
