@@ -2652,3 +2652,53 @@ async def test_retire_beside_burst_end(dut):
             check_fields(peer.records()[0], peer.expected("COMPLETE", 0), f"record of {peer.token}")
         no_change(env, before, f"acceptances {gap} apart")
     await everything_free(env, tags, list(range(8, 16)), 150)
+
+
+@cocotb.test()
+async def test_ack_taken_while_frame_waits(dut):
+    """Our acknowledgment of exchange A comes only while frame C waits behind A and B, A with
+    its follow-up. The TX-done is taken although rx.ready is low, A claims its t3 and ends
+    COMPLETE with its four stamps, and C then takes A's lane."""
+    env = await setup(dut, report_timeout=1 << 20, xchg_timeout=1 << 20)
+    tags = Tags()
+    session, burst_seq = 5, 0x0A5C
+    env.floor_rule = lambda item: int(item["t1"] == 500_000 * (session + 1) + 7 * 31)
+    await start_burst(env, session, 20, exchanges=4, avg_slot=5, tag=tags(), burst_seq=burst_seq)
+    before = env.counters()
+    first, second, third = (Peer(env, tags, session, token) for token in (31, 32, 33))
+
+    # Send A without its acknowledgment, then B with A's follow-up
+    first.send(hold_rx=True, ack=False)
+    await env.wait_for(lambda: first.claimed(), what="RX claim of A")
+    second.send(fu=first)
+    await env.wait_for(lambda: len(outcomes_of(env, session, OUT_NEXT)) == 1,
+                       what="local outcome of B")
+    await env.idle(20)
+
+    # Send C, which waits while A and B are open
+    third.send(ack=False)
+    await env.idle(30)
+    high = await rx_ready_high(env, 100)
+    env.log.info("frame C behind A (follow-up in, no acknowledgment) and B: expected no claim "
+                 "of C and rx.ready low, seen claim %s and rx.ready high in %d of 100 cycles",
+                 third.claimed(), high)
+    assert not third.claimed() and high == 0 and not first.records()
+
+    # Send A's acknowledgment while C waits
+    first.ack(delay=1)
+    await env.wait_for(lambda: requested(env, first.tx_tag), limit=200,
+                       what="TX claim of A while C waits")
+    assert not third.claimed(), "C claimed a lane before A ended"
+    release_answer(env, first.rx_tag)
+    await env.wait_for(lambda: first.records(), what="record of A")
+    record = first.records()[0]
+    env.log.info("A's acknowledgment taken while C waited: expected COMPLETE with t3 %d, seen %s "
+                 "with t3 %d", first.t3, record["status"], record["t3"])
+    check_fields(record, first.expected("COMPLETE", burst_seq, flag=1), "record of A")
+    check_transfer(env, first, 5, 1, record)
+
+    # Check that C takes A's lane after A's record
+    await wait_claim(env, third, 400, "C after A's record")
+    claimed, slot = claim_of(env, third.rx_tag)
+    assert slot == first.slot() and claimed > record["cycle"]
+    await finish_three(env, session, second, third, before, burst_seq)
