@@ -1,13 +1,18 @@
 """First-path accuracy of a top over the seeded channel set
 
-Each channel of the set is the response of one responder exchange. The
-scoreboard checks every record against the model bit for bit, and the
-error is the model's arrival time minus the true direct-path time. With the
-default integrity thresholds no record may carry a cause: the flagged
-results are reported per cause from the model and from the counters. Set
-ACCURACY_SEEDS to "target" (default) or "development", ACCURACY_CHAINS to 4
-(AP-full, default) or 2 (AP-lite), and ACCURACY_COUNT to run only the first
-channels of the set.
+Each channel of the set is the response of one responder exchange. Channel
+n of the target set (n from 0 to 59) is drawn from seed 1000 + n alone, and
+channel n of the development set from seed n (0 to 199). The seed gives the
+paths, noise, CFO and the RX event's coarse index, timing offset and phase,
+so the set is the same on every run whatever the block's timing. The
+session's exchanges take the channels in the order of its requests. The scoreboard
+checks every record against the model bit for bit, and the error is the
+model's arrival time minus the true direct-path time. With the default
+integrity thresholds no record may carry a cause: the flagged results are
+reported per cause from the model and from the counters. Set ACCURACY_SEEDS
+to "target" (default) or "development", ACCURACY_CHAINS to 4 (AP-full,
+default) or 2 (AP-lite), and ACCURACY_COUNT to run only the first channels
+of the set.
 """
 
 import os
@@ -61,16 +66,21 @@ async def test_accuracy_top(dut):
     await env.host.wait_sweep()
     await program(env.host, config)
 
-    pending = iter(seeds)
+    # build every channel before the run, so none depends on the exchange timing
+    channel_list = channels.accuracy_set(seeds, chains=chains)
+    env.log(f"channel set fingerprint {channels.fingerprint(channel_list)}")
+    order = {}
     errors = []
     invalid = []
     flagged = {name: [] for name in integ.CAUSE_NAMES}
     model = exchtests.predictor(config, BW_80)
 
     def channel_for(request):
-        seed = next(pending)
-        channel = channels.accuracy_channel(seed, chains=chains)
-        channel.extra["seed"] = seed
+        index = order.setdefault((request.session, request.token), len(order))
+        channel = channel_list[index]
+        channel.extra["seed"] = channel.seed
+        env.log(f"channel {index}: seed {channel.seed}, coarse {channel.coarse}, "
+                f"offset {channel.toff}, phase {channel.rx_phase} ps")
         return channel
 
     def predict(channel, rx_event, t_base, epoch):

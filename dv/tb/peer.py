@@ -32,7 +32,9 @@ class ResponderPeer:
 
     For each request it sends our frame (a TX start event and, later, the
     TX-done) and the peer's acknowledgment (an RX start event, its CFO and
-    tones, and the RX event), in an order drawn from the seed. The session
+    tones, and the RX event), in an order drawn from the seed. The RX
+    event's coarse index, timing offset and phase are the channel's own
+    when it carries them, and otherwise drawn from the seed. The session
     model says what each request must carry, and the measurement model
     what its record must hold.
     """
@@ -183,9 +185,13 @@ class ResponderPeer:
         finished = await measurements_finished(env.host)
         channel = self.channel_for(request)
         rx_tag = self.tags.take()
-        coarse = rng.randrange(*self.coarse)
-        toff = rng.randrange(*self.toff)
-        rx_phase = rng.randrange(2352)
+        if channel.coarse is None:
+            coarse = rng.randrange(*self.coarse)
+            toff = rng.randrange(*self.toff)
+            rx_phase = rng.randrange(2352)
+        else:
+            # take the channel's own offsets, which do not depend on the exchange timing
+            coarse, toff, rx_phase = channel.coarse, channel.toff, channel.rx_phase
         tone_map = self.tone_map(request) if callable(self.tone_map) else self.tone_map
         place = None
         if self.place_rx is not None:

@@ -1,5 +1,6 @@
 """Synthetic multipath channel estimates"""
 
+import hashlib
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -11,6 +12,12 @@ TONE_MIN = -(1 << (TONE_BITS - 1))
 # Seed ranges of the accuracy figure
 TARGET_SEEDS = range(1000, 1060)
 DEVELOPMENT_SEEDS = range(0, 200)
+
+# Receive offsets of an accuracy channel: coarse index in samples, PHY timing
+# offset in 1/1024 sample, sub-cycle phase in ps (one 425 MHz cycle)
+ACCURACY_COARSE = (-40, 40)
+ACCURACY_TOFF = (-300, 300)
+PHASE_SPAN_PS = 2352
 
 # Sample period in ps per bandwidth code (20, 40, 80, 160 MHz)
 SAMPLE_PERIOD_PS = (50000, 25000, 12500, 6250)
@@ -61,6 +68,9 @@ class Channel:
     seed: int = None
     scale: float = 1.0
     extra: dict = field(default_factory=dict)
+    coarse: int = None  # RX event fields, or None to let the testbench draw them
+    toff: int = None
+    rx_phase: int = None
 
     @property
     def chains(self):
@@ -162,8 +172,10 @@ def draw_profile(rng, ts_ns, direct=(2.0, 10.0), echoes=(1, 5),
 def accuracy_channel(seed, chains=4, peak_dbfs=-6.0, carrier_hz=5.21e9):
     """One channel of the accuracy set (80 MHz, 1024 points)
 
-    Draw order is fixed so that a seed always gives the same channel: the
-    profile, then per-chain phases, then CFO, then per-chain noise.
+    Everything the channel holds comes from its seed alone, drawn in a fixed
+    order: the profile, the per-chain phases, the CFO, the per-chain noise,
+    and last the RX event's coarse index, timing offset and phase. A user
+    that ignores the offsets therefore sees the same paths and noise.
     """
     rng = np.random.default_rng(seed)
     n_fft = 1024
@@ -179,7 +191,28 @@ def accuracy_channel(seed, chains=4, peak_dbfs=-6.0, carrier_hz=5.21e9):
                            bins=default_tones(n_fft), snr_db=25.0, rng=rng,
                            peak_dbfs=peak_dbfs, cfo_ppm=cfo_ppm,
                            carrier_hz=carrier_hz, seed=seed)
+
+    # draw the receive offsets
+    channel.coarse = int(rng.integers(*ACCURACY_COARSE))
+    channel.toff = int(rng.integers(*ACCURACY_TOFF))
+    channel.rx_phase = int(rng.integers(0, PHASE_SPAN_PS))
     return channel
+
+
+def accuracy_set(seeds, chains=4):
+    """The accuracy channels of a seed list, in its order"""
+    return [accuracy_channel(seed, chains=chains) for seed in seeds]
+
+
+def fingerprint(channel_list):
+    """SHA-256 over the tones, flags, CFO and RX offsets of a channel list"""
+    digest = hashlib.sha256()
+    for channel in channel_list:
+        for array in (channel.bins, channel.i, channel.q, channel.sat):
+            digest.update(np.ascontiguousarray(array, dtype=np.int64).tobytes())
+        fields = (channel.seed, channel.cfo_hz, channel.coarse, channel.toff, channel.rx_phase)
+        digest.update(repr(fields).encode())
+    return digest.hexdigest()
 
 
 def random_channel(rng, n_fft, bw_mhz, chains, bins=None, snr_db=25.0,

@@ -3,11 +3,54 @@ import numpy as np
 from swrmodel import channels
 
 
+def same_channel(first, second):
+    arrays = ("bins", "i", "q", "sat", "clean", "noisy")
+    fields = ("seed", "cfo_hz", "cfo_ppm", "scale", "coarse", "toff", "rx_phase")
+    return (all(np.array_equal(getattr(first, name), getattr(second, name)) for name in arrays)
+            and all(getattr(first, name) == getattr(second, name) for name in fields)
+            and first.paths == second.paths)
+
+
 def test_accuracy_set_is_repeatable():
     first = channels.accuracy_channel(1000)
     second = channels.accuracy_channel(1000)
-    assert np.array_equal(first.i, second.i)
-    assert np.array_equal(first.q, second.q)
+    assert same_channel(first, second)
+
+
+def test_accuracy_set_ignores_draw_order():
+    for chains in (4, 2):
+        seeds = list(channels.TARGET_SEEDS)
+        forward = channels.accuracy_set(seeds, chains=chains)
+
+        # build it again backwards, with unrelated draws between the channels
+        noise = np.random.default_rng(99)
+        np.random.seed(7)
+        backward = {}
+        for seed in reversed(seeds):
+            noise.normal(size=int(noise.integers(1, 50)))
+            np.random.uniform(size=3)
+            backward[seed] = channels.accuracy_channel(seed, chains=chains)
+        for channel in forward:
+            assert same_channel(channel, backward[channel.seed]), f"seed {channel.seed}"
+        rebuilt = [backward[seed] for seed in seeds]
+        assert channels.fingerprint(rebuilt) == channels.fingerprint(forward)
+
+
+def test_accuracy_set_carries_rx_offsets():
+    offsets = set()
+    for channel in channels.accuracy_set(channels.TARGET_SEEDS):
+        assert channels.ACCURACY_COARSE[0] <= channel.coarse < channels.ACCURACY_COARSE[1]
+        assert channels.ACCURACY_TOFF[0] <= channel.toff < channels.ACCURACY_TOFF[1]
+        assert 0 <= channel.rx_phase < channels.PHASE_SPAN_PS
+        offsets.add((channel.coarse, channel.toff, channel.rx_phase))
+    assert len(offsets) == len(channels.TARGET_SEEDS)
+
+
+def test_fingerprint_sees_an_offset():
+    channel_list = channels.accuracy_set(channels.TARGET_SEEDS[:3])
+    before = channels.fingerprint(channel_list)
+    channel_list[2].toff += 1
+    assert channels.fingerprint(channel_list) != before
 
 
 def test_accuracy_set_follows_recipe():
