@@ -36,6 +36,19 @@ def test_accuracy_set_ignores_draw_order():
         assert channels.fingerprint(rebuilt) == channels.fingerprint(forward)
 
 
+# SHA-256 of the target set as first built with its RX offsets, per chain count
+TARGET_FINGERPRINTS = {
+    4: "0805e144638759970263c531b35e035ed61826aaf7f35fb98fda1aefc1c01db3",
+    2: "ed2d79fe0ac97d2451c089c5eb431fe6ec7d2942740a126f8cd680e2025c5c1e",
+}
+
+
+def test_target_set_is_the_recorded_one():
+    for chains, fingerprint in TARGET_FINGERPRINTS.items():
+        channel_list = channels.accuracy_set(channels.TARGET_SEEDS, chains=chains)
+        assert channels.fingerprint(channel_list) == fingerprint, f"{chains} chains"
+
+
 def test_accuracy_set_carries_rx_offsets():
     offsets = set()
     for channel in channels.accuracy_set(channels.TARGET_SEEDS):
