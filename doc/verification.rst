@@ -35,7 +35,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 125
+     - 129
      - model self-tests, including the accuracy run of the model on the
        target channels and the formulas of the four integrity checks
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -370,17 +370,60 @@ the matcher has taken the burst's last peer frame, and all its checks stay.
 Run alone, it passes for seeds 1 to 20.
 
 ``make accuracy`` runs the 60 target channels through both tops and compares
-every record with the model. It takes about 20 minutes a top, so CI does not
-run it. On commit 068175d it gave AP-full 0.218 ns RMS and 0.303 ns at the
-95th percentile, and AP-lite 0.108 ns and 0.215 ns, with no invalid result,
-the same as release 1.0, because the area rework keeps every result bit.
-The run also reports the flagged results per cause, from the model and from
-counters 32 to 35, and fails on any. With the integrity checks in, it gave
-AP-full 0.218 ns RMS and 0.303 ns at the 95th percentile and AP-lite 0.108 ns
-and 0.215 ns, with no invalid result and no flagged result in either. On
-the RTL of release 1.1 (commit dec7997) it gave the same figures, again with
-no invalid and no flagged result, in 16 minutes for AP-full and 12 for
-AP-lite on a machine shared with other jobs. ``python3 -m swrmodel.accuracy
+every record with the model. It takes about 14 minutes for AP-full and 11
+for AP-lite on a machine shared with other jobs, so CI does not run it.
+Channel n of the target set (n from 0 to 59) is drawn from seed 1000 + n
+alone, and the session's n-th exchange carries it (the development set uses
+seeds 0 to 199 the same way). NumPy's default generator, seeded with the
+channel's seed, draws in this order:
+
+#. the direct-path delay, the echo count, delays and powers
+#. the phase of every path on every chain
+#. the CFO
+#. the noise of every chain
+#. the RX event's coarse index (-40 to 39 samples), PHY timing offset (-300
+   to 299 in 1/1024 sample) and sub-cycle phase (0 to 2351 ps).
+
+The whole set is built before the first exchange, so it is the same on
+every run and every RTL, whatever the exchange timing. The run logs a
+SHA-256 fingerprint of the set. The model self-test
+``test_target_set_is_the_recorded_one`` compares it, for four and two
+chains, with the fingerprint recorded in the test, and
+``test_accuracy_set_ignores_draw_order`` builds the set a second time,
+backwards and with unrelated draws between the channels, and
+checks that every channel is equal. The run also reports the flagged
+results per cause, from the model and from counters 32 to 35, and fails on
+any.
+
+.. list-table:: ``make accuracy`` on commit 4a7f0cd
+   :header-rows: 1
+
+   * - Build
+     - RMS error
+     - 95th percentile
+     - Invalid results
+     - Flagged results
+   * - AP-full, 4 chains
+     - 0.241 ns
+     - 0.278 ns
+     - none
+     - none
+   * - AP-lite, 2 chains
+     - 0.111 ns
+     - 0.193 ns
+     - none
+     - none
+
+The RTL of that commit is that of 0a4625d, and it equaled the model on
+every record. Earlier runs, release 1.1's among them (AP-full 0.218 ns RMS
+and 0.303 ns at the 95th percentile, AP-lite 0.108 and 0.215 ns), took the
+RX offsets from the testbench's shared random stream, whose use depended on
+the exchange timing. They measured other channels and are not comparable
+with these figures. A run of the first eight channels on AP-full with
+``SEED=2`` (``ACCURACY_COUNT=8``), whose exchanges fall at other cycles, gave
+the same error on each of them as the run above.
+
+``python3 -m swrmodel.accuracy
 --integrity --min-snr 40`` (in ``dv/model``) gives the model's figures at
 the integrity defaults for each channel at timing offsets of -300, 0 and
 300/1024 sample. The defaults were set on the 200 development channels.
@@ -2001,17 +2044,6 @@ with its reason. Failing tests stay in the suite and are listed in
      - The row turns the counter file into flops, which is equivalent at the
        ports. Counted as a survivor it would be a third waiver, one more
        than the two allowed.
-   * - The accuracy figure depends on the exchange timing (``make
-       accuracy`` on commit fcab67c: AP-full 0.231 ns RMS and 0.384 ns at
-       the 95th percentile, AP-lite 0.136 and 0.235 ns, against release
-       1.1's 0.218 and 0.303 ns and 0.108 and 0.215 ns)
-     - The responder peer draws each measurement's coarse index, PHY timing
-       offset and phase from one random stream, and whether it draws the
-       order of TX-done and response depends on the block's timing. A change
-       of exchange timing therefore gives the 60 channels other offsets.
-       The RTL equals the model on every channel in both runs. The figures
-       stay within the target, but they are not a fixed measure of the
-       detector until the offsets are drawn per channel.
    * - Synthesis figures move between runs of nearly the same RTL
      - Units whose RTL did not change moved by up to about 300 cells, and
        the worst setup slack by up to about 100 ps, between runs during the

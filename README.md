@@ -126,8 +126,8 @@ its commit. Targets are the customer's. The known-issues list in
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.231 ns RMS, 0.384 ns 95th percentile, no invalid result | `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.136 ns RMS, 0.235 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.241 ns RMS, 0.278 ns 95th percentile, no invalid result | `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.111 ns RMS, 0.193 ns 95th percentile, no invalid result | `make accuracy` |
 | Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 of 20 accepted, worst latency 34,109 cycles | `make test-top_perf` |
@@ -147,18 +147,19 @@ its commit. Targets are the customer's. The known-issues list in
 | CI time, clean `.ci/run` | about half an hour | 1,721 s on 8 cores (mean load 7.7), 438 tests passed and the one listed failure; the formal job, at 1,713 s, is the longest | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
-0a4625d. The accuracy, latency, throughput and backlog figures were
+0a4625d. The latency, throughput and backlog figures were
 measured on commit fcab67c, whose RTL differs from 0a4625d only in the
 matcher's fix for a re-open after an abort, the matcher's shared
 functions moved into its package, and the IFFT rotators' k1 product
 registered in two halves, whose output is the same bit for bit. The
-accuracy figures moved
-from release 1.1's (AP-full 0.218 ns RMS and 0.303 ns at the 95th
-percentile, AP-lite 0.108 and 0.215 ns), with the RTL equal to the model on
-every channel in both runs. The testbench's responder draws each
-measurement's coarse index, timing offset and phase from one random stream
-whose use depends on the exchange timing, so the channels met other
-offsets. That was not checked channel by channel. The layouts, the unit
+accuracy figures were measured on commit 4a7f0cd, whose RTL is that of
+0a4625d, with the RTL equal to the model on every channel. Each target
+channel now carries the coarse index, timing offset and phase of its RX
+event, drawn from its own seed, so the set is the same on every run and
+does not move with the exchange timing. The figures of earlier runs
+(release 1.1: AP-full 0.218 ns RMS and 0.303 ns at the 95th percentile,
+AP-lite 0.108 and 0.215 ns) were taken with offsets that the testbench
+drew during the run, so they measure other channels. The layouts, the unit
 layouts and proofs and the gate-level runs are those of release 1.1 and
 were not repeated on this tree: the layouts and the gate-level runs on
 commit dec7997, and the unit layouts and proofs on commits dec7997 and
