@@ -14,7 +14,8 @@ added the next five rows. A review of the second area plan and the
 integrity checks added the rows after those, the last two for the
 integrity checks. A review of the third area plan (the matcher's slot
 store in a register file, the counter file and the IFFT's short delay
-lines in flops) added the last five rows.
+lines in flops) added the next five rows. A code review of the tree after
+the first pass of that plan added the last four.
 
 .. list-table::
    :header-rows: 1
@@ -371,3 +372,59 @@ lines in flops) added the last five rows.
      - ``make synth``: the IFFT grew by 760 cells and 441 register bits in
        AP-full, and ``make test-ifft_core`` keeps its SQNR (78.6 dB at 64
        points to 65.6 dB at 2048) bit for bit
+   * - A timeout stamp keeps 8 bits of coarse ticks, and a timeout under
+       128 cycles had one-cycle ticks. A peer frame waiting in stage 2 for a
+       lane whose record the host held stopped every check, so a slot's age
+       could wrap, and even without a stall a check every 256 cycles would
+       read the same age each time and never end the slot.
+     - serious
+     - A frame that waits for its lane waits in a frame register outside
+       the pipeline, so every busy slot is checked within 336 cycles. The
+       tick is at least four cycles (a shift of at least 2), so a check
+       reads an age of at most 214 ticks, below the 256 at which it wraps.
+     - ``matcher_unit`` ``test_timeout_wrap_edge_held_records``,
+       ``test_timeout_bounds_at_shift_edges``; ``matcher_lite``
+       ``test_lite_timeout_wrap_edge_held_records``,
+       ``test_lite_timeout_bounds_at_shift_edges``;
+       ``top_full_timeout_ring_held`` and
+       ``top_full_timeout_ring_held_responder`` (the least timeout with the
+       ring's write address channel held for over 5,000 cycles). The
+       checker's ``a_check_gap``, ``a_wait_ends`` and ``a_report_ends``
+       fail any test in which a slot outlives its bound, as a wrapped age
+       would. On the RTL before the fix the first and fifth test fail
+   * - A follow-up arrives for an exchange that still waits for its own
+       answers, and the next frame finds two exchanges open. Its drop pass
+       ended the older exchange ``NO_REPORT`` although its report had come.
+       With no exchange open, the rule did not say which lane a frame takes,
+       so a frame could wait for the primary's undelivered record while the
+       secondary was free.
+     - medium
+     - An exchange whose follow-up has arrived is never dropped. It ends by
+       its joins or its exchange timeout, and the frame waits in the frame
+       register until a lane is free. A frame takes a lane that holds no
+       open exchange and whose last record is delivered, the primary when
+       both qualify.
+     - ``matcher_unit`` ``test_drop_keeps_followed_exchange``,
+       ``test_frame_waits_followed_exchange_timeout``,
+       ``test_ack_taken_while_frame_waits``,
+       ``test_lane_takes_free_secondary``,
+       ``test_frame_waits_both_lanes_undelivered``;
+       ``top_full_followed_exchange_not_dropped``,
+       ``top_full_followed_exchange_timeout``,
+       ``top_full_frame_takes_free_lane``,
+       ``top_full_frame_takes_delivered_lane``; the pipeline model with
+       either rule undone finds the fault (``make model``)
+   * - The responder peer drew each measurement's coarse index, timing
+       offset and phase from one random stream, and how much of it an
+       exchange used depended on the block's exchange timing. A timing
+       change in the matcher therefore changed the 60 accuracy channels and
+       moved ``make accuracy`` for AP-full from 0.218 / 0.303 ns to 0.231 /
+       0.384 ns with the RTL equal to the model on every channel.
+     - medium
+     - Each channel draws its whole realization (paths, noise, coarse index,
+       timing offset, phase and CFO) from its own seed, 1000 + n for channel
+       n, and the set is built before the run, so the channels are the same
+       on every run and every RTL.
+     - ``make accuracy`` on both tops; the reference model's
+       ``test_target_set_is_the_recorded_one`` and the test that builds the
+       set twice in opposite orders
