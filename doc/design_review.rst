@@ -426,5 +426,5 @@ the first pass of that plan added the last four.
        n, and the set is built before the run, so the channels are the same
        on every run and every RTL.
      - ``make accuracy`` on both tops; the reference model's
-       ``test_target_set_is_the_recorded_one`` and the test that builds the
-       set twice in opposite orders
+       ``test_target_set_is_the_recorded_one`` and
+       ``test_accuracy_set_ignores_draw_order``
