@@ -35,27 +35,27 @@ module swr_matcher_chk
     input logic abort_ready,
     input logic close_valid,
     input logic close_ready,
-    input logic r2_valid,
-    input logic s2_stall,
+    // Stage 2 and the slot flags
+    input logic pipe_busy,
+    input logic s2_act,
+    input cmd_t r2_cmd,
     input session_t r2_session,
     /* verilator lint_off UNUSEDSIGNAL */  // the last token is not checked
     input entry_t r2_entry,
+    input sflags_t flags,
     /* verilator lint_on UNUSEDSIGNAL */
-    input mslot_t [XCHG_SLOTS-1:0] slot_q,
-    input mburst_t [BURSTS-1:0] burst_q,
-    // Slot store writes and the timeout checks that read it
-    input logic r1_valid,
-    input logic s2_act,
+    input logic [XCHG_SLOTS-1:0] rx_held,
+    input burst_flags_t [BURSTS-1:0] burst_flags,
+    input logic [BURSTS-1:0] burst_used,
+    input logic s2_write,
+    input slot_t s2_target,
+    input srow_t s2_row,
     input logic row0_write,
     input logic row1_write,
-    input logic row_write,
-    input logic stamp_load,
-    input logic stamp_held,
     input logic take_timeout,
-    input logic store_idle,
     // Sweep checks, stamps and the timeouts they are measured against
     input slot_t timeout_slot,
-    input slot_t stamp_slot,
+    input logic stamp_load,
     input logic [TIMER_W-1:0] xchg_timeout,
     input logic [TIMER_W-1:0] report_timeout,
     // Peer frame waiting for its lane
@@ -142,56 +142,75 @@ module swr_matcher_chk
   a_close_ready :
   assert property (close_ready |-> close_valid);
 
+  // Keep a copy of every slot row as stage 2 writes it
+  srow_t shadow_row[XCHG_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (s2_act && s2_write) begin
+      shadow_row[s2_target] <= s2_row;
+    end
+  end
+
   // Stage 2 sees a word that names live slots of its own session
   a_word_exchange :
-  assert property (r2_valid && r2_entry.xv |->
-                   slot_q[r2_entry.xslot].busy && slot_q[r2_entry.xslot].session == r2_session &&
-                   slot_q[r2_entry.xslot].xstate != XS_END);
+  assert property (s2_act && !rowless(
+      r2_cmd.pass
+  ) && r2_entry.xv |-> flags.busy[r2_entry.xslot] && !flags.ended[r2_entry.xslot] &&
+      shadow_row[r2_entry.xslot].session == r2_session);
   a_word_report0 :
-  assert property (r2_valid && r2_entry.rv0 |->
-                   slot_q[r2_entry.rslot0].busy &&
-                   slot_q[r2_entry.rslot0].session == r2_session &&
-                   slot_q[r2_entry.rslot0].xstate != XS_END);
+  assert property (s2_act && !rowless(
+      r2_cmd.pass
+  ) && r2_entry.rv0 |-> flags.busy[r2_entry.rslot0] && !flags.ended[r2_entry.rslot0] &&
+      shadow_row[r2_entry.rslot0].session == r2_session);
   a_word_report1 :
-  assert property (r2_valid && r2_entry.rv1 |->
-                   slot_q[r2_entry.rslot1].busy &&
-                   slot_q[r2_entry.rslot1].session == r2_session &&
-                   slot_q[r2_entry.rslot1].xstate != XS_END);
+  assert property (s2_act && !rowless(
+      r2_cmd.pass
+  ) && r2_entry.rv1 |-> flags.busy[r2_entry.rslot1] && !flags.ended[r2_entry.rslot1] &&
+      shadow_row[r2_entry.rslot1].session == r2_session);
 
-  // A live burst's table entry stays claimed
+  // A live burst's table entry stays claimed, and its primary stays a live primary
   a_word_burst :
-  assert property (r2_valid && r2_entry.bv |-> burst_q[r2_entry.bidx].used);
-
-  // The burst's primary slot stays a live primary of its session
+  assert property (s2_act && !rowless(r2_cmd.pass) && r2_entry.bv |-> burst_used[r2_entry.bidx]);
   a_word_primary :
-  assert property (r2_valid && r2_entry.bv |->
-                   slot_q[r2_entry.bslot].busy && slot_q[r2_entry.bslot].primary &&
-                   slot_q[r2_entry.bslot].session == r2_session);
+  assert property (s2_act && !rowless(
+      r2_cmd.pass
+  ) && r2_entry.bv |-> flags.primary[r2_entry.bslot] &&
+      shadow_row[r2_entry.bslot].session == r2_session);
 
-  // A lane stall ends
-  a_stall_bound :
-  assert property (r2_valid && s2_stall |-> ##[1:4096] !s2_stall);
+  // A pass acts within six cycles of its issue
+  logic [2:0] pass_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pipe_busy) begin
+      pass_age_q <= '0;
+    end else if (pass_age_q != '1) begin
+      pass_age_q <= pass_age_q + 1'b1;
+    end
+  end
+
+  a_pass_bound :
+  assert property (pass_age_q <= 3'd5);
 
   // A burst's two slots point at each other
   for (genvar i = 0; i < XCHG_SLOTS; i++) begin : g_slot
     a_partner :
-    assert property (slot_q[i].busy && slot_q[i].member |->
-                     slot_q[slot_q[i].partner].busy && slot_q[slot_q[i].partner].member &&
-                     slot_q[slot_q[i].partner].partner == SLOT_W'(i) &&
-                     slot_q[slot_q[i].partner].session == slot_q[i].session);
+    assert property (flags.member[i] |->
+                     flags.member[shadow_row[i].partner] &&
+                     shadow_row[shadow_row[i].partner].partner == SLOT_W'(i) &&
+                     shadow_row[shadow_row[i].partner].session == shadow_row[i].session);
     a_member_burst :
-    assert property (slot_q[i].busy && slot_q[i].member |-> burst_q[slot_q[i].burst].used);
+    assert property (flags.member[i] |-> burst_used[shadow_row[i].burst]);
     // A finished burst owes its end outcome exactly when it was not aborted
     a_finish_outcome :
     assert property ($rose(
-        slot_q[i].finish
-    ) |-> slot_q[i].out_pend == !burst_q[slot_q[i].burst].aborted);
+        flags.finish[i]
+    ) |-> flags.out_pend[i] == !burst_flags[shadow_row[i].burst].aborted);
     a_free_idle :
-    assert property (!slot_q[i].busy |-> slot_q[i].xstate == XS_FREE && !slot_q[i].out_pend &&
-                     !slot_q[i].rec_pend);
+    assert property (!flags.busy[i] |-> !flags.present[i] && !flags.out_pend[i] &&
+                     !flags.rec_pend[i]);
     // Only a waiting cancel holds a claim back
     a_held_claim :
-    assert property (slot_q[i].rx_held |-> slot_q[i].rx.state == CL_CANCEL);
+    assert property (rx_held[i] |-> flags.rx_state[i] == CL_CANCEL);
   end
 
   // Record ownership
@@ -266,17 +285,13 @@ module swr_matcher_chk
   a_slots_out :
   assert property (32'(slots_out_q) <= XCHG_SLOTS);
 
-  // A step writes at most one burst row
+  // A pass writes at most one burst row
   a_one_burst_row :
   assert property (s2_act |-> !(row0_write && row1_write));
 
-  // A stamp waits behind a burst row only while no other write comes
-  a_stamp_kept :
-  assert property (stamp_held |-> !stamp_load && !row_write);
-
-  // A timeout check enters empty stages after the store's last write
+  // A timeout check enters empty stages
   a_timeout_alone :
-  assert property (take_timeout |-> !r1_valid && !r2_valid && store_idle);
+  assert property (take_timeout |-> !pipe_busy);
 
   // A waiting frame keeps the RX port and the host's abort and close out
   a_frame_rx :
@@ -325,9 +340,10 @@ module swr_matcher_chk
 
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      waiting[i] = slot_q[i].busy && (slot_q[i].xstate == XS_WAIT || slot_q[i].xstate == XS_REPORT);
+      waiting[i] = flags.present[i] && !flags.ended[i] &&
+          (shadow_row[i].xstate == XS_WAIT || shadow_row[i].xstate == XS_REPORT);
       checked[i] = take_timeout && timeout_slot == SLOT_W'(i);
-      stamped[i] = stamp_load && stamp_slot == SLOT_W'(i);
+      stamped[i] = s2_act && stamp_load && s2_target == SLOT_W'(i);
     end
   end
 
@@ -355,10 +371,10 @@ module swr_matcher_chk
     a_check_gap :
     assert property (32'(gap_q[i]) <= CHECK_GAP);
     a_wait_ends :
-    assert property (!(slot_q[i].busy && slot_q[i].xstate == XS_WAIT && same_cfg_q[i] &&
+    assert property (!(waiting[i] && shadow_row[i].xstate == XS_WAIT && same_cfg_q[i] &&
                        shadow_q[i] > xchg_bound));
     a_report_ends :
-    assert property (!(slot_q[i].busy && slot_q[i].xstate == XS_REPORT && same_cfg_q[i] &&
+    assert property (!(waiting[i] && shadow_row[i].xstate == XS_REPORT && same_cfg_q[i] &&
                        shadow_q[i] > report_bound));
   end
 
@@ -396,23 +412,23 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .abort_ready    (xchg.abort_ready),
     .close_valid    (xchg.close_valid),
     .close_ready    (xchg.close_ready),
-    .r2_valid       (r2_valid),
-    .s2_stall       (s2_stall),
-    .r2_session     (r2_cmd.session),
-    .r2_entry       (r2_entry),
-    .slot_q         (slot_q),
-    .burst_q        (burst_q),
-    .r1_valid       (r1_valid),
+    .pipe_busy      (pipe_busy),
     .s2_act         (s2_act),
+    .r2_cmd         (r2_cmd),
+    .r2_session     (slot_first(r2_cmd.pass) ? r2_row_a.session : r2_cmd.session),
+    .r2_entry       (r2_entry),
+    .flags          (flags),
+    .rx_held        (u_slots.rx_held_q),
+    .burst_flags    (burst_flags),
+    .burst_used     (burst_used),
+    .s2_write       (s2_write),
+    .s2_target      (s2_target),
+    .s2_row         (s2_row),
     .row0_write     (s2_row0_write),
     .row1_write     (s2_row1_write),
-    .row_write      (store_we),
-    .stamp_load     (stamp_load),
-    .stamp_held     (stamp_held),
     .take_timeout   (take_timeout),
-    .store_idle     (store_idle),
     .timeout_slot   (timeout_slot),
-    .stamp_slot     (s2_target),
+    .stamp_load     (s2_stamped),
     .xchg_timeout   (cfg.xchg_timeout),
     .report_timeout (cfg.report_timeout),
     .frame_wait     (frame_wait),

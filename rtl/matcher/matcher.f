@@ -1,7 +1,7 @@
 swr_matcher_pkg.sv
 swr_matcher_emit.sv
-swr_matcher_view.sv
 swr_matcher_exec.sv
+swr_matcher_pipe.sv
 swr_matcher_data.sv
 swr_matcher_sweep.sv
 swr_matcher_opens.sv

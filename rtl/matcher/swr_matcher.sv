@@ -36,16 +36,17 @@ module swr_matcher
   join_rsp_t rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Slots as the ports and stage 2 read them, and their flags
-  mslot_t [XCHG_SLOTS-1:0] slot_q;
-  logic [XCHG_SLOTS-1:0] busy_q;
+  // Slot flags, tags and checks
+  sflags_t flags;
+  tag_t [XCHG_SLOTS-1:0] tx_tag;
+  tag_t [XCHG_SLOTS-1:0] rx_tag;
   logic [XCHG_SLOTS-1:0] eval_q;
+  logic [XCHG_SLOTS-1:0] retire_want;
 
   // Timeout checks, one busy slot at a time
   logic timeout_want;
   slot_t timeout_slot;
   logic timeout_turn;
-  logic timeout_ready;
   logic take_timeout;
   logic last_timeout;
   logic timeout_expired;
@@ -57,99 +58,133 @@ module swr_matcher
   logic head_valid;
   logic open_busy;
   logic open_queued;
-  logic take_open;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic queue_we;
   logic queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Allocation for the open entering stage 2
+  // Allocation for an open, kept from a burst's first pass for its second
   alloc_t alloc_next;
-  alloc_t r2_alloc;
+  alloc_t alloc_q;
+  alloc_t alloc;
 
-  // Burst table
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
-  mburst_t [BURSTS-1:0] burst_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mburst_t s2_burst_in;
-  logic [BURSTS-1:0] burst_used_q;
+  // Burst flags
+  burst_flags_t [BURSTS-1:0] burst_flags;
+  logic [BURSTS-1:0] burst_used;
   logic [BURSTS-1:0] burst_end;
-  logic s2_burst_write;
-  burst_t s2_burst_index;
-  logic s2_burst_claim;
-  logic s2_row0_write;
-  logic s2_row1_write;
-  mburst_t s2_burst;
 
-  // Slot store, read by stage 1 and written by stage 2
-  logic [STAMP_W-1:0] check_stamp;
-  logic store_idle;
-  logic stamp_load;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
-  logic store_we;
-  logic stamp_held;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic r1_rows;
-  logic r1_touch;
-  logic r2_loading;
-  logic r2_first_act;
-
-  // Pipeline
+  // Stage 0
   logic can_issue;
+  logic after_timeout;
   logic issue;
   cmd_t issue_cmd;
+  logic take_chain;
+  logic take_open;
   logic take_abort;
   logic take_close;
+  logic take_retire;
   logic take_eval;
+  logic take_record;
+  logic take_outcome;
   logic take_rx;
   logic take_txd;
   logic take_lane;
+  logic internal;
+  logic mac_ok;
   logic favor_rx;
   slot_t eval_pick;
+  slot_t retire_pick;
   logic abort_busy;
   logic close_busy;
-  logic r1_valid;
-  logic r1_fresh;
-  cmd_t r1_cmd;
-  entry_t r1_entry;
-  entry_t r1_word;
-  logic r2_valid;
+  logic chain_q;
+  cmd_t chain_cmd_q;
+
+  // Stages 1 and 2
+  logic pipe_busy;
   logic s2_act;
-  logic [1:0] r2_phase;
   cmd_t r2_cmd;
   entry_t r2_entry;
-  entry_t s2_entry;
-  logic s2_stall;
-  logic s2_park;
-  logic [XCHG_SLOTS-1:0] s2_park_lanes;
-  logic [1:0] s2_next_phase;
-  logic s2_write;
-  slot_t s2_target;
-  claim_op_t s2_tx_op;
-  claim_op_t s2_rx_op;
-  logic [XCHG_SLOTS-1:0] s2_target_hot;
-  slot_write_t s2_put;
-  /* verilator lint_off UNUSEDSIGNAL */  // delivery and claim fields are not written this way
-  mslot_t s2_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [XCHG_SLOTS-1:0] s2_busy_set;
-  logic s2_open_done;
+  srow_t r2_row_a;
+  slot_t r2_slot_a;
+  srow_t r2_row_b;
+  slot_t r2_slot_b;
+  burst_row0_t r2_row0;
+  burst_row1_t r2_row1;
+  logic table_re;
+  session_t table_session;
+  entry_t table_rdata;
+  logic store_re;
+  logic [STORE_AW-1:0] store_raddr;
+  logic [STORE_W-1:0] store_rdata;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic store_idle;
+  logic store_we;
   logic open_drop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic s2_refresh;
-  logic s2_eval;
+
+  // Stage 2's act
+  logic s2_write;
+  slot_t s2_target;
+  srow_t s2_row;
+  sflag_t s2_flag;
+  sflag_put_t s2_put;
+  claim_op_t s2_tx_op;
+  claim_op_t s2_rx_op;
+  logic s2_tx_tag_put;
+  tag_t s2_tx_tag;
+  logic s2_rx_tag_put;
+  tag_t s2_rx_tag;
+  logic s2_clear_tx;
+  logic s2_clear_rx;
+  logic s2_rec_set;
+  logic s2_out_set;
+  logic [XCHG_SLOTS-1:0] s2_busy_set;
+  logic s2_eval_set;
+  slot_t s2_eval_slot;
+  logic s2_entry_write;
+  entry_t s2_entry;
+  logic s2_burst_write;
+  logic s2_burst_claim;
+  burst_t s2_burst_index;
+  mburst_t s2_burst;
+  logic s2_row0_write;
+  logic s2_row1_write;
+  bump_t bump;
+  bump_t frame_bump;
+  bump_t frame_bump_q;
+  logic s2_chain;
+  cmd_t s2_chain_cmd;
+  logic s2_park;
+  logic [XCHG_SLOTS-1:0] s2_park_lanes;
   logic s2_fu;
-  logic s2_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic s2_stamped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s2_open_done;
   logic s2_abort_done;
   logic s2_close_done;
-  bump_t bump;
-  logic answer_unmatched;
+  logic retire_act;
+  logic retire_pass;
+  logic retire_end;
+  slot_t retire_slot;
+  slot_t retire_partner;
+  burst_t retire_burst;
+  logic [XCHG_SLOTS-1:0] retire_later;
+  logic end_known;
+  slot_t end_slot;
+  slot_t end_partner;
+  burst_t end_burst;
+  logic credit_valid;
+  logic record_act;
+  logic outcome_act;
+  rec_info_t record_info;
+  out_info_t outcome_info;
 
   // Join answers and follow-ups through the slot data port
   logic rsp_take;
   logic tx_join;
   logic rx_join;
+  logic answer_unmatched;
   logic fu_busy;
   logic rx_blocked;
   logic follow_step;
@@ -161,9 +196,6 @@ module swr_matcher
   logic data_re;
   logic [DATA_AW-1:0] data_raddr;
   logic [DATA_W-1:0] data_rdata;
-
-  // Session table read
-  entry_t ram_rdata;
 
   // Emitter links
   logic [XCHG_SLOTS-1:0] rec_done;
@@ -177,17 +209,17 @@ module swr_matcher
   logic req_cancel;
   xchg_rec_t rec_record;
   avg_xchg_t avg_value;
-
-  // Retirement
-  logic retire;
-  slot_t retire_slot;
+  logic record_want;
+  slot_t record_slot;
+  logic record_avg;
+  logic outcome_want;
+  slot_t outcome_slot;
 
   // Peer frame waiting for a lane
   logic frame_wait;
   logic frame_wake;
   cmd_t frame_cmd;
   logic [XCHG_SLOTS-1:0] frame_lanes;
-  logic [XCHG_SLOTS-1:0] lane_free;
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -207,22 +239,39 @@ module swr_matcher
     return op;
   endfunction
 
-  // Slot words, flags and claims
+  // Slot flags and claims
   swr_matcher_slots #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_slots (
       .clk             (clk),
       .rst_n           (rst_n),
       .s2_write        (s2_write),
-      .s2_target_hot   (s2_target_hot),
+      .s2_target       (s2_target),
+      .s2_row          (s2_row),
+      .s2_flag         (s2_flag),
       .s2_put          (s2_put),
-      .s2_slot         (s2_slot),
       .s2_tx_op        (s2_tx_op),
       .s2_rx_op        (s2_rx_op),
+      .s2_tx_tag_put   (s2_tx_tag_put),
+      .s2_tx_tag       (s2_tx_tag),
+      .s2_rx_tag_put   (s2_rx_tag_put),
+      .s2_rx_tag       (s2_rx_tag),
+      .s2_clear_tx     (s2_clear_tx),
+      .s2_clear_rx     (s2_clear_rx),
+      .s2_rec_set      (s2_rec_set),
+      .s2_out_set      (s2_out_set),
       .s2_busy_set     (s2_busy_set),
-      .s2_eval         (s2_eval),
+      .s2_eval_set     (s2_eval_set),
+      .s2_eval_slot    (s2_eval_slot),
       .take_eval       (take_eval),
       .eval_pick       (eval_pick),
+      .retire_act      (retire_act),
+      .retire_slot     (retire_slot),
+      .retire_partner  (retire_partner),
+      .retire_burst    (retire_burst),
+      .retire_want     (retire_want),
+      .credit_valid    (credit_valid),
+      .credit_count    (xchg.credit_count),
       .req_valid       (ftab.req_valid),
       .req_slot        (ftab.req_slot),
       .req_done        (req_done),
@@ -240,11 +289,10 @@ module swr_matcher
       .acc_done        (acc_done),
       .avg_done        (avg_done),
       .out_done        (out_done),
-      .slot_q          (slot_q),
-      .busy_q          (busy_q),
+      .flags           (flags),
+      .tx_tag          (tx_tag),
+      .rx_tag          (rx_tag),
       .eval_q          (eval_q),
-      .retire          (retire),
-      .retire_slot     (retire_slot),
       .burst_end       (burst_end)
   );
 
@@ -268,7 +316,7 @@ module swr_matcher
     logic [XCHG_SLOTS-1:0] rest;
     logic [XCHG_SLOTS-1:0] entries;
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      free[i] = !busy_q[i] && i < SLOTS;
+      free[i] = !flags.busy[i] && i < SLOTS;
     end
     alloc_next.first = lowest(free);
     alloc_next.one_free = |free;
@@ -277,88 +325,104 @@ module swr_matcher
     alloc_next.two_free = |rest;
     entries = '0;
     for (int k = 0; k < BURSTS; k++) begin
-      entries[k] = !burst_used_q[k];
+      entries[k] = !burst_used[k];
     end
     alloc_next.burst = BURST_W'(lowest(entries));
     alloc_next.burst_free = |entries;
   end
 
-  // Pick one command per free pipeline
-  // Every port is closed while reset is asserted, before the first edge clears the state
-  // A command that reads or writes burst rows goes through stages 1 and 2 alone, so every row
-  // read was written at least a cycle before.
-  // A timeout check takes every second issue while others wait, and goes through the stages
-  // alone once the store's writes have landed, so it reads the stamp that stage 2 wrote last.
-  assign timeout_turn = timeout_want && !last_timeout;
-  assign can_issue = rst_n && !sweep_busy && !r2_valid && !(r1_valid && r1_touch) && !timeout_turn;
-  assign timeout_ready = rst_n && !sweep_busy && !r1_valid && !r2_valid && store_idle;
-  assign take_timeout = timeout_ready && timeout_want &&
-      !(take_open || take_abort || take_close || take_eval || take_rx || take_lane || take_txd);
-  assign eval_pick = lowest(eval_q);
-  assign take_open = can_issue && head_valid && !open_busy;
-  // An open in the same cycle as the abort or close reaches the table first
-  // An abort or a close also waits while a peer frame waits for its lane, so that a frame
-  // taken before the close still opens its exchange before the burst ends.
-  assign take_abort = can_issue && !open_queued && !xchg.open_valid && !frame_wait &&
-      xchg.abort_valid && !abort_busy;
-  assign take_close = can_issue && !open_queued && !xchg.open_valid && !frame_wait &&
-      !take_abort && xchg.close_valid && !close_busy;
-
-  // Wake a waiting frame once one of its burst's lanes holds no exchange
-  always_comb begin
-    for (int i = 0; i < XCHG_SLOTS; i++) begin
-      lane_free[i] = slot_q[i].xstate == XS_FREE;
+  always_ff @(posedge clk) begin
+    if (s2_act && r2_cmd.pass == PASS_OPEN) begin
+      alloc_q <= alloc_next;
     end
   end
 
-  assign frame_wake = frame_wait && |(frame_lanes & lane_free);
+  assign alloc = (r2_cmd.pass == PASS_SECOND) ? alloc_q : alloc_next;
 
-  // The waiting frame's lane pass takes the RX port's turn
+  // Issue one pass at a time
+  // The next pass of a command goes first. A waiting sweep check then issues ahead of any
+  // command whenever the command issued last was not a sweep check.
+  assign eval_pick = lowest(eval_q);
+  assign retire_pick = lowest(retire_later);
+  assign can_issue = rst_n && !sweep_busy && !pipe_busy;
+  assign take_chain = can_issue && chain_q;
+  assign timeout_turn = timeout_want && !last_timeout;
+  assign after_timeout = can_issue && !chain_q && !timeout_turn;
+  assign take_open = after_timeout && head_valid && !open_busy;
+
+  // An open in the same cycle as the abort or close reaches the table first
+  // An abort or a close also waits while a peer frame waits for its lane, so that a frame
+  // taken before the close still opens its exchange before the burst ends.
+  assign take_abort = after_timeout && !open_queued && !xchg.open_valid && !frame_wait &&
+      xchg.abort_valid && !abort_busy;
+  assign take_close = after_timeout && !open_queued && !xchg.open_valid && !frame_wait &&
+      !take_abort && xchg.close_valid && !close_busy;
+  assign internal = open_queued || (xchg.abort_valid && !abort_busy && !frame_wait) ||
+      (xchg.close_valid && !close_busy && !frame_wait);
+  assign take_retire = after_timeout && !internal && |retire_later;
+  assign take_eval = after_timeout && !internal && !(|retire_later) && |eval_q;
+  assign take_record = after_timeout && !internal && !(|retire_later) && !(|eval_q) && record_want;
+  assign take_outcome = after_timeout && !internal && !(|retire_later) && !(|eval_q) &&
+      !record_want && outcome_want;
+  assign mac_ok = after_timeout && !internal && !(|retire_later) && !(|eval_q) &&
+      !record_want && !outcome_want;
+
+  // Wake a waiting frame once one of its burst's lanes holds no exchange, and give its lane
+  // pass the RX port's turn
+  assign frame_wake = frame_wait && |(frame_lanes & ~flags.present);
+
   always_comb begin
-    logic internal;
     logic rx_side;
-    internal = open_queued || (xchg.abort_valid && !abort_busy && !frame_wait) ||
-        (xchg.close_valid && !close_busy && !frame_wait);
-    take_eval = can_issue && !internal && |eval_q;
     rx_blocked = fu_busy && rx_event.fu_valid;
     rx_side = frame_wait ? frame_wake : rx.valid && !rx_blocked;
-    rx.ready = can_issue && !internal && !(|eval_q) && !frame_wait && !rx_blocked &&
-        (!txdone.valid || favor_rx);
-    take_lane = can_issue && !internal && !(|eval_q) && frame_wake && (!txdone.valid || favor_rx);
-    txdone.ready = can_issue && !internal && !(|eval_q) && (!rx_side || !favor_rx);
+    rx.ready = mac_ok && !frame_wait && !rx_blocked && (!txdone.valid || favor_rx);
+    take_lane = mac_ok && frame_wake && (!txdone.valid || favor_rx);
+    txdone.ready = mac_ok && (!rx_side || !favor_rx);
   end
 
   assign take_rx = rx.valid && rx.ready;
   assign take_txd = txdone.valid && txdone.ready;
-  assign issue = take_open || take_abort || take_close || take_eval || take_rx || take_lane ||
-      take_txd || take_timeout;
+  assign take_timeout = can_issue && !chain_q && timeout_want &&
+      (timeout_turn || !(take_open || take_abort || take_close || take_retire || take_eval ||
+                         take_record || take_outcome || take_lane || take_rx || take_txd));
+  assign issue = take_chain || take_timeout || take_open || take_abort || take_close ||
+      take_retire || take_eval || take_record || take_outcome || take_lane || take_rx ||
+      take_txd;
 
   always_comb begin
     issue_cmd = '0;
-    if (take_open) begin
-      issue_cmd.kind = CMD_OPEN;
+    if (take_chain) begin
+      issue_cmd = chain_cmd_q;
+    end else if (take_timeout) begin
+      issue_cmd.pass = PASS_SWEEP;
+      issue_cmd.slot = timeout_slot;
+    end else if (take_open) begin
+      issue_cmd.pass = open_head.retry ? PASS_RESEND : PASS_OPEN;
       issue_cmd.session = open_head.session;
     end else if (take_abort) begin
-      issue_cmd.kind = CMD_ABORT;
+      issue_cmd.pass = PASS_ABORT;
       issue_cmd.session = xchg.abort_session;
     end else if (take_close) begin
-      issue_cmd.kind = CMD_CLOSE;
+      issue_cmd.pass = PASS_CLOSE;
       issue_cmd.session = xchg.close_session;
+    end else if (take_retire) begin
+      issue_cmd.pass = PASS_RETIRE;
+      issue_cmd.slot = retire_pick;
     end else if (take_eval) begin
-      issue_cmd.kind = CMD_EVAL;
-      issue_cmd.session = slot_q[eval_pick].session;
+      issue_cmd.pass = PASS_CHECK;
       issue_cmd.slot = eval_pick;
-      issue_cmd.burst = slot_q[eval_pick].burst;
-    end else if (take_timeout) begin
-      issue_cmd.kind = CMD_SWEEP;
-      issue_cmd.session = slot_q[timeout_slot].session;
-      issue_cmd.slot = timeout_slot;
-      issue_cmd.burst = slot_q[timeout_slot].burst;
+    end else if (take_record) begin
+      issue_cmd.pass = PASS_RECORD;
+      issue_cmd.slot = record_slot;
+      issue_cmd.avg  = record_avg;
+    end else if (take_outcome) begin
+      issue_cmd.pass = PASS_OUTCOME;
+      issue_cmd.slot = outcome_slot;
     end else if (take_lane) begin
       issue_cmd = frame_cmd;
-      issue_cmd.resume = 1'b1;
     end else if (take_rx) begin
-      issue_cmd.kind = CMD_RX;
+      issue_cmd.pass = (rx_event.kind == RXK_RESPONSE) ? PASS_EVENT : PASS_REPORT;
+      issue_cmd.rx = 1'b1;
       issue_cmd.session = rx_event.session;
       issue_cmd.token = rx_event.token;
       issue_cmd.tag = rx_event.tag;
@@ -366,7 +430,7 @@ module swr_matcher
       issue_cmd.fu_valid = rx_event.fu_valid;
       issue_cmd.fu_token = rx_event.fu_token;
     end else begin
-      issue_cmd.kind = CMD_TXD;
+      issue_cmd.pass = (txd_event.kind == TXK_FRAME) ? PASS_EVENT : PASS_REPORT;
       issue_cmd.session = txd_event.session;
       issue_cmd.token = txd_event.token;
       issue_cmd.tag = txd_event.tag;
@@ -375,7 +439,7 @@ module swr_matcher
     end
   end
 
-  // Track the host requests, the open in flight and the MAC turn
+  // Track the host requests, the open in flight, the next pass and the MAC turn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_busy <= 1'b0;
@@ -383,8 +447,9 @@ module swr_matcher
       open_busy <= 1'b0;
       favor_rx <= 1'b0;
       last_timeout <= 1'b0;
+      chain_q <= 1'b0;
     end else begin
-      if (issue) begin
+      if (issue && !take_chain) begin
         last_timeout <= take_timeout;
       end
       if (take_abort) begin
@@ -407,14 +472,28 @@ module swr_matcher
       end else if (take_txd) begin
         favor_rx <= 1'b1;
       end
+      if (s2_act) begin
+        chain_q <= s2_chain;
+      end else if (take_chain) begin
+        chain_q <= 1'b0;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (s2_act) begin
+      chain_cmd_q <= s2_chain_cmd;
+    end
+  end
+
+  assign xchg.abort_ready = rst_n && s2_abort_done;
+  assign xchg.close_ready = rst_n && s2_close_done;
 
   // Hold a peer frame that found no free lane until its lane pass issues
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_wait <= 1'b0;
-    end else if (s2_done && s2_park) begin
+    end else if (s2_park) begin
       frame_wait <= 1'b1;
     end else if (take_lane) begin
       frame_wait <= 1'b0;
@@ -422,15 +501,11 @@ module swr_matcher
   end
 
   always_ff @(posedge clk) begin
-    if (s2_done && s2_park) begin
-      frame_cmd <= r2_cmd;
-      frame_cmd.fu_valid <= 1'b0;
+    if (s2_park) begin
+      frame_cmd   <= s2_chain_cmd;
       frame_lanes <= s2_park_lanes;
     end
   end
-
-  assign xchg.abort_ready = rst_n && s2_abort_done;
-  assign xchg.close_ready = rst_n && s2_close_done;
 
   // Session table
   swr_matcher_table #(
@@ -438,160 +513,169 @@ module swr_matcher
   ) u_table (
       .clk          (clk),
       .rst_n        (rst_n),
-      .read         (issue),
-      .read_session (issue_cmd.session),
-      .write        (s2_act),
-      .write_session(r2_cmd.session),
+      .read         (table_re),
+      .read_session (table_session),
+      .write        (s2_entry_write),
+      .write_session(slot_first(r2_cmd.pass) ? r2_row_a.session : r2_cmd.session),
       .write_entry  (s2_entry),
-      .rdata        (ram_rdata),
+      .rdata        (table_rdata),
       .sweep_busy   (sweep_busy)
   );
 
-  // Take the word written by stage 2 for the same session
-  always_comb begin
-    r1_word = r1_fresh ? entry_t'(ram_rdata) : r1_entry;
-    if (r2_valid && r2_cmd.session == r1_cmd.session) begin
-      r1_word = s2_entry;
-    end
-  end
-
-  assign s2_act  = r2_valid && !r2_loading;
-  assign s2_done = s2_act && !s2_stall;
-
-  // Find the commands that read the session's burst rows
-  always_comb begin
-    r1_rows = 1'b0;
-    if (HAS_INITIATOR) begin
-      case (r1_cmd.kind)
-        CMD_OPEN: r1_rows = open_head.retry;
-        CMD_TXD:  r1_rows = r1_cmd.event_kind[0] != TXK_FRAME;
-        CMD_RX:   r1_rows = r1_cmd.event_kind != RXK_RESPONSE;
-        CMD_EVAL: r1_rows = slot_q[r1_cmd.slot].primary;
-        default:  r1_rows = 1'b0;
-      endcase
-    end
-  end
-
-  assign r1_touch = r1_rows || r1_cmd.kind == CMD_SWEEP ||
-      (HAS_INITIATOR && r1_cmd.kind == CMD_OPEN && !open_head.retry &&
-       open_head.role == ROLE_INITIATOR);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r1_fresh <= 1'b0;
-      r2_valid <= 1'b0;
-      r2_phase <= '0;
-      r2_loading <= 1'b0;
-      r2_first_act <= 1'b0;
-    end else begin
-      r2_first_act <= r2_loading;
-      if (issue) begin
-        r1_valid <= 1'b1;
-        r1_fresh <= 1'b1;
-      end else if (r1_valid && (!r2_valid || s2_done)) begin
-        r1_valid <= 1'b0;
-      end else begin
-        r1_fresh <= 1'b0;
-      end
-      if (r2_loading) begin
-        r2_loading <= 1'b0;
-      end else if (r2_valid && s2_stall) begin
-        r2_phase <= s2_next_phase;
-      end else begin
-        r2_valid   <= r1_valid;
-        r2_phase   <= r1_cmd.resume ? STEP_OPEN : '0;
-        r2_loading <= r1_valid && r1_rows;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      r1_cmd <= issue_cmd;
-    end
-    r1_entry <= r1_word;
-    if (r2_loading || (r2_valid && s2_stall)) begin
-      r2_entry <= s2_entry;
-    end else begin
-      r2_cmd   <= r1_cmd;
-      r2_entry <= r1_word;
-      r2_alloc <= alloc_next;
-    end
-  end
+  // Read the rows of each pass, one store row a cycle
+  swr_matcher_pipe u_pipe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .issue_cmd    (issue_cmd),
+      .table_re     (table_re),
+      .table_session(table_session),
+      .table_rdata  (table_rdata),
+      .store_re     (store_re),
+      .store_raddr  (store_raddr),
+      .store_rdata  (store_rdata),
+      .present      (flags.present),
+      .busy         (pipe_busy),
+      .act          (s2_act),
+      .cmd          (r2_cmd),
+      .entry        (r2_entry),
+      .row_a        (r2_row_a),
+      .slot_a       (r2_slot_a),
+      .row_b        (r2_row_b),
+      .slot_b       (r2_slot_b),
+      .row0         (r2_row0),
+      .row1         (r2_row1)
+  );
 
   swr_matcher_sweep u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
       .xchg_timeout  (cfg.xchg_timeout),
       .report_timeout(cfg.report_timeout),
-      .busy          (busy_q),
+      .busy          (flags.busy),
       .take          (take_timeout),
       .want          (timeout_want),
       .slot          (timeout_slot),
       .xchg_tick     (xchg_tick),
       .report_tick   (report_tick),
-      .check_wait    (slot_q[r2_cmd.slot].xstate == XS_WAIT),
-      .check_report  (slot_q[r2_cmd.slot].xstate == XS_REPORT),
-      .check_stamp   (check_stamp),
+      .check_wait    (flags.present[r2_slot_a] && r2_row_a.xstate == XS_WAIT),
+      .check_report  (flags.present[r2_slot_a] && r2_row_a.xstate == XS_REPORT),
+      .check_stamp   (r2_row_a.stamp),
       .check_expired (timeout_expired)
   );
 
   swr_matcher_exec #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_exec (
-      .valid           (s2_act),
-      .phase           (r2_phase),
-      .command_in      (r2_cmd),
-      .entry_in        (r2_entry),
-      .open_in         (open_head),
-      .alloc           (r2_alloc),
-      .slot_q          (slot_q),
-      .burst_in        (s2_burst_in),
-      .sweep_expired   (timeout_expired),
-      .burst_write     (s2_burst_write),
-      .burst_index     (s2_burst_index),
-      .burst_out       (s2_burst),
-      .burst_claim     (s2_burst_claim),
-      .burst_row0_write(s2_row0_write),
-      .burst_row1_write(s2_row1_write),
-      .busy_set        (s2_busy_set),
-      .open_done       (s2_open_done),
-      .open_drop       (open_drop),
-      .write           (s2_write),
-      .target          (s2_target),
-      .target_hot      (s2_target_hot),
-      .slot_write      (s2_put),
-      .slot_out        (s2_slot),
-      .tx_op           (s2_tx_op),
-      .rx_op           (s2_rx_op),
-      .refresh         (s2_refresh),
-      .eval_set        (s2_eval),
-      .fu_write        (s2_fu),
-      .entry_out       (s2_entry),
-      .bump            (bump),
-      .stall           (s2_stall),
-      .park            (s2_park),
-      .park_lanes      (s2_park_lanes),
-      .next_phase      (s2_next_phase),
-      .abort_done      (s2_abort_done),
-      .close_done      (s2_close_done)
+      .act          (s2_act),
+      .command      (r2_cmd),
+      .entry        (r2_entry),
+      .row_a        (r2_row_a),
+      .slot_a       (r2_slot_a),
+      .row_b        (r2_row_b),
+      .slot_b       (r2_slot_b),
+      .row0         (r2_row0),
+      .row1         (r2_row1),
+      .flags        (flags),
+      .burst_flags  (burst_flags),
+      .burst_used   (burst_used),
+      .open_in      (open_head),
+      .alloc        (alloc),
+      .xchg_tick    (xchg_tick),
+      .report_tick  (report_tick),
+      .sweep_expired(timeout_expired),
+      .write        (s2_write),
+      .target       (s2_target),
+      .row_out      (s2_row),
+      .flag_out     (s2_flag),
+      .flag_put     (s2_put),
+      .tx_op        (s2_tx_op),
+      .rx_op        (s2_rx_op),
+      .tx_tag_put   (s2_tx_tag_put),
+      .tx_tag       (s2_tx_tag),
+      .rx_tag_put   (s2_rx_tag_put),
+      .rx_tag       (s2_rx_tag),
+      .clear_tx     (s2_clear_tx),
+      .clear_rx     (s2_clear_rx),
+      .rec_set      (s2_rec_set),
+      .out_set      (s2_out_set),
+      .busy_set     (s2_busy_set),
+      .eval_set     (s2_eval_set),
+      .eval_slot    (s2_eval_slot),
+      .entry_write  (s2_entry_write),
+      .entry_out    (s2_entry),
+      .burst_write  (s2_burst_write),
+      .burst_claim  (s2_burst_claim),
+      .burst_index  (s2_burst_index),
+      .burst_out    (s2_burst),
+      .row0_write   (s2_row0_write),
+      .row1_write   (s2_row1_write),
+      .bump         (bump),
+      .frame_bump   (frame_bump),
+      .chain        (s2_chain),
+      .chain_cmd    (s2_chain_cmd),
+      .park         (s2_park),
+      .park_lanes   (s2_park_lanes),
+      .fu_write     (s2_fu),
+      .stamped      (s2_stamped),
+      .open_done    (s2_open_done),
+      .open_drop    (open_drop),
+      .abort_done   (s2_abort_done),
+      .close_done   (s2_close_done)
   );
 
+  // Hand over a slot's fields with its retirement, record and outcome passes
+  // Retire a burst whose end outcome has just been taken at once, from the outcome register,
+  // so that its credits follow the outcome in the next cycle. Every other slot retires by a
+  // pass, which re-checks the slot in its act cycle.
+  assign retire_pass = s2_act && r2_cmd.pass == PASS_RETIRE && retire_want[r2_slot_a];
+  assign retire_end = end_known && flags.finish[end_slot] && retire_want[end_slot] &&
+      !(s2_act && r2_cmd.pass == PASS_RETIRE);
+  assign retire_later = retire_want & ~((end_known && flags.finish[end_slot]) ? hot(end_slot) : '0);
+  assign retire_act = retire_pass || retire_end;
+  assign retire_slot = retire_end ? end_slot : r2_slot_a;
+  assign retire_partner = retire_end ? end_partner : r2_row_a.partner;
+  assign retire_burst = retire_end ? end_burst : r2_row_a.burst;
+  assign record_act = s2_act && r2_cmd.pass == PASS_RECORD;
+  assign outcome_act = s2_act && r2_cmd.pass == PASS_OUTCOME;
+
+  always_comb begin
+    record_info.session = r2_row_a.session;
+    record_info.token = r2_row_a.token;
+    record_info.status = r2_row_a.status;
+    record_info.retries = r2_row_a.retries;
+    record_info.role = role_e'(flags.role[r2_slot_a]);
+    record_info.averaged = HAS_INITIATOR && flags.role[r2_slot_a] == ROLE_INITIATOR &&
+        !flags.request[r2_slot_a] && !flags.finish[r2_slot_a];
+    record_info.request = flags.request[r2_slot_a];
+    record_info.tx_valid = flags.tx_joined[r2_slot_a] && flags.tx_ok[r2_slot_a];
+    record_info.rx_valid = flags.rx_joined[r2_slot_a] && flags.rx_ok[r2_slot_a];
+    record_info.rx_joined = flags.rx_joined[r2_slot_a];
+    record_info.report_seen = flags.report_seen[r2_slot_a];
+    outcome_info.session = r2_row_a.session;
+    outcome_info.gen = r2_row_a.gen;
+    outcome_info.token = r2_row_a.token;
+    outcome_info.kind = flags.finish[r2_slot_a] ? OUT_BURST_END :
+        (r2_row_a.xstate == XS_RETRY) ? OUT_RETRY : OUT_NEXT;
+    outcome_info.stamps = flags.complete[r2_slot_a];
+    outcome_info.partner = r2_row_a.partner;
+    outcome_info.burst = r2_row_a.burst;
+  end
+
   // Hold follow-up stamps from issue until stage 2 has placed them
-  assign follow_step = s2_act && r2_cmd.kind == CMD_RX && r2_cmd.fu_valid && r2_phase == 2'd0;
+  assign follow_step = s2_act && r2_cmd.pass == PASS_REPORT && r2_cmd.rx && r2_cmd.fu_valid;
 
   // An open writes burst_seq and the averaging slot into each slot's TX word as it takes it
-  assign seq_hold = s2_act && r2_cmd.kind == CMD_OPEN && !open_head.retry;
-  assign seq_write = seq_hold && ((open_head.role == ROLE_RESPONDER) ? r2_alloc.one_free :
-      HAS_INITIATOR && r2_alloc.two_free && r2_alloc.burst_free);
+  assign seq_hold = s2_act && (r2_cmd.pass == PASS_OPEN || r2_cmd.pass == PASS_SECOND);
+  assign seq_write = seq_hold && ((open_head.role == ROLE_RESPONDER) ? alloc.one_free :
+      HAS_INITIATOR && alloc.two_free && alloc.burst_free);
 
   swr_matcher_data u_data (
       .clk         (clk),
       .rst_n       (rst_n),
       .seq_hold    (seq_hold),
       .seq_write   (seq_write),
-      .seq_slot    ((r2_phase == 2'd1) ? r2_alloc.second : r2_alloc.first),
+      .seq_slot    ((r2_cmd.pass == PASS_SECOND) ? alloc.second : alloc.first),
       .seq_value   (BURST_SEQ_W'(open_head.burst_seq)),
       .seq_avg     ((open_head.role == ROLE_RESPONDER) ? '0 : open_head.avg_slot),
       .follow_take (take_rx && rx_event.fu_valid),
@@ -615,62 +699,46 @@ module swr_matcher
       .rdata       (data_rdata)
   );
 
-  // Burst flags and rows, and the slot store
+  // Slot store and burst flags
   swr_matcher_store #(
       .HAS_INITIATOR(HAS_INITIATOR)
   ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .burst_end   (burst_end),
-      .act         (s2_act),
-      .burst_write (s2_burst_write),
-      .burst_claim (s2_burst_claim),
-      .burst_index (s2_burst_index),
-      .burst_out   (s2_burst),
-      .row0_write  (s2_row0_write),
-      .row1_write  (s2_row1_write),
-      .stamp_load  (stamp_load),
-      .stamp_slot  (s2_target),
-      .stamp_report(r2_cmd.kind == CMD_EVAL),
-      .xchg_tick   (xchg_tick),
-      .report_tick (report_tick),
-      .r1_valid    (r1_valid),
-      .r1_bidx     (pass_burst(r1_cmd.kind, r1_cmd.burst, r1_word.bidx)),
-      .r1_rows     (r1_rows),
-      .r1_check    (r1_cmd.kind == CMD_SWEEP),
-      .r1_slot     (r1_cmd.slot),
-      .r1_move     (!r2_valid || s2_done),
-      .r2_loading  (r2_loading),
-      .r2_first_act(r2_first_act),
-      .r2_bidx     (pass_burst(r2_cmd.kind, r2_cmd.burst, r2_entry.bidx)),
-      .bursts      (burst_q),
-      .burst_used  (burst_used_q),
-      .burst_in    (s2_burst_in),
-      .check_stamp (check_stamp),
-      .store_idle  (store_idle),
-      .store_we    (store_we),
-      .stamp_held  (stamp_held)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .burst_end  (burst_end),
+      .act        (s2_act),
+      .row_write  (s2_write),
+      .row_slot   (s2_target),
+      .row_data   (s2_row),
+      .burst_write(s2_burst_write),
+      .burst_claim(s2_burst_claim),
+      .burst_index(s2_burst_index),
+      .burst_out  (s2_burst),
+      .row0_write (s2_row0_write),
+      .row1_write (s2_row1_write),
+      .re         (store_re),
+      .raddr      (store_raddr),
+      .rdata      (store_rdata),
+      .burst_flags(burst_flags),
+      .burst_used (burst_used),
+      .store_idle (store_idle),
+      .store_we   (store_we)
   );
 
-  assign stamp_load = s2_act && s2_write && s2_refresh;
-
-  // Return credits
-  assign xchg.credit_valid = rst_n && retire &&
-      (slot_q[retire_slot].finish || !slot_q[retire_slot].member);
-  assign xchg.credit_count = (retire && slot_q[retire_slot].finish) ? 2'd2 :
-      (retire && !slot_q[retire_slot].member) ? 2'd1 : 2'd0;
-
   // Signal discards and errors to the counter file
+  // A peer frame's own count comes a cycle after its follow-up's, as an event of its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cnt_event <= '0;
+      frame_bump_q <= '0;
     end else begin
-      cnt_event.duplicate <= bump.duplicate;
-      cnt_event.stale <= bump.stale;
-      cnt_event.out_of_order <= bump.newer;
-      cnt_event.no_burst <= bump.no_burst;
+      frame_bump_q <= frame_bump;
+      cnt_event.duplicate <= bump.duplicate || frame_bump_q.duplicate;
+      cnt_event.stale <= bump.stale || frame_bump_q.stale;
+      cnt_event.out_of_order <= bump.newer || frame_bump_q.newer;
+      cnt_event.no_burst <= bump.no_burst || frame_bump_q.no_burst;
       cnt_event.join_unmatched <= answer_unmatched;
-      cnt_event.protocol <= bump.protocol;
+      cnt_event.protocol <= bump.protocol || frame_bump_q.protocol;
     end
   end
 
@@ -679,7 +747,25 @@ module swr_matcher
   ) u_emit (
       .clk              (clk),
       .rst_n            (rst_n),
-      .slots            (slot_q),
+      .flags            (flags),
+      .tx_tag           (tx_tag),
+      .rx_tag           (rx_tag),
+      .record_want      (record_want),
+      .record_slot      (record_slot),
+      .record_avg       (record_avg),
+      .record_load      (record_act),
+      .load_slot        (r2_slot_a),
+      .load_avg         (r2_cmd.avg),
+      .load_info        (record_info),
+      .outcome_want     (outcome_want),
+      .outcome_slot     (outcome_slot),
+      .outcome_load     (outcome_act),
+      .outcome_load_slot(r2_slot_a),
+      .outcome_info     (outcome_info),
+      .end_known        (end_known),
+      .end_slot         (end_slot),
+      .end_partner      (end_partner),
+      .end_burst        (end_burst),
       .data_hold        (data_hold),
       .data_written     (data_written),
       .data_written_slot(data_written_slot),
@@ -719,6 +805,7 @@ module swr_matcher
       .req_is_tx        (req_is_tx)
   );
 
+  assign xchg.credit_valid = rst_n && credit_valid;
   assign ftab.req_op = join_op(req_cancel, req_is_tx);
   assign rec.data = rec_record;
   assign avg.data = avg_value;

@@ -8,7 +8,31 @@ module swr_matcher_emit
 ) (
     input logic clk,
     input logic rst_n,
-    input mslot_t [XCHG_SLOTS-1:0] slots,
+    /* verilator lint_off UNUSEDSIGNAL */  // the ports read only the delivery and claim flags
+    input sflags_t flags,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input tag_t [XCHG_SLOTS-1:0] tx_tag,
+    input tag_t [XCHG_SLOTS-1:0] rx_tag,
+
+    // Record passes: the slot to hand over next, and the fields the pass hands over
+    output logic record_want,
+    output slot_t record_slot,
+    output logic record_avg,
+    input logic record_load,
+    input slot_t load_slot,
+    input logic load_avg,
+    input rec_info_t load_info,
+
+    // Outcome passes
+    output logic outcome_want,
+    output slot_t outcome_slot,
+    input logic outcome_load,
+    input slot_t outcome_load_slot,
+    input out_info_t outcome_info,
+    output logic end_known,
+    output slot_t end_slot,
+    output slot_t end_partner,
+    output burst_t end_burst,
 
     // Data word reads, held off while a follow-up is being written
     input logic data_hold,
@@ -70,10 +94,8 @@ module swr_matcher_emit
   logic xfer_avg;
   logic xfer_sent;
   slot_t xfer_slot;
+  rec_info_t xfer_info;
   xchg_rec_t xfer_record;
-  logic choose;
-  logic choose_avg;
-  slot_t choose_slot;
   logic reuse;
   logic [2:0] read_next;
   logic capture_valid;
@@ -82,15 +104,12 @@ module swr_matcher_emit
   slot_t words_slot;
   logic staged;
   logic xfer_release;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the record fields are read
-  mslot_t xfer_view;
-  mslot_t xfer_shape;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [DATA_WORDS-2:0][DATA_W-1:0] words;
   logic [DATA_WORDS-1:0][DATA_W-1:0] staged_words;
   logic out_lock;
   slot_t out_slot;
-  outcome_e out_kind_q;
+  out_info_t out_info_q;
+  logic out_known;
   logic req_lock;
   logic req_lock_tx;
   slot_t req_lock_slot;
@@ -129,41 +148,32 @@ module swr_matcher_emit
   // answer, which avg_pend marks from the transfer to the record.
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      ended[i] = slots[i].busy && slots[i].xstate == XS_END && slots[i].rec_pend;
-      averaged[i] = HAS_INITIATOR && needs_avg(slots[i]);
+      ended[i] = flags.ended[i] && flags.rec_pend[i];
+      averaged[i] = HAS_INITIATOR && flags.role[i] == ROLE_INITIATOR && !flags.request[i] &&
+          !flags.finish[i];
       rec_want[i] = ended[i] && (!averaged[i] || floor_seen[i]);
-      avg_want[i] = ended[i] && averaged[i] && !slots[i].avg_pend;
-      out_want[i] = slots[i].busy && slots[i].out_pend &&
-          (!outcome_stamps(slots[i]) || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
-      tx_want[i] = slots[i].tx.state == CL_REQ || slots[i].tx.state == CL_CANCEL;
-      rx_want[i] = slots[i].rx.state == CL_REQ || slots[i].rx.state == CL_CANCEL;
+      avg_want[i] = ended[i] && averaged[i] && !flags.avg_pend[i];
+      out_want[i] = flags.busy[i] && flags.out_pend[i] &&
+          (!flags.complete[i] || (staged && !xfer_avg && xfer_slot == SLOT_W'(i)));
+      tx_want[i] = flags.tx_state[i] == CL_REQ || flags.tx_state[i] == CL_CANCEL;
+      rx_want[i] = flags.rx_state[i] == CL_REQ || flags.rx_state[i] == CL_CANCEL;
     end
   end
+
+  // Ask for a record pass while the record side is idle, averaging first
+  assign record_want = !xfer_lock &&
+      ((HAS_INITIATOR && |avg_want) || (|rec_want && !unaccepted_full));
+  assign record_avg = HAS_INITIATOR && |avg_want;
+  assign record_slot = record_avg ? lowest(avg_want) : lowest(rec_want);
+  assign outcome_want = !out_lock && |out_want;
+  assign outcome_slot = lowest(out_want);
 
   // Lock one slot per port until its transfer. Records and averaging
-  // transfers share one staged read of the data words, and averaging goes first.
-  // The first word is read in the cycle of the choice, and a transfer of the slot whose
-  // words are still staged reads nothing. The staged words stay while an outcome still
-  // needs the slot's stamps.
-  assign xfer_release = xfer_sent && !(slots[xfer_slot].out_pend && outcome_stamps(
-      slots[xfer_slot]
-  ));
-
-  always_comb begin
-    choose = 1'b0;
-    choose_avg = 1'b0;
-    choose_slot = lowest(rec_want);
-    if (!xfer_lock && !data_hold) begin
-      if (HAS_INITIATOR && |avg_want) begin
-        choose = 1'b1;
-        choose_avg = 1'b1;
-        choose_slot = lowest(avg_want);
-      end else if (|rec_want && !unaccepted_full) begin
-        choose = 1'b1;
-      end
-    end
-    reuse = words_full && words_slot == choose_slot;
-  end
+  // transfers share one staged read of the data words.
+  // A transfer of the slot whose words are still staged reads nothing. The staged words stay
+  // while an outcome still needs the slot's stamps.
+  assign xfer_release = xfer_sent && !(flags.out_pend[xfer_slot] && flags.complete[xfer_slot]);
+  assign reuse = words_full && words_slot == load_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +183,7 @@ module swr_matcher_emit
       xfer_slot <= '0;
       out_lock  <= 1'b0;
       out_slot  <= '0;
+      out_known <= 1'b0;
     end else begin
       if (xfer_lock) begin
         if (xfer_release) begin
@@ -181,40 +192,43 @@ module swr_matcher_emit
         end else if ((avg_valid && avg_ready) || (rec_valid && rec_ready)) begin
           xfer_sent <= 1'b1;
         end
-      end else if (choose) begin
+      end else if (record_load) begin
         xfer_lock <= 1'b1;
-        xfer_avg  <= choose_avg;
-        xfer_slot <= choose_slot;
+        xfer_avg  <= load_avg;
+        xfer_slot <= load_slot;
       end
       if (out_lock) begin
         out_lock <= !out_ready;
-      end else if (|out_want) begin
-        out_lock <= 1'b1;
-        out_slot <= lowest(out_want);
+      end else if (outcome_load) begin
+        out_lock  <= 1'b1;
+        out_slot  <= outcome_load_slot;
+        out_known <= 1'b1;
       end
     end
   end
 
-  // Keep the kind of the outcome as it was chosen
+  // Keep the outcome as its pass handed it over
   // An abort can end a slot whose re-send outcome is being presented, and the outcome must
   // hold still until it is taken.
   always_ff @(posedge clk) begin
-    if (!out_lock && |out_want) begin
-      out_kind_q <= outcome_of(slots[lowest(out_want)]);
+    if (!out_lock && outcome_load) begin
+      out_info_q <= outcome_info;
+    end
+    if (!xfer_lock && record_load) begin
+      xfer_info <= load_info;
     end
   end
 
+  // Name the burst whose end outcome was presented last, for its retirement
+  assign end_known = out_known && out_info_q.kind == OUT_BURST_END;
+  assign end_slot = out_slot;
+  assign end_partner = out_info_q.partner;
+  assign end_burst = out_info_q.burst;
+
   // Read the four data words, the last one left in the RAM's output register
-  always_comb begin
-    data_re = 1'b0;
-    data_raddr = {xfer_slot, read_next[1:0]};
-    if (xfer_lock) begin
-      data_re = !read_next[2];
-    end else if (choose && !reuse) begin
-      data_re = 1'b1;
-      data_raddr = {choose_slot, WORD_TX};
-    end
-  end
+  // No word is read while a write is on its way to the register file
+  assign data_re = xfer_lock && !read_next[2] && !data_hold;
+  assign data_raddr = {xfer_slot, read_next[1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,8 +242,8 @@ module swr_matcher_emit
       capture_word  <= data_raddr[1:0];
       if (xfer_lock) begin
         read_next <= read_next + 3'(data_re);
-      end else if (choose) begin
-        read_next <= reuse ? 3'd4 : 3'd1;
+      end else if (record_load) begin
+        read_next <= reuse ? 3'd4 : 3'd0;
       end
       if (data_re && data_raddr[1:0] == WORD_TX) begin
         words_full <= 1'b0;
@@ -244,25 +258,6 @@ module swr_matcher_emit
 
   assign staged = xfer_lock && read_next[2];
 
-  // Read the locked slot, whose record fields stay fixed until it retires
-  // An ended slot changes only its delivery and claim flags until then.
-  // Take the fields that place and clear the stamps from flops loaded at the choice, to keep
-  // the slot choice off the stamp path into the averaging unit.
-  always_ff @(posedge clk) begin
-    if (choose) begin
-      xfer_shape <= slots[choose_slot];
-    end
-  end
-
-  always_comb begin
-    xfer_view = slots[xfer_slot];
-    xfer_view.role = xfer_shape.role;
-    xfer_view.tx.joined = xfer_shape.tx.joined;
-    xfer_view.tx.ok = xfer_shape.tx.ok;
-    xfer_view.rx.joined = xfer_shape.rx.joined;
-    xfer_view.rx.ok = xfer_shape.rx.ok;
-  end
-
   always_ff @(posedge clk) begin
     if (capture_valid && capture_word != WORD_FU_HIGH) begin
       words[capture_word] <= data_rdata;
@@ -274,20 +269,20 @@ module swr_matcher_emit
   end
 
   // Present records and averaging transfers
-  assign xfer_record = build_record(xfer_view, staged_words, floor_bits[xfer_slot]);
+  assign xfer_record = build_record(xfer_info, staged_words, floor_bits[xfer_slot]);
   assign rec_valid = rst_n && staged && !xfer_avg && !xfer_sent;
   assign rec_data = xfer_record;
   assign avg_valid = rst_n && staged && xfer_avg && !xfer_sent;
   always_comb begin
     avg_data = '0;
-    avg_data.session = xfer_view.session;
+    avg_data.session = xfer_info.session;
     avg_data.avg_slot = staged_words[WORD_TX][AVG_LSB+:AVG_W];
-    avg_data.stamps_valid = xfer_view.status == XST_COMPLETE;
+    avg_data.stamps_valid = xfer_info.status == XST_COMPLETE;
     avg_data.t1 = xfer_record.t1;
     avg_data.t2 = xfer_record.t2;
     avg_data.t3 = xfer_record.t3;
     avg_data.t4 = xfer_record.t4;
-    avg_data.cfo_hz = xfer_view.rx.joined ? staged_cfo(staged_words) : '0;
+    avg_data.cfo_hz = xfer_info.rx_joined ? staged_cfo(staged_words) : '0;
     avg_data.integrity = xfer_record.integrity;
     avg_data.integrity.rtt_floor = 1'b0;
   end
@@ -300,16 +295,12 @@ module swr_matcher_emit
 
   // Present outcomes
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // only the outcome fields are read
-    mslot_t slot;
-    /* verilator lint_on UNUSEDSIGNAL */
-    slot = slots[out_slot];
     out_valid = rst_n && out_lock;
-    out_session = slot.session;
-    out_gen = slot.gen;
-    out_token = slot.token;
-    out_kind = out_kind_q;
-    out_fu_valid = outcome_stamps(slot);
+    out_session = out_info_q.session;
+    out_gen = out_info_q.gen;
+    out_token = out_info_q.token;
+    out_kind = out_info_q.kind;
+    out_fu_valid = out_info_q.stamps;
     out_fu_t1 = out_fu_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;
     out_fu_t4 = out_fu_valid ? staged_words[WORD_RX][TS_W-1:0] : '0;
     out_done = '0;
@@ -368,11 +359,11 @@ module swr_matcher_emit
       req_lock_tx <= cand_tx;
       req_lock_slot <= cand_slot;
       if (cand_tx) begin
-        req_lock_tag <= slots[cand_slot].tx.tag;
-        req_lock_cancel <= slots[cand_slot].tx.state == CL_CANCEL;
+        req_lock_tag <= tx_tag[cand_slot];
+        req_lock_cancel <= flags.tx_state[cand_slot] == CL_CANCEL;
       end else begin
-        req_lock_tag <= slots[cand_slot].rx.tag;
-        req_lock_cancel <= slots[cand_slot].rx.state == CL_CANCEL;
+        req_lock_tag <= rx_tag[cand_slot];
+        req_lock_cancel <= flags.rx_state[cand_slot] == CL_CANCEL;
       end
     end
   end
@@ -459,7 +450,7 @@ module swr_matcher_emit
   end
 
   assign record_push = HAS_INITIATOR && rec_valid && rec_ready;
-  assign acc_push = record_push && needs_avg(xfer_view);
+  assign acc_push = record_push && xfer_info.averaged;
   assign acc_pop = HAS_INITIATOR && accepted_q && record_waiting && record_averaged;
 
   /* verilator lint_off PINCONNECTEMPTY */  // at most 32 records wait, never full
@@ -472,7 +463,7 @@ module swr_matcher_emit
       .flush    (1'b0),
       .in_valid (record_push),
       .in_ready (),
-      .in_data  (needs_avg(xfer_view)),
+      .in_data  (xfer_info.averaged),
       .out_valid(record_waiting),
       .out_ready(HAS_INITIATOR && accepted_q),
       .out_data (record_averaged),

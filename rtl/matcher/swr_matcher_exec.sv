@@ -6,390 +6,269 @@ module swr_matcher_exec
 #(
     parameter bit HAS_INITIATOR = 1
 ) (
-    input logic valid,
-    input logic [1:0] phase,
-    input cmd_t command_in,
-    input entry_t entry_in,
+    input logic act,
+    input cmd_t command,
+    input entry_t entry,
+    input srow_t row_a,
+    input slot_t slot_a,
+    input srow_t row_b,
+    input slot_t slot_b,
+    input burst_row0_t row0,
+    input burst_row1_t row1,
+    /* verilator lint_off UNUSEDSIGNAL */  // delivery flags belong to the ports
+    input sflags_t flags,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input burst_flags_t [BURSTS-1:0] burst_flags,
+    input logic [BURSTS-1:0] burst_used,
     /* verilator lint_off UNUSEDSIGNAL */  // burst_seq and the averaging slot go to the data words
     input open_cmd_t open_in,
     /* verilator lint_on UNUSEDSIGNAL */
     input alloc_t alloc,
-    input mslot_t [XCHG_SLOTS-1:0] slot_q,
-    input mburst_t burst_in,
+    input logic [STAMP_W-1:0] xchg_tick,
+    input logic [STAMP_W-1:0] report_tick,
     input logic sweep_expired,
-    output logic burst_write,
-    output burst_t burst_index,
-    output mburst_t burst_out,
-    output logic burst_claim,
-    output logic burst_row0_write,
-    output logic burst_row1_write,
-    output logic [XCHG_SLOTS-1:0] busy_set,
-    output logic open_done,
-    output logic open_drop,
+
+    // The slot that the pass writes
     output logic write,
     output slot_t target,
-    output logic [XCHG_SLOTS-1:0] target_hot,
-    output slot_write_t slot_write,
-    output mslot_t slot_out,
+    output srow_t row_out,
+    output sflag_t flag_out,
+    output sflag_put_t flag_put,
     output claim_op_t tx_op,
     output claim_op_t rx_op,
-
-    output logic refresh,
+    output logic tx_tag_put,
+    output tag_t tx_tag,
+    output logic rx_tag_put,
+    output tag_t rx_tag,
+    output logic clear_tx,
+    output logic clear_rx,
+    output logic rec_set,
+    output logic out_set,
+    output logic [XCHG_SLOTS-1:0] busy_set,
     output logic eval_set,
-    output logic fu_write,
+    output slot_t eval_slot,
+
+    // Session row and burst entry
+    output logic entry_write,
     output entry_t entry_out,
+    output logic burst_write,
+    output logic burst_claim,
+    output burst_t burst_index,
+    output mburst_t burst_out,
+    output logic row0_write,
+    output logic row1_write,
+
+    // Counts, the next pass of the command, and the frame register
     output bump_t bump,
-    output logic stall,
+    output bump_t frame_bump,
+    output logic chain,
+    output cmd_t chain_cmd,
     output logic park,
     output logic [XCHG_SLOTS-1:0] park_lanes,
-    output logic [1:0] next_phase,
+    output logic fu_write,
+    output logic stamped,
+    output logic open_done,
+    output logic open_drop,
     output logic abort_done,
     output logic close_done
 );
 
-  entry_t entry;
-  cmd_t command;
-  logic x_ok;
-  logic r0_ok;
-  logic r1_ok;
-  logic b_ok;
-  slot_t pick;
-  logic [XCHG_SLOTS-1:0] pick_hot;
-  logic pick_write;
-  /* verilator lint_off UNUSEDSIGNAL */  // each read keeps only the fields its step needs
-  mslot_t view;
-  mslot_t owner;
-  mslot_t lane0;
-  mslot_t lane1;
-  mslot_t late;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mslot_t next;
-  slot_write_t put;
-  entry_t word;
+  burst_t read_index;
+  mburst_t burst_in;
   mburst_t burst;
-  logic x_fits;
-  logic x_token_hit;
-  logic view_partner_free;
-  logic txd_hit0;
-  logic txd_hit1;
-  logic follow_hit0;
-  logic follow_hit1;
-  logic lane_free;
-  logic drop_older;
-  logic lane0_token_hit;
-  logic lane1_token_hit;
-  logic late_report;
+  entry_t word;
+  srow_t row;
   logic drop_first;
   logic drop_second;
   logic clear_first;
   logic add_lane;
-  logic [EARLY_ACKS-1:0] ack_hit;
+  logic b_ok;
+  logic is_check;
+  logic [XCHG_SLOTS-1:0] present;
 
-  assign entry   = entry_in;
-  assign command = command_in;
+  assign present = flags.present;
+  assign is_check = command.pass == PASS_CHECK || command.pass == PASS_SWEEP;
 
-  // Read the slots the command names and choose the one this step writes
-  swr_matcher_view #(
-      .HAS_INITIATOR(HAS_INITIATOR)
-  ) u_view (
-      .valid            (valid),
-      .phase            (phase),
-      .command          (command),
-      .entry            (entry),
-      .open_retry       (open_in.retry),
-      .alloc            (alloc),
-      .slot_q           (slot_q),
-      .burst_in         (burst_in),
-      .x_ok             (x_ok),
-      .r0_ok            (r0_ok),
-      .r1_ok            (r1_ok),
-      .b_ok             (b_ok),
-      .view             (view),
-      .owner            (owner),
-      .lane0            (lane0),
-      .lane1            (lane1),
-      .late             (late),
-      .x_fits           (x_fits),
-      .x_token_hit      (x_token_hit),
-      .view_partner_free(view_partner_free),
-      .txd_hit0         (txd_hit0),
-      .txd_hit1         (txd_hit1),
-      .follow_hit0      (follow_hit0),
-      .follow_hit1      (follow_hit1),
-      .late_report      (late_report),
-      .lane0_token_hit  (lane0_token_hit),
-      .lane1_token_hit  (lane1_token_hit),
-      .lane_free        (lane_free),
-      .drop_older       (drop_older),
-      .lanes_hot        (park_lanes),
-      .ack_hit          (ack_hit),
-      .pick             (pick),
-      .pick_hot         (pick_hot),
-      .pick_write       (pick_write)
-  );
+  // Assemble the burst entry the pass names from its flags and the rows read
+  // A slot check takes its slot's own entry, because after an abort the scheduler may open the
+  // session again, and the session's word then names the new burst while the old one drains.
+  assign read_index = is_check ? row_a.burst : entry.bidx;
 
-  assign burst_out = burst;
-
-  // Decide one command against the registered slots
-  // Only the fields a step changes are written, each with its own enable, so the slot
-  // keeps every other field without a read of the chosen slot on the write path.
   always_comb begin
-    logic accept;
+    burst_in = '0;
+    burst_in.used = burst_used[read_index];
+    burst_in.live = burst_flags[read_index].live;
+    burst_in.closed = burst_flags[read_index].closed;
+    burst_in.aborted = burst_flags[read_index].aborted;
+    burst_in.ack_valid = burst_flags[read_index].ack_valid;
+    burst_in.second = row0.second;
+    burst_in.count = row0.count;
+    burst_in.limit = row0.limit;
+    burst_in.token = row0.token;
+    burst_in.newest = row0.newest;
+    burst_in.ack_token = row1.ack_token;
+    burst_in.ack_tag = row1.ack_tag;
+  end
 
-    next = '0;
-    put = '0;
-    burst = burst_in;
+  assign b_ok = HAS_INITIATOR && entry.bv && flags.primary[entry.bslot];
+
+  // Decide one pass
+  always_comb begin
+    write = 1'b0;
+    target = slot_a;
+    row = row_a;
+    flag_out = '0;
+    flag_put = '0;
     tx_op = CLAIM_KEEP;
     rx_op = CLAIM_KEEP;
-    refresh = 1'b0;
-    fu_write = 1'b0;
+    tx_tag_put = 1'b0;
+    tx_tag = command.tag;
+    rx_tag_put = 1'b0;
+    rx_tag = command.tag;
+    clear_tx = 1'b0;
+    clear_rx = 1'b0;
+    rec_set = 1'b0;
+    out_set = 1'b0;
+    busy_set = '0;
     eval_set = 1'b0;
+    eval_slot = slot_a;
+    word = entry;
+    burst = burst_in;
+    burst_index = read_index;
+    burst_write = 1'b0;
+    burst_claim = 1'b0;
+    row0_write = 1'b0;
+    row1_write = 1'b0;
     bump = '0;
-    stall = 1'b0;
+    frame_bump = '0;
+    chain = 1'b0;
+    chain_cmd = command;
+    chain_cmd.fu_valid = 1'b0;
     park = 1'b0;
-    next_phase = phase;
+    fu_write = 1'b0;
+    stamped = 1'b0;
+    open_done = 1'b0;
+    open_drop = 1'b0;
     abort_done = 1'b0;
     close_done = 1'b0;
-    word = entry;
     drop_first = 1'b0;
     drop_second = 1'b0;
     clear_first = 1'b0;
     add_lane = 1'b0;
-    accept = 1'b0;
-    burst_write = valid;
-    burst_index = pass_burst(command.kind, command.burst, entry.bidx);
-    burst_claim = 1'b0;
-    burst_row0_write = 1'b0;
-    burst_row1_write = 1'b0;
-    busy_set = '0;
-    open_done = 1'b0;
-    open_drop = 1'b0;
 
-    if (valid) begin
-      case (command.kind)
-        CMD_OPEN: begin
+    if (act) begin
+      case (command.pass)
+        PASS_OPEN: begin
           open_done = 1'b1;
-          if (open_in.retry) begin
-            retarget();
-          end else if (open_in.role == ROLE_RESPONDER) begin
+          if (open_in.role == ROLE_RESPONDER) begin
             if (!alloc.one_free) begin
               drop_open();
             end else begin
-              allocate(1'b0);
+              allocate(alloc.first, 1'b0);
               busy_set = hot(alloc.first);
               name_exchange(1'b0);
             end
           end else if (!HAS_INITIATOR || !alloc.two_free || !alloc.burst_free) begin
             drop_open();
-          end else if (phase == STEP_PRIMARY) begin
-            // The primary first, then its partner in the next step
-            allocate(1'b1);
+          end else begin
+            // The primary first, then its partner in the next pass
+            allocate(alloc.first, 1'b1);
             open_burst();
             open_done = 1'b0;
-            stall = 1'b1;
-            next_phase = STEP_SECONDARY;
-          end else begin
-            allocate_secondary();
-            busy_set = hot(alloc.first) | hot(alloc.second);
-            name_exchange(1'b1);
+            chain = 1'b1;
+            chain_cmd.pass = PASS_SECOND;
           end
         end
 
-        CMD_TXD: begin
-          if (command.event_kind[0] == TXK_FRAME) begin
-            if (x_fits) begin
-              restart();
-              if (command.status == TXS_ACKED) begin
-                next.txd_seen = 1'b1;
-                put.txd_seen  = 1'b1;
-                if (view.request) begin
-                  next.xstate = XS_FREE;
-                  put.xstate = 1'b1;
-                  next.request = 1'b0;
-                  put.request = 1'b1;
-                  burst.live = 1'b1;
-                  word.xv = 1'b0;
-                  eval_set = 1'b1;
-                end else begin
-                  next.tx.tag = command.tag;
-                  put.tx_tag = 1'b1;
-                  tx_op = CLAIM_ASK;
-                end
-              end else if (command.status == TXS_SENT) begin
-                bump.protocol = 1'b1;
-              end else begin
-                next.rx_seen = 1'b0;
-                put.rx_seen = 1'b1;
-                next.rx.joined = 1'b0;
-                put.rx_joined = 1'b1;
-                rx_op = CLAIM_CANCEL;
-                if (view.can_retry) begin
-                  next.xstate = XS_RETRY;
-                  put.xstate = 1'b1;
-                  next.out_pend = 1'b1;
-                  put.out_pend = 1'b1;
-                end else begin
-                  end_slot(XST_FAILED, !view.request, view.local_done);
-                  if (view.request) begin
-                    burst.closed = 1'b1;
-                  end
-                  word.xv   = 1'b0;
-                  word.last = view.token;
-                end
-              end
-            end else begin
-              count_class(command.token, x_ok ? view.token : word.last);
-            end
-          end else if (HAS_INITIATOR) begin
-            if (txd_hit0 || txd_hit1) begin
-              restart();
-              if (command.status == TXS_SENT) begin
-                next.txd_seen = 1'b1;
-                put.txd_seen = 1'b1;
-                next.tx.tag = command.tag;
-                put.tx_tag = 1'b1;
-                tx_op = CLAIM_ASK;
-              end else begin
-                end_slot(XST_FAILED, 1'b1, late.local_done);
-                drop_lane(txd_hit0);
-                word.last = late.token;
-              end
-            end else if (b_ok && command.status == TXS_SENT && burst_in.live &&
-                         !burst_in.closed &&
-                         (burst_in.count == '0 ||
-                          classify(
-                    command.token, burst_in.newest
-                ) == TC_NEWER)) begin
-              // Keep an acknowledgment that overtook its frame until the frame opens
-              // Entry 0 holds the newest, and the older entry of two is pushed out.
-              // An empty entry moves as zeros, because its row was never written
-              burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
-              burst.ack_token = {burst_in.ack_valid[0] ? burst_in.ack_token[0] : '0, command.token};
-              burst.ack_tag = {burst_in.ack_valid[0] ? burst_in.ack_tag[0] : '0, command.tag};
-              burst_row1_write = 1'b1;
-            end else begin
-              count_class(command.token, word.last);
-            end
+        PASS_SECOND: begin
+          open_done = 1'b1;
+          allocate_secondary();
+          busy_set = hot(alloc.first) | hot(alloc.second);
+          name_exchange(1'b1);
+        end
+
+        PASS_RESEND: begin
+          open_done = 1'b1;
+          retarget();
+        end
+
+        PASS_EVENT: begin
+          if (!command.rx) begin
+            transmitted();
+          end else if (entry.xv && row_a.xstate == XS_WAIT &&
+                       flags.role[slot_a] == ROLE_RESPONDER && row_a.token == command.token &&
+                       !flags.rx_seen[slot_a]) begin
+            touch(slot_a, row_a);
+            put_rx_seen(1'b1);
+            rx_tag_put = 1'b1;
+            rx_op = CLAIM_ASK;
+            restart(1'b0);
           end else begin
-            bump.protocol = 1'b1;
+            count_class(command.token, entry.xv ? row_a.token : entry.last);
           end
         end
 
-        CMD_RX: begin
-          if (command.event_kind == RXK_RESPONSE) begin
-            if (x_ok && view.xstate == XS_WAIT && view.role == ROLE_RESPONDER &&
-                x_token_hit && !view.rx_seen) begin
-              next.rx_seen = 1'b1;
-              put.rx_seen = 1'b1;
-              next.rx.tag = command.tag;
-              put.rx_tag = 1'b1;
-              rx_op = CLAIM_ASK;
-              restart();
-            end else begin
-              count_class(command.token, x_ok ? view.token : word.last);
-            end
-          end else if (!HAS_INITIATOR) begin
-            bump.no_burst = 1'b1;
-          end else if (command.fu_valid && phase == STEP_FOLLOW) begin
-            // Follow-up first, once
-            if (follow_hit0 || follow_hit1) begin
-              next.report_seen = 1'b1;
-              put.report_seen = 1'b1;
-              fu_write = 1'b1;
-              if (late_report) begin
-                end_slot(XST_COMPLETE, 1'b0, late.local_done);
-                drop_lane(follow_hit0);
-                word.last = late.token;
-              end
-            end else begin
-              count_class(command.fu_token, word.last);
-            end
-            if (command.event_kind == RXK_FRAME) begin
-              stall = 1'b1;
-              next_phase = STEP_DROP;
-            end
-          end else if (command.event_kind == RXK_FRAME) begin
-            // Then the frame opens an exchange
-            accept = b_ok && burst_in.live && !burst_in.closed && burst_in.count < burst_in.limit;
-            if (!accept) begin
+        PASS_REPORT: begin
+          if (!HAS_INITIATOR) begin
+            if (command.rx) begin
               bump.no_burst = 1'b1;
-            end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
-                         (entry.rv0 && lane0_token_hit) || (entry.rv1 && lane1_token_hit)) begin
-              bump.duplicate = 1'b1;
-            end else if (drop_older && phase != STEP_OPEN) begin
-              // End the older open exchange first
-              end_slot(XST_NO_REPORT, 1'b1, lane0.local_done);
-              word.last = lane0.token;
-              drop_lane(1'b1);
-              stall = 1'b1;
-              next_phase = STEP_OPEN;
-            end else if (!lane_free) begin
-              // Wait in the frame register, outside the pipeline, for a lane to retire
-              park = 1'b1;
             end else begin
-              open_lane(command.token, command.tag);
-              tx_op = CLAIM_CLEAR;
-              rx_op = CLAIM_ASK;
-              if (|ack_hit) begin
-                next.txd_seen = 1'b1;
-                next.tx.tag = ack_hit[0] ? burst_in.ack_tag[0] : burst_in.ack_tag[1];
-                tx_op = CLAIM_ASK;
-              end
-
-              // Keep only the acknowledgments of frames still to come
-              for (int e = 0; e < EARLY_ACKS; e++) begin
-                burst.ack_valid[e] = burst_in.ack_valid[e] &&
-                    classify(burst_in.ack_token[e], command.token) == TC_NEWER;
-              end
-              add_lane = 1'b1;
-              burst.count = burst_in.count + 1'b1;
-              burst.newest = command.token;
-              burst_row0_write = 1'b1;
+              bump.protocol = 1'b1;
             end
+          end else if (!command.rx) begin
+            acknowledged();
+          end else begin
+            reported();
           end
         end
 
-        CMD_EVAL: begin
-          if (view.busy && view.session == command.session) begin
-            evaluate();
+        PASS_DROP: begin
+          // End the older open exchange, whose follow-up has not arrived
+          if (entry.rv0 && entry.rv1 && !flags.report_seen[slot_a]) begin
+            touch(slot_a, row_a);
+            end_slot(XST_NO_REPORT, 1'b1, flags.local_done[slot_a]);
+            word.last  = row_a.token;
+            drop_first = 1'b1;
           end
+          // Both lanes still hold an exchange, so the frame waits for the first to retire
+          chain_cmd.pass = PASS_LANE;
+          park = 1'b1;
         end
 
-        CMD_SWEEP: begin
-          if (view.busy && view.session == command.session && sweep_expired) begin
-            evaluate();
-          end
+        PASS_LANE: begin
+          take_lane();
         end
 
-        CMD_ABORT: begin
-          stall = 1'b1;
-          next_phase = phase + 1'b1;
-          case (phase)
-            STEP_EXCHANGE: begin
-              if (x_ok) begin
+        PASS_ABORT: begin
+          chain = command.step != 2'd3;
+          chain_cmd.step = command.step + 1'b1;
+          case (command.step)
+            2'd0: begin
+              if (entry.xv) begin
                 abort_slot();
               end
               word.xv = 1'b0;
             end
-            STEP_LANE0: begin
-              if (r0_ok) begin
+            2'd1: begin
+              if (entry.rv0) begin
                 abort_slot();
               end
               clear_first = 1'b1;
             end
-            STEP_LANE1: begin
-              if (r1_ok) begin
+            2'd2: begin
+              if (entry.rv1) begin
                 abort_slot();
               end
               drop_second = 1'b1;
             end
             default: begin
-              stall = 1'b0;
               abort_done = 1'b1;
               if (b_ok) begin
                 burst.closed = 1'b1;
                 burst.aborted = 1'b1;
+                burst_write = 1'b1;
                 eval_set = 1'b1;
+                eval_slot = entry.bslot;
               end
               word.xv = 1'b0;
               clear_first = 1'b1;
@@ -398,11 +277,19 @@ module swr_matcher_exec
           endcase
         end
 
-        CMD_CLOSE: begin
+        PASS_CLOSE: begin
           close_done = 1'b1;
           if (b_ok) begin
             burst.closed = 1'b1;
+            burst_write = 1'b1;
             eval_set = 1'b1;
+            eval_slot = entry.bslot;
+          end
+        end
+
+        PASS_CHECK, PASS_SWEEP: begin
+          if (flags.busy[slot_a] && (command.pass == PASS_CHECK || sweep_expired)) begin
+            evaluate();
           end
         end
 
@@ -411,21 +298,34 @@ module swr_matcher_exec
       endcase
     end
 
-    // Apply the step's lane changes to the two lane references
-    // The decision only raises flags, and the references are chosen from them by one flat
-    // multiplexer, so the late lane hits do not pass through the decision's priority chain.
+    // Apply the pass's lane changes to the two lane references
     entry_out = word;
     entry_out.rv0 = drop_first ? entry.rv1 : (entry.rv0 || add_lane) && !clear_first;
-    entry_out.rslot0 = drop_first ? entry.rslot1 : (add_lane && !entry.rv0) ? pick : entry.rslot0;
+    entry_out.rslot0 = drop_first ? entry.rslot1 : (add_lane && !entry.rv0) ? slot_a : entry.rslot0;
     entry_out.rv1 = !drop_first && !drop_second && (entry.rv1 || (add_lane && entry.rv0));
-    entry_out.rslot1 = (add_lane && entry.rv0) ? pick : entry.rslot1;
+    entry_out.rslot1 = (add_lane && entry.rv0) ? slot_a : entry.rslot1;
+    entry_write = act && !rowless(command.pass) && (!is_check || flags.busy[slot_a]);
+    row_out = row;
+    burst_out = burst;
+    park_lanes = hot(entry.bslot) | hot(chain_cmd.slot);
   end
 
-  assign write = pick_write;
-  assign target = pick;
-  assign target_hot = pick_hot;
-  assign slot_write = put;
-  assign slot_out = next;
+  // Choose the slot the pass writes, starting from the row it read
+  function automatic void touch(slot_t index, srow_t value);
+    write = 1'b1;
+    target = index;
+    row = value;
+  endfunction
+
+  function automatic void put_txd_seen(logic value);
+    flag_put.txd_seen = 1'b1;
+    flag_out.txd_seen = value;
+  endfunction
+
+  function automatic void put_rx_seen(logic value);
+    flag_put.rx_seen = 1'b1;
+    flag_out.rx_seen = value;
+  endfunction
 
   // Count an open that finds nothing to take
   function automatic void drop_open();
@@ -433,115 +333,65 @@ module swr_matcher_exec
     open_drop = 1'b1;
   endfunction
 
-  // Re-target the session's slot that waits for this retry
-  function automatic void retarget();
-    if (x_ok && view.xstate == XS_RETRY) begin
-      next.xstate = XS_WAIT;
-      put.xstate = 1'b1;
-      next.token = open_in.token;
-      put.token = 1'b1;
-      next.can_retry = open_in.can_retry;
-      put.can_retry = 1'b1;
-      next.retries = view.retries + 1'b1;
-      put.retries = 1'b1;
-      next.txd_seen = 1'b0;
-      put.txd_seen = 1'b1;
-      next.rx_seen = 1'b0;
-      put.rx_seen = 1'b1;
-      next.tx.joined = 1'b0;
-      put.tx_joined = 1'b1;
-      next.rx.joined = 1'b0;
-      put.rx_joined = 1'b1;
-      restart();
-      if (view.request) begin
-        burst.token = open_in.token;
-        burst_row0_write = 1'b1;
-      end
-    end else begin
-      drop_open();
-    end
+  // Restart the timeout of the target slot, in ticks of the state it waits in
+  function automatic void restart(logic report);
+    stamped   = 1'b1;
+    row.stamp = report ? report_tick : xchg_tick;
   endfunction
 
   // Write a new exchange, or a burst's primary, into the allocated slot
-  function automatic void allocate(logic primary_slot);
-    next.xstate = XS_WAIT;
-    put.xstate = 1'b1;
-    next.request = primary_slot;
-    put.request = 1'b1;
-    next.primary = primary_slot;
-    put.primary = 1'b1;
-    next.member = primary_slot;
-    put.member = 1'b1;
-    next.partner = alloc.second;
-    put.partner = 1'b1;
-    next.burst = alloc.burst;
-    put.burst = 1'b1;
-    next.session = open_in.session;
-    put.session = 1'b1;
-    next.gen = open_in.gen;
-    put.gen = 1'b1;
-    next.role = open_in.role;
-    put.role = 1'b1;
-    next.token = open_in.token;
-    put.token = 1'b1;
-    next.can_retry = open_in.can_retry;
-    put.can_retry = 1'b1;
-    next.retries = '0;
-    put.retries = 1'b1;
-    next.txd_seen = 1'b0;
-    put.txd_seen = 1'b1;
-    next.rx_seen = 1'b0;
-    put.rx_seen = 1'b1;
-    next.report_seen = 1'b0;
-    put.report_seen = 1'b1;
-    next.local_done = 1'b0;
-    put.local_done = 1'b1;
-    next.finish = 1'b0;
-    put.finish = 1'b1;
-    next.tx.joined = 1'b0;
-    put.tx_joined = 1'b1;
-    next.rx.joined = 1'b0;
-    put.rx_joined = 1'b1;
-    restart();
+  function automatic void allocate(slot_t index, logic primary_slot);
+    write = 1'b1;
+    target = index;
+    row = '0;
+    row.xstate = XS_WAIT;
+    row.partner = alloc.second;
+    row.burst = alloc.burst;
+    row.session = open_in.session;
+    row.gen = open_in.gen;
+    row.token = open_in.token;
+    restart(1'b0);
+    flag_put = '1;
+    flag_out = '0;
+    flag_out.role = open_in.role;
+    flag_out.request = primary_slot;
+    flag_out.primary = primary_slot;
+    flag_out.member = primary_slot;
+    flag_out.can_retry = open_in.can_retry;
+    clear_tx = 1'b1;
+    clear_rx = 1'b1;
   endfunction
 
   // Write the burst's second lane, free until a peer frame takes it
   function automatic void allocate_secondary();
-    next.xstate = XS_FREE;
-    put.xstate = 1'b1;
-    next.request = 1'b0;
-    put.request = 1'b1;
-    next.primary = 1'b0;
-    put.primary = 1'b1;
-    next.member = 1'b1;
-    put.member = 1'b1;
-    next.partner = alloc.first;
-    put.partner = 1'b1;
-    next.burst = alloc.burst;
-    put.burst = 1'b1;
-    next.session = open_in.session;
-    put.session = 1'b1;
-    next.gen = open_in.gen;
-    put.gen = 1'b1;
-    next.role = ROLE_INITIATOR;
-    put.role = 1'b1;
-    next.report_seen = 1'b0;
-    put.report_seen = 1'b1;
-    next.local_done = 1'b0;
-    put.local_done = 1'b1;
-    next.finish = 1'b0;
-    put.finish = 1'b1;
+    write = 1'b1;
+    target = alloc.second;
+    row = '0;
+    row.xstate = XS_FREE;
+    row.partner = alloc.first;
+    row.burst = alloc.burst;
+    row.session = open_in.session;
+    row.gen = open_in.gen;
+    row.token = open_in.token;
+    flag_put = '1;
+    flag_out = '0;
+    flag_out.role = ROLE_INITIATOR;
+    flag_out.member = 1'b1;
+    clear_tx = 1'b1;
+    clear_rx = 1'b1;
   endfunction
 
   // Fill a free burst entry for the open
   function automatic void open_burst();
     burst_index = alloc.burst;
     burst_claim = 1'b1;
+    burst_write = 1'b1;
     burst = '0;
     burst.used = 1'b1;
+    burst.second = alloc.second;
     burst.limit = open_in.exchanges;
     burst.token = open_in.token;
-    burst_row0_write = 1'b1;
+    row0_write = 1'b1;
   endfunction
 
   // Name the new exchange, and a burst's primary, in the session's word
@@ -558,32 +408,245 @@ module swr_matcher_exec
     end
   endfunction
 
-  // Restart the timeout of the target slot
-  function automatic void restart();
-    refresh = 1'b1;
+  // Re-target the session's slot that waits for this retry
+  function automatic void retarget();
+    if (entry.xv && row_a.xstate == XS_RETRY) begin
+      touch(slot_a, row_a);
+      row.xstate  = XS_WAIT;
+      row.token   = open_in.token;
+      row.retries = row_a.retries + 1'b1;
+      restart(1'b0);
+      flag_put.can_retry = 1'b1;
+      flag_out.can_retry = open_in.can_retry;
+      put_txd_seen(1'b0);
+      put_rx_seen(1'b0);
+      clear_tx = 1'b1;
+      clear_rx = 1'b1;
+      if (flags.request[slot_a]) begin
+        burst.token = open_in.token;
+        row0_write  = 1'b1;
+      end
+    end else begin
+      drop_open();
+    end
+  endfunction
+
+  // Apply a TX-done of kind 0 to the exchange slot
+  function automatic void transmitted();
+    if (entry.xv && row_a.xstate == XS_WAIT && row_a.token == command.token &&
+        !flags.txd_seen[slot_a]) begin
+      touch(slot_a, row_a);
+      restart(1'b0);
+      if (command.status == TXS_ACKED) begin
+        put_txd_seen(1'b1);
+        if (flags.request[slot_a]) begin
+          row.xstate = XS_FREE;
+          flag_put.request = 1'b1;
+          flag_out.request = 1'b0;
+          burst.live = 1'b1;
+          burst_write = 1'b1;
+          word.xv = 1'b0;
+          eval_set = 1'b1;
+        end else begin
+          tx_tag_put = 1'b1;
+          tx_op = CLAIM_ASK;
+        end
+      end else if (command.status == TXS_SENT) begin
+        bump.protocol = 1'b1;
+      end else begin
+        put_rx_seen(1'b0);
+        clear_rx = 1'b1;
+        rx_op = CLAIM_CANCEL;
+        if (flags.can_retry[slot_a]) begin
+          row.xstate = XS_RETRY;
+          out_set = 1'b1;
+        end else begin
+          end_slot(XST_FAILED, !flags.request[slot_a], flags.local_done[slot_a]);
+          if (flags.request[slot_a]) begin
+            burst.closed = 1'b1;
+            burst_write  = 1'b1;
+          end
+          word.xv   = 1'b0;
+          word.last = row_a.token;
+        end
+      end
+    end else begin
+      count_class(command.token, entry.xv ? row_a.token : entry.last);
+    end
+  endfunction
+
+  // Apply our acknowledgment of a peer frame to the open exchange it names, or keep it
+  function automatic void acknowledged();
+    logic hit0;
+    logic hit1;
+    hit0 = entry.rv0 && row_a.token == command.token && row_a.xstate == XS_WAIT &&
+        !flags.txd_seen[slot_a];
+    hit1 = entry.rv1 && row_b.token == command.token && row_b.xstate == XS_WAIT &&
+        !flags.txd_seen[slot_b];
+    if (hit0 || hit1) begin
+      if (hit0) begin
+        touch(slot_a, row_a);
+      end else begin
+        touch(slot_b, row_b);
+      end
+      restart(1'b0);
+      if (command.status == TXS_SENT) begin
+        put_txd_seen(1'b1);
+        tx_tag_put = 1'b1;
+        tx_op = CLAIM_ASK;
+      end else begin
+        end_slot(XST_FAILED, 1'b1, flags.local_done[target]);
+        drop_lane(hit0);
+        word.last = row.token;
+      end
+    end else if (b_ok && command.status == TXS_SENT && burst_in.live && !burst_in.closed &&
+                 (burst_in.count == '0 || classify(
+            command.token, burst_in.newest
+        ) == TC_NEWER)) begin
+      // Keep an acknowledgment that overtook its frame until the frame opens
+      // Entry 0 holds the newest, and the older entry of two is pushed out.
+      // An empty entry moves as zeros, because its row was never written
+      burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
+      burst.ack_token = {burst_in.ack_valid[0] ? burst_in.ack_token[0] : '0, command.token};
+      burst.ack_tag = {burst_in.ack_valid[0] ? burst_in.ack_tag[0] : '0, command.tag};
+      burst_write = 1'b1;
+      row1_write = 1'b1;
+    end else begin
+      count_class(command.token, entry.last);
+    end
+  endfunction
+
+  // Apply a follow-up to the open exchange it names, then decide what a peer frame opens
+  // The frame's counts pulse a cycle after the follow-up's, as two events of their own.
+  function automatic void reported();
+    logic hit0;
+    logic hit1;
+    logic ended0;
+    logic ended1;
+    logic older_report;
+    logic accept;
+    hit0 = command.fu_valid && entry.rv0 && row_a.token == command.fu_token &&
+        (row_a.xstate == XS_WAIT || row_a.xstate == XS_REPORT) && !flags.report_seen[slot_a];
+    hit1 = command.fu_valid && entry.rv1 && row_b.token == command.fu_token &&
+        (row_b.xstate == XS_WAIT || row_b.xstate == XS_REPORT) && !flags.report_seen[slot_b];
+    ended0 = 1'b0;
+    ended1 = 1'b0;
+    if (hit0 || hit1) begin
+      if (hit0) begin
+        touch(slot_a, row_a);
+      end else begin
+        touch(slot_b, row_b);
+      end
+      flag_put.report_seen = 1'b1;
+      flag_out.report_seen = 1'b1;
+      fu_write = 1'b1;
+      if (row.xstate == XS_REPORT) begin
+        end_slot(XST_COMPLETE, 1'b0, flags.local_done[target]);
+        drop_lane(hit0);
+        word.last = row.token;
+        ended0 = hit0;
+        ended1 = !hit0;
+      end
+    end else if (command.fu_valid) begin
+      count_class(command.fu_token, entry.last);
+    end
+
+    if (command.event_kind == RXK_FRAME) begin
+      accept = b_ok && burst_in.live && !burst_in.closed && burst_in.count < burst_in.limit;
+      older_report = flags.report_seen[slot_a] || hit0;
+      if (!accept) begin
+        frame_bump.no_burst = 1'b1;
+      end else if ((burst_in.count != '0 && command.token == burst_in.newest) ||
+                   (entry.rv0 && !ended0 && row_a.token == command.token) ||
+                   (entry.rv1 && !ended1 && row_b.token == command.token)) begin
+        frame_bump.duplicate = 1'b1;
+      end else begin
+        // End the older of two open exchanges first, unless its follow-up has arrived, and
+        // wait in the frame register at once when neither lane is free
+        chain_cmd.slot = burst_in.second;
+        chain_cmd.pass = PASS_LANE;
+        if (entry.rv0 && entry.rv1 && !ended0 && !ended1 && !older_report) begin
+          chain = 1'b1;
+          chain_cmd.pass = PASS_DROP;
+        end else if (!present[entry.bslot] || !present[burst_in.second]) begin
+          chain = 1'b1;
+        end else begin
+          park = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Open the frame's exchange in its lane, or wait in the frame register for a lane
+  function automatic void take_lane();
+    logic accept;
+    logic [EARLY_ACKS-1:0] ack_hit;
+    accept = b_ok && burst_in.live && !burst_in.closed && burst_in.count < burst_in.limit;
+    for (int e = 0; e < EARLY_ACKS; e++) begin
+      ack_hit[e] = burst_in.ack_valid[e] && burst_in.ack_token[e] == command.token;
+    end
+    if (!accept) begin
+      bump.no_burst = 1'b1;
+    end else if (present[slot_a]) begin
+      park = 1'b1;
+    end else begin
+      touch(slot_a, row_a);
+      row.xstate  = XS_WAIT;
+      row.token   = command.token;
+      row.status  = XST_COMPLETE;
+      row.retries = '0;
+      restart(1'b0);
+      flag_put = '1;
+      flag_out = '0;
+      flag_out.role = ROLE_INITIATOR;
+      flag_out.member = flags.member[slot_a];
+      flag_out.primary = flags.primary[slot_a];
+      flag_out.rx_seen = 1'b1;
+      flag_out.txd_seen = |ack_hit;
+      clear_tx = 1'b1;
+      clear_rx = 1'b1;
+      tx_tag_put = 1'b1;
+      tx_tag = '0;
+      tx_op = CLAIM_CLEAR;
+      rx_tag_put = 1'b1;
+      rx_op = CLAIM_ASK;
+      if (|ack_hit) begin
+        tx_tag = ack_hit[0] ? burst_in.ack_tag[0] : burst_in.ack_tag[1];
+        tx_op  = CLAIM_ASK;
+      end
+
+      // Keep only the acknowledgments of frames still to come
+      for (int e = 0; e < EARLY_ACKS; e++) begin
+        burst.ack_valid[e] = burst_in.ack_valid[e] &&
+            classify(burst_in.ack_token[e], command.token) == TC_NEWER;
+      end
+      burst_write = 1'b1;
+      add_lane = 1'b1;
+      burst.count = burst_in.count + 1'b1;
+      burst.newest = command.token;
+      row0_write = 1'b1;
+    end
   endfunction
 
   // Move the target slot to the end state
   function automatic void end_slot(xchg_status_e status, logic give_outcome, logic local_done);
-    next.xstate = XS_END;
-    put.xstate = 1'b1;
-    next.status = status;
-    put.status = 1'b1;
-    next.rec_pend = 1'b1;
-    put.rec_pend = 1'b1;
+    row.xstate = XS_END;
+    row.status = status;
+    rec_set = 1'b1;
     tx_op = CLAIM_CANCEL;
     rx_op = CLAIM_CANCEL;
     if (give_outcome && !local_done) begin
-      next.out_pend = 1'b1;
-      put.out_pend  = 1'b1;
+      out_set = 1'b1;
     end
   endfunction
 
   function automatic void abort_slot();
-    if (view.xstate != XS_END && view.xstate != XS_FREE) begin
-      end_slot(XST_ABORTED, 1'b0, view.local_done);
-      if (view.request) begin
+    if (present[slot_a] && !flags.ended[slot_a]) begin
+      touch(slot_a, row_a);
+      end_slot(XST_ABORTED, 1'b0, flags.local_done[slot_a]);
+      if (flags.request[slot_a]) begin
         burst.closed = 1'b1;
+        burst_write  = 1'b1;
       end
     end
   endfunction
@@ -615,89 +678,58 @@ module swr_matcher_exec
     endcase
   endfunction
 
-  // Start a new exchange in the chosen lane
-  function automatic void open_lane(token_t token, tag_t tag);
-    next.xstate = XS_WAIT;
-    put.xstate = 1'b1;
-    next.request = 1'b0;
-    put.request = 1'b1;
-    next.role = ROLE_INITIATOR;
-    put.role = 1'b1;
-    next.token = token;
-    put.token = 1'b1;
-    next.gen = owner.gen;
-    put.gen = 1'b1;
-    next.retries = '0;
-    put.retries = 1'b1;
-    next.txd_seen = 1'b0;
-    put.txd_seen = 1'b1;
-    next.rx_seen = 1'b1;
-    put.rx_seen = 1'b1;
-    next.report_seen = 1'b0;
-    put.report_seen = 1'b1;
-    next.local_done = 1'b0;
-    put.local_done = 1'b1;
-    next.tx.tag = '0;
-    put.tx_tag = 1'b1;
-    next.tx.joined = 1'b0;
-    put.tx_joined = 1'b1;
-    next.tx.ok = 1'b0;
-    put.tx_ok = 1'b1;
-    next.rx.tag = tag;
-    put.rx_tag = 1'b1;
-    next.rx.joined = 1'b0;
-    put.rx_joined = 1'b1;
-    next.rx.ok = 1'b0;
-    put.rx_ok = 1'b1;
-    restart();
-  endfunction
-
   // Look at one slot after a join answer, a timeout or a lane retiring
-  // A sweep check that found the slot's wait too old ends it
+  // A sweep check that found the slot's wait too old ends it. A slot whose exchange-present
+  // flag is clear reads as free, whatever its row still holds.
   function automatic void evaluate();
     xchg_status_e status;
+    xstate_e state;
     logic expired;
-    expired = command.kind == CMD_SWEEP && sweep_expired;
-    if (view.tx.joined && view.tx.ok && view.rx.joined && view.rx.ok) begin
-      status = view.step ? XST_TB_STEP : XST_COMPLETE;
+    logic joined;
+    expired = command.pass == PASS_SWEEP && sweep_expired;
+    state   = present[slot_a] ? row_a.xstate : XS_FREE;
+    joined  = flags.tx_joined[slot_a] && flags.rx_joined[slot_a];
+    if (joined && flags.tx_ok[slot_a] && flags.rx_ok[slot_a]) begin
+      status = flags.step[slot_a] ? XST_TB_STEP : XST_COMPLETE;
     end else begin
       status = XST_INVALID;
     end
-    if (view.xstate == XS_WAIT && expired) begin
-      end_slot(XST_TIMEOUT, !view.request, view.local_done);
-      if (view.request) begin
+    if (state == XS_WAIT && expired) begin
+      touch(slot_a, row_a);
+      end_slot(XST_TIMEOUT, !flags.request[slot_a], flags.local_done[slot_a]);
+      if (flags.request[slot_a]) begin
         burst.closed = 1'b1;
+        burst_write  = 1'b1;
       end
       forget();
-    end else if (view.xstate == XS_REPORT && expired) begin
-      end_slot(XST_NO_REPORT, 1'b0, view.local_done);
+    end else if (state == XS_REPORT && expired) begin
+      touch(slot_a, row_a);
+      end_slot(XST_NO_REPORT, 1'b0, flags.local_done[slot_a]);
       forget();
-    end else if (view.xstate == XS_WAIT && view.tx.joined && view.rx.joined &&
-                 view.tx.state == CL_NONE && view.rx.state == CL_NONE) begin
-      if (view.role == ROLE_RESPONDER || status != XST_COMPLETE || view.report_seen) begin
-        end_slot(status, 1'b1, view.local_done);
+    end else if (state == XS_WAIT && joined && flags.tx_state[slot_a] == CL_NONE &&
+                 flags.rx_state[slot_a] == CL_NONE) begin
+      touch(slot_a, row_a);
+      if (flags.role[slot_a] == ROLE_RESPONDER || status != XST_COMPLETE ||
+          flags.report_seen[slot_a]) begin
+        end_slot(status, 1'b1, flags.local_done[slot_a]);
         forget();
       end else begin
-        next.xstate = XS_REPORT;
-        put.xstate = 1'b1;
-        next.local_done = 1'b1;
-        put.local_done = 1'b1;
-        next.out_pend = 1'b1;
-        put.out_pend = 1'b1;
-        restart();
+        row.xstate = XS_REPORT;
+        flag_put.local_done = 1'b1;
+        flag_out.local_done = 1'b1;
+        out_set = 1'b1;
+        restart(1'b1);
       end
-    end else if (view.primary && burst_in.closed && !view.finish && view.xstate == XS_FREE &&
-                 view_partner_free) begin
-      next.xstate = XS_END;
-      put.xstate = 1'b1;
-      next.finish = 1'b1;
-      put.finish = 1'b1;
+    end else if (flags.primary[slot_a] && burst_in.closed && !flags.finish[slot_a] &&
+                 state == XS_FREE && !present[row_a.partner]) begin
+      touch(slot_a, row_a);
+      row.xstate = XS_END;
+      flag_put.finish = 1'b1;
+      flag_out.finish = 1'b1;
       // The outcome names the burst request, whose token the primary keeps from here on
-      next.token = burst_in.token;
-      put.token = 1'b1;
-      next.out_pend = !burst_in.aborted;
-      put.out_pend = 1'b1;
-      if (word.bv && word.bslot == command.slot) begin
+      row.token = burst_in.token;
+      out_set = !burst_in.aborted;
+      if (word.bv && word.bslot == slot_a) begin
         word.bv = 1'b0;
       end
     end
@@ -705,11 +737,11 @@ module swr_matcher_exec
 
   // Remove an ended slot from the table word
   function automatic void forget();
-    if (word.xv && word.xslot == command.slot) begin
+    if (word.xv && word.xslot == slot_a) begin
       word.xv = 1'b0;
     end
-    drop_reference(command.slot);
-    word.last = view.token;
+    drop_reference(slot_a);
+    word.last = row_a.token;
   endfunction
 
 endmodule

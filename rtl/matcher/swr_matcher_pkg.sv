@@ -99,68 +99,116 @@ package swr_matcher_pkg;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
-  // Slot as the ports and stage 2 read it, assembled from the slot word and the flags
+  // Slot row in the slot store, rows 0 to 15
   typedef struct packed {
-    // Allocation
-    logic busy;
-    logic primary;
-    logic member;
+    logic [STAMP_W-1:0] stamp;
     slot_t partner;
     burst_t burst;
-    // Exchange
-    xstate_e xstate;
-    logic request;
-    xchg_status_e status;
-    session_t session;
-    gen_t gen;
-    role_e role;
-    token_t token;
-    logic can_retry;
     logic [3:0] retries;
-    logic txd_seen;
-    logic rx_seen;
-    logic report_seen;
-    logic local_done;
-    claim_t tx;
-    claim_t rx;
-    logic rx_held;
-    tag_t rx_held_tag;
-    epoch_t epoch;
-    logic step;
-    // Delivery
-    logic rec_pend;
-    logic acc_pend;
-    logic avg_pend;
-    logic out_pend;
-    logic finish;
-  } mslot_t;
+    xchg_status_e status;
+    xstate_e xstate;
+    gen_t gen;
+    session_t session;
+    token_t token;
+  } srow_t;
 
-  // Slot fields that only stage 2 writes
-  // The RX claim's tag is the newest tag asked, and the cancel tag stands in for it while a
-  // newer claim is held behind the cancel.
+  // One-bit slot fields that only stage 2 writes
   typedef struct packed {
+    role_e role;
+    logic  request;
+    logic  primary;
+    logic  member;
+    logic  finish;
+    logic  can_retry;
+    logic  txd_seen;
+    logic  rx_seen;
+    logic  report_seen;
+    logic  local_done;
+  } sflag_t;
+
+  typedef struct packed {
+    logic role;
+    logic request;
     logic primary;
     logic member;
-    slot_t partner;
-    burst_t burst;
-    xstate_e xstate;
-    logic request;
-    xchg_status_e status;
-    session_t session;
-    gen_t gen;
-    role_e role;
-    token_t token;
+    logic finish;
     logic can_retry;
-    logic [3:0] retries;
     logic txd_seen;
     logic rx_seen;
     logic report_seen;
     logic local_done;
-    tag_t tx_tag;
-    tag_t rx_tag;
-    tag_t cancel_tag;
-    logic finish;
-  } sword_t;
+  } sflag_put_t;
+
+  // A slot as stage 2 sees it, its row with its flags
+  typedef struct packed {
+    srow_t  row;
+    sflag_t flag;
+    logic   busy;
+    logic   present;
+    claim_e tx_state;
+    logic   tx_joined;
+    logic   tx_ok;
+    claim_e rx_state;
+    logic   rx_joined;
+    logic   rx_ok;
+    logic   step;
+  } sview_t;
+
+  // Flag vectors as the ports and stage 2 read them
+  typedef struct packed {
+    logic [XCHG_SLOTS-1:0]   busy;
+    logic [XCHG_SLOTS-1:0]   present;
+    logic [XCHG_SLOTS-1:0]   ended;
+    logic [XCHG_SLOTS-1:0]   complete;
+    logic [XCHG_SLOTS-1:0]   role;
+    logic [XCHG_SLOTS-1:0]   request;
+    logic [XCHG_SLOTS-1:0]   primary;
+    logic [XCHG_SLOTS-1:0]   member;
+    logic [XCHG_SLOTS-1:0]   finish;
+    logic [XCHG_SLOTS-1:0]   can_retry;
+    logic [XCHG_SLOTS-1:0]   txd_seen;
+    logic [XCHG_SLOTS-1:0]   rx_seen;
+    logic [XCHG_SLOTS-1:0]   report_seen;
+    logic [XCHG_SLOTS-1:0]   local_done;
+    logic [XCHG_SLOTS-1:0]   tx_joined;
+    logic [XCHG_SLOTS-1:0]   tx_ok;
+    logic [XCHG_SLOTS-1:0]   rx_joined;
+    logic [XCHG_SLOTS-1:0]   rx_ok;
+    logic [XCHG_SLOTS-1:0]   step;
+    logic [XCHG_SLOTS-1:0]   rec_pend;
+    logic [XCHG_SLOTS-1:0]   acc_pend;
+    logic [XCHG_SLOTS-1:0]   avg_pend;
+    logic [XCHG_SLOTS-1:0]   out_pend;
+    claim_e [XCHG_SLOTS-1:0] tx_state;
+    claim_e [XCHG_SLOTS-1:0] rx_state;
+  } sflags_t;
+
+  // What a record pass hands the emitter
+  typedef struct packed {
+    session_t session;
+    token_t token;
+    xchg_status_e status;
+    logic [3:0] retries;
+    role_e role;
+    logic averaged;
+    logic request;
+    logic tx_valid;
+    logic rx_valid;
+    logic rx_joined;
+    logic report_seen;
+  } rec_info_t;
+
+  // What an outcome pass hands the outcome register
+  // A burst's end outcome also carries the partner and burst entry that its retirement frees
+  typedef struct packed {
+    session_t session;
+    gen_t gen;
+    token_t token;
+    outcome_e kind;
+    logic stamps;
+    slot_t partner;
+    burst_t burst;
+  } out_info_t;
 
   // Queued open
   localparam int unsigned OPEN_SEQ_W = 12;
@@ -189,36 +237,6 @@ package swr_matcher_pkg;
     logic   burst_free;
   } alloc_t;
 
-  // Slot fields a stage-2 step writes, one enable a field
-  typedef struct packed {
-    logic primary;
-    logic member;
-    logic partner;
-    logic burst;
-    logic session;
-    logic can_retry;
-    logic xstate;
-    logic request;
-    logic status;
-    logic gen;
-    logic role;
-    logic token;
-    logic retries;
-    logic txd_seen;
-    logic rx_seen;
-    logic report_seen;
-    logic local_done;
-    logic tx_tag;
-    logic tx_joined;
-    logic tx_ok;
-    logic rx_tag;
-    logic rx_joined;
-    logic rx_ok;
-    logic rec_pend;
-    logic out_pend;
-    logic finish;
-  } slot_write_t;
-
   // Acknowledgments kept ahead of their frames, one for each lane of a burst
   localparam int unsigned EARLY_ACKS = 2;
 
@@ -229,6 +247,7 @@ package swr_matcher_pkg;
     logic live;
     logic closed;
     logic aborted;
+    slot_t second;
     logic [COUNT_W-1:0] count;
     logic [COUNT_W-1:0] limit;
     token_t token;
@@ -242,10 +261,11 @@ package swr_matcher_pkg;
   localparam int unsigned STORE_W = 46;
   localparam int unsigned STORE_DEPTH = 32;
   localparam int unsigned STORE_AW = $clog2(STORE_DEPTH);
-  localparam int unsigned BURST_ROW0_W = 2 * COUNT_W + 2 * TOKEN_W;
+  localparam int unsigned BURST_ROW0_W = SLOT_W + 2 * COUNT_W + 2 * TOKEN_W;
   localparam int unsigned BURST_ROW1_W = EARLY_ACKS * (TOKEN_W + TAG_W);
 
   typedef struct packed {
+    slot_t second;
     token_t token;
     token_t newest;
     logic [COUNT_W-1:0] limit;
@@ -269,9 +289,6 @@ package swr_matcher_pkg;
     return {1'b1, index, row};
   endfunction
 
-  // A slot's row holds its timeout stamp in the top bits
-  localparam int unsigned STAMP_LSB = STORE_W - STAMP_W;
-
   function automatic logic [STORE_AW-1:0] slot_row(slot_t index);
     return {1'b0, index};
   endfunction
@@ -280,6 +297,7 @@ package swr_matcher_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic burst_row0_t row0_of(mburst_t burst);
     burst_row0_t row;
+    row.second = burst.second;
     row.token  = burst.token;
     row.newest = burst.newest;
     row.limit  = burst.limit;
@@ -295,19 +313,30 @@ package swr_matcher_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pipeline commands
-  typedef enum logic [2:0] {
-    CMD_OPEN  = 3'd0,
-    CMD_ABORT = 3'd1,
-    CMD_CLOSE = 3'd2,
-    CMD_EVAL  = 3'd3,
-    CMD_RX    = 3'd4,
-    CMD_TXD   = 3'd5,
-    CMD_SWEEP = 3'd6
-  } cmd_kind_e;
+  // Pipeline passes
+  typedef enum logic [3:0] {
+    PASS_OPEN    = 4'd0,
+    PASS_SECOND  = 4'd1,
+    PASS_RESEND  = 4'd2,
+    PASS_EVENT   = 4'd3,
+    PASS_REPORT  = 4'd4,
+    PASS_DROP    = 4'd5,
+    PASS_LANE    = 4'd6,
+    PASS_ABORT   = 4'd7,
+    PASS_CLOSE   = 4'd8,
+    PASS_CHECK   = 4'd9,
+    PASS_SWEEP   = 4'd10,
+    PASS_RETIRE  = 4'd11,
+    PASS_RECORD  = 4'd12,
+    PASS_OUTCOME = 4'd13
+  } pass_e;
 
+  // A pass and the command fields it carries
+  // The lane pass carries the burst's secondary slot in slot, and an abort pass its number.
   typedef struct packed {
-    cmd_kind_e kind;
+    pass_e pass;
+    logic [1:0] step;
+    logic rx;
     session_t session;
     slot_t slot;
     token_t token;
@@ -316,15 +345,29 @@ package swr_matcher_pkg;
     tx_status_e status;
     logic fu_valid;
     token_t fu_token;
-    burst_t burst;
-    logic resume;
+    logic avg;
   } cmd_t;
 
-  // Choose the burst entry whose rows and flags a pass uses
-  // A slot check takes its slot's own entry, because after an abort the scheduler may open the
-  // session again, and the session's word then names the new burst while the old one drains.
-  function automatic burst_t pass_burst(cmd_kind_e kind, burst_t own, burst_t named);
-    return (kind == CMD_EVAL || kind == CMD_SWEEP) ? own : named;
+  // Passes that read their slot's row before the session row
+  function automatic logic slot_first(pass_e pass);
+    return pass == PASS_CHECK || pass == PASS_SWEEP || pass == PASS_RETIRE ||
+        pass == PASS_RECORD || pass == PASS_OUTCOME;
+  endfunction
+
+  // Passes that read and write no session row
+  function automatic logic rowless(pass_e pass);
+    return pass == PASS_RETIRE || pass == PASS_RECORD || pass == PASS_OUTCOME;
+  endfunction
+
+  // Act cycle of a pass, counted from its issue
+  function automatic logic [2:0] act_cycle(pass_e pass);
+    case (pass)
+      PASS_RESEND: return 3'd3;
+      PASS_REPORT: return 3'd5;
+      PASS_LANE: return 3'd4;
+      PASS_RETIRE, PASS_RECORD, PASS_OUTCOME: return 3'd1;
+      default: return 3'd2;
+    endcase
   endfunction
 
   // Counter steps from stage 2
@@ -354,72 +397,45 @@ package swr_matcher_pkg;
     return TC_NEWER;
   endfunction
 
-  // Functions below read a few fields of a whole slot
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Outcome kind of a slot that has one to give
-  function automatic outcome_e outcome_of(mslot_t slot);
-    if (slot.finish) begin
-      return OUT_BURST_END;
-    end else if (slot.xstate == XS_RETRY) begin
-      return OUT_RETRY;
-    end
-    return OUT_NEXT;
-  endfunction
-
-  // Whether the outcome carries the follow-up stamps
-  function automatic logic outcome_stamps(mslot_t slot);
-    return slot.role == ROLE_RESPONDER && slot.xstate == XS_END && slot.status == XST_COMPLETE;
-  endfunction
-
-  // Whether an ended slot goes to the averaging unit
-  function automatic logic needs_avg(mslot_t slot);
-    return slot.role == ROLE_INITIATOR && !slot.request && !slot.finish;
-  endfunction
-
   // Record of an ended slot from its staged data words
   // Only an exchange that went to the averaging unit has a floor answer for cause 4.
-  function automatic xchg_rec_t build_record(mslot_t slot, logic [DATA_WORDS-1:0][DATA_W-1:0] words,
-                                             logic rtt_floor);
+  function automatic xchg_rec_t build_record(
+      rec_info_t info, logic [DATA_WORDS-1:0][DATA_W-1:0] words, logic rtt_floor);
     xchg_rec_t record;
-    logic tx_valid;
-    logic rx_valid;
     ts_t tx_stamp;
     ts_t rx_stamp;
     ts_t fu_ta;
     ts_t fu_tb;
     logic [CAUSE_W-1:0] causes;
-    tx_valid = slot.tx.joined && slot.tx.ok;
-    rx_valid = slot.rx.joined && slot.rx.ok;
     tx_stamp = words[WORD_TX][TS_W-1:0];
     rx_stamp = words[WORD_RX][TS_W-1:0];
     fu_ta = words[WORD_FU_LOW][TS_W-1:0];
     fu_tb = {words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], words[WORD_FU_LOW][DATA_W-1:TS_W]};
-    causes = rx_valid ? words[WORD_FU_HIGH][CAUSE_LSB+:CAUSE_W] : '0;
+    causes = info.rx_valid ? words[WORD_FU_HIGH][CAUSE_LSB+:CAUSE_W] : '0;
     record = '0;
     record.rtype = REC_EXCHANGE;
-    record.status = slot.status;
-    record.session = slot.session;
-    record.token = slot.token;
-    record.role = slot.role;
+    record.status = info.status;
+    record.session = info.session;
+    record.token = info.token;
+    record.role = info.role;
     record.burst_seq = XREC_SEQ_W'(words[WORD_TX][SEQ_LSB+:BURST_SEQ_W]);
-    record.integrity = {rtt_floor && needs_avg(slot), causes};
-    record.toa_valid = rx_valid;
-    if (slot.rx.joined) begin
+    record.integrity = {rtt_floor && info.averaged, causes};
+    record.toa_valid = info.rx_valid;
+    if (info.rx_joined) begin
       record.toa_chain = 2'(words[WORD_FU_HIGH][CHAIN_LSB+:CHAIN_W]);
       record.snr = words[WORD_RX][TS_W+:SNR_W];
       record.los_ratio = words[WORD_RX][TS_W+SNR_W+:LOS_W];
     end
-    if (slot.role == ROLE_RESPONDER) begin
-      record.retries = slot.retries;
-      record.t1 = tx_valid ? tx_stamp : '0;
-      record.t4 = rx_valid ? rx_stamp : '0;
+    if (info.role == ROLE_RESPONDER) begin
+      record.retries = info.retries;
+      record.t1 = info.tx_valid ? tx_stamp : '0;
+      record.t4 = info.rx_valid ? rx_stamp : '0;
     end else begin
-      record.retries = slot.request ? slot.retries : '0;
-      record.t1 = slot.report_seen ? fu_ta : '0;
-      record.t2 = rx_valid ? rx_stamp : '0;
-      record.t3 = tx_valid ? tx_stamp : '0;
-      record.t4 = slot.report_seen ? fu_tb : '0;
+      record.retries = info.request ? info.retries : '0;
+      record.t1 = info.report_seen ? fu_ta : '0;
+      record.t2 = info.rx_valid ? rx_stamp : '0;
+      record.t3 = info.tx_valid ? tx_stamp : '0;
+      record.t4 = info.report_seen ? fu_tb : '0;
     end
     return record;
   endfunction
@@ -428,18 +444,6 @@ package swr_matcher_pkg;
   function automatic logic signed [CFO_W-1:0] staged_cfo(logic [DATA_WORDS-1:0][DATA_W-1:0] words);
     return words[WORD_FU_HIGH][CFO_LSB+:CFO_W];
   endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Steps of a peer frame, an abort and a burst open, one slot each
-  localparam logic [1:0] STEP_PRIMARY = 2'd0;
-  localparam logic [1:0] STEP_SECONDARY = 2'd1;
-  localparam logic [1:0] STEP_FOLLOW = 2'd0;
-  localparam logic [1:0] STEP_DROP = 2'd1;
-  localparam logic [1:0] STEP_OPEN = 2'd2;
-  localparam logic [1:0] STEP_EXCHANGE = 2'd0;
-  localparam logic [1:0] STEP_LANE0 = 2'd1;
-  localparam logic [1:0] STEP_LANE1 = 2'd2;
 
   // Lowest slot of a vector, and a slot as a one-hot vector
   function automatic slot_t lowest(logic [XCHG_SLOTS-1:0] vector);

@@ -1,4 +1,4 @@
-// Matcher slot words, flags and claims
+// Matcher slot flags and claims
 
 module swr_matcher_slots
   import swr_pkg::*;
@@ -9,19 +9,38 @@ module swr_matcher_slots
     input logic clk,
     input logic rst_n,
 
-    // Stage 2's step
+    // Stage 2's act on one slot
     input logic s2_write,
-    input logic [XCHG_SLOTS-1:0] s2_target_hot,
-    input slot_write_t s2_put,
-    /* verilator lint_off UNUSEDSIGNAL */  // delivery and claim fields are not written this way
-    input mslot_t s2_slot,
+    input slot_t s2_target,
+    /* verilator lint_off UNUSEDSIGNAL */  // the flags take only the state and status
+    input srow_t s2_row,
     /* verilator lint_on UNUSEDSIGNAL */
+    input sflag_t s2_flag,
+    input sflag_put_t s2_put,
     input claim_op_t s2_tx_op,
     input claim_op_t s2_rx_op,
+    input logic s2_tx_tag_put,
+    input tag_t s2_tx_tag,
+    input logic s2_rx_tag_put,
+    input tag_t s2_rx_tag,
+    input logic s2_clear_tx,
+    input logic s2_clear_rx,
+    input logic s2_rec_set,
+    input logic s2_out_set,
     input logic [XCHG_SLOTS-1:0] s2_busy_set,
-    input logic s2_eval,
+    input logic s2_eval_set,
+    input slot_t s2_eval_slot,
     input logic take_eval,
     input slot_t eval_pick,
+
+    // Retirement pass, with the partner and burst entry from the slot's row
+    input logic retire_act,
+    input slot_t retire_slot,
+    input slot_t retire_partner,
+    input burst_t retire_burst,
+    output logic [XCHG_SLOTS-1:0] retire_want,
+    output logic credit_valid,
+    output logic [1:0] credit_count,
 
     // Join requests and answers
     input logic req_valid,
@@ -46,21 +65,30 @@ module swr_matcher_slots
     input logic [XCHG_SLOTS-1:0] avg_done,
     input logic [XCHG_SLOTS-1:0] out_done,
 
-    output mslot_t [XCHG_SLOTS-1:0] slot_q,
-    output logic [XCHG_SLOTS-1:0] busy_q,
+    output sflags_t flags,
+    output tag_t [XCHG_SLOTS-1:0] tx_tag,
+    output tag_t [XCHG_SLOTS-1:0] rx_tag,
     output logic [XCHG_SLOTS-1:0] eval_q,
-    output logic retire,
-    output slot_t retire_slot,
     output logic [BURSTS-1:0] burst_end
 );
 
-  // Slot words, written by stage 2 alone
-  sword_t [XCHG_SLOTS-1:0] word_q;
-
-  // Slot flags, each with its own set and clear
+  // One-bit fields that stage 2 writes
+  sflag_t [XCHG_SLOTS-1:0] flag_q;
+  logic [XCHG_SLOTS-1:0] busy_q;
   logic [XCHG_SLOTS-1:0] busy_d;
-  logic [XCHG_SLOTS-1:0] active_q;
-  logic [XCHG_SLOTS-1:0] active_d;
+  logic [XCHG_SLOTS-1:0] present_q;
+  logic [XCHG_SLOTS-1:0] present_d;
+  logic [XCHG_SLOTS-1:0] ended_q;
+  logic [XCHG_SLOTS-1:0] complete_q;
+
+  // Claim tags, the tag under cancel and the epoch of the first join
+  tag_t [XCHG_SLOTS-1:0] tx_tag_q;
+  tag_t [XCHG_SLOTS-1:0] rx_tag_q;
+  tag_t [XCHG_SLOTS-1:0] cancel_tag_q;
+  epoch_t [XCHG_SLOTS-1:0] epoch_q;
+  logic epoch_write;
+
+  // Port flags, each with its own set and clear
   logic [XCHG_SLOTS-1:0] rec_pend_q;
   logic [XCHG_SLOTS-1:0] rec_pend_d;
   logic [XCHG_SLOTS-1:0] acc_pend_q;
@@ -92,8 +120,6 @@ module swr_matcher_slots
   claim_e [XCHG_SLOTS-1:0] rx_state_pre;
   claim_e [XCHG_SLOTS-1:0] rx_state_d;
   logic [XCHG_SLOTS-1:0] rx_held_pre;
-  epoch_t [XCHG_SLOTS-1:0] epoch_q;
-  logic epoch_write;
   logic [XCHG_SLOTS-1:0] eval_d;
   logic [XCHG_SLOTS-1:0] eval_pre;
   logic [XCHG_SLOTS-1:0] s2_we;
@@ -105,81 +131,72 @@ module swr_matcher_slots
   logic sent_rx;
   logic tx_hit;
   logic rx_hit;
+  logic answered_ended;
+  claim_e answered_tx_state;
+  claim_e answered_rx_state;
 
   // Retirement
-  logic [XCHG_SLOTS-1:0] retire_want;
   logic [XCHG_SLOTS-1:0] retire_free;
   logic [XCHG_SLOTS-1:0] retire_clear;
 
-  // Assemble the slots from their words and flags
-  // A slot reads as free until stage 2 has written its exchange and set busy.
+  // Show the flag vectors
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      slot_q[i].busy = busy_q[i];
-      slot_q[i].primary = busy_q[i] && word_q[i].primary;
-      slot_q[i].member = busy_q[i] && word_q[i].member;
-      slot_q[i].partner = word_q[i].partner;
-      slot_q[i].burst = word_q[i].burst;
-      slot_q[i].xstate = (busy_q[i] && active_q[i]) ? word_q[i].xstate : XS_FREE;
-      slot_q[i].request = word_q[i].request;
-      slot_q[i].status = word_q[i].status;
-      slot_q[i].session = word_q[i].session;
-      slot_q[i].gen = word_q[i].gen;
-      slot_q[i].role = word_q[i].role;
-      slot_q[i].token = word_q[i].token;
-      slot_q[i].can_retry = word_q[i].can_retry;
-      slot_q[i].retries = word_q[i].retries;
-      slot_q[i].txd_seen = word_q[i].txd_seen;
-      slot_q[i].rx_seen = word_q[i].rx_seen;
-      slot_q[i].report_seen = word_q[i].report_seen;
-      slot_q[i].local_done = word_q[i].local_done;
-      slot_q[i].tx.state = tx_state_q[i];
-      slot_q[i].tx.tag = word_q[i].tx_tag;
-      slot_q[i].tx.early = tx_early_q[i];
-      slot_q[i].tx.joined = tx_joined_q[i];
-      slot_q[i].tx.ok = tx_ok_q[i];
-      slot_q[i].rx.state = rx_state_q[i];
-      slot_q[i].rx.tag = rx_held_q[i] ? word_q[i].cancel_tag : word_q[i].rx_tag;
-      slot_q[i].rx.early = rx_early_q[i];
-      slot_q[i].rx.joined = rx_joined_q[i];
-      slot_q[i].rx.ok = rx_ok_q[i];
-      slot_q[i].rx_held = rx_held_q[i];
-      slot_q[i].rx_held_tag = word_q[i].rx_tag;
-      slot_q[i].epoch = epoch_q[i];
-      slot_q[i].step = step_q[i];
-      slot_q[i].rec_pend = rec_pend_q[i];
-      slot_q[i].acc_pend = acc_pend_q[i];
-      slot_q[i].avg_pend = avg_pend_q[i];
-      slot_q[i].out_pend = out_pend_q[i];
-      slot_q[i].finish = busy_q[i] && word_q[i].finish;
+      flags.role[i] = flag_q[i].role;
+      flags.request[i] = flag_q[i].request;
+      flags.primary[i] = busy_q[i] && flag_q[i].primary;
+      flags.member[i] = busy_q[i] && flag_q[i].member;
+      flags.finish[i] = busy_q[i] && flag_q[i].finish;
+      flags.can_retry[i] = flag_q[i].can_retry;
+      flags.txd_seen[i] = flag_q[i].txd_seen;
+      flags.rx_seen[i] = flag_q[i].rx_seen;
+      flags.report_seen[i] = flag_q[i].report_seen;
+      flags.local_done[i] = flag_q[i].local_done;
+      rx_tag[i] = rx_held_q[i] ? cancel_tag_q[i] : rx_tag_q[i];
     end
+    flags.busy = busy_q;
+    flags.present = busy_q & present_q;
+    flags.ended = busy_q & present_q & ended_q;
+    flags.complete = complete_q;
+    flags.tx_joined = tx_joined_q;
+    flags.tx_ok = tx_ok_q;
+    flags.rx_joined = rx_joined_q;
+    flags.rx_ok = rx_ok_q;
+    flags.step = step_q;
+    flags.rec_pend = rec_pend_q;
+    flags.acc_pend = acc_pend_q;
+    flags.avg_pend = avg_pend_q;
+    flags.out_pend = out_pend_q;
+    flags.tx_state = tx_state_q;
+    flags.rx_state = rx_state_q;
+    tx_tag = tx_tag_q;
   end
 
   // Find the claim a join answer belongs to
   // An answer shown before its claim was taken belongs to an older claim, such as the late
   // answer of a cancelled claim with the same tag, so it neither joins nor voids the claim.
+  assign answered_ended = flags.ended[rsp.slot];
+  assign answered_tx_state = tx_state_q[rsp.slot];
+  assign answered_rx_state = rx_state_q[rsp.slot];
+
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // only the claim fields are read
-    mslot_t answered;
-    /* verilator lint_on UNUSEDSIGNAL */
-    answered = slot_q[rsp.slot];
     locked_tx = (req_valid && req_is_tx && req_slot == rsp.slot) || picked_tx[rsp.slot];
     locked_rx = (req_valid && !req_is_tx && req_slot == rsp.slot) || picked_rx[rsp.slot];
     sent_tx = !(req_valid && req_is_tx && req_slot == rsp.slot && !req_cancel) &&
-        !answered.tx.early;
+        !tx_early_q[rsp.slot];
     sent_rx = !(req_valid && !req_is_tx && req_slot == rsp.slot && !req_cancel) &&
-        !answered.rx.early;
-    tx_hit = answered.tx.tag == rsp.tag && sent_tx &&
-        (answered.tx.state == CL_OUT || answered.tx.state == CL_CANCEL);
-    rx_hit = answered.rx.tag == rsp.tag && sent_rx &&
-        (answered.rx.state == CL_OUT || answered.rx.state == CL_CANCEL);
-    tx_join = tx_hit && answered.tx.state == CL_OUT && answered.xstate != XS_END;
-    rx_join = !tx_hit && rx_hit && answered.rx.state == CL_OUT && answered.xstate != XS_END;
+        !rx_early_q[rsp.slot];
+    tx_hit = tx_tag_q[rsp.slot] == rsp.tag && sent_tx &&
+        (answered_tx_state == CL_OUT || answered_tx_state == CL_CANCEL);
+    rx_hit = rx_tag[rsp.slot] == rsp.tag && sent_rx &&
+        (answered_rx_state == CL_OUT || answered_rx_state == CL_CANCEL);
+    tx_join = tx_hit && answered_tx_state == CL_OUT && !answered_ended;
+    rx_join = !tx_hit && rx_hit && answered_rx_state == CL_OUT && !answered_ended;
   end
 
   // Keep the epoch of a slot's first join to compare at the second
-  assign epoch_write = rsp_take && ((tx_join && !slot_q[rsp.slot].rx.joined) ||
-      (rx_join && !slot_q[rsp.slot].tx.joined));
+  assign epoch_write = rsp_take && ((tx_join && !rx_joined_q[rsp.slot]) ||
+                                    (rx_join && !tx_joined_q[rsp.slot]));
 
   always_ff @(posedge clk) begin
     if (epoch_write) begin
@@ -250,8 +267,7 @@ module swr_matcher_slots
     end
   endfunction
 
-  // Apply a claim change to the slot's own state, which keeps the choice of the slot
-  // off this path
+  // Apply a claim change to the slot's own state
   function automatic claim_e claim_after(claim_op_t op, claim_e own);
     case (op)
       CLAIM_ASK:    return CL_REQ;
@@ -261,33 +277,35 @@ module swr_matcher_slots
     endcase
   endfunction
 
-  assign s2_we = {XCHG_SLOTS{s2_write}} & s2_target_hot;
+  assign s2_we = s2_write ? hot(s2_target) : '0;
 
-  // Retire one finished slot
+  // Find the slots that may retire, and retire the one the pass names
   always_comb begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
-      retire_want[i] = busy_q[i] && slot_q[i].xstate == XS_END && !rec_pend_q[i] &&
-          !acc_pend_q[i] && !avg_pend_q[i] && !out_pend_q[i] &&
-          tx_state_q[i] == CL_NONE && rx_state_q[i] == CL_NONE;
+      retire_want[i] = flags.ended[i] && !rec_pend_q[i] && !acc_pend_q[i] && !avg_pend_q[i] &&
+          !out_pend_q[i] && tx_state_q[i] == CL_NONE && rx_state_q[i] == CL_NONE;
     end
-    retire = |retire_want;
-    retire_slot = lowest(retire_want);
-    retire_free = '0;
+    retire_free  = '0;
     retire_clear = '0;
-    if (retire) begin
+    if (retire_act) begin
       retire_clear = hot(retire_slot);
-      if (slot_q[retire_slot].finish) begin
-        retire_free = hot(retire_slot) | hot(word_q[retire_slot].partner);
-      end else if (!slot_q[retire_slot].member) begin
+      if (flags.finish[retire_slot]) begin
+        retire_free = hot(retire_slot) | hot(retire_partner);
+      end else if (!flags.member[retire_slot]) begin
         retire_free = hot(retire_slot);
       end
     end
   end
 
+  // Return one credit for a responder slot and two for a burst
+  assign credit_valid = retire_act && (flags.finish[retire_slot] || !flags.member[retire_slot]);
+  assign credit_count = !retire_act ? 2'd0 : flags.finish[retire_slot] ? 2'd2 :
+      !flags.member[retire_slot] ? 2'd1 : 2'd0;
+
   // Apply the clears before the sets, so that a set wins
   always_comb begin
     busy_d = busy_q & ~retire_free;
-    active_d = active_q & ~retire_clear & ~retire_free;
+    present_d = present_q & ~retire_clear & ~retire_free;
     rec_pend_d = rec_pend_q & ~rec_done;
     acc_pend_d = acc_pend_q & ~acc_done;
     avg_pend_d = avg_pend_q & ~rec_done;
@@ -322,14 +340,14 @@ module swr_matcher_slots
         if (tx_join) begin
           tx_joined_d[rsp.slot] = 1'b1;
           tx_ok_d[rsp.slot] = rsp.status == MEAS_TX;
-          step_d[rsp.slot] = slot_q[rsp.slot].rx.joined && epoch_q[rsp.slot] != rsp.epoch;
+          step_d[rsp.slot] = rx_joined_q[rsp.slot] && epoch_q[rsp.slot] != rsp.epoch;
           eval_pre[rsp.slot] = 1'b1;
         end
       end else if (rx_hit) begin
         if (rx_join) begin
           rx_joined_d[rsp.slot] = 1'b1;
           rx_ok_d[rsp.slot] = rsp.status == MEAS_DONE;
-          step_d[rsp.slot] = slot_q[rsp.slot].tx.joined && epoch_q[rsp.slot] != rsp.epoch;
+          step_d[rsp.slot] = tx_joined_q[rsp.slot] && epoch_q[rsp.slot] != rsp.epoch;
           eval_pre[rsp.slot] = 1'b1;
         end
       end else begin
@@ -344,7 +362,8 @@ module swr_matcher_slots
       if (avg_done[i]) begin
         avg_pend_d[i] = 1'b1;
       end
-      if (rec_done[i] && HAS_INITIATOR && needs_avg(slot_q[i])) begin
+      if (rec_done[i] && HAS_INITIATOR && flag_q[i].role == ROLE_INITIATOR &&
+          !flag_q[i].request && !flags.finish[i]) begin
         acc_pend_d[i] = 1'b1;
       end
     end
@@ -354,26 +373,20 @@ module swr_matcher_slots
     // because it decided on the slot before that answer.
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (s2_we[i]) begin
-        if (s2_put.xstate) begin
-          active_d[i] = s2_slot.xstate != XS_FREE;
-        end
-        if (s2_put.rec_pend && s2_slot.rec_pend) begin
+        present_d[i] = s2_row.xstate != XS_FREE;
+        if (s2_rec_set) begin
           rec_pend_d[i] = 1'b1;
         end
-        if (s2_put.out_pend && s2_slot.out_pend) begin
+        if (s2_out_set) begin
           out_pend_d[i] = 1'b1;
         end
-        if (s2_put.tx_joined) begin
-          tx_joined_d[i] = s2_slot.tx.joined;
+        if (s2_clear_tx) begin
+          tx_joined_d[i] = 1'b0;
+          tx_ok_d[i] = 1'b0;
         end
-        if (s2_put.tx_ok) begin
-          tx_ok_d[i] = s2_slot.tx.ok;
-        end
-        if (s2_put.rx_joined) begin
-          rx_joined_d[i] = s2_slot.rx.joined;
-        end
-        if (s2_put.rx_ok) begin
-          rx_ok_d[i] = s2_slot.rx.ok;
+        if (s2_clear_rx) begin
+          rx_joined_d[i] = 1'b0;
+          rx_ok_d[i] = 1'b0;
         end
       end
     end
@@ -384,90 +397,71 @@ module swr_matcher_slots
       eval_d[eval_pick] = 1'b0;
     end
     eval_d = eval_d | eval_pre;
-    eval_d = eval_d | ({XCHG_SLOTS{s2_eval}} & s2_target_hot);
-    if (retire && slot_q[retire_slot].member && !slot_q[retire_slot].finish) begin
-      eval_d[slot_q[retire_slot].primary?retire_slot : word_q[retire_slot].partner] = 1'b1;
+    if (s2_eval_set) begin
+      eval_d[s2_eval_slot] = 1'b1;
+    end
+    if (retire_act && flags.member[retire_slot] && !flags.finish[retire_slot]) begin
+      eval_d[flags.primary[retire_slot]?retire_slot : retire_partner] = 1'b1;
     end
   end
 
-  // Write the slot words, one slot a step and each field group under its own enable
-  // The words are not reset, because a slot reads as free until stage 2 writes it.
+  // Write the one-bit fields, the end state and the tags of the slot stage 2 acts on
+  // These are not reset, because a slot reads as free until stage 2 writes it.
   always_ff @(posedge clk) begin
     for (int i = 0; i < XCHG_SLOTS; i++) begin
       if (s2_we[i]) begin
-        if (s2_put.primary) begin
-          word_q[i].primary <= s2_slot.primary;
-        end
-        if (s2_put.member) begin
-          word_q[i].member <= s2_slot.member;
-        end
-        if (s2_put.partner) begin
-          word_q[i].partner <= s2_slot.partner;
-        end
-        if (s2_put.burst) begin
-          word_q[i].burst <= s2_slot.burst;
-        end
-        if (s2_put.xstate) begin
-          word_q[i].xstate <= s2_slot.xstate;
+        ended_q[i] <= s2_row.xstate == XS_END;
+        complete_q[i] <= s2_row.xstate == XS_END && s2_row.status == XST_COMPLETE &&
+            (s2_put.role ? s2_flag.role : flag_q[i].role) == ROLE_RESPONDER;
+        if (s2_put.role) begin
+          flag_q[i].role <= s2_flag.role;
         end
         if (s2_put.request) begin
-          word_q[i].request <= s2_slot.request;
+          flag_q[i].request <= s2_flag.request;
         end
-        if (s2_put.status) begin
-          word_q[i].status <= s2_slot.status;
+        if (s2_put.primary) begin
+          flag_q[i].primary <= s2_flag.primary;
         end
-        if (s2_put.session) begin
-          word_q[i].session <= s2_slot.session;
-        end
-        if (s2_put.gen) begin
-          word_q[i].gen <= s2_slot.gen;
-        end
-        if (s2_put.role) begin
-          word_q[i].role <= s2_slot.role;
-        end
-        if (s2_put.token) begin
-          word_q[i].token <= s2_slot.token;
-        end
-        if (s2_put.can_retry) begin
-          word_q[i].can_retry <= s2_slot.can_retry;
-        end
-        if (s2_put.retries) begin
-          word_q[i].retries <= s2_slot.retries;
-        end
-        if (s2_put.txd_seen) begin
-          word_q[i].txd_seen <= s2_slot.txd_seen;
-        end
-        if (s2_put.rx_seen) begin
-          word_q[i].rx_seen <= s2_slot.rx_seen;
-        end
-        if (s2_put.report_seen) begin
-          word_q[i].report_seen <= s2_slot.report_seen;
-        end
-        if (s2_put.local_done) begin
-          word_q[i].local_done <= s2_slot.local_done;
-        end
-        if (s2_put.tx_tag) begin
-          word_q[i].tx_tag <= s2_slot.tx.tag;
-        end
-        if (s2_put.rx_tag) begin
-          word_q[i].rx_tag <= s2_slot.rx.tag;
-        end
-        // Keep the tag under cancel when a newer claim goes behind it
-        if (s2_put.rx_tag && rx_behind[i] && !rx_held_pre[i]) begin
-          word_q[i].cancel_tag <= word_q[i].rx_tag;
+        if (s2_put.member) begin
+          flag_q[i].member <= s2_flag.member;
         end
         if (s2_put.finish) begin
-          word_q[i].finish <= s2_slot.finish;
+          flag_q[i].finish <= s2_flag.finish;
+        end
+        if (s2_put.can_retry) begin
+          flag_q[i].can_retry <= s2_flag.can_retry;
+        end
+        if (s2_put.txd_seen) begin
+          flag_q[i].txd_seen <= s2_flag.txd_seen;
+        end
+        if (s2_put.rx_seen) begin
+          flag_q[i].rx_seen <= s2_flag.rx_seen;
+        end
+        if (s2_put.report_seen) begin
+          flag_q[i].report_seen <= s2_flag.report_seen;
+        end
+        if (s2_put.local_done) begin
+          flag_q[i].local_done <= s2_flag.local_done;
+        end
+        if (s2_tx_tag_put) begin
+          tx_tag_q[i] <= s2_tx_tag;
+        end
+        if (s2_rx_tag_put) begin
+          rx_tag_q[i] <= s2_rx_tag;
+        end
+        // Keep the tag under cancel when a newer claim goes behind it
+        if (s2_rx_tag_put && rx_behind[i] && !rx_held_pre[i]) begin
+          cancel_tag_q[i] <= rx_tag_q[i];
         end
       end
     end
   end
 
-  // Register the flags
+  // Register the port flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
-      active_q <= '0;
+      present_q <= '0;
       rec_pend_q <= '0;
       acc_pend_q <= '0;
       avg_pend_q <= '0;
@@ -484,7 +478,7 @@ module swr_matcher_slots
       end
     end else begin
       busy_q <= busy_d;
-      active_q <= active_d;
+      present_q <= present_d;
       rec_pend_q <= rec_pend_d;
       acc_pend_q <= acc_pend_d;
       avg_pend_q <= avg_pend_d;
@@ -510,8 +504,7 @@ module swr_matcher_slots
   // Free burst entries as their burst's last slot retires
   always_comb begin
     for (int k = 0; k < BURSTS; k++) begin
-      burst_end[k] = retire && slot_q[retire_slot].finish &&
-          word_q[retire_slot].burst == BURST_W'(k);
+      burst_end[k] = retire_act && flags.finish[retire_slot] && retire_burst == BURST_W'(k);
     end
   end
 
