@@ -97,7 +97,9 @@ module swr_matcher
   logic abort_busy;
   logic close_busy;
   logic chain_q;
-  cmd_t chain_cmd_q;
+  pass_e chain_pass;
+  logic [1:0] chain_step;
+  slot_t chain_slot;
 
   // Stages 1 and 2
   logic pipe_busy;
@@ -153,7 +155,9 @@ module swr_matcher
   bump_t frame_bump;
   bump_t frame_bump_q;
   logic s2_chain;
+  /* verilator lint_off UNUSEDSIGNAL */  // the next pass keeps the command's own fields
   cmd_t s2_chain_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_park;
   logic [XCHG_SLOTS-1:0] s2_park_lanes;
   logic s2_fu;
@@ -218,7 +222,10 @@ module swr_matcher
   // Peer frame waiting for a lane
   logic frame_wait;
   logic frame_wake;
-  cmd_t frame_cmd;
+  session_t frame_session;
+  token_t frame_token;
+  tag_t frame_tag;
+  slot_t frame_second;
   logic [XCHG_SLOTS-1:0] frame_lanes;
 
   assign txd_event = txdone.data;
@@ -392,7 +399,11 @@ module swr_matcher
   always_comb begin
     issue_cmd = '0;
     if (take_chain) begin
-      issue_cmd = chain_cmd_q;
+      issue_cmd = r2_cmd;
+      issue_cmd.pass = chain_pass;
+      issue_cmd.step = chain_step;
+      issue_cmd.slot = chain_slot;
+      issue_cmd.fu_valid = 1'b0;
     end else if (take_timeout) begin
       issue_cmd.pass = PASS_SWEEP;
       issue_cmd.slot = timeout_slot;
@@ -419,7 +430,13 @@ module swr_matcher
       issue_cmd.pass = PASS_OUTCOME;
       issue_cmd.slot = outcome_slot;
     end else if (take_lane) begin
-      issue_cmd = frame_cmd;
+      issue_cmd.pass = PASS_LANE;
+      issue_cmd.rx = 1'b1;
+      issue_cmd.event_kind = RXK_FRAME;
+      issue_cmd.session = frame_session;
+      issue_cmd.slot = frame_second;
+      issue_cmd.token = frame_token;
+      issue_cmd.tag = frame_tag;
     end else if (take_rx) begin
       issue_cmd.pass = (rx_event.kind == RXK_RESPONSE) ? PASS_EVENT : PASS_REPORT;
       issue_cmd.rx = 1'b1;
@@ -480,9 +497,12 @@ module swr_matcher
     end
   end
 
+  // Keep what the next pass of the command changes, the rest stays in stage 1's command
   always_ff @(posedge clk) begin
     if (s2_act) begin
-      chain_cmd_q <= s2_chain_cmd;
+      chain_pass <= s2_chain_cmd.pass;
+      chain_step <= s2_chain_cmd.step;
+      chain_slot <= s2_chain_cmd.slot;
     end
   end
 
@@ -502,7 +522,10 @@ module swr_matcher
 
   always_ff @(posedge clk) begin
     if (s2_park) begin
-      frame_cmd   <= s2_chain_cmd;
+      frame_session <= r2_cmd.session;
+      frame_token <= r2_cmd.token;
+      frame_tag <= r2_cmd.tag;
+      frame_second <= s2_chain_cmd.slot;
       frame_lanes <= s2_park_lanes;
     end
   end
