@@ -151,29 +151,31 @@ quarter of the bits of a 256-word macro.
 The matcher keeps the stamps and exchange data of its 16 slots in a 64x64
 register file, four words a slot, with each slot's ``burst_seq`` and, for a
 burst, its averaging slot in the first word. A 32x46 register file, the slot
-store, holds a row per slot (rows 0 to 15) and two rows per burst entry
-(rows 16 to 31), and only the matcher's pipeline reads or writes it, one row
-a cycle. A slot's row holds its timeout stamp, which a timeout check reads
-as a pipeline command of its own. A burst's rows hold its exchange count and
-limit, its request token, its newest frame and the two acknowledgments kept
-ahead of their frames. A command that needs them reads row 0 as it moves
-into stage 2 and row 1 in one extra cycle there, and such a command and a
-timeout check go through stages 1 and 2 alone, so every row they read was
-written at least a cycle earlier. The burst's used, live, closed and aborted
-bits and the kept acknowledgments' valid bits are flags in flops.
+store, holds a 46-bit row per slot (rows 0 to 15) and two rows per burst
+entry (rows 16 to 31). A slot's row holds every field wider than two bits
+(token, session, generation, state, status, retry count, burst entry,
+partner and timeout stamp), and a burst's rows hold its exchange count and
+limit, its request token, its newest frame, its secondary slot and the two
+acknowledgments kept ahead of their frames. Only the pipeline reads and
+writes the store, one row a cycle. Every change and every reader of a row is
+a pass of the pipeline: MAC events, opens, aborts and closes, and also slot
+checks, sweep checks, retirements, records and outcomes. A pass reads its
+session row and store rows in stage 1 and acts on them in one cycle of
+stage 2, and only one pass is in stages 1 and 2 at a time. A record pass
+hands the emitter the record's fields, and the emitter reads the data words
+itself.
 
-The rest of a slot is still in flops. The slot word (72 bits a slot) holds
-every other field wider than two bits and is written only by stage 2, one
-slot a step. Flags that the record, outcome and join ports change directly
-(busy, exchange present, check pending, the delivery pendings and the
-two-bit claim states) are kept per slot with their own set and clear. The
-words stay in flops because stage 2 reads up to four slots of a session in
-one step and the record, outcome, claim-request and retirement ports still
-read slot fields by index. The interface specification gives the slot row
-that takes these fields, and the known issues list what remains. Opens are
-queued in a 32x46 register file (16 entries of 44 bits), because the
-scheduler's opens have no ready and stage 2 allocates the slot. AP-lite's
-64-entry session table is one 64x64 register file.
+The one- and two-bit fields of a slot are flags in flops (busy, exchange
+present, ended, the role and request bits, the seen bits, the delivery
+pendings and the claim states), each with its own set and clear, and the
+ports choose slots from these alone. The claim tags and the epoch of a
+slot's first join stay in flops, because the join request and answer ports
+read them in the same cycle as stage 2 may write them. A peer frame that
+finds no free lane waits in a frame register outside the pipeline, so no
+pass ever waits in stages 1 and 2. Opens are queued in a 32x46 register file
+(16 entries of 44 bits), because the scheduler's opens have no ready and
+stage 2 allocates the slot. AP-lite's 64-entry session table is one 64x64
+register file.
 
 IFFT
 ----

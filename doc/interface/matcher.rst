@@ -219,7 +219,10 @@ slot by a multi-bit field.
 
 The one-bit fields of a slot are flag vectors in flops, written by stage 2
 alone: role, request, primary, member, finish, retry budget left, TX-seen,
-RX-seen, report-seen, local outcome given, and ended (the state is end).
+RX-seen, report-seen, local outcome given, ended (the state is end) and
+complete (a responder slot that ended ``COMPLETE``, whose outcome carries t1
+and t4). Stage 2 sets ended and complete, and the exchange-present flag,
+from the state and status of every row it writes.
 Each burst keeps its used, live, closed and aborted bits and the two
 acknowledgment valid bits as flags too. The ports set and clear the other
 flags directly: busy, exchange present, check pending, the record,
@@ -238,8 +241,12 @@ write them, which is more accesses than a register file has ports.
 
 A slot reads as free when its exchange-present flag is clear, whatever its
 row holds. Retirement therefore changes only flags, and the pass that takes
-the slot writes its whole row. The slot store and the burst rows are not
-reset.
+the slot writes its whole row. Stage 2 always writes a whole row, the row it
+read with its changes or a new one. The store's write port is registered,
+because the macro's inputs need most of the cycle, so a row reaches the
+register file in the cycle after stage 2 writes it. A read presented in that
+cycle to the same row takes the row from the write register instead. The
+slot store and the burst rows are not reset.
 
 Slot data
 ^^^^^^^^^
@@ -452,9 +459,9 @@ A free-running 25-bit cycle counter gives each timeout its own coarse tick,
 the counter shifted right by ``G`` bits, where ``G`` is the smallest shift of
 at least 2 that brings the timeout below 128 (2 for timeouts up to 511). The
 counter is one bit wider than the timeouts, so the tick has 8 bits and wraps
-at 256 even at the largest shift (17). A slot keeps an 8-bit start stamp in its row,
-in ticks of the timeout of its state, taken when it is opened, re-targeted or
-moved by an event, and when it enters the report state.
+at 256 even at the largest shift (17). A slot keeps an 8-bit start stamp in
+its row, in ticks of the timeout of its state, taken when it is opened,
+re-targeted or moved by an event, and when it enters the report state.
 
 A sweeping pointer visits the slots in turn. It passes a slot whose busy flag
 is clear in one cycle. At a busy slot it asks for a sweep check and moves on
@@ -462,24 +469,25 @@ once the check has issued. The sweep check is a pass of its own (see
 Pipeline): it reads the slot's row and, if the slot waits in the wait or
 report state and its age in ticks has reached the limit of that state, ends
 it with ``TIMEOUT`` (and ``OUT_NEXT``) or ``NO_REPORT`` in its act cycle.
-The limit is ``(timeout >> G) + 2`` ticks, at most 129. The retry state has no timeout because the scheduler's spacing
-bounds it.
+The limit is ``(timeout >> G) + 2`` ticks, at most 129. The retry state has
+no timeout because the scheduler's spacing bounds it.
 
 A waiting sweep check issues before any other command whenever the command
 issued last was not a sweep check, so at most one other command runs between
-two checks. The longest command is an abort (four passes, 16 cycles), and a
-peer frame with its report pass, which reads both report-awaiting slots,
-takes 14. A check pass takes 4 cycles, so a busy slot is checked again
-within 16 x 20 + 16 = 336 cycles, whatever the MAC traffic and however long
+two checks. The longest command is a peer frame with its report, drop and
+lane passes (6, 3 and 5 cycles, 14 in all), and an abort takes 12 (four
+passes of 3). A check pass takes 3 cycles, so a busy slot is checked again
+within 16 x 17 + 16 = 288 cycles, whatever the MAC traffic and however long
 the host holds records, because no pass waits in stages 1 and 2 for a port
 and a frame that waits for its lane waits outside the pipeline. A slot
 therefore ends no sooner than ``xchg_timeout`` + 1 (or ``report_timeout`` +
-1) cycles after its stamp, and at most 3 x 2^G + 340 cycles after the
-timeout.
+1) cycles after its stamp, and at most 2 x 2^G + 291 cycles after the
+timeout (the check's act comes two cycles after its issue, and the state
+shows a cycle later).
 
 The age can never wrap before the check that ends the slot. A tick is at
-least 4 cycles, so 336 cycles are at most 85 ticks, and a check reads an age
-of at most 129 + 85 = 214 ticks, below the 256 at which the 8-bit age wraps.
+least 4 cycles, so 288 cycles are at most 72 ticks, and a check reads an age
+of at most 129 + 72 = 201 ticks, below the 256 at which the 8-bit age wraps.
 This is why ``G`` is at least 2: with one-cycle ticks, a check every 256
 cycles would read the same age each time and never end the slot. A change of
 either timeout while slots are waiting shifts their expiry, early or late,
@@ -683,12 +691,15 @@ the slot row and the session row in its act cycle (``S``), the first burst
 row in ``S + 1`` and the second in ``S + 2``. The next pass issues no
 earlier than ``S + 1``. Every pass reads a slot row before any burst row and
 burst row 0 before row 1, and its first store read comes no earlier than its
-issue cycle, so each row it reads was written at least one cycle before the
-read, and no read needs forwarding. Only one pass is in stages 1 and 2 at a
-time, so a burst entry or a session row shared by several slots is never
-read between a stage-2 decision and its write (C1 in the design review).
-The acts of two passes are at least three cycles apart, so the write port is
-never asked twice in a cycle.
+issue cycle. A row therefore reaches the register file no later than the
+cycle in which the next pass reads it, and in that cycle the read takes the
+row from the store's write register (see Slot store). Only one pass is in
+stages 1 and 2 at a time, so a burst entry or a session row shared by
+several slots is never read between a stage-2 decision and its write (C1 in
+the design review). A pass that writes a store row acts at least three
+cycles after the act before it, so the write port is never asked twice in a
+cycle. Retirement, record and outcome passes act two cycles after the act
+before them, and they write no row.
 
 .. list-table:: Reads of a pass (cycle of the address, issue cycle ``I``)
    :header-rows: 1
@@ -722,15 +733,23 @@ never asked twice in a cycle.
      - ``I``
      - the lane at ``I + 1``, burst rows 0 and 1 at ``I + 2`` and ``I + 3``
      - ``I + 4``
-   * - abort (four passes) and close
+   * - abort (four passes)
      - ``I``
-     - the slot of the pass at ``I + 1``, burst row 0 at ``I + 2``
-     - ``I + 3``
-   * - check, sweep check, retirement, record, outcome
+     - the slot of the pass at ``I + 1``
+     - ``I + 2``
+   * - close
+     - ``I``
+     - none
+     - ``I + 2``
+   * - check, sweep check
      - ``I + 1``, from the slot row
-     - the slot at ``I``, the rows of the slot's own burst entry at ``I + 1``
-       and ``I + 2``
-     - ``I + 3``
+     - the slot at ``I``, burst row 0 of the slot's own burst entry at
+       ``I + 1``
+     - ``I + 2``
+   * - retirement, record, outcome
+     - none
+     - the slot at ``I``
+     - ``I + 1``
 
 A pass for a slot that the session row does not name (``rv1`` clear, for
 example) reads nothing for it and treats it as absent, and its act cycle
@@ -753,13 +772,14 @@ Commands issue in this order, the first that waits winning.
      - the open queue's head is loaded
      - one, two for a new burst (primary, then secondary)
    * - abort, close
-     - ``abort_valid`` or ``close_valid``, and no open waits in the queue or
-       is given
+     - ``abort_valid`` or ``close_valid``, no open waits in the queue or is
+       given, and no peer frame waits in the frame register
      - four for an abort (``xslot``, ``rslot0``, ``rslot1``, burst), one for
        a close
    * - retirement
      - a slot has ended, delivered its record and outcome and settled its
-       claims (lowest slot first)
+       claims (lowest slot first), except a burst's primary whose end
+       outcome was taken, which retires without a pass (see below)
      - one
    * - check
      - a slot's check-pending flag is set (lowest first)
@@ -772,8 +792,9 @@ Commands issue in this order, the first that waits winning.
      - a slot has an outcome pending and the outcome register is empty
        (lowest first)
      - one
-   * - RX event, TX-done
-     - the MAC ports, alternately when both wait, and nothing above waits
+   * - lane pass of a waiting frame, RX event, TX-done
+     - the frame register (in the RX port's place) and the MAC ports,
+       alternately when both wait, and nothing above waits
      - one for kind 0, up to three for a peer frame (report, drop, lane)
 
 The passes of one command issue back to back, each in the cycle after the
@@ -788,32 +809,49 @@ follow-up token (RX event) or the event's token (TX-done). Neither is
 preferred, because at most one can match, so a report for the newer exchange
 is taken while the older still waits (C2 in the design review). The pass
 also reads the burst's two rows, which give the newest frame, the count and
-limit, the kept acknowledgments and the secondary slot. A peer frame that
-opens an exchange then takes a drop pass only if two exchanges are open and
-the older has no follow-up (the older ends ``NO_REPORT``), and a lane pass.
-The lane pass takes the primary (``bslot``) or the secondary from burst row
-0, whichever holds no open exchange and has its exchange-present flag clear,
-the primary when both do.
+limit, the kept acknowledgments and the secondary slot. The report pass
+also decides whether the frame opens an exchange (burst live, not closed,
+count below the limit, not a duplicate), and the counts of that decision
+pulse a cycle after those of the follow-up, as events of their own. A peer
+frame that opens an exchange then takes a drop pass only if two exchanges
+are open and the older has no follow-up (the older ends ``NO_REPORT``), and
+a lane pass. The lane pass takes the primary (``bslot``) or the secondary
+from burst row 0, whichever holds no open exchange and has its
+exchange-present flag clear, the primary when both do. It chooses between
+them from the flags in the cycle that the session row arrives and reads the
+chosen lane's row, whose session, generation, burst entry and partner the new
+exchange keeps.
 
 A lane whose last exchange has not yet delivered its record is not free. A
-peer frame that finds no free lane stops after its drop pass and waits in
-the frame register with ``rx.ready`` low, so the pipeline goes on with other
-commands. Its lane pass issues as a command of its own, in the place of an
-RX event, once a lane that holds no open exchange has its exchange-present
-flag clear. A frame that waits behind two open exchanges, the older with its
-follow-up, waits the same way until one of them ends and is delivered.
+peer frame that finds no free lane waits in the frame register with
+``rx.ready`` low, so the pipeline goes on with other commands. It stops
+after its report pass when neither lane's exchange-present flag is clear,
+and always after a drop pass, because both lanes still hold an exchange
+then. The frame register keeps the frame's session, token and RX tag, the
+secondary slot, and the two lanes as a one-hot vector. Its lane pass issues
+as a command of its own, in the place of an RX event, once one of the two
+lanes has its exchange-present flag clear. A frame that waits behind two
+open exchanges, the older with its follow-up, waits the same way until one
+of them ends and is delivered.
 
 The sweep check, a check and an abort pass all end a slot in stage 2 from its
 row, so a slot's end is decided in one place. Stage 2 removes the table
 reference in the pass that moves a slot to the end state. A record pass hands
-the emitter the slot index, session, token, status, retry count and role,
-and an outcome pass hands the outcome register the session, generation,
-token and kind (the burst request token from burst row 0 for
-``OUT_BURST_END``). The emitter reads the data words itself. A retirement
-pass reads the partner and burst entry from the row, clears the slot's
-busy or exchange-present flag, returns credits, frees the burst entry after
-the burst's last slot, and sets the check-pending flag of the primary when a
-lane retires.
+the emitter the slot index, session, token, status, retry count and role
+with the slot's request, join and report flags, and an outcome pass hands
+the outcome register the session, generation, token and kind. The check
+that ends a burst writes the burst request token from burst row 0 into the
+primary's row, so the outcome pass of ``OUT_BURST_END`` reads it there. The
+emitter reads the data words itself, after the record pass, and holds off
+each read while a write to the data register file is on its way. A
+retirement pass reads the partner and burst entry from the row, clears the
+slot's busy or exchange-present flag, returns credits, frees the burst entry
+after the burst's last slot, and sets the check-pending flag of the primary
+when a lane retires. The outcome pass of ``OUT_BURST_END`` also loads the
+primary's partner and burst entry into the outcome register, and the primary
+retires from there in the cycle after the outcome is taken, so the burst's
+two credits follow its end outcome at once. An aborted burst, which gives
+no end outcome, retires by a pass.
 
 A command waits in stage 0, and its port's ready stays low, in these cases.
 
@@ -824,7 +862,8 @@ A command waits in stage 0, and its port's ready stays low, in these cases.
 * A peer frame waits in the frame register for its lane.
 * The reset sweep of the session table runs.
 
-MAC events therefore take at least three cycles each, six for a report.
+MAC events therefore take at least three cycles each, six for a report, and a
+peer frame takes up to fourteen (report, drop and lane passes).
 
 The register file of the data words keeps its own rules (see Records,
 outcomes and credits, and Frame-table joins). An open writes ``burst_seq``
