@@ -43,6 +43,25 @@ module swr_matcher_data
     output logic [DATA_W-1:0] rdata
 );
 
+  // Write masks, registered as a code and widened after the register
+  typedef enum logic [2:0] {
+    MASK_STAMP  = 3'd0,
+    MASK_SEQ    = 3'd1,
+    MASK_WORD   = 3'd2,
+    MASK_FOLLOW = 3'd3,
+    MASK_ANSWER = 3'd4
+  } mask_e;
+
+  function automatic logic [DATA_W-1:0] mask_bits(mask_e mask);
+    case (mask)
+      MASK_SEQ: return {{BURST_SEQ_W{1'b1}}, 1'b0, {AVG_W{1'b1}}, {AVG_LSB{1'b0}}};
+      MASK_WORD: return '1;
+      MASK_FOLLOW: return DATA_W'({(TS_W - FU_SPLIT) {1'b1}});
+      MASK_ANSWER: return DATA_W'({{(CAUSE_W + CHAIN_W + CFO_W) {1'b1}}, {CFO_LSB{1'b0}}});
+      default: return DATA_W'({TS_W{1'b1}});
+    endcase
+  endfunction
+
   logic [1:0] follow_state;
   slot_t follow_target;
   ts_t follow_ta_q;
@@ -53,11 +72,11 @@ module swr_matcher_data
   logic we;
   logic [DATA_AW-1:0] waddr;
   logic [DATA_W-1:0] wdata;
-  logic [DATA_W-1:0] wmask;
+  mask_e wmask;
   logic we_q;
   logic [DATA_AW-1:0] waddr_q;
   logic [DATA_W-1:0] wdata_q;
-  logic [DATA_W-1:0] wmask_q;
+  mask_e wmask_q;
 
   // Hold the follow-up stamps and write them in two cycles after their match
   always_ff @(posedge clk) begin
@@ -113,34 +132,34 @@ module swr_matcher_data
     we = 1'b0;
     waddr = {rsp.slot, WORD_TX};
     wdata = DATA_W'(rsp.stamp);
-    wmask = DATA_W'({TS_W{1'b1}});
+    wmask = MASK_STAMP;
     if (seq_hold) begin
       we = seq_write;
       waddr = {seq_slot, WORD_TX};
       wdata = {seq_value, 1'b0, seq_avg, {AVG_LSB{1'b0}}};
-      wmask = {{BURST_SEQ_W{1'b1}}, 1'b0, {AVG_W{1'b1}}, {AVG_LSB{1'b0}}};
+      wmask = MASK_SEQ;
     end else if (follow_state == 2'd1) begin
       we = 1'b1;
       waddr = {follow_target, WORD_FU_LOW};
       wdata = {follow_tb_q[FU_SPLIT-1:0], follow_ta_q};
-      wmask = '1;
+      wmask = MASK_WORD;
     end else if (follow_state == 2'd2) begin
       we = 1'b1;
       waddr = {follow_target, WORD_FU_HIGH};
       wdata = DATA_W'(follow_tb_q[TS_W-1:FU_SPLIT]);
-      wmask = DATA_W'({(TS_W - FU_SPLIT) {1'b1}});
+      wmask = MASK_FOLLOW;
     end else if (rsp_take && tx_join) begin
       we = 1'b1;
     end else if (rx_first) begin
       we = 1'b1;
       waddr = {rsp.slot, WORD_RX};
       wdata = {rsp.los_ratio, rsp.snr, rsp.stamp};
-      wmask = '1;
+      wmask = MASK_WORD;
     end else if (rsp_take && rx_join) begin
       we = 1'b1;
       waddr = {rsp.slot, WORD_FU_HIGH};
       wdata = DATA_W'({rsp.integrity[CAUSE_W-1:0], rsp.chain, rsp.cfo_hz, {CFO_LSB{1'b0}}});
-      wmask = DATA_W'({{(CAUSE_W + CHAIN_W + CFO_W) {1'b1}}, {CFO_LSB{1'b0}}});
+      wmask = MASK_ANSWER;
     end
   end
 
@@ -177,7 +196,7 @@ module swr_matcher_data
       .we   (we_q),
       .waddr(waddr_q),
       .wdata(wdata_q),
-      .wmask(wmask_q)
+      .wmask(mask_bits(wmask_q))
   );
 
 endmodule

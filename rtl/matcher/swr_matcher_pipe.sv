@@ -50,7 +50,6 @@ module swr_matcher_pipe
   srow_t row_a_q;
   srow_t row_b_q;
   burst_row0_t row0_q;
-  burst_row1_t row1_q;
   slot_t slot_a_q;
   slot_t slot_b_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the reads take only the pass and its names
@@ -76,8 +75,8 @@ module swr_matcher_pipe
   assign row_b = (store_pending == READ_B) ? srow_t'(store_rdata) : row_b_q;
   assign row0 = (store_pending == READ_ROW0) ? burst_row0_t'(store_rdata[BURST_ROW0_W-1:0]) :
       row0_q;
-  assign row1 = (store_pending == READ_ROW1) ? burst_row1_t'(store_rdata[BURST_ROW1_W-1:0]) :
-      row1_q;
+  // Burst row 1 is always the last read of its pass and arrives in the act cycle
+  assign row1 = burst_row1_t'(store_rdata[BURST_ROW1_W-1:0]);
   assign slot_a = slot_a_q;
   assign slot_b = slot_b_q;
   assign cmd = cmd_q;
@@ -212,7 +211,6 @@ module swr_matcher_pipe
       READ_A: row_a_q <= srow_t'(store_rdata);
       READ_B: row_b_q <= srow_t'(store_rdata);
       READ_ROW0: row0_q <= burst_row0_t'(store_rdata[BURST_ROW0_W-1:0]);
-      READ_ROW1: row1_q <= burst_row1_t'(store_rdata[BURST_ROW1_W-1:0]);
       default: begin
       end
     endcase
