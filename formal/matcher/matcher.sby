@@ -46,16 +46,16 @@ fullbmc2: abc bmc3 -c
 fullcover2: smtbmc --nopresat yices
 
 [script]
-bmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-fullbmc2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-fullcover2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-deepbmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-bmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-deepbmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-deepcover2: read_slang -G SLOTS=2 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-prove2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
-claims2: read_slang -G SLOTS=2 -G CHECK_CLAIMS=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_exec.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+bmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+fullbmc2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+fullcover2: read_slang -G SLOTS=2 -G HAS_INITIATOR=1 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+deepbmc2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+bmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+deepbmc4: read_slang -G SLOTS=4 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+cover2: read_slang -G SLOTS=2 -G GUIDE=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+deepcover2: read_slang -G SLOTS=2 -G GUIDE=1 -G DEEP_COVER=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+prove2: read_slang -G SLOTS=2 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
+claims2: read_slang -G SLOTS=2 -G CHECK_CLAIMS=1 --top swr_matcher_formal swr_pkg.sv swr_cfg_pkg.sv swr_vr_if.sv swr_xchg_if.sv swr_ftab_join_if.sv swr_ram_sp.sv swr_ram_1r1w.sv swr_fifo.sv fakeregfile_64x64.sv fakeregfile_32x46.sv swr_matcher_pkg.sv swr_matcher_emit.sv swr_matcher_open.sv swr_matcher_exec.sv swr_matcher_issue.sv swr_matcher_pipe.sv swr_matcher_data.sv swr_matcher_sweep.sv swr_matcher_opens.sv swr_matcher_table.sv swr_matcher_store.sv swr_matcher_slots.sv swr_matcher.sv swr_join_op_names.sv swr_matcher_formal.sv
 prep -top swr_matcher_formal
 
 [files]
@@ -69,7 +69,9 @@ prep -top swr_matcher_formal
 ../../rtl/common/swr_fifo.sv
 ../../rtl/matcher/swr_matcher_pkg.sv
 ../../rtl/matcher/swr_matcher_emit.sv
+../../rtl/matcher/swr_matcher_issue.sv
 ../../rtl/matcher/swr_matcher_pipe.sv
+../../rtl/matcher/swr_matcher_open.sv
 ../../rtl/matcher/swr_matcher_exec.sv
 ../../rtl/matcher/swr_matcher_data.sv
 ../../rtl/matcher/swr_matcher_sweep.sv

@@ -46,9 +46,7 @@ module swr_matcher
   // Timeout checks, one busy slot at a time
   logic timeout_want;
   slot_t timeout_slot;
-  logic timeout_turn;
   logic take_timeout;
-  logic last_timeout;
   logic timeout_expired;
   logic [STAMP_W-1:0] xchg_tick;
   logic [STAMP_W-1:0] report_tick;
@@ -74,32 +72,11 @@ module swr_matcher
   logic [BURSTS-1:0] burst_end;
 
   // Stage 0
-  logic can_issue;
-  logic after_timeout;
   logic issue;
   cmd_t issue_cmd;
-  logic take_chain;
-  logic take_open;
-  logic take_abort;
-  logic take_close;
-  logic take_retire;
   logic take_eval;
-  logic take_record;
-  logic take_outcome;
   logic take_rx;
-  logic take_txd;
-  logic take_lane;
-  logic internal;
-  logic mac_ok;
-  logic favor_rx;
   slot_t eval_pick;
-  slot_t retire_pick;
-  logic abort_busy;
-  logic close_busy;
-  logic chain_q;
-  pass_e chain_pass;
-  logic [1:0] chain_step;
-  slot_t chain_slot;
 
   // Stages 1 and 2
   logic pipe_busy;
@@ -155,9 +132,7 @@ module swr_matcher
   bump_t frame_bump;
   bump_t frame_bump_q;
   logic s2_chain;
-  /* verilator lint_off UNUSEDSIGNAL */  // the next pass keeps the command's own fields
   cmd_t s2_chain_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_park;
   logic [XCHG_SLOTS-1:0] s2_park_lanes;
   logic s2_fu;
@@ -190,7 +165,6 @@ module swr_matcher
   logic rx_join;
   logic answer_unmatched;
   logic fu_busy;
-  logic rx_blocked;
   logic follow_step;
   logic seq_hold;
   logic seq_write;
@@ -220,13 +194,9 @@ module swr_matcher
   slot_t outcome_slot;
 
   // Peer frame waiting for a lane
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic frame_wait;
-  logic frame_wake;
-  session_t frame_session;
-  token_t frame_token;
-  tag_t frame_tag;
-  slot_t frame_second;
-  logic [XCHG_SLOTS-1:0] frame_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -347,188 +317,57 @@ module swr_matcher
   assign alloc = (r2_cmd.pass == PASS_SECOND) ? alloc_q : alloc_next;
 
   // Issue one pass at a time
-  // The next pass of a command goes first. A waiting sweep check then issues ahead of any
-  // command whenever the command issued last was not a sweep check.
-  assign eval_pick = lowest(eval_q);
-  assign retire_pick = lowest(retire_later);
-  assign can_issue = rst_n && !sweep_busy && !pipe_busy;
-  assign take_chain = can_issue && chain_q;
-  assign timeout_turn = timeout_want && !last_timeout;
-  assign after_timeout = can_issue && !chain_q && !timeout_turn;
-  assign take_open = after_timeout && head_valid && !open_busy;
-
-  // An open in the same cycle as the abort or close reaches the table first
-  // An abort or a close also waits while a peer frame waits for its lane, so that a frame
-  // taken before the close still opens its exchange before the burst ends.
-  assign take_abort = after_timeout && !open_queued && !xchg.open_valid && !frame_wait &&
-      xchg.abort_valid && !abort_busy;
-  assign take_close = after_timeout && !open_queued && !xchg.open_valid && !frame_wait &&
-      !take_abort && xchg.close_valid && !close_busy;
-  assign internal = open_queued || (xchg.abort_valid && !abort_busy && !frame_wait) ||
-      (xchg.close_valid && !close_busy && !frame_wait);
-  assign take_retire = after_timeout && !internal && |retire_later;
-  assign take_eval = after_timeout && !internal && !(|retire_later) && |eval_q;
-  assign take_record = after_timeout && !internal && !(|retire_later) && !(|eval_q) && record_want;
-  assign take_outcome = after_timeout && !internal && !(|retire_later) && !(|eval_q) &&
-      !record_want && outcome_want;
-  assign mac_ok = after_timeout && !internal && !(|retire_later) && !(|eval_q) &&
-      !record_want && !outcome_want;
-
-  // Wake a waiting frame once one of its burst's lanes holds no exchange, and give its lane
-  // pass the RX port's turn
-  assign frame_wake = frame_wait && |(frame_lanes & ~flags.present);
-
-  always_comb begin
-    logic rx_side;
-    rx_blocked = fu_busy && rx_event.fu_valid;
-    rx_side = frame_wait ? frame_wake : rx.valid && !rx_blocked;
-    rx.ready = mac_ok && !frame_wait && !rx_blocked && (!txdone.valid || favor_rx);
-    take_lane = mac_ok && frame_wake && (!txdone.valid || favor_rx);
-    txdone.ready = mac_ok && (!rx_side || !favor_rx);
-  end
-
-  assign take_rx = rx.valid && rx.ready;
-  assign take_txd = txdone.valid && txdone.ready;
-  assign take_timeout = can_issue && !chain_q && timeout_want &&
-      (timeout_turn || !(take_open || take_abort || take_close || take_retire || take_eval ||
-                         take_record || take_outcome || take_lane || take_rx || take_txd));
-  assign issue = take_chain || take_timeout || take_open || take_abort || take_close ||
-      take_retire || take_eval || take_record || take_outcome || take_lane || take_rx ||
-      take_txd;
-
-  always_comb begin
-    issue_cmd = '0;
-    if (take_chain) begin
-      issue_cmd = r2_cmd;
-      issue_cmd.pass = chain_pass;
-      issue_cmd.step = chain_step;
-      issue_cmd.slot = chain_slot;
-      issue_cmd.fu_valid = 1'b0;
-    end else if (take_timeout) begin
-      issue_cmd.pass = PASS_SWEEP;
-      issue_cmd.slot = timeout_slot;
-    end else if (take_open) begin
-      issue_cmd.pass = open_head.retry ? PASS_RESEND : PASS_OPEN;
-      issue_cmd.session = open_head.session;
-    end else if (take_abort) begin
-      issue_cmd.pass = PASS_ABORT;
-      issue_cmd.session = xchg.abort_session;
-    end else if (take_close) begin
-      issue_cmd.pass = PASS_CLOSE;
-      issue_cmd.session = xchg.close_session;
-    end else if (take_retire) begin
-      issue_cmd.pass = PASS_RETIRE;
-      issue_cmd.slot = retire_pick;
-    end else if (take_eval) begin
-      issue_cmd.pass = PASS_CHECK;
-      issue_cmd.slot = eval_pick;
-    end else if (take_record) begin
-      issue_cmd.pass = PASS_RECORD;
-      issue_cmd.slot = record_slot;
-      issue_cmd.avg  = record_avg;
-    end else if (take_outcome) begin
-      issue_cmd.pass = PASS_OUTCOME;
-      issue_cmd.slot = outcome_slot;
-    end else if (take_lane) begin
-      issue_cmd.pass = PASS_LANE;
-      issue_cmd.rx = 1'b1;
-      issue_cmd.event_kind = RXK_FRAME;
-      issue_cmd.session = frame_session;
-      issue_cmd.slot = frame_second;
-      issue_cmd.token = frame_token;
-      issue_cmd.tag = frame_tag;
-    end else if (take_rx) begin
-      issue_cmd.pass = (rx_event.kind == RXK_RESPONSE) ? PASS_EVENT : PASS_REPORT;
-      issue_cmd.rx = 1'b1;
-      issue_cmd.session = rx_event.session;
-      issue_cmd.token = rx_event.token;
-      issue_cmd.tag = rx_event.tag;
-      issue_cmd.event_kind = rx_event.kind;
-      issue_cmd.fu_valid = rx_event.fu_valid;
-      issue_cmd.fu_token = rx_event.fu_token;
-    end else begin
-      issue_cmd.pass = (txd_event.kind == TXK_FRAME) ? PASS_EVENT : PASS_REPORT;
-      issue_cmd.session = txd_event.session;
-      issue_cmd.token = txd_event.token;
-      issue_cmd.tag = txd_event.tag;
-      issue_cmd.event_kind = {1'b0, txd_event.kind};
-      issue_cmd.status = txd_event.status;
-    end
-  end
-
-  // Track the host requests, the open in flight, the next pass and the MAC turn
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abort_busy <= 1'b0;
-      close_busy <= 1'b0;
-      open_busy <= 1'b0;
-      favor_rx <= 1'b0;
-      last_timeout <= 1'b0;
-      chain_q <= 1'b0;
-    end else begin
-      if (issue && !take_chain) begin
-        last_timeout <= take_timeout;
-      end
-      if (take_abort) begin
-        abort_busy <= 1'b1;
-      end else if (s2_abort_done) begin
-        abort_busy <= 1'b0;
-      end
-      if (take_close) begin
-        close_busy <= 1'b1;
-      end else if (s2_close_done) begin
-        close_busy <= 1'b0;
-      end
-      if (take_open) begin
-        open_busy <= 1'b1;
-      end else if (s2_open_done) begin
-        open_busy <= 1'b0;
-      end
-      if (take_rx || take_lane) begin
-        favor_rx <= 1'b0;
-      end else if (take_txd) begin
-        favor_rx <= 1'b1;
-      end
-      if (s2_act) begin
-        chain_q <= s2_chain;
-      end else if (take_chain) begin
-        chain_q <= 1'b0;
-      end
-    end
-  end
-
-  // Keep what the next pass of the command changes, the rest stays in stage 1's command
-  always_ff @(posedge clk) begin
-    if (s2_act) begin
-      chain_pass <= s2_chain_cmd.pass;
-      chain_step <= s2_chain_cmd.step;
-      chain_slot <= s2_chain_cmd.slot;
-    end
-  end
+  swr_matcher_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweep_busy   (sweep_busy),
+      .pipe_busy    (pipe_busy),
+      .timeout_want (timeout_want),
+      .timeout_slot (timeout_slot),
+      .head_valid   (head_valid),
+      .open_head    (open_head),
+      .open_queued  (open_queued),
+      .open_valid   (xchg.open_valid),
+      .abort_valid  (xchg.abort_valid),
+      .abort_session(xchg.abort_session),
+      .close_valid  (xchg.close_valid),
+      .close_session(xchg.close_session),
+      .retire_later (retire_later),
+      .eval_q       (eval_q),
+      .record_want  (record_want),
+      .record_slot  (record_slot),
+      .record_avg   (record_avg),
+      .outcome_want (outcome_want),
+      .outcome_slot (outcome_slot),
+      .present      (flags.present),
+      .fu_busy      (fu_busy),
+      .rx_valid     (rx.valid),
+      .rx_ready     (rx.ready),
+      .rx_event     (rx_event),
+      .txd_valid    (txdone.valid),
+      .txd_ready    (txdone.ready),
+      .txd_event    (txd_event),
+      .s2_act       (s2_act),
+      .s2_chain     (s2_chain),
+      .s2_chain_cmd (s2_chain_cmd),
+      .s2_park      (s2_park),
+      .s2_park_lanes(s2_park_lanes),
+      .r2_cmd       (r2_cmd),
+      .s2_abort_done(s2_abort_done),
+      .s2_close_done(s2_close_done),
+      .s2_open_done (s2_open_done),
+      .issue        (issue),
+      .issue_cmd    (issue_cmd),
+      .take_timeout (take_timeout),
+      .take_eval    (take_eval),
+      .eval_pick    (eval_pick),
+      .take_rx      (take_rx),
+      .open_busy    (open_busy),
+      .frame_wait   (frame_wait)
+  );
 
   assign xchg.abort_ready = rst_n && s2_abort_done;
   assign xchg.close_ready = rst_n && s2_close_done;
-
-  // Hold a peer frame that found no free lane until its lane pass issues
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_wait <= 1'b0;
-    end else if (s2_park) begin
-      frame_wait <= 1'b1;
-    end else if (take_lane) begin
-      frame_wait <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_park) begin
-      frame_session <= r2_cmd.session;
-      frame_token <= r2_cmd.token;
-      frame_tag <= r2_cmd.tag;
-      frame_second <= s2_chain_cmd.slot;
-      frame_lanes <= s2_park_lanes;
-    end
-  end
 
   // Session table
   swr_matcher_table #(

@@ -75,6 +75,8 @@ module swr_matcher_exec
 
   burst_t read_index;
   mburst_t burst_in;
+  open_take_t take;
+  mburst_t open_burst;
   mburst_t burst;
   entry_t word;
   srow_t row;
@@ -111,6 +113,23 @@ module swr_matcher_exec
   end
 
   assign b_ok = HAS_INITIATOR && entry.bv && flags.primary[entry.bslot];
+
+  // Apply opens and re-sends
+  swr_matcher_open #(
+      .HAS_INITIATOR(HAS_INITIATOR)
+  ) u_open (
+      .pass     (command.pass),
+      .entry    (entry),
+      .row_a    (row_a),
+      .slot_a   (slot_a),
+      .request  (flags.request[slot_a]),
+      .burst_in (burst_in),
+      .open_in  (open_in),
+      .alloc    (alloc),
+      .xchg_tick(xchg_tick),
+      .take     (take),
+      .burst    (open_burst)
+  );
 
   // Decide one pass
   always_comb begin
@@ -158,38 +177,27 @@ module swr_matcher_exec
 
     if (act) begin
       case (command.pass)
-        PASS_OPEN: begin
-          open_done = 1'b1;
-          if (open_in.role == ROLE_RESPONDER) begin
-            if (!alloc.one_free) begin
-              drop_open();
-            end else begin
-              allocate(alloc.first, 1'b0);
-              busy_set = hot(alloc.first);
-              name_exchange(1'b0);
-            end
-          end else if (!HAS_INITIATOR || !alloc.two_free || !alloc.burst_free) begin
-            drop_open();
-          end else begin
-            // The primary first, then its partner in the next pass
-            allocate(alloc.first, 1'b1);
-            open_burst();
-            open_done = 1'b0;
-            chain = 1'b1;
-            chain_cmd.pass = PASS_SECOND;
-          end
-        end
-
-        PASS_SECOND: begin
-          open_done = 1'b1;
-          allocate_secondary();
-          busy_set = hot(alloc.first) | hot(alloc.second);
-          name_exchange(1'b1);
-        end
-
-        PASS_RESEND: begin
-          open_done = 1'b1;
-          retarget();
+        PASS_OPEN, PASS_SECOND, PASS_RESEND: begin
+          write = take.write;
+          target = take.target;
+          row = take.row;
+          flag_out = take.flag;
+          flag_put = take.put;
+          clear_tx = take.clear;
+          clear_rx = take.clear;
+          busy_set = take.busy_set;
+          word = take.word;
+          burst = open_burst;
+          burst_index = take.burst_index;
+          burst_write = take.burst_write;
+          burst_claim = take.burst_claim;
+          row0_write = take.row0_write;
+          bump.protocol = take.protocol;
+          stamped = take.write && command.pass != PASS_SECOND;
+          open_done = take.done;
+          open_drop = take.drop;
+          chain = take.chain;
+          chain_cmd.pass = PASS_SECOND;
         end
 
         PASS_EVENT: begin
@@ -327,108 +335,10 @@ module swr_matcher_exec
     flag_out.rx_seen = value;
   endfunction
 
-  // Count an open that finds nothing to take
-  function automatic void drop_open();
-    bump.protocol = 1'b1;
-    open_drop = 1'b1;
-  endfunction
-
   // Restart the timeout of the target slot, in ticks of the state it waits in
   function automatic void restart(logic report);
     stamped   = 1'b1;
     row.stamp = report ? report_tick : xchg_tick;
-  endfunction
-
-  // Write a new exchange, or a burst's primary, into the allocated slot
-  function automatic void allocate(slot_t index, logic primary_slot);
-    write = 1'b1;
-    target = index;
-    row = '0;
-    row.xstate = XS_WAIT;
-    row.partner = alloc.second;
-    row.burst = alloc.burst;
-    row.session = open_in.session;
-    row.gen = open_in.gen;
-    row.token = open_in.token;
-    restart(1'b0);
-    flag_put = '1;
-    flag_out = '0;
-    flag_out.role = open_in.role;
-    flag_out.request = primary_slot;
-    flag_out.primary = primary_slot;
-    flag_out.member = primary_slot;
-    flag_out.can_retry = open_in.can_retry;
-    clear_tx = 1'b1;
-    clear_rx = 1'b1;
-  endfunction
-
-  // Write the burst's second lane, free until a peer frame takes it
-  function automatic void allocate_secondary();
-    write = 1'b1;
-    target = alloc.second;
-    row = '0;
-    row.xstate = XS_FREE;
-    row.partner = alloc.first;
-    row.burst = alloc.burst;
-    row.session = open_in.session;
-    row.gen = open_in.gen;
-    row.token = open_in.token;
-    flag_put = '1;
-    flag_out = '0;
-    flag_out.role = ROLE_INITIATOR;
-    flag_out.member = 1'b1;
-    clear_tx = 1'b1;
-    clear_rx = 1'b1;
-  endfunction
-
-  // Fill a free burst entry for the open
-  function automatic void open_burst();
-    burst_index = alloc.burst;
-    burst_claim = 1'b1;
-    burst_write = 1'b1;
-    burst = '0;
-    burst.used = 1'b1;
-    burst.second = alloc.second;
-    burst.limit = open_in.exchanges;
-    burst.token = open_in.token;
-    row0_write = 1'b1;
-  endfunction
-
-  // Name the new exchange, and a burst's primary, in the session's word
-  function automatic void name_exchange(logic burst_open);
-    if (word.xv) begin
-      bump.protocol = 1'b1;
-    end
-    word.xv = 1'b1;
-    word.xslot = alloc.first;
-    if (burst_open) begin
-      word.bv = 1'b1;
-      word.bslot = alloc.first;
-      word.bidx = alloc.burst;
-    end
-  endfunction
-
-  // Re-target the session's slot that waits for this retry
-  function automatic void retarget();
-    if (entry.xv && row_a.xstate == XS_RETRY) begin
-      touch(slot_a, row_a);
-      row.xstate  = XS_WAIT;
-      row.token   = open_in.token;
-      row.retries = row_a.retries + 1'b1;
-      restart(1'b0);
-      flag_put.can_retry = 1'b1;
-      flag_out.can_retry = open_in.can_retry;
-      put_txd_seen(1'b0);
-      put_rx_seen(1'b0);
-      clear_tx = 1'b1;
-      clear_rx = 1'b1;
-      if (flags.request[slot_a]) begin
-        burst.token = open_in.token;
-        row0_write  = 1'b1;
-      end
-    end else begin
-      drop_open();
-    end
   endfunction
 
   // Apply a TX-done of kind 0 to the exchange slot

@@ -257,6 +257,26 @@ package swr_matcher_pkg;
     tag_t [EARLY_ACKS-1:0] ack_tag;
   } mburst_t;
 
+  // What an open or re-send pass changes, decided beside the other passes
+  typedef struct packed {
+    logic write;
+    slot_t target;
+    srow_t row;
+    sflag_t flag;
+    sflag_put_t put;
+    logic clear;
+    logic [XCHG_SLOTS-1:0] busy_set;
+    entry_t word;
+    logic burst_write;
+    logic burst_claim;
+    burst_t burst_index;
+    logic row0_write;
+    logic protocol;
+    logic done;
+    logic drop;
+    logic chain;
+  } open_take_t;
+
   // Slot store, a 32x46 register file whose upper half holds the burst rows
   localparam int unsigned STORE_W = 46;
   localparam int unsigned STORE_DEPTH = 32;
