@@ -450,7 +450,10 @@ module swr_matcher_slots
           rx_tag_q[i] <= s2_rx_tag;
         end
         // Keep the tag under cancel when a newer claim goes behind it
-        if (s2_rx_tag_put && rx_behind[i] && !rx_held_pre[i]) begin
+        // The registered claim state is used, which also copies the tag when an answer ends the
+        // cancel in the same cycle, and the copy is then never read.
+        if (s2_rx_tag_put && s2_rx_op == CLAIM_ASK && rx_state_q[i] == CL_CANCEL &&
+            !rx_held_q[i]) begin
           cancel_tag_q[i] <= rx_tag_q[i];
         end
       end

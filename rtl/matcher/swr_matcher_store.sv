@@ -146,17 +146,19 @@ module swr_matcher_store
   assign store_idle = !row_we_q && !row0_pend && !row1_pend && !row1_next;
 
   // Forward a row that the macro writes in the cycle it is read
-  // Every write is a whole row, so the written word is the answer.
+  // Every write is a whole row, so the written word is the answer. The data is kept from every
+  // write, which keeps the read address off the path into its flops, because a read's data is
+  // used only in the cycle after the read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       forward_q <= 1'b0;
-    end else if (re) begin
-      forward_q <= row_we_q && row_waddr_q == raddr;
+    end else begin
+      forward_q <= re && row_we_q && row_waddr_q == raddr;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (re && row_we_q && row_waddr_q == raddr) begin
+    if (row_we_q) begin
       forward_data_q <= row_wdata_q;
     end
   end
