@@ -856,7 +856,8 @@ no end outcome, retires by a pass.
 A command waits in stage 0, and its port's ready stays low, in these cases.
 
 * A pass has issued and has not yet reached ``S + 1`` of its act.
-* An abort or a close waits while an open is queued or given.
+* An abort or a close waits while an open is queued or given, and while a
+  peer frame waits in the frame register.
 * An RX event that carries a follow-up waits while the previous follow-up's
   stamps are still being written.
 * A peer frame waits in the frame register for its lane.
