@@ -906,9 +906,13 @@ events go on meanwhile. The model also holds the join request port, the join
 answers, the emitter's averaging transfers and records with their floor
 answers, the host's acceptance and the outcome register.
 
-The RTL does not yet follow every pass of the pipeline above (see the
-known issues in the verification guide), so the model checks the pipeline
-as specified, against which the RTL is being completed.
+The model's pass timings are those of an earlier form of the table Reads of
+a pass, in which every pass read the two burst rows of its slot and acted a
+cycle after its last read. The RTL's passes read fewer rows and act sooner,
+and a row written in the cycle before its read comes from the store's write
+register. The model therefore checks the order of the passes, their rules
+and the rows that each reads and writes, and the unit tests check the RTL's
+cycle timing.
 
 Stand-ins play the scheduler, the MAC, the frame table, the averaging unit
 and the host. The scheduler opens the burst and may close it at any time
