@@ -910,9 +910,8 @@ The model's pass timings are those of an earlier form of the table Reads of
 a pass, in which every pass read the two burst rows of its slot and acted a
 cycle after its last read. The RTL's passes read fewer rows and act sooner,
 and a row written in the cycle before its read comes from the store's write
-register. The model therefore checks the order of the passes, their rules
-and the rows that each reads and writes, and the unit tests check the RTL's
-cycle timing.
+register. The model therefore checks the order of the passes and their
+rules, and the unit tests check the RTL's cycle timing.
 
 Stand-ins play the scheduler, the MAC, the frame table, the averaging unit
 and the host. The scheduler opens the burst and may close it at any time
