@@ -1513,6 +1513,225 @@ passed the gate-level tests. The proofs unit by unit hold each unit's own
 layout, not the whole build's layout, in which the same RTL is synthesized
 and placed again.
 
+Units changed after release 1.1
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After release 1.1 the area rework changed the RTL of the host (the new
+counter file and its registers), the IFFT (the delay lines of 4 and 8
+samples and the rotator product), the time base, the ingest's admission and
+own logic, the averaging unit, the matcher and the core. The table below
+compares each unit, with every module, interface and package that it
+reaches through its instances, imports and types, against the RTL of
+release 1.1 (commit 0f1a43a), on which the units were signed off, and
+against the RTL of commit b9258d4, on which the ingest's parts were signed
+off. The files were compared without their comments. ``swr_pkg`` gained the
+counter event types and lost the matcher's counter record, and
+``swr_reg_pkg`` lost the count of unit counters. Only the units that
+changed anyway use those names, so a unit marked "package only" elaborates
+exactly as before.
+
+.. list-table:: RTL of each unit against the two signed-off commits
+   :header-rows: 1
+
+   * - Unit or part
+     - Against commit 0f1a43a
+     - Against commit b9258d4
+     - Laid out and proved again
+   * - Divider, the ingest's multiplier
+     - same
+     - same
+     - no
+   * - First-path detector, CIR power, scheduler, refinement
+     - package only
+     - same
+     - no
+   * - The ingest's walk and coefficients
+     - package only
+     - same
+     - no
+   * - The ingest's output
+     - package only
+     - same
+     - yes, because its layout of commit b9258d4 failed its slew check
+   * - The ingest's admission and own logic
+     - changed
+     - changed
+     - yes
+   * - Time base (with the frame table)
+     - changed
+     - changed
+     - yes
+   * - RTT and averaging
+     - changed
+     - changed
+     - yes
+   * - Host (with the new counter file)
+     - changed
+     - changed
+     - yes
+   * - IFFT (stage, twiddle and twiddle multiplier)
+     - changed
+     - changed
+     - yes
+   * - Matcher
+     - changed
+     - changed
+     - no, its RTL is not final
+   * - The core and both build tops
+     - changed
+     - changed
+     - no, they contain the matcher
+
+The changed units were laid out and proved on commit ce36369, each by its
+own ``make pnr-NAME`` and then ``make equiv-NAME`` with the default budget
+of 900 s, and the ingest's own logic by ``make equiv-top-swr_ingest_BUILD``.
+Every run used ``PNR_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``, at most
+two runs at a time, on a machine shared with other jobs. The time base and
+the ingest's output serve both builds, which the wrapper script checked
+again.
+
+.. list-table:: Changed units laid out alone, RTL of commit ce36369
+   :header-rows: 1
+
+   * - Unit or part
+     - Build
+     - Cells after synthesis / after layout
+     - Worst setup / hold slack at WC (ps)
+     - Worst setup / hold slack at BC (ps)
+     - DRC violations, unrouted nets, slew and capacitance violations
+     - Equivalence, synthesized and routed netlist
+   * - Admission (``swr_ingest_admit_full``)
+     - AP-full
+     - 947 / 1,964, and 1 RAM macro
+     - +266.7 / +16.8
+     - +602.6 / +12.0
+     - 0, 0 of 1,824, 0 and 0
+     - proved, 3 s and 3 s
+   * - Admission (``swr_ingest_admit_lite``)
+     - AP-lite
+     - 953 / 1,977, and 1 RAM macro
+     - +223.6 / +24.6
+     - +577.0 / +12.7
+     - 0, 0 of 1,839, 0 and 0
+     - proved, 4 s and 2 s
+   * - The ingest's output (``swr_ingest_out_full``)
+     - AP-full and AP-lite
+     - 1,706 / 6,757, and 25 RAM macros
+     - +420.7 / +57.4
+     - +681.3 / +20.6
+     - 0, 0 of 3,896, 0 and 0
+     - proved, 3 s and 2 s
+   * - Time base (``swr_timebase_full``)
+     - AP-full and AP-lite
+     - 4,581 / 8,044, and 2 RAM macros
+     - +228.2 / +47.1
+     - +584.6 / +19.7
+     - 0, 0 of 8,329, 0 and 0
+     - proved, 8 s and 8 s
+   * - RTT and averaging (``swr_rtt_avg_full``)
+     - AP-full
+     - 4,984 / 7,730, and 1 RAM macro
+     - +215.3 / +36.7
+     - +665.5 / +17.3
+     - 0, 0 of 7,608, 0 and 0
+     - proved, 5 s and 5 s
+   * - Host (``swr_host_lite``)
+     - AP-lite
+     - 5,675 / 9,752, and 3 RAM macros
+     - +154.6 / +50.5
+     - +653.0 / +14.3
+     - 0, 0 of 9,700, 0 and 0
+     - not proved: both ran out of 900 s (881 s and 892 s), exit 2
+   * - Host (``swr_host_full``)
+     - AP-full
+     - 5,883 / 10,909, and 3 RAM macros
+     - +156.6 / +43.4
+     - +573.6 / +11.5
+     - 0, 0 of 10,860, 0 and 0
+     - not proved: both ran out of 900 s (891 s and 883 s), exit 2
+   * - IFFT (``swr_ifft_lite``)
+     - AP-lite
+     - 21,868 / 26,186, and 7 RAM macros
+     - +371.2 / +50.9
+     - +661.0 / +11.6
+     - 0, 0 of 27,728, 0 and 0
+     - proved, 35 s and 31 s
+   * - IFFT (``swr_ifft_full``)
+     - AP-full
+     - 26,763 / 32,217, and 9 RAM macros
+     - +109.6 / +54.6
+     - +642.4 / +11.5
+     - 0, 0 of 33,629, 0 and 0
+     - proved, 90 s and 47 s
+   * - Whole ingest (``swr_ingest_full``)
+     - AP-full
+     - 10,201 / 17,325, and 29 RAM macros
+     - +187.5 / +42.6
+     - +964.4 / +13.7
+     - 0, 0 of 15,908, 0 and 0
+     - not run, the parts are the sign-off
+   * - Whole ingest (``swr_ingest_lite``)
+     - AP-lite
+     - 10,193 / 16,596, and 29 RAM macros
+     - +217.5 / +37.7
+     - +962.8 / +12.6
+     - 0, 0 of 16,589, 0 and 0
+     - not run, the parts are the sign-off
+   * - The ingest's own logic (``make equiv-top-swr_ingest_full``)
+     - AP-full
+     - 593, not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - proved, 2 s (synthesized netlist only)
+   * - The ingest's own logic (``make equiv-top-swr_ingest_lite``)
+     - AP-lite
+     - 593, not laid out
+     - not laid out
+     - not laid out
+     - not laid out
+     - proved, 3 s (synthesized netlist only)
+
+Every layout passed its target: no DRC violation, no unrouted net, no
+instance off the power grid, no slew or capacitance violation, and setup
+and hold met at both corners. The repair step after global routing acted
+on one layout. In the ingest's output it found the slew violation of
+commit b9258d4 again (1 slew violation) and cleared it with one buffer, so
+that part now passes, with 6,757 cells after layout against 6,756 before.
+In every other layout the step found no violation and left the layout as
+it was. In the finish report the worst slew slack of every layout is at
+least 19% of its limit. The layout flows took from 1 min 1 s (the
+admission of AP-full) to 5 min 33 s (the IFFT of AP-full).
+
+The counter file moved the units' counters into the host, which is why the
+time base and the admission are smaller than at release 1.1 and the host
+larger. The whole ingest of each build was also laid out again, for the
+timing of the paths between its parts, which the parts' layouts time only
+against the port delays. Its proofs ran out at release 1.1 and were not
+run again.
+
+The host was not proved in either build. Both proofs of each build ran out
+of the 900 s budget (exit 2) with no relation found between the registers.
+The reference leaves one read of the counter file open. The file takes the
+pending count of the row under its pointer from an array of 30 rows
+(``taken = pending[pointer_q]`` in ``swr_host_counters``), and the 5-bit
+pointer can name rows 30 and 31, which the reference writes as x. The
+proof holds the netlist to every value that such an x can take, and the
+checker named the file's first-stage registers among its suspects
+(``s1_valid_q`` in both builds and ``s1_add_q`` in AP-lite). The pointer is reset and wraps after row
+29, so the read never passes the end after reset, but the proof would have
+to find that invariant of the pointer. A copy of the RTL whose pending array
+has 32 rows, the two past the end tied to zero, was laid out and proved in
+the same way: both builds passed their layouts, and the four proofs passed
+in 6 s to 7 s each. That copy is not the product, whose RTL is unchanged,
+so the host stays not proved on commit ce36369.
+
+Not run on commit ce36369: the matcher, the whole builds, the top's own
+logic and the gate-level tests, whose RTL contains the matcher, and ``make
+wrap-check``, which compares the wrappers with a synthesized whole build.
+The units marked "same" or "package only" keep the layouts and proofs of
+the tables above.
+
 Mutants
 -------
 
