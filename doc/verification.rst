@@ -1715,16 +1715,16 @@ of the 900 s budget (exit 2) with no relation found between the registers.
 The reference leaves one read of the counter file open. The file takes the
 pending count of the row under its pointer from an array of 30 rows
 (``taken = pending[pointer_q]`` in ``swr_host_counters``), and the 5-bit
-pointer can name rows 30 and 31, which the reference writes as x. The
-proof holds the netlist to every value that such an x can take, and the
-checker named the file's first-stage registers among its suspects
-(``s1_valid_q`` in both builds and ``s1_add_q`` in AP-lite). The pointer is reset and wraps after row
-29, so the read never passes the end after reset, but the proof would have
-to find that invariant of the pointer. A copy of the RTL whose pending array
-has 32 rows, the two past the end tied to zero, was laid out and proved in
-the same way: both builds passed their layouts, and the four proofs passed
-in 6 s to 7 s each. That copy is not the product, whose RTL is unchanged,
-so the host stays not proved on commit ce36369.
+pointer can name rows 30 and 31, which the reference writes as x. The proof holds the
+netlist to every value that such an x can take, and the checker named the
+file's first-stage registers among its suspects (``s1_valid_q`` in both
+builds and ``s1_add_q`` in AP-lite). The pointer is reset and wraps after
+row 29, so the read never passes the end after reset, but the proof would
+have to find that invariant of the pointer. A copy of the RTL whose pending
+array has 32 rows, the two past the end tied to zero, was laid out and
+proved in the same way: both builds passed their layouts, and the four
+proofs passed in 6 s to 7 s each. That copy is not the product, whose RTL is
+unchanged, so the host stays not proved on commit ce36369.
 
 Not run on commit ce36369: the matcher, the whole builds, the top's own
 logic and the gate-level tests, whose RTL contains the matcher, and ``make
