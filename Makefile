@@ -18,7 +18,7 @@ COMMON_UNITS := swr_fifo:rtl/common/common.f swr_fifo_ram:rtl/common/common.f \
 	swr_ram_sp:rtl/common/common.f swr_ram_1r1w:rtl/common/common.f
 LINT_UNITS := $(BUILD_TOPS) $(COMMON_UNITS)
 
-.PHONY: all lint elab test test-model test-report model check-tools mutants mutants-report accuracy
+.PHONY: all lint elab test test-model test-report model check-tools mutants mutants-report mutants-check accuracy
 
 all: lint elab test
 
@@ -104,6 +104,10 @@ mutants: $(MUTANT_RUNS)
 
 mutants-report:
 	@$(PYTHON) scripts/mutants.py report --build $(BUILD)/mutants
+
+# Every row's old text on its line, without a run
+mutants-check:
+	@$(PYTHON) scripts/mutants.py check
 
 $(MUTANT_RUNS): mutant-%:
 	@$(PYTHON) scripts/mutants.py one $* --build $(BUILD)/mutants

@@ -3,7 +3,8 @@
 
 The table (dv/mutants/mutants.tsv) lists deliberate test bugs. Each row is
 applied to a copy of the repository, never to the product, and run against
-the test named in the row.
+the test named in the row. A row counts as killed only when a check fails:
+a test's own assertion, a bound checker's assertion or the cycle watchdog.
 """
 import argparse
 import concurrent.futures
@@ -15,12 +16,18 @@ import signal
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ET
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
 from check_results import read_known  # noqa: E402
+import sim_log  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+CHECKERS = os.path.join("rtl", "checkers")
+WALL_CLOCK_LIMIT_S = 900
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -40,9 +47,13 @@ OPERATORS = [
     (r" > ", " >= "),
 ]
 
-FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed|concurrent assertion failed")
+# Exception types of a failed check: a test's or scoreboard's assertion, and the watchdog's
+# time-out in simulated time (also raised by a test's own bounded wait)
+CHECK_FAILURES = {"AssertionError", "SimTimeoutError"}
+
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|count|ptr|pending|done|start)\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|assert|assume|cover|a_)")
+SIM_EXIT = re.compile(r"^simulator exited (\d+)", re.MULTILINE)
 
 
 def read_table():
@@ -63,11 +74,24 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def candidates(paths):
+def parse_ranges(text):
+    """Line ranges such as 10-20,31-40, or None for every line"""
+    if not text:
+        return None
+    ranges = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        ranges.append((int(first), int(last or first)))
+    return ranges
+
+
+def candidates(paths, ranges=None):
     control, data = [], []
     for path in paths:
         with open(path, encoding="utf-8") as handle:
             for number, text in enumerate(handle, start=1):
+                if ranges and not any(first <= number <= last for first, last in ranges):
+                    continue
                 if SKIP.match(text) or "rst_n" in text or not any(re.search(op, text) for op, _ in OPERATORS):
                     continue
                 entry = f"{os.path.relpath(path, ROOT)}:{number}"
@@ -100,7 +124,8 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     files = [os.path.join(ROOT, name) for name in args.files]
-    control, data = candidates(files)
+    control, data = candidates(files, parse_ranges(args.lines))
+    print(f"{len(control)} control and {len(data)} data lines to draw from", flush=True)
     wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
     if args.kind:
         wanted = {kind: (args.count if kind == args.kind else 0) for kind in wanted}
@@ -122,7 +147,11 @@ def draw(args):
             print(f"drew {next_id}: {path}:{number} ({kind})")
             next_id += 1
             wanted[kind] -= 1
+    if any(wanted.values()):
+        print(f"too few lines to draw from: {wanted['control']} control and {wanted['data']} data rows short")
+        return 1
     write_table(rows)
+    return 0
 
 
 def known_failures():
@@ -130,13 +159,97 @@ def known_failures():
     return read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
 
-def first_failure(sim_log):
-    """True once the simulator's log reports a failed test."""
+def place(row, root):
+    """Where the row's old text stands in the tree at root: (index, None, None), or None with
+    a status and the reason"""
+    path = os.path.join(root, row["file"])
     try:
-        with open(sim_log, encoding="utf-8", errors="replace") as handle:
-            return any(FAILED_TEST.search(line) for line in handle)
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
     except OSError:
-        return False
+        return None, "line gone", "its file is gone"
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, None, None
+    moved = [str(number + 1) for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if moved:
+        return None, "off its line", f"the old text is at line {', '.join(moved)}, not {row['line']}"
+    return None, "line gone", f"no line of {row['file']} holds the old text"
+
+
+def checker_failures(build_folder, copy):
+    """Run-time errors that a bound checker reported, and other run-time and elaboration errors"""
+    log = os.path.join(build_folder, "sim.log")
+    try:
+        runtime, elaboration = sim_log.read(log)
+    except OSError:
+        return [], [], []
+    checkers = os.path.join(os.path.abspath(copy), CHECKERS) + os.sep
+    ours, others = [], []
+    for error in runtime:
+        source = os.path.normpath(os.path.join(os.path.abspath(build_folder), error["path"]))
+        (ours if source.startswith(checkers) else others).append(error)
+    return ours, others, elaboration
+
+
+def test_failures(results, known):
+    """Failed tests of a results file, split into failed checks and other failures
+
+    Returns (checks, others, count), or None when the file cannot be read. A known
+    failure, which fails without the mutant as well, is neither.
+    """
+    try:
+        root = ET.parse(results).getroot()
+    except (OSError, ET.ParseError):
+        return None
+    checks, others, count = [], [], 0
+    for case in root.iter("testcase"):
+        count += 1
+        name = f"{case.get('classname')}.{case.get('name')}"
+        for tag in ("failure", "error"):
+            element = case.find(tag)
+            if element is None or name in known:
+                continue
+            kind = element.get("type") or f"{tag} without an exception"
+            (checks if kind in CHECK_FAILURES else others).append(f"{name} ({kind})")
+    return checks, others, count
+
+
+def describe(errors):
+    first = errors[0]
+    where = f"{os.path.basename(first['path'])}:{first['line']}"
+    more = f" and {len(errors) - 1} more" if len(errors) > 1 else ""
+    return f"{where} {first['text'][:80]}{more}"
+
+
+def classify(copy, row, log):
+    """Outcome of a finished run of the row's test in its copy, as (status, detail)"""
+    build_folder = os.path.join(copy, "build", "test", row["test"])
+    ours, others, elaboration = checker_failures(build_folder, copy)
+    if ours:
+        return "killed", f"checker assertion {describe(ours)}"
+    results = os.path.join(build_folder, "results.xml")
+    failures = test_failures(results, known_failures()) if os.path.exists(results) else None
+    if failures is None:
+        if elaboration:
+            return "no build", describe(elaboration)
+        return "not killed by a check", "no readable results file"
+    checks, other_tests, count = failures
+    if checks:
+        return "killed", f"failed check in {', '.join(checks[:3])}"
+    reasons = []
+    if count == 0:
+        reasons.append("no test ran")
+    if other_tests:
+        reasons.append(f"tests stopped without a failed check: {', '.join(other_tests[:3])}")
+    if others:
+        reasons.append(f"run-time error outside the checkers: {describe(others)}")
+    exit_code = SIM_EXIT.search(log or "")
+    if exit_code and not others:
+        reasons.append(f"the simulator exited {exit_code.group(1)}")
+    if reasons:
+        return "not killed by a check", "; ".join(reasons)
+    return "survived", ""
 
 
 def skip_in_copy(build):
@@ -153,57 +266,55 @@ def skip_in_copy(build):
 
 
 def run_one(row, build):
+    index, status, detail = place(row, ROOT)
+    if index is None:
+        return status, detail
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=skip_in_copy(build))
+
+    # Apply the fault to the copy
     path = os.path.join(copy, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that only moved: the same text nearest to where it was
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return "line gone"
-        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    # Run in a process group of its own, so a time-out ends the simulator too
-    # Drop the calling make's flags, whose variables (BUILD among them) would reach the copy
+
+    # Run in a process group of its own, so a time-out ends the simulator too. Drop the
+    # calling make's flags, whose variables (BUILD among them) would reach the copy.
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     process = subprocess.Popen(["make", "--no-print-directory", "BUILD=build", f"test-{row['test']}"],
                                cwd=copy, env=environment, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    # Stop at the first failed test, which already catches the fault
-    sim_log = os.path.join(copy, "build", "test", row["test"], "sim.log")
-    deadline = time.monotonic() + 900
+
+    # Stop at the first checker assertion, which already kills the row. A failed test is
+    # judged from the results file, written only when the suite ends.
+    build_folder = os.path.join(copy, "build", "test", row["test"])
+    deadline = time.monotonic() + WALL_CLOCK_LIMIT_S
     try:
         while True:
             try:
                 log, _ = process.communicate(timeout=5)
                 break
             except subprocess.TimeoutExpired:
-                if first_failure(sim_log):
+                ours, _, _ = checker_failures(build_folder, copy)
+                if ours:
                     os.killpg(process.pid, signal.SIGKILL)
                     process.communicate()
-                    return "killed"
+                    return "killed", f"checker assertion {describe(ours)}"
                 if time.monotonic() > deadline:
                     os.killpg(process.pid, signal.SIGKILL)
                     process.communicate()
-                    return "wall-clock timeout"
+                    return "not killed by a check", f"wall-clock time-out after {WALL_CLOCK_LIMIT_S} s"
     except BaseException:
         # End the copy's simulator with this run, since it runs in a session of its own
         os.killpg(process.pid, signal.SIGKILL)
         raise
-    result = process
-    results = os.path.join(copy, "build", "test", row["test"], "results.xml")
-    if not os.path.exists(results):
-        return "no build"
-    if result.returncode != 0 and re.search(r"\b[1-9]\d* failed", log):
-        return "killed"
-    return "survived"
+    with open(os.path.join(copy, "run.log"), "w", encoding="utf-8") as handle:
+        handle.write(log)
+    return classify(copy, row, log)
 
 
 def read_waivers():
@@ -223,13 +334,33 @@ def outcome_path(build, ident):
 
 
 def run_and_record(row, build):
-    """Run one row and keep its outcome beside its copy"""
+    """Run one row and keep its outcome beside its copy, as status and detail on one line"""
     os.makedirs(build, exist_ok=True)
     started = time.monotonic()
-    result = run_one(row, build)
+    status, detail = run_one(row, build)
     with open(outcome_path(build, row["id"]), "w", encoding="utf-8") as handle:
-        handle.write(result + "\n")
-    return result, time.monotonic() - started
+        handle.write(f"{status}\t{detail}\n")
+    return status, detail, time.monotonic() - started
+
+
+def read_outcome(build, ident):
+    try:
+        with open(outcome_path(build, ident), encoding="utf-8") as handle:
+            text = handle.read().strip()
+    except OSError:
+        return "not run", ""
+    status, _, detail = text.partition("\t")
+    return status or "no outcome", detail
+
+
+def passes(ident, status, waived):
+    return status == "killed" or (status == "survived" and ident in waived)
+
+
+def line_text(row, status, detail, waived):
+    note = f" (waived: {waived[row['id']]})" if row["id"] in waived and status == "survived" else ""
+    reason = f" ({detail})" if detail else ""
+    return f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {status}{reason}{note}"
 
 
 def selected(args):
@@ -248,10 +379,22 @@ def one(args):
     waived = read_waivers()
     signal.signal(signal.SIGTERM, lambda *_: sys.exit(143))
     print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} against {row['test']}", flush=True)
-    result, seconds = run_and_record(row, args.build)
-    note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
-    print(f"mutant {row['id']} -> {result}{note} in {seconds:.0f} s")
-    return 0 if result == "killed" or note else 1
+    status, detail, seconds = run_and_record(row, args.build)
+    print(f"{line_text(row, status, detail, waived)} in {seconds:.0f} s")
+    return 0 if passes(row["id"], status, waived) else 1
+
+
+def check(args):
+    """Check that every selected row's old text stands on its line"""
+    rows = selected(args)
+    faults = 0
+    for row in rows:
+        index, status, detail = place(row, ROOT)
+        if index is None:
+            print(f"FAIL mutant {row['id']}: {status}, {detail}")
+            faults += 1
+    print(f"{len(rows) - faults} rows on their lines, {faults} not")
+    return 1 if faults or not rows else 0
 
 
 def report(args):
@@ -263,26 +406,20 @@ def report(args):
     waived = read_waivers()
     outcome = {}
     for row in rows:
-        try:
-            with open(outcome_path(args.build, row["id"]), encoding="utf-8") as handle:
-                outcome[row["id"]] = handle.read().strip() or "no outcome"
-        except OSError:
-            outcome[row["id"]] = "not run"
-        result = outcome[row["id"]]
-        note = f" (waived: {waived[row['id']]})" if row["id"] in waived and result == "survived" else ""
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} -> {result}{note}")
-    killed = sum(1 for result in outcome.values() if result == "killed")
+        status, detail = read_outcome(args.build, row["id"])
+        outcome[row["id"]] = status
+        print(line_text(row, status, detail, waived))
+    killed = sum(1 for status in outcome.values() if status == "killed")
     known = known_failures()
-    bad = [ident for ident, result in outcome.items()
-           if result != "killed" and not (result == "survived" and ident in waived)]
+    bad = [ident for ident, status in outcome.items() if not passes(ident, status, waived)]
     listed = [ident for ident in bad if f"mutant.{ident}" in known]
     for ident in listed:
         print(f"KNOWN mutant {ident}: {known['mutant.' + ident]}")
     failed = len(bad) - len(listed)
     if listed:
         print(f"{len(listed)} known failures, listed in the known-issues list")
-    print(f"{killed} passed, {failed} failed")
-    return 1 if failed else 0
+    print(f"{killed} killed by a check, {len(outcome) - killed - len(bad)} waived, {failed} failed")
+    return 1 if failed or check(args) else 0
 
 
 def run(args):
@@ -298,8 +435,9 @@ def run(args):
         futures = {pool.submit(run_and_record, row, args.build): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            result, seconds = future.result()
-            print(f"mutant {row['id']} -> {result} in {seconds:.0f} s", flush=True)
+            status, detail, seconds = future.result()
+            reason = f" ({detail})" if detail else ""
+            print(f"mutant {row['id']} -> {status}{reason} in {seconds:.0f} s", flush=True)
     return report(args)
 
 
@@ -319,6 +457,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=3)
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--kind", choices=["control", "data"], help="draw only this kind")
+    draw_parser.add_argument("--lines", help="draw only from these line ranges, such as 10-20,31-40")
     draw_parser.add_argument("--first-id", default="1", help="lowest id to give, above every id ever used")
     build = os.path.join(ROOT, "build", "mutants")
     run_parser = sub.add_parser("run", help="run the rows side by side, then report")
@@ -330,12 +469,12 @@ def main():
     report_parser = sub.add_parser("report", help="read the outcome of every row")
     report_parser.add_argument("unit", nargs="*")
     report_parser.add_argument("--build", default=build)
+    check_parser = sub.add_parser("check", help="check that every row stands on its line")
+    check_parser.add_argument("unit", nargs="*")
     sub.add_parser("ids", help="list the row ids")
     args = parser.parse_args()
-    if args.command == "draw":
-        draw(args)
-        return 0
-    return {"run": run, "one": one, "report": report, "ids": ids}[args.command](args)
+    commands = {"draw": draw, "run": run, "one": one, "report": report, "check": check, "ids": ids}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
