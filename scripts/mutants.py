@@ -55,6 +55,11 @@ CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|count|ptr|pending
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|assert|assume|cover|a_)")
 SIM_EXIT = re.compile(r"^simulator exited (\d+)", re.MULTILINE)
 
+# cocotb's log of a failed test, followed by its traceback, whose last unindented line names
+# the exception
+TEST_FAILED = re.compile(r"cocotb\.regression\s+(?P<name>\S+) failed")
+EXCEPTION = re.compile(r"^(?P<type>[A-Za-z_][\w.]*)(?::|$)")
+
 
 def read_table():
     if not os.path.exists(TABLE):
@@ -215,6 +220,41 @@ def test_failures(results, known):
     return checks, others, count
 
 
+def checks_in_log(build_folder, known):
+    """Tests that the log shows failed by a check, read while the suite still runs"""
+    try:
+        with open(os.path.join(build_folder, "sim.log"), encoding="utf-8", errors="replace") as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        return []
+    found = []
+    for number, text in enumerate(lines):
+        failed = TEST_FAILED.search(text)
+        if not failed or failed.group("name") in known:
+            continue
+
+        # Read the traceback up to the next line of the log that starts unindented
+        block = []
+        for follow in lines[number + 1:]:
+            if not follow.startswith(" "):
+                break
+            block.append(follow)
+        starts = [line for line in block if line.strip().startswith("Traceback")]
+        if not starts:
+            continue
+        indent = len(starts[0]) - len(starts[0].lstrip())
+        kinds = []
+        for line in block:
+            if len(line) - len(line.lstrip()) != indent:
+                continue
+            exception = EXCEPTION.match(line.strip())
+            if exception and not line.strip().startswith("Traceback"):
+                kinds.append(exception.group("type").rsplit(".", 1)[-1])
+        if kinds and kinds[-1] in CHECK_FAILURES:
+            found.append(f"{failed.group('name')} ({kinds[-1]})")
+    return found
+
+
 def describe(errors):
     first = errors[0]
     where = f"{os.path.basename(first['path'])}:{first['line']}"
@@ -289,9 +329,10 @@ def run_one(row, build):
                                cwd=copy, env=environment, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
 
-    # Stop at the first checker assertion, which already kills the row. A failed test is
-    # judged from the results file, written only when the suite ends.
+    # Stop at the first failed check, which already kills the row. The results file is
+    # written only when the suite ends, so a failed test is read from the log until then.
     build_folder = os.path.join(copy, "build", "test", row["test"])
+    known = known_failures()
     deadline = time.monotonic() + WALL_CLOCK_LIMIT_S
     try:
         while True:
@@ -304,6 +345,11 @@ def run_one(row, build):
                     os.killpg(process.pid, signal.SIGKILL)
                     process.communicate()
                     return "killed", f"checker assertion {describe(ours)}"
+                checks = checks_in_log(build_folder, known)
+                if checks:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.communicate()
+                    return "killed", f"failed check in {', '.join(checks[:3])}"
                 if time.monotonic() > deadline:
                     os.killpg(process.pid, signal.SIGKILL)
                     process.communicate()
