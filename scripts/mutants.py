@@ -465,7 +465,8 @@ def report(args):
     if listed:
         print(f"{len(listed)} known failures, listed in the known-issues list")
     print(f"{killed} killed by a check, {len(outcome) - killed - len(bad)} waived, {failed} failed")
-    return 1 if failed or check(args) else 0
+    off_line = check(args)
+    return 1 if failed or off_line else 0
 
 
 def run(args):
