@@ -1581,7 +1581,8 @@ the copy's run, the cocotb results file and the simulator's log
      - fail, and the row leaves the table
    * - Line gone, off its line
      - The table's line does not hold the row's old text
-     - fail before any run
+     - fail before any run. A row whose line is gone leaves the table, and
+       a row whose text moved is moved to its new line.
 
 A test listed in ``dv/known_failures.txt`` fails without the fault as well,
 so its failure counts neither way. The log's error lines are read by
