@@ -55,8 +55,8 @@ CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|count|ptr|pending
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|end|begin|assert|assume|cover|a_)")
 SIM_EXIT = re.compile(r"^simulator exited (\d+)", re.MULTILINE)
 
-# cocotb's log of a failed test, followed by its traceback, whose last unindented line names
-# the exception
+# cocotb's log of a failed test, followed by its traceback, whose last line at the traceback's
+# own indent names the exception
 TEST_FAILED = re.compile(r"cocotb\.regression\s+(?P<name>\S+) failed")
 EXCEPTION = re.compile(r"^(?P<type>[A-Za-z_][\w.]*)(?::|$)")
 
@@ -239,10 +239,10 @@ def checks_in_log(build_folder, known):
             if not follow.startswith(" "):
                 break
             block.append(follow)
-        starts = [line for line in block if line.strip().startswith("Traceback")]
-        if not starts:
+        # A time-out is logged as its exception line alone, with no traceback above it
+        if not block:
             continue
-        indent = len(starts[0]) - len(starts[0].lstrip())
+        indent = len(block[0]) - len(block[0].lstrip())
         kinds = []
         for line in block:
             if len(line) - len(line.lstrip()) != indent:
