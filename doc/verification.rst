@@ -1560,8 +1560,9 @@ the copy's run, the cocotb results file and the simulator's log
        simulated time, or a test's own bounded wait). The results file is
        written only when the suite ends, so while it runs the runner reads
        the same from the log: a ``cocotb.regression`` line that reports a
-       test failed, and the last exception line of the traceback below it.
-       The runner stops the suite at the first such test.
+       test failed, and the exception line below it (the last of its
+       traceback, or the only line of a time-out). The runner stops the
+       suite at the first such test.
      - pass
    * - Survived
      - Every test passed, the log holds no run-time error and the results
