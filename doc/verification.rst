@@ -1640,33 +1640,30 @@ Runs
 
 The last full run (``make mutants`` in ``.ci/run`` on commit 6b3dc0a) used
 the earlier runner, which counted any failed test as a kill. It killed 27
-rows, and rows 52, 54 and 58 survived and are waived. The runner that
-counts only failed checks has not run the whole table. These rows were run
-alone with it (``make mutant-N``).
+rows, and rows 52, 54 and 58 survived and are waived. The runner that counts
+only failed checks has not run through ``make mutants``. Every live row and
+row 57 were run with it one at a time (``make mutant-N``, two at once, on
+commits 4f05ba8 to 5fd4343, between which only the runner's early stop
+changed). All 30 live rows pass.
 
 .. list-table::
    :header-rows: 1
 
-   * - Row
-     - Commit
-     - Outcome
-   * - 57
-     - 4f05ba8, before the row left the table
-     - not killed by a check: ``test_integrity_counters``,
-       ``test_counter_read_in_sweep`` and ``test_counter_drop_cause``
-       stopped with ``AttributeError``
-   * - 40
-     - 4f05ba8
-     - killed by the host checker (window request dropped before its
-       acknowledgment)
-   * - 21
-     - 4f05ba8
-     - killed by the host checker (write response dropped before
-       ``BREADY``)
-   * - 59
-     - 13f0166
-     - killed by tests, among them ``test_access_types`` and
-       ``test_ring_delivery`` (``AssertionError``)
+   * - Outcome
+     - Rows
+   * - Killed by a checker's assertion
+     - 13, 15, 16, 21, 36, 40
+   * - Killed by a test's ``AssertionError``
+     - 1, 4, 5, 6, 18, 19, 27, 28, 29, 32, 34, 39, 42, 46, 47, 48, 50, 51,
+       53, 59
+   * - Killed by the watchdog (``SimTimeoutError``) alone
+     - 31
+   * - Survived, waived
+     - 52, 54, 58
+   * - Not killed by a check
+     - 57, before it left the table (``test_integrity_counters``,
+       ``test_counter_read_in_sweep``, ``test_counter_drop_cause`` and
+       ``test_counter_match_saturation`` stopped with ``AttributeError``)
 
 Continuous integration
 ----------------------
