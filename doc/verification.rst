@@ -1613,9 +1613,10 @@ Row 57 set the counter file's ``MACRO`` parameter to zero, which builds the
 file from flops instead of a register-file macro. That is a build choice
 and not a fault, and the file forwards every read that meets a write, so the
 change is equivalent at the ports. The runner of that time counted the row
-killed because three ``host_full`` tests stop with ``AttributeError`` on
+killed because four ``host_full`` tests stop with ``AttributeError`` on
 the macro's hierarchy, which the flops do not have. Row 57 left the table
-for that reason. Row 59 was drawn in its place as a data fault of the
+because it is a build choice and not a fault, which is a reason beyond the
+two that the rule for leaving gives. Row 59 was drawn in its place as a data fault of the
 counter file, from the lines of its walk, its take of a pending count, its
 read forwarding and the saturation of the matcher's rows (lines 171 to 192,
 197 to 210, 224 to 231, 243 to 245, 254 to 259 and 307 to 319, which leave
@@ -1625,8 +1626,8 @@ out the reset values)::
      --kind data --count 1 --lines 171-192,197-210,224-231,243-245,254-259,307-319
 
 Row 59 writes a row back only when it has nothing pending, while the
-pending count is still taken, so every count is lost. The table again holds 30 live rows, 15 on control
-lines.
+pending count is still taken, so every count is lost. The table again holds
+30 live rows, 15 on control lines.
 
 Row 58 survived its first run (``.ci/run`` on commit 7106105). It clears
 the closed flag that an abort sets on the burst of its request slot, and
