@@ -1629,6 +1629,15 @@ Row 59 writes a row back only when it has nothing pending, while the
 pending count is still taken, so every count is lost. The table again holds
 30 live rows, 15 on control lines.
 
+The matcher's rework, which split its issue and open passes into modules of
+their own, removed the line of row 18, which left the table, and moved the
+lines of rows 19, 34 (now in ``swr_matcher_issue.sv``) and 58. Row 60 was
+drawn in place of row 18 as a control row of the reworked matcher, so the
+table keeps 30 live rows, 15 on control lines::
+
+   python3 scripts/mutants.py draw matcher matcher_unit \
+     $(sed 's|^|rtl/matcher/|' rtl/matcher/matcher.f) --kind control --count 1
+
 Row 58 survived its first run (``.ci/run`` on commit 7106105). It clears
 the closed flag that an abort sets on the burst of its request slot, and
 the abort's last step sets the same flag, with the aborted flag, before any
@@ -1665,6 +1674,11 @@ changed). All 30 live rows pass.
      - 57, before it left the table (``test_integrity_counters``,
        ``test_counter_read_in_sweep``, ``test_counter_drop_cause`` and
        ``test_counter_match_saturation`` stopped with ``AttributeError``)
+
+After the matcher's rework was merged (commit 89d428c), rows 19, 34 and 60
+were run on it and killed by a test's ``AssertionError``, and row 58
+survived and stays waived. The merge changed no RTL outside the matcher, and
+the other rows were not run on it.
 
 Continuous integration
 ----------------------
