@@ -2274,28 +2274,6 @@ with its reason. Failing tests stay in the suite and are listed in
        no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
        and AP-lite's worst matcher path, from the join answer into the
        ``join_unmatched`` counter, has 45.9 ps.
-   * - The matcher's pipeline does not yet follow the passes of its
-       interface specification (Slot store, Pipeline)
-     - Only the burst rows and the timeout stamps are in the slot store. The
-       other slot fields are not yet in their slot rows, the record,
-       outcome and retirement passes are not built (the emitter and the
-       retirement still read slot fields by index), and a peer frame still
-       repeats its lane step in stage 2 instead of waiting in a frame
-       register. Commands that neither read nor write store rows still enter
-       stage 1 while another command is there, a command that needs burst
-       rows loads row 1 in an extra cycle of stage 2, and burst row 0 does
-       not yet hold the secondary slot, so the RTL's read cycles differ
-       from the pass table.
-   * - A timeout can end later than the specified bound while a peer frame
-       waits in stage 2 for its lane
-     - The lane stall holds stage 2 until the lane's record has been
-       accepted, and a timeout check cannot issue meanwhile. The frame
-       register of the specification removes this. Without a lane stall the
-       RTL checks each busy slot well within the bound. A timeout stamp keeps
-       8 bits of coarse ticks, so a stall of more than about 128 ticks can
-       wrap a slot's age and miss its timeout altogether. That needs a
-       programmed timeout under 128 cycles, whose tick is one cycle, and was
-       found by reading the RTL, not by a test.
    * - The ingest is proved by its parts, not whole, and no netlist of a
        whole build has been proved (``make equiv-swr_ingest_full``, ``make
        equiv-swr_ingest_lite``, ``make equiv-synth-NAME``, ``make
@@ -2313,15 +2291,6 @@ with its reason. Failing tests stay in the suite and are listed in
        on the layouts of commit 79bbff7, and with the reset named the
        synthesized netlists of commit b542d68 ran out of 1,200 s each, as
        did AP-lite's with ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
-   * - ``make pnr-swr_ingest_out_full`` failed on 1 maximum-slew violation
-       (341.6 ps against the 320 ps limit, commit c4c3935)
-     - The hold repair after global routing placed a buffer on an address
-       bit of the ingest's record RAM that drives the address pins of
-       several macros. The layout had no DRC violation, no unrouted net and
-       positive setup and hold slack at both corners, and its proofs pass.
-       The repair step after global routing, which cleared the CIR power
-       unit's violations, was added after this run, and the layout was not
-       run again.
    * - The gate-level exchange runs from a random two-state start and on
        one seed, which completes one measurement of three on the RTL of
        release 1.1 (``make gate``, ``make gate-routed``)
@@ -2375,22 +2344,6 @@ with its reason. Failing tests stay in the suite and are listed in
        never a wrapped one. Configure a window shorter than the CIR. The
        ``wrapped_first_path_accuracy`` tests use a shorter window and give
        credible wrapped results on both tops.
-   * - ``top_full_timeout_ring_held`` fails: a responder exchange at an
-       ``XCHG_TIMEOUT`` of 0 does not end while a peer frame waits for a
-       lane whose record cannot be delivered
-     - The frame's lane stall holds stage 2, as listed above. No second
-       request of the responder came in the 6,148 cycles the ring was held,
-       where 516 are allowed, and the matcher checker's stall bound fails
-       from about 3,800 cycles into the stall. The exchange ended only about
-       50,000 cycles after the release, the timeout restored by then.
-   * - ``top_full_followed_exchange_not_dropped`` fails: the first exchange
-       ends ``XST_NO_REPORT`` with t3 at 0
-     - The RTL still ends the older of two open exchanges when a third
-       frame opens, even when its follow-up has arrived. The specification
-       (Initiator burst) lets such an exchange end by its own joins.
-   * - ``top_full_followed_exchange_timeout`` fails: the first exchange ends
-       ``XST_NO_REPORT`` instead of ``XST_TIMEOUT``
-     - The same cause as ``top_full_followed_exchange_not_dropped``.
    * - ``top_full_faded_direct_path`` fails: with the direct path 30 dB down
        on the strongest chain and clear on the weaker ones, the result is
        invalid (``fit_reject``)
@@ -2416,17 +2369,6 @@ with its reason. Failing tests stay in the suite and are listed in
        each counter's fastest source) with their 30-to-1 selection, and
        about 180 the forwarding of a read that meets a write. The rest of
        the host, about 4,000 cells, is outside the area plan's move.
-   * - The matcher's pipeline model finds two rules that its interface
-       specification does not yet state
-     - A follow-up can arrive for an exchange that still waits for its own
-       answers, so that the next frame finds two exchanges open and its drop
-       pass ends the older one ``NO_REPORT`` although its follow-up has
-       arrived. The record's status and stamps for that case are not stated.
-       Nor is the lane a peer frame takes when neither lane holds an open
-       exchange. The specification's rule that a close and an abort wait
-       while a frame waits in the frame register applies to the specified
-       pipeline, and the RTL, which holds such a frame in stage 2, meets it
-       by holding every command meanwhile (``test_close_while_frame_waits``).
    * - The matcher's classification of a TX-done event of kind 0 with status
        3 whose token matches no exchange is not ordered by the specification
      - The RTL counts it in ``MATCH_DUP``, while the status alone would make
@@ -2504,12 +2446,6 @@ with its reason. Failing tests stay in the suite and are listed in
        so about 12 more cycles would fill the backlog. By that rate a hold
        at the specified bound of about 144 cycles, 13 or more cycles above
        the hold measured here, would overflow it.
-   * - ``swr_matcher.sv`` holds 676 lines and ``swr_matcher_exec.sv`` 709,
-       slightly past the 600 lines of logic at which a module is split
-     - The slot store, the slot words and flags, stage 2's slot choice, the
-       opens and the session table now sit in modules of their own. The
-       rest of the split waits for the record, outcome and retirement
-       passes, which will move more of both files.
    * - The integrity defaults suit 80 MHz. At 160 MHz the default lead
        span of 24 samples is 150 ns, shorter than the 200 ns over which the
        accuracy channel set places echoes
@@ -2524,3 +2460,50 @@ with its reason. Failing tests stay in the suite and are listed in
      - One shared output stage would serve both. It was left as it is
        because the change needs the IFFT and top-level suites and a
        synthesis run again.
+   * - While a peer frame waits in the frame register, RX events, aborts
+       and closes of every session wait too
+     - The frame register holds one frame, and the RX port is not ordered
+       by session, so a frame that waits for its lane holds the RX events
+       behind it. The wait ends when an exchange of its burst ends and that
+       lane's record is accepted, which can take an exchange timeout and as
+       long as the host holds records. A host that waits for
+       ``abort_ready`` before it accepts records would therefore deadlock
+       the block. The pipeline model holds one session and cannot show
+       this. Found by reading the design, not by a test.
+   * - The lane rule's tests also pass on the RTL before the frame register
+     - ``test_lane_takes_free_secondary``,
+       ``test_frame_waits_both_lanes_undelivered``,
+       ``top_full_frame_takes_free_lane`` and
+       ``top_full_frame_takes_delivered_lane`` pass on both, because the
+       earlier RTL already took a free secondary. Only the pipeline model,
+       with the rule undone (``LANE_BY_TABLE``), shows the fault. The
+       top-level initiator peer waits for each exchange's answers before it
+       sends the next frame, so the random top-level tests never reach the
+       drop or lane rule, and only the directed tests do.
+   * - The slot store's read forwarding assumes that read data is used only
+       in the cycle after the read
+     - A row written in the cycle before its read comes from the store's
+       write register. No assertion checks that the pipeline never uses a
+       row's read data later, which would miss a write made in between.
+       Found by reading the design.
+   * - The pipeline model runs two of its variants on the model before the
+       drop and lane rules only
+     - ``ACK_FIRST`` true and ``CLOSE_WAITS_FRAME`` with ``FRAME_ORDER``
+       false were not run again on the current model. As shipped, the
+       model lets an exchange timeout run out only while a frame waits, and
+       leaves out the timeout of an exchange without its follow-up, to stay
+       under five minutes.
+   * - The accuracy figure of AP-full rests mostly on two channels
+     - Channels 1035 (-1.167 ns) and 1048 (+1.214 ns) give most of the
+       0.241 ns RMS. Other tests than the accuracy test still draw the peer's
+       TX chain and phase, the order of TX-done and response, and their RX
+       offsets from one stream whose use depends on the block's timing, so
+       their inputs move when the timing changes. The fingerprint test fails
+       if the NumPy random streams ever change.
+   * - Mutant row 57 left the table as a build choice, a reason beyond the
+       two that the requirements allow (does not build, line gone)
+     - The row turned the counter file's register file into flops, which is
+       equivalent at the ports, and it was counted killed only because four
+       ``host_full`` tests stopped on the missing macro hierarchy. Row 59,
+       drawn by the script in the counter file's walk, take, saturation and
+       forwarding lines, replaces it.
