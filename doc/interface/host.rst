@@ -649,38 +649,38 @@ counter wraps at 2^32. Counters are cleared only by reset.
        ``DROP_OVFL``, ``DROP_COUNT``, ``DROP_INCMP``
      - measurements dropped, one counter per cause ``MEAS_DROP_*``
      - ingest, one a cycle
-     - 7
+     - 6
    * - 7, 8
      - 7, 8
      - ``MEAS_DONE``, ``MEAS_INVALID``
      - measurement results with a valid and an invalid first path
      - time base, one result in 16 cycles
-     - 3
+     - 2
    * - 9, 10
      - 9, 10
      - ``FTAB_EVICT``, ``FTAB_CLAIM_LOST``
      - frame-table entries reallocated while unclaimed or while claimed
      - time base, one timing event in 2 cycles
-     - 6
+     - 5
    * - 11
      - 11
      - ``FTAB_ORPHAN``
      - CFO values and results that found no entry
      - time base, two a cycle (a CFO value and a result)
-     - 8
+     - 7
    * - 12
      - 12
      - ``INGEST_MARK_LOST``
      - frame-table status marks the ingest could not place
      - ingest, two a cycle
-     - 8
+     - 7
    * - 13 to 18
      - 13 to 18
      - ``MATCH_DUP``, ``MATCH_STALE``, ``MATCH_OOO``, ``MATCH_NO_BURST``,
        ``MATCH_UNMATCHED``, ``MATCH_PROTOCOL``
      - the matcher's discards and errors, saturating at 65,535
      - matcher, one a cycle
-     - 7
+     - 6
    * - 19
      - 19
      - ``AVG_BURSTS``
@@ -692,7 +692,7 @@ counter wraps at 2^32. Counters are cleared only by reset.
      - ``AVG_ORPHANS``
      - averaging transfers for no known burst (AP-full, zero in AP-lite)
      - averaging, one a cycle
-     - 7
+     - 6
    * - 24, 25
      - 21, 22
      - ``HOST_EXCHANGES``, ``HOST_SUMMARIES``
@@ -704,19 +704,19 @@ counter wraps at 2^32. Counters are cleared only by reset.
      - ``HOST_DELIVERED``
      - records delivered (complete in the FIFO, or confirmed in the ring)
      - host, one a cycle
-     - 7
+     - 6
    * - 27
      - 24
      - ``HOST_RING_ERR``
      - ring write responses with an error (zero in AP-lite)
      - host, one a cycle
-     - 7
+     - 6
    * - 28
      - 25
      - ``HOST_STRAY``
      - ring write responses with no write outstanding (zero in AP-lite)
      - host, one a cycle
-     - 7
+     - 6
    * - 32 to 35
      - 26 to 29
      - ``INTEG_LEAD``, ``INTEG_SPREAD``, ``INTEG_PREPATH``,
@@ -796,21 +796,20 @@ can therefore trail an interrupt cause of the same event (``STRAY``,
 ``RING_ERROR`` or ``INTEGRITY``) by up to 48 cycles.
 
 No pending count can overflow. Between two steps of one row at most 45
-cycles pass, and the first step of row 29 after reset comes in cycle 76 at
-the latest (see below), so a pending count never collects the events of more
-than 76 cycles. The table gives each counter's fastest source and the width
-of its pending count, which holds the most events of that source in 76
-cycles:
+cycles pass, and the first pass after reset steps row r in cycle r (see
+below), so a pending count never collects the events of more than 45 cycles.
+The table gives each counter's fastest source and the width of its pending
+count, which holds the most events of that source in 45 cycles:
 
-* one event a cycle gives at most 76, under 128 (7 bits),
-* two events a cycle give at most 152, under 256 (8 bits),
+* one event a cycle gives at most 45, under 64 (6 bits),
+* two events a cycle give at most 90, under 128 (7 bits),
 * a timing event at least every 2 cycles (Least spacing in the time base
-  section) gives at most 38, under 64 (6 bits),
+  section) gives at most 23, under 32 (5 bits),
 * a record accepted at most every 6 cycles (Results, 8 cycles in AP-lite)
-  gives at most 13, under 16 (4 bits), for the host's record counters and
+  gives at most 8, under 16 (4 bits), for the host's record counters and
   for ``AVG_BURSTS``, whose event is the host's acceptance of a summary,
 * a measurement result at most every 16 cycles (result port of the time
-  base) gives at most 5, under 8 (3 bits).
+  base) gives at most 3, under 4 (2 bits).
 
 A source that broke its stated spacing could overflow its pending count and
 lose events from the counter, and a checker asserts that no pending count
@@ -820,16 +819,18 @@ Counters after reset
 ^^^^^^^^^^^^^^^^^^^^
 
 Reset clears the pending counts. In the cycles after reset, counted from
-cycle 0 as the first cycle with ``rst_n`` high, a sweep writes zero to rows 0
-to 31, one a cycle in cycles 0 to 31, and the service starts at row 0 in
-cycle 32. A counter read that executes in cycles 0 to 31 answers zero without
-reading the file. Events from cycle 0 on wait in the pending counts and are
-counted from zero, so an event in the first cycle after reset is counted.
-Thirty service steps from cycle 32, with at most 15 cycles taken by reads, end
-by cycle 76, and the last write of that first pass comes in cycle 78. An event
-in cycle k after reset is therefore included in every read that executes 48
-or more cycles after it and in cycle 78 or later. A reset in the middle of a
-count loses every count and every pending event.
+cycle 0 as the first cycle with ``rst_n`` high, the service makes its first
+pass over rows 0 to 29, one row a cycle in cycles 0 to 29. The pass adds each
+pending count to zero instead of to the row's old contents, so it clears the
+file as it goes, and its last write comes in cycle 31. Every step of the pass
+writes its row, even with nothing pending. A counter read that executes in
+cycles 0 to 31 answers zero without reading the file, and the pointer does
+not hold for it. Rows 30 and 31 are never written or read. Events from
+cycle 0 on wait in the pending counts and are counted from zero, so an event
+in the first cycle after reset is counted. An event in cycle k after reset is
+therefore included in every read that executes 48 or more cycles after it
+and in cycle 32 or later. A reset in the middle of a count loses every count
+and every pending event.
 
 Changes from release 1.1
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -9,6 +9,9 @@ module swr_host_counters_chk #(
     input logic rst_n,
 
     input logic                            sweep,
+    input logic                            first,
+    input logic                            s1_first,
+    input logic                            s1_valid,
     input logic                            step,
     input logic                            rd_file,
     input logic [ROW_W-1:0]                pointer,
@@ -32,15 +35,15 @@ module swr_host_counters_chk #(
   assert property (step && file_we |-> file_waddr != pointer)
   else $error("counters: service read meets a write of the same row");
 
-  // Sweep and service never write in one cycle
-  a_sweep_alone :
-  assert property (sweep |-> !s2_valid)
-  else $error("counters: service write during the sweep");
+  // The first pass steps every row in turn and writes each one
+  a_first_pass_steps :
+  assert property ((first |-> step) and (s1_first |-> s1_valid))
+  else $error("counters: first pass skipped a row");
 
-  // A register read never meets the sweep at the file
-  a_read_after_sweep :
+  // A register read never meets the first pass at the file
+  a_read_after_first_pass :
   assert property (rd_file |-> !sweep && !step && file_re)
-  else $error("counters: register read at the file during the sweep or beside a step");
+  else $error("counters: register read at the file during the first pass or beside a step");
 
   a_pointer_range :
   assert property (pointer < ROW_W'(ROWS))
@@ -67,6 +70,9 @@ bind swr_host_counters swr_host_counters_chk u_host_counters_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .sweep      (sweep_q),
+    .first      (first_q),
+    .s1_first   (s1_first_q),
+    .s1_valid   (s1_valid_q),
     .step       (step),
     .rd_file    (rd_file),
     .pointer    (pointer_q),

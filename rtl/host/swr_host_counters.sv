@@ -49,21 +49,21 @@ module swr_host_counters
   localparam int unsigned ROW_HOST_FIRST = CNT_AVG_ORPHANS + 1;
   localparam int unsigned ROW_INTEG_FIRST = ROW_HOST_FIRST + CNT_HOST_STRAY - CNT_HOST_EXCHANGES + 1;
 
-  // Size each pending count for its fastest source over the longest wait, 76 cycles after reset:
-  // results at most one in 16 cycles, timing events one in 2, accepted records one in 6, two
-  // events a cycle on the orphan and lost-mark rows, and one a cycle elsewhere
+  // Size each pending count for its fastest source over the longest gap between two steps of its
+  // row, 45 cycles: results at most one in 16 cycles, timing events one in 2, accepted records
+  // one in 6, two events a cycle on the orphan and lost-mark rows, and one a cycle elsewhere
   function automatic int unsigned pending_width(int unsigned row);
     if (row == CNT_MEAS_DONE || row == CNT_MEAS_INVALID) begin
-      return 3;
+      return 2;
     end else if (row == CNT_FTAB_EVICT || row == CNT_FTAB_CLAIM_LOST) begin
-      return 6;
+      return 5;
     end else if (row == CNT_FTAB_ORPHAN || row == CNT_INGEST_MARK_LOST) begin
-      return 8;
+      return 7;
     end else if (row == CNT_AVG_BURSTS || row == ROW_HOST_FIRST || row == ROW_HOST_FIRST + 1 ||
                  row >= ROW_INTEG_FIRST) begin
       return 4;
     end
-    return 7;
+    return 6;
   endfunction
 
   function automatic logic [ROWS-1:0][PENDING_WIDE_W-1:0] pending_limits();
@@ -151,38 +151,41 @@ module swr_host_counters
     row_add[ROW_INTEG_FIRST+3] = 2'(integ_event_q.rtt_floor);
   end
 
-  // Sweep the file after reset
-  logic sweep_q;
-  logic [ROW_W-1:0] sweep_row_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_q     <= 1'b1;
-      sweep_row_q <= '0;
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == ROW_W'(FILE_ROWS - 1)) begin
-        sweep_q <= 1'b0;
-      end
-    end
-  end
-
-  // Walk the rows, holding for a register read
+  // Walk the rows, holding for a register read. The first pass after reset adds each pending
+  // count to zero instead of the uncleared row, which clears the file without a sweep of its own.
   logic rd_file;
   logic [ROW_W-1:0] rd_row;
   logic step;
   logic [ROW_W-1:0] pointer_q;
+  logic first_q;
+  logic s1_first_q;
+  logic sweep_q;
   logic [ROWS-1:0] take;
 
   assign rd_file = rd_start && has_row(rd_index) && !sweep_q;
   assign rd_row = row_of(rd_index);
-  assign step = !sweep_q && !rd_file;
+  assign step = !rd_file;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer_q <= '0;
+      first_q   <= 1'b1;
     end else if (step) begin
-      pointer_q <= (pointer_q == ROW_W'(ROWS - 1)) ? '0 : pointer_q + 1'b1;
+      if (pointer_q == ROW_W'(ROWS - 1)) begin
+        pointer_q <= '0;
+        first_q   <= 1'b0;
+      end else begin
+        pointer_q <= pointer_q + 1'b1;
+      end
+    end
+  end
+
+  // Answer reads with zero until the first pass has written its last row, in cycles 0 to 31
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b1;
+    end else begin
+      sweep_q <= first_q || s1_first_q;
     end
   end
 
@@ -201,7 +204,7 @@ module swr_host_counters
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (take[row] || row_add[row] != '0) begin
+      end else begin
         count_q <= (take[row] ? '0 : count_q) + WIDTH'(row_add[row]);
       end
     end
@@ -220,8 +223,10 @@ module swr_host_counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_first_q <= 1'b0;
     end else begin
-      s1_valid_q <= step && taken != '0;
+      s1_valid_q <= step && (taken != '0 || first_q);
+      s1_first_q <= first_q;
     end
   end
 
@@ -232,6 +237,7 @@ module swr_host_counters
 
   // Add, saturating on the matcher's rows
   logic [VALUE_W-1:0] file_rdata;
+  logic [VALUE_W-1:0] old_value;
   logic [VALUE_W:0] sum;
   logic match_row;
   logic s2_valid_q;
@@ -240,7 +246,8 @@ module swr_host_counters
   logic s2_wrap_q;
   logic s2_below_q;
 
-  assign sum = {1'b0, file_rdata} + (VALUE_W + 1)'(s1_add_q);
+  assign old_value = s1_first_q ? '0 : file_rdata;
+  assign sum = {1'b0, old_value} + (VALUE_W + 1)'(s1_add_q);
   assign match_row = s1_row_q >= ROW_W'(ROW_MATCH_FIRST) && s1_row_q <= ROW_W'(ROW_MATCH_LAST);
 
   always_ff @(posedge clk) begin
@@ -255,19 +262,19 @@ module swr_host_counters
     s2_row_q   <= s1_row_q;
     s2_sum_q   <= (match_row && sum[VALUE_W:16] != '0) ? MATCH_MAX : sum[VALUE_W-1:0];
     s2_wrap_q  <= sum[VALUE_W];
-    s2_below_q <= file_rdata < drop_thresh;
+    s2_below_q <= old_value < drop_thresh;
   end
 
-  // Write the sum, or zero while sweeping
+  // Write the sum
   logic file_we;
   logic [ROW_W-1:0] file_waddr;
   logic [VALUE_W-1:0] file_wdata;
   logic file_re;
   logic [ROW_W-1:0] file_raddr;
 
-  assign file_we = sweep_q || s2_valid_q;
-  assign file_waddr = sweep_q ? sweep_row_q : s2_row_q;
-  assign file_wdata = sweep_q ? '0 : s2_sum_q;
+  assign file_we = s2_valid_q;
+  assign file_waddr = s2_row_q;
+  assign file_wdata = s2_sum_q;
   assign file_re = rd_file || step;
   assign file_raddr = rd_file ? rd_row : pointer_q;
 
