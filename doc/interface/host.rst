@@ -761,12 +761,11 @@ outstanding. The units' pulses arrive on these ports of ``swr_host``.
      - 19 and 20 (tied low in AP-lite)
 
 Every row has a pending count, to which the pulses of its counter add. A
-service pointer walks rows 0 to 29, one row a cycle, through a three-cycle
+service pointer walks rows 0 to 29, one row a cycle, through a two-cycle
 read-modify-write pipeline with a single adder. In the first cycle of a step
 it reads the row and takes the row's pending count, which restarts with the
 pulses of that cycle. In the second cycle the value and the pending count
-are added, saturating for rows 13 to 18. In the third cycle the sum is
-written back. When a host read of a counter takes the file's read port, the
+are added, saturating for rows 13 to 18, and the sum is written back. When a host read of a counter takes the file's read port, the
 service step of that cycle is not made and the pointer holds.
 
 Reading a counter
@@ -788,8 +787,11 @@ against an event whose row was stepped in the very cycle its pulse arrived:
 * the pulse arrives 1 cycle after the event and misses that step,
 * the next step of the row comes 30 service steps later, and with a read
   taking at most one cycle in three, 30 steps take at most 45 cycles,
-* the add and the write take 2 more cycles, and a read in the cycle of the
+* the add and the write take 1 more cycle, and a read in the cycle of the
   write returns the written value.
+
+This gives 47 cycles, so the design meets the 48-cycle bound with one cycle
+to spare.
 
 A read that executes earlier may or may not include the event. The counter
 can therefore trail an interrupt cause of the same event (``STRAY``,
@@ -822,7 +824,7 @@ Reset clears the pending counts. In the cycles after reset, counted from
 cycle 0 as the first cycle with ``rst_n`` high, the service makes its first
 pass over rows 0 to 29, one row a cycle in cycles 0 to 29. The pass adds each
 pending count to zero instead of to the row's old contents, so it clears the
-file as it goes, and its last write comes in cycle 31. Every step of the pass
+file as it goes, and its last write comes in cycle 30. Every step of the pass
 writes its row, even with nothing pending. A counter read that executes in
 cycles 0 to 31 answers zero without reading the file, and the pointer does
 not hold for it. Rows 30 and 31 are never written or read. Events from
@@ -898,9 +900,10 @@ The drop cause is decided when the counter service writes a drop counter
 (rows 0 to 6). With ``DROP_THRESH`` not zero, the write sets the cause when
 the old value is below the threshold and the new value is at or above it, or
 when the sum wraps past 2^32 and either the old value is below the threshold
-or the new value is at or above it. The cause is set at the end of the write
-cycle, so it shows in every read of ``IRQ_STATUS`` that executes 49 or more
-cycles after the drop. One write sets it at most once, even when it adds
+or the new value is at or above it, both against the threshold in the cycle
+of the write. The cause is set at the end of the cycle after the write, so it
+shows in every read of ``IRQ_STATUS`` that executes 49 or more cycles after
+the drop. One write sets it at most once, even when it adds
 several drops. Writing ``DROP_THRESH`` alone never sets the cause, and
 ``DROP_THRESH`` 0 turns it off.
 

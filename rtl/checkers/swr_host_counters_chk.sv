@@ -19,7 +19,6 @@ module swr_host_counters_chk #(
     input logic [ROW_W-1:0]                file_raddr,
     input logic                            file_we,
     input logic [ROW_W-1:0]                file_waddr,
-    input logic                            s2_valid,
     input logic [ ROWS-1:0]                take,
     input logic [ ROWS-1:0][          1:0] row_add,
     input logic [ ROWS-1:0][PENDING_W-1:0] pending,
@@ -37,8 +36,12 @@ module swr_host_counters_chk #(
 
   // The first pass steps every row in turn and writes each one
   a_first_pass_steps :
-  assert property ((first |-> step) and (s1_first |-> s1_valid))
-  else $error("counters: first pass skipped a row");
+  assert property (first |-> step)
+  else $error("counters: first pass held for a read");
+
+  a_first_pass_writes :
+  assert property (s1_first |-> s1_valid)
+  else $error("counters: first pass skipped the write of a row");
 
   // A register read never meets the first pass at the file
   a_read_after_first_pass :
@@ -80,7 +83,6 @@ bind swr_host_counters swr_host_counters_chk u_host_counters_chk (
     .file_raddr (file_raddr),
     .file_we    (file_we),
     .file_waddr (file_waddr),
-    .s2_valid   (s2_valid_q),
     .take       (take),
     .row_add    (row_add),
     .pending    (pending),

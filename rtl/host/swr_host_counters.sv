@@ -235,46 +235,24 @@ module swr_host_counters
     s1_add_q <= taken;
   end
 
-  // Add, saturating on the matcher's rows
+  // Add, saturating on the matcher's rows, and write the sum in the same cycle
   logic [VALUE_W-1:0] file_rdata;
   logic [VALUE_W-1:0] old_value;
   logic [VALUE_W:0] sum;
   logic match_row;
-  logic s2_valid_q;
-  logic [ROW_W-1:0] s2_row_q;
-  logic [VALUE_W-1:0] s2_sum_q;
-  logic s2_wrap_q;
-  logic s2_below_q;
-
-  assign old_value = s1_first_q ? '0 : file_rdata;
-  assign sum = {1'b0, old_value} + (VALUE_W + 1)'(s1_add_q);
-  assign match_row = s1_row_q >= ROW_W'(ROW_MATCH_FIRST) && s1_row_q <= ROW_W'(ROW_MATCH_LAST);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_row_q   <= s1_row_q;
-    s2_sum_q   <= (match_row && sum[VALUE_W:16] != '0) ? MATCH_MAX : sum[VALUE_W-1:0];
-    s2_wrap_q  <= sum[VALUE_W];
-    s2_below_q <= old_value < drop_thresh;
-  end
-
-  // Write the sum
   logic file_we;
   logic [ROW_W-1:0] file_waddr;
   logic [VALUE_W-1:0] file_wdata;
   logic file_re;
   logic [ROW_W-1:0] file_raddr;
 
-  assign file_we = s2_valid_q;
-  assign file_waddr = s2_row_q;
-  assign file_wdata = s2_sum_q;
+  assign old_value = s1_first_q ? '0 : file_rdata;
+  assign sum = {1'b0, old_value} + (VALUE_W + 1)'(s1_add_q);
+  assign match_row = s1_row_q >= ROW_W'(ROW_MATCH_FIRST) && s1_row_q <= ROW_W'(ROW_MATCH_LAST);
+
+  assign file_we = s1_valid_q;
+  assign file_waddr = s1_row_q;
+  assign file_wdata = (match_row && sum[VALUE_W:16] != '0) ? MATCH_MAX : sum[VALUE_W-1:0];
   assign file_re = rd_file || step;
   assign file_raddr = rd_file ? rd_row : pointer_q;
 
@@ -292,14 +270,27 @@ module swr_host_counters
       .wdata(file_wdata)
   );
 
-  // Decide the drop cause at the write
+  // Decide the drop cause from the write and register it, so that the comparison behind the
+  // adder ends at a flop. The cause is set at the end of the cycle after the write.
   logic drop_row;
-  logic drop_at;
+  logic below;
+  logic at;
+  logic drop_q;
 
-  assign drop_row = s2_row_q < ROW_W'(CNT_DROP_FIRST + CNT_DROP_NUM);
-  assign drop_at = s2_sum_q >= drop_thresh;
-  assign drop_reached = s2_valid_q && drop_row && drop_thresh != '0 &&
-      (s2_wrap_q ? (s2_below_q || drop_at) : (s2_below_q && drop_at));
+  assign drop_row = s1_row_q < ROW_W'(CNT_DROP_FIRST + CNT_DROP_NUM);
+  assign below = old_value < drop_thresh;
+  assign at = sum[VALUE_W-1:0] >= drop_thresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= s1_valid_q && drop_row && drop_thresh != '0 &&
+          (sum[VALUE_W] ? (below || at) : (below && at));
+    end
+  end
+
+  assign drop_reached = drop_q;
 
   // Answer the register read. The file returns unknown data for a row written in the cycle
   // it is read, so that write is forwarded.
