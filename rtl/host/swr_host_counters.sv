@@ -160,7 +160,9 @@ module swr_host_counters
   logic first_q;
   logic s1_first_q;
   logic sweep_q;
-  logic [ROWS-1:0] take;
+  /* verilator lint_off UNUSEDSIGNAL */  // the spare rows take nothing
+  logic [FILE_ROWS-1:0] take;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_file = rd_start && has_row(rd_index) && !sweep_q;
   assign rd_row = row_of(rd_index);
@@ -195,7 +197,11 @@ module swr_host_counters
   end
 
   // Pending counts
-  logic [ROWS-1:0][PENDING_WIDE_W-1:0] pending;
+  // The select spans every row the pointer can name, with the two spare rows at zero, so that
+  // no read of the select falls outside it and leaves its value open.
+  logic [FILE_ROWS-1:0][PENDING_WIDE_W-1:0] pending;
+
+  assign pending[FILE_ROWS-1:ROWS] = '0;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_pending
     localparam int unsigned WIDTH = pending_width(row);
