@@ -357,9 +357,10 @@ the first pass of that plan added the last four.
        counter, the service writes 1 to the uncleared row, and the sweep
        then writes zero over it.
      - minor
-     - The service starts only after the sweep has cleared every row.
-       Events wait in pending counts sized to cover the sweep, and a read
-       during the sweep answers zero.
+     - The service's first pass after reset adds each pending count to zero
+       instead of to the uncleared row, so it clears the file and keeps
+       every event of its first cycles. A read in cycles 0 to 31 answers
+       zero.
      - ``host_full`` ``test_counter_read_in_sweep``,
        ``test_counter_reset_mid_count``; ``top_*_counters_across_reset``
        (a stray response taken in the first cycle after reset is counted,
