@@ -126,20 +126,20 @@ module swr_matcher_emit
   logic [SEQ_W-1:0] sent_count;
   logic [SEQ_W-1:0] accepted_count;
   logic accepted_q;
+  logic [SEQ_W-1:0] accepted_last;
   logic record_push;
-  logic record_waiting;
-  logic record_averaged;
-  logic acc_push;
-  logic acc_pop;
-  slot_t acc_head;
   logic unaccepted_full;
   logic [XCHG_SLOTS-1:0] cand_tx_hot;
   logic [XCHG_SLOTS-1:0] cand_rx_hot;
 
   logic floor_push;
-  logic floor_head_valid;
-  slot_t floor_head;
   logic floor_take;
+  logic [SEQ_W-1:0] floor_sent;
+  logic [SEQ_W-1:0] floor_answered;
+  logic [SEQ_W-1:0] place_value;
+  logic [XCHG_SLOTS-1:0] place_write;
+  logic [XCHG_SLOTS-1:0][SEQ_W-1:0] place;
+  logic [XCHG_SLOTS-1:0] floor_hit;
   logic [XCHG_SLOTS-1:0] floor_seen;
   logic [XCHG_SLOTS-1:0] floor_bits;
 
@@ -393,28 +393,51 @@ module swr_matcher_emit
   // Send no record while the acceptance count could wrap
   assign unaccepted_full = (sent_count - accepted_count) == '1;
 
-  // Queue the averaged exchanges until the averaging unit answers with the floor flag
-  // The answers come in transfer order, at the earliest a cycle after the transfer.
+  // Number the averaging transfers and the records, and keep each slot's place
+  // A slot keeps the number of its averaging transfer until the floor answer and then the
+  // number of its record until the host accepts it. The answers and the acceptances come in
+  // order, so each goes to the waiting slot whose place equals its count. At most 16
+  // transfers and 31 records wait, so no two waiting slots share a place.
   assign floor_push = HAS_INITIATOR && avg_valid && avg_ready;
-  assign floor_take = floor_valid && floor_head_valid;
+  assign record_push = HAS_INITIATOR && rec_valid && rec_ready && xfer_info.averaged;
+  assign place_value = floor_push ? floor_sent : sent_count;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // one entry per slot, never full
-  swr_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(XCHG_SLOTS)
-  ) u_floor_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (floor_push),
-      .in_ready (),
-      .in_data  (xfer_slot),
-      .out_valid(floor_head_valid),
-      .out_ready(floor_take),
-      .out_data (floor_head),
-      .level    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_comb begin
+    place_write = '0;
+    place_write[xfer_slot] = floor_push || record_push;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (place_write[i]) begin
+        place[i] <= place_value;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_sent <= '0;
+      floor_answered <= '0;
+    end else begin
+      if (floor_push) begin
+        floor_sent <= floor_sent + 1'b1;
+      end
+      if (floor_take) begin
+        floor_answered <= floor_answered + 1'b1;
+      end
+    end
+  end
+
+  // Take a floor answer for the oldest transfer that waits for one
+  assign floor_take = HAS_INITIATOR && floor_valid && floor_sent != floor_answered;
+
+  always_comb begin
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      floor_hit[i] = floor_take && flags.avg_pend[i] && !floor_seen[i] &&
+          place[i] == floor_answered;
+    end
+  end
 
   // Keep each answer with its slot until the record leaves
   always_ff @(posedge clk) begin
@@ -422,7 +445,7 @@ module swr_matcher_emit
       floor_seen <= '0;
     end else begin
       for (int i = 0; i < XCHG_SLOTS; i++) begin
-        if (floor_take && floor_head == SLOT_W'(i)) begin
+        if (floor_hit[i]) begin
           floor_seen[i] <= 1'b1;
         end else if (rec_done[i]) begin
           floor_seen[i] <= 1'b0;
@@ -432,65 +455,30 @@ module swr_matcher_emit
   end
 
   always_ff @(posedge clk) begin
-    if (floor_take) begin
-      floor_bits[floor_head] <= floor_flag;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      if (floor_hit[i]) begin
+        floor_bits[i] <= floor_flag;
+      end
     end
   end
 
-  // Hold initiator exchanges until the host accepted their record
-  // Every record sent leaves one bit in the record queue that tells whether it was
-  // averaged, and an averaged record's slot waits in the accept queue. Each acceptance pops
-  // the record queue a cycle later, and the accept queue too when the bit is set.
+  // Release an averaged exchange a cycle after the host accepts its record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accepted_q <= 1'b0;
+      accepted_last <= '0;
     end else begin
       accepted_q <= rec_accepted;
+      if (rec_accepted) begin
+        accepted_last <= accepted_count;
+      end
     end
   end
 
-  assign record_push = HAS_INITIATOR && rec_valid && rec_ready;
-  assign acc_push = record_push && xfer_info.averaged;
-  assign acc_pop = HAS_INITIATOR && accepted_q && record_waiting && record_averaged;
-
-  /* verilator lint_off PINCONNECTEMPTY */  // at most 32 records wait, never full
-  swr_fifo #(
-      .WIDTH(1),
-      .DEPTH(1 << SEQ_W)
-  ) u_record_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (record_push),
-      .in_ready (),
-      .in_data  (xfer_info.averaged),
-      .out_valid(record_waiting),
-      .out_ready(HAS_INITIATOR && accepted_q),
-      .out_data (record_averaged),
-      .level    ()
-  );
-
-  // One entry per slot, never full
-  swr_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(XCHG_SLOTS)
-  ) u_accept_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (acc_push),
-      .in_ready (),
-      .in_data  (xfer_slot),
-      .out_valid(),
-      .out_ready(acc_pop),
-      .out_data (acc_head),
-      .level    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   always_comb begin
-    acc_done = '0;
-    acc_done[acc_head] = acc_pop;
+    for (int i = 0; i < XCHG_SLOTS; i++) begin
+      acc_done[i] = HAS_INITIATOR && accepted_q && flags.acc_pend[i] && place[i] == accepted_last;
+    end
   end
 
 endmodule

@@ -39,7 +39,6 @@ module swr_matcher_store
   logic row1_next;
   burst_t pend_index;
   burst_row0_t pend_row0;
-  burst_row1_t pend_row1;
   burst_row1_t next_row1;
   logic row_we;
   logic [STORE_AW-1:0] row_waddr;
@@ -86,7 +85,8 @@ module swr_matcher_store
 
   // Queue the burst rows behind the slot row, one write a cycle
   // The slot row goes in the act cycle, burst row 0 a cycle later and row 1 two cycles later,
-  // so the next pass, which acts no earlier than three cycles on, never meets them.
+  // so the next pass, which acts no earlier than three cycles on, never meets them. Row 1
+  // is written from the register its act loaded, which that pass cannot reload before then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row0_pend <= 1'b0;
@@ -105,7 +105,6 @@ module swr_matcher_store
       pend_row0  <= row0_of(burst_out);
       next_row1  <= row1_of(burst_out);
     end
-    pend_row1 <= next_row1;
   end
 
   always_comb begin
@@ -121,7 +120,7 @@ module swr_matcher_store
     end else if (row1_pend) begin
       row_we = 1'b1;
       row_waddr = burst_row(pend_index, 1'b1);
-      row_wdata = STORE_W'(pend_row1);
+      row_wdata = STORE_W'(next_row1);
     end
   end
 
