@@ -564,6 +564,14 @@ only while its slot is staged, and the words stay staged until that outcome
 has left too. At most 31 records may wait for ``rec_accepted``, and no
 further record is chosen until one is accepted.
 
+Floor answers and acceptances are matched to their slots by count. Each
+averaged slot keeps a five-bit place, the number of its averaging transfer
+until the floor answer comes and then the number of its record until the
+host accepts it. Because both arrive in order, a floor answer goes to the
+slot waiting for one whose place equals the count of answers so far, and an
+acceptance releases the averaged slot whose place equals the number of the
+accepted record.
+
 .. list-table:: Exchange record fields (``xchg_rec_t``)
    :header-rows: 1
 
