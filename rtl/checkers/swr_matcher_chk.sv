@@ -64,7 +64,12 @@ module swr_matcher_chk
     input session_t open_session,
     input role_e open_role,
     input logic open_retry,
-    input logic [REC_W-1:0] rec_port
+    input logic [REC_W-1:0] rec_port,
+    // Follow-up stamps, floor answers and acceptances placed by count
+    input logic follow_take,
+    input logic follow_busy,
+    input logic [XCHG_SLOTS-1:0] floor_hit,
+    input logic [XCHG_SLOTS-1:0] acc_done
 );
 
   default clocking cb @(posedge clk);
@@ -92,6 +97,16 @@ module swr_matcher_chk
   ));
   a_req_hold :
   assert property (req_valid && !req_ready |=> req_valid && $stable(req_tag) && $stable(req_slot));
+
+  // Take a follow-up only while the stamp registers are free
+  a_follow_free :
+  assert property (follow_take |-> !follow_busy);
+
+  // Give each floor answer to exactly one slot, and each acceptance to at most one
+  a_floor_placed :
+  assert property (avg_floor_valid |-> $onehot(floor_hit));
+  a_accept_placed :
+  assert property ($onehot0(acc_done));
 
   // Every floor answer follows an averaging transfer that has none yet
   localparam int unsigned FLOOR_OWE_W = $clog2(XCHG_SLOTS + 1) + 1;
@@ -435,5 +450,9 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .open_session   (xchg.open_session),
     .open_role      (xchg.open_role),
     .open_retry     (xchg.open_retry),
-    .rec_port       (rec.data)
+    .rec_port       (rec.data),
+    .follow_take    (take_rx && rx_event.fu_valid),
+    .follow_busy    (fu_busy),
+    .floor_hit      (u_emit.floor_hit),
+    .acc_done       (acc_done)
 );

@@ -101,8 +101,11 @@ module swr_matcher_data
     end
   end
 
+  // Load the stamps in every cycle while no follow-up is held
+  // A follow-up is taken only while none is held, so the taken stamps are the last loaded, and
+  // an enable from a register lets synthesis gate the bank.
   always_ff @(posedge clk) begin
-    if (follow_take) begin
+    if (!follow_busy) begin
       follow_ta_q <= follow_ta;
       follow_tb_q <= follow_tb;
     end
@@ -172,12 +175,12 @@ module swr_matcher_data
     end
   end
 
+  // The address, data and mask are loaded in every cycle and used only with we_q, which keeps
+  // the late write decision off their enables
   always_ff @(posedge clk) begin
-    if (we) begin
-      waddr_q <= waddr;
-      wdata_q <= wdata;
-      wmask_q <= wmask;
-    end
+    waddr_q <= waddr;
+    wdata_q <= wdata;
+    wmask_q <= wmask;
   end
 
   assign data_hold = follow_state != 2'd0 || we_q;
