@@ -554,10 +554,6 @@ module swr_matcher_exec
     if (present[slot_a] && !flags.ended[slot_a]) begin
       touch(slot_a, row_a);
       end_slot(XST_ABORTED, 1'b0, flags.local_done[slot_a]);
-      if (flags.request[slot_a]) begin
-        burst.closed = 1'b1;
-        burst_write  = 1'b1;
-      end
     end
   endfunction
 
