@@ -1957,12 +1957,23 @@ table keeps 30 live rows, 15 on control lines::
    python3 scripts/mutants.py draw matcher matcher_unit \
      $(sed 's|^|rtl/matcher/|' rtl/matcher/matcher.f) --kind control --count 1
 
-Row 58 survived its first run (``.ci/run`` on commit 7106105). It clears
-the closed flag that an abort sets on the burst of its request slot, and
-the abort's last step sets the same flag, with the aborted flag, before any
-other command can read it, so it is waived as equivalent. That was argued
-from the RTL and not proved, and it is a third waiver where two are allowed
-(listed in the known issues).
+Row 58 survived its first run (``.ci/run`` on commit 7106105). It cleared
+the closed flag that an abort set on the burst of its request slot, which
+the abort's last pass sets again, with the aborted flag, before any other
+command can read it. That intermediate write was redundant, so it was
+removed from the RTL, and row 58 left the table because its line is gone.
+The counter file's first pass after reset rewrote the line of row 59, which
+left the table too. Rows 61 and 62 were drawn in their place as data rows,
+in the counter file's walk, take, saturation and forwarding lines and in
+the matcher::
+
+   python3 scripts/mutants.py draw host host_full rtl/host/swr_host_counters.sv \
+     --kind data --count 1 --lines 175-182,194-197,213-214,227,233-235,239-241,255-263,311-313,317-323
+   python3 scripts/mutants.py draw matcher matcher_unit \
+     $(sed 's|^|rtl/matcher/|' rtl/matcher/matcher.f) --kind data --count 1
+
+The table keeps 30 live rows, 15 on control lines, and rows 52 and 54 are
+the two waivers.
 
 Runs
 ^^^^
@@ -1996,8 +2007,9 @@ changed). All 30 live rows pass.
 
 After the matcher's rework was merged (commit 89d428c), rows 19, 34 and 60
 were run on it and killed by a test's ``AssertionError``, and row 58
-survived and stays waived. The merge changed no RTL outside the matcher, and
-the other rows were not run on it.
+survived. Rows 61 and 62 were run on commit ae5ae0d and killed by a test's
+``AssertionError`` (``test_reset_values`` and ``test_abort_in_flight``).
+The whole table runs in ``.ci/run`` (see Continuous integration).
 
 Continuous integration
 ----------------------
@@ -2389,12 +2401,6 @@ with its reason. Failing tests stay in the suite and are listed in
      - A write to ``DROP_THRESH`` in the cycle between a drop counter's read
        and its write decides that one crossing against the old threshold
        for the old value and the new one for the sum.
-   * - Three mutant rows are waived (52, 54 and 58) where at most two are
-       allowed, and row 58's waiver is argued, not proved
-     - Row 58 sets an abort's intermediate write of the burst's closed flag
-       to clear, which the abort's last step writes again before any
-       command reads it. The line is redundant and goes with the matcher's
-       record and retirement passes. No proof by eqy or mcy was run.
    * - Synthesis figures move between runs of nearly the same RTL
      - Units whose RTL did not change moved by up to about 300 cells, and
        the worst setup slack by up to about 100 ps, between runs during the

@@ -101,10 +101,10 @@ issue, are listed in `doc/verification.rst`.
 The tree has moved on for area. Every statistics counter now sits in one
 register file in the host, fed by one-cycle event pulses from the units, the
 IFFT's delay lines of 4 and 8 samples sit in flops, and the matcher keeps
-its burst table and timeout stamps in a register file that only its pipeline
-reads. The matcher's slot words are not yet in that file, so AP-full is
-still over its cell target. These changes show at the ports only in the
-counters (Counters in the host section of `doc/interface.rst`):
+its slot words, timeout stamps and burst table in a register file that only
+its pipeline reads, one slot a pass. AP-full is still over its cell target
+(see Measured results). These changes show at the ports in the counters
+(Counters in the host section of `doc/interface.rst`):
 
 - every counter includes an event in every read that executes 48 or more
   cycles after it, where release 1.1 stepped the unit counters one cycle
@@ -112,6 +112,20 @@ counters (Counters in the host section of `doc/interface.rst`):
 - a counter read answers one cycle later than other registers;
 - a counter read in the first 32 cycles after reset answers zero;
 - the `DROP` interrupt cause is decided when a drop counter is written.
+
+They show in the matcher's exchange rules too (the matcher section of
+`doc/interface.rst`):
+
+- a timeout ticks at 4 cycles or more, so a timeout under 512 cycles ends up
+  to 3 x 4 + 340 cycles late, and no timeout can be missed however long the
+  host holds records;
+- an initiator exchange whose follow-up has arrived is never ended
+  `NO_REPORT`; the next frame waits until an exchange ends and its lane is
+  free;
+- a peer frame that waits for its lane waits in a register with `rx.ready`
+  low, while TX-done events and the other commands go on;
+- a frame takes a lane that holds no open exchange and whose last record is
+  accepted, the primary when both qualify.
 
 A fault of release 1.1 is fixed: a session reopened by the scheduler right
 after an abort, while the aborted burst's slots were still ending, made the
