@@ -278,10 +278,14 @@ module swr_matcher_emit
     avg_data.session = xfer_info.session;
     avg_data.avg_slot = staged_words[WORD_TX][AVG_LSB+:AVG_W];
     avg_data.stamps_valid = xfer_info.status == XST_COMPLETE;
-    avg_data.t1 = xfer_record.t1;
-    avg_data.t2 = xfer_record.t2;
-    avg_data.t3 = xfer_record.t3;
-    avg_data.t4 = xfer_record.t4;
+    // Take the initiator's stamps straight from the words, because only initiator exchanges are
+    // averaged, and the record's role select would put its fan-out ahead of the RTT stage
+    avg_data.t1 = xfer_info.report_seen ? staged_words[WORD_FU_LOW][TS_W-1:0] : '0;
+    avg_data.t2 = xfer_info.rx_valid ? staged_words[WORD_RX][TS_W-1:0] : '0;
+    avg_data.t3 = xfer_info.tx_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;
+    avg_data.t4 = xfer_info.report_seen ?
+        {staged_words[WORD_FU_HIGH][TS_W-FU_SPLIT-1:0], staged_words[WORD_FU_LOW][DATA_W-1:TS_W]} :
+        '0;
     avg_data.cfo_hz = xfer_info.rx_joined ? staged_cfo(staged_words) : '0;
     avg_data.integrity = xfer_record.integrity;
     avg_data.integrity.rtt_floor = 1'b0;
@@ -301,8 +305,10 @@ module swr_matcher_emit
     out_token = out_info_q.token;
     out_kind = out_info_q.kind;
     out_fu_valid = out_info_q.stamps;
-    out_fu_t1 = out_fu_valid ? staged_words[WORD_TX][TS_W-1:0] : '0;
-    out_fu_t4 = out_fu_valid ? staged_words[WORD_RX][TS_W-1:0] : '0;
+    // The stamps are left ungated, because the scheduler keeps them only with out_fu_valid and
+    // a gate here would put the valid bit's fan-out ahead of the scheduler's turnaround add.
+    out_fu_t1 = staged_words[WORD_TX][TS_W-1:0];
+    out_fu_t4 = staged_words[WORD_RX][TS_W-1:0];
     out_done = '0;
     out_done[out_slot] = out_valid && out_ready;
   end
