@@ -2174,24 +2174,34 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - AP-full has 83,172 standard cells against a target of under 80,000
-       (``make synth`` on commit 0a4625d, clock gating on). Release 1.1
+   * - AP-full has 80,817 standard cells against a target of under 80,000
+       (``make synth`` on commit f96cec6, clock gating on). Release 1.1
        (commit 0f1a43a) had 87,149
-     - Per unit, against the allocation of the area plan: IFFT 26,652
-       (27,100), matcher 14,090 (8,500), ingest 9,856 (10,400), refinement
-       6,682 (6,800), host 5,531 (4,300), averaging 4,779 (5,100), time base
-       4,632 (4,500), scheduler 3,133 (3,250), CIR power 3,064 (3,100),
-       detector 2,912 (2,950), divider 713 (750), top 1,128 (1,150).
-       Register bits are 13,319. The counter file and the IFFT's short lines
-       in flops are built. The matcher's slot store is only partly built
-       (see its own line): its slot words are still in flops and read by
-       index outside stage 1, and the matcher is what keeps AP-full over
-       the target. The host took the counter file but kept most of its
-       cells (see its own line). The cell target is therefore not yet
-       measured on the whole structure of the area plan.
-   * - The time base has 4,632 standard cells in AP-full (4,585 in AP-lite)
-       against its allocation of 4,500 (``make synth`` on commit 0a4625d).
-       Release 1.1 had 5,191 (commit 0f1a43a).
+     - Every move of the third area plan is built: the counter file, the
+       IFFT's short lines in flops, and the matcher's slot store with its
+       pass pipeline. The cell total was measured on the whole structure
+       and then cut in a second attempt, and it is still missed. The first
+       measurement with the slot words in the store gave 81,541 cells
+       (commit 9c29827). The second attempt took the matcher's floor and
+       acceptance queues out (floor answers and acceptances placed by a
+       running count), gated the data module's write registers, and moved
+       the counter file's reset sweep into its first service pass with
+       narrower pending counts. That gave 80,817, with AP-lite at 65,456.
+       Per unit, against the area plan's allocation: IFFT 26,782 (27,100),
+       matcher 11,593 (8,500), ingest 9,857 (10,400), refinement 6,748
+       (6,800), host 5,351 (4,300), averaging 4,797 (5,100), time base
+       4,586 (4,500), scheduler 3,288 (3,250), CIR power 3,043 (3,100),
+       detector 2,895 (2,950), divider 734 (750), top 1,143 (1,150).
+       Register bits are 12,803 and macro bits 367,168, so no further
+       32x46 file fits. The matcher and the host hold the excess. The
+       matcher's largest items are the claim tags in flops (the held RX
+       tag alone is about 384 cells), which the join ports read in the
+       cycle stage 2 may write them, and about 500 flops whose enables
+       come too late or whose banks are too narrow for a clock gate
+   * - The time base has 4,586 standard cells in AP-full (4,595 in AP-lite)
+       against its allocation of 4,500 (``make synth`` on commit f96cec6,
+       whose time base is that of 0a4625d, where it had 4,632). Release 1.1
+       had 5,191 (commit 0f1a43a).
      - The CFO values moved from flops into a 32x46 register file of their
        own with a written flag per entry (1,472 macro bits, 5.4 kbit in the
        unit), the timing event's fields are held in one stage for both of
@@ -2207,85 +2217,26 @@ with its reason. Failing tests stay in the suite and are listed in
        flop cost 64 cells more than the 16 flops it saved, and an enable on
        the outcome counters got no clock gate from synthesis and saved
        nothing, so neither was kept.
-   * - The matcher has 14,090 standard cells and 2,623 register bits in
-       AP-full against an allocation of 8,500, and 10,031 cells and 2,095
-       register bits in AP-lite, with 14.9 and 10.9 kbit of macros (``make
-       synth`` on commit 0a4625d; 13,887 cells on commit b38fbdc, before the
-       fix of a re-open after an abort). On commit b9258d4, before the slot store,
-       it had 16,116 cells, 3,261 bits and 13.4 kbit in AP-full and 10,020
-       cells, 2,112 bits and 9.4 kbit in AP-lite, and release 1.1 (commit
-       0f1a43a) had 16,192 cells and 3,351 bits in AP-full
-     - The slot store's first moves are in. The burst table's counts,
-       tokens and kept acknowledgments sit in two rows a burst of a 32x46
-       register file, read by stage 1 and written by stage 2, with the
-       burst flags in flops and ``burst_seq`` and the averaging slot in each
-       slot's first data word. The timeout stamps sit in the slot rows of
-       the same file, and each busy slot is checked by a pipeline command
-       that takes every second issue, in place of the sweep's stamp flops,
-       its marks and the expired flags. The matcher is split into modules
-       of under about 660 lines of logic. This took 2,229 cells and 644
-       register bits off AP-full's matcher and 92 register bits off
-       AP-lite's, whose cells rose by 32, at one 32x46 file more in each
-       build. The
-       slot words are still in flops (16 x 72 bits), and stage 2, the
-       record, outcome, claim-request and retirement ports still read
-       their fields by index (see the next line).
-
-       Before the slot store, the one-writer rebuild went in: the slot words are written only by
-       stage 2, the ports set and clear one- and two-bit flags, opens wait
-       in a 32x46 register file and take their slots in stage 2, a retry
-       finds its slot through the session's table word, and AP-lite's
-       session table is one 64x64 register file. This took AP-full from
-       16,588 cells and 3,105 bits and AP-lite from 11,299 cells and 2,147
-       bits (both measured on the tree before the rebuild), at 1.5 kbit
-       more macro bits in each build (AP-full 358.6 kbit). The integrity
-       causes, the averaging transfer ahead of its record and the floor
-       answer's queue then took AP-full to 15,624 cells and 3,311 bits and
-       AP-lite to 10,488 cells and 2,295 bits. A second area attempt
-       followed, each move measured by ``make synth`` of both builds and
-       checked by the matcher's unit tests and proofs. Kept: ``burst_seq``
-       held in 12 bits and the join request's pick decoded from its slot
-       (AP-full -213 cells and -62 bits, AP-lite -130 and -31), the sweep
-       told the one slot stamped instead of two slot vectors (AP-full -88
-       and -10, AP-lite +3 and -10), one bit a record in place of a send
-       count in the accept queue (AP-full -106 and -31, AP-lite -66 and
-       -25), and the record's role and join flags loaded at the transfer's
-       choice (AP-full -37 cells and +5 bits, AP-lite +53 and +4), kept
-       because it takes the path from the choice into the averaging unit's
-       RTT stage, which had -7.3 ps after the integrity changes, out of the
-       20 worst. Loading nine fields there cost 154 cells in AP-full. Tried
-       and not kept: tick counters in place of the shifted cycle counter
-       (AP-full -18 cells and +9 bits, AP-lite +37 and +9), slot words
-       stored inverted to save the inverters on the flops' outputs (AP-full
-       +150 cells, AP-lite -26), saturating counters under an enable
-       (AP-full +119, AP-lite +113), and the sweep's two state registers
-       cut to one bit each (AP-full +133 cells and -4 bits, AP-lite -82 and
-       -4). That last change of four flops shows that synthesis moves the
-       unit by up to about 130 cells for a small change, so the moves of
-       -88 and -37 cells are within that spread. The timeout counter gained
-       one bit as a fix, not for area. With the units kept apart after the
-       integrity changes, the matcher's own level had 8,613 cells (2,401
-       flops),
-       stage 2's decision 2,196, the emitter 3,683 (539 flops, of which 188
-       hold the staged data words and 208 the accept and floor queues), the
-       data port 652 and the sweep 1,008. The flops are still mostly the
-       slot words (16 x 71 bits), the burst table (536), the flags and
-       epochs (384), the pipeline and the open queue's head (about 270) and
-       the counters (96). The slot words cannot move into a register file,
-       because stage 2 reads up to four slots in one step, the record,
-       outcome, claim and retirement ports each choose among all slots in
-       every cycle, and the macro budget has no room for another 32x46
-       file. The allocation needs a pipeline that reads one slot a step
-       from a register file, with the ports choosing from flags only.
-       Two later fixes added to it. Stage 2's held table word missed setup
-       by 3.5 ps in AP-full, so stage 2 now compares every slot's token with
-       the command beside the slot decode and chooses the lane references
-       by flat flags (AP-full +487 cells, AP-lite +127). The second
-       overtaking acknowledgment per burst added 361 cells and 136 bits in
-       AP-full and nothing in AP-lite, which has no bursts. In the last run
-       no matcher path is among AP-full's 20 worst (the 20th has 104.0 ps),
-       and AP-lite's worst matcher path, from the join answer into the
-       ``join_unmatched`` counter, has 45.9 ps.
+   * - The matcher has 11,593 standard cells and 2,174 register bits in
+       AP-full against an allocation of 8,500, and 8,737 cells and 1,761
+       register bits in AP-lite (``make synth`` on commit f96cec6).
+       Release 1.1 (commit 0f1a43a) had 16,192 cells and 3,351 bits in
+       AP-full
+     - The slot words with their stamps and the burst table sit in the
+       slot store's rows, and only the pipeline reads them. With the
+       modules kept apart (commit 9c29827, before the second attempt), the
+       slot flags, claim tags and epochs took 4,665 cells and 944 bits,
+       the emitter 2,962 and 542, stage 2 1,366, the pipeline registers
+       795 and 220, the store's ports 710 and 249, and the data port 637
+       and 178. The second attempt took the emitter's three queues out
+       (80 bits of per-slot numbers in their place) and gated the data
+       port's write registers. Tried and not kept: slot flags written as
+       one bank a slot (the same netlist), the epoch loaded on every answer
+       (matcher 11,463 but AP-full 80,900), and the pipeline's command
+       register loaded whenever no pass is in flight (AP-full 80,963, setup
+       +23.3 ps). The claim tags and epochs stay in flops as the interface
+       specification states, and the staged record words stay, because the
+       record port presents all 256 bits at once
    * - The ingest is proved by its parts, not whole, and no netlist of a
        whole build has been proved (``make equiv-swr_ingest_full``, ``make
        equiv-swr_ingest_lite``, ``make equiv-synth-NAME``, ``make
@@ -2372,15 +2323,20 @@ with its reason. Failing tests stay in the suite and are listed in
        ``swr_fifo_ram``, for which the FIFO checker asserts only that a
        shown head keeps its data, and the host's buffered form keeps the
        full check.
-   * - The host has 5,531 standard cells in AP-full against its allocation
-       of 4,300 (5,667 at release 1.1; ``make synth`` on commit 0a4625d)
-     - Every statistics counter now sits in one 32x46 register file, fed by
-       event pulses, with one adder. The counter file itself takes about
-       1,560 cells, of which about 1,000 are the 30 pending counts (3 to 8
-       bits, sized by the interface specification's inclusion bound and
-       each counter's fastest source) with their 30-to-1 selection, and
-       about 180 the forwarding of a read that meets a write. The rest of
-       the host, about 4,000 cells, is outside the area plan's move.
+   * - The host has 5,351 standard cells in AP-full against its allocation
+       of 4,300 (5,667 at release 1.1; ``make synth`` on commit f96cec6)
+     - Every statistics counter sits in one 32x46 register file, fed by
+       event pulses, with one adder. The counter file's first service pass
+       after reset clears the file, so its pending counts cover 45 cycles
+       and hold 2 to 7 bits, and a sum is written in its add cycle. This
+       took about 220 cells off. The pending counts cost about 5 cells a
+       bit. The registers take about 2,200 cells for some 770 flops that
+       the register map needs, the ring writer about 820, the record merge
+       about 570, the table about 400 and the AXI and window logic about
+       650. Tried and not kept (counter file alone): one subtraction for
+       the drop decision, inverted storage, pending counts as shift
+       registers, one-hot selection of the taken count, each within about
+       100 cells of the kept form or larger
    * - The matcher's classification of a TX-done event of kind 0 with status
        3 whose token matches no exchange is not ordered by the specification
      - The RTL counts it in ``MATCH_DUP``, while the status alone would make
@@ -2513,3 +2469,6 @@ with its reason. Failing tests stay in the suite and are listed in
        ``host_full`` tests stopped on the missing macro hierarchy. Row 59,
        drawn by the script in the counter file's walk, take, saturation and
        forwarding lines, replaces it.
+
+
+
