@@ -873,10 +873,16 @@ and 358.6 kbit, and AP-lite to 66,916 cells and 273.1 kbit (commit
 in the stage-10 rotator's k1 product, whose two halves were multiplied and
 joined in one step. Every rotator now registers the two halves apart and
 joins them in the sum that follows, with the output unchanged bit for bit,
-and both builds meet (AP-full +43.2 ps, AP-lite +42.8 ps). The table gives
-each unit of AP-full from ``make synth`` on release 1.0, on commit
-068175d, on release 1.1 (commit 0f1a43a) and on commit 0a4625d, against
-the allocation of the current area plan.
+and both builds meet (AP-full +43.2 ps, AP-lite +42.8 ps). The matcher's slot
+words then moved into the slot store with the pass pipeline, which took
+AP-full to 81,541 cells (commit 9c29827). A second attempt on the matcher's
+emitter and data port and on the host's counter file, with two timing fixes
+at the matcher's outcome and averaging ports, took AP-full to 80,817 cells,
+12,803 register bits and 358.6 kbit with +38.2 ps, and AP-lite to 65,456
+cells, 273.1 kbit and +99.5 ps (commit f96cec6, still missed). The table
+gives each unit of AP-full from ``make synth`` on release 1.0, on commit
+068175d, on release 1.1 (commit 0f1a43a), on commit 0a4625d and on commit
+f96cec6, against the allocation of the current area plan.
 
 .. list-table:: AP-full per unit: cells / register bits / macro kbit
    :header-rows: 1
@@ -886,84 +892,98 @@ the allocation of the current area plan.
      - Area rework
      - Release 1.1
      - Commit 0a4625d
+     - Commit f96cec6
      - Allocation (cells)
    * - Time base
      - 7,044 / 1,753 / 4.0
      - 5,210 / 976 / 5.4
      - 5,191 / 982 / 5.4
      - 4,632 / 822 / 5.4
+     - 4,586 / 822 / 5.4
      - 4,500
    * - Ingest
      - 12,054 / 1,973 / 128.0
      - 10,908 / 1,659 / 130.9
      - 10,979 / 1,659 / 130.9
      - 9,856 / 1,441 / 130.9
+     - 9,857 / 1,441 / 130.9
      - 10,400
    * - IFFT
      - 29,408 / 3,837 / 69.8
      - 25,407 / 2,861 / 68.6
      - 26,198 / 2,943 / 68.6
      - 26,652 / 3,440 / 65.8
+     - 26,782 / 3,439 / 65.8
      - 27,100
    * - CIR power
      - 3,018 / 567 / 50.9
      - 3,026 / 567 / 50.9
      - 3,027 / 567 / 50.9
      - 3,064 / 567 / 50.9
+     - 3,043 / 567 / 50.9
      - 3,100
    * - First-path detector
      - 2,376 / 409 / 0
      - 2,251 / 410 / 0
      - 2,911 / 488 / 0
      - 2,912 / 488 / 0
+     - 2,895 / 488 / 0
      - 2,950
    * - Refinement
      - 9,064 / 1,604 / 8.0
      - 6,708 / 1,064 / 9.4
      - 6,744 / 1,067 / 9.4
      - 6,682 / 1,067 / 9.4
+     - 6,748 / 1,067 / 9.4
      - 6,800
    * - Divider
      - 734 / 104 / 0
      - 722 / 104 / 0
      - 729 / 104 / 0
      - 713 / 104 / 0
+     - 734 / 104 / 0
      - 750
    * - Scheduler
      - 3,026 / 548 / 77.0
      - 3,262 / 454 / 69.0
      - 3,213 / 454 / 69.0
      - 3,133 / 454 / 69.0
+     - 3,288 / 453 / 69.0
      - 3,250
    * - Matcher
      - 20,909 / 3,208 / 12.0
      - 16,645 / 3,141 / 12.0
      - 16,192 / 3,351 / 13.4
      - 14,090 / 2,623 / 14.9
+     - 11,593 / 2,174 / 14.9
      - 8,500
    * - RTT and averaging
      - 4,841 / 851 / 8.0
      - 4,857 / 851 / 8.0
      - 5,166 / 850 / 8.0
      - 4,779 / 788 / 8.0
+     - 4,797 / 788 / 8.0
      - 5,100
    * - Host
      - 6,409 / 1,697 / 1.4
      - 5,214 / 1,124 / 2.9
      - 5,667 / 1,441 / 2.9
      - 5,531 / 1,348 / 4.3
+     - 5,351 / 1,283 / 4.3
      - 4,300
    * - Top
      - 1,147 / 177 / 0
      - 1,128 / 177 / 0
      - 1,132 / 177 / 0
      - 1,128 / 177 / 0
+     - 1,143 / 177 / 0
      - 1,150
    * - Total
      - 100,030 / 16,728 / 359.1
      - 85,338 / 13,388 / 357.1
      - 87,149 / 14,083 / 358.6
      - 83,172 / 13,319 / 358.6
+     - 80,817 / 12,803 / 358.6
      - 77,900
 
 ``make pnr`` is not run in CI. It synthesizes each build whole and flat from
