@@ -203,8 +203,8 @@ reads back the last value written). Reset values are hexadecimal.
    * - 0x0004
      - ``VERSION``
      - RO
-     - 00010001
-     - register map version 1.1
+     - 00010002
+     - register map version 1.2
    * - 0x0008
      - ``BUILD``
      - RO
@@ -268,8 +268,10 @@ reads back the last value written). Reset values are hexadecimal.
      - 1
      - drop counter value that raises the drop cause, 0 off
 
-``VERSION`` reads 00010001, release 1.1 of the register map, which adds the
-integrity registers, counters and interrupt cause to release 1.0.
+``VERSION`` reads 00010002, release 1.2 of the register map, whose
+counters are kept in the counter file with the read timing of Counters.
+Release 1.1 added the integrity registers, counters and interrupt cause to
+release 1.0.
 
 ``TIME_LO`` and ``TIME_HI`` give a coherent 48-bit time. Read ``TIME_LO``
 first. It returns the low word of the time base's current time and, in the

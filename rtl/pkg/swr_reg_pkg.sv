@@ -9,7 +9,7 @@ package swr_reg_pkg;
 
   // Identification
   localparam logic [31:0] ID_VALUE = 32'h5357_5246;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // Identification, control and status
   localparam reg_addr_t REG_ID = 16'h0000;

@@ -22,7 +22,7 @@
 #define SWR_DROP_THRESH             0x0048u
 
 #define SWR_ID_VALUE                0x53575246u
-#define SWR_VERSION_VALUE           0x00010001u
+#define SWR_VERSION_VALUE           0x00010002u
 
 #define SWR_BUILD_CHAINS(v)         ((v) & 0x7u)
 #define SWR_BUILD_LOG2N(v)          (((v) >> 4) & 0xFu)

@@ -10,7 +10,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiWriteBus
 # Register map of the specification
 ID = 0x0000
 VERSION = 0x0004
-VERSION_VALUE = 0x00010001
+VERSION_VALUE = 0x00010002
 BUILD = 0x0008
 CTRL = 0x000C
 STATUS = 0x0010
