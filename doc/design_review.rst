@@ -415,6 +415,21 @@ the first pass of that plan added the last four.
        ``top_full_frame_takes_free_lane``,
        ``top_full_frame_takes_delivered_lane``; the pipeline model with
        either rule undone finds the fault (``make model``)
+   * - Mutant row 57 turned the counter file's register file into flops, a
+       build choice that is equivalent at the ports, and it counted as
+       killed only because two tests stopped on the missing macro
+       hierarchy. No check saw a wrong value. Row 58 was waived by an
+       argument that its line was redundant, which made three waivers.
+     - medium
+     - The mutant runner counts a kill only when a test's own check, a
+       checker's assertion or the cycle watchdog fails, and reports any
+       other failure as not killed by a check. Row 57 left the table and
+       row 59, a functional fault of the counter file, was drawn. The
+       redundant line of row 58 was removed from the matcher, so row 58
+       left with its line, and rows 61 and 62 were drawn. Rows 52 and 54
+       are the two waivers.
+     - ``make mutants`` in ``.ci/run``; the runner's classification is
+       described under Mutants in the verification guide
    * - The responder peer drew each measurement's coarse index, timing
        offset and phase from one random stream, and how much of it an
        exchange used depended on the block's exchange timing. A timing
