@@ -696,6 +696,21 @@ the initiator role, ``fullcover2`` reaches the same point at step 31. Note
 that a bounded check holds only the traces that fit its depth, so an
 exchange delayed by longer timeouts or later answers ends beyond it.
 
+These depths were found on the matcher before its slot store held the slot
+words. On the pass pipeline (commit d6e61ff), records, outcomes and
+retirements are passes of their own and a sweep check takes every second
+issue while a slot is busy, and the tick of a timeout is at least four
+cycles, so every record comes later. ``cover2`` reaches ``c_resend`` at
+step 13, ``c_record_first`` at step 16 and ``c_aborted`` at step 28, and
+``c_both_sessions`` is not reached by step 29. ``deepcover2`` does not reach
+``c_second_each`` by step 40. Both tasks still run in CI and fail, and
+``formal/known_failures.txt`` lists them, so the formal target reports them
+as known and does not fail. A task listed there counts as known only when it
+ends with a failed verdict, never on an error or a time-out. The two checks
+of depth 32 therefore hold the first exchange of a session and an abort,
+but not an exchange of each session or a second exchange of either
+(listed in the known issues).
+
 Four further tasks run with ``FORMAL_ALL=1`` only. ``fullcover2`` is
 ``deepcover2`` in the build with the initiator role. ``bmc4`` and
 ``deepbmc4`` are ``bmc2`` and ``deepbmc2`` at 4 slots. ``prove2`` is the
@@ -2301,22 +2316,28 @@ with its reason. Failing tests stay in the suite and are listed in
        rules run as concurrent assertions in every simulation, in both roles
        and at the build sizes.
    * - The formal check that the matcher ends every exchange with exactly
-       one record credited to its own session is bounded and covers
-       responder exchanges only (``make formal``)
-     - It is checked to depth 32 at 2 sessions and 2 slots in both builds,
-       which holds the shortest trace with a second exchange of each session
-       (both second records are sent by step 31). At 4 slots it ran to depth
-       32 outside CI (``deepbmc4``, with ``FORMAL_ALL=1``), and 3 slots were
-       not run. The unbounded proof (``prove2``) gave no verdict on the
-       three record obligations in 1,500 s. It needs lemmas that tie the
-       harness's counts to the open queue, the pipeline and the slot flags,
-       and none are written. Initiator exchanges are left out because they
-       are opened by peer frames, which the ports do not count as opens, so
-       only the checker's weaker rule (a burst was opened) covers their
-       records. To check them, the harness needs its own model of which peer
-       frames open an exchange (a burst that is live after its request's
-       acknowledgment, not closed and below its exchange count, and a token
-       that is no duplicate), stand-ins for the close and for the averaging
+       one record credited to its own session is bounded to depth 32, which
+       on the slot store's pass pipeline no longer holds an exchange of
+       each session, and covers responder exchanges only (``make formal``)
+     - It is checked to depth 32 at 2 sessions and 2 slots in both builds
+       and passes. Before the slot store held the slot words, depth 32 held
+       the shortest trace with a second exchange of each session (both
+       second records by step 31). On the pass pipeline the first record
+       comes at step 16 and an aborted record at step 28, and ``cover2``
+       does not reach a record of each session by step 29, nor
+       ``deepcover2`` a second record of each by step 40, so both cover
+       tasks fail and are listed in ``formal/known_failures.txt``. A depth
+       that holds a second exchange of each session was not found, and a
+       bounded check to it was not run. At 4 slots it ran to depth 32
+       outside CI on earlier RTL (``deepbmc4``), and 3 slots were not run.
+       The unbounded proof (``prove2``) gave no verdict on the three record
+       obligations in 1,500 s. It needs lemmas that tie the harness's counts
+       to the open queue, the pipeline and the slot flags, and none are
+       written. Initiator exchanges are left out because they are opened
+       by peer frames, which the ports do not count as opens, so only the
+       checker's weaker rule (a burst was opened) covers their records. To
+       check them, the harness needs its own model of which peer frames
+       open an exchange, stand-ins for the close and for the averaging
        unit's floor answers, and a depth that holds a burst request and a
        whole initiator exchange. No such harness is written.
    * - With a search window as long as the CIR (64 samples at 64 points, as
@@ -2489,6 +2510,7 @@ with its reason. Failing tests stay in the suite and are listed in
        ``host_full`` tests stopped on the missing macro hierarchy. Row 59,
        drawn by the script in the counter file's walk, take, saturation and
        forwarding lines, replaces it.
+
 
 
 

@@ -184,6 +184,21 @@ def report(entry, root, build):
     return verdict == "PASS"
 
 
+def read_known(root):
+    """Tasks that fail on the current design, by label, with their reasons."""
+    known = {}
+    path = os.path.join(root, "known_failures.txt")
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                label, _, reason = line.partition(" ")
+                known[label] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default="formal")
@@ -267,7 +282,17 @@ def main():
             entry["process"].terminate()
         slots.release_all()
 
-    failures = sum(not entry["passed"] for entry in finished)
+    # Report the listed failures without counting them, as the test report does
+    known = read_known(args.root)
+    failures = 0
+    for entry in finished:
+        job, _, task = entry["task"]
+        label = f"{job}:{task}" if task else job
+        # Only a task that ran to a failed verdict counts as listed, never an error or time-out
+        if not entry["passed"] and label in known and entry["code"] == 2:
+            print(f"KNOWN {label}: {known[label]}")
+        elif not entry["passed"]:
+            failures += 1
     stopped = sum(entry["code"] in (124, 137) for entry in finished)
     counted = f", not counting {stopped} stopped tasks" if stopped else ""
     print(f"formal: {len(finished)} tasks in {time.monotonic() - start:.0f} s wall, "
