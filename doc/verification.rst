@@ -1711,13 +1711,18 @@ exactly as before.
    * - Matcher
      - changed
      - changed
-     - no, its RTL is not final
+     - yes, on its final RTL (see Runs of release 1.2)
    * - The core and both build tops
      - changed
      - changed
-     - no, they contain the matcher
+     - yes, the core's own logic and both builds whole (see Runs of
+       release 1.2)
 
-The changed units were laid out and proved on commit ce36369, each by its
+The table gives the first pass, before the matcher's RTL was final. Every
+unit was laid out and proved again for release 1.2 where its RTL changed
+after ce36369 or its last layout predates the repair step after global
+routing, as Runs of release 1.2 gives. The changed units were laid out and
+proved on commit ce36369, each by its
 own ``make pnr-NAME`` and then ``make equiv-NAME`` with the default budget
 of 900 s, and the ingest's own logic by ``make equiv-top-swr_ingest_BUILD``.
 Every run used ``PNR_CORES=2 SYNTH_THREADS=2 EQUIV_THREADS=2``, at most
@@ -2196,6 +2201,94 @@ Not run on release 1.1: whole-build equivalence proofs, which ran out of
 their budgets on earlier RTL (listed), the formal tasks that run only with
 ``FORMAL_ALL=1`` other than those given under "Formal proofs", and the
 gate-level exchange on any seed but 2.
+
+Runs of release 1.2
+-------------------
+
+Release 1.2 was signed off on the RTL of commit d6e61ff. Commit 3c9c567
+changes only the formal runner, its list of known tasks and documents, and
+the later commits change documents. The matcher's unit layouts ran on commit
+f96cec6 and the units marked ce36369 on that commit, whose RTL for those
+units is that of d6e61ff (only the matcher, the host, the core and the
+register package changed after it).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Commit
+     - Result
+   * - Lint, elaboration, every test, formal, coverage and mutants
+     - ``.ci/run``
+     - 3c9c567
+     - CI_RESULT
+   * - Formal proofs, default tasks
+     - ``make formal`` (in CI)
+     - 3c9c567
+     - 11 of 13 tasks pass. ``cover2`` and ``deepcover2`` fail on the pass
+       pipeline and are listed (see Formal proofs)
+   * - Synthesis of both builds
+     - ``make synth``
+     - d6e61ff
+     - AP-full 81,576 cells (target missed), 367,168 macro bits, +27.5 ps.
+       AP-lite 65,461 cells, +114.4 ps. No failing endpoint
+   * - Layout of both builds whole
+     - ``make pnr``
+     - d6e61ff
+     - met. AP-full WC +84.8 / +17.5 ps and BC +508.2 / +11.4 ps (setup /
+       hold), 0 of 109,642 nets unrouted. AP-lite WC +100.0 / +41.2 ps and
+       BC +512.9 / +12.9 ps, 0 of 84,039 nets unrouted. No DRC or antenna
+       violation, no instance off the power grid
+   * - Layout of every unit of both builds alone
+     - ``make pnr-NAME``
+     - d6e61ff (host, scheduler, divider, detector, CIR power, refinement,
+       the ingest's walk, coefficients and multiplier), f96cec6 (matcher),
+       ce36369 (IFFT, time base, averaging, the ingest's admission and
+       output, the whole ingest)
+     - every layout clean: no DRC violation, no unrouted net, no slew or
+       capacitance violation, setup and hold met at WC and BC. The CIR power
+       unit and the ingest's output, which failed their slew checks before,
+       pass with the repair step after global routing
+   * - Equivalence of each unit's synthesized and routed netlists
+     - ``make equiv-NAME``
+     - as the layouts
+     - proved (exit 0) for every unit of both builds, the ingest by its five
+       parts. The host's proofs ran out of 900 s on commit ce36369, because
+       its pending-count select read two rows past its 30, and pass in 5 to
+       34 s since the select spans all 32
+   * - Equivalence of the top's own logic, units as black boxes
+     - ``make equiv-top-BUILD``, ``make equiv-top-swr_ingest_BUILD``
+     - d6e61ff (builds), ce36369 (ingest)
+     - proved (exit 0), synthesized netlists
+   * - Gate level, synthesized netlists of both builds
+     - ``make gate``
+     - d6e61ff
+     - passed: the reset check from x, and the responder exchange from a
+       random two-state start (seed 2), which matched the model
+   * - Gate level, routed netlists of both builds
+     - ``make gate-routed``
+     - d6e61ff
+     - GATE_ROUTED
+   * - The 60 target channels through both tops
+     - ``make accuracy``
+     - 4a7f0cd
+     - met, no invalid and no flagged result. The measurement path's RTL is
+       unchanged since, and the channels no longer depend on the exchange
+       timing. Not run again on d6e61ff
+   * - Latency, throughput and backlog at line rate
+     - ``make test-top_perf`` (in CI)
+     - 3c9c567
+     - passed, the same figures as release 1.1
+   * - Murphi protocol models
+     - ``make model``
+     - 8196c46
+     - no error in the two models (``exchange`` 3,665,487 states,
+       ``matcher_pipe`` 22,001,009)
+
+Not run on release 1.2: whole-build equivalence proofs, which ran out of
+their budgets on earlier RTL (listed), the formal tasks that run only with
+``FORMAL_ALL=1``, and the gate-level exchange on any seed but 2.
 
 Known issues
 ------------

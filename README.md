@@ -71,40 +71,14 @@ in `tools/README.rst`.
 
 ## Release
 
-This is release 1.1 (`VERSION` reads 0x00010001). Since release 1.0 every
-unit has been reworked for area, the matcher has been rebuilt so that one
-pipeline writes every slot, and the ranging-integrity checks have been
-added. These changes show at the ports, and `doc/interface.rst` gives each:
-
-- a responder's follow-up stamps are dropped after a turnaround of 2^32 ps
-  or more;
-- the calibration and tone-map registers answer two cycles later, because
-  they sit in a register file;
-- a measurement whose frame-table read meets TX events in both of its read
-  steps is dropped as busy;
-- the integrity registers at 0x0440 to 0x0454, counters 32 to 35 and
-  interrupt cause 6, the cause bits in the exchange record (whose
-  `burst_seq` now keeps 12 bits) and in the summary with its count of
-  exchanges left out;
-- an initiator exchange goes to the averaging unit before its record;
-- the matcher takes a new open's slot in its pipeline, and MAC events wait
-  while an open waits for the pipeline;
-- a session whose burst has no exchange or more than 32 is refused at its
-  start.
-
-Every feature listed above is in the RTL of both builds and is exercised by
-the top-level suites. The targets that are missed, and every other known
-issue, are listed in `doc/verification.rst`.
-
-### Changes since release 1.1
-
-The tree has moved on for area. Every statistics counter now sits in one
-register file in the host, fed by one-cycle event pulses from the units, the
-IFFT's delay lines of 4 and 8 samples sit in flops, and the matcher keeps
-its slot words, timeout stamps and burst table in a register file that only
-its pipeline reads, one slot a pass. AP-full is still over its cell target
-(see Measured results). These changes show at the ports in the counters
-(Counters in the host section of `doc/interface.rst`):
+This is release 1.2 (`VERSION` reads 0x00010002). Since release 1.1 the
+units have been reworked for area. Every statistics counter sits in one
+register file in the host, fed by one-cycle event pulses from the units,
+the IFFT's delay lines of 4 and 8 samples sit in flops, and the matcher
+keeps its slot words, timeout stamps and burst table in a register file that
+only its pipeline reads, one slot a pass. AP-full is still over its cell
+target (see Measured results). These changes show at the ports in the
+counters (Counters in the host section of `doc/interface.rst`):
 
 - every counter includes an event in every read that executes 48 or more
   cycles after it, where release 1.1 stepped the unit counters one cycle
@@ -132,6 +106,28 @@ after an abort, while the aborted burst's slots were still ending, made the
 aborted burst lose its matcher credits or send a burst end. The aborted
 burst now returns its credits once and sends no burst end.
 
+Release 1.1 had changed these at the ports, against release 1.0:
+
+- a responder's follow-up stamps are dropped after a turnaround of 2^32 ps
+  or more;
+- the calibration and tone-map registers answer two cycles later, because
+  they sit in a register file;
+- a measurement whose frame-table read meets TX events in both of its read
+  steps is dropped as busy;
+- the integrity registers at 0x0440 to 0x0454, counters 32 to 35 and
+  interrupt cause 6, the cause bits in the exchange record (whose
+  `burst_seq` now keeps 12 bits) and in the summary with its count of
+  exchanges left out;
+- an initiator exchange goes to the averaging unit before its record;
+- the matcher takes a new open's slot in its pipeline, and MAC events wait
+  while an open waits for the pipeline;
+- a session whose burst has no exchange or more than 32 is refused at its
+  start.
+
+Every feature listed above is in the RTL of both builds and is exercised by
+the top-level suites. The targets that are missed, and every other known
+issue, are listed in `doc/verification.rst`.
+
 ## Measured results
 
 Each figure names the make target that measured it and, below the table,
@@ -148,16 +144,16 @@ its commit. Targets are the customer's. The known-issues list in
 | Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
 | Backlog at line rate, every chain at the detector's longest hold | no drop | no drop, high-water mark 487 of 512 (see the known issues for the specified bound) | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.0% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
-| Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 27 of 30 killed (row 57 only by a test that stops on the macro hierarchy), 3 waived as equivalent (missed: one more than allowed, and row 58's waiver is argued, not proved) | `make mutants` |
-| Standard cells, AP-full | under 80,000 | 83,172 (missed), with clock gating | `make synth` |
+| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.0% of lines, 96.4% of branches, 41 of 41 cover points | `make coverage` |
+| Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed by a check (a test's assertion, a checker's assertion or the cycle watchdog), 2 waived as equivalent with their reasons | `make mutants` |
+| Standard cells, AP-full | under 80,000 | 81,576 (missed), with clock gating. The best run, 80,817, was of RTL that differs only in the `VERSION` constant | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +43.2 ps, AP-lite +42.8 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 66,916 cells, 273.1 kbit | `make synth` |
-| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +256.0 ps and +10.1 ps, AP-lite +201.0 ps and +10.1 ps | `make pnr` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +27.5 ps, AP-lite +114.4 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 65,461 cells, 273.1 kbit | `make synth` |
+| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +84.8 ps and +11.4 ps, AP-lite +100.0 ps and +12.9 ps | `make pnr` |
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
-| Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | passed, 13 tasks: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds, which holds a second exchange of each session. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
+| Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
 | CI time, clean `.ci/run` | about half an hour | 1,721 s on 8 cores (mean load 7.7), 438 tests passed and the one listed failure; the formal job, at 1,713 s, is the longest | `.ci/run` |
 
 The synthesis figures count clock gating and were measured on commit
