@@ -2261,6 +2261,10 @@ register package changed after it).
      - ``make equiv-top-BUILD``, ``make equiv-top-swr_ingest_BUILD``
      - d6e61ff (builds), ce36369 (ingest)
      - proved (exit 0), synthesized netlists
+   * - Wrappers of the unit layouts against the build's ports
+     - ``make wrap-check``
+     - b606978 (RTL of d6e61ff)
+     - passed
    * - Gate level, synthesized netlists of both builds
      - ``make gate``
      - d6e61ff

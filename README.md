@@ -151,30 +151,27 @@ its commit. Targets are the customer's. The known-issues list in
 | Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +27.5 ps, AP-lite +114.4 ps, no failing endpoint | `make synth` |
 | Standard cells and SRAM, AP-lite | none given | 65,461 cells, 273.1 kbit | `make synth` |
 | Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +84.8 ps and +11.4 ps, AP-lite +100.0 ps and +12.9 ps | `make pnr` |
-| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters, and the synthesized and routed netlists of each were proved equal to its RTL, except the ingest's four, which ran out of budgets of 900 s and 3,600 s. The ingest was then proved by its five parts, each laid out alone, and its own logic as synthesized, on later RTL (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-units`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
+| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file, and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
 | CI time, clean `.ci/run` | about half an hour | 1,721 s on 8 cores (mean load 7.7), 438 tests passed and the one listed failure; the formal job, at 1,713 s, is the longest | `.ci/run` |
 
-The synthesis figures count clock gating and were measured on commit
-0a4625d. The latency, throughput and backlog figures were
-measured on commit fcab67c, whose RTL differs from 0a4625d only in the
-matcher's fix for a re-open after an abort, the matcher's shared
-functions moved into its package, and the IFFT rotators' k1 product
-registered in two halves, whose output is the same bit for bit. The
-accuracy figures were measured on commit 4a7f0cd, whose RTL is that of
-0a4625d, with the RTL equal to the model on every channel. Each target
-channel now carries the coarse index, timing offset and phase of its RX
-event, drawn from its own seed, so the set is the same on every run and
-does not move with the exchange timing. The figures of earlier runs
-(release 1.1: AP-full 0.218 ns RMS and 0.303 ns at the 95th percentile,
-AP-lite 0.108 and 0.215 ns) were taken with offsets that the testbench
-drew during the run, so they measure other channels. The layouts, the unit
-layouts and proofs and the gate-level runs are those of release 1.1 and
-were not repeated on this tree: the layouts and the gate-level runs on
-commit dec7997, and the unit layouts and proofs on commits dec7997 and
-30a4cfc. The ingest's parts were laid out and proved on the RTL of commit
-b9258d4, before its counters became events. The formal, coverage, mutant and
-CI figures come from `.ci/run` on a clean clone of commit 6b3dc0a, whose
-RTL is that of 0a4625d. The runs and their settings
-are given in `doc/verification.rst`.
+Release 1.2 is the RTL of commit d6e61ff. The synthesis figures count
+clock gating and were measured on it, and so were the layouts of both
+builds and the gate-level runs. A second synthesis of the same tree gives
+the same figures, but a change as small as the `VERSION` constant moved
+AP-full by 759 cells, so the best figure (80,817 on commit f96cec6) and the
+release figure differ by synthesis alone. The unit layouts and proofs ran on
+d6e61ff, on f96cec6 (the matcher, whose RTL is final there) and on ce36369
+(units whose RTL is that of d6e61ff). The formal, coverage, mutant, latency,
+throughput, backlog, SQNR and CI figures come from `.ci/run` on a clean
+clone of commit 3c9c567, which changes only the formal runner and
+documents. The accuracy figures were measured on commit 4a7f0cd, with the
+RTL equal to the model on every channel. Its measurement path is that of
+d6e61ff, and each target channel carries the coarse index, timing offset
+and phase of its RX event, drawn from its own seed, so the set is the same
+on every run and does not move with the exchange timing. The figures of
+earlier runs (release 1.1: AP-full 0.218 ns RMS and 0.303 ns at the 95th
+percentile, AP-lite 0.108 and 0.215 ns) were taken with offsets that the
+testbench drew during the run, so they measure other channels. The runs and
+their settings are given in `doc/verification.rst`.
