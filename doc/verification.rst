@@ -2374,27 +2374,28 @@ with its reason. Failing tests stay in the suite and are listed in
        equiv-swr_ingest_lite``, ``make equiv-synth-NAME``, ``make
        equiv-NAME``)
      - The four whole proofs of the ingest (commit 30a4cfc) ran out of
-       900 s and of 3,600 s each (exit 2). Its five parts, synthesized and
-       routed, and its own logic, synthesized, were proved on the RTL of
-       commit b9258d4 (see "Synthesis and layout"). The coefficient part
-       is proved with the RTL's x as don't-care, because its sine table
-       leaves the entries past 128 open. These runs are to be repeated on
-       the RTL of the next release. Every other unit of both builds and the
-       top's own logic were proved. No whole build was proved on
-       the RTL of release 1.1. On earlier RTL, the routed netlists without
-       the reset named ran out of 2,400 s (AP-full) and 2,100 s (AP-lite)
-       on the layouts of commit 79bbff7, and with the reset named the
-       synthesized netlists of commit b542d68 ran out of 1,200 s each, as
-       did AP-lite's with ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
-   * - The gate-level exchange runs from a random two-state start and on
-       one seed, which completes one measurement of three on the RTL of
-       release 1.1 (``make gate``, ``make gate-routed``)
+       900 s and of 3,600 s each (exit 2). For release 1.2 its five parts,
+       synthesized and routed, and its own logic, synthesized, were proved
+       on the RTL of commit ce36369, which is the ingest of release 1.2 (see
+       Runs of release 1.2). The coefficient part is proved with the RTL's
+       x as don't-care, because its sine table leaves the entries past 128
+       open. Every other unit of both builds and the top's own logic were
+       proved. No whole build was proved on the RTL of release 1.1 or 1.2.
+       On earlier RTL, the routed netlists without the reset named ran out
+       of 2,400 s (AP-full) and 2,100 s (AP-lite) on the layouts of commit
+       79bbff7, and with the reset named the synthesized netlists of commit
+       b542d68 ran out of 1,200 s each, as did AP-lite's with
+       ``EQUIV_UNSET_REGISTERS=chosen_after_reset``.
+   * - The gate-level exchange runs from a random two-state start and on one
+       seed, which completes one measurement of three (``make gate``,
+       ``make gate-routed``)
      - From an unknown start the unreset datapath registers make control
        unknown in the netlist where the RTL picks a branch, so only the reset
-       check runs in four states. One seed takes 6 to 26 minutes per build
-       and netlist. Seed 2 gave three completed measurements on the RTL of
-       commit b542d68 and gives one on the RTL of release 1.1, in the RTL
-       and the model alike, so the exchange now checks one arrival time per build.
+       check runs in four states. One seed takes 20 to 26 minutes per build
+       and netlist on a loaded machine. Seed 2 gave three completed
+       measurements on the RTL of commit b542d68 and gives one, with two
+       invalid, on the RTL of releases 1.1 and 1.2, in the RTL and the model
+       alike, so the exchange checks one arrival time per build.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
@@ -2607,6 +2608,8 @@ with its reason. Failing tests stay in the suite and are listed in
        ``host_full`` tests stopped on the missing macro hierarchy. Row 59,
        drawn by the script in the counter file's walk, take, saturation and
        forwarding lines, replaces it.
+
+
 
 
 
