@@ -2507,6 +2507,11 @@ with its reason. Failing tests stay in the suite and are listed in
        slot flops came closest to failing, and in this one the IFFT's
        rotator input in AP-full and the detector's peak product in
        AP-lite.
+       On the RTL of release 1.2 the same tree synthesizes to the same
+       figures every time, but changing only the ``VERSION`` constant moved
+       AP-full from 80,817 to 81,576 cells, with every unit moving by up to
+       about 200 cells, so a move of a few hundred cells in one run is
+       within this spread.
    * - The matcher's B1 rule (a flag set wins over a clear in the same
        cycle) is not needed by its current pipeline, so its tests cannot
        tell the rule from its opposite
@@ -2515,8 +2520,8 @@ with its reason. Failing tests stay in the suite and are listed in
        the pipeline model pass with the clear winning as well. The rule is
        kept on every flag of the one-writer pipeline as a safeguard, with
        two stated exceptions: a stage-2 step that restarts a slot's joins
-       clears them against an answer in the same cycle, and the sweep's
-       mark is dropped when stage 2 stamps the same slot in that cycle.
+       clears them against an answer in the same cycle. (The sweep's mark,
+       a third exception on earlier RTL, went with the slot store.)
    * - The IFFT's stage-2 rotator holds its four constants in the RTL
        instead of taking them from the generated table
      - A change of the table's quantization would be seen only through the
