@@ -542,8 +542,8 @@ fails on a missing tool, a test that leaves no counters, an RTL file with
 logic that no test elaborates, counter data that cannot be parsed, and a
 test that fails on Verilator without a line in ``dv/known_failures.txt``.
 Code inside a generate branch that no test elaborates has no counters. The
-last full run (``make coverage`` in ``.ci/run``, seed 1, on commit 6b3dc0a)
-gave 96.0% of lines and 96.5% of branches, with all 41 functional cover
+last full run (``make coverage`` in ``.ci/run``, seed 1, on commit 3c9c567)
+gave 96.0% of lines and 96.4% of branches, with all 41 functional cover
 points hit.
 
 The functional cover points of the top are ``cover property`` statements in
@@ -2018,10 +2018,11 @@ the two waivers.
 Runs
 ^^^^
 
-The last full run (``make mutants`` in ``.ci/run`` on commit 6b3dc0a) used
-the earlier runner, which counted any failed test as a kill. It killed 27
-rows, and rows 52, 54 and 58 survived and are waived. The runner that counts
-only failed checks has not run through ``make mutants``. Every live row and
+The last full run (``make mutants`` in ``.ci/run`` on commit 3c9c567) used
+the runner that counts only failed checks. It killed 28 rows by a check,
+and rows 52 and 54 survived and are waived, with every row on its line. The
+run before it (commit 6b3dc0a) used the earlier runner, which counted any
+failed test as a kill. Every live row of that time and
 row 57 were run with it one at a time (``make mutant-N``, two at once, on
 commits 4f05ba8 to 5fd4343, between which only the runner's early stop
 changed). All 30 live rows pass.
@@ -2093,14 +2094,19 @@ runs the whole suite in one process, and ``make -j$(nproc) test`` runs the
 shards. ``python3 dv/shard.py RESULTS...`` rewrites the test times from
 results files, which changes only the balance of the shards.
 
-CI aims at half an hour. A clean run of ``.ci/run`` on commit 6b3dc0a, in
-a fresh clone with an empty ``HOME``, passed in 1,721 seconds on 8 cores
-(1-minute load average 7.7 on average and 9.1 at most, sampled every 20
-seconds). It ran 438 tests with the one listed failure, the 13 formal
-tasks, coverage and the 30 mutants. The run of release 1.1 on commit
-6fa99bf took 1,561 seconds with 394 tests. The matcher's record check at
-depth 32 now takes longer on the slot store, so the formal job is the
-longest. The longest jobs of the run on commit 6b3dc0a were these.
+CI aims at half an hour. A clean run of ``.ci/run`` on commit 3c9c567, in
+a fresh clone with an empty ``HOME``, passed in 1,372 seconds on 8 cores,
+beside the layout and gate-level runs of release 1.2 (1-minute load
+average 11.6 on average and 14.3 at most, sampled every 20 seconds). It ran
+471 tests with the one listed failure, the 13 formal tasks (two of them
+listed failures), coverage and the 30 mutants. A run on an idle machine
+was not made. The run on commit 6b3dc0a took 1,721 seconds at a load of
+7.7 with 438 tests, and the run of release 1.1 on commit 6fa99bf 1,561
+seconds with 394 tests. The formal job is the longest. The longest jobs of
+the run on commit 6b3dc0a were these (the run on 3c9c567 gave formal 1,364
+s, the coverage of top_full 969 s, of top_lite 783 s and of top_perf 534
+s, test-top_perf-0 626 s, the top_full shards 255 to 423 s and the top_lite
+shards 226 to 314 s).
 
 .. list-table::
    :header-rows: 1
@@ -2222,7 +2228,10 @@ register package changed after it).
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
      - 3c9c567
-     - CI_RESULT
+     - passed in 1,372 s at a mean load of 11.6, beside layout and
+       gate-level runs: 471 tests and the one listed failure, coverage
+       96.0% of lines, 96.4% of branches and 41 of 41 cover points, 28
+       mutants killed by a check and rows 52 and 54 waived, formal as below
    * - Formal proofs, default tasks
      - ``make formal`` (in CI)
      - 3c9c567
@@ -2264,7 +2273,7 @@ register package changed after it).
    * - Wrappers of the unit layouts against the build's ports
      - ``make wrap-check``
      - b606978 (RTL of d6e61ff)
-     - passed
+     - passed, 0 mismatches in 50 comparisons
    * - Gate level, synthesized netlists of both builds
      - ``make gate``
      - d6e61ff
@@ -2273,7 +2282,9 @@ register package changed after it).
    * - Gate level, routed netlists of both builds
      - ``make gate-routed``
      - d6e61ff
-     - GATE_ROUTED
+     - passed: the reset check from x, and the responder exchange from a
+       random two-state start (seed 2), 3 records matched the model with 1
+       completed measurement
    * - The 60 target channels through both tops
      - ``make accuracy``
      - 4a7f0cd

@@ -154,7 +154,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file, and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 1,721 s on 8 cores (mean load 7.7), 438 tests passed and the one listed failure; the formal job, at 1,713 s, is the longest | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,372 s on 8 cores beside layout and gate-level runs (mean load 11.6), 471 tests passed and the one listed failure; the formal job, at 1,364 s, is the longest | `.ci/run` |
 
 Release 1.2 is the RTL of commit d6e61ff. The synthesis figures count
 clock gating and were measured on it, and so were the layouts of both
