@@ -790,7 +790,8 @@ it sets the target's wall time.
      - 370 s
      - 325 s
    * - ``matcher:deepcover2``
-     - ``c_second_each`` at step 31
+     - ``c_second_each`` at step 31 (on the pass pipeline not reached by
+       step 32, a listed failure)
      - yices
      - 197 s
      - 175 s
@@ -801,7 +802,9 @@ it sets the target's wall time.
      - 71 s
    * - ``matcher:cover2``
      - ``c_resend`` at step 10, ``c_record_first`` and ``c_aborted`` at
-       step 12, ``c_both_sessions`` at step 19
+       step 12, ``c_both_sessions`` at step 19 (on the pass pipeline
+       ``c_resend`` at 13 and ``c_record_first`` at 16, the others not by
+       step 20, a listed failure)
      - yices
      - 79 s
      - 81 s
