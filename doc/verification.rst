@@ -2038,16 +2038,19 @@ changed). All 30 live rows pass.
    * - Killed by a checker's assertion
      - 13, 15, 16, 21, 36, 40
    * - Killed by a test's ``AssertionError``
-     - 1, 4, 5, 6, 18, 19, 27, 28, 29, 32, 34, 39, 42, 46, 47, 48, 50, 51,
-       53, 59
-   * - Killed by the watchdog (``SimTimeoutError``) alone
-     - 31
+     - 1, 4, 5, 6, 19, 27, 28, 29, 34, 39, 42, 46, 47, 48, 50, 51, 53,
+       60, 61, 62
+   * - Killed by a ``SimTimeoutError`` alone
+     - 31, 32
    * - Survived, waived
-     - 52, 54, 58
-   * - Not killed by a check
-     - 57, before it left the table (``test_integrity_counters``,
-       ``test_counter_read_in_sweep``, ``test_counter_drop_cause`` and
-       ``test_counter_match_saturation`` stopped with ``AttributeError``)
+     - 52, 54
+
+The table gives the run on commit 3c9c567. In the runs one row at a time
+before it (commits 4f05ba8 to 5fd4343), row 57 was not killed by a check
+(``test_integrity_counters``, ``test_counter_read_in_sweep``,
+``test_counter_drop_cause`` and ``test_counter_match_saturation`` stopped
+with ``AttributeError``), rows 18 and 59 were killed by a test, and row 58
+survived.
 
 After the matcher's rework was merged (commit 89d428c), rows 19, 34 and 60
 were run on it and killed by a test's ``AssertionError``, and row 58
