@@ -2630,6 +2630,17 @@ with its reason. Failing tests stay in the suite and are listed in
        ``host_full`` tests stopped on the missing macro hierarchy. Row 59,
        drawn by the script in the counter file's walk, take, saturation and
        forwarding lines, replaces it.
+   * - The pipeline model holds the pass timings of an earlier form of the
+       table Reads of a pass, not those of the RTL
+     - The model reads both burst rows in every pass and acts a cycle after
+       its last read, with stage 2 writing the burst rows one and two
+       cycles after its act. The RTL's checks read burst row 0 only, its
+       retirement, record and outcome passes read only the slot row and act
+       a cycle after their issue, and a row written in the cycle before its
+       read comes from the store's write register. The model therefore
+       checks the order of the passes and their rules, and the cycle timing
+       of the RTL is checked by the unit tests only. The model was not
+       rewritten to the RTL's timing for lack of time.
 
 
 
