@@ -656,6 +656,30 @@ async def followed_exchange_not_dropped(env):
     await check_settled(env)
 
 
+async def finish_on_held_lane(env, rig, burst, frame, name, accepted):
+    """Check that a frame, its acknowledgment and its report are each taken within 2,000 cycles
+    while the ring is still held, then release the ring and finish the burst."""
+    failures = []
+    if not frame.rx_done.is_set():
+        failures.append(f"the {name} frame was not taken within 2,000 cycles")
+    await burst.acknowledge(frame, send=False)
+    if not await burst.send_ack(frame, limit=2000):
+        failures.append(f"the TX-done of the {name} frame was not taken within 2,000 cycles")
+    await env.clock.cycles(300)
+    if not await burst.report(frame, limit=2000):
+        failures.append(f"the report of the {name} exchange was not taken within 2,000 cycles")
+    burst.expect_complete(frame)
+    await env.clock.cycles(500)
+    await check_ring_held(env, accepted)
+    hold_ring(env, False)
+    env.log("ring released")
+    await burst.finish()
+    assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
+    rig.stop()
+    await check_settled(env)
+    assert not failures, f"{len(failures)} waits on the held lane, first: {failures[0]}"
+
+
 async def frame_takes_free_lane(env):
     """A peer frame takes the free secondary lane while the primary's record is held
 
@@ -682,25 +706,7 @@ async def frame_takes_free_lane(env):
     # the primary's record cannot leave
     second = await burst.frame(first, limit=2000)
     burst.expect_complete(first)
-    failures = []
-    if not second.rx_done.is_set():
-        failures.append("the second frame was not taken within 2,000 cycles")
-    await burst.acknowledge(second, send=False)
-    if not await burst.send_ack(second, limit=2000):
-        failures.append("the TX-done of the second frame was not taken within 2,000 cycles")
-    await env.clock.cycles(300)
-    if not await burst.report(second, limit=2000):
-        failures.append("the report of the second exchange was not taken within 2,000 cycles")
-    burst.expect_complete(second)
-    await env.clock.cycles(500)
-    await check_ring_held(env, accepted)
-    hold_ring(env, False)
-    env.log("ring released")
-    await burst.finish()
-    assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
-    rig.stop()
-    await check_settled(env)
-    assert not failures, f"{len(failures)} waits on the held lane, first: {failures[0]}"
+    await finish_on_held_lane(env, rig, burst, second, "second", accepted)
 
 
 async def frame_takes_delivered_lane(env):
@@ -747,26 +753,8 @@ async def frame_takes_delivered_lane(env):
     await env.clock.cycles(500)
     await check_ring_held(env, accepted)
 
-    failures = []
     third = await burst.frame(limit=2000)
-    if not third.rx_done.is_set():
-        failures.append("the third frame was not taken within 2,000 cycles")
-    await burst.acknowledge(third, send=False)
-    if not await burst.send_ack(third, limit=2000):
-        failures.append("the TX-done of the third frame was not taken within 2,000 cycles")
-    await env.clock.cycles(300)
-    if not await burst.report(third, limit=2000):
-        failures.append("the report of the third exchange was not taken within 2,000 cycles")
-    burst.expect_complete(third)
-    await env.clock.cycles(500)
-    await check_ring_held(env, accepted)
-    hold_ring(env, False)
-    env.log("ring released")
-    await burst.finish()
-    assert not rig.errors, f"{len(rig.errors)} request errors, first: {rig.errors[0]}"
-    rig.stop()
-    await check_settled(env)
-    assert not failures, f"{len(failures)} waits on the held lane, first: {failures[0]}"
+    await finish_on_held_lane(env, rig, burst, third, "third", accepted)
 
 
 async def followed_exchange_timeout(env):
