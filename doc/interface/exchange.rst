@@ -345,7 +345,8 @@ slot is walked.
        ``burst_period`` ticks ahead without it. Refused with ``err`` in any
        other state
    * - ``WIN_ACTION``, ``wdata[1:0] = 2`` (abort)
-     - the session stops and becomes idle, see Abort and delete
+     - the session stops and becomes idle, see Abort and delete. An abort
+       of a free session leaves it free
    * - ``WIN_ACTION``, ``wdata[1:0] = 3`` (delete)
      - as abort, and the session becomes free
    * - any operation on a session at or above ``NUM_SESSIONS``, an action
@@ -542,7 +543,7 @@ Abort and delete
 An abort or delete takes effect at once in the scheduler. The generation
 rises by 1 (modulo 16), the session leaves the wheel if it is on it, the
 follow-up stamps are cleared, and the session becomes idle (abort) or free
-(delete). A queued session keeps ``queued = 1``, and its entry is dropped
+(delete). An abort of a free session leaves it free. A queued session keeps ``queued = 1``, and its entry is dropped
 at the queue head. If the queued entry had claimed an averaging slot, that
 slot is returned at once with a one-cycle ``avg_free_valid`` pulse. An
 initiator session in the flight, live or close state gives back
