@@ -416,8 +416,9 @@ An answer (``join_rsp_t``) carries the claiming slot, the tag, the status,
 the epoch, the CFO, the quality fields, the chain and the integrity causes.
 Its stamp is the ToD for ``MEAS_TX``, the ToA for ``MEAS_DONE``, and zero
 otherwise. The quality fields are those of the result for ``MEAS_DONE`` and
-``MEAS_INVALID`` and zero otherwise, and the chain is the event's chain
-field for ``MEAS_TX``. The causes are those of the result for ``MEAS_DONE``
+``MEAS_INVALID`` and zero otherwise. The chain is the result's for
+``MEAS_DONE`` and ``MEAS_INVALID``, the event's for ``MEAS_TX``, and 0
+otherwise. The causes are those of the result for ``MEAS_DONE``
 only, with bit 3 zero, so an invalid result answers none.
 A miss answer carries the request's slot and tag, status ``MEAS_NONE`` and
 zeros elsewhere.
