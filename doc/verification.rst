@@ -2493,12 +2493,6 @@ with its reason. Failing tests stay in the suite and are listed in
        the drop decision, inverted storage, pending counts as shift
        registers, one-hot selection of the taken count, each within about
        100 cells of the kept form or larger
-   * - The matcher's classification of a TX-done event of kind 0 with status
-       3 whose token matches no exchange is not ordered by the specification
-     - The RTL counts it in ``MATCH_DUP``, while the status alone would make
-       it a protocol error (``MATCH_PROTOCOL``). The top-level counter test
-       uses only the unambiguous case, an event that names the open
-       exchange.
    * - ``MATCH_UNMATCHED`` and ``AVG_ORPHANS`` are not stepped by any
        top-level test, and ``DROP_SIZE`` cannot be reached in AP-full
      - ``MATCH_UNMATCHED`` needs a cancel that races an answer fetch, which

@@ -372,8 +372,9 @@ Initiator burst
 
 The burst request uses the responder rules for its TX-done of kind 0. When it
 is acknowledged the burst is live, the primary's lane becomes free, and the
-request leaves no record and no outcome. When it fails with no retries left
-or times out, it ends with a ``FAILED`` or ``TIMEOUT`` record and the burst
+request leaves no record and no outcome. An acknowledged burst request
+claims no TX tag, so its entry counts in ``FTAB_EVICT`` when its index is
+reused. When it fails with no retries left or times out, it ends with a ``FAILED`` or ``TIMEOUT`` record and the burst
 is closed. Note that such a burst then gives ``OUT_BURST_END``, not
 ``OUT_NEXT``.
 
@@ -450,7 +451,12 @@ duplicate, and an event for a token replaced by a retry is stale), and the
 table's ``last`` token otherwise. For initiator events and follow-ups,
 ``R`` is ``last``. A follow-up that matches nothing is classified by its
 ``fu_token``. Late events for an exchange that ended or was aborted are
-discarded this way.
+discarded this way. An aborted exchange does not change ``last``.
+
+A TX-done of kind 0 with status 3 for the exchange in flight is classified
+by its token first, so such an event after the exchange's own TX-done
+counts as ``duplicate``, and one before it counts as ``protocol`` while the
+exchange goes on.
 
 Timeouts
 ^^^^^^^^
