@@ -207,7 +207,8 @@ decides, in this order of priority:
    * - Condition on the first beat
      - Status
    * - ``cfg.enable`` low
-     - the measurement is ignored, with no mark and no count
+     - the measurement is ignored, with no mark and no count, and stays
+       open by the rule for dropped measurements
    * - ``lookup_hit`` low, or ``param_live`` was low when the parameters
        were read
      - ``MEAS_DROP_NOEVT`` (counted, no mark because there is no entry)
@@ -271,7 +272,8 @@ On abandonment the entry is marked, the cause is counted, the backlog and
 the walk are cleared, and ``abort`` pulses once. No beat is sent on ``out``
 in the abort cycle. The IFFT, the back end and the refinement drop whatever
 they hold of the measurement on that pulse, and the path is idle from the
-next cycle. The beat that reveals another tag is the first beat of the next
+next cycle. An abandoned measurement then stays open by the rule for
+dropped measurements. The beat that reveals another tag is the first beat of the next
 measurement, and because the path was still busy there, that measurement is
 dropped with ``MEAS_DROP_BUSY``. ``path_release`` also empties the path,
 without a pulse or a mark. Beats of a released measurement that still arrive
