@@ -266,7 +266,7 @@ reads back the last value written). Reset values are hexadecimal.
      - ``DROP_THRESH``
      - RW
      - 1
-     - drop counter value that raises the drop cause, 0 off
+     - [31:0] drop counter value that raises the drop cause, 0 off
 
 ``VERSION`` reads 00010002, release 1.2 of the register map, whose
 counters are kept in the counter file with the read timing of Counters.
@@ -621,7 +621,8 @@ change nothing, and ``rtt_floor_en`` and ``rtt_floor`` are zero.
      - 0
      - reciprocal carrier frequency, format in the RTT section
 
-The fields drive ``xchg_cfg`` and ``avg_cfg``. A zero carrier reciprocal
+The fields drive ``xchg_cfg`` and ``avg_cfg``. In AP-lite ``AVG_TRIM`` and
+``AVG_CARRIER_RECIP`` read and write as in AP-full and drive nothing. A zero carrier reciprocal
 turns the clock-ratio correction off, so program it for the channel in use.
 
 Counters
@@ -1013,8 +1014,8 @@ eight cycles in AP-lite.
    * - 0x0600
      - ``RES_STATUS``
      - RO
-     - [15:0] whole records ready to read, [18:16] next word of the head
-       record
+     - [15:0] whole records ready to read (the head record counts until
+       its eighth word is read), [18:16] next word of the head record
    * - 0x0640 to 0x065C
      - ``RES_DATA``
      - RO
@@ -1101,6 +1102,8 @@ starts again from the failed record.
 
 To stop the ring in an orderly way, clear the enable. The bursts in flight
 complete, ``RING_STATUS`` then shows idle and the ``RING_IDLE`` cause is set.
+With no burst in flight the cause is not set, and ``RING_STATUS`` shows idle
+at once.
 Records that were not yet written stay in the host interface until you set
 the enable again. ``RING_STATUS`` running is high while the enable is set
 and there is no error.
@@ -1112,7 +1115,8 @@ that slot.
 These writes are refused with SLVERR: ``RING_BASE_LO``, ``RING_BASE_HI``,
 ``RING_SIZE`` and ``RING_WR_INDEX`` while the enable is set or the ring is
 not idle, ``RING_SIZE`` outside 2 to 16, and clearing the error while the
-ring is not idle. ``RES_DATA`` is not mapped in AP-full.
+ring is not idle. A write of one to the error bit with no error set
+completes with OKAY and changes nothing. ``RES_DATA`` is not mapped in AP-full.
 
 A write response that arrives with no burst in flight is ignored, counted
 in ``HOST_STRAY`` and sets the ``STRAY`` cause.

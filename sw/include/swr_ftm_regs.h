@@ -19,6 +19,7 @@
 #define SWR_IRQ_ENABLE              0x0034u
 #define SWR_COAL_COUNT              0x0040u
 #define SWR_COAL_TIME               0x0044u
+/* DROP_THRESH [31:0], drop counter value that raises IRQ_DROP, 0 off */
 #define SWR_DROP_THRESH             0x0048u
 
 #define SWR_ID_VALUE                0x53575246u
