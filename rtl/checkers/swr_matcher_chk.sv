@@ -60,6 +60,7 @@ module swr_matcher_chk
     input logic [TIMER_W-1:0] report_timeout,
     // Peer frame waiting for its lane
     input logic frame_wait,
+    input session_t frame_session,
     // Record ownership, from ports only
     input session_t open_session,
     input role_e open_role,
@@ -308,11 +309,16 @@ module swr_matcher_chk
   a_timeout_alone :
   assert property (take_timeout |-> !pipe_busy);
 
-  // A waiting frame keeps the RX port and the host's abort and close out
+  // A waiting frame keeps the RX port closed
   a_frame_rx :
   assert property (frame_wait |-> !rx_ready);
+
+  // An abort of the frame's session discards the frame, and its burst never ends under it
   a_frame_abort :
-  assert property (frame_wait |-> !abort_ready && !close_ready);
+  assert property (abort_ready && frame_wait && r2_session == frame_session |=> !frame_wait);
+  a_frame_burst_end :
+  assert property (out_valid && out_kind == OUT_BURST_END |->
+                   !(frame_wait && out_session == frame_session));
 
   // Sweep checks and timeout ends
   // Every waiting slot is checked again within CHECK_GAP cycles of its last check or stamp.
@@ -447,6 +453,7 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .xchg_timeout   (cfg.xchg_timeout),
     .report_timeout (cfg.report_timeout),
     .frame_wait     (frame_wait),
+    .frame_session  (u_issue.frame_session),
     .open_session   (xchg.open_session),
     .open_role      (xchg.open_role),
     .open_retry     (xchg.open_retry),

@@ -197,6 +197,8 @@ module swr_matcher
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic frame_wait;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic frame_held;
+  logic [XCHG_SLOTS-1:0] frame_hold;
 
   assign txd_event = txdone.data;
   assign rx_event  = rx.data;
@@ -363,7 +365,9 @@ module swr_matcher
       .eval_pick    (eval_pick),
       .take_rx      (take_rx),
       .open_busy    (open_busy),
-      .frame_wait   (frame_wait)
+      .frame_wait   (frame_wait),
+      .frame_held   (frame_held),
+      .frame_hold   (frame_hold)
   );
 
   assign xchg.abort_ready = rst_n && s2_abort_done;
@@ -446,6 +450,8 @@ module swr_matcher
       .xchg_tick    (xchg_tick),
       .report_tick  (report_tick),
       .sweep_expired(timeout_expired),
+      .frame_held   (frame_held),
+      .frame_hold   (frame_hold),
       .write        (s2_write),
       .target       (s2_target),
       .row_out      (s2_row),

@@ -27,6 +27,8 @@ module swr_matcher_exec
     input logic [STAMP_W-1:0] xchg_tick,
     input logic [STAMP_W-1:0] report_tick,
     input logic sweep_expired,
+    input logic frame_held,
+    input logic [XCHG_SLOTS-1:0] frame_hold,
 
     // The slot that the pass writes
     output logic write,
@@ -271,6 +273,7 @@ module swr_matcher_exec
             end
             default: begin
               abort_done = 1'b1;
+              bump.no_burst = frame_held;
               if (b_ok) begin
                 burst.closed = 1'b1;
                 burst.aborted = 1'b1;
@@ -409,12 +412,14 @@ module swr_matcher_exec
         drop_lane(hit0);
         word.last = row.token;
       end
-    end else if (b_ok && command.status == TXS_SENT && burst_in.live && !burst_in.closed &&
-                 (burst_in.count == '0 || classify(
+    end else if (b_ok && command.status == TXS_SENT && burst_in.live &&
+                 (!burst_in.closed || frame_hold[entry.bslot]) && (burst_in.count == '0 ||
+                                                                   classify(
             command.token, burst_in.newest
         ) == TC_NEWER)) begin
       // Keep an acknowledgment that overtook its frame until the frame opens
-      // Entry 0 holds the newest, and the older entry of two is pushed out.
+      // Entry 0 holds the newest, and the older entry of two is pushed out. A closed burst
+      // keeps one only for the frame that waits for its lane.
       // An empty entry moves as zeros, because its row was never written
       burst.ack_valid = {burst_in.ack_valid[0], 1'b1};
       burst.ack_token = {burst_in.ack_valid[0] ? burst_in.ack_token[0] : '0, command.token};
@@ -488,10 +493,11 @@ module swr_matcher_exec
   endfunction
 
   // Open the frame's exchange in its lane, or wait in the frame register for a lane
+  // A close taken while the frame waited does not stop it, because the frame came first.
   function automatic void take_lane();
     logic accept;
     logic [EARLY_ACKS-1:0] ack_hit;
-    accept = b_ok && burst_in.live && !burst_in.closed && burst_in.count < burst_in.limit;
+    accept = b_ok && burst_in.live && !burst_in.aborted && burst_in.count < burst_in.limit;
     for (int e = 0; e < EARLY_ACKS; e++) begin
       ack_hit[e] = burst_in.ack_valid[e] && burst_in.ack_token[e] == command.token;
     end
@@ -627,7 +633,7 @@ module swr_matcher_exec
         restart(1'b1);
       end
     end else if (flags.primary[slot_a] && burst_in.closed && !flags.finish[slot_a] &&
-                 state == XS_FREE && !present[row_a.partner]) begin
+                 state == XS_FREE && !present[row_a.partner] && !frame_hold[slot_a]) begin
       touch(slot_a, row_a);
       row.xstate = XS_END;
       flag_put.finish = 1'b1;

@@ -53,14 +53,16 @@ module swr_matcher_issue
     input logic s2_close_done,
     input logic s2_open_done,
 
-    output logic  issue,
-    output cmd_t  issue_cmd,
-    output logic  take_timeout,
-    output logic  take_eval,
+    output logic issue,
+    output cmd_t issue_cmd,
+    output logic take_timeout,
+    output logic take_eval,
     output slot_t eval_pick,
-    output logic  take_rx,
-    output logic  open_busy,
-    output logic  frame_wait
+    output logic take_rx,
+    output logic open_busy,
+    output logic frame_wait,
+    output logic frame_held,
+    output logic [XCHG_SLOTS-1:0] frame_hold
 );
 
   logic can_issue;
@@ -106,14 +108,10 @@ module swr_matcher_issue
   assign take_open = after_timeout && head_valid && !open_busy;
 
   // An open in the same cycle as the abort or close reaches the table first
-  // An abort or a close also waits while a peer frame waits for its lane, so that a frame
-  // taken before the close still opens its exchange before the burst ends.
-  assign take_abort = after_timeout && !open_queued && !open_valid && !frame_wait &&
-      abort_valid && !abort_busy;
-  assign take_close = after_timeout && !open_queued && !open_valid && !frame_wait &&
-      !take_abort && close_valid && !close_busy;
-  assign internal = open_queued || (abort_valid && !abort_busy && !frame_wait) ||
-      (close_valid && !close_busy && !frame_wait);
+  assign take_abort = after_timeout && !open_queued && !open_valid && abort_valid && !abort_busy;
+  assign take_close = after_timeout && !open_queued && !open_valid && !take_abort &&
+      close_valid && !close_busy;
+  assign internal = open_queued || (abort_valid && !abort_busy) || (close_valid && !close_busy);
   assign take_retire = after_timeout && !internal && |retire_later;
   assign take_eval = after_timeout && !internal && !(|retire_later) && |eval_q;
   assign take_record = after_timeout && !internal && !(|retire_later) && !(|eval_q) && record_want;
@@ -255,15 +253,21 @@ module swr_matcher_issue
   end
 
   // Hold a peer frame that found no free lane until its lane pass issues
+  // An abort of the frame's session discards it in the abort's last pass, because the
+  // scheduler may open the session again at once and the frame's lanes may then be reused.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_wait <= 1'b0;
     end else if (s2_park) begin
       frame_wait <= 1'b1;
-    end else if (take_lane) begin
+    end else if (take_lane || (s2_abort_done && frame_held)) begin
       frame_wait <= 1'b0;
     end
   end
+
+  // Tell stage 2 which session and lanes the waiting frame holds
+  assign frame_held = frame_wait && r2_cmd.session == frame_session;
+  assign frame_hold = frame_wait ? frame_lanes : '0;
 
   always_ff @(posedge clk) begin
     if (s2_park) begin
