@@ -325,12 +325,15 @@ class MatcherEnv:
         done["txd"] = int(dut.txd_valid.value) and int(dut.txd_ready.value)
         done["rx"] = int(dut.rx_valid.value) and int(dut.rx_ready.value)
         if int(dut.out_valid.value) and int(dut.out_ready.value):
+            # Read the stamps only with out_fu_valid, since they come from data words that an
+            # outcome without them may never have written
+            fu_valid = int(dut.out_fu_valid.value)
+            stamps = [int(dut.out_fu_t1.value), int(dut.out_fu_t4.value)] if fu_valid else [0, 0]
             self.outcomes.append(dict(session=int(dut.out_session.value),
                                       gen=int(dut.out_gen.value),
                                       token=int(dut.out_token.value),
                                       kind=int(dut.out_kind.value),
-                                      fu_valid=int(dut.out_fu_valid.value),
-                                      t1=int(dut.out_fu_t1.value), t4=int(dut.out_fu_t4.value),
+                                      fu_valid=fu_valid, t1=stamps[0], t4=stamps[1],
                                       cycle=self.cycle))
         if int(dut.rec_valid.value) and int(dut.rec_ready.value):
             record = decode_record(int(dut.rec_data.value))

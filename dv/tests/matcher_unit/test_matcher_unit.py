@@ -441,6 +441,11 @@ async def test_random_initiator(dut):
             expected[(session, peer_token)] = ("NO_REPORT", 0, 0)
             previous = (peer_token, (peer_token, t1, t4))
             await ClockCycles(dut.clk, rng.randint(20, 80))
+            # Send the next frame only once the matcher has taken this one. A frame that waits
+            # for its lane holds every RX event, while TX-done events go on, and a burst keeps
+            # only two acknowledgments ahead of their frames, so a third would push one out.
+            await env.wait_for(lambda: not [e for _, e in env.rx_queue if e["session"] == session],
+                               what="peer frame taken")
         peer_tokens[session] = peer_token
         # Close only after the matcher took the last frame, because a frame still waiting at
         # the RX port is counted as no_burst once the close is taken
@@ -2012,6 +2017,149 @@ async def test_abort_while_frame_waits_alone(dut):
     assert not burst.ends()
     mine = [r for r in records_of(env, session) if r["token"] == token + 3]
     assert len(mine) + change["no_burst"] == 1, (mine, change)
+
+
+async def frame_waits_lanes_ended(env, tags, session, token):
+    """Both lanes hold ended exchanges whose records the host has taken and not accepted, and
+    the next peer frame waits for a lane with rx.ready low."""
+    burst = Burst(env, tags, session, token, exchanges=24, avg_slot=1)
+    await burst.start()
+    burst.frame(token + 1)
+    await burst.wait_local(1)
+    env.hold_accepts = True
+    burst.frame(token + 2, fu_token=token + 1)
+    await burst.wait_local(2)
+    burst.report(token + 2)
+    ended = (token + 1, token + 2)
+    await env.wait_for(lambda: len([r for r in records_of(env, session)
+                                    if r["token"] in ended]) == 2, what="records of both lanes")
+    await env.idle(10)
+    rx_tag, _ = burst.frame(token + 3)
+    await env.wait_for(lambda: int(env.core.frame_wait.value) == 1, limit=200,
+                       what="frame in the frame register")
+    await env.idle(20)
+    assert not requested(env, rx_tag), "the frame claimed a lane that was not free"
+    env.log.info("frame %d waits for a lane from cycle %d", token + 3, env.cycle)
+    return burst, rx_tag
+
+
+async def host_answered(env, kind, count, limit=100):
+    """Wait for the abort or close answer, at most limit cycles."""
+    start = env.cycle
+    await env.wait_for(lambda: getattr(env, kind + "_done") >= count, limit=limit,
+                       what=f"{kind} answer with acceptances held")
+    env.log.info("%s answered after %d cycles", kind, env.cycle - start)
+
+
+@cocotb.test()
+async def test_abort_other_session_while_frame_waits(dut):
+    """A peer frame waits for a lane whose record the host does not accept, as when the ring is
+    stopped. An abort of an idle session and a close of another burst are answered while every
+    acceptance is held, and the other burst ends. Once the host accepts again, the frame takes
+    its lane and its burst ends with every record."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 3, 30
+    idle_session, other = 9, 12
+    other_burst = Burst(env, tags, other, 60, exchanges=2, avg_slot=2)
+    await other_burst.start()
+    before = env.counters()
+    burst, rx_tag = await frame_waits_lanes_ended(env, tags, session, token)
+    await env.idle(3000)
+    env.abort(idle_session)
+    await host_answered(env, "abort", 1)
+    env.close(other)
+    await host_answered(env, "close", 1)
+    await env.wait_for(lambda: other_burst.ends(), limit=300, what="end of the other burst")
+    assert int(env.core.frame_wait.value) == 1 and not requested(env, rx_tag)
+    release_accepts(env, env.cycle + 2)
+    await burst.wait_local(3)
+    env.close(session)
+    burst.report(token + 3)
+    await env.wait_for(lambda: burst.ends(), what="burst end")
+    await env.idle(20)
+    seen = {r["token"]: r["status"] for r in records_of(env, session)}
+    env.log.info("expected: %d to %d COMPLETE; seen %s", token + 1, token + 3, seen)
+    burst.check({token + 1: "COMPLETE", token + 2: "COMPLETE", token + 3: "COMPLETE"})
+    assert burst.ends()[0]["cycle"] > max(r["cycle"] for r in records_of(env, session))
+    no_change(env, before, "abort and close of other sessions while a frame waits")
+
+
+@cocotb.test()
+async def test_close_while_frame_waits_held(dut):
+    """A peer frame waits for a lane while the host accepts no record, and the scheduler closes
+    the frame's own burst. The close is answered at once, the burst does not end while the
+    frame waits, and once the host accepts again the frame opens its exchange and the burst
+    ends after its record."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 4, 40
+    before = env.counters()
+    burst, rx_tag = await frame_waits_lanes_ended(env, tags, session, token)
+    credits = env.credits
+    env.close(session)
+    await host_answered(env, "close", 1)
+    await env.idle(300)
+    env.log.info("closed while the frame waits: expected no burst end, no credit and no claim; "
+                 "seen ends %s, credits %d, claim %s", burst.ends(), env.credits - credits,
+                 requested(env, rx_tag))
+    assert not burst.ends() and env.credits == credits and not requested(env, rx_tag)
+    release_accepts(env, env.cycle + 2)
+    await burst.wait_local(3)
+    burst.report(token + 3)
+    await env.wait_for(lambda: burst.ends() and env.credits == credits + 2, what="burst end")
+    await env.idle(20)
+    seen = {r["token"]: r["status"] for r in records_of(env, session)}
+    env.log.info("expected: %d to %d COMPLETE, burst end last; seen %s, end at %d", token + 1,
+                 token + 3, seen, burst.ends()[0]["cycle"])
+    burst.check({token + 1: "COMPLETE", token + 2: "COMPLETE", token + 3: "COMPLETE"})
+    assert burst.ends()[0]["cycle"] > max(r["cycle"] for r in records_of(env, session))
+    no_change(env, before, "close while the frame waits, acceptances held")
+
+
+@cocotb.test()
+async def test_abort_own_session_while_frame_waits_held(dut):
+    """A peer frame waits for a lane while the host accepts no record, and the host aborts the
+    frame's own session. The abort is answered at once and discards the frame, counted once as
+    no_burst. A new burst of the session, opened before any record is accepted, never takes
+    the frame, and the aborted burst gives back its credits with no OUT_BURST_END."""
+    env = await setup(dut)
+    tags = Tags()
+    session, token = 5, 50
+    before = env.counters()
+    burst, rx_tag = await frame_waits_lanes_ended(env, tags, session, token)
+    env.abort(session)
+    await host_answered(env, "abort", 1)
+    await env.idle(20)
+    change = counter_change(env, before)
+    env.log.info("aborted while the frame waits: expected the frame discarded as no_burst; seen "
+                 "frame register %d, counters %s", int(env.core.frame_wait.value), change)
+    assert int(env.core.frame_wait.value) == 0 and change["no_burst"] == 1, change
+    fresh = Burst(env, tags, session, token + 10, exchanges=1, avg_slot=2)
+    env.open(session, fresh.token, role=1, exchanges=1, avg_slot=2, burst_seq=9, gen=1)
+    env.txd(session, fresh.token, tags(), status=TXS_ACKED, delay=1)
+    await env.idle(40)
+    fresh.frame(token + 13)
+    await env.wait_for(lambda: any(o["token"] == token + 13 and o["kind"] == OUT_NEXT
+                                   for o in env.outcomes), what="local outcome in the new burst")
+    release_accepts(env, env.cycle + 2)
+    env.close(session)
+    fresh.report(token + 13)
+    await env.wait_for(lambda: fresh.ends() and env.credits == 4, what="new burst end")
+    await env.idle(200)
+    change = counter_change(env, before)
+    seen = [(r["token"], r["status"], r["burst_seq"]) for r in records_of(env, session)]
+    env.log.info("expected: %d and %d COMPLETE in burst 0, %d COMPLETE in burst 9, one burst end "
+                 "(generation 1), credits 2 and 2; seen records %s, ends %s, credits %s, "
+                 "counters %s", token + 1, token + 2, token + 13, seen,
+                 [(o["token"], o["gen"]) for o in fresh.ends()], env.credit_log, change)
+    assert not requested(env, rx_tag), "the discarded frame claimed its tag"
+    assert not [r for r in records_of(env, session) if r["token"] == token + 3], seen
+    burst.check({token + 1: "COMPLETE", token + 2: "COMPLETE"})
+    fresh.check({token + 13: "COMPLETE"})
+    assert [(o["token"], o["gen"]) for o in fresh.ends()] == [(fresh.token, 1)]
+    assert [count for _, count in env.credit_log] == [2, 2], env.credit_log
+    assert change["no_burst"] == 1 and sum(change.values()) == 1, change
 
 
 @cocotb.test()
