@@ -12,8 +12,9 @@ const
   -- Rules of the pipeline under test
   EARLY_ISSUE: false;    -- the next pass may issue in the act cycle of the pass before
   ONE_CANDIDATE: false;  -- a report pass reads only the older report-awaiting slot
-  LANE_RECHECK: true;    -- a waiting frame's lane pass checks again that the burst is open
-  CLOSE_WAITS_FRAME: true; -- a close waits while a peer frame waits for its lane
+  LANE_RECHECK: false;   -- a waiting frame's lane pass checks again that the burst is open
+  CLOSE_WAITS_FRAME: false; -- a close waits while a peer frame waits for its lane
+  END_WAITS_FRAME: true; -- a closed burst does not end while a peer frame waits for its lane
   FRAME_ORDER: true;     -- check that a frame taken before the close opens its exchange
   DROP_FOLLOWED: false;  -- a drop pass ends the older exchange even when its follow-up has arrived
   LANE_BY_TABLE: false;  -- the lane pass takes the lane no open exchange uses, the primary when none is
@@ -437,7 +438,8 @@ begin
         fl[lane].txd_seen := true;
         fl[lane].txc := CL_REQ;
         fl[lane].due := false;
-      elsif w.bv & live & !closed & (rb0.count = 0 | pev.fid > rb0.newest) then
+      elsif w.bv & live & (!closed | END_WAITS_FRAME & fr_v) &
+            (rb0.count = 0 | pev.fid > rb0.newest) then
         -- an acknowledgment that overtook its frame waits in the burst
         ackv := true;
         nb1.ack := pev.fid;
@@ -512,6 +514,7 @@ begin
       wr0 := true;
     endif;
   case P_CLOSE:
+    cover "the close is taken while a frame waits for its lane" fr_v;
     if w.bv & fl[0].busy then
       closed := true;
       fl[0].chk := true;
@@ -532,7 +535,8 @@ begin
           fl[k].out_pend := true;
           fl[k].due := false;
         endif;
-      elsif k = 0 & closed & !fl[0].finish & !fl[0].active & !fl[1].active then
+      elsif k = 0 & closed & !fl[0].finish & !fl[0].active & !fl[1].active &
+            !(END_WAITS_FRAME & fr_v) then
         row[0].xs := XS_END;
         row[0].fid := 0;
         row[0].status := ST_COMPLETE;
