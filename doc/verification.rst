@@ -2583,16 +2583,20 @@ with its reason. Failing tests stay in the suite and are listed in
      - One shared output stage would serve both. It was left as it is
        because the change needs the IFFT and top-level suites and a
        synthesis run again.
-   * - While a peer frame waits in the frame register, RX events, aborts
-       and closes of every session wait too
+   * - While a peer frame waits in the frame register, the RX events of
+       every session wait too
      - The frame register holds one frame, and the RX port is not ordered
        by session, so a frame that waits for its lane holds the RX events
        behind it. The wait ends when an exchange of its burst ends and that
-       lane's record is accepted, which can take an exchange timeout and as
-       long as the host holds records. A host that waits for
-       ``abort_ready`` before it accepts records would therefore deadlock
-       the block. The pipeline model holds one session and cannot show
-       this. Found by reading the design, not by a test.
+       lane's record is accepted, or when its session is aborted, so with
+       the ring stopped it lasts until the host lets the ring take records
+       again. Exchanges of other sessions can time out meanwhile. TX-done
+       events go on, so more than two acknowledgments of one burst can
+       overtake their frames, and an exchange whose acknowledgment is pushed
+       out ends ``TIMEOUT``. The random initiator unit test met this and now
+       sends a peer frame only after the matcher has taken the one before.
+       Aborts and closes go on, so no command of the scheduler waits in the
+       matcher for a record to be accepted.
    * - The lane rule's tests also pass on the RTL before the frame register
      - ``test_lane_takes_free_secondary``,
        ``test_frame_waits_both_lanes_undelivered``,

@@ -88,7 +88,8 @@ saturate at 65,535 (Counters in the host interface section).
      - events and follow-ups with a newer token that matches no live exchange
    * - ``no_burst``
      - peer frames with no live burst, after the close, or beyond the burst's
-       exchange count
+       exchange count, and a frame that waits for its lane when its session
+       is aborted
    * - ``join_unmatched``
      - join answers that match no open claim of the slot they name
    * - ``protocol``
@@ -434,8 +435,12 @@ token as usual. Without one it ends ``TIMEOUT``, or ``NO_REPORT`` if it is
 the older of two open exchanges when the next frame opens.
 
 The scheduler closes the burst with ``close_valid``. The matcher then opens
-no more exchanges for it. When the burst is closed and both lanes are free,
-the matcher gives ``OUT_BURST_END`` and then returns the two credits.
+no more exchanges for it, except for a peer frame taken before the close
+that still waits for its lane (see Pipeline). That frame opens its exchange
+when a lane frees, and an acknowledgment that overtakes it is still kept.
+When the burst is closed, both lanes are free and no frame of the burst
+waits, the matcher gives ``OUT_BURST_END`` and then returns the two
+credits.
 
 Classification
 ^^^^^^^^^^^^^^
@@ -515,6 +520,13 @@ Opens reach the table before an abort, so an open given in the same cycle as
 re-targets its slot first). The scheduler must not open the session again
 before ``abort_ready``. ``close_valid`` and ``close_ready`` follow the same
 rule.
+
+An abort or a close never waits for a peer frame in the frame register, or
+for the host to accept a record, so it is answered within the passes above
+even while the ring is stopped. A frame that waits for its lane when its own
+session is aborted is discarded in the abort's last pass and counted as
+``no_burst``. It claims nothing and gives no record, and a burst that the
+scheduler opens for the session after ``abort_ready`` never takes it.
 
 The scheduler may open the session again once ``abort_ready`` has come,
 while the aborted slots still wait for their records and their acceptance.
@@ -782,8 +794,8 @@ Commands issue in this order, the first that waits winning.
      - the open queue's head is loaded
      - one, two for a new burst (primary, then secondary)
    * - abort, close
-     - ``abort_valid`` or ``close_valid``, no open waits in the queue or is
-       given, and no peer frame waits in the frame register
+     - ``abort_valid`` or ``close_valid``, and no open waits in the queue or
+       is given
      - four for an abort (``xslot``, ``rslot0``, ``rslot1``, burst), one for
        a close
    * - retirement
@@ -866,19 +878,21 @@ no end outcome, retires by a pass.
 A command waits in stage 0, and its port's ready stays low, in these cases.
 
 * A pass has issued and has not yet reached ``S + 1`` of its act.
-* An abort or a close waits while an open is queued or given, and while a
-  peer frame waits in the frame register.
+* An abort or a close waits while an open is queued or given.
 * An RX event that carries a follow-up waits while the previous follow-up's
   stamps are still being written.
 * An RX event waits while a peer frame waits in the frame register. TX-done
-  events and every other command go on meanwhile, so an acknowledgment that
-  the older exchange still needs is taken.
+  events, aborts, closes and every other command go on meanwhile, so an
+  acknowledgment that the older exchange still needs is taken.
 * The reset sweep of the session table runs.
 
 A frame waits in the frame register until an exchange of its burst ends and
-that lane's record is accepted, so the wait, and an abort or a close behind
-it, lasts at most the exchange timeout and its lateness bound plus the time
-the host takes to accept the record.
+that lane's record is accepted, or until its session is aborted. The wait,
+and that of every RX event behind it, lasts at most the exchange timeout and
+its lateness bound plus the time the host takes to accept the record. No
+command of the scheduler waits for it. Because TX-done events go on meanwhile,
+more than two acknowledgments of one burst can overtake their frames, and
+the oldest is then pushed out (see Initiator burst).
 
 MAC events therefore take at least three cycles each, six for a report, and a
 peer frame takes up to fourteen (report, drop and lane passes).
@@ -910,9 +924,9 @@ pass, a drop pass when two exchanges are open and the older has no
 follow-up, and a lane pass. The lane pass takes the lane that holds no open
 exchange and has its exchange-present flag clear, the primary when both do.
 While no lane qualifies the frame waits in the frame register, and TX-done
-events go on meanwhile. The model also holds the join request port, the join
-answers, the emitter's averaging transfers and records with their floor
-answers, the host's acceptance and the outcome register.
+events and the close go on meanwhile. The model also holds the join request
+port, the join answers, the emitter's averaging transfers and records with
+their floor answers, the host's acceptance and the outcome register.
 
 The model's pass timings are those of an earlier form of the table Reads of
 a pass, in which every pass read the two burst rows of its slot and acted a
@@ -970,9 +984,9 @@ frame that waits while both lanes hold ended exchanges, such an exchange
 ending ``COMPLETE`` at its joins and ending ``TIMEOUT`` while the frame
 waits, a waiting frame that takes its lane and one that takes the
 secondary, a frame that takes the secondary while the primary holds an
-ended exchange, both lanes retiring in consecutive passes, and a sweep
-check that ends an exchange. ``run.sh`` fails a run in which a cover
-statement is never reached.
+ended exchange, both lanes retiring in consecutive passes, a close taken
+while a frame waits, and a sweep check that ends an exchange. ``run.sh``
+fails a run in which a cover statement is never reached.
 
 The model leaves out the responder role, other sessions and slots (one pass
 runs at a time, so another session's pass only delays this one), aborts, the
@@ -998,6 +1012,22 @@ table shows. The unit tests cover what the model leaves out.
      - Time
      - Result
    * - as shipped
+     - 2
+     - 40,328,829
+     - 263 s
+     - no error
+   * - ``END_WAITS_FRAME`` false
+     - 2
+     - about 21,660,000
+     - 137 s
+     - burst end before an exchange ended
+   * - ``LANE_RECHECK`` true
+     - 2
+     - about 28,290,000
+     - 189 s
+     - burst end before an exchange ended
+   * - ``CLOSE_WAITS_FRAME`` and ``LANE_RECHECK`` true, without
+       ``END_WAITS_FRAME``
      - 2
      - 22,001,009
      - 200 s
@@ -1027,15 +1057,11 @@ table shows. The unit tests cover what the model leaves out.
      - about 928,000
      - 7 s
      - report taken but never matched to its exchange
-   * - ``CLOSE_WAITS_FRAME`` false
+   * - ``CLOSE_WAITS_FRAME`` false and ``LANE_RECHECK`` true, without
+       ``END_WAITS_FRAME``
      - 2
      - about 18,600,000
      - 170 s
-     - burst end before an exchange ended
-   * - ``CLOSE_WAITS_FRAME`` and ``LANE_RECHECK`` false
-     - 2
-     - about 1,155,000
-     - 10 s
      - burst end before an exchange ended
    * - ``TXD_WHILE_WAIT`` and ``WAIT_TIMEOUTS`` false
      - 2
@@ -1056,13 +1082,16 @@ table shows. The unit tests cover what the model leaves out.
 
 The runs were made on a machine shared with other jobs, and each time is the
 check alone. Generating and compiling a verifier takes another 15 to 60
-seconds. The last two rows were run on the model before the exchange
-timeout, the kept followed exchange and the lane choice were added, and
-have not been run since. The other runs were made with the constants
-changed in a copy of the model. A run that stops at an error explores a
-slightly different number of states on each run with two threads.
-``MODEL_THREADS=2 make model`` took 3 minutes 55 seconds in all, the
-exchange model included, and its check of the shipped model took 170 s.
+seconds. The first three rows were run on the current model. The rows from
+the fourth on were run on an earlier model, which had no
+``END_WAITS_FRAME`` and shipped with the close waiting for a waiting frame
+(the fourth row), and have not been run since. The last two rows were run
+on a model before the exchange timeout, the kept followed exchange and the
+lane choice were added. The other runs were made with the constants changed in a copy of the
+model. A run that stops at an error explores a slightly different number of
+states on each run with two threads. ``MODEL_THREADS=2 make model`` took 3
+minutes 55 seconds in all, the exchange model included, when the model
+still let the close wait, and has not been timed since.
 
 .. list-table:: Model findings
    :header-rows: 1
@@ -1076,16 +1105,23 @@ exchange model included, and its check of the shipped model took 170 s.
        ahead of the frame's lane pass, finds the burst closed and both lanes
        free,
        and gives ``OUT_BURST_END`` while the frame still waits
-       (``CLOSE_WAITS_FRAME`` false). If the lane pass then checks the close
+       (``END_WAITS_FRAME`` false). If the lane pass then checks the close
        again (``LANE_RECHECK``), a frame that the matcher took before the
        close is dropped. If it does not, the frame opens an exchange in a
        burst that has ended and whose credits have gone back.
-     - A close waits while a peer frame waits in the frame register, as it
-       waits while an open is queued, so a frame taken before the close
-       opens its exchange and the burst ends after it. An abort waits the
-       same way. The rule must be added to the list of cases in which a
-       command waits in stage 0.
-     - ``test_close_while_frame_waits``, ``test_abort_while_frame_waits``
+     - The close is taken at once, and the check that ends the burst leaves
+       it alone while a frame of the burst waits in the frame register. The
+       frame's lane pass does not check the close, so a frame taken before
+       the close opens its exchange and the burst ends after it. A close or
+       an abort that waited for the frame instead (``CLOSE_WAITS_FRAME``)
+       would wait for the host to accept a record, which hangs the host port
+       while the ring is stopped. An abort of the frame's session discards
+       the frame, which the model does not hold.
+     - ``test_close_while_frame_waits``,
+       ``test_close_while_frame_waits_held``,
+       ``test_abort_while_frame_waits``,
+       ``test_abort_own_session_while_frame_waits_held``,
+       ``test_abort_other_session_while_frame_waits``
    * - A pass that issues in the act cycle of the pass before it reads the
        session row before that act's write (``EARLY_ISSUE`` true). This is
        finding C1 of the design review, and the same holds for the burst

@@ -97,7 +97,8 @@ They show in the matcher's exchange rules too (the matcher section of
   `NO_REPORT`; the next frame waits until an exchange ends and its lane is
   free;
 - a peer frame that waits for its lane waits in a register with `rx.ready`
-  low, while TX-done events and the other commands go on;
+  low, while TX-done events, aborts, closes and the other commands go on, and
+  an abort of its session discards it as `no_burst`;
 - a frame takes a lane that holds no open exchange and whose last record is
   accepted, the primary when both qualify.
 
