@@ -1103,8 +1103,7 @@ still let the close wait, and has not been timed since.
        waits in the frame register for a lane. When the lanes retire, the
        last retirement sets the primary's check, and the check pass goes
        ahead of the frame's lane pass, finds the burst closed and both lanes
-       free,
-       and gives ``OUT_BURST_END`` while the frame still waits
+       free, and gives ``OUT_BURST_END`` while the frame still waits
        (``END_WAITS_FRAME`` false). If the lane pass then checks the close
        again (``LANE_RECHECK``), a frame that the matcher took before the
        close is dropped. If it does not, the frame opens an exchange in a
@@ -1116,7 +1115,7 @@ still let the close wait, and has not been timed since.
        an abort that waited for the frame instead (``CLOSE_WAITS_FRAME``)
        would wait for the host to accept a record, which hangs the host port
        while the ring is stopped. An abort of the frame's session discards
-       the frame, which the model does not hold.
+       the frame (the model holds no aborts).
      - ``test_close_while_frame_waits``,
        ``test_close_while_frame_waits_held``,
        ``test_abort_while_frame_waits``,
