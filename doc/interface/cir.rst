@@ -211,10 +211,10 @@ Threshold
 
       T_noise = floor(noise_pwr * noise_k / 2^12)
       T_peak  = floor(peak_pwr * peak_f / 2^16)
-      T       = max(T_noise, T_peak)
+      T       = max(T_noise, T_peak, 1)
 
-   A sample crosses when ``P[i] >= T``. T is not saturated, so T above
-   2^24 - 1 is never crossed.
+   A sample crosses when ``P[i] >= T``, so a sample of power 0 never
+   crosses. T is not saturated, so T above 2^24 - 1 is never crossed.
 
 Search window
    The window length is ``W' = min(max(window, 1), N)`` and its first index
@@ -224,8 +224,8 @@ Search window
 
 Crossing
    ``qc`` is the smallest position whose sample crosses. If none crosses
-   (only possible when ``T > peak_pwr``), the chain has no first path and is
-   not credible.
+   (only possible when ``T > peak_pwr``, and always when ``peak_pwr`` is 0),
+   the chain has no first path and is not credible.
 
 Local peak
    ``ql`` is the smallest position ``q`` from ``qc`` onward that satisfies
