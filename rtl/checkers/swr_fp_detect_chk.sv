@@ -104,6 +104,10 @@ module swr_fp_detect_chk
       out_data.peak_idx >= out_data.cross_idx &&
       out_data.flags.wrapped == (out_data.cross_idx < 0));
 
+  // The threshold is at least 1, so a credible first path has power
+  a_credible_has_power :
+  assert property (out_valid && out_data.credible |-> out_data.fp_pwr != '0);
+
   a_no_new_chain_while_offering :
   assert property (out_valid |-> !release_chain);
 

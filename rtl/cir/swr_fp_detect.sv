@@ -229,13 +229,17 @@ module swr_fp_detect
 
   // Form the threshold
   logic [THRESH_W-1:0] thresh;
+  logic [THRESH_W-1:0] noise_thresh;
   logic [THRESH_W-1:0] peak_thresh;
 
-  assign peak_thresh = THRESH_W'(mult_result >>> 16);
+  assign noise_thresh = THRESH_W'(mult_result >>> 12);
+  assign peak_thresh  = THRESH_W'(mult_result >>> 16);
 
+  // Hold the threshold at 1 or more, so that a sample of power 0 never crosses and a
+  // chain of zero power has no first path
   always_ff @(posedge clk) begin
     if (state == S_MUL_NOISE && mult_ready) begin
-      thresh <= THRESH_W'(mult_result >>> 12);
+      thresh <= {noise_thresh[THRESH_W-1:1], noise_thresh[0] || (noise_thresh[THRESH_W-1:1] == '0)};
     end
     if (state == S_MUL_PEAK && mult_ready && peak_thresh > thresh) begin
       thresh <= peak_thresh;

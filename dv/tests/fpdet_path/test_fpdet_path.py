@@ -167,6 +167,25 @@ class Bench:
         return got, summaries
 
 
+    async def send(self, chains, log2n, cfg, rx_cal, tag=5, bw=2, timeout=200000):
+        """Send chains and return the detector's result, without the model."""
+        self.configure(cfg, rx_cal)
+        count = len(self.results)
+        for position, chain in enumerate(chains):
+            await self.driver.send_chain(chain["re"], chain["im"], log2n, order=chain.get("order"),
+                                         tag=tag, bw=bw, chain=chain.get("chain", position),
+                                         last_chain=position == len(chains) - 1)
+        for _ in range(timeout):
+            if len(self.results) > count:
+                break
+            await FallingEdge(self.dut.clk)
+        assert len(self.results) == count + 1, "no result from the detector"
+        block = (1 << log2n) // 64
+        for reads in self.chain_reads[-len(chains):]:
+            assert reads <= 2 * block + 18, f"{reads} power reads for block size {block}"
+        return self.results[-1]
+
+
 def chain_of(bench, log2n, paths, noise_rms=40.0, peak_amp=60000.0, **extra):
     re, im = synth_cir(bench.nprng, log2n, paths, noise_rms=noise_rms, peak_amp=peak_amp)
     order = list(range(1 << log2n))
@@ -272,6 +291,52 @@ async def fpdet_undetectable(dut):
     got, _ = await bench.measure(chains, log2n, tail_cfg(log2n, min_snr=255), [0] * 16)
     assert got["credible"] == 0 and got["cross_idx"] == 0 and got["snr"] == 0
     dut._log.info("undetectable first paths give invalid results")
+
+
+# Detector registers at their reset values
+RESET_CFG = dict(DEFAULT_CFG, noise_k=4096, peak_f=8231, window=64, precursor=64, min_snr=27,
+                 tail_start=512, tail_log2len=8)
+
+
+def quiet_chain(bench, log2n, amplitude):
+    """A chain whose every sample squares to a power word of 0."""
+    n = 1 << log2n
+    re = [bench.rng.randint(-amplitude, amplitude) for _ in range(n)]
+    im = [bench.rng.randint(-amplitude, amplitude) for _ in range(n)]
+    order = list(range(n))
+    bench.rng.shuffle(order)
+    return dict(re=re, im=im, order=order)
+
+
+@cocotb.test()
+async def fpdet_zero_power(dut):
+    """Chains whose every power word is 0 have no first path, at the registers' reset values."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    log2n = 10
+    cases = (("all-zero tones", 0), ("noise below one power LSB", 22))
+    for label, amplitude in cases:
+        chains = [quiet_chain(bench, log2n, amplitude) for _ in range(4)]
+        assert all(re * re + im * im < 1024 for chain in chains
+                   for re, im in zip(chain["re"], chain["im"]))
+        got = await bench.send(chains, log2n, RESET_CFG, [0] * 16)
+        dut._log.info("%s on every chain: credible %d, crossing %d, snr %d", label,
+                      got["credible"], got["cross_idx"], got["snr"])
+        assert got["credible"] == 0 and got["no_credible"] == 1, f"{label}: {got}"
+        assert got["cross_idx"] == 0 and got["peak_idx"] == 0 and got["snr"] == 0
+        assert got["fp_pwr"] == 0 and got["los_ratio"] == 0 and got["integrity"] == 0
+
+    # a real path on chain 2 alone must win over the silent chains around it
+    chains = [quiet_chain(bench, log2n, 0), quiet_chain(bench, log2n, 22),
+              chain_of(bench, log2n, [(9.0, 0, 0.7)], noise_rms=30.0), quiet_chain(bench, log2n, 0)]
+    got = await bench.send(chains, log2n, RESET_CFG, [0] * 16)
+    summary = summarize(list(zip(chains[2]["re"], chains[2]["im"])), log2n, RESET_CFG["tail_start"],
+                        RESET_CFG["tail_log2len"], tag=5, bw=2, chain=2, last_chain=True)
+    alone = detect_measurement([summary], RESET_CFG, [0] * 16)
+    for key in FIELDS:
+        assert got[key] == int(getattr(alone, key)), f"{key}: got {got[key]}, chain 2 alone gives {getattr(alone, key)}"
+    dut._log.info("silent chains left out, chain %d credible at crossing %d", got["chain"],
+                  got["cross_idx"])
 
 
 @cocotb.test()
