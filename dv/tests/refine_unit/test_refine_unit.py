@@ -344,6 +344,31 @@ async def test_calibration_offset(dut):
 
 
 @cocotb.test()
+async def test_calibration_extremes(dut):
+    """Calibration differences of +/-65,535 ps at every bandwidth move the window exactly"""
+    await setup(dut)
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 5)
+    cross = 40
+    for bw in range(4):
+        for best_cal, detector_cal in ((32767, -32768), (-32768, 32767)):
+            rx_cal = [0] * 16
+            rx_cal[4 * 1 + bw] = detector_cal
+            rx_cal[4 * 3 + bw] = best_cal
+            set_cal(dut, rx_cal)
+            offset = cal_offset(rx_cal, 3, 1, bw)
+            delay = cross + 0.3 + offset / 1024
+            blocks = tone_map.blocks(tone_map.spectrum([(delay, 0.6 - 0.8j)]))
+            meas = Measurement(tone_map, blocks, cross=cross, bw=bw, det_chain=1, best_chain=3,
+                               map_index=5)
+            label = f"bw {bw}, difference {best_cal - detector_cal}"
+            dut._log.info("%s: offset %d/1024 sample, crossing %d", label, offset, cross)
+            result, _, _ = await run(dut, meas)
+            valid, position = check_fitted(dut, meas, result, offset=offset, label=label)
+            assert valid and abs(position / 1024 - delay) < 0.02, f"{label}: first path at {position}"
+
+
+@cocotb.test()
 async def test_pulse_window(dut):
     """Host reads and writes of the pulse tables, and refused requests"""
     await setup(dut)
@@ -593,3 +618,4 @@ async def test_exponent_alignment_and_silence(dut):
     result, _, fit_cycles = await run(dut, meas)
     check_fitted(dut, meas, result, label="zeros")
     dut._log.info("zero response: valid %d, %d fit cycles", result["ok"], fit_cycles)
+
