@@ -44,6 +44,7 @@ module swr_refine_fit
   localparam int unsigned ROUND_MOVES = 1;
   localparam int unsigned SETTLE = 16;
   localparam int unsigned SCAN_POINTS = 32;
+  localparam int unsigned SCAN_FIRST = 2;
   localparam int unsigned SCAN_GROUPS = (SCAN_POINTS + SLOTS - 1) / SLOTS;
   localparam int unsigned ORDER_SHIFT = 10;
   localparam int unsigned DIV_BITS = 24;
@@ -452,11 +453,11 @@ module swr_refine_fit
             refits <= '0;
             scan_group <= '0;
             best_power <= '0;
-            scan_best <= PT_W'(2);
+            scan_best <= PT_W'(SCAN_FIRST);
             refit <= 1'b0;
             group_mask <= '1;
             for (int s = 0; s < SLOTS; s++) begin
-              point[s] <= PT_W'(2 + 4 * s);
+              point[s] <= PT_W'(SCAN_FIRST + 4 * s);
             end
             state <= S_SCAN;
           end
@@ -631,11 +632,11 @@ module swr_refine_fit
             end else begin
               scan_group <= '0;
               best_power <= '0;
-              scan_best <= '0;
+              scan_best <= PT_W'(SCAN_FIRST);
               refit <= 1'b0;
               group_mask <= '1;
               for (int s = 0; s < SLOTS; s++) begin
-                point[s] <= PT_W'(2 + 4 * s);
+                point[s] <= PT_W'(SCAN_FIRST + 4 * s);
               end
               state <= S_SCAN;
             end

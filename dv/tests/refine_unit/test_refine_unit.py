@@ -619,3 +619,21 @@ async def test_exponent_alignment_and_silence(dut):
     check_fitted(dut, meas, result, label="zeros")
     dut._log.info("zero response: valid %d, %d fit cycles", result["ok"], fit_cycles)
 
+
+@cocotb.test()
+async def test_scan_ties(dut):
+    """A zero response ties every scan point, so every scan takes fine point 2"""
+    await setup(dut)
+    dut.cfg_fit_tol.value = 255
+    tone_map = Setup(log2n=8)
+    await load_table(dut, tone_map.words, 3)
+    silent = [([(0, 0)] * tone_map.n, 0) for _ in range(8)]
+    for cross in (4, 9):
+        meas = Measurement(tone_map, silent, cross=cross)
+        result, _, fit_cycles = await run(dut, meas)
+        base = cross - 4
+        dut._log.info("crossing %d: first path at %d/1024, %d fit cycles", cross,
+                      result["fp_pos"], fit_cycles)
+        assert result["ok"] == 1 and result["fp_pos"] == base * 1024 + 2 * 128, (
+            f"first path at {result['fp_pos']}, expected fine point 2 of base {base}")
+        check_fitted(dut, meas, result, fit_tol=255, label=f"zeros at crossing {cross}")
