@@ -35,11 +35,11 @@ module swr_refine
   localparam int unsigned SCALE_W = 19;
   localparam int unsigned PROD_W = DIFF_W + SCALE_W + 1;
   localparam int unsigned HIGH_W = SCALE_W + 2;
-  localparam int unsigned BW_SHIFT_MAX = (1 << BW_W) - 1;
-  localparam int unsigned SCALED_W = PROD_W + BW_SHIFT_MAX;
+  localparam int unsigned ROUND_W = PROD_W + 1;
   localparam int unsigned POS_W = 26;
   localparam int unsigned BASE_W = POS_W - FP_FRAC_W;
   localparam int unsigned CAL_SHIFT = 24;
+  localparam int unsigned CAL_SHIFT_W = $clog2(CAL_SHIFT + 1);
   localparam logic [SCALE_W-1:0] CAL_SCALE = SCALE_W'(343597);
   localparam int unsigned BEXP_D_W = BEXP_W + 1;
   localparam int unsigned CAL_BIT_W = $clog2(DIFF_W);
@@ -96,7 +96,8 @@ module swr_refine
   logic signed [HIGH_W-1:0] cal_term;
   logic signed [HIGH_W-1:0] cal_sum;
   logic signed [PROD_W-1:0] cal_prod;
-  logic signed [SCALED_W-1:0] cal_scaled;
+  logic [CAL_SHIFT_W-1:0] cal_right;
+  logic signed [ROUND_W-1:0] cal_round;
   logic [CAL_BIT_W-1:0] cal_bit;
   logic signed [DIFF_W-1:0] cal_next;
   logic signed [POS_W-1:0] offset;
@@ -128,9 +129,10 @@ module swr_refine
   assign cal_sum = cal_high + cal_term;
   assign cal_prod = {cal_high[PROD_W-DIFF_W-1:0], cal_diff};
 
-  // Scale by the bandwidth in a width that holds the largest shift, so that no
-  // legal difference wraps
-  assign cal_scaled = {{BW_SHIFT_MAX{cal_prod[PROD_W-1]}}, cal_prod} <<< first_bw;
+  // Round and shift right by 24 - bw rather than scale the product up by 2^bw, so that
+  // the sum needs one bit more than the product at every bandwidth and never wraps
+  assign cal_right = CAL_SHIFT_W'(CAL_SHIFT) - CAL_SHIFT_W'(first_bw);
+  assign cal_round = ROUND_W'(cal_prod) + (ROUND_W'(1) << (cal_right - 1'b1));
 
   // Multiply the difference by the constant, low bit first with the sign bit's
   // weight negative; the product's low half shifts into the difference register
@@ -159,7 +161,7 @@ module swr_refine
         cal_bit  <= cal_bit + 1'b1;
       end
       T_OFFSET: begin
-        offset <= POS_W'((cal_scaled + SCALED_W'(1 << (CAL_SHIFT - 1))) >>> CAL_SHIFT);
+        offset <= POS_W'(cal_round >>> cal_right);
       end
       T_XREF: begin
         xref <= (POS_W'(first_cross) <<< FP_FRAC_W) + offset;
