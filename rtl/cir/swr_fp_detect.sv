@@ -239,7 +239,7 @@ module swr_fp_detect
   // chain of zero power has no first path
   always_ff @(posedge clk) begin
     if (state == S_MUL_NOISE && mult_ready) begin
-      thresh <= {noise_thresh[THRESH_W-1:1], noise_thresh[0] || (noise_thresh[THRESH_W-1:1] == '0)};
+      thresh <= (noise_thresh == '0) ? THRESH_W'(1) : noise_thresh;
     end
     if (state == S_MUL_PEAK && mult_ready && peak_thresh > thresh) begin
       thresh <= peak_thresh;
