@@ -27,6 +27,8 @@ module swr_host_chk
     input logic         m_axi_wready,
     input logic [127:0] m_axi_wdata,
     input logic         m_axi_wlast,
+    input logic         ring_error,
+    input logic         ring_error_rsp,
 
     // Windows
     input logic        sweep_busy,
@@ -100,6 +102,14 @@ module swr_host_chk
       m_axi_wlast
   ))
   else $error("host: ring data dropped or changed before WREADY");
+
+  // An error response stops new bursts from its own cycle until the error is cleared
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !$past(
+      m_axi_awvalid
+  ) |-> !$past(
+      ring_error || ring_error_rsp
+  ))
+  else $error("host: ring burst started after an error response");
 
   // Window requests: one at a time, held until acknowledged, none during the sweep
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_req))
@@ -208,6 +218,8 @@ bind swr_host swr_host_chk u_host_chk (
     .m_axi_wready  (m_axi_wready),
     .m_axi_wdata   (m_axi_wdata),
     .m_axi_wlast   (m_axi_wlast),
+    .ring_error    (ring_error),
+    .ring_error_rsp(ring_error_rsp),
     .sweep_busy    (sweep_busy),
     .win_req       ({pulse_win.req, tone_win.req, sess_win.req}),
     .win_ack       ({pulse_win.ack, tone_win.ack, sess_win.ack}),

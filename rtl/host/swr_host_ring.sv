@@ -117,7 +117,8 @@ module swr_host_ring
   assign slot_free = next_slot != rd_index;
   assign bursting = awvalid_q || beat_state_q != BEAT_IDLE;
   assign held = tail_q - head_q;
-  assign start = !bursting && enable && !error_q && issue_q != tail_q &&
+  // An error response holds off new bursts from its own cycle on
+  assign start = !bursting && enable && !error_q && !error_rsp && issue_q != tail_q &&
       inflight_q != PTR_W'(BURSTS) && slot_free;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_fire = m_axi_wvalid && m_axi_wready;

@@ -460,6 +460,66 @@ async def test_ring_error(dut):
 
 
 @cocotb.test()
+async def test_ring_error_stops_at_once(dut):
+    """No burst starts in the cycle of an error response or later, with bursts in flight"""
+    host = await start(dut)
+    ring = dut.u_host.g_ring.u_ring
+    failing = {"address": None}
+    original = host.ram._write
+
+    async def faulty_write(address, data):
+        if address == failing["address"]:
+            failing["address"] = None
+            raise IOError("injected")
+        await original(address, data)
+
+    host.ram._write = faulty_write
+    state = {"stopped": False, "awvalid": 0, "met": 0, "late": []}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not value_of(dut.rst_n):
+                state.update(stopped=False, awvalid=0)
+                continue
+            awvalid = value_of(dut.m_axi_awvalid)
+            if awvalid and not state["awvalid"] and state["stopped"]:
+                state["late"].append(host.cycle)
+            state["awvalid"] = awvalid
+            if value_of(ring.error_rsp):
+                waiting = value_of(ring.issue_q) != value_of(ring.tail_q)
+                if waiting and not value_of(ring.bursting) and value_of(ring.slot_free):
+                    state["met"] += 1
+            state["stopped"] = bool(value_of(ring.error_q) or value_of(ring.error_rsp))
+
+    cocotb.start_soon(watch())
+
+    # Hold the responses of two bursts, the first failing, and let them go at every offset
+    # from the third record's arrival
+    for offset in range(14):
+        await host.reset()
+        await arm_ring(host, 4)
+        host.ram.b_channel.pause = True
+        failing["address"] = RING_BASE
+        await host.reserve(3)
+        for number in range(2):
+            host.xrec.send(make_record(env.REC_EXCHANGE, 5, number + 1, host.rng))
+        await host.wait_for(lambda: value_of(ring.inflight_q) == 2 and not value_of(ring.bursting),
+                            limit=200, what="two bursts in flight")
+        host.xrec.send(make_record(env.REC_EXCHANGE, 5, 3, host.rng))
+        await ClockCycles(dut.clk, offset)
+        host.ram.b_channel.pause = False
+        await ClockCycles(dut.clk, 40)
+        status = await host.read32(env.RING_STATUS)
+        assert status & 0x2, f"offset {offset}: no error after the failed burst"
+        assert await host.read32(env.RING_WR_INDEX) == 0
+    dut._log.info("%d error responses met a record ready to start", state["met"])
+    assert state["met"], "no error response arrived in a cycle that could start a burst"
+    assert not state["late"], f"bursts started after an error response, cycles {state['late']}"
+
+
+@cocotb.test()
 async def test_ring_disable_drains(dut):
     """Clearing the enable finishes the bursts in flight and reports idle"""
     host = await start(dut)
@@ -847,3 +907,4 @@ async def test_counter_match_saturation(dut):
     host = await start(dut)
     await ClockCycles(dut.clk, env.COUNT_FIRST_CYCLE)
     await counter_checks.check_match_saturation(host)
+
