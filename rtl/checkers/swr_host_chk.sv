@@ -2,6 +2,7 @@
 
 module swr_host_chk
   import swr_pkg::*;
+  import swr_cfg_pkg::*;
   import swr_reg_pkg::*;
 (
     input logic clk,
@@ -37,6 +38,20 @@ module swr_host_chk
     input logic [ 1:0] win_op,
     input logic [15:0] win_addr,
     input logic [31:0] win_wdata,
+
+    // Calibration window and the host's own table request
+    input logic                           cal_req,
+    input logic                           cal_ack,
+    input logic                           cal_write,
+    input logic [$clog2(CAL_ENTRIES)-1:0] cal_index,
+    input logic [              CAL_W-1:0] cal_wdata,
+    input logic [                    1:0] cal_wstrb,
+    input logic                           table_req,
+    input logic                           table_ack,
+    input logic                           table_write,
+    input logic [             TBL_AW-1:0] table_index,
+    input logic [             TBL_DW-1:0] table_wdata,
+    input logic [             TBL_DW-1:0] table_wmask,
 
     // Records and result space
     input logic         xrec_valid,
@@ -134,6 +149,18 @@ module swr_host_chk
   ))
   else $error("host: window request raised during the initialization sweep");
 
+  // Calibration and table requests hold every field until acknowledged, reads included
+  assert property (@(posedge clk) disable iff (!rst_n) cal_req && !cal_ack |=> cal_req && $stable(
+      {cal_write, cal_index, cal_wdata, cal_wstrb}
+  ))
+  else $error("host: TX calibration request dropped or changed before its acknowledgment");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req && !table_ack |=> table_req && $stable(
+      {table_write, table_index, table_wdata, table_wmask}
+  ))
+  else $error("host: table request dropped or changed before its acknowledgment");
+
   // Record sources keep their offer
   assert property (@(posedge clk) disable iff (!rst_n)
       xrec_valid && !xrec_ready |=> xrec_valid && $stable(
@@ -226,6 +253,18 @@ bind swr_host swr_host_chk u_host_chk (
     .win_op        (win_op),
     .win_addr      (win_addr),
     .win_wdata     (win_wdata),
+    .cal_req       (cal_win.req),
+    .cal_ack       (cal_win.ack),
+    .cal_write     (cal_win.write),
+    .cal_index     (cal_win.index),
+    .cal_wdata     (cal_win.wdata),
+    .cal_wstrb     (cal_win.wstrb),
+    .table_req     (u_table.host_req),
+    .table_ack     (u_table.host_ack),
+    .table_write   (u_table.host_write),
+    .table_index   (u_table.host_index),
+    .table_wdata   (u_table.host_wdata),
+    .table_wmask   (u_table.host_wmask),
     .xrec_valid    (xrec.valid),
     .xrec_ready    (xrec.ready),
     .xrec_data     (xrec.data),

@@ -197,6 +197,7 @@ module swr_host
   win_op_e win_op;
   logic [WIN_AW-1:0] win_addr;
   logic [DATA_W-1:0] win_wdata;
+  logic [3:0] win_wstrb;
 
   logic win_busy;
   logic win_ack;
@@ -370,11 +371,13 @@ module swr_host
     end
   end
 
-  // The holding registers keep the access until it completes, so the request is decoded from them
+  // The holding registers keep the access until it completes, so the request is decoded from
+  // them. A read drives zero data and strobes, because a write's W beat can arrive while it waits.
   assign win_target = win_write_q ? wsel.target : rsel.target;
   assign win_op = win_write_q ? wsel.op : rsel.op;
   assign win_addr = win_write_q ? wsel.addr : rsel.addr;
   assign win_wdata = win_write_q ? w_data_q : '0;
+  assign win_wstrb = win_write_q ? w_strb_q : '0;
 
   assign tone_win.req = win_state_q == WIN_REQ && win_target == TGT_TONE;
   assign pulse_win.req = win_state_q == WIN_REQ && win_target == TGT_PULSE;
@@ -392,8 +395,8 @@ module swr_host
   assign cal_win.req = win_state_q == WIN_REQ && win_target == TGT_CAL;
   assign cal_win.write = win_write_q;
   assign cal_win.index = win_addr[$clog2(CAL_ENTRIES)-1:0];
-  assign cal_win.wdata = w_data_q[CAL_W-1:0];
-  assign cal_win.wstrb = w_strb_q[1:0];
+  assign cal_win.wdata = win_wdata[CAL_W-1:0];
+  assign cal_win.wstrb = win_wstrb[1:0];
 
   // Calibration and tone-map table
   function automatic logic [TBL_DW-1:0] table_word(table_kind_e kind, logic [DATA_W-1:0] value);
@@ -449,8 +452,10 @@ module swr_host
 
   assign table_kind = table_kind_e'(win_addr[TBL_AW+:2]);
   assign table_index = win_addr[TBL_AW-1:0];
-  assign table_strobes = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
-  assign table_wdata = table_word(table_kind, w_data_q);
+  assign table_strobes = {
+    {8{win_wstrb[3]}}, {8{win_wstrb[2]}}, {8{win_wstrb[1]}}, {8{win_wstrb[0]}}
+  };
+  assign table_wdata = table_word(table_kind, win_wdata);
   assign table_wmask = table_word(table_kind, table_strobes);
 
   swr_host_table u_table (

@@ -360,6 +360,7 @@ class HostEnv:
         self.time_seen = {}
         dut.rst_n.value = 0
         dut.sweep_busy.value = 0
+        dut.cal_busy.value = 0
         dut.time_now.value = 0
         dut.time_epoch.value = 0
         dut.unit_events.value = 0

@@ -103,6 +103,15 @@ module `SWR_TB_TOP
     input  logic [31:0] pulse_rdata,
     input  logic        pulse_err,
 
+    // TX calibration port, and a hold on its row accesses as TX events would cause
+    input  logic                           cal_busy,
+    output logic                           cal_req,
+    output logic                           cal_ack,
+    output logic                           cal_write,
+    output logic [$clog2(CAL_ENTRIES)-1:0] cal_index,
+    output logic [              CAL_W-1:0] cal_wdata,
+    output logic [                    1:0] cal_wstrb,
+
     // Table read ports, admission, arrival time, detector and refinement in that order
     input  logic [3:0]             tbl_req,
     input  logic [3:0][TBL_AW-1:0] tbl_index,
@@ -199,8 +208,10 @@ module `SWR_TB_TOP
   end
 
   // TX calibration table behind its port, as the time base keeps it, with every row access
-  // granted at once
+  // granted at once unless held off
   logic cal_read_req;
+  logic cal_read_grant;
+  logic cal_write_grant;
   logic [$clog2(CAL_ENTRIES)-1:0] cal_read_index;
   logic [CAL_W-1:0] cal_read_data;
   logic cal_write_req;
@@ -215,25 +226,34 @@ module `SWR_TB_TOP
       .port       (cal_win.store),
       .read_req   (cal_read_req),
       .read_index (cal_read_index),
-      .read_grant (cal_read_req),
+      .read_grant (cal_read_grant),
       .read_data  (cal_read_data),
       .write_req  (cal_write_req),
       .write_index(cal_write_index),
       .write_data (cal_write_data),
-      .write_grant(cal_write_req),
+      .write_grant(cal_write_grant),
       .written    (cal_written)
   );
 
+  assign cal_read_grant  = cal_read_req && !cal_busy;
+  assign cal_write_grant = cal_write_req && !cal_busy;
+
   always_ff @(posedge clk) begin
-    if (cal_read_req) begin
+    if (cal_read_grant) begin
       cal_read_data <= cal_rows[cal_read_index];
     end
-    if (cal_write_req) begin
+    if (cal_write_grant) begin
       cal_rows[cal_write_index] <= cal_write_data;
     end
   end
 
   // Flatten the unit-side ports
+  assign cal_req = cal_win.req;
+  assign cal_ack = cal_win.ack;
+  assign cal_write = cal_win.write;
+  assign cal_index = cal_win.index;
+  assign cal_wdata = cal_win.wdata;
+  assign cal_wstrb = cal_win.wstrb;
   assign sess_req = sess_win.req;
   assign sess_op = sess_win.op;
   assign sess_addr = sess_win.addr;

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 from cocotbext.axi.axi_channels import AxiBTransaction
 
 import counter_checks
+import handshake_checks
 import host_env as env
 import integ_checks
 from host_env import HostEnv, make_record, value_of
@@ -908,3 +909,9 @@ async def test_counter_match_saturation(dut):
     await ClockCycles(dut.clk, env.COUNT_FIRST_CYCLE)
     await counter_checks.check_match_saturation(host)
 
+
+@cocotb.test()
+async def test_request_hold(dut):
+    """Calibration, table and window reads keep every field while a write's data arrives"""
+    host = await start(dut)
+    await handshake_checks.check_request_hold(host)

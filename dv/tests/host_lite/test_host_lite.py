@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "host_full"))
 
 import counter_checks  # noqa: E402
+import handshake_checks  # noqa: E402
 import host_env as env  # noqa: E402
 import integ_checks  # noqa: E402
 from host_env import HostEnv, make_record, value_of  # noqa: E402
@@ -274,3 +275,10 @@ async def test_lite_counter_read_in_sweep(dut):
     """A counter read in the sweep answers zero, an event in the first cycle is counted"""
     host = await start(dut)
     await counter_checks.check_read_in_sweep(host)
+
+
+@cocotb.test()
+async def test_lite_request_hold(dut):
+    """Calibration, table and window reads keep every field while a write's data arrives"""
+    host = await start(dut)
+    await handshake_checks.check_request_hold(host)
