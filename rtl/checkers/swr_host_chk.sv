@@ -53,6 +53,10 @@ module swr_host_chk
     input logic [             TBL_DW-1:0] table_wdata,
     input logic [             TBL_DW-1:0] table_wmask,
 
+    // Table read ports, admission first
+    input logic [3:0] tbl_gnt,
+    input logic [3:0] tbl_rvalid,
+
     // Records and result space
     input logic         xrec_valid,
     input logic         xrec_ready,
@@ -87,6 +91,19 @@ module swr_host_chk
 
   assert property (@(posedge clk) !rst_n |-> !xrec_ready && !srec_ready && space == '0)
   else $error("host: record port ready or space offered during reset");
+
+  // Nothing is offered while in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("host: AXI4-Lite response valid during reset");
+
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid)
+  else $error("host: ring address or data valid during reset");
+
+  assert property (@(posedge clk) !rst_n |-> win_req == '0 && !cal_req)
+  else $error("host: window request during reset");
+
+  assert property (@(posedge clk) !rst_n |-> tbl_gnt == '0 && tbl_rvalid == '0)
+  else $error("host: table grant or read data during reset");
 
   // Responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -265,6 +282,8 @@ bind swr_host swr_host_chk u_host_chk (
     .table_index   (u_table.host_index),
     .table_wdata   (u_table.host_wdata),
     .table_wmask   (u_table.host_wmask),
+    .tbl_gnt       ({tbl_refine.gnt, tbl_detect.gnt, tbl_toa.gnt, tbl_admit.gnt}),
+    .tbl_rvalid    ({tbl_refine.rvalid, tbl_detect.rvalid, tbl_toa.rvalid, tbl_admit.rvalid}),
     .xrec_valid    (xrec.valid),
     .xrec_ready    (xrec.ready),
     .xrec_data     (xrec.data),

@@ -198,6 +198,7 @@ module swr_host
   logic [WIN_AW-1:0] win_addr;
   logic [DATA_W-1:0] win_wdata;
   logic [3:0] win_wstrb;
+  logic win_request;
 
   logic win_busy;
   logic win_ack;
@@ -226,9 +227,9 @@ module swr_host
   assign s_axil_awready = rst_n && !aw_full_q;
   assign s_axil_wready = rst_n && !w_full_q;
   assign s_axil_arready = rst_n && !ar_full_q;
-  assign s_axil_bvalid = b_valid_q;
+  assign s_axil_bvalid = rst_n && b_valid_q;
   assign s_axil_bresp = b_resp_q;
-  assign s_axil_rvalid = r_valid_q;
+  assign s_axil_rvalid = rst_n && r_valid_q;
   assign s_axil_rresp = r_resp_q;
   assign s_axil_rdata = ~r_data_n_q;
 
@@ -378,10 +379,11 @@ module swr_host
   assign win_addr = win_write_q ? wsel.addr : rsel.addr;
   assign win_wdata = win_write_q ? w_data_q : '0;
   assign win_wstrb = win_write_q ? w_strb_q : '0;
+  assign win_request = rst_n && win_state_q == WIN_REQ;
 
-  assign tone_win.req = win_state_q == WIN_REQ && win_target == TGT_TONE;
-  assign pulse_win.req = win_state_q == WIN_REQ && win_target == TGT_PULSE;
-  assign sess_win.req = win_state_q == WIN_REQ && win_target == TGT_SESSION;
+  assign tone_win.req = win_request && win_target == TGT_TONE;
+  assign pulse_win.req = win_request && win_target == TGT_PULSE;
+  assign sess_win.req = win_request && win_target == TGT_SESSION;
   assign tone_win.op = win_op;
   assign pulse_win.op = win_op;
   assign sess_win.op = win_op;
@@ -392,7 +394,7 @@ module swr_host
   assign pulse_win.wdata = win_wdata;
   assign sess_win.wdata = win_wdata;
 
-  assign cal_win.req = win_state_q == WIN_REQ && win_target == TGT_CAL;
+  assign cal_win.req = win_request && win_target == TGT_CAL;
   assign cal_win.write = win_write_q;
   assign cal_win.index = win_addr[$clog2(CAL_ENTRIES)-1:0];
   assign cal_win.wdata = win_wdata[CAL_W-1:0];
@@ -465,7 +467,7 @@ module swr_host
       .toa       (tbl_toa),
       .detect    (tbl_detect),
       .refine    (tbl_refine),
-      .host_req  (win_state_q == WIN_REQ && win_target == TGT_TABLE),
+      .host_req  (win_request && win_target == TGT_TABLE),
       .host_write(win_write_q),
       .host_index(table_index),
       .host_wdata(table_wdata),

@@ -308,11 +308,11 @@ module swr_host_ring
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = awcache_q;
   assign m_axi_awprot = awprot_q;
-  assign m_axi_awvalid = awvalid_q;
+  assign m_axi_awvalid = rst_n && awvalid_q;
   assign m_axi_wdata = {read_data[LAST_W-1:0], ~beat_n_q};
   assign m_axi_wstrb = '1;
   assign m_axi_wlast = wlast_q;
-  assign m_axi_wvalid = beat_state_q == BEAT_SEND;
+  assign m_axi_wvalid = rst_n && beat_state_q == BEAT_SEND;
   assign m_axi_bready = rst_n;
 
   assign wr_index = wr_index_q;

@@ -45,8 +45,8 @@ module swr_host_table
     end
   end
 
-  // Grant the lowest requesting port. The host waits out the sweep and its own read in flight,
-  // so a request still held in its acknowledge cycle starts no second access.
+  // Grant the lowest requesting port, and none in reset. The host waits out the sweep and its own
+  // read in flight, so a request still held in its acknowledge cycle starts no second access.
   logic [PORTS-1:0] req;
   logic [PORTS-1:0][TBL_AW-1:0] index;
   logic [PORTS-1:0] gnt;
@@ -54,7 +54,7 @@ module swr_host_table
 
   assign req = {
     host_req && !sweeping && !gnt_q[P_HOST], refine.req, detect.req, toa.req, admit.req
-  };
+  } & {PORTS{rst_n}};
   assign index = {host_index, refine.index, detect.index, toa.index, admit.index};
   assign gnt = req & (~req + PORTS'(1));
 
@@ -123,10 +123,10 @@ module swr_host_table
 
   assign read_data = zero_q ? '0 : ram_rdata;
 
-  assign admit.rvalid = gnt_q[0];
-  assign toa.rvalid = gnt_q[1];
-  assign detect.rvalid = gnt_q[2];
-  assign refine.rvalid = gnt_q[3];
+  assign admit.rvalid = rst_n && gnt_q[0];
+  assign toa.rvalid = rst_n && gnt_q[1];
+  assign detect.rvalid = rst_n && gnt_q[2];
+  assign refine.rvalid = rst_n && gnt_q[3];
   assign admit.rdata = read_data;
   assign toa.rdata = read_data;
   assign detect.rdata = read_data;

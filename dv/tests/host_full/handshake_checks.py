@@ -1,10 +1,142 @@
-"""Request-hold checks shared by the AP-full and AP-lite host tests"""
+"""Reset and request-hold checks shared by the AP-full and AP-lite host tests"""
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import host_env as env
-from host_env import value_of
+from host_env import make_record, value_of
+
+# Outputs that must be low in every cycle with rst_n low
+VALIDS_LITE = ("s_axil_bvalid", "s_axil_rvalid", "sess_req", "tone_req", "pulse_req", "cal_req",
+               "tbl_gnt", "tbl_rvalid", "xrec_ready", "srec_ready", "xrec_done_valid")
+VALIDS_FULL = VALIDS_LITE + ("m_axi_awvalid", "m_axi_wvalid")
+
+
+def high_valids(dut, full):
+    """Names of the handshake outputs that are high now"""
+    names = VALIDS_FULL if full else VALIDS_LITE
+    return [name for name in names if value_of(getattr(dut, name))]
+
+
+async def enter_reset_mid_cycle(host):
+    """Drop rst_n between two edges and return the outputs high before the next edge"""
+    dut = host.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    high = high_valids(dut, host.full)
+    await Timer(100, "ps")
+    return high
+
+
+async def leave_reset(host, cycles=4):
+    """Hold reset over a few edges, checking the outputs at each, then release it with the
+    units' table requests dropped"""
+    dut = host.dut
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        high = high_valids(dut, host.full)
+        assert not high, f"{high} high after a reset edge"
+    await FallingEdge(dut.clk)
+    dut.tbl_req.value = 0
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def check_valids_in_reset(host):
+    """Responses, ring bursts, window requests and table reads waiting when rst_n falls"""
+    dut = host.dut
+    full = host.full
+
+    # A ring burst waiting with AWREADY and WREADY low
+    if full:
+        await host.write32(env.RING_SIZE, 5)
+        await host.write32(env.RING_CTRL, 0x31)
+        host.ram.aw_channel.pause = True
+        host.ram.w_channel.pause = True
+        await host.reserve(1)
+        host.xrec.send(make_record(env.REC_EXCHANGE, 4, 1, host.rng))
+        await host.wait_for(lambda: value_of(dut.m_axi_awvalid) and value_of(dut.m_axi_wvalid),
+                            limit=200, what="a ring burst")
+        dut._log.info("ring burst waiting for AWREADY and WREADY")
+
+    # A write response and read data waiting with BREADY and RREADY low
+    host.axil.write_if.b_channel.pause = True
+    host.axil.read_if.r_channel.pause = True
+    # Go to the master directly, as the reset flushes these and they return no response
+    write = cocotb.start_soon(host.axil.write(env.COAL_COUNT, (0x11).to_bytes(4, "little")))
+    read = cocotb.start_soon(host.axil.read(env.ID, 4))
+    await host.wait_for(lambda: value_of(dut.s_axil_bvalid) and value_of(dut.s_axil_rvalid),
+                        limit=200, what="a waiting response")
+    dut._log.info("write response and read data waiting")
+
+    # Units ask the table throughout the reset
+    dut.tbl_req.value = 0b1111
+    dut.tbl_index.value = 0
+    high = await enter_reset_mid_cycle(host)
+    assert not high, f"{high} high in the first cycle with rst_n low"
+    dut._log.info("every valid and ready low as soon as rst_n fell")
+    write.cancel()
+    read.cancel()
+    host.xrec.clear()
+    await leave_reset(host)
+    host.axil.write_if.b_channel.pause = False
+    host.axil.read_if.r_channel.pause = False
+    if full:
+        host.ram.aw_channel.pause = False
+        host.ram.w_channel.pause = False
+
+    # A window read waiting for the unit, then the TX calibration read waiting for its row
+    host.tone.max_delay = 200
+    read = cocotb.start_soon(host.axil.read(env.WIN_TONE + 12, 4))
+    await host.wait_for(lambda: value_of(dut.tone_req), limit=200, what="a window request")
+    high = await enter_reset_mid_cycle(host)
+    assert not high, f"{high} high in the first cycle with rst_n low, window waiting"
+    read.cancel()
+    host.tone.max_delay = 6
+    await leave_reset(host)
+
+    dut.cal_busy.value = 1
+    await ClockCycles(dut.clk, env.TBL_CLEAR_CYCLES)
+    read = cocotb.start_soon(host.axil.read(env.TX_CAL + 8, 4))
+    await host.wait_for(lambda: value_of(dut.cal_req), limit=200, what="a calibration request")
+    high = await enter_reset_mid_cycle(host)
+    assert not high, f"{high} high in the first cycle with rst_n low, calibration waiting"
+    read.cancel()
+    dut.cal_busy.value = 0
+    await leave_reset(host)
+    dut._log.info("window and calibration requests dropped with rst_n")
+
+    # The block works in the first cycles after reset
+    assert await host.read32(env.ID) == 0x53575246
+    assert await host.read32(env.COAL_COUNT) == 8, "a write from before the reset took effect"
+    if full:
+        assert await host.read32(env.RING_CTRL) & 1 == 0, "ring enabled after reset"
+
+
+async def check_power_up_state(host):
+    """State flops that hold a transfer before the first reset edge drive nothing"""
+    dut = host.dut
+    hostunit = dut.u_host
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.tbl_req.value = 0b1111
+
+    # Stand in for the flops' power-up values: responses, a window request, grants, a burst
+    hostunit.b_valid_q.value = 1
+    hostunit.r_valid_q.value = 1
+    hostunit.win_state_q.value = 2
+    hostunit.u_table.gnt_q.value = 0b11111
+    if host.full:
+        hostunit.g_ring.u_ring.awvalid_q.value = 1
+        hostunit.g_ring.u_ring.beat_state_q.value = 2
+    await ReadOnly()
+    high = high_valids(dut, host.full)
+    assert not high, f"{high} high from power-up state with rst_n low"
+    await leave_reset(host)
+    assert await host.read32(env.ID) == 0x53575246
+    dut._log.info("power-up state drives no valid while rst_n is low")
 
 
 class HoldMonitor:

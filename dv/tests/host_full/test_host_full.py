@@ -911,6 +911,20 @@ async def test_counter_match_saturation(dut):
 
 
 @cocotb.test()
+async def test_valids_in_reset(dut):
+    """Every valid and ready is low from the moment rst_n falls, with transfers waiting"""
+    host = await start(dut)
+    await handshake_checks.check_valids_in_reset(host)
+
+
+@cocotb.test()
+async def test_power_up_valids(dut):
+    """Flops holding a transfer before the first reset edge drive no valid"""
+    host = await start(dut)
+    await handshake_checks.check_power_up_state(host)
+
+
+@cocotb.test()
 async def test_request_hold(dut):
     """Calibration, table and window reads keep every field while a write's data arrives"""
     host = await start(dut)
