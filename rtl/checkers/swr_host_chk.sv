@@ -2,6 +2,7 @@
 
 module swr_host_chk
   import swr_pkg::*;
+  import swr_cfg_pkg::*;
   import swr_reg_pkg::*;
 (
     input logic clk,
@@ -27,6 +28,8 @@ module swr_host_chk
     input logic         m_axi_wready,
     input logic [127:0] m_axi_wdata,
     input logic         m_axi_wlast,
+    input logic         ring_error,
+    input logic         ring_error_rsp,
 
     // Windows
     input logic        sweep_busy,
@@ -35,6 +38,24 @@ module swr_host_chk
     input logic [ 1:0] win_op,
     input logic [15:0] win_addr,
     input logic [31:0] win_wdata,
+
+    // Calibration window and the host's own table request
+    input logic                           cal_req,
+    input logic                           cal_ack,
+    input logic                           cal_write,
+    input logic [$clog2(CAL_ENTRIES)-1:0] cal_index,
+    input logic [              CAL_W-1:0] cal_wdata,
+    input logic [                    1:0] cal_wstrb,
+    input logic                           table_req,
+    input logic                           table_ack,
+    input logic                           table_write,
+    input logic [             TBL_AW-1:0] table_index,
+    input logic [             TBL_DW-1:0] table_wdata,
+    input logic [             TBL_DW-1:0] table_wmask,
+
+    // Table read ports, admission first
+    input logic [3:0] tbl_gnt,
+    input logic [3:0] tbl_rvalid,
 
     // Records and result space
     input logic         xrec_valid,
@@ -71,6 +92,19 @@ module swr_host_chk
   assert property (@(posedge clk) !rst_n |-> !xrec_ready && !srec_ready && space == '0)
   else $error("host: record port ready or space offered during reset");
 
+  // Nothing is offered while in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("host: AXI4-Lite response valid during reset");
+
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid)
+  else $error("host: ring address or data valid during reset");
+
+  assert property (@(posedge clk) !rst_n |-> win_req == '0 && !cal_req)
+  else $error("host: window request during reset");
+
+  assert property (@(posedge clk) !rst_n |-> tbl_gnt == '0 && tbl_rvalid == '0)
+  else $error("host: table grant or read data during reset");
+
   // Responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
@@ -101,6 +135,14 @@ module swr_host_chk
   ))
   else $error("host: ring data dropped or changed before WREADY");
 
+  // An error response stops new bursts from its own cycle until the error is cleared
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !$past(
+      m_axi_awvalid
+  ) |-> !$past(
+      ring_error || ring_error_rsp
+  ))
+  else $error("host: ring burst started after an error response");
+
   // Window requests: one at a time, held until acknowledged, none during the sweep
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_req))
   else $error("host: more than one window request");
@@ -123,6 +165,18 @@ module swr_host_chk
       sweep_busy
   ))
   else $error("host: window request raised during the initialization sweep");
+
+  // Calibration and table requests hold every field until acknowledged, reads included
+  assert property (@(posedge clk) disable iff (!rst_n) cal_req && !cal_ack |=> cal_req && $stable(
+      {cal_write, cal_index, cal_wdata, cal_wstrb}
+  ))
+  else $error("host: TX calibration request dropped or changed before its acknowledgment");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req && !table_ack |=> table_req && $stable(
+      {table_write, table_index, table_wdata, table_wmask}
+  ))
+  else $error("host: table request dropped or changed before its acknowledgment");
 
   // Record sources keep their offer
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,12 +262,28 @@ bind swr_host swr_host_chk u_host_chk (
     .m_axi_wready  (m_axi_wready),
     .m_axi_wdata   (m_axi_wdata),
     .m_axi_wlast   (m_axi_wlast),
+    .ring_error    (ring_error),
+    .ring_error_rsp(ring_error_rsp),
     .sweep_busy    (sweep_busy),
     .win_req       ({pulse_win.req, tone_win.req, sess_win.req}),
     .win_ack       ({pulse_win.ack, tone_win.ack, sess_win.ack}),
     .win_op        (win_op),
     .win_addr      (win_addr),
     .win_wdata     (win_wdata),
+    .cal_req       (cal_win.req),
+    .cal_ack       (cal_win.ack),
+    .cal_write     (cal_win.write),
+    .cal_index     (cal_win.index),
+    .cal_wdata     (cal_win.wdata),
+    .cal_wstrb     (cal_win.wstrb),
+    .table_req     (u_table.host_req),
+    .table_ack     (u_table.host_ack),
+    .table_write   (u_table.host_write),
+    .table_index   (u_table.host_index),
+    .table_wdata   (u_table.host_wdata),
+    .table_wmask   (u_table.host_wmask),
+    .tbl_gnt       ({tbl_refine.gnt, tbl_detect.gnt, tbl_toa.gnt, tbl_admit.gnt}),
+    .tbl_rvalid    ({tbl_refine.rvalid, tbl_detect.rvalid, tbl_toa.rvalid, tbl_admit.rvalid}),
     .xrec_valid    (xrec.valid),
     .xrec_ready    (xrec.ready),
     .xrec_data     (xrec.data),
