@@ -14,6 +14,17 @@ module swr_ifft_turn_chk #(
     input logic              eighth
 );
 
+  logic loaded;
+
+  // Note the first load of the operand register, which has no reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded <= 1'b0;
+    end else if (adv) begin
+      loaded <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -23,7 +34,7 @@ module swr_ifft_turn_chk #(
 
   // At most one scale of the first operand
   a_scale_onehot :
-  assert property (disable iff (!rst_n || clear) $onehot0({less, sixteenth, eighth}));
+  assert property (disable iff (!rst_n || clear) loaded |-> $onehot0({less, sixteenth, eighth}));
 
   // Every turn class rotates a valid sample
   c_turn_sixteenth :

@@ -158,7 +158,11 @@ module swr_rtt_avg_chk
   assert property (finish_returned |-> finish_pending != '0);
 
   a_drain_only_pending :
-  assert property (drain_mask != '0 |-> finish_pending != '0 || $past(finish_pending) != '0);
+  assert property (drain_mask != '0 |-> finish_pending != '0 || ($past(
+      rst_n
+  ) && $past(
+      finish_pending
+  ) != '0));
 
   // Close exactly the slot marked closing
   a_closing_slot :
