@@ -7,3 +7,7 @@ elab_check = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$
 
 # check_tools: the simulator and synthesis must be on PATH
 SIM_AND_SYNTH_TOOLS := poppy gatesyn
+
+# random_start(seed, module): simulator words that start one module from a random two-state
+# state drawn from the seed, as silicon powers up
+random_start = --two-state=random:$(1) --two-state-module $(2)
