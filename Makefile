@@ -52,11 +52,18 @@ shard_folder = $(call shard_suite,$(1))/shard$(call shard_index,$(1))
 
 UNSHARDED := $(filter-out $(SHARDED),$(TESTS))
 TEST_SHARDS := $(addprefix test-,$(call shard_names))
-TEST_RUNS := test-model $(addprefix test-,$(UNSHARDED)) $(TEST_SHARDS)
-TEST_RESULTS := $(foreach run,model $(UNSHARDED),$(BUILD)/test/$(run)/results.xml) \
-	$(foreach shard,$(call shard_names),$(BUILD)/test/$(call shard_folder,$(shard))/results.xml)
 
-.PHONY: $(TEST_SHARDS)
+# Power-up from a random start state with a one-edge reset, one run per build and seed
+POWERUP_SEEDS ?= 1 2 3 4 5 6
+POWERUP_NAMES := $(foreach build,full lite,$(foreach seed,$(POWERUP_SEEDS),$(build)-$(seed)))
+POWERUP_RUNS := $(addprefix test-powerup-,$(POWERUP_NAMES))
+
+TEST_RUNS := test-model $(addprefix test-,$(UNSHARDED)) $(TEST_SHARDS) $(POWERUP_RUNS)
+TEST_RESULTS := $(foreach run,model $(UNSHARDED),$(BUILD)/test/$(run)/results.xml) \
+	$(foreach shard,$(call shard_names),$(BUILD)/test/$(call shard_folder,$(shard))/results.xml) \
+	$(foreach name,$(POWERUP_NAMES),$(BUILD)/test/powerup/$(name)/results.xml)
+
+.PHONY: $(TEST_SHARDS) $(POWERUP_RUNS) test-powerup
 
 test: $(TEST_RUNS)
 	@$(MAKE) --no-print-directory test-report
@@ -80,6 +87,14 @@ $(TEST_SHARDS): test-%:
 	@SWR_SHARD=$(call shard_index,$*)/$(SHARDS_$(call shard_suite,$*)) $(SIM_COCOTB) \
 	  $(BUILD)/test/$(call shard_folder,$*) tb_$(call shard_suite,$*) test_$(call shard_suite,$*) \
 	  dv/tests/$(call shard_suite,$*)/files.f $(SEED)
+
+test-powerup: $(POWERUP_RUNS)
+
+$(POWERUP_RUNS): test-powerup-%:
+	@build=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); \
+	COCOTB_TEST_FILTER=top_$${build}_one_edge_reset $(SIM_COCOTB) $(BUILD)/test/powerup/$* \
+	  tb_top_$$build test_top_$$build dv/tests/top_$$build/files.f $$seed \
+	  $(call random_start,$$seed,swr_ftm_$$build)
 
 include mk/coverage.mk
 

@@ -17,7 +17,7 @@ CI_JOBS := $(firstword $(CI_FIRST_SHARDS)) \
 	$(wordlist 2,$(words $(CI_FIRST_SHARDS)),$(CI_FIRST_SHARDS)) \
 	$(filter-out $(CI_FIRST_SHARDS),$(TEST_SHARDS)) \
 	$(addprefix test-,$(CI_LONG_UNITS)) $(addprefix coverage-,$(CI_LONG_UNITS)) \
-	$(MUTANT_RUNS) test-model \
+	$(MUTANT_RUNS) test-model $(POWERUP_RUNS) \
 	$(addprefix test-,$(CI_SHORT_UNITS)) $(addprefix coverage-,$(CI_SHORT_UNITS)) \
 	lint elab
 CI_RUNS := $(addprefix ci-,$(CI_JOBS))

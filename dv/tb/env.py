@@ -110,12 +110,16 @@ class Env:
             yield rng.random() >= probability
 
     async def start(self, reset_cycles=8):
-        self.clock.start()
+        """Start the ports, then reset for reset_cycles edges (exactly one edge if 1)"""
+        self.clock.start(start_high=reset_cycles != 1)
         self.phy.start()
         self.mac.start()
         self.irq.start()
         self.watch.start()
-        await self.clock.reset(reset_cycles)
+        if reset_cycles == 1:
+            await self.clock.one_edge_reset()
+        else:
+            await self.clock.reset(reset_cycles)
 
     async def reset(self, cycles=8):
         self.mac.txd.flush()

@@ -3,7 +3,7 @@
 import random
 
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 CLOCK_NS = 2.35
@@ -48,8 +48,8 @@ class ClockReset:
         self.period_ps = int(round(period_ns * 1000))
         self.clock = Clock(dut.clk, period_ns, unit="ns")
 
-    def start(self):
-        self.clock.start()
+    def start(self, start_high=True):
+        self.clock.start(start_high=start_high)
         self.dut.rst_n.value = 0
 
     def now(self):
@@ -60,10 +60,30 @@ class ClockReset:
         self.in_reset = True
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
+        self._leave_reset(self.now())
+
+    async def one_edge_reset(self):
+        """rst_n low from time zero through exactly one rising edge
+
+        The clock must have been started low, so that the first rising edge comes half a
+        period after rst_n is driven low.
+        """
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        await RisingEdge(self.dut.clk)
+        edge = self.now()
+
+        # Release rst_n at the falling edge, because an assertion's disable reads the reset
+        # as it is after the edge, and a release at the edge would let it judge the state
+        # that the reset edge sampled
+        await FallingEdge(self.dut.clk)
+        self._leave_reset(edge)
+
+    def _leave_reset(self, cycle):
         self.dut.rst_n.value = 1
         self.in_reset = False
         # cycle in which rst_n is first high; the next edge leaves reset
-        self.reset_cycle = self.now()
+        self.reset_cycle = cycle
         if self.on_reset:
             self.on_reset(self.reset_cycle + 1)
         self.reset_count += 1

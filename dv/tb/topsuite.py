@@ -2,8 +2,8 @@
 
 import cocotb
 
-from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests,
-               timeouttests)
+from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, powertests,
+               ringtests, timeouttests)
 from .env import Env
 
 FULL = "full"
@@ -37,11 +37,13 @@ async def ring_decerr(env):
 
 
 # Tests in run order: name, body, builds, environment options.
-# The AP-lite environment has no ring and ignores ring_ready.
+# The AP-lite environment has no ring and ignores ring_ready, and reset_cycles
+# sets how many edges the starting reset lasts.
 SUITE = (
     ("registers", registers, BOTH, {}),
     ("time_base", hosttests.check_time_moves, BOTH, {}),
     ("first_cycle_after_reset", first_cycle_after_reset, BOTH, {}),
+    ("one_edge_reset", powertests.one_edge_reset, BOTH, {"reset_cycles": 1}),
     ("reset_in_traffic", reset_in_traffic, BOTH, {"req_ready": 0.5, "event_valid": 0.7}),
     ("admission", meastests.admission_drops, BOTH, {}),
     ("unloaded_map_after_reset", meastests.unloaded_map_after_reset, BOTH, {}),
@@ -108,9 +110,12 @@ FLAGGING = {name for name, *_ in SUITE if name.startswith("integrity_")}
 
 
 def top_test(body, options, may_flag=False):
+    options = dict(options)
+    reset_cycles = options.pop("reset_cycles", 8)
+
     async def run(dut):
         env = Env(dut, int(cocotb.RANDOM_SEED), **options)
-        await env.start()
+        await env.start(reset_cycles)
         await body(env)
         env.check_ports()
         if not may_flag:
