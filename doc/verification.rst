@@ -169,6 +169,16 @@ later echo as the first path.
        the space is zero, no burst starts after the error and
        ``RING_WR_INDEX`` stays at the failed slot. Clearing the error once
        the ring is idle restarts the writer at that slot.
+   * - ``one_edge_reset``
+     - both
+     - ``rst_n`` is low from time zero through exactly one rising edge and
+       is released at the next falling edge, with every bound checker on.
+       A time-base load and a phase trim then step the epoch, and three
+       responder exchanges of one session (a calibration read, an IFFT
+       frame and a join each) are checked against the model. ``make
+       test-powerup`` runs it from a random two-state start of the build,
+       once per build and seed (``POWERUP_SEEDS``, 1 to 6), in CI. In the
+       suites it runs from whatever state the test before it left.
    * - ``ring_stray``
      - AP-full
      - A write response with no burst in flight is counted in
@@ -2413,6 +2423,16 @@ with its reason. Failing tests stay in the suite and are listed in
        measurements on the RTL of commit b542d68 and gives one, with two
        invalid, on the RTL of releases 1.1 and 1.2, in the RTL and the model
        alike, so the exchange checks one arrival time per build.
+   * - The power-up runs ``test-powerup-full-6``, ``test-powerup-lite-3``
+       and ``test-powerup-lite-6`` fail on ``a_waddr_range`` of the table
+       RAM's checker, at the reset edge itself
+     - The RAM wrapper checkers have no reset, because the wrappers have
+       none, and judge every edge whose enable is known. From a random
+       two-state start the table's write enable and index are random in the
+       reset cycle, and the table has fewer rows than its index can name.
+       The write is harmless, because the sweep clears the table after
+       reset, so the checker is wrong. Mending it needs the reset at the
+       wrapper's ports or a bind that reaches the owning unit's reset.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in
