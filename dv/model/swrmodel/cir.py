@@ -123,7 +123,8 @@ def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, i
     power = summary.power
     t_noise = (summary.noise_pwr * int(noise_k)) >> 12
     t_peak = (summary.peak_pwr * int(peak_f)) >> 16
-    threshold = max(t_noise, t_peak)
+    # at least 1, so a sample of power 0 never crosses
+    threshold = max(t_noise, t_peak, 1)
     span = min(max(int(window), 1), n)
     start = (summary.peak_idx - span + 1) % n
 

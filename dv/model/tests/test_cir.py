@@ -111,3 +111,23 @@ def test_saturated_chain_is_not_credible():
     result = cir.detect_measurement([only], dict(noise_k=0, peak_f=655, window=32,
                                                  precursor=8, min_snr=0), RX_CAL)
     assert not result.credible and result.no_credible and result.sat
+
+
+def test_all_zero_chain_has_no_crossing():
+    summary = chain([0] * 64, tail_start=32, tail_log2len=4)
+    assert summary.peak_pwr == 0 and summary.noise_pwr == 0
+    found = cir.detect_chain(summary, 4096, 8231, 64, 16, 0, RX_CAL)
+    assert found.threshold == 1
+    assert not found.found and not found.credible
+    result = cir.detect_measurement([summary], dict(noise_k=4096, peak_f=8231, window=64,
+                                                    precursor=16, min_snr=0), RX_CAL)
+    assert not result.credible and result.no_credible
+
+
+def test_threshold_of_one_still_crosses_a_power_of_one():
+    powers = [0] * 64
+    powers[20] = 1
+    summary = chain(powers, tail_start=32, tail_log2len=4)
+    found = cir.detect_chain(summary, 4096, 8231, 64, 16, 0, RX_CAL)
+    assert found.threshold == 1
+    assert found.found and found.cross_delay == 20

@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 
 from swrmodel import accuracy, channels, measure, refine
@@ -49,4 +50,29 @@ def test_noise_only_gives_invalid():
     config = accuracy.default_config(channel)
     config.det["min_snr"] = 40
     result = measure.measure(config, [channel.beats(c) for c in range(2)], 0, 2)
+    assert not result.valid and result.fp_pos == 0 and result.flags["no_credible"]
+
+
+def quiet_beats(bins, chains, rms, seed):
+    """Tones of rms LSB per component, zero when rms is 0"""
+    rng = np.random.default_rng(seed)
+    shape = (chains, len(bins))
+    i = np.round(rng.normal(0.0, rms, shape)).astype(int) if rms else np.zeros(shape, int)
+    q = np.round(rng.normal(0.0, rms, shape)).astype(int) if rms else np.zeros(shape, int)
+    return [list(zip(i[c].tolist(), q[c].tolist(), [False] * len(bins))) for c in range(chains)]
+
+
+@pytest.mark.parametrize("rms", [0, 16])
+@pytest.mark.parametrize("enable,fit_tol", [(False, 8), (True, 255)])
+def test_all_zero_power_gives_invalid(rms, enable, fit_tol):
+    bins = channels.default_tones(64)
+    config = measure.MeasConfig(tone_map=ToneMap.from_bins(6, take=bins),
+                                det=dict(noise_k=4096, peak_f=8231, window=32, precursor=16,
+                                         min_snr=27),
+                                tail_start=32, tail_log2len=4, rx_cal=[0] * 16,
+                                refine_enable=enable, fit_tol=fit_tol, path_thresh=2072)
+    beats = quiet_beats(bins, 2, rms, 4)
+    _, summaries, _ = measure.detect(config, beats, 0, 0)
+    assert all(summary.peak_pwr == 0 for summary in summaries)
+    result = measure.measure(config, beats, 0, 0)
     assert not result.valid and result.fp_pos == 0 and result.flags["no_credible"]
