@@ -143,14 +143,18 @@ class Fit:
                 q = -q
         return Path(128 * fm + q, e0, p0)
 
+    def scan(self):
+        """First scan point of largest residual power, no path left out"""
+        best_f, best_power = None, -1
+        for f in range(2, FINE_POINTS, 4):
+            _, power = self.residual(f)
+            if power > best_power:
+                best_f, best_power = f, power
+        return best_f
+
     def extract(self):
         for _ in range(MAX_PATHS):
-            best_f, best_power = None, -1
-            for f in range(2, FINE_POINTS, 4):
-                _, power = self.residual(f)
-                if power > best_power:
-                    best_f, best_power = f, power
-            found = self.local(best_f)
+            found = self.local(self.scan())
             if self.paths and (found.pw << 10) < max(p.pw for p in self.paths):
                 break
             self.paths.append(found)
@@ -183,6 +187,11 @@ class Fit:
                 if first is None or path.tau < first.tau:
                     first = path
         return first
+
+
+def calibration_offset(diff, bw):
+    """RX calibration difference in ps as 1/1024 sample of bandwidth code bw, exact"""
+    return ((int(diff) * CAL_RECIP << int(bw)) + (1 << 23)) >> 24
 
 
 def align(value, shift):
@@ -228,7 +237,7 @@ def refine(config, path, first, bw):
     c = first.chain
     log2n = config.tone_map.log2n
     diff = signed17(config.rx_cal[4 * b + bw] - config.rx_cal[4 * c + bw])
-    offset = (((diff * CAL_RECIP) << bw) + (1 << 23)) >> 24
+    offset = calibration_offset(diff, bw)
     xref = first.cross_idx * 1024 + offset
     base = (xref >> 10) - 4
     fine, sat, ovf = zoom(best, log2n, base)
