@@ -217,6 +217,15 @@ later echo as the first path.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
+   * - ``undetectable_zero_fallback``, ``undetectable_zero_fit``,
+       ``undetectable_quiet_fallback``, ``undetectable_quiet_fit``
+     - both
+     - Two responder exchanges whose responses carry all-zero tones, or
+       tones of 16 LSB rms per component, on both chains at 64 points, so
+       that every CIR power word is 0 (the model checks each channel). The
+       minimum SNR is the reset value of 27, and the refinement is off, or
+       on with ``fit_tol`` 255. Every record must be ``XST_INVALID`` with
+       ``toa_valid`` and t4 zero, as the model gives.
    * - ``unloaded_map``
      - both
      - All eight tone maps are loaded and map 5 measured, then the block is
@@ -2471,6 +2480,16 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
+   * - ``undetectable_zero_fallback``, ``undetectable_zero_fit``,
+       ``undetectable_quiet_fallback`` and ``undetectable_quiet_fit`` fail
+       on both tops: a measurement whose CIR power is 0 at every sample
+       gives a complete record with a time
+     - The detector's threshold is 0 when the peak and the noise floor are
+       0, so the first sample of the window crosses, and its SNR of 32
+       passes the reset minimum of 27. The records carry ``toa_valid`` 1, an
+       SNR of 32 and cause 1 (lead), with the refinement off and on. The
+       specified threshold is at least 1, so such a chain has no crossing
+       and the measurement is ``MEAS_INVALID``.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is

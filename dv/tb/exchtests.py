@@ -91,7 +91,8 @@ async def run_responders(env, session_ids, exchanges, log2n=6, bw=0, chains=2,
     for session in session_ids:
         peer.add_session(session, sessions.Session(exchanges=exchanges, **(context or {})))
         await sessions.responder(env.host, session, exchanges=exchanges, **(context or {}))
-    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | regs.CTRL_REFINE | regs.CTRL_XCHG)
+    refine = regs.CTRL_REFINE if config.refine else 0
+    await env.host.write32(regs.CTRL, regs.CTRL_INGEST | refine | regs.CTRL_XCHG)
     wanted = len(session_ids) * exchanges * (context or {}).get("num_bursts", 1)
     records = []
     env.peer = peer

@@ -2,8 +2,8 @@
 
 import cocotb
 
-from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests,
-               timeouttests)
+from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, pathtests,
+               ringtests, timeouttests)
 from .env import Env
 
 FULL = "full"
@@ -48,6 +48,10 @@ SUITE = (
     ("responder_exchange", exchtests.responder_exchange, BOTH, {}),
     ("many_sessions", exchtests.many_sessions, (FULL,), {}),
     ("undetectable_path", exchtests.undetectable_path, BOTH, {}),
+    ("undetectable_zero_fallback", pathtests.zero_tones_fallback, BOTH, {}),
+    ("undetectable_zero_fit", pathtests.zero_tones_fit, BOTH, {}),
+    ("undetectable_quiet_fallback", pathtests.quiet_noise_fallback, BOTH, {}),
+    ("undetectable_quiet_fit", pathtests.quiet_noise_fit, BOTH, {}),
     ("wrapped_first_path", exchtests.wrapped_first_path, (FULL,), {}),
     ("saturated_estimate", exchtests.saturated_estimate, (FULL,), {}),
     ("timestamp_wrap", exchtests.timestamp_wrap, (FULL,), {}),
