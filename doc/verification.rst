@@ -226,6 +226,15 @@ later echo as the first path.
        minimum SNR is the reset value of 27, and the refinement is off, or
        on with ``fit_tol`` 255. Every record must be ``XST_INVALID`` with
        ``toa_valid`` and t4 zero, as the model gives.
+   * - ``calibration_offset_bw3``, ``calibration_offset_bw2``
+     - ``_bw3`` AP-full, ``_bw2`` both
+     - One path on two chains at 64 points. ``RX_CAL`` of chain 0 at the
+       bandwidth is 20,000 ps (bandwidth 3) or 30,000 ps (bandwidth 2),
+       chain 1's entry is its negative, and chain 1's path lies earlier by
+       the difference and is three times stronger. The model must put the
+       detector on chain 0 and the fit on chain 1, so the refinement's
+       calibration difference is -40,000 or -60,000 ps, and every record
+       must match the model.
    * - ``unloaded_map``
      - both
      - All eight tone maps are loaded and map 5 measured, then the block is
@@ -2490,6 +2499,15 @@ with its reason. Failing tests stay in the suite and are listed in
        SNR of 32 and cause 1 (lead), with the refinement off and on. The
        specified threshold is at least 1, so such a chain has no crossing
        and the measurement is ``MEAS_INVALID``.
+   * - ``calibration_offset_bw3`` (AP-full) and ``calibration_offset_bw2``
+       (both tops) fail: the records are ``XST_INVALID`` where the model
+       gives valid arrival times
+     - The calibration differences are -40,000 ps at bandwidth 3 and
+       -60,000 ps at bandwidth 2. A model run with the refinement's offset
+       taken modulo 2^13 (+1,638 instead of -6,554, and +3,277 instead of
+       -4,915) also rejects the fit on these channels, which points to the
+       offset's product overflowing, so the fit's window lies 8 samples
+       from the specified one.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is

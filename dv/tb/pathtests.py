@@ -79,3 +79,56 @@ async def quiet_noise_fallback(env):
 async def quiet_noise_fit(env):
     await undetectable(env, QUIET_RMS, refine=True)
 
+
+# Bandwidth code, RX calibration of chain 0 (chain 1 takes the negative), true delay
+CALIBRATION_CASES = {3: (20000, 7.0), 2: (30000, 6.3)}
+
+
+def skewed_channel(bw, cal, delay, seed):
+    """One path whose chain 0 shows late and chain 1 early by its calibration, chain 1 stronger"""
+    ts = channels.SAMPLE_PERIOD_PS[bw]
+    paths = [[channels.Path(delay + cal / ts, 1.0 + 0j)],
+             [channels.Path(delay - cal / ts, complex(3.0 * np.exp(1j)))]]
+    rng = np.random.default_rng(seed)
+    channel = channels.make_channel(paths, n_fft=1 << LOG2N, bw_mhz=channels.BW_MHZ[bw],
+                                    bins=channels.default_tones(1 << LOG2N), snr_db=30.0,
+                                    rng=rng)
+    channel.coarse = 8
+    channel.toff = 0
+    channel.rx_phase = int(rng.integers(2352))
+    return channel
+
+
+async def calibration_offset(env, bw):
+    """A large calibration difference moves the fit's window into the stronger chain's frame"""
+    cal, delay = CALIBRATION_CASES[bw]
+    seen = []
+
+    def adjust(config):
+        config.rx_cal = [0] * 16
+        config.rx_cal[bw] = cal
+        config.rx_cal[4 + bw] = -cal
+
+    def channel_for(request):
+        return skewed_channel(bw, cal, delay, (env.seed << 8) ^ request.token)
+
+    def observe(channel, rx_event, result):
+        seen.append(result)
+
+    env.log(f"bandwidth code {bw}, RX_CAL {cal} ps on chain 0 and {-cal} ps on chain 1")
+    await run_responders(env, [2], exchanges=2, log2n=LOG2N, bw=bw, channel_for=channel_for,
+                         adjust=adjust, observe=observe)
+    assert len(seen) == 2, f"{len(seen)} measurements predicted"
+    for result in seen:
+        env.log(f"model: detector chain {result.first_path.chain}, fit chain {result.chain}, "
+                f"valid {int(result.valid)}, position {result.fp_pos}")
+        assert result.first_path.chain == 0 and result.chain == 1, \
+            "the case does not put the detector on chain 0 and the fit on chain 1"
+
+
+async def calibration_offset_bw3(env):
+    await calibration_offset(env, 3)
+
+
+async def calibration_offset_bw2(env):
+    await calibration_offset(env, 2)

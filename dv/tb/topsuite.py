@@ -52,6 +52,8 @@ SUITE = (
     ("undetectable_zero_fit", pathtests.zero_tones_fit, BOTH, {}),
     ("undetectable_quiet_fallback", pathtests.quiet_noise_fallback, BOTH, {}),
     ("undetectable_quiet_fit", pathtests.quiet_noise_fit, BOTH, {}),
+    ("calibration_offset_bw3", pathtests.calibration_offset_bw3, (FULL,), {}),
+    ("calibration_offset_bw2", pathtests.calibration_offset_bw2, BOTH, {}),
     ("wrapped_first_path", exchtests.wrapped_first_path, (FULL,), {}),
     ("saturated_estimate", exchtests.saturated_estimate, (FULL,), {}),
     ("timestamp_wrap", exchtests.timestamp_wrap, (FULL,), {}),
