@@ -235,6 +235,18 @@ later echo as the first path.
        detector on chain 0 and the fit on chain 1, so the refinement's
        calibration difference is -40,000 or -60,000 ps, and every record
        must match the model.
+   * - ``scan_tie``
+     - both
+     - One path on one chain at 64 points with real tones, placed 1/8
+       sample before sample 0 by a timing offset of 128, so the fine
+       response is real and peaks at fine point 63. The window is 5
+       samples, both threshold factors and the minimum SNR are 0, and
+       ``fit_tol`` is 255. The pulse table is solved from the model's fine
+       response so that the first path cancels the residual at every scan
+       point and at point 1, and leaves a large residual at point 3, which
+       the model checks. The second scan then ties at zero, and its local
+       fit from point 2 climbs to a second, earlier path. The records must
+       match the model.
    * - ``unloaded_map``
      - both
      - All eight tone maps are loaded and map 5 measured, then the block is
@@ -2508,6 +2520,14 @@ with its reason. Failing tests stay in the suite and are listed in
        -4,915) also rejects the fit on these channels, which points to the
        offset's product overflowing, so the fit's window lies 8 samples
        from the specified one.
+   * - ``scan_tie`` fails on both tops: the arrival time is 7.6 samples
+       later than the model's
+     - The arrival time is the model's when a later scan starts at fine
+       point 0 and takes a point only on a larger power. That scan takes
+       point 0 on the tie, its local fit stays on the zero residual at
+       point 1 and ends the extraction, so the record keeps the first path
+       (position ``base * 1024 + 63 * 128``). The specified scan takes
+       point 2 and finds the earlier path.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is

@@ -5,8 +5,10 @@ import numpy as np
 from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
+from swrmodel import refine
+from swrmodel.integrity import Thresholds
 
-from .exchtests import exchange_config, meas_config, run_responders
+from .exchtests import meas_config, run_responders
 
 LOG2N = 6
 QUIET_RMS = 16  # LSB per component, every CIR power word of 64 points rounds to 0
@@ -24,9 +26,14 @@ def quiet_channel(rms, seed, chains=2):
     else:
         values = np.zeros(shape, dtype=complex)
     i, q, sat = channels.quantize(values, 1.0)
-    return channels.Channel(bw_mhz=20, n_fft=n_fft, bins=bins, paths=[[] for _ in range(chains)],
-                            clean=np.zeros(shape, dtype=complex), noisy=values, i=i, q=q,
-                            sat=sat, snr_db=None, seed=seed)
+    channel = channels.Channel(bw_mhz=20, n_fft=n_fft, bins=bins,
+                               paths=[[] for _ in range(chains)],
+                               clean=np.zeros(shape, dtype=complex), noisy=values, i=i, q=q,
+                               sat=sat, snr_db=None, seed=seed)
+    channel.coarse = 8
+    channel.toff = 0
+    channel.rx_phase = int(rng.integers(2352))
+    return channel
 
 
 def all_power_zero(config, channel):
@@ -36,14 +43,14 @@ def all_power_zero(config, channel):
     return all(summary.peak_pwr == 0 for summary in summaries)
 
 
-async def undetectable(env, rms, refine):
+async def undetectable(env, rms, fit):
     """Every power word 0: an invalid record and no time, whatever the refinement does"""
     programmed = []
 
     def adjust(config):
         # the reset minimum SNR lets a spurious crossing at power 0 through
         config.detector.min_snr = RESET_MIN_SNR
-        config.refine = refine
+        config.refine = fit
         config.fit_tol = 255
         programmed.append(config)
 
@@ -52,7 +59,7 @@ async def undetectable(env, rms, refine):
         assert all_power_zero(programmed[0], channel), "the model's CIR power is not all zero"
         return channel
 
-    env.log(f"tones of {rms} LSB rms, refinement {'on, fit_tol 255' if refine else 'off'}")
+    env.log(f"tones of {rms} LSB rms, refinement {'on, fit_tol 255' if fit else 'off'}")
     _, records = await run_responders(env, [3], exchanges=2, log2n=LOG2N,
                                       channel_for=channel_for, adjust=adjust)
     exchanges = [record for record in records if isinstance(record, ex.Record)]
@@ -65,19 +72,19 @@ async def undetectable(env, rms, refine):
 
 
 async def zero_tones_fallback(env):
-    await undetectable(env, 0, refine=False)
+    await undetectable(env, 0, fit=False)
 
 
 async def zero_tones_fit(env):
-    await undetectable(env, 0, refine=True)
+    await undetectable(env, 0, fit=True)
 
 
 async def quiet_noise_fallback(env):
-    await undetectable(env, QUIET_RMS, refine=False)
+    await undetectable(env, QUIET_RMS, fit=False)
 
 
 async def quiet_noise_fit(env):
-    await undetectable(env, QUIET_RMS, refine=True)
+    await undetectable(env, QUIET_RMS, fit=True)
 
 
 # Bandwidth code, RX calibration of chain 0 (chain 1 takes the negative), true delay
@@ -132,3 +139,101 @@ async def calibration_offset_bw3(env):
 
 async def calibration_offset_bw2(env):
     await calibration_offset(env, 2)
+
+
+# Scan tie: one path on one chain, placed 1/8 sample before sample 0 by the
+# timing offset, so the fine response is real and peaks at fine point 63
+TIE_AMPLITUDE = 2000
+TIE_TOFF = 128
+TIE_WINDOW = 5
+
+
+def tie_channel():
+    n_fft = 1 << LOG2N
+    bins = channels.default_tones(n_fft)
+    values = np.full((1, len(bins)), TIE_AMPLITUDE, dtype=complex)
+    i, q, sat = channels.quantize(values, 1.0)
+    channel = channels.Channel(bw_mhz=20, n_fft=n_fft, bins=bins,
+                               paths=[[channels.Path(-TIE_TOFF / 1024, 1.0 + 0j)]],
+                               clean=values, noisy=values, i=i, q=q, sat=sat, snr_db=None)
+    channel.coarse = 10
+    channel.toff = TIE_TOFF
+    channel.rx_phase = 0
+    return channel
+
+
+def solve_pulse(fine, path):
+    """Pulse table whose copy of path cancels the residual at every scan point and at point 1
+
+    Point 3 is left with a large residual, so a local fit that starts at scan
+    point 2 climbs to it while one that starts at point 1 stays on a zero.
+    """
+    amplitude = path.a[0]
+    assert path.a[1] == 0 and path.tau % 128 == 0, f"first path {path} is not real on a fine point"
+    centre = path.tau >> 7
+    pulse = [0] * refine.PULSE_VALUES
+    pulse[0] = 16384
+    for f in list(range(2, refine.FINE_POINTS, 4)) + [1]:
+        index = abs(f - centre)
+        assert 0 < index < 64 and fine[f][1] == 0, f"fine point {f} cannot be cancelled"
+        # smallest P with (a * P + 8192) >> 14 equal to the fine value
+        low = 16384 * fine[f][0] - 8192
+        value = -((-low) // amplitude)
+        assert (amplitude * value + 8192) >> 14 == fine[f][0], f"no pulse value for point {f}"
+        pulse[index] = value
+    pulse[centre - 3] = 16384
+    return pulse
+
+
+def tie_setup(config):
+    """Detector, fit and pulse settings of the scan tie, from the model's zoom"""
+    config.detector.window = TIE_WINDOW
+    config.detector.noise_k = 0
+    config.detector.peak_f = 0
+    config.detector.min_snr = 0
+    config.fit_tol = 255
+    config.integrity = Thresholds(enable=0)
+    model = meas_config(config)
+    channel = tie_channel()
+    path, _, first = meas.detect(model, [channel.beats(0)], TIE_TOFF, 0)
+    assert first.credible, "the tie channel has no credible first path"
+    base = first.cross_idx - 4
+    fine, _, _ = refine.zoom(path.best, LOG2N, base)
+    fit = refine.Fit(fine, config.pulses[0])
+    first_path = fit.local(fit.scan())
+    config.pulses[0] = solve_pulse(fine, first_path)
+    return fine, base, first_path
+
+
+async def scan_tie(env):
+    """A later scan over a residual of zero at every scan point takes fine point 2"""
+    seen = []
+    single = []
+
+    def adjust(config):
+        fine, base, first_path = tie_setup(config)
+        fit = refine.Fit(fine, config.pulses[0])
+        fit.paths = [first_path]
+        fit._refresh()
+
+        # check that the path holds through its re-estimation and the next scan ties
+        held = fit.local((first_path.tau + 64) >> 7, exclude=0)
+        assert held == first_path, f"the first path moves to {held}"
+        powers = [fit.residual(f)[1] for f in range(2, refine.FINE_POINTS, 4)]
+        assert not any(powers) and fit.residual(1)[1] == 0, "the later scan does not tie at zero"
+        single.append(base * 1024 + first_path.tau)
+        env.log(f"first path at tau {first_path.tau}, the later scan ties at zero, "
+                f"pulse table {config.pulses[0][:8]} ...")
+
+    def observe(channel, rx_event, result):
+        seen.append(result)
+
+    await run_responders(env, [1], exchanges=2, log2n=LOG2N, chains=1,
+                         channel_for=lambda request: tie_channel(), adjust=adjust,
+                         observe=observe)
+    assert len(seen) == 2, f"{len(seen)} measurements predicted"
+    for result in seen:
+        env.log(f"model: valid {int(result.valid)}, position {result.fp_pos}, "
+                f"first path alone at {single[0]}")
+        assert result.valid and result.fp_pos < single[0], \
+            "the model's later scan found no earlier path"

@@ -54,6 +54,7 @@ SUITE = (
     ("undetectable_quiet_fit", pathtests.quiet_noise_fit, BOTH, {}),
     ("calibration_offset_bw3", pathtests.calibration_offset_bw3, (FULL,), {}),
     ("calibration_offset_bw2", pathtests.calibration_offset_bw2, BOTH, {}),
+    ("scan_tie", pathtests.scan_tie, BOTH, {}),
     ("wrapped_first_path", exchtests.wrapped_first_path, (FULL,), {}),
     ("saturated_estimate", exchtests.saturated_estimate, (FULL,), {}),
     ("timestamp_wrap", exchtests.timestamp_wrap, (FULL,), {}),
