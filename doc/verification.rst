@@ -2511,6 +2511,15 @@ with its reason. Failing tests stay in the suite and are listed in
        SNR of 32 and cause 1 (lead), with the refinement off and on. The
        specified threshold is at least 1, so such a chain has no crossing
        and the measurement is ``MEAS_INVALID``.
+   * - ``fpdet_random`` fails at trial 47 of seed 1, the first failing
+       trial, which stops the test: the design reports no credible chain
+       where the model gives chain 2 credible (crossing -244, SNR 197)
+     - The failing trial's settings are not printed. The probable cause is
+       a threshold of 0, which the random settings give when ``noise_k``
+       and ``peak_f`` are drawn small or 0. On the design the first sample
+       of the window then crosses even at power 0, while the model's
+       threshold is at least 1, as specified, so its crossing is the first
+       sample of nonzero power.
    * - ``calibration_offset_bw3`` (AP-full) and ``calibration_offset_bw2``
        (both tops) fail: the records are ``XST_INVALID`` where the model
        gives valid arrival times
