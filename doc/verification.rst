@@ -227,6 +227,36 @@ later echo as the first path.
      - Four chains with the direct path 30 dB down on the strongest chain and
        clear on the weaker ones. The record must match the model, be valid
        and lie within 0.6 ns of the true direct path.
+   * - ``undetectable_zero_fallback``, ``undetectable_zero_fit``,
+       ``undetectable_quiet_fallback``, ``undetectable_quiet_fit``
+     - both
+     - Two responder exchanges whose responses carry all-zero tones, or
+       tones of 16 LSB rms per component, on both chains at 64 points, so
+       that every CIR power word is 0 (the model checks each channel). The
+       minimum SNR is the reset value of 27, and the refinement is off, or
+       on with ``fit_tol`` 255. Every record must be ``XST_INVALID`` with
+       ``toa_valid`` and t4 zero, as the model gives.
+   * - ``calibration_offset_bw3``, ``calibration_offset_bw2``
+     - ``_bw3`` AP-full, ``_bw2`` both
+     - One path on two chains at 64 points. ``RX_CAL`` of chain 0 at the
+       bandwidth is 20,000 ps (bandwidth 3) or 30,000 ps (bandwidth 2),
+       chain 1's entry is its negative, and chain 1's path lies earlier by
+       the difference and is three times stronger. The model must put the
+       detector on chain 0 and the fit on chain 1, so the refinement's
+       calibration difference is -40,000 or -60,000 ps, and every record
+       must match the model.
+   * - ``scan_tie``
+     - both
+     - One path on one chain at 64 points with real tones, placed 1/8
+       sample before sample 0 by a timing offset of 128, so the fine
+       response is real and peaks at fine point 63. The window is 5
+       samples, both threshold factors and the minimum SNR are 0, and
+       ``fit_tol`` is 255. The pulse table is solved from the model's fine
+       response so that the first path cancels the residual at every scan
+       point and at point 1, and leaves a large residual at point 3, which
+       the model checks. The second scan then ties at zero, and its local
+       fit from point 2 climbs to a second, earlier path. The records must
+       match the model.
    * - ``unloaded_map``
      - both
      - All eight tone maps are loaded and map 5 measured, then the block is
@@ -2491,6 +2521,42 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
+   * - ``undetectable_zero_fallback``, ``undetectable_zero_fit``,
+       ``undetectable_quiet_fallback`` and ``undetectable_quiet_fit`` fail
+       on both tops: a measurement whose CIR power is 0 at every sample
+       gives a complete record with a time
+     - The detector's threshold is 0 when the peak and the noise floor are
+       0, so the first sample of the window crosses, and its SNR of 32
+       passes the reset minimum of 27. The records carry ``toa_valid`` 1, an
+       SNR of 32 and cause 1 (lead), with the refinement off and on. The
+       specified threshold is at least 1, so such a chain has no crossing
+       and the measurement is ``MEAS_INVALID``.
+   * - ``fpdet_random`` fails at trial 47 of seed 1, the first failing
+       trial, which stops the test: the design reports no credible chain
+       where the model gives chain 2 credible (crossing -244, SNR 197)
+     - The failing trial's settings are not printed. The probable cause is
+       a threshold of 0, which the random settings give when ``noise_k``
+       and ``peak_f`` are drawn small or 0. On the design the first sample
+       of the window then crosses even at power 0, while the model's
+       threshold is at least 1, as specified, so its crossing is the first
+       sample of nonzero power.
+   * - ``calibration_offset_bw3`` (AP-full) and ``calibration_offset_bw2``
+       (both tops) fail: the records are ``XST_INVALID`` where the model
+       gives valid arrival times
+     - The calibration differences are -40,000 ps at bandwidth 3 and
+       -60,000 ps at bandwidth 2. A model run with the refinement's offset
+       taken modulo 2^13 (+1,638 instead of -6,554, and +3,277 instead of
+       -4,915) also rejects the fit on these channels, which points to the
+       offset's product overflowing, so the fit's window lies 8 samples
+       from the specified one.
+   * - ``scan_tie`` fails on both tops: the arrival time is 7.6 samples
+       later than the model's
+     - The arrival time is the model's when a later scan starts at fine
+       point 0 and takes a point only on a larger power. That scan takes
+       point 0 on the tie, its local fit stays on the zero residual at
+       point 1 and ends the extraction, so the record keeps the first path
+       (position ``base * 1024 + 63 * 128``). The specified scan takes
+       point 2 and finds the earlier path.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is
