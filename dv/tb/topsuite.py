@@ -2,8 +2,8 @@
 
 import cocotb
 
-from . import (cnttests, exchtests, hosttests, integtests, jointests, meastests, ringtests,
-               timeouttests)
+from . import (aborttests, cnttests, exchtests, hosttests, integtests, jointests, meastests,
+               ringtests, timeouttests)
 from .env import Env
 
 FULL = "full"
@@ -100,6 +100,13 @@ SUITE = (
     ("followed_exchange_timeout", timeouttests.followed_exchange_timeout, (FULL,), {}),
     ("frame_takes_free_lane", timeouttests.frame_takes_free_lane, (FULL,), {}),
     ("frame_takes_delivered_lane", timeouttests.frame_takes_delivered_lane, (FULL,), {}),
+    ("abort_at_queue_head", aborttests.abort_at_queue_head, BOTH, {}),
+    ("abort_behind_frame_enable", aborttests.abort_behind_frame_enable, (FULL,), {}),
+    ("abort_behind_frame_slverr", aborttests.abort_behind_frame_slverr, (FULL,), {}),
+    ("abort_gives_back_space", aborttests.abort_gives_back_space, (FULL,), {}),
+    ("outputs_low_in_reset", aborttests.outputs_low_in_reset, BOTH, {}),
+    ("ring_error_stops_writer", aborttests.ring_error_stops_writer, (FULL,), {}),
+    ("calibration_read_then_write", aborttests.calibration_read_then_write, BOTH, {}),
 )
 
 # Tests whose channels are made to trip an integrity check. In every other test no
