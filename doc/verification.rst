@@ -406,6 +406,67 @@ later echo as the first path.
        still held, because the secondary lane is free. Every record and the
        summary match the model, and every credit and reservation comes
        back.
+   * - ``abort_at_queue_head``
+     - both
+     - A filler session of failed exchanges fills the ring of four slots
+       (AP-full, never read) or the 32-record FIFO (AP-lite), so ``SPACE``
+       reads 0. Two responder sessions are queued, the first at the head,
+       and ``mac_req_valid`` stays low. The abort of each must be answered
+       within 20,000 cycles and the access after it must execute. Neither
+       session ever makes a request, and every filler record matches the
+       model.
+   * - ``abort_behind_frame_enable``, ``abort_behind_frame_slverr``
+     - AP-full
+     - An initiator burst of 24 exchanges with refinement off, the peer
+       sending each frame 10 cycles after the local outcome of the one
+       before. Once the burst is live the ring is stopped, by clearing the
+       enable or by a SLVERR on its first write, until a peer frame has
+       waited 1,000 cycles at the RX port. 3,000 cycles later the abort of
+       a configured idle session and then the write that lets the ring go
+       on (the enable, or one to the error bit) must each be answered
+       within 20,000 cycles. The burst then completes, and every record and
+       the summary match the model.
+   * - ``abort_gives_back_space``
+     - AP-full
+     - Initiator bursts in a ring of 16 slots aborted at each point: three
+       in a row with the first exchange delivered and the second past its
+       local outcome, then before the burst is live, live with no exchange,
+       one exchange before and one after its local outcome, and two
+       exchanges past their local outcome (three exchanges a burst). Once
+       every record is accepted and confirmed, ``RESERVED`` must read 0 and
+       ``SPACE`` 15 after each burst. The records match the model
+       (``XST_ABORTED`` for the exchanges cut short) and the summary is
+       ``SST_ABORTED``.
+   * - ``outputs_low_in_reset``
+     - both
+     - A write and a read wait with BREADY and RREADY low, a send request
+       with ``mac_req_ready`` low, and in AP-full a ring write with AWREADY
+       low and, in a second round, with WREADY low. ``rst_n`` falls 1 ns
+       into a cycle. Every valid and ready output must be low 0.2 ns later,
+       before the next edge, and at every edge of the reset. A write and a
+       read made from the first cycle after reset must be answered
+       correctly.
+   * - ``ring_error_stops_writer``
+     - AP-full
+     - Write responses are held while a filler session puts four writes in
+       flight with more records waiting. They are then released with 0 to 3
+       OKAY responses before a SLVERR and a gap of 0 to 10 cycles ahead of
+       the SLVERR, 32 trials in all. ``m_axi_awvalid`` must stay low from
+       the cycle after the error response until the error bit is cleared,
+       ``RING_WR_INDEX`` must stay at the failed slot, and the writer must
+       start again from it. A write whose AWVALID rose in the cycle of the
+       error response was started before the error and is allowed. Every
+       record matches the model.
+   * - ``calibration_read_then_write``
+     - both
+     - Runs of 12 TX events two cycles apart on one frame-table entry,
+       with gaps of 10 cycles. ``TX_CAL``, ``RX_CAL``, a tone-map word and
+       a session word are each read and written 1 to 4 cycles later. The
+       read must return the value before the write, and the write must take
+       effect. A monitor on the time base's calibration port checks that
+       the request holds until ``ack``. A write waits while a run of events
+       at the least spacing lasts, because the PHY's words take the write
+       port in every cycle, so the runs are kept short.
 
 Each AP-lite suite (``host_lite``, ``sched_lite``, ``matcher_lite`` and
 ``top_lite``) reuses the testbench wrapper of its AP-full suite
@@ -2641,9 +2702,41 @@ with its reason. Failing tests stay in the suite and are listed in
        checks the order of the passes and their rules, and the cycle timing
        of the RTL is checked by the unit tests only. The model was not
        rewritten to the RTL's timing for lack of time.
-
-
-
-
-
-
+   * - ``top_full_abort_at_queue_head`` and ``top_lite_abort_at_queue_head``
+       fail: the abort of a session whose entry waits at the queue head for
+       result space is not answered
+     - The abort waits until the head gets space, so in AP-full the host
+       port hangs with the ring full. In AP-lite it is answered only once
+       you read records from the FIFO. An abort of a session behind the
+       head is answered in 19 cycles.
+   * - ``top_full_abort_behind_frame_enable`` and
+       ``top_full_abort_behind_frame_slverr`` fail: with the ring stopped and
+       a peer frame waiting at the RX port, the abort of an unrelated idle
+       session is not answered
+     - The write that would let the ring take records waits behind the
+       abort, so the host port hangs.
+   * - ``top_full_abort_gives_back_space`` fails: an initiator burst aborted
+       live leaves one record reserved
+     - ``RESERVED`` rises by one (``SPACE`` falls by one) for each burst
+       aborted live with no exchange, with one exchange past its local
+       outcome, with the first exchange delivered and the second past its
+       local outcome, and with two exchanges past their local outcome. An
+       abort before the burst is live or with one exchange before its local
+       outcome gives everything back.
+   * - ``top_full_outputs_low_in_reset`` and ``top_lite_outputs_low_in_reset``
+       fail: valid outputs stay high after ``rst_n`` falls
+     - ``s_axil_bvalid``, ``s_axil_rvalid``, ``mac_req_valid`` and, in
+       AP-full, ``m_axi_awvalid`` or ``m_axi_wvalid`` stay high until the
+       first edge that samples the reset. The readies are already low.
+   * - ``top_full_ring_error_stops_writer`` fails: the ring writer starts a
+       write in the cycle after an error response
+     - It happens when a record becomes ready for the writer in the cycle of
+       the error response (1 to 3 OKAY responses and a gap of 6 or 7 cycles
+       before the SLVERR). The write is taken.
+   * - ``top_full_calibration_read_then_write`` and
+       ``top_lite_calibration_read_then_write`` fail: a ``TX_CAL`` write
+       changes the calibration request of a waiting ``TX_CAL`` read
+     - The time base's checker (``a_cal_req_hold``) fires as well, so the
+       simulator exits 1 and the run of the shard that holds the test
+       fails even though the test is listed. The read and the write still
+       give the right values.
