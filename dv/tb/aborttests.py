@@ -180,17 +180,13 @@ async def abort_at_queue_head(env):
     elif access.result != 0:
         failures.append(f"abort of session {head} answered {access.result}")
 
-    # free the room the host has read
-    if env.full:
-        free = write_access(env, regs.RING_RD_INDEX, capacity)
-    else:
-        free = read_access(env, regs.RES_STATUS)
+    # read the filler records, which frees their room
+    free = Access(env, rig.collect())
     took = await free.wait(RESPONSE_LIMIT)
     if took is None:
-        failures.append("the access after the abort was not answered")
+        failures.append("the record reads and the RING_RD_INDEX write after the abort were not "
+                        "answered")
     assert not failures, "; ".join(failures)
-    if env.full:
-        env.host.read_index = capacity
 
     # nothing of the aborted sessions, every filler record
     await rig.drain()
