@@ -13,6 +13,15 @@ TONE_MIN = -(1 << (TONE_BITS - 1))
 TARGET_SEEDS = range(1000, 1060)
 DEVELOPMENT_SEEDS = range(0, 200)
 
+# Channel class of the accuracy figure: direct-path delay in samples, echo
+# count, echo delay after the direct path in ns, amplitude of the echoes
+# other than the strongest, and direct-path power below the strongest echo
+ACCURACY_DIRECT = (16.0, 32.0)
+ACCURACY_ECHOES = (1, 5)
+ACCURACY_EXCESS_NS = (10.0, 200.0)
+ACCURACY_ECHO_AMPLITUDE = (0.2, 1.0)
+ACCURACY_DIRECT_DB = (-6.0, 0.0)
+
 # Receive offsets of an accuracy channel: coarse index in samples, PHY timing
 # offset in 1/1024 sample, sub-cycle phase in ps (one 425 MHz cycle)
 ACCURACY_COARSE = (-40, 40)
@@ -169,19 +178,37 @@ def draw_profile(rng, ts_ns, direct=(2.0, 10.0), echoes=(1, 5),
     return delays, amplitudes
 
 
+def draw_class_profile(rng, ts_ns):
+    """Delays in samples and linear amplitudes of one channel of the accuracy class
+
+    One echo, picked at random, has amplitude 1 and the others 0.2 to 1,
+    and the direct path lies 0 to 6 dB below the strongest echo.
+    """
+    delay0 = rng.uniform(*ACCURACY_DIRECT)
+    count = int(rng.integers(ACCURACY_ECHOES[0], ACCURACY_ECHOES[1] + 1))
+    excess = rng.uniform(ACCURACY_EXCESS_NS[0], ACCURACY_EXCESS_NS[1], count)
+    echo = rng.uniform(ACCURACY_ECHO_AMPLITUDE[0], ACCURACY_ECHO_AMPLITUDE[1], count)
+    echo[int(rng.integers(count))] = 1.0
+    direct = 10 ** (rng.uniform(*ACCURACY_DIRECT_DB) / 20)
+    delays = np.concatenate([[delay0], delay0 + excess / ts_ns])
+    amplitudes = np.concatenate([[direct], echo])
+    return delays, amplitudes
+
+
 def accuracy_channel(seed, chains=4, peak_dbfs=-6.0, carrier_hz=5.21e9):
     """One channel of the accuracy set (80 MHz, 1024 points)
 
     Everything the channel holds comes from its seed alone, drawn in a fixed
     order: the profile, the per-chain phases, the CFO, the per-chain noise,
     and last the RX event's coarse index, timing offset and phase. A user
-    that ignores the offsets therefore sees the same paths and noise.
+    that ignores the offsets therefore sees the same paths and noise. Every
+    chain has the same path delays and powers, each with its own phases.
     """
     rng = np.random.default_rng(seed)
     n_fft = 1024
     bw_mhz = 80
     ts_ns = sample_period_ps(bw_mhz) / 1000.0
-    delays, amplitudes = draw_profile(rng, ts_ns)
+    delays, amplitudes = draw_class_profile(rng, ts_ns)
     phases = rng.uniform(0.0, 2 * np.pi, (chains, len(delays)))
     cfo_ppm = rng.uniform(-20.0, 20.0)
     paths = [[Path(float(d), complex(a * np.exp(1j * p)))
@@ -218,9 +245,10 @@ def fingerprint(channel_list):
 def random_channel(rng, n_fft, bw_mhz, chains, bins=None, snr_db=25.0,
                    peak_dbfs=-6.0, same_paths=True, max_cfo_ppm=20.0,
                    direct=(2.0, 10.0), carrier_hz=5.21e9):
-    """A channel of the accuracy recipe at any size and bandwidth
+    """A random multipath channel at any size and bandwidth
 
-    With same_paths false, each chain draws its own profile.
+    The direct path is the reference, with echoes from -12 to +6 dB about
+    it. With same_paths false, each chain draws its own profile.
     """
     ts_ns = sample_period_ps(bw_mhz) / 1000.0
     profiles = []

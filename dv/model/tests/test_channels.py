@@ -36,10 +36,10 @@ def test_accuracy_set_ignores_draw_order():
         assert channels.fingerprint(rebuilt) == channels.fingerprint(forward)
 
 
-# SHA-256 of the target set as first built with its RX offsets, per chain count
+# SHA-256 of the target set of the whole class, per chain count
 TARGET_FINGERPRINTS = {
-    4: "0805e144638759970263c531b35e035ed61826aaf7f35fb98fda1aefc1c01db3",
-    2: "ed2d79fe0ac97d2451c089c5eb431fe6ec7d2942740a126f8cd680e2025c5c1e",
+    4: "f64d4f8ec28e18cf4d2a7fa31eda89d2cc003694bd07b0856dbec8c40da6e4d3",
+    2: "8e06fb39db2d9c0ee95e6adc919c5caced7cf5dfe849f8f233d5d6543f5514cb",
 }
 
 
@@ -73,17 +73,38 @@ def test_accuracy_set_follows_recipe():
         assert channel.bins[0] == -500 and channel.bins[-1] == 500
         assert not set(range(-2, 3)) & set(channel.bins.tolist())
         delays = [path.delay for path in channel.paths[0]]
-        assert 2.0 <= delays[0] < 10.0
+        assert 16.0 <= delays[0] < 32.0
         assert 2 <= len(delays) <= 6
         excess_ns = (np.array(delays[1:]) - delays[0]) * 12.5
         assert np.all((excess_ns >= 10.0) & (excess_ns <= 200.0))
-        power = 20 * np.log10([abs(p.gain) for p in channel.paths[0]])
-        assert np.all((power[1:] >= -12.0) & (power[1:] <= 6.0))
+
+        # one echo at 1, the others 0.2 to 1, the direct path 0 to 6 dB below
+        amplitudes = np.array([abs(p.gain) for p in channel.paths[0]])
+        echoes = amplitudes[1:]
+        assert np.isclose(echoes.max(), 1.0)
+        assert np.all((echoes >= 0.2 - 1e-12) & (echoes <= 1.0 + 1e-12))
+        assert -6.0 - 1e-9 <= 20 * np.log10(amplitudes[0]) <= 1e-9
+
+        # same delays and powers on every chain, each with its own phases
         for chain in range(1, 4):
             assert [p.delay for p in channel.paths[chain]] == delays
+            assert np.allclose([abs(p.gain) for p in channel.paths[chain]], amplitudes)
+            phases = [np.angle(p.gain) for p in channel.paths[chain]]
+            assert not np.allclose(phases, [np.angle(p.gain) for p in channel.paths[0]])
         assert abs(channel.cfo_ppm) <= 20.0
         assert not channel.sat.any()
         assert channel.first_path_delay == delays[0]
+
+
+def test_accuracy_set_spans_the_class():
+    direct_db = []
+    counts = set()
+    for seed in channels.DEVELOPMENT_SEEDS:
+        paths = channels.accuracy_channel(seed).paths[0]
+        direct_db.append(20 * np.log10(abs(paths[0].gain)))
+        counts.add(len(paths) - 1)
+    assert counts == {1, 2, 3, 4, 5}
+    assert min(direct_db) < -5.5 and max(direct_db) > -0.5
 
 
 def test_snr_is_25_db():
