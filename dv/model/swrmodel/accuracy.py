@@ -12,6 +12,9 @@ from .ingest import ToneMap
 from .timebase import delay_ps
 
 DETECTOR = dict(noise_k=4096, peak_f=8231, window=64, precursor=64, min_snr=0)
+
+# Detector registers as make accuracy programs them
+RUN_DETECTOR = dict(DETECTOR, min_snr=40)
 TAPER = 160
 PATH_THRESH = 2072
 RMS_TARGET_NS = 0.3
@@ -25,41 +28,50 @@ def default_config(channel, det=None, tail_start=512, tail_log2len=8):
         path_thresh=PATH_THRESH, fit_tol=8)
 
 
-def locate_detector(config, channel):
+def locate_detector(config, channel, toff=0):
     """Position from the detector alone (crossing index), for a baseline"""
-    _, _, first = measure.detect(config, [channel.beats(c) for c in range(channel.chains)], 0, 2)
+    _, _, first = measure.detect(config, [channel.beats(c) for c in range(channel.chains)], toff, 2)
     if not first.credible:
-        return None
-    return first.cross_idx << 10
+        return None, 0
+    return first.cross_idx << 10, first.integrity
 
 
-def locate_refined(config, channel):
+def locate_refined(config, channel, toff=0):
     """Position from the full measurement, refinement included"""
-    result = measure.measure(config, [channel.beats(c) for c in range(channel.chains)], 0, 2)
-    return result.fp_pos if result.valid else None
+    result = measure.measure(config, [channel.beats(c) for c in range(channel.chains)], toff, 2)
+    return (result.fp_pos if result.valid else None), result.integrity
 
 
-def error_ns(position, channel):
-    """Reported minus true first-path time, with coarse, phase and calibration zero"""
+def error_ns(position, channel, toff=0):
+    """Reported minus true first-path time, with coarse, phase and calibration zero
+
+    The ingest moves the response toff / 1024 sample earlier, so the true
+    position moves with it.
+    """
     reported_ps = delay_ps(0, position, 2)
-    true_ps = channel.first_path_delay * channel.ts_ps
+    true_ps = (channel.first_path_delay - toff / 1024) * channel.ts_ps
     return (reported_ps - true_ps) / 1000.0
 
 
-def run(seeds, locate, chains=4, log=print):
+def run(seeds, locate, chains=4, det=None, log=print):
+    """Error of every channel with its own timing offset, as make accuracy measures it"""
     errors = []
     misses = 0
+    flagged = []
     for seed in seeds:
         channel = channels.accuracy_channel(seed, chains=chains)
-        config = default_config(channel)
-        position = locate(config, channel)
+        config = default_config(channel, det or RUN_DETECTOR)
+        position, causes = locate(config, channel, channel.toff)
+        if causes:
+            flagged.append(seed)
+            log(f"seed {seed}: flagged {' '.join(integ.names(causes))}")
         if position is None:
             misses += 1
             log(f"seed {seed}: invalid")
             continue
-        errors.append(error_ns(position, channel))
+        errors.append(error_ns(position, channel, channel.toff))
         log(f"seed {seed}: error {errors[-1]:+.3f} ns")
-    return summarize(errors, misses)
+    return dict(summarize(errors, misses), flagged=flagged)
 
 
 def summarize(errors, misses):
@@ -128,15 +140,20 @@ def integrity_study(seeds, chains, det=None, toffs=(0,), log=print):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="first-path accuracy on the channel set")
     parser.add_argument("--seeds", choices=("target", "development"), default="target")
+    parser.add_argument("--first-seed", type=int,
+                        help="draw 60 channels from this seed on instead of a named set")
     parser.add_argument("--chains", type=int, default=4)
     parser.add_argument("--detector-only", action="store_true")
     parser.add_argument("--integrity", action="store_true",
                         help="report the integrity figures at the register defaults instead")
-    parser.add_argument("--min-snr", type=int, default=DETECTOR["min_snr"])
+    parser.add_argument("--min-snr", type=int,
+                        help="minimum SNR register (default 0 for --integrity, else 40)")
     args = parser.parse_args(argv)
     seeds = channels.TARGET_SEEDS if args.seeds == "target" else channels.DEVELOPMENT_SEEDS
+    if args.first_seed is not None:
+        seeds = range(args.first_seed, args.first_seed + len(channels.TARGET_SEEDS))
     if args.integrity:
-        det = dict(DETECTOR, min_snr=args.min_snr)
+        det = dict(DETECTOR, min_snr=args.min_snr or 0)
         study = integrity_study(seeds, args.chains, det, toffs=(-300, 0, 300))
         worst = study["worst"]
         print(f"{args.seeds} seeds, {args.chains} chains, min_snr {args.min_snr}: "
@@ -148,11 +165,14 @@ def main(argv=None):
         print(f"flagged per cause: {counts}")
         return 0 if not any(counts.values()) else 1
     locate = locate_detector if args.detector_only else locate_refined
-    result = run(seeds, locate, args.chains)
-    print(f"{result['count']} channels, {result['misses']} invalid, "
+    det = RUN_DETECTOR if args.min_snr is None else dict(DETECTOR, min_snr=args.min_snr)
+    result = run(seeds, locate, args.chains, det)
+    print(f"seeds {seeds.start} to {seeds.stop - 1}, {args.chains} chains: "
+          f"{result['count']} channels, {result['misses']} invalid, "
+          f"{len(result['flagged'])} flagged, "
           f"RMS {result['rms_ns']:.3f} ns, 95th percentile {result['p95_ns']:.3f} ns, "
           f"target {'met' if result['passed'] else 'missed'}")
-    return 0 if result["passed"] else 1
+    return 0 if result["passed"] and not result["flagged"] else 1
 
 
 if __name__ == "__main__":
