@@ -35,7 +35,7 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 129
+     - 145
      - model self-tests, including the accuracy run of the model on the
        target channels and the formulas of the four integrity checks
    * - ``common_fifo``, ``common_ram``, ``common_arith``
@@ -431,15 +431,32 @@ every record with the model. It takes about 14 minutes for AP-full and 11
 for AP-lite on a machine shared with other jobs, so CI does not run it.
 Channel n of the target set (n from 0 to 59) is drawn from seed 1000 + n
 alone, and the session's n-th exchange carries it (the development set uses
-seeds 0 to 199 the same way). NumPy's default generator, seeded with the
-channel's seed, draws in this order:
+seeds 0 to 199 the same way).
 
-#. the direct-path delay, the echo count, delays and powers
+The set spans the channel class of the accuracy target. Every channel is an
+80 MHz frame at 1024 points with tones 3 to 500 on each side of DC, a
+direct path and one to five echoes. Every chain has the same path delays and
+powers, and each chain has its own path phases. NumPy's default generator,
+seeded with the channel's seed, draws in this order, each value uniform over
+its range:
+
+#. the direct-path delay, 16 to 32 samples
+#. the echo count, 1 to 5
+#. the delay of each echo after the direct path, 10 to 200 ns
+#. the amplitude of each echo, 0.2 to 1, and then which echo is set to 1,
+   the strongest
+#. the direct path's power below the strongest echo, 0 to 6 dB
 #. the phase of every path on every chain
-#. the CFO
-#. the noise of every chain
+#. the CFO, -20 to 20 ppm
+#. the noise of every chain, 25 dB below the chain's mean tone power
 #. the RX event's coarse index (-40 to 39 samples), PHY timing offset (-300
    to 299 in 1/1024 sample) and sub-cycle phase (0 to 2351 ps).
+
+The tones are scaled to -6 dBFS and rounded, so no estimate saturates. The
+run programs the taper of 160 bins, the pulse table of that map, zero
+calibration, the detector's factors and window at their register defaults
+with a minimum SNR of 40 (15 dB), and the refinement at its register
+defaults.
 
 The whole set is built before the first exchange, so it is the same on
 every run and every RTL, whatever the exchange timing. The run logs a
@@ -452,7 +469,90 @@ checks that every channel is equal. The run also reports the flagged
 results per cause, from the model and from counters 32 to 35, and fails on
 any.
 
-.. list-table:: ``make accuracy`` on commit 4a7f0cd
+``python3 -m swrmodel.accuracy`` (in ``dv/model``) measures the same
+channels with the model, each with its own timing offset and the settings
+above, and gives the figures of ``make accuracy`` wherever the RTL equals
+the model. ``--chains`` sets the chain count, and ``--first-seed S`` draws
+the 60 channels from seeds S to S + 59 instead of the target set. The
+self-test ``test_target_seeds_meet_the_accuracy_target`` runs the target
+set for four and two chains. The figures below come from the model on
+commit b56fff3. The target set and four further draws of 60 channels are
+given, because one draw of 60 says little about the class.
+
+.. list-table:: Accuracy of the model on the channel class (``python3 -m swrmodel.accuracy``)
+   :header-rows: 1
+
+   * - Channels
+     - Chains
+     - RMS error
+     - 95th percentile
+     - Invalid
+     - Flagged
+   * - target (seeds 1000 to 1059)
+     - 4
+     - 13.035 ns
+     - 0.363 ns
+     - none
+     - 1 (pre-path, seed 1058)
+   * - seeds 2000 to 2059
+     - 4
+     - 0.401 ns
+     - 0.438 ns
+     - none
+     - none
+   * - seeds 3000 to 3059
+     - 4
+     - 0.332 ns
+     - 0.563 ns
+     - none
+     - none
+   * - seeds 4000 to 4059
+     - 4
+     - 0.441 ns
+     - 0.856 ns
+     - none
+     - none
+   * - seeds 5000 to 5059
+     - 4
+     - 0.382 ns
+     - 0.523 ns
+     - none
+     - none
+   * - target (seeds 1000 to 1059)
+     - 2
+     - 13.029 ns
+     - 0.251 ns
+     - none
+     - 1 (pre-path, seed 1058)
+   * - seeds 2000 to 2059
+     - 2
+     - 0.188 ns
+     - 0.331 ns
+     - none
+     - none
+   * - seeds 3000 to 3059
+     - 2
+     - 0.162 ns
+     - 0.296 ns
+     - none
+     - none
+   * - seeds 4000 to 4059
+     - 2
+     - 0.980 ns
+     - 0.961 ns
+     - none
+     - none
+   * - seeds 5000 to 5059
+     - 2
+     - 0.396 ns
+     - 1.043 ns
+     - 1 (seed 5002)
+     - none
+
+The target is missed (see Known issues). ``make accuracy`` has not yet been
+run on this set, so the RTL's figures are not given.
+
+.. list-table:: ``make accuracy`` on the target set
    :header-rows: 1
 
    * - Build
@@ -461,29 +561,20 @@ any.
      - Invalid results
      - Flagged results
    * - AP-full, 4 chains
-     - 0.241 ns
-     - 0.278 ns
-     - none
-     - none
+     - not yet run on this set
+     -
+     -
+     -
    * - AP-lite, 2 chains
-     - 0.111 ns
-     - 0.193 ns
-     - none
-     - none
+     - not yet run on this set
+     -
+     -
+     -
 
-The RTL of that commit is that of 0a4625d, and it equaled the model on
-every record. Earlier runs, release 1.1's among them (AP-full 0.218 ns RMS
-and 0.303 ns at the 95th percentile, AP-lite 0.108 and 0.215 ns), took the
-RX offsets from the testbench's shared random stream, whose use depended on
-the exchange timing. They measured other channels and are not comparable
-with these figures. A run of the first eight channels on AP-full with
-``SEED=2`` (``ACCURACY_COUNT=8``), whose exchanges fall at other cycles, gave
-the same error on each of them as the run above.
-
-``python3 -m swrmodel.accuracy
---integrity --min-snr 40`` (in ``dv/model``) gives the model's figures at
-the integrity defaults for each channel at timing offsets of -300, 0 and
-300/1024 sample. The defaults were set on the 200 development channels.
+``python3 -m swrmodel.accuracy --integrity --min-snr 40`` (in ``dv/model``)
+gives the model's figures at the integrity defaults for each channel at
+timing offsets of -300, 0 and 300/1024 sample. The figures below were
+taken on commit b56fff3.
 
 .. list-table:: Integrity figures of the model, largest over the channels
    :header-rows: 1
@@ -492,31 +583,38 @@ the integrity defaults for each channel at timing offsets of -300, 0 and
      - Lead
      - Chain spread
      - Pre-path energy over the floor
+     - Flagged (channel and offset)
    * - development, 4 chains
      - 17 samples
-     - 137,500 ps
-     - 14.9 dB
+     - 12,500 ps
+     - 15.6 dB
+     - none
    * - development, 2 chains
      - 17 samples
-     - 150,000 ps
-     - 15.0 dB
+     - 137,500 ps
+     - 15.4 dB
+     - none
    * - target, 4 chains
      - 17 samples
-     - 12,500 ps
-     - 14.8 dB
+     - 100,000 ps
+     - 29.4 dB
+     - 1 pre-path (seed 1058)
    * - target, 2 chains
      - 17 samples
-     - 12,500 ps
-     - 14.6 dB
+     - 25,000 ps
+     - 29.8 dB
+     - 2 pre-path (seed 1058)
    * - default threshold
      - 24 samples
      - 250,000 ps
      - 21.1 dB (128)
+     -
 
-The chain spread reaches 150,000 ps on a development channel where one chain
-sees the direct path and the others lose it under a stronger echo, so the
+The chain spread reaches 137,500 ps on a development channel where one chain
+sees the direct path and the other loses it under stronger echoes, so the
 spread default sits above the set's 200 ns echo span. The pre-path energy
-is mostly the far sidelobes of the strongest paths.
+is mostly the far sidelobes of the strongest paths. On seed 1058 it is the
+direct path itself, which the detector misses (see Known issues).
 ``make model`` runs the Murphi protocol models (``model/murphi``),
 also outside CI.
 
@@ -2198,7 +2296,7 @@ on and its result, and the sections above give the settings and figures.
    * - The 60 target channels through both tops
      - ``make accuracy``
      - dec7997
-     - met, no invalid and no flagged result
+     - met on the set of that release, no invalid and no flagged result
    * - Latency, throughput and backlog at line rate
      - ``make test-top_perf``
      - dec7997
@@ -2294,9 +2392,10 @@ register package changed after it).
    * - The 60 target channels through both tops
      - ``make accuracy``
      - 4a7f0cd
-     - met, no invalid and no flagged result. The measurement path's RTL is
-       unchanged since, and the channels no longer depend on the exchange
-       timing. Not run again on d6e61ff
+     - met on the set of that commit, whose echo powers lay -12 to +6 dB
+       about the direct path, with no invalid and no flagged result. The
+       measurement path's RTL is unchanged since. Not run again on d6e61ff,
+       and not run on the set of the whole class
    * - Latency, throughput and backlog at line rate
      - ``make test-top_perf`` (in CI)
      - 3c9c567
@@ -2616,13 +2715,61 @@ with its reason. Failing tests stay in the suite and are listed in
        model lets an exchange timeout run out only while a frame waits, and
        leaves out the timeout of an exchange without its follow-up, to stay
        under five minutes.
-   * - The accuracy figure of AP-full rests mostly on two channels
-     - Channels 1035 (-1.167 ns) and 1048 (+1.214 ns) give most of the
-       0.241 ns RMS. Other tests than the accuracy test still draw the peer's
-       TX chain and phase, the order of TX-done and response, and their RX
-       offsets from one stream whose use depends on the block's timing, so
-       their inputs move when the timing changes. The fingerprint test fails
-       if the NumPy random streams ever change.
+   * - The accuracy target is missed on the channel class, in the model
+       with the settings of ``make accuracy``. The target set gives
+       13.035 ns RMS and 0.363 ns at the 95th percentile with four chains,
+       and 13.029 and 0.251 ns with two. Four further draws of 60 channels
+       give 0.332 to 0.441 ns RMS and up to 0.856 ns at the 95th percentile
+       with four chains, and up to 0.980 ns RMS and 1.043 ns with two, one
+       result invalid (see the accuracy runs). ``make accuracy`` has not been
+       run on this set. ``test_target_seeds_meet_the_accuracy_target`` fails
+       for four and two chains
+     - The model is the specified algorithm, and the RTL has equaled it on
+       every record of the earlier runs, so the algorithm misses. On seed
+       1058 the direct path lies 6 dB below an echo 8 samples later, which a
+       second echo 0.16 sample away adds to in phase, so the direct path
+       stays under the detector's peak factor of -9 dB on every chain and
+       the result is the echo, 100.9 ns late. On seed 5002 with two chains
+       the detector crosses on echoes 3.3 samples after the direct path, and
+       the fit finds the direct path but is rejected by ``fit_tol``. Every
+       other channel beyond 0.6 ns (14 of 300 with four chains, 12 with two,
+       over the five draws) has an echo within 1.7 samples (21 ns) of the
+       direct path, and most have four or five echoes. The fit's first new
+       path lands on the merged lobe of the pair, and its re-estimation
+       rounds leave the pair merged, which puts the first path up to 3 ns
+       late, or split with a weak path ahead of the direct path that still
+       passes the credible threshold, up to 7 ns early. Channels whose
+       nearest echo is more than 2.5 samples away give about 0.05 ns RMS.
+       Register settings alone were not found to meet the target. The model
+       was run on the target set, seeds 2000 to 2059, 3000 to 3059, 4000 to
+       4059 and development seeds 0 to 59 at peak factors of -9 to -18 dB,
+       credible thresholds of -10 to -21 dB, ``fit_tol`` of 8 to 40 and
+       tapers of 96 to 250 bins (not every combination). A peak factor of
+       -10.5 dB, or -12 dB with ``fit_tol`` of 16, recovers seed 1058, but
+       the RMS stays at 0.33 to 0.44 ns with four chains. Lower peak factors
+       put the crossing on sidelobes, and the fit is then rejected on up to
+       41 of 60 channels
+   * - Seed 1058 of the target set raises the pre-path cause at the default
+       thresholds, so ``test_target_seeds_raise_no_integrity_cause`` fails
+       for four and two chains and ``make accuracy`` will fail its integrity
+       check
+     - The detector misses the direct path (see the entry above), so the
+       check sees the direct path's energy ahead of the reported first path.
+       The flag is correct for that result, but the specification's rule
+       that no check fires on the 60 accuracy channels does not hold.
+   * - ``make test-model`` exits with an error while a listed model
+       self-test fails, so ``.ci/run`` fails on that job's exit status
+     - The target runs pytest, which exits 1 on any failed test, while
+       ``make test-report`` accepts the failures listed in
+       ``dv/known_failures.txt``. The cocotb suites exit 0 and leave the
+       verdict to the results files.
+   * - Tests other than the accuracy runs take their inputs from a shared
+       random stream
+     - They draw the peer's TX chain and phase, the order of TX-done and
+       response, and their RX offsets from one stream whose use depends on
+       the block's timing, so their inputs move when the timing changes.
+       The accuracy set's fingerprint test fails if the NumPy random
+       streams ever change.
    * - Mutant row 57 left the table as a build choice, a reason beyond the
        two that the requirements allow (does not build, line gone)
      - The row turned the counter file's register file into flops, which is

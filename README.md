@@ -136,9 +136,9 @@ its commit. Targets are the customer's. The known-issues list in
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.241 ns RMS, 0.278 ns 95th percentile, no invalid result | `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | 0.111 ns RMS, 0.193 ns 95th percentile, no invalid result | `make accuracy` |
-| Integrity causes on the 60 target channels, both builds, default thresholds | none | none of the four causes on any channel | `make accuracy` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed in the model: 13.035 ns RMS, 0.363 ns 95th percentile, no invalid result. Four further draws of 60 channels give 0.332 to 0.441 ns RMS. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy`, `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed in the model: 13.029 ns RMS, 0.251 ns 95th percentile, no invalid result. Four further draws of 60 channels give 0.162 to 0.980 ns RMS, one result invalid. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy --chains 2`, `make accuracy` |
+| Integrity causes on the 60 target channels, both builds, default thresholds | none | missed in the model: the pre-path cause on one channel. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy`, `make accuracy` |
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 of 20 accepted, worst latency 34,109 cycles | `make test-top_perf` |
 | Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
@@ -166,12 +166,13 @@ d6e61ff, on f96cec6 (the matcher, whose RTL is final there) and on ce36369
 (units whose RTL is that of d6e61ff). The formal, coverage, mutant, latency,
 throughput, backlog, SQNR and CI figures come from `.ci/run` on a clean
 clone of commit 3c9c567, which changes only the formal runner and
-documents. The accuracy figures were measured on commit 4a7f0cd, with the
-RTL equal to the model on every channel. Its measurement path is that of
-d6e61ff, and each target channel carries the coarse index, timing offset
-and phase of its RX event, drawn from its own seed, so the set is the same
-on every run and does not move with the exchange timing. The figures of
-earlier runs (release 1.1: AP-full 0.218 ns RMS and 0.303 ns at the 95th
-percentile, AP-lite 0.108 and 0.215 ns) were taken with offsets that the
-testbench drew during the run, so they measure other channels. The runs and
-their settings are given in `doc/verification.rst`.
+documents. The accuracy figures are those of the reference model on commit
+b56fff3, whose target set spans the whole channel class of the accuracy
+target: the direct path lies 0 to 6 dB below the strongest of one to five
+echoes 10 to 200 ns after it. The model applies each channel's own timing
+offset and the settings that `make accuracy` programs, and the RTL has
+equaled the model on every record of earlier runs. `make accuracy` has not
+been run on this set. Its earlier runs (commit 4a7f0cd, release 1.2's
+measurement path) used a set whose echo powers lay -12 to +6 dB about the
+direct path, and they met the target there. The runs, the class's ranges
+and the miss are given in `doc/verification.rst`.
