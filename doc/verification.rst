@@ -550,7 +550,10 @@ given, because one draw of 60 says little about the class.
      - none
 
 The target is missed (see Known issues). ``make accuracy`` has not yet been
-run on this set, so the RTL's figures are not given.
+run on the whole set, so the RTL's figures are not given. A run of the first
+eight channels on commit 9c1f2e5 (``ACCURACY_COUNT=8 make accuracy``) passed
+on both tops, with every record equal to the model and each channel's error
+equal to the model's.
 
 .. list-table:: ``make accuracy`` on the target set
    :header-rows: 1
