@@ -2616,16 +2616,6 @@ with its reason. Failing tests stay in the suite and are listed in
        measurements on the RTL of commit b542d68 and gives one, with two
        invalid, on the RTL of releases 1.1 and 1.2, in the RTL and the model
        alike, so the exchange checks one arrival time per build.
-   * - The power-up runs ``test-powerup-full-6``, ``test-powerup-lite-3``
-       and ``test-powerup-lite-6`` fail on ``a_waddr_range`` of the table
-       RAM's checker, at the reset edge itself
-     - The RAM wrapper checkers have no reset, because the wrappers have
-       none, and judge every edge whose enable is known. From a random
-       two-state start the table's write enable and index are random in the
-       reset cycle, and the table has fewer rows than its index can name.
-       The write is harmless, because the sweep clears the table after
-       reset, so the checker is wrong. Mending it needs the reset at the
-       wrapper's ports or a bind that reaches the owning unit's reset.
    * - The scheduler uses 69 kbit of macros against 64 kbit planned
      - The session rows fill one 256x256 macro (64 kbit), and the wheel
        slots take four 64x20 macros (5 kbit) of their own. Keeping a slot in

@@ -91,7 +91,8 @@ module swr_host_table
   logic [TBL_DW-1:0] write_data;
   logic [TBL_DW-1:0] write_mask;
 
-  assign write_enable = sweeping || (gnt[P_HOST] && host_write);
+  // Write nothing in reset, where the sweep flops still hold their power-up values
+  assign write_enable = rst_n && (sweeping || (gnt[P_HOST] && host_write));
   assign write_index  = sweeping ? sweep_index : host_index;
   assign write_data   = sweeping ? '0 : host_wdata;
   assign write_mask   = sweeping ? '1 : host_wmask;
