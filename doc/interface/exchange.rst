@@ -543,22 +543,51 @@ An abort or delete takes effect at once in the scheduler. The generation
 rises by 1 (modulo 16), the session leaves the wheel if it is on it, the
 follow-up stamps are cleared, and the session becomes idle (abort) or free
 (delete). A queued session keeps ``queued = 1``, and its entry is dropped
-at the queue head. If the queued entry had claimed an averaging slot, that
-slot is returned at once with a one-cycle ``avg_free_valid`` pulse. An
-initiator session in the flight, live or close state gives back
-``exchanges - count - 1`` records, if that is above 0, because the matcher
-can still write up to two aborted exchange records and the burst has one
-more record reserved. Then ``abort_valid`` is raised with the session and
-held until ``abort_ready``, and only then is ``ack`` given. The next window
-request therefore never finds an abort of the matcher in progress, and a
-re-created session can open an exchange only after the matcher has ended
-every slot of its old generation.
+at the queue head. An entry that is already loaded at the head and waits
+for credits is dropped at once, and ``queued`` is cleared. If the dropped
+entry had claimed an averaging slot, that slot is returned at once with a
+one-cycle ``avg_free_valid`` pulse. An initiator session gives back the
+records of the table below with ``unreserve_valid``. Then ``abort_valid``
+is raised with the session and held until ``abort_ready``, and only then is
+``ack`` given. The next window request therefore never finds an abort of
+the matcher in progress, and a re-created session can open an exchange
+only after the matcher has ended every slot of its old generation.
+
+.. list-table:: Records given back at an abort
+   :header-rows: 1
+
+   * - Session
+     - Records given back
+   * - responder
+     - none
+   * - initiator, wait or queued state with ``retry = 1``
+     - ``exchanges - 1``
+   * - initiator, flight, live or close state
+     - ``exchanges - count``, if that is above 0
+   * - initiator, any other state
+     - none
+
+A responder exchange and a burst request waiting for its re-send each still
+write one record, in the place reserved for them. An aborted initiator
+burst writes a record for every exchange counted in ``count`` and its
+summary, both of which stay reserved. It also writes a record for every
+slot whose outcome the scheduler did not count: a peer's exchange still
+waiting for its local outcome, an exchange whose outcome arrives after the
+abort and is dropped, and a burst request not yet acknowledged, which the
+matcher ends ``ABORTED``. The scheduler sees no event for these slots, so
+their records are given back with the rest.
+``reserved`` is then short by that many records until it would fall below
+zero, where it stops (see Result space). While it is short, ``space`` can
+count room that these records will take.
 
 A host action on the session whose request is being offered to the MAC
 waits until the MAC takes it, and every host action waits while the close
-queue is not empty. The matcher therefore sees the open and any close of the
-old generation before the abort, and never a close after a re-created
-session has opened its burst.
+queue is not empty. A request is offered from the cycle in which its
+credits are reserved, and an action that waits for the session keeps the
+head from reserving, so a loaded entry whose credits have not been
+reserved never holds the action up. The matcher therefore sees the open and
+any close of the old generation before the abort, and never a close after a
+re-created session has opened its burst.
 
 Reset
 ^^^^^
