@@ -4,7 +4,8 @@ module swr_sched_chk
   import swr_pkg::*;
   import swr_sched_pkg::*;
 #(
-    parameter int unsigned NUM_SESSIONS = 256
+    parameter int unsigned NUM_SESSIONS = 256,
+    parameter int unsigned SESS_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +34,13 @@ module swr_sched_chk
     input logic win_ack,
     input logic reserve_valid,
     input logic [11:0] space,
+    input logic head_valid,
+    input logic head_offered,
+    input logic head_commit,
+    input logic head_drop,
+    input logic [SESS_W-1:0] head_session,
+    input logic host_abort,
+    input logic [SESS_W-1:0] host_session,
     input logic [MCREDIT_W-1:0] mcred,
     input logic disp_out_valid,
     input logic disp_pop,
@@ -104,6 +112,14 @@ module swr_sched_chk
   endclocking
   default disable iff (!rst_n);
 
+  // An abort of the head's session drops an entry that has reserved nothing
+  a_abort_head :
+  assert property (host_abort && head_valid && head_session == host_session |->
+                   head_drop && !head_offered && !head_commit && !reserve_valid);
+
+  a_drop_head :
+  assert property (head_drop |=> !head_valid && !mac_valid);
+
   // Nothing leaves during the sweep
   a_sweep_quiet :
   assert property (sweep_busy |-> !mac_valid && !win_ack && !out_ready && !reserve_valid);
@@ -165,7 +181,8 @@ module swr_sched_chk
 endmodule
 
 bind swr_sched swr_sched_chk #(
-    .NUM_SESSIONS(NUM_SESSIONS)
+    .NUM_SESSIONS(NUM_SESSIONS),
+    .SESS_W      (SESS_AW)
 ) u_sched_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -192,6 +209,13 @@ bind swr_sched swr_sched_chk #(
     .win_ack         (win.ack),
     .reserve_valid   (credit.reserve_valid),
     .space           (12'(credit.space)),
+    .head_valid      (hd_valid),
+    .head_offered    (hd_offered),
+    .head_commit     (commit),
+    .head_drop       (head_drop),
+    .head_session    (hd_sess),
+    .host_abort      (dec_abort),
+    .host_session    (op_sess_q),
     .mcred           (mcred),
     .disp_out_valid  (disp_out_valid),
     .disp_pop        (disp_pop),

@@ -118,7 +118,11 @@ module swr_sched
 
   // Queue head
   logic hd_valid;
+  logic hd_offered;
   logic commit;
+  logic win_on_head;
+  logic head_hold_q;
+  logic head_drop;
   sess_idx_t hd_sess;
   mac_req_t hd_req;
   tick_t hd_start_q;
@@ -249,9 +253,11 @@ module swr_sched
   assign win_action = sess_action_e'(win.wdata[1:0]);
   // Hold actions while the head request or a close is pending, so the
   // matcher never sees a close or an open of an older generation after
-  // the abort.
+  // the abort. An action on a head that has reserved nothing waits only
+  // until the head is held off reserving.
+  assign win_on_head = hd_valid && (hd_sess == sess_idx_t'(win_session));
   assign host_blocked = (win.op == WIN_ACTION) &&
-      ((hd_valid && (hd_sess == sess_idx_t'(win_session))) || xchg.close_valid);
+      ((win_on_head && (hd_offered || commit || !head_hold_q)) || xchg.close_valid);
 
   // Pick the next sequencer operation
   assign disp_out_valid = !q_empty_q;
@@ -329,6 +335,9 @@ module swr_sched
     end
     if (dec_link) begin
       row_new.due = now_q + dec_link_delta;
+    end
+    if (head_drop) begin
+      row_new.st.queued = 1'b0;
     end
   end
 
@@ -718,6 +727,18 @@ module swr_sched
   assign xchg.out_ready = dec_out_ready;
   assign avg_claim_valid = dec_claim;
 
+  // Keep the head from reserving while an action on its session waits, and drop its
+  // entry when that action aborts the session
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_hold_q <= 1'b0;
+    end else begin
+      head_hold_q <= win.req && !win_ack_q && win.op == WIN_ACTION && win_on_head;
+    end
+  end
+
+  assign head_drop = dec_abort && head_hold_q;
+
   // Queue head: credits, the request and the exchange it opens
   swr_sched_head u_head (
       .clk              (clk),
@@ -729,7 +750,10 @@ module swr_sched
       .fu_view          (fu_view),
       .is_init          (is_init),
       .commit_done      (seq_q == SQ_COMMIT),
+      .hold             (head_hold_q),
+      .drop             (head_drop),
       .busy             (hd_valid),
+      .offered          (hd_offered),
       .commit           (commit),
       .mcred            (mcred),
       .slot_credit_valid(xchg.credit_valid),

@@ -19,7 +19,10 @@ module swr_sched_head
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        is_init,
     input  logic        commit_done,
+    input  logic        hold,
+    input  logic        drop,
     output logic        busy,
+    output logic        offered,
     output logic        commit,
 
     // Matcher slot credits and result space
@@ -62,12 +65,13 @@ module swr_sched_head
   logic reserve_fire;
   logic req_fire;
 
-  // Wait for credits that free without the queue moving
+  // Wait for credits that free without the queue moving, and while a host action waits
   assign credits_ok = (mcred_q >= MCREDIT_W'(need_slots_q)) && (32'(space) >= 32'(need_space_q));
-  assign reserve_fire = valid_q && !offered_q && !commit_q && credits_ok;
+  assign reserve_fire = valid_q && !offered_q && !commit_q && !hold && credits_ok;
   assign req_fire = req_valid && req_ready;
 
   assign busy = valid_q;
+  assign offered = offered_q;
   assign commit = commit_q;
   assign mcred = mcred_q;
   assign reserve_valid = reserve_fire && (need_space_q != '0);
@@ -95,6 +99,9 @@ module swr_sched_head
           (reserve_fire ? MCREDIT_W'(need_slots_q) : '0);
       if (load) begin
         valid_q <= 1'b1;
+      end
+      if (drop) begin
+        valid_q <= 1'b0;
       end
       if (reserve_fire) begin
         offered_q <= 1'b1;

@@ -54,3 +54,15 @@ async def test_backpressure_random(dut):
 async def test_follow_up_turnaround(dut):
     """Turnarounds just under and at or over 2^32 ps keep or drop the follow-up stamps."""
     await scenario.run_follow_up_turnaround(dut)
+
+
+@cocotb.test()
+async def test_abort_head_waits_for_space(dut):
+    """An abort or delete of the head's session is answered while the head waits for space."""
+    await scenario.run_abort_head_waits_for_space(dut)
+
+
+@cocotb.test()
+async def test_abort_head_space_race(dut):
+    """Space that returns around an abort of the head's session never issues the old entry."""
+    await scenario.run_abort_head_space_race(dut)

@@ -111,6 +111,9 @@ class SchedEnv:
         self.avg_owner = [None] * AVG_SLOTS
         self.requests = []
         self.opens = 0
+        # Result space reservations and give-backs, as (cycle, count)
+        self.reserves = []
+        self.unreserves = []
         self.running = False
         # Responder stamps (t1, t4 - t1) to answer with, in order, before random ones
         self.turnarounds = deque()
@@ -481,6 +484,12 @@ class SchedEnv:
                     ex["closed"] = True
                     self._maybe_end_burst(ex)
                 self.close_at = None
+
+        # Result space
+        if int(dut.reserve_valid.value):
+            self.reserves.append((self.cycle, int(dut.reserve_count.value)))
+        if int(dut.unreserve_valid.value):
+            self.unreserves.append((self.cycle, int(dut.unreserve_count.value)))
 
         # Averaging claims and returns
         if int(dut.avg_claim_valid.value) and int(dut.avg_claim_ready.value):

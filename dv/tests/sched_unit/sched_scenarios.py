@@ -395,3 +395,96 @@ async def run_start_exchange_range(dut):
     await start_sessions(env, [session], exchanges=32, bursts=1, spacing=1)
     env.log.info("start with 32 exchanges accepted")
     env.assert_clean()
+
+
+async def action_within(env, session, code, limit, what):
+    """Run a window action and fail if it is not answered within limit cycles."""
+    task = cocotb.start_soon(env.action(session, code))
+    await env.wait_for(task.done, limit=limit, what=f"the answer to {what}")
+    return task.result()
+
+
+async def wait_queued_at_head(env, session):
+    """Wait until the session is queued and its entry has had time to reach the head."""
+    for _ in range(200):
+        state = await env.read_state(session)
+        if state["state"] == SS_QUEUED:
+            break
+    assert state["state"] == SS_QUEUED and state["queued"] == 1, f"session {session}: {state}"
+    await ClockCycles(env.dut.clk, 40)
+    assert not int(env.dut.req_valid.value), "a request is offered with no result space"
+
+
+async def run_abort_head_waits_for_space(dut):
+    """An abort or delete of the session whose entry waits at the head for space is answered."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 14, delay=(20, 60), space=0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    dut.space.value = 0
+
+    # Abort and delete of a responder entry at the head
+    for session, code in ((2, ACT_ABORT), (3, ACT_DELETE)):
+        await start_sessions(env, [session], exchanges=2, bursts=1)
+        await wait_queued_at_head(env, session)
+        err = await action_within(env, session, code, 2000, f"action {code} of session {session}")
+        assert not err, f"action {code} of session {session} refused"
+        state = await env.read_state(session)
+        wanted = SS_FREE if code == ACT_DELETE else SS_IDLE
+        assert state["state"] == wanted and state["queued"] == 0 and state["gen"] == 1, \
+            f"session {session} after action {code}: {state}"
+        env.log.info("action %d of session %d at the head answered", code, session)
+
+    # An initiator burst start at the head gives its averaging slot back
+    if int(dut.HAS_INITIATOR.value):
+        session = 4
+        await start_sessions(env, [session], role=1, exchanges=3, bursts=1)
+        await wait_queued_at_head(env, session)
+        assert "claimed" in env.avg_owner, "no averaging slot claimed"
+        mark = len(env.unreserves)
+        assert not await action_within(env, session, ACT_ABORT, 2000, "the initiator abort")
+        await ClockCycles(dut.clk, 5)
+        assert "claimed" not in env.avg_owner, "averaging slot not returned"
+        assert env.unreserves[mark:] == [], f"give-back {env.unreserves[mark:]} with none reserved"
+
+    # With space back, only the re-started session and a new one are issued
+    before = len(env.requests)
+    dut.space.value = 4000
+    await ClockCycles(dut.clk, 300)
+    assert len(env.requests) == before, "an aborted entry was issued"
+    await start_sessions(env, [2, 5], exchanges=1, bursts=1)
+    await wait_quiet(env, [2, 5])
+    issued = sorted(data["session"] for _, data in env.requests[before:])
+    assert issued == [2, 5], f"sessions issued after the aborts: {issued}"
+    await check_idle(env, [2, 5])
+    env.assert_clean()
+
+
+async def run_abort_head_space_race(dut):
+    """Space returns around the cycle of an abort of the head's session."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 15, delay=(30, 80), space=0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    session = 6
+    for offset in range(-2, 6):
+        dut.space.value = 0
+        await start_sessions(env, [session], exchanges=1, bursts=1)
+        await wait_queued_at_head(env, session)
+        before = len(env.requests)
+        task = cocotb.start_soon(env.action(session, ACT_ABORT))
+        if offset < 0:
+            dut.space.value = 4000
+            await ClockCycles(dut.clk, -offset)
+        else:
+            await ClockCycles(dut.clk, offset)
+            dut.space.value = 4000
+        await env.wait_for(task.done, limit=4000, what="the abort")
+        assert not task.result(), "abort refused"
+        await wait_quiet(env, [])
+        issued = len(env.requests) - before
+        state = await env.read_state(session)
+        env.log.info("space back at offset %d: %d request(s) before the abort", offset, issued)
+        assert state["state"] == SS_IDLE and state["queued"] == 0, f"after the abort: {state}"
+        await ClockCycles(dut.clk, 100)
+        assert len(env.requests) - before == issued, "a request after the abort"
+    env.assert_clean()
+

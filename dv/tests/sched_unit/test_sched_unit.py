@@ -86,3 +86,15 @@ async def test_follow_up_dropped_in_window(dut):
 async def test_start_exchange_range(dut):
     """A start is refused unless the burst has 1 to 32 exchanges."""
     await scenario.run_start_exchange_range(dut)
+
+
+@cocotb.test()
+async def test_abort_head_waits_for_space(dut):
+    """An abort or delete of the head's session is answered while the head waits for space."""
+    await scenario.run_abort_head_waits_for_space(dut)
+
+
+@cocotb.test()
+async def test_abort_head_space_race(dut):
+    """Space that returns around an abort of the head's session never issues the old entry."""
+    await scenario.run_abort_head_space_race(dut)
