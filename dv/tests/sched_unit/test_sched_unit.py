@@ -98,3 +98,9 @@ async def test_abort_head_waits_for_space(dut):
 async def test_abort_head_space_race(dut):
     """Space that returns around an abort of the head's session never issues the old entry."""
     await scenario.run_abort_head_space_race(dut)
+
+
+@cocotb.test()
+async def test_abort_give_back(dut):
+    """An aborted initiator burst gives back the records it reserved and will not write."""
+    await scenario.run_abort_give_back(dut)
