@@ -87,13 +87,17 @@ Test suites
        measurements back to back with the fine-port accesses checked, the
        pulse window
    * - ``sched_unit``, ``sched_lite``
-     - 22
+     - 29
      - bursts, spacing, retries, all sessions due in one tick, nine and
        sixteen initiator sessions started together, abort, delete and
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep,
-       follow-up turnarounds just under, at and over 2^32 ps, and starts
-       refused with 0, 33 and 63 exchanges
+       follow-up turnarounds just under, at and over 2^32 ps, starts
+       refused with 0, 33 and 63 exchanges, an abort or delete of the
+       session whose entry waits at the head for result space (also with
+       space returning in the cycles around the abort), the records each
+       kind of initiator abort gives back, and a reset while a request is
+       offered
    * - ``matcher_unit``, ``matcher_lite``
      - 42
      - joins in either order, timestamp wrap, retries, timeouts, abort in

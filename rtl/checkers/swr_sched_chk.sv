@@ -112,6 +112,10 @@ module swr_sched_chk
   endclocking
   default disable iff (!rst_n);
 
+  // No request is offered while the reset is low, from its first cycle on
+  a_req_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !mac_valid);
+
   // An abort of the head's session drops an entry that has reserved nothing
   a_abort_head :
   assert property (host_abort && head_valid && head_session == host_session |->

@@ -76,7 +76,7 @@ module swr_sched_head
   assign mcred = mcred_q;
   assign reserve_valid = reserve_fire && (need_space_q != '0);
   assign reserve_count = 6'(need_space_q);
-  assign req_valid = offered_q;
+  assign req_valid = rst_n && offered_q;
   assign req_data = req_q;
 
   // Open the exchange in the cycle the MAC takes the request

@@ -66,3 +66,9 @@ async def test_abort_head_waits_for_space(dut):
 async def test_abort_head_space_race(dut):
     """Space that returns around an abort of the head's session never issues the old entry."""
     await scenario.run_abort_head_space_race(dut)
+
+
+@cocotb.test()
+async def test_request_valid_in_reset(dut):
+    """mac_req_valid is low from the first cycle of a reset."""
+    await scenario.run_request_valid_in_reset(dut)

@@ -1,6 +1,6 @@
 """Scheduler scenarios shared by the full and lite unit tests."""
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, FU_DELTA_LIMIT, MASK48, OUT_NEXT,
                        SS_FLIGHT, SS_FREE, SS_IDLE, SS_QUEUED, SS_WAIT, WIN_ACTION, WIN_READ,
@@ -553,3 +553,33 @@ async def run_abort_give_back(dut):
     assert got == [3], f"burst end gave back {got}"
     env.assert_clean()
 
+
+async def run_request_valid_in_reset(dut):
+    """mac_req_valid is low from the first cycle of a reset, with a request waiting."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 17, ready_prob=0.0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    await start_sessions(env, [1], exchanges=1, bursts=1)
+    await env.wait_for(lambda: int(dut.req_valid.value) == 1, what="a request offered")
+    await ClockCycles(dut.clk, 5)
+
+    # Reset with the request still offered
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    valid = int(dut.req_valid.value)
+    env.log.info("mac_req_valid in the first reset cycle: %d", valid)
+    await ClockCycles(dut.clk, 2)
+    assert valid == 0, "mac_req_valid high while rst_n is low"
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    env.forget()
+    env.ready_prob = 1.0
+    dut.rst_n.value = 1
+    await env.wait_sweep()
+
+    # Traffic runs again after the sweep
+    await start_sessions(env, [1], exchanges=1, bursts=1)
+    await wait_quiet(env, [1])
+    await check_idle(env, [1])
+    env.assert_clean()

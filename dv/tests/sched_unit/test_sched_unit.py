@@ -104,3 +104,9 @@ async def test_abort_head_space_race(dut):
 async def test_abort_give_back(dut):
     """An aborted initiator burst gives back the records it reserved and will not write."""
     await scenario.run_abort_give_back(dut)
+
+
+@cocotb.test()
+async def test_request_valid_in_reset(dut):
+    """mac_req_valid is low from the first cycle of a reset."""
+    await scenario.run_request_valid_in_reset(dut)
