@@ -214,13 +214,12 @@ module swr_sched_decide
                         SS_FREE : SS_IDLE;
                     dec_free = is_init && st_rd.state == SS_QUEUED && st_rd.count == '0 &&
                         !st_rd.retry;
-                    // Keep the records counted so far, the summary, and the record of a
-                    // burst request that waits for its re-send
+                    // Keep one record beyond those counted and the summary, for a burst
+                    // request or an exchange that ends with no outcome counted here
                     if (is_init && (st_rd.retry || st_rd.state == SS_FLIGHT ||
                                     st_rd.state == SS_LIVE || st_rd.state == SS_CLOSE)) begin
-                      dec_unres = !exch_left[COUNT_W] &&
-                          (exch_left[COUNT_W-1:0] > COUNT_W'(st_rd.retry));
-                      dec_unres_count = exch_left[COUNT_W-1:0] - COUNT_W'(st_rd.retry);
+                      dec_unres = !exch_left[COUNT_W] && (exch_left > 7'd1);
+                      dec_unres_count = exch_left[COUNT_W-1:0] - 1'b1;
                     end
                   end
                   default: dec_err = 1'b1;

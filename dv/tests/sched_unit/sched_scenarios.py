@@ -499,7 +499,7 @@ async def abort_and_give_back(env, session, wanted, what):
 
 
 async def run_abort_give_back(dut):
-    """An aborted initiator burst gives back exactly the records it reserved and did not count."""
+    """An aborted initiator burst gives back its reservation less the counted records and two."""
     env = SchedEnv(dut, seed=seed_of(dut) + 16, delay=(20, 60))
     await env.start(tick_cycles=16)
     await env.wait_sweep()
@@ -513,8 +513,8 @@ async def run_abort_give_back(dut):
         await ClockCycles(dut.clk, 10)
         state = await env.read_state(session)
         assert state["count"] == frames, f"session {session}: {state}"
-        left = exchanges - frames
-        await abort_and_give_back(env, session, [left] if left else [],
+        left = exchanges - frames - 1
+        await abort_and_give_back(env, session, [left] if left > 0 else [],
                                   f"{exchanges} exchanges, {frames} counted")
 
     # A burst request in flight
@@ -524,7 +524,7 @@ async def run_abort_give_back(dut):
     await ClockCycles(dut.clk, 5)
     state = await env.read_state(4)
     assert state["state"] == SS_FLIGHT, f"session 4: {state}"
-    await abort_and_give_back(env, 4, [4], "burst request in flight")
+    await abort_and_give_back(env, 4, [3], "burst request in flight")
 
     # A burst request that waits for its re-send keeps its own record
     env.noack_prob = 1.0
