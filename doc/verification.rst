@@ -2327,22 +2327,22 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - An abort of an initiator burst gives back the records of its slots
-       that end with no outcome the scheduler counted, so ``reserved`` is
-       short of the records still to come until it would fall below zero
-       (see Abort and delete in the interface specification)
+   * - An abort of an initiator burst keeps one record for the slots that
+       end with no outcome the scheduler counted, so with none of them one
+       record stays reserved until reset, and with two or more ``reserved``
+       is short (see Abort and delete in the interface specification)
      - The scheduler sees no event when a peer frame opens an exchange or a
-       burst request is acknowledged, so it cannot count these records, and
-       keeping them reserved would leave them reserved until reset. While
-       ``reserved`` is short, a record can find the ring full and wait at
-       its port. A peer frame of its burst then waits for the lane, and the
-       matcher's close and abort wait behind that frame, while the scheduler
-       holds every window action as long as a close is queued. If you stop
-       reading the ring and then write a session action, a register write
-       behind it can wait until a reset. An exact give-back needs the
-       count of the burst's records from the matcher, which keeps the
-       opened exchanges in its burst entry and could return the unused
-       records with the burst's two credits. No test covers the shortfall
+       burst request is acknowledged, so it cannot count these records.
+       Giving them all back made ``reserved`` short in the top-level
+       initiator abort tests, where the host checker saw a record accepted
+       with nothing reserved. A short ``reserved`` can let the ring fill
+       while a reserved record waits, and a peer frame waiting for that
+       lane holds the matcher's close and abort and, through the close
+       queue, every window action. An exact give-back needs the count of
+       the burst's records from the matcher, which keeps the opened
+       exchanges in its burst entry and could return the unused records
+       with the burst's two credits. No test covers the abort with none or
+       two uncounted slots
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
        (commit 0f1a43a) had 87,149

@@ -563,22 +563,21 @@ only after the matcher has ended every slot of its old generation.
    * - initiator, wait or queued state with ``retry = 1``
      - ``exchanges - 1``
    * - initiator, flight, live or close state
-     - ``exchanges - count``, if that is above 0
+     - ``exchanges - count - 1``, if that is above 0
    * - initiator, any other state
      - none
 
 A responder exchange and a burst request waiting for its re-send each still
 write one record, in the place reserved for them. An aborted initiator
 burst writes a record for every exchange counted in ``count`` and its
-summary, both of which stay reserved. It also writes a record for every
-slot whose outcome the scheduler did not count: a peer's exchange still
-waiting for its local outcome, an exchange whose outcome arrives after the
-abort and is dropped, and a burst request not yet acknowledged, which the
-matcher ends ``ABORTED``. The scheduler sees no event for these slots, so
-their records are given back with the rest.
-``reserved`` is then short by that many records until it would fall below
-zero, where it stops (see Result space). While it is short, ``space`` can
-count room that these records will take.
+summary. It also writes a record for every slot whose outcome the
+scheduler did not count: a peer's exchange still waiting for its local
+outcome, an exchange whose outcome arrives after the abort and is dropped,
+and a burst request not yet acknowledged, which the matcher ends
+``ABORTED``. The scheduler sees no event for these slots and keeps one
+record for them. With none, that record stays reserved until reset. With
+two or more, ``reserved`` is short by the rest until it would fall below
+zero, where it stops (see Result space).
 
 A host action on the session whose request is being offered to the MAC
 waits until the MAC takes it, and every host action waits while the close
