@@ -87,13 +87,17 @@ Test suites
        measurements back to back with the fine-port accesses checked, the
        pulse window
    * - ``sched_unit``, ``sched_lite``
-     - 22
+     - 29
      - bursts, spacing, retries, all sessions due in one tick, nine and
        sixteen initiator sessions started together, abort, delete and
        re-create while queued and in flight, the protocol model's
        counterexamples, backpressure, the first access after the sweep,
-       follow-up turnarounds just under, at and over 2^32 ps, and starts
-       refused with 0, 33 and 63 exchanges
+       follow-up turnarounds just under, at and over 2^32 ps, starts
+       refused with 0, 33 and 63 exchanges, an abort or delete of the
+       session whose entry waits at the head for result space (also with
+       space returning in the cycles around the abort), the records each
+       kind of initiator abort gives back, and a reset while a request is
+       offered
    * - ``matcher_unit``, ``matcher_lite``
      - 42
      - joins in either order, timestamp wrap, retries, timeouts, abort in
@@ -2526,6 +2530,22 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
+   * - An abort of an initiator burst keeps one record for the slots that
+       end with no outcome the scheduler counted, so with none of them one
+       record stays reserved until reset, and with two or more ``reserved``
+       is short (see Abort and delete in the interface specification)
+     - The scheduler sees no event when a peer frame opens an exchange or a
+       burst request is acknowledged, so it cannot count these records.
+       Giving them all back made ``reserved`` short in the top-level
+       initiator abort tests, where the host checker saw a record accepted
+       with nothing reserved. A short ``reserved`` can let the ring fill
+       while a reserved record waits, and a peer frame waiting for that
+       lane holds the matcher's close and abort and, through the close
+       queue, every window action. An exact give-back needs the count of
+       the burst's records from the matcher, which keeps the opened
+       exchanges in its burst entry and could return the unused records
+       with the burst's two credits. No test covers the abort with none or
+       two uncounted slots
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
        (commit 0f1a43a) had 87,149

@@ -214,8 +214,10 @@ module swr_sched_decide
                         SS_FREE : SS_IDLE;
                     dec_free = is_init && st_rd.state == SS_QUEUED && st_rd.count == '0 &&
                         !st_rd.retry;
-                    if (is_init && (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
-                                    st_rd.state == SS_CLOSE)) begin
+                    // Keep one record beyond those counted and the summary, for a burst
+                    // request or an exchange that ends with no outcome counted here
+                    if (is_init && (st_rd.retry || st_rd.state == SS_FLIGHT ||
+                                    st_rd.state == SS_LIVE || st_rd.state == SS_CLOSE)) begin
                       dec_unres = !exch_left[COUNT_W] && (exch_left > 7'd1);
                       dec_unres_count = exch_left[COUNT_W-1:0] - 1'b1;
                     end

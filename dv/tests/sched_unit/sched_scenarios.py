@@ -1,6 +1,6 @@
 """Scheduler scenarios shared by the full and lite unit tests."""
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from sched_env import (ACT_ABORT, ACT_DELETE, ACT_START, FU_DELTA_LIMIT, MASK48, OUT_NEXT,
                        SS_FLIGHT, SS_FREE, SS_IDLE, SS_QUEUED, SS_WAIT, WIN_ACTION, WIN_READ,
@@ -394,4 +394,192 @@ async def run_start_exchange_range(dut):
         env.log.info("start with %d exchanges refused", exchanges)
     await start_sessions(env, [session], exchanges=32, bursts=1, spacing=1)
     env.log.info("start with 32 exchanges accepted")
+    env.assert_clean()
+
+
+async def action_within(env, session, code, limit, what):
+    """Run a window action and fail if it is not answered within limit cycles."""
+    task = cocotb.start_soon(env.action(session, code))
+    await env.wait_for(task.done, limit=limit, what=f"the answer to {what}")
+    return task.result()
+
+
+async def wait_queued_at_head(env, session):
+    """Wait until the session is queued and its entry has had time to reach the head."""
+    for _ in range(200):
+        state = await env.read_state(session)
+        if state["state"] == SS_QUEUED:
+            break
+    assert state["state"] == SS_QUEUED and state["queued"] == 1, f"session {session}: {state}"
+    await ClockCycles(env.dut.clk, 40)
+    assert not int(env.dut.req_valid.value), "a request is offered with no result space"
+
+
+async def run_abort_head_waits_for_space(dut):
+    """An abort or delete of the session whose entry waits at the head for space is answered."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 14, delay=(20, 60), space=0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    dut.space.value = 0
+
+    # Abort and delete of a responder entry at the head
+    for session, code in ((2, ACT_ABORT), (3, ACT_DELETE)):
+        await start_sessions(env, [session], exchanges=2, bursts=1)
+        await wait_queued_at_head(env, session)
+        err = await action_within(env, session, code, 2000, f"action {code} of session {session}")
+        assert not err, f"action {code} of session {session} refused"
+        state = await env.read_state(session)
+        wanted = SS_FREE if code == ACT_DELETE else SS_IDLE
+        assert state["state"] == wanted and state["queued"] == 0 and state["gen"] == 1, \
+            f"session {session} after action {code}: {state}"
+        env.log.info("action %d of session %d at the head answered", code, session)
+
+    # An initiator burst start at the head gives its averaging slot back
+    if int(dut.HAS_INITIATOR.value):
+        session = 4
+        await start_sessions(env, [session], role=1, exchanges=3, bursts=1)
+        await wait_queued_at_head(env, session)
+        assert "claimed" in env.avg_owner, "no averaging slot claimed"
+        mark = len(env.unreserves)
+        assert not await action_within(env, session, ACT_ABORT, 2000, "the initiator abort")
+        await ClockCycles(dut.clk, 5)
+        assert "claimed" not in env.avg_owner, "averaging slot not returned"
+        assert env.unreserves[mark:] == [], f"give-back {env.unreserves[mark:]} with none reserved"
+
+    # With space back, only the re-started session and a new one are issued
+    before = len(env.requests)
+    dut.space.value = 4000
+    await ClockCycles(dut.clk, 300)
+    assert len(env.requests) == before, "an aborted entry was issued"
+    await start_sessions(env, [2, 5], exchanges=1, bursts=1)
+    await wait_quiet(env, [2, 5])
+    issued = sorted(data["session"] for _, data in env.requests[before:])
+    assert issued == [2, 5], f"sessions issued after the aborts: {issued}"
+    await check_idle(env, [2, 5])
+    env.assert_clean()
+
+
+async def run_abort_head_space_race(dut):
+    """Space returns around the cycle of an abort of the head's session."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 15, delay=(30, 80), space=0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    session = 6
+    for offset in range(-2, 6):
+        dut.space.value = 0
+        await start_sessions(env, [session], exchanges=1, bursts=1)
+        await wait_queued_at_head(env, session)
+        before = len(env.requests)
+        task = cocotb.start_soon(env.action(session, ACT_ABORT))
+        if offset < 0:
+            dut.space.value = 4000
+            await ClockCycles(dut.clk, -offset)
+        else:
+            await ClockCycles(dut.clk, offset)
+            dut.space.value = 4000
+        await env.wait_for(task.done, limit=4000, what="the abort")
+        assert not task.result(), "abort refused"
+        await wait_quiet(env, [])
+        issued = len(env.requests) - before
+        state = await env.read_state(session)
+        env.log.info("space back at offset %d: %d request(s) before the abort", offset, issued)
+        assert state["state"] == SS_IDLE and state["queued"] == 0, f"after the abort: {state}"
+        await ClockCycles(dut.clk, 100)
+        assert len(env.requests) - before == issued, "a request after the abort"
+    env.assert_clean()
+
+
+async def abort_and_give_back(env, session, wanted, what):
+    mark = len(env.unreserves)
+    assert not await action_within(env, session, ACT_ABORT, 4000, what)
+    await ClockCycles(env.dut.clk, 5)
+    got = [count for _, count in env.unreserves[mark:]]
+    env.log.info("%s: gave back %s", what, got)
+    assert got == wanted, f"{what}: gave back {got}, expected {wanted}"
+
+
+async def run_abort_give_back(dut):
+    """An aborted initiator burst gives back its reservation less the counted records and two."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 16, delay=(20, 60))
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+
+    # Live bursts whose counted exchanges have had their local outcome
+    for session, exchanges, frames in ((1, 4, 2), (2, 3, 2), (3, 4, 1)):
+        env.peer_frames = lambda rng, frames=frames: frames
+        await start_sessions(env, [session], role=1, exchanges=exchanges, bursts=1)
+        await env.wait_for(lambda: env.sessions[session].exchanges_done == frames,
+                           what=f"session {session} local outcomes")
+        await ClockCycles(dut.clk, 10)
+        state = await env.read_state(session)
+        assert state["count"] == frames, f"session {session}: {state}"
+        left = exchanges - frames - 1
+        await abort_and_give_back(env, session, [left] if left > 0 else [],
+                                  f"{exchanges} exchanges, {frames} counted")
+
+    # A burst request in flight
+    env.peer_frames = lambda rng: 0
+    await start_sessions(env, [4], role=1, exchanges=4, bursts=1)
+    await env.wait_for(lambda: 4 in env.live, what="the burst request")
+    await ClockCycles(dut.clk, 5)
+    state = await env.read_state(4)
+    assert state["state"] == SS_FLIGHT, f"session 4: {state}"
+    await abort_and_give_back(env, 4, [3], "burst request in flight")
+
+    # A burst request that waits for its re-send keeps its own record
+    env.noack_prob = 1.0
+    await start_sessions(env, [5], role=1, exchanges=3, bursts=1, retry_limit=3, spacing=200)
+    await env.wait_for(lambda: 5 in env.live and env.live[5]["state"] == "retry",
+                       what="the re-send wait")
+    await ClockCycles(dut.clk, 10)
+    state = await env.read_state(5)
+    assert state["state"] == SS_WAIT and state["retry"] == 1, f"session 5: {state}"
+    await abort_and_give_back(env, 5, [2], "burst request waiting for its re-send")
+    env.noack_prob = 0.0
+
+    # A responder in flight gives nothing back
+    env.delay = (400, 600)
+    await start_sessions(env, [6], exchanges=2, bursts=1)
+    await env.wait_for(lambda: 6 in env.live, what="the responder request")
+    await abort_and_give_back(env, 6, [], "responder in flight")
+    env.delay = (20, 60)
+
+    # A burst that ends at its duration still gives back its missing exchanges
+    env.peer_frames = lambda rng: 1
+    mark = len(env.unreserves)
+    await start_sessions(env, [7], role=1, exchanges=4, bursts=1, duration=10, period=100)
+    await wait_quiet(env, [7])
+    got = [count for _, count in env.unreserves[mark:]]
+    assert got == [3], f"burst end gave back {got}"
+    env.assert_clean()
+
+
+async def run_request_valid_in_reset(dut):
+    """mac_req_valid is low from the first cycle of a reset, with a request waiting."""
+    env = SchedEnv(dut, seed=seed_of(dut) + 17, ready_prob=0.0)
+    await env.start(tick_cycles=16)
+    await env.wait_sweep()
+    await start_sessions(env, [1], exchanges=1, bursts=1)
+    await env.wait_for(lambda: int(dut.req_valid.value) == 1, what="a request offered")
+    await ClockCycles(dut.clk, 5)
+
+    # Reset with the request still offered
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    valid = int(dut.req_valid.value)
+    env.log.info("mac_req_valid in the first reset cycle: %d", valid)
+    await ClockCycles(dut.clk, 2)
+    assert valid == 0, "mac_req_valid high while rst_n is low"
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    env.forget()
+    env.ready_prob = 1.0
+    dut.rst_n.value = 1
+    await env.wait_sweep()
+
+    # Traffic runs again after the sweep
+    await start_sessions(env, [1], exchanges=1, bursts=1)
+    await wait_quiet(env, [1])
+    await check_idle(env, [1])
     env.assert_clean()
