@@ -77,7 +77,9 @@ test-report:
 test-model:
 	@echo "reference model self-tests"
 	@mkdir -p $(BUILD)/test/model
-	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model/results.xml dv/model/tests
+	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model/results.xml dv/model/tests; \
+	  status=$$?; [ $$status -le 1 ] || { echo "pytest exit $$status"; exit 1; }; \
+	  $(PYTHON) dv/check_results.py $(BUILD)/test/model/results.xml --known dv/known_failures.txt
 
 # A whole suite in one simulator process
 test-%:
