@@ -302,7 +302,8 @@ the first pass of that plan added the last four.
        ``fpdet_integrity_prepath_wrap`` (wrap at 64 and 2048 points, a span
        as long as the CIR); ``top_*_integrity_prepath`` and
        ``top_*_integrity_prepath_wrap`` against the model; ``make
-       accuracy``, no cause on the 60 target channels
+       accuracy``, where the pre-path cause is raised on one channel only,
+       whose first path is an echo
    * - t4 - t1 = 50,000 ps and a corrected turnaround of 50,400 ps. The
        modular RTT is 2^48 - 400, never below the floor, and it sorts to the
        top of the burst.

@@ -2694,42 +2694,6 @@ with its reason. Failing tests stay in the suite and are listed in
        stops before a path 30 dB down, so the first credible path is the
        echo. It lies more than ``fit_tol`` from the detector's crossing,
        which came from a clear chain, and the fit is rejected.
-   * - ``undetectable_zero_fallback``, ``undetectable_zero_fit``,
-       ``undetectable_quiet_fallback`` and ``undetectable_quiet_fit`` fail
-       on both tops: a measurement whose CIR power is 0 at every sample
-       gives a complete record with a time
-     - The detector's threshold is 0 when the peak and the noise floor are
-       0, so the first sample of the window crosses, and its SNR of 32
-       passes the reset minimum of 27. The records carry ``toa_valid`` 1, an
-       SNR of 32 and cause 1 (lead), with the refinement off and on. The
-       specified threshold is at least 1, so such a chain has no crossing
-       and the measurement is ``MEAS_INVALID``.
-   * - ``fpdet_random`` fails at trial 47 of seed 1, the first failing
-       trial, which stops the test: the design reports no credible chain
-       where the model gives chain 2 credible (crossing -244, SNR 197)
-     - The failing trial's settings are not printed. The probable cause is
-       a threshold of 0, which the random settings give when ``noise_k``
-       and ``peak_f`` are drawn small or 0. On the design the first sample
-       of the window then crosses even at power 0, while the model's
-       threshold is at least 1, as specified, so its crossing is the first
-       sample of nonzero power.
-   * - ``calibration_offset_bw3`` (AP-full) and ``calibration_offset_bw2``
-       (both tops) fail: the records are ``XST_INVALID`` where the model
-       gives valid arrival times
-     - The calibration differences are -40,000 ps at bandwidth 3 and
-       -60,000 ps at bandwidth 2. A model run with the refinement's offset
-       taken modulo 2^13 (+1,638 instead of -6,554, and +3,277 instead of
-       -4,915) also rejects the fit on these channels, which points to the
-       offset's product overflowing, so the fit's window lies 8 samples
-       from the specified one.
-   * - ``scan_tie`` fails on both tops: the arrival time is 7.6 samples
-       later than the model's
-     - The arrival time is the model's when a later scan starts at fine
-       point 0 and takes a point only on a larger power. That scan takes
-       point 0 on the tie, its local fit stays on the zero residual at
-       point 1 and ends the extraction, so the record keeps the first path
-       (position ``base * 1024 + 63 * 128``). The specified scan takes
-       point 2 and finds the earlier path.
    * - The ingest's backlog head can drop its valid for two cycles without
        being popped, when three beats build up while it is empty
      - The walk behind it does not rely on the head holding, so no beat is
@@ -2915,12 +2879,6 @@ with its reason. Failing tests stay in the suite and are listed in
        check sees the direct path's energy ahead of the reported first path.
        The flag is correct for that result, but the specification's rule
        that no check fires on the 60 accuracy channels does not hold.
-   * - ``make test-model`` exits with an error while a listed model
-       self-test fails, so ``.ci/run`` fails on that job's exit status
-     - The target runs pytest, which exits 1 on any failed test, while
-       ``make test-report`` accepts the failures listed in
-       ``dv/known_failures.txt``. The cocotb suites exit 0 and leave the
-       verdict to the results files.
    * - Tests other than the accuracy runs take their inputs from a shared
        random stream
      - They draw the peer's TX chain and phase, the order of TX-done and
@@ -2946,19 +2904,6 @@ with its reason. Failing tests stay in the suite and are listed in
        checks the order of the passes and their rules, and the cycle timing
        of the RTL is checked by the unit tests only. The model was not
        rewritten to the RTL's timing for lack of time.
-   * - ``top_full_abort_at_queue_head`` and ``top_lite_abort_at_queue_head``
-       fail: the abort of a session whose entry waits at the queue head for
-       result space is not answered
-     - The abort waits until the head gets space, so in AP-full the host
-       port hangs with the ring full. In AP-lite it is answered only once
-       you read records from the FIFO. An abort of a session behind the
-       head is answered in 19 cycles.
-   * - ``top_full_abort_behind_frame_enable`` and
-       ``top_full_abort_behind_frame_slverr`` fail: with the ring stopped and
-       a peer frame waiting at the RX port, the abort of an unrelated idle
-       session is not answered
-     - The write that would let the ring take records waits behind the
-       abort, so the host port hangs.
    * - ``top_full_abort_gives_back_space`` fails: an initiator burst aborted
        live leaves one record reserved
      - ``RESERVED`` rises by one (``SPACE`` falls by one) for each burst
@@ -2966,21 +2911,25 @@ with its reason. Failing tests stay in the suite and are listed in
        outcome, with the first exchange delivered and the second past its
        local outcome, and with two exchanges past their local outcome. An
        abort before the burst is live or with one exchange before its local
-       outcome gives everything back.
-   * - ``top_full_outputs_low_in_reset`` and ``top_lite_outputs_low_in_reset``
-       fail: valid outputs stay high after ``rst_n`` falls
-     - ``s_axil_bvalid``, ``s_axil_rvalid``, ``mac_req_valid`` and, in
-       AP-full, ``m_axi_awvalid`` or ``m_axi_wvalid`` stay high until the
-       first edge that samples the reset. The readies are already low.
-   * - ``top_full_ring_error_stops_writer`` fails: the ring writer starts a
-       write in the cycle after an error response
-     - It happens when a record becomes ready for the writer in the cycle of
-       the error response (1 to 3 OKAY responses and a gap of 6 or 7 cycles
-       before the SLVERR). The write is taken.
-   * - ``top_full_calibration_read_then_write`` and
-       ``top_lite_calibration_read_then_write`` fail: a ``TX_CAL`` write
-       changes the calibration request of a waiting ``TX_CAL`` read
-     - The time base's checker (``a_cal_req_hold``) fires as well, so the
-       simulator exits 1 and the run of the shard that holds the test
-       fails even though the test is listed. The read and the write still
-       give the right values.
+       outcome gives everything back.   * - A chain of noise alone whose largest CIR power word is 1 while its
+       noise floor rounds to 0 is credible at the default ``min_snr``
+     - The threshold of at least 1 lets the power-1 sample cross, and the
+       noise floor of 0 is taken as 1/16, so ``snr`` is 32, above the
+       reset value 27 of ``min_snr``. The model gives a valid time from
+       two chains of noise of 45 LSB rms at 1,024 and 2,048 points. No test
+       holds the case. A ``min_snr`` of 33 or more rejects it.
+   * - A ``TX_CAL`` write waits as long as TX events arrive every two cycles
+       in the phase that takes the calibration rows
+     - Every host access to the calibration rows reads the row first, and
+       a write must be granted in the next cycle, which a TX event's
+       calibration read takes. The top-level test sends TX events in runs
+       of 12 so that the write goes through. Found by reading the design
+       and in a unit testbench.
+   * - The bound checkers judge the reset edge when ``rst_n`` rises in the
+       same time step as a clock edge
+     - ``disable iff (!rst_n)`` reads the current value of ``rst_n``, so
+       a reset released on the edge, as a flop-driven reset would be, lets
+       the checkers see the unreset state of that edge. From a random
+       two-state start about 35 assertions fired there. The power-up test
+       releases ``rst_n`` at a falling edge, and the other tests start from
+       a reset of eight cycles, whose state is known at its last edge.

@@ -147,8 +147,9 @@ Thresholds and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Spans and the guard count samples of the frame's own bandwidth, like the
-detector's window. The defaults suit 80 MHz channels at 1024 points, and
-with them no check fires on the accuracy channels.
+detector's window. The defaults suit 80 MHz channels at 1024 points. On
+the 60 accuracy channels only the pre-path check fires, once, on a channel
+whose direct path the detector misses, so the flag is right there.
 
 .. list-table:: Ranging-integrity registers
    :header-rows: 1

@@ -438,7 +438,7 @@ the error is the arrival time minus the true direct-path time.
 formed in NumPy (a floating-point IFFT and detector), so it measures the fit
 in RTL but not the rest of the path.
 
-.. list-table:: Accuracy on the 60 target channels
+.. list-table:: Accuracy on the 60 channels of the earlier set
    :header-rows: 1
 
    * - Run
@@ -462,7 +462,11 @@ in RTL but not the rest of the path.
      - 0.255
      - 0
 
-The top-level figures are those of the fit as specified here, with the
+These figures were taken on an earlier set of channels, whose echoes lay
+12 dB below to 6 dB above the direct path, so the direct path was usually
+the strongest. The current set spans the whole channel class of the target,
+and its figures and the miss are given in the verification guide. The
+top-level figures are those of the fit as specified here, with the
 ingest's 9-bit window weight (0.216 and 0.302 ns with four chains, 0.106 and
 0.214 ns with two, before it). The runs of
 the refinement alone were made before the cap on the fit's work and the
