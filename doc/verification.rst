@@ -654,11 +654,9 @@ given, because one draw of 60 says little about the class.
      - 1 (seed 5002)
      - none
 
-The target is missed (see Known issues). ``make accuracy`` has not yet been
-run on the whole set, so the RTL's figures are not given. A run of the first
-eight channels on commit 9c1f2e5 (``ACCURACY_COUNT=8 make accuracy``) passed
-on both tops, with every record equal to the model and each channel's error
-equal to the model's.
+The target is missed (see Known issues). ``make accuracy`` on commit e754d11
+gives the model's figures on both tops, with every record equal to the
+model. It fails on the target, as the model does.
 
 .. list-table:: ``make accuracy`` on the target set
    :header-rows: 1
@@ -669,15 +667,15 @@ equal to the model's.
      - Invalid results
      - Flagged results
    * - AP-full, 4 chains
-     - not yet run on this set
-     -
-     -
-     -
+     - 13.035 ns
+     - 0.363 ns
+     - none
+     - 1 (pre-path, seed 1058)
    * - AP-lite, 2 chains
-     - not yet run on this set
-     -
-     -
-     -
+     - 13.029 ns
+     - 0.251 ns
+     - none
+     - 1 (pre-path, seed 1058)
 
 ``python3 -m swrmodel.accuracy --integrity --min-snr 40`` (in ``dv/model``)
 gives the model's figures at the integrity defaults for each channel at

@@ -137,9 +137,9 @@ its commit. Targets are the customer's. The known-issues list in
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed in the model: 13.035 ns RMS, 0.363 ns 95th percentile, no invalid result. Four further draws of 60 channels give 0.332 to 0.441 ns RMS. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy`, `make accuracy` |
-| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed in the model: 13.029 ns RMS, 0.251 ns 95th percentile, no invalid result. Four further draws of 60 channels give 0.162 to 0.980 ns RMS, one result invalid. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy --chains 2`, `make accuracy` |
-| Integrity causes on the 60 target channels, both builds, default thresholds | none | missed in the model: the pre-path cause on one channel. Not yet run on the RTL with this set | `python3 -m swrmodel.accuracy`, `make accuracy` |
+| First-path error, 60 target channels, AP-full (4 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed: 13.035 ns RMS, 0.363 ns 95th percentile, no invalid result, the RTL equal to the model. Four further draws of 60 channels give 0.332 to 0.441 ns RMS in the model | `python3 -m swrmodel.accuracy`, `make accuracy` |
+| First-path error, 60 target channels, AP-lite (2 chains) | 0.3 ns RMS, 0.6 ns 95th percentile | missed: 13.029 ns RMS, 0.251 ns 95th percentile, no invalid result, the RTL equal to the model. Four further draws of 60 channels give 0.162 to 0.980 ns RMS in the model, one result invalid | `python3 -m swrmodel.accuracy --chains 2`, `make accuracy` |
+| Integrity causes on the 60 target channels, both builds, default thresholds | none | missed: the pre-path cause on one channel (seed 1058), whose first path is an echo | `python3 -m swrmodel.accuracy`, `make accuracy` |
 | Latency, 160 MHz, 4 chains, first beat to arrival time | 40,000 cycles | at most 34,800 cycles over four channels, one of them at the fit's cap | `make test-top_perf` |
 | Throughput, 20 measurements 42,500 cycles apart | no drop | no drop, 20 of 20 accepted, worst latency 34,109 cycles | `make test-top_perf` |
 | Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
