@@ -29,6 +29,7 @@ module swr_sched_formal
     input logic [31:0] win_wdata,
     input logic credit_valid,
     input logic [1:0] credit_count,
+    input logic [5:0] credit_records,
     input logic [11:0] space,
     input logic [19:0] tick_cycles,
     input logic avg_claim_ready,
@@ -111,6 +112,7 @@ module swr_sched_formal
   assign xchg.abort_ready = abort_ready;
   assign xchg.credit_valid = credit_valid;
   assign xchg.credit_count = credit_count;
+  assign xchg.credit_records = credit_records;
   assign win.req = win_req;
   assign win.op = win_op_e'(win_op);
   assign win.addr = win_addr;

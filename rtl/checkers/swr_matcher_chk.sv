@@ -27,6 +27,7 @@ module swr_matcher_chk
     input slot_t req_slot,
     input logic credit_valid,
     input logic [1:0] credit_count,
+    input logic [COUNT_W-1:0] credit_records,
     input logic open_valid,
     input logic open_drop,
     input logic queue_write,
@@ -143,6 +144,11 @@ module swr_matcher_chk
   // Credits come back one slot or one burst at a time
   a_credit :
   assert property (credit_valid |-> credit_count == 2'd1 || credit_count == 2'd2);
+
+  // Unused records come only with a burst's credits, at most its reservation
+  a_credit_records :
+  assert property (credit_records != '0 |->
+                   credit_valid && credit_count == 2'd2 && 32'(credit_records) <= AVG_DEPTH + 1);
 
   // The scheduler never opens without a free slot, nor retries without a slot waiting
   a_open_slot :
@@ -425,6 +431,7 @@ bind swr_matcher swr_matcher_chk u_matcher_chk (
     .req_slot       (ftab.req_slot),
     .credit_valid   (xchg.credit_valid),
     .credit_count   (xchg.credit_count),
+    .credit_records (xchg.credit_records),
     .open_valid     (xchg.open_valid),
     .open_drop      (open_drop),
     .queue_write    (queue_we),

@@ -40,9 +40,10 @@ interface swr_xchg_if (
   logic               abort_ready;
   session_t           abort_session;
 
-  // Matcher slots given back
+  // Matcher slots given back, and with a burst's two the records it leaves unused
   logic               credit_valid;
   logic [1:0]         credit_count;
+  logic [5:0]         credit_records;
 
   modport sched(
       output open_valid, output open_session, output open_gen, output open_token,
@@ -52,7 +53,7 @@ interface swr_xchg_if (
       input out_kind, input out_fu_valid, input out_fu_t1, input out_fu_t4,
       output close_valid, input close_ready, output close_session,
       output abort_valid, input abort_ready, output abort_session,
-      input credit_valid, input credit_count);
+      input credit_valid, input credit_count, input credit_records);
   modport matcher(
       input open_valid, input open_session, input open_gen, input open_token,
       input open_role, input open_retry, input open_retries_left, input open_burst_seq,
@@ -61,7 +62,7 @@ interface swr_xchg_if (
       output out_kind, output out_fu_valid, output out_fu_t1, output out_fu_t4,
       input close_valid, output close_ready, input close_session,
       input abort_valid, output abort_ready, input abort_session,
-      output credit_valid, output credit_count);
+      output credit_valid, output credit_count, output credit_records);
 
   modport mon(
       input open_valid, input open_session, input open_gen, input open_token,
@@ -71,6 +72,6 @@ interface swr_xchg_if (
       input out_kind, input out_fu_valid, input out_fu_t1, input out_fu_t4,
       input close_valid, input close_ready, input close_session,
       input abort_valid, input abort_ready, input abort_session,
-      input credit_valid, input credit_count);
+      input credit_valid, input credit_count, input credit_records);
 
 endinterface

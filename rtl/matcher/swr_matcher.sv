@@ -148,11 +148,14 @@ module swr_matcher
   slot_t retire_slot;
   slot_t retire_partner;
   burst_t retire_burst;
+  logic [COUNT_W-1:0] retire_unused;
   logic [XCHG_SLOTS-1:0] retire_later;
   logic end_known;
   slot_t end_slot;
   slot_t end_partner;
   burst_t end_burst;
+  logic [COUNT_W-1:0] end_unused;
+  logic end_retired;
   logic credit_valid;
   logic record_act;
   logic outcome_act;
@@ -504,6 +507,8 @@ module swr_matcher
   assign retire_slot = retire_end ? end_slot : r2_slot_a;
   assign retire_partner = retire_end ? end_partner : r2_row_a.partner;
   assign retire_burst = retire_end ? end_burst : r2_row_a.burst;
+  assign retire_unused = retire_end ? end_unused : r2_row_a.stamp[COUNT_W-1:0];
+  assign end_retired = retire_act && flags.finish[retire_slot] && retire_slot == end_slot;
   assign record_act = s2_act && r2_cmd.pass == PASS_RECORD;
   assign outcome_act = s2_act && r2_cmd.pass == PASS_OUTCOME;
 
@@ -528,6 +533,7 @@ module swr_matcher
     outcome_info.stamps = flags.complete[r2_slot_a];
     outcome_info.partner = r2_row_a.partner;
     outcome_info.burst = r2_row_a.burst;
+    outcome_info.unused = r2_row_a.stamp[COUNT_W-1:0];
   end
 
   // Hold follow-up stamps from issue until stage 2 has placed them
@@ -630,10 +636,12 @@ module swr_matcher
       .outcome_load     (outcome_act),
       .outcome_load_slot(r2_slot_a),
       .outcome_info     (outcome_info),
+      .end_retired      (end_retired),
       .end_known        (end_known),
       .end_slot         (end_slot),
       .end_partner      (end_partner),
       .end_burst        (end_burst),
+      .end_unused       (end_unused),
       .data_hold        (data_hold),
       .data_written     (data_written),
       .data_written_slot(data_written_slot),
@@ -674,6 +682,8 @@ module swr_matcher
   );
 
   assign xchg.credit_valid = rst_n && credit_valid;
+  assign xchg.credit_records = (rst_n && credit_valid && flags.finish[retire_slot]) ?
+      retire_unused : '0;
   assign ftab.req_op = join_op(req_cancel, req_is_tx);
   assign rec.data = rec_record;
   assign avg.data = avg_value;

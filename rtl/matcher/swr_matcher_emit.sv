@@ -29,10 +29,12 @@ module swr_matcher_emit
     input logic outcome_load,
     input slot_t outcome_load_slot,
     input out_info_t outcome_info,
+    input logic end_retired,
     output logic end_known,
     output slot_t end_slot,
     output slot_t end_partner,
     output burst_t end_burst,
+    output logic [COUNT_W-1:0] end_unused,
 
     // Data word reads, held off while a follow-up is being written
     input logic data_hold,
@@ -197,6 +199,9 @@ module swr_matcher_emit
         xfer_avg  <= load_avg;
         xfer_slot <= load_slot;
       end
+      if (end_retired) begin
+        out_known <= 1'b0;
+      end
       if (out_lock) begin
         out_lock <= !out_ready;
       end else if (outcome_load) begin
@@ -219,11 +224,14 @@ module swr_matcher_emit
     end
   end
 
-  // Name the burst whose end outcome was presented last, for its retirement
+  // Name the burst whose end outcome was presented last, until it retires
+  // An aborted burst ends with no outcome, possibly in the same slot, and must not retire
+  // with the fields held here.
   assign end_known = out_known && out_info_q.kind == OUT_BURST_END;
   assign end_slot = out_slot;
   assign end_partner = out_info_q.partner;
   assign end_burst = out_info_q.burst;
+  assign end_unused = out_info_q.unused;
 
   // Read the four data words, the last one left in the RAM's output register
   // No word is read while a write is on its way to the register file

@@ -88,6 +88,7 @@ module swr_matcher_exec
   logic add_lane;
   logic b_ok;
   logic is_check;
+  logic [COUNT_W-1:0] unused;
   logic [XCHG_SLOTS-1:0] present;
 
   assign present = flags.present;
@@ -115,6 +116,19 @@ module swr_matcher_exec
   end
 
   assign b_ok = HAS_INITIATOR && entry.bv && flags.primary[entry.bslot];
+
+  // Count the burst's reserved records that it never writes
+  // Each opened exchange writes one record, a request that never went live writes one, and
+  // the averaging unit writes a summary once the burst has had an exchange or an abort.
+  always_comb begin
+    unused = burst_in.limit - burst_in.count;
+    if (burst_in.count == '0 && burst_in.live && !burst_in.aborted) begin
+      unused = unused + 1'b1;
+    end
+    if (burst_in.aborted && !burst_in.live) begin
+      unused = unused - 1'b1;
+    end
+  end
 
   // Apply opens and re-sends
   swr_matcher_open #(
@@ -640,6 +654,8 @@ module swr_matcher_exec
       flag_out.finish = 1'b1;
       // The outcome names the burst request, whose token the primary keeps from here on
       row.token = burst_in.token;
+      // Keep the unused records in the stamp, which no sweep reads in the end state
+      row.stamp = STAMP_W'(unused);
       out_set = !burst_in.aborted;
       if (word.bv && word.bslot == slot_a) begin
         word.bv = 1'b0;

@@ -208,6 +208,7 @@ package swr_matcher_pkg;
     logic stamps;
     slot_t partner;
     burst_t burst;
+    logic [COUNT_W-1:0] unused;
   } out_info_t;
 
   // Queued open

@@ -174,8 +174,6 @@ module swr_sched
   fu_kept_t fu_new;
   row_t row_new;
   logic dec_push_disp, dec_push_close, dec_out_ready, dec_claim, dec_free;
-  logic dec_unres;
-  logic [COUNT_W-1:0] dec_unres_count;
   logic dec_ack, dec_err, dec_abort, dec_load;
   logic walk_due;
   logic tick;
@@ -300,8 +298,6 @@ module swr_sched
       .dec_out_ready  (dec_out_ready),
       .dec_claim      (dec_claim),
       .dec_free       (dec_free),
-      .dec_unres      (dec_unres),
-      .dec_unres_count(dec_unres_count),
       .dec_ack        (dec_ack),
       .dec_err        (dec_err),
       .dec_abort      (dec_abort),
@@ -851,7 +847,7 @@ module swr_sched
   assign xchg.abort_valid   = abort_valid_q;
   assign xchg.abort_session = abort_sess_q;
 
-  // Averaging slot returns and record give-backs
+  // Averaging slot returns, and the records a burst ending in the matcher leaves unused
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       avg_free_q <= 1'b0;
@@ -863,9 +859,9 @@ module swr_sched
       if (dec_free) begin
         avg_free_slot_q <= st_rd.avg_slot;
       end
-      unres_q <= dec_unres;
-      if (dec_unres) begin
-        unres_count_q <= dec_unres_count;
+      unres_q <= xchg.credit_valid && xchg.credit_records != '0;
+      if (xchg.credit_valid) begin
+        unres_count_q <= xchg.credit_records;
       end
     end
   end

@@ -35,8 +35,6 @@ module swr_sched_decide
     output logic                      dec_out_ready,
     output logic                      dec_claim,
     output logic                      dec_free,
-    output logic                      dec_unres,
-    output logic        [COUNT_W-1:0] dec_unres_count,
     output logic                      dec_ack,
     output logic                      dec_err,
     output logic                      dec_abort,
@@ -50,7 +48,6 @@ module swr_sched_decide
   logic duration_hit;
   logic burst_over;
   logic [COUNT_W-1:0] count_inc;
-  logic [COUNT_W:0] exch_left;
 
   // Context arithmetic for the session being decided
   assign is_init = HAS_INITIATOR && (cfg_rd.role == ROLE_INITIATOR);
@@ -63,7 +60,6 @@ module swr_sched_decide
   assign deadline_delta = tick_t'(cfg_rd.burst_duration) - elapsed;
   assign burst_over = (cfg_rd.num_bursts != '0) && (st_rd.burst_seq >= 16'(cfg_rd.num_bursts));
   assign count_inc = (st_rd.count == '1) ? st_rd.count : st_rd.count + 1'b1;
-  assign exch_left = {1'b0, cfg_rd.exchanges} - {1'b0, st_rd.count};
 
   // Decide one operation on a context
   always_comb begin
@@ -77,8 +73,6 @@ module swr_sched_decide
     dec_out_ready = 1'b0;
     dec_claim = 1'b0;
     dec_free = 1'b0;
-    dec_unres = 1'b0;
-    dec_unres_count = '0;
     dec_ack = 1'b0;
     dec_err = 1'b0;
     dec_abort = 1'b0;
@@ -143,8 +137,6 @@ module swr_sched_decide
                          (st_rd.state == SS_FLIGHT || st_rd.state == SS_LIVE ||
                           st_rd.state == SS_CLOSE)) begin
               dec_unlink = st_rd.linked;
-              dec_unres = !exch_left[COUNT_W] && (exch_left != '0);
-              dec_unres_count = exch_left[COUNT_W-1:0];
               st_new.count = '0;
               st_new.retry = 1'b0;
               st_new.retries_left = cfg_rd.retry_limit;
@@ -214,13 +206,6 @@ module swr_sched_decide
                         SS_FREE : SS_IDLE;
                     dec_free = is_init && st_rd.state == SS_QUEUED && st_rd.count == '0 &&
                         !st_rd.retry;
-                    // Keep one record beyond those counted and the summary, for a burst
-                    // request or an exchange that ends with no outcome counted here
-                    if (is_init && (st_rd.retry || st_rd.state == SS_FLIGHT ||
-                                    st_rd.state == SS_LIVE || st_rd.state == SS_CLOSE)) begin
-                      dec_unres = !exch_left[COUNT_W] && (exch_left > 7'd1);
-                      dec_unres_count = exch_left[COUNT_W-1:0] - 1'b1;
-                    end
                   end
                   default: dec_err = 1'b1;
                 endcase

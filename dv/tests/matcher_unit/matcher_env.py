@@ -104,6 +104,9 @@ class MatcherEnv:
         self.hold_answers = False
         self.open_not_before = 0
         self.credit_log = []
+        # Unused records given with each credit return, and any shown without a return
+        self.unused_log = []
+        self.stray_unused = 0
         # Averaging unit stand-in: one floor answer per transfer, in order, a cycle or more later
         self.floor_rng = random.Random(seed + 7)
         self.floor_delay = (1, 6)
@@ -351,6 +354,9 @@ class MatcherEnv:
         if int(dut.credit_valid.value):
             self.credits += int(dut.credit_count.value)
             self.credit_log.append((self.cycle, int(dut.credit_count.value)))
+            self.unused_log.append(int(dut.credit_records.value))
+        elif int(dut.credit_records.value):
+            self.stray_unused += 1
         if int(dut.abort_valid.value) and int(dut.abort_ready.value):
             done["abort"] = True
         if int(dut.close_valid.value) and int(dut.close_ready.value):

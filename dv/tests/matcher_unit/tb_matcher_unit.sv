@@ -69,6 +69,7 @@ module `SWR_TB_TOP
     input  logic [7:0] abort_session,
     output logic       credit_valid,
     output logic [1:0] credit_count,
+    output logic [5:0] credit_records,
 
     output logic        join_req_valid,
     input  logic        join_req_ready,
@@ -207,6 +208,7 @@ module `SWR_TB_TOP
   assign abort_ready = xchg.abort_ready;
   assign credit_valid = xchg.credit_valid;
   assign credit_count = xchg.credit_count;
+  assign credit_records = xchg.credit_records;
 
   // Frame table side
   assign join_req_valid = ftab.req_valid;

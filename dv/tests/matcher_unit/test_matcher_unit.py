@@ -2850,3 +2850,121 @@ async def test_ack_taken_while_frame_waits(dut):
     claimed, slot = claim_of(env, third.rx_tag)
     assert slot == first.slot() and claimed > record["cycle"]
     await finish_three(env, session, second, third, before, burst_seq)
+
+
+async def burst_returns(env, session, want, what):
+    """Wait for the burst's two credits and check the unused records given with them"""
+    await env.wait_for(lambda: any(s == session for s in env.ended_bursts), limit=30000,
+                       what=what)
+    index = env.ended_bursts.index(session)
+    got = env.burst_unused[index]
+    env.log.info("%s: %d unused records returned, %d expected", what, got, want)
+    assert got == want, f"{what}: {got} unused records returned, expected {want}"
+
+
+def local_outcomes(env, session):
+    return sum(o["kind"] == OUT_NEXT and o["session"] == session for o in env.outcomes)
+
+
+@cocotb.test()
+async def test_burst_unused_records(dut):
+    """Every burst returns with its two credits the reserved records it never writes."""
+    env = await setup(dut, report_timeout=2000)
+    env.ended_bursts = []
+    env.burst_unused = []
+
+    # Name each two-credit return by the burst started before it, one burst at a time
+
+    async def follow():
+        seen = 0
+        while True:
+            await env.idle(1)
+            while seen < len(env.credit_log):
+                if env.credit_log[seen][1] == 2:
+                    env.burst_unused.append(env.unused_log[seen])
+                    env.ended_bursts.append(order.pop(0))
+                seen += 1
+
+    order = []
+    cocotb.start_soon(follow())
+
+    # A burst with two exchanges, closed
+    order.append(30)
+    await start_burst(env, 30, 1, exchanges=4, avg_slot=0, tag=0x10)
+    peer_frame(env, 30, 100, 0x20, 0x21, 10_000, 10_400)
+    await env.wait_for(lambda: local_outcomes(env, 30) == 1, what="first local outcome")
+    peer_frame(env, 30, 101, 0x22, 0x23, 20_000, 20_400, fu=(100, 5_000, 5_900))
+    await env.wait_for(lambda: local_outcomes(env, 30) == 2, what="second local outcome")
+    env.close(30)
+    env.rx(30, 102, 0x24, kind=RXK_REPORT, fu=(101, 15_000, 15_900), delay=10)
+    await burst_returns(env, 30, 2, "closed after two exchanges")
+
+    # A burst request that fails
+    order.append(31)
+    env.open(31, 5, role=1, exchanges=4)
+    env.txd(31, 5, 0x30, status=TXS_NO_ACK, delay=2)
+    await burst_returns(env, 31, 4, "failed burst request")
+
+    # A burst closed before its request is acknowledged writes nothing
+    order.append(32)
+    env.open(32, 9, role=1, exchanges=4)
+    env.close(32)
+    await env.wait_for(lambda: env.close_done == 1, what="close")
+    env.txd(32, 9, 0x31, status=TXS_ACKED, delay=2)
+    await burst_returns(env, 32, 5, "closed before the acknowledgment")
+
+    # An abort before the request is acknowledged
+    order.append(33)
+    env.open(33, 3, role=1, exchanges=4)
+    await env.idle(20)
+    env.abort(33)
+    await burst_returns(env, 33, 3, "abort of the burst request")
+
+    # An abort of a live burst with no exchange
+    order.append(34)
+    await start_burst(env, 34, 1, exchanges=4, avg_slot=1, tag=0x40)
+    env.abort(34)
+    await burst_returns(env, 34, 4, "abort with no exchange")
+
+    # An abort with one exchange before its local outcome
+    order.append(35)
+    await start_burst(env, 35, 1, exchanges=4, avg_slot=2, tag=0x48)
+    env.frame(0x50, MEAS_DONE, 30_000, delay=100000)
+    env.frame(0x51, MEAS_TX, 30_400)
+    env.rx(35, 110, 0x50, kind=RXK_FRAME, delay=1)
+    env.txd(35, 110, 0x51, kind=TXK_ACK, status=TXS_SENT, delay=3)
+    await env.idle(40)
+    assert local_outcomes(env, 35) == 0
+    env.abort(35)
+    await burst_returns(env, 35, 3, "abort with one exchange before its local outcome")
+
+    # An abort with one exchange past its local outcome
+    order.append(36)
+    await start_burst(env, 36, 1, exchanges=4, avg_slot=3, tag=0x58)
+    peer_frame(env, 36, 120, 0x60, 0x61, 40_000, 40_400)
+    await env.wait_for(lambda: local_outcomes(env, 36) == 1, what="local outcome")
+    env.abort(36)
+    await burst_returns(env, 36, 3, "abort with one exchange past its local outcome")
+
+    # An abort with both lanes past their local outcome
+    order.append(37)
+    await start_burst(env, 37, 1, exchanges=3, avg_slot=4, tag=0x68)
+    peer_frame(env, 37, 130, 0x70, 0x71, 50_000, 50_400)
+    await env.wait_for(lambda: local_outcomes(env, 37) == 1, what="first local outcome")
+    peer_frame(env, 37, 131, 0x72, 0x73, 60_000, 60_400)
+    await env.wait_for(lambda: local_outcomes(env, 37) == 2, what="second local outcome")
+    env.abort(37)
+    await burst_returns(env, 37, 1, "abort with two exchanges past their local outcome")
+
+    # An abort of a burst request that waits for its re-send
+    order.append(38)
+    env.open(38, 7, role=1, exchanges=3, retries_left=1)
+    env.txd(38, 7, 0x78, status=TXS_NO_ACK, delay=2)
+    await env.wait_for(lambda: any(o["kind"] == OUT_RETRY and o["session"] == 38
+                                   for o in env.outcomes), what="re-send outcome")
+    env.abort(38)
+    await burst_returns(env, 38, 2, "abort of a request waiting for its re-send")
+
+    assert env.stray_unused == 0, f"{env.stray_unused} unused counts shown without a burst return"
+    assert env.credits == 18, f"{env.credits} credits returned by nine bursts"
+

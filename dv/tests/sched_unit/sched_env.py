@@ -102,6 +102,10 @@ class SchedEnv:
         self.outq = []
         self.presented = None
         self.credit_returns = deque()
+        # Unused records the stand-in returns with an aborted burst's credits, as a function
+        # of the burst, and every nonzero return as (cycle, records)
+        self.abort_unused = lambda ex: 0
+        self.returned = []
         self.abort_at = None
         self.close_at = None
         # Host window
@@ -126,7 +130,8 @@ class SchedEnv:
         dut.cfg_tick_cycles.value = tick_cycles
         for name in ["req_ready", "out_valid", "out_session", "out_gen", "out_token",
                      "out_kind", "out_fu_valid", "out_fu_t1", "out_fu_t4", "close_ready",
-                     "abort_ready", "credit_valid", "credit_count", "win_req", "win_op",
+                     "abort_ready", "credit_valid", "credit_count", "credit_records", "win_req",
+                     "win_op",
                      "win_addr", "win_wdata", "avg_claim_ready", "avg_claim_slot"]:
             getattr(dut, name).value = 0
         dut.space.value = self.space
@@ -322,6 +327,7 @@ class SchedEnv:
             self._retire(ex)
         elif kind == OUT_NEXT:
             ex["pending"] -= 1
+            ex["counted"] = ex.get("counted", 0) + 1
             entry.exchanges_done += 1
             self._maybe_end_burst(ex)
         else:
@@ -342,9 +348,11 @@ class SchedEnv:
     def _retire(self, ex):
         if self.live.get(ex["session"]) is ex:
             del self.live[ex["session"]]
-        self.credit_returns.append(2 if ex["role"] else 1)
         if ex["role"]:
+            self.credit_returns.append((2, ex["exchanges"] - ex.get("counted", 0)))
             self.avg_owner[ex["avg"]] = None
+        else:
+            self.credit_returns.append(1)
 
     def _abort(self, session):
         ex = self.live.pop(session, None)
@@ -355,9 +363,11 @@ class SchedEnv:
             keep.append((when, outcome))
         self.outq = keep
         if ex is not None:
-            self.credit_returns.append(2 if ex["role"] else 1)
             if ex["role"]:
+                self.credit_returns.append((2, self.abort_unused(ex)))
                 self.avg_owner[ex["avg"]] = None
+            else:
+                self.credit_returns.append(1)
 
     # Cycle loop
     async def _run(self):
@@ -399,11 +409,18 @@ class SchedEnv:
         # Credits one return per cycle
         if self.credit_returns:
             count = self.credit_returns.popleft()
+            records = 0
+            if isinstance(count, tuple):
+                count, records = count
             self.slots_free += count
             dut.credit_valid.value = 1
             dut.credit_count.value = count
+            dut.credit_records.value = records
+            if records:
+                self.returned.append((self.cycle, records))
         else:
             dut.credit_valid.value = 0
+            dut.credit_records.value = 0
 
         # Abort and close answered after a delay
         dut.abort_ready.value = int(self.abort_at is not None and self.abort_at <= self.cycle)

@@ -489,23 +489,34 @@ async def run_abort_head_space_race(dut):
     env.assert_clean()
 
 
-async def abort_and_give_back(env, session, wanted, what):
-    mark = len(env.unreserves)
+def give_backs(env, marks):
+    returned = [count for _, count in env.returned[marks[0]:]]
+    passed = [count for _, count in env.unreserves[marks[1]:]]
+    return returned, passed
+
+
+async def abort_and_give_back(env, session, unused, what):
+    marks = (len(env.returned), len(env.unreserves))
+    env.abort_unused = lambda ex: unused
     assert not await action_within(env, session, ACT_ABORT, 4000, what)
-    await ClockCycles(env.dut.clk, 5)
-    got = [count for _, count in env.unreserves[mark:]]
-    env.log.info("%s: gave back %s", what, got)
-    assert got == wanted, f"{what}: gave back {got}, expected {wanted}"
+    await ClockCycles(env.dut.clk, 20)
+    returned, passed = give_backs(env, marks)
+    env.log.info("%s: matcher returned %s, scheduler gave back %s", what, returned, passed)
+    wanted = [unused] if unused else []
+    assert returned == wanted, f"{what}: the stand-in returned {returned}"
+    assert passed == wanted, f"{what}: gave back {passed}, the matcher returned {returned}"
+    env.abort_unused = lambda ex: 0
 
 
 async def run_abort_give_back(dut):
-    """An aborted initiator burst gives back its reservation less the counted records and two."""
+    """Records come back only with a burst's credits, exactly as the matcher returns them."""
     env = SchedEnv(dut, seed=seed_of(dut) + 16, delay=(20, 60))
     await env.start(tick_cycles=16)
     await env.wait_sweep()
 
-    # Live bursts whose counted exchanges have had their local outcome
-    for session, exchanges, frames in ((1, 4, 2), (2, 3, 2), (3, 4, 1)):
+    # Live bursts aborted with some exchanges counted, the matcher naming any count
+    cases = ((1, 4, 2, 2), (2, 3, 2, 0), (3, 4, 1, 4), (8, 32, 3, 33))
+    for session, exchanges, frames, unused in cases:
         env.peer_frames = lambda rng, frames=frames: frames
         await start_sessions(env, [session], role=1, exchanges=exchanges, bursts=1)
         await env.wait_for(lambda: env.sessions[session].exchanges_done == frames,
@@ -513,8 +524,7 @@ async def run_abort_give_back(dut):
         await ClockCycles(dut.clk, 10)
         state = await env.read_state(session)
         assert state["count"] == frames, f"session {session}: {state}"
-        left = exchanges - frames - 1
-        await abort_and_give_back(env, session, [left] if left > 0 else [],
+        await abort_and_give_back(env, session, unused,
                                   f"{exchanges} exchanges, {frames} counted")
 
     # A burst request in flight
@@ -524,9 +534,9 @@ async def run_abort_give_back(dut):
     await ClockCycles(dut.clk, 5)
     state = await env.read_state(4)
     assert state["state"] == SS_FLIGHT, f"session 4: {state}"
-    await abort_and_give_back(env, 4, [3], "burst request in flight")
+    await abort_and_give_back(env, 4, 3, "burst request in flight")
 
-    # A burst request that waits for its re-send keeps its own record
+    # A burst request that waits for its re-send
     env.noack_prob = 1.0
     await start_sessions(env, [5], role=1, exchanges=3, bursts=1, retry_limit=3, spacing=200)
     await env.wait_for(lambda: 5 in env.live and env.live[5]["state"] == "retry",
@@ -534,23 +544,25 @@ async def run_abort_give_back(dut):
     await ClockCycles(dut.clk, 10)
     state = await env.read_state(5)
     assert state["state"] == SS_WAIT and state["retry"] == 1, f"session 5: {state}"
-    await abort_and_give_back(env, 5, [2], "burst request waiting for its re-send")
+    await abort_and_give_back(env, 5, 2, "burst request waiting for its re-send")
     env.noack_prob = 0.0
 
     # A responder in flight gives nothing back
     env.delay = (400, 600)
     await start_sessions(env, [6], exchanges=2, bursts=1)
     await env.wait_for(lambda: 6 in env.live, what="the responder request")
-    await abort_and_give_back(env, 6, [], "responder in flight")
+    await abort_and_give_back(env, 6, 0, "responder in flight")
     env.delay = (20, 60)
 
-    # A burst that ends at its duration still gives back its missing exchanges
+    # A burst that ends at its duration gives back its missing exchanges once, with its credits
     env.peer_frames = lambda rng: 1
-    mark = len(env.unreserves)
+    marks = (len(env.returned), len(env.unreserves))
     await start_sessions(env, [7], role=1, exchanges=4, bursts=1, duration=10, period=100)
     await wait_quiet(env, [7])
-    got = [count for _, count in env.unreserves[mark:]]
-    assert got == [3], f"burst end gave back {got}"
+    await ClockCycles(dut.clk, 20)
+    returned, passed = give_backs(env, marks)
+    assert returned == [3], f"the stand-in returned {returned} at the burst end"
+    assert passed == [3], f"burst end gave back {passed}"
     env.assert_clean()
 
 

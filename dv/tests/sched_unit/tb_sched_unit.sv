@@ -62,6 +62,7 @@ module `SWR_TB_TOP
     output logic [7:0] abort_session,
     input  logic       credit_valid,
     input  logic [1:0] credit_count,
+    input  logic [5:0] credit_records,
 
     input  logic [11:0] space,
     output logic        reserve_valid,
@@ -155,6 +156,7 @@ module `SWR_TB_TOP
   assign abort_session = xchg.abort_session;
   assign xchg.credit_valid = credit_valid;
   assign xchg.credit_count = credit_count;
+  assign xchg.credit_records = credit_records;
 
   // Result space
   assign credit.space = space;

@@ -102,7 +102,7 @@ async def test_abort_head_space_race(dut):
 
 @cocotb.test()
 async def test_abort_give_back(dut):
-    """An aborted initiator burst, and one waiting for its re-send, gives back all but one uncounted record."""
+    """Records are given back only as the matcher returns them with a burst's credits."""
     await scenario.run_abort_give_back(dut)
 
 
