@@ -95,11 +95,11 @@ Test suites
        follow-up turnarounds just under, at and over 2^32 ps, starts
        refused with 0, 33 and 63 exchanges, an abort or delete of the
        session whose entry waits at the head for result space (also with
-       space returning in the cycles around the abort), the records each
-       kind of initiator abort gives back, and a reset while a request is
-       offered
+       space returning in the cycles around the abort), records given back
+       only as the matcher returns them with a burst's credits, and a reset
+       while a request is offered
    * - ``matcher_unit``, ``matcher_lite``
-     - 42
+     - 78
      - joins in either order, timestamp wrap, retries, timeouts, abort in
        flight, initiator bursts with late and missing reports, token classes
        across the wrap, random traffic with backpressure, reset, a re-send's
@@ -109,7 +109,8 @@ Test suites
        during the sweep, a retry open followed at once by its events, a
        slot stamped just before the longest tick's wrap, integrity causes in responder and initiator records, and averaging
        transfers ahead of their records with held, late and random RTT floor
-       answers
+       answers, and the unused records of bursts that end, fail or are
+       aborted at each point
    * - ``rtt_unit``
      - 23
      - RTT bit-exact across the 48-bit wrap at both CFO signs, against true
@@ -208,8 +209,8 @@ later echo as the first path.
    * - ``initiator_abort``
      - AP-full
      - An abort while a peer frame is measured ends the open exchange
-       ``XST_ABORTED`` and the burst ``SST_ABORTED``, and the scheduler
-       gives back the unused reservation.
+       ``XST_ABORTED`` and the burst ``SST_ABORTED``, and the unused
+       reservation is given back.
    * - ``initiator_invalid_summary``
      - AP-full
      - Half of the values trimmed from each end leaves fewer than two, so
@@ -2530,22 +2531,6 @@ with its reason. Failing tests stay in the suite and are listed in
 
    * - Issue
      - Reason
-   * - An abort of an initiator burst keeps one record for the slots that
-       end with no outcome the scheduler counted, so with none of them one
-       record stays reserved until reset, and with two or more ``reserved``
-       is short (see Abort and delete in the interface specification)
-     - The scheduler sees no event when a peer frame opens an exchange or a
-       burst request is acknowledged, so it cannot count these records.
-       Giving them all back made ``reserved`` short in the top-level
-       initiator abort tests, where the host checker saw a record accepted
-       with nothing reserved. A short ``reserved`` can let the ring fill
-       while a reserved record waits, and a peer frame waiting for that
-       lane holds the matcher's close and abort and, through the close
-       queue, every window action. An exact give-back needs the count of
-       the burst's records from the matcher, which keeps the opened
-       exchanges in its burst entry and could return the unused records
-       with the burst's two credits. No test covers the abort with none or
-       two uncounted slots
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
        (commit 0f1a43a) had 87,149
@@ -2959,14 +2944,6 @@ with its reason. Failing tests stay in the suite and are listed in
        session is not answered
      - The write that would let the ring take records waits behind the
        abort, so the host port hangs.
-   * - ``top_full_abort_gives_back_space`` fails: an initiator burst aborted
-       live leaves one record reserved
-     - ``RESERVED`` rises by one (``SPACE`` falls by one) for each burst
-       aborted live with no exchange, with one exchange past its local
-       outcome, with the first exchange delivered and the second past its
-       local outcome, and with two exchanges past their local outcome. An
-       abort before the burst is live or with one exchange before its local
-       outcome gives everything back.
    * - ``top_full_outputs_low_in_reset`` and ``top_lite_outputs_low_in_reset``
        fail: valid outputs stay high after ``rst_n`` falls
      - ``s_axil_bvalid``, ``s_axil_rvalid``, ``mac_req_valid`` and, in

@@ -523,8 +523,7 @@ session stays in the flight state until the first exchange's ``OUT_NEXT``.
    * - close, ``OUT_NEXT``
      - ``count`` rises by 1, saturating at 63
    * - flight, live or close, ``OUT_BURST_END``
-     - the burst ends as for a responder, after ``exchanges - count``
-       records are given back with ``unreserve_valid`` if that is above 0
+     - the burst ends as for a responder
 
 To close a burst, the session is unlinked from the wheel if it is on it and
 becomes closed, and its number is put in a close queue of 8 entries that
@@ -534,8 +533,12 @@ two of the 16 matcher slots.
 
 The ``exchanges + 1`` records reserved for a burst cover its exchange
 records and one more, the burst's summary or the record of a failed burst
-request. ``OUT_BURST_END`` gives back the records of exchanges that never
-happened.
+request. Only the matcher knows how many of them a burst writes, so it
+returns the rest as ``credit_records`` with the burst's two credits,
+whether the burst ended or was aborted (see the matcher's Records, outcomes
+and credits). In the next cycle the scheduler gives them back with
+``unreserve_valid`` and ``unreserve_count``, if there are any. It gives back
+records in no other case.
 
 Abort and delete
 ^^^^^^^^^^^^^^^^
@@ -547,38 +550,14 @@ follow-up stamps are cleared, and the session becomes idle (abort) or free
 at the queue head. An entry that is already loaded at the head and waits
 for credits is dropped at once, and ``queued`` is cleared. If the dropped
 entry had claimed an averaging slot, that slot is returned at once with a
-one-cycle ``avg_free_valid`` pulse. An initiator session gives back the
-records of the table below with ``unreserve_valid``. Then ``abort_valid``
-is raised with the session and held until ``abort_ready``, and only then is
+one-cycle ``avg_free_valid`` pulse. Then ``abort_valid`` is raised with
+the session and held until ``abort_ready``, and only then is
 ``ack`` given. The next window request therefore never finds an abort of
 the matcher in progress, and a re-created session can open an exchange
-only after the matcher has ended every slot of its old generation.
-
-.. list-table:: Records given back at an abort
-   :header-rows: 1
-
-   * - Session
-     - Records given back
-   * - responder
-     - none
-   * - initiator, wait or queued state with ``retry = 1``
-     - ``exchanges - 1``
-   * - initiator, flight, live or close state
-     - ``exchanges - count - 1``, if that is above 0
-   * - initiator, any other state
-     - none
-
-A responder exchange and a burst request waiting for its re-send each still
-write one record, in the place reserved for them. An aborted initiator
-burst writes a record for every exchange counted in ``count`` and its
-summary. It also writes a record for every slot whose outcome the
-scheduler did not count: a peer's exchange still waiting for its local
-outcome, an exchange whose outcome arrives after the abort and is dropped,
-and a burst request not yet acknowledged, which the matcher ends
-``ABORTED``. The scheduler sees no event for these slots and keeps one
-record for them. With none, that record stays reserved until reset. With
-two or more, ``reserved`` is short by the rest until it would fall below
-zero, where it stops (see Result space).
+only after the matcher has ended every slot of its old generation. The
+abort itself gives back no records. An aborted initiator burst returns its
+unused records through the matcher once its last record is accepted, as
+any burst does, and an entry dropped at the queue head has reserved none.
 
 A host action on the session whose request is being offered to the MAC
 waits until the MAC takes it, and every host action waits while the close
@@ -633,7 +612,8 @@ any window request (held until ``ack``) and lets the MAC stall at will. The
 matcher answers only an exchange or burst in flight, with its own
 generation, holds each outcome until ``out_ready``, waits for the re-send
 after ``OUT_RETRY``, pulses ``abort_ready`` only while ``abort_valid`` is
-high, and gives slot credits back at any time but never past its 16 slots.
+high, and gives slot credits back at any time but never past its 16 slots,
+with any count of unused records.
 A responder exchange ends with ``OUT_NEXT`` or ``OUT_RETRY``. An initiator
 burst request can be answered with ``OUT_RETRY`` only before the burst's
 first local outcome, after which the matcher gives any number of

@@ -518,9 +518,10 @@ burst's primary drops when the burst ends. An abort takes four pipeline
 passes, one for each slot the word can name (``xslot``, ``rslot0``,
 ``rslot1``) and one for the burst, and ``abort_ready`` comes with the last.
 Aborted exchanges give no outcome, and an aborted burst gives no
-``OUT_BURST_END``, so only its credits come back. An outcome already
-presented on ``out_valid`` when the abort ends its slot is still delivered
-as it was presented (for example ``OUT_RETRY``), with the old generation.
+``OUT_BURST_END``, so only its credits and its unused records come back.
+An outcome already presented on ``out_valid`` when the abort ends its slot
+is still delivered as it was presented (for example ``OUT_RETRY``), with
+the old generation.
 Opens reach the table before an abort, so an open given in the same cycle as
 ``abort_valid``, or earlier, is aborted too (a retry open in that cycle
 re-targets its slot first). The scheduler must not open the session again
@@ -566,6 +567,32 @@ becomes free, and the burst's last retirement returns two credits, so
 ``OUT_BURST_END``, and with it the burst's summary, follows every record of
 the burst and its acceptance. The averaging unit must answer a transfer
 that names no known burst too, because the record waits for the answer.
+
+With the two credits the matcher gives ``credit_records``, the number of
+the burst's ``exchanges + 1`` reserved records that will never be written.
+It is 0 with every other ``credit_valid`` pulse. A burst writes a record
+for every exchange it opened, and one for a burst request that was never
+acknowledged (``FAILED``, ``TIMEOUT`` or ``ABORTED``). The averaging unit
+writes a summary for a burst that has had an exchange or has been aborted,
+and that summary comes only after the credits. With n exchanges opened this
+gives the values below.
+
+.. list-table:: Unused records returned with a burst's credits
+   :header-rows: 1
+
+   * - Burst
+     - ``credit_records``
+   * - request acknowledged, ended or aborted with n of 1 or more
+     - ``exchanges - n``
+   * - request acknowledged, aborted with no exchange
+     - ``exchanges``
+   * - request acknowledged, closed with no exchange
+     - ``exchanges + 1``
+   * - request failed or timed out
+     - ``exchanges``
+   * - aborted before its request was acknowledged, in flight or waiting
+       for its re-send
+     - ``exchanges - 1``
 
 Records and averaging transfers read the slot's four data words through the
 register file's read port, one transfer at a time, and a waiting averaging
@@ -869,8 +896,10 @@ the emitter the slot index, session, token, status, retry count and role
 with the slot's request, join and report flags, and an outcome pass hands
 the outcome register the session, generation, token and kind. The check
 that ends a burst writes the burst request token from burst row 0 into the
-primary's row, so the outcome pass of ``OUT_BURST_END`` reads it there. The
-emitter reads the data words itself, after the record pass, and holds off
+primary's row, so the outcome pass of ``OUT_BURST_END`` reads it there. It
+also writes the burst's unused records into the primary's stamp field,
+which no check reads in the end state. The emitter reads the data words
+itself, after the record pass, and holds off
 each read while a write to the data register file is on its way. A
 retirement pass reads the partner and burst entry from the row, clears the
 slot's busy or exchange-present flag, returns credits, frees the burst entry
@@ -878,8 +907,10 @@ after the burst's last slot, and sets the check-pending flag of the primary
 when a lane retires. The outcome pass of ``OUT_BURST_END`` also loads the
 primary's partner and burst entry into the outcome register, and the primary
 retires from there in the cycle after the outcome is taken, so the burst's
-two credits follow its end outcome at once. An aborted burst, which gives
-no end outcome, retires by a pass.
+two credits follow its end outcome at once. The outcome register names
+that burst only until it retires, because an aborted burst, which gives no
+end outcome, can end later in the same slot. It retires by a pass, which
+reads its unused records from the row.
 
 A command waits in stage 0, and its port's ready stays low, in these cases.
 
