@@ -97,8 +97,7 @@ They show in the matcher's exchange rules too (the matcher section of
   `NO_REPORT`; the next frame waits until an exchange ends and its lane is
   free;
 - a peer frame that waits for its lane waits in a register with `rx.ready`
-  low, while TX-done events, aborts, closes and the other commands go on, and
-  an abort of its session discards it as `no_burst`;
+  low, while TX-done events and the other commands go on;
 - a frame takes a lane that holds no open exchange and whose last record is
   accepted, the primary when both qualify.
 
@@ -106,6 +105,27 @@ A fault of release 1.1 is fixed: a session reopened by the scheduler right
 after an abort, while the aborted burst's slots were still ending, made the
 aborted burst lose its matcher credits or send a burst end. The aborted
 burst now returns its credits once and sends no burst end.
+
+Faults of release 1.2 are fixed since its sign-off, and the fixes show at
+the ports (the sections of `doc/interface.rst` named in brackets):
+
+- every valid output of the AXI4-Lite slave, the AXI4 master and the MAC
+  request port is low while `rst_n` is low (Reset and initialization);
+- a host action on a session whose entry waits at the queue head for
+  credits or result space goes ahead at once, and an abort or delete drops
+  the entry (scheduler, Abort and delete);
+- aborts and closes go on while a peer frame waits for its lane, and an
+  abort of the frame's own session discards it as `no_burst` (matcher);
+- the matcher returns the result records that a burst never writes with
+  its two credits, and the scheduler gives back exactly those, also for an
+  aborted burst (scheduler and matcher);
+- the detector's threshold is at least 1, so a chain whose CIR power is 0
+  has no first path and such a measurement is invalid (detector);
+- the refinement's calibration offset is exact for every pair of `RX_CAL`
+  values, and every scan of the fit starts at its first point (refinement);
+- the ring writer starts no burst in the cycle after an error response, and
+  the host holds its calibration and table requests until they are
+  acknowledged (host).
 
 Release 1.1 had changed these at the ports, against release 1.0:
 
