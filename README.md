@@ -97,7 +97,8 @@ They show in the matcher's exchange rules too (the matcher section of
   `NO_REPORT`; the next frame waits until an exchange ends and its lane is
   free;
 - a peer frame that waits for its lane waits in a register with `rx.ready`
-  low, while TX-done events and the other commands go on;
+  low, while TX-done events, aborts, closes and the other commands go on, and
+  an abort of its session discards it as `no_burst`;
 - a frame takes a lane that holds no open exchange and whose last record is
   accepted, the primary when both qualify.
 
@@ -114,8 +115,6 @@ the ports (the sections of `doc/interface.rst` named in brackets):
 - a host action on a session whose entry waits at the queue head for
   credits or result space goes ahead at once, and an abort or delete drops
   the entry (scheduler, Abort and delete);
-- aborts and closes go on while a peer frame waits for its lane, and an
-  abort of the frame's own session discards it as `no_burst` (matcher);
 - the matcher returns the result records that a burst never writes with
   its two credits, and the scheduler gives back exactly those, also for an
   aborted burst (scheduler and matcher);
