@@ -2517,6 +2517,71 @@ Not run on release 1.2: whole-build equivalence proofs, which ran out of
 their budgets on earlier RTL (listed), the formal tasks that run only with
 ``FORMAL_ALL=1``, and the gate-level exchange on any seed but 2.
 
+Runs of the fixes since release 1.2
+-----------------------------------
+
+The fixes listed in the README's Release section change the scheduler, the
+matcher, the host interface, the detector and the refinement. They were
+signed off again on the RTL of commit a5a3464, whose units other than those
+five have the RTL of release 1.2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Commit
+     - Result
+   * - Synthesis of both builds
+     - ``make synth``
+     - a5a3464
+     - AP-full 81,127 cells (target missed), 367,168 macro bits, +84.5 ps.
+       AP-lite 66,018 cells, +81.2 ps. No failing endpoint
+   * - Layout of both builds whole
+     - ``make pnr``
+     - a5a3464
+     - met. AP-full WC +57.9 / +31.9 ps and BC +498.0 / +9.3 ps (setup /
+       hold), 0 of 107,086 nets unrouted. AP-lite WC +159.5 / +28.7 ps and
+       BC +549.7 / +12.7 ps, 0 of 86,141 nets unrouted. No DRC or antenna
+       violation, no instance off the power grid
+   * - Layout of the changed units alone
+     - ``make pnr-NAME``
+     - a5a3464 (scheduler and matcher, both builds), e754d11 (host, both
+       builds, detector and refinement, whose RTL is that of a5a3464)
+     - every layout clean: no DRC violation, no unrouted net, setup and hold
+       met at WC and BC. The other units keep their layouts of release 1.2
+   * - Equivalence of each changed unit's synthesized and routed netlists
+     - ``make equiv-NAME``
+     - as the layouts
+     - proved (exit 0) for the scheduler, matcher and host of both builds,
+       the detector and the refinement
+   * - Equivalence of the top's own logic, units as black boxes
+     - ``make equiv-top-BUILD``
+     - a5a3464
+     - proved (exit 0) for both builds, synthesized netlists
+   * - Wrappers of the unit layouts against the build's ports
+     - ``make wrap-check``
+     - a5a3464
+     - passed, 0 mismatches in 50 comparisons
+   * - Gate level, synthesized netlists of both builds
+     - ``make gate``
+     - a5a3464
+     - passed: the reset check from x, and the responder exchange from a
+       random two-state start (seed 2), 3 records matched the model with 1
+       completed measurement
+   * - Gate level, routed netlists of both builds
+     - ``make gate-routed``
+     - a5a3464
+     - GATE_ROUTED_RESULT
+   * - The 60 target channels through both tops
+     - ``make accuracy``
+     - e754d11 (the measurement path of a5a3464)
+     - missed, every record equal to the model (see Test suites)
+
+Not run on these fixes: the whole-build equivalence proofs, the unit
+layouts of the units whose RTL did not change, the formal tasks that run
+only with ``FORMAL_ALL=1``, and ``make model``'s exchange model.
+
 Known issues
 ------------
 
@@ -2531,7 +2596,8 @@ with its reason. Failing tests stay in the suite and are listed in
      - Reason
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
-       (commit 0f1a43a) had 87,149
+       (commit 0f1a43a) had 87,149. The RTL of commit a5a3464, with the fixes
+       since release 1.2, gives 81,127
      - Every move of the third area plan is built: the counter file, the
        IFFT's short lines in flops, and the matcher's slot store with its
        pass pipeline. The cell total was measured on the whole structure

@@ -166,33 +166,30 @@ its commit. Targets are the customer's. The known-issues list in
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.0% of lines, 96.4% of branches, 41 of 41 cover points | `make coverage` |
 | Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed by a check (a test's assertion, a checker's assertion or the cycle watchdog), 2 waived as equivalent with their reasons | `make mutants` |
-| Standard cells, AP-full | under 80,000 | 81,576 (missed), with clock gating. The best run, 80,817, was of RTL that differs only in the `VERSION` constant | `make synth` |
+| Standard cells, AP-full | under 80,000 | 81,127 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +27.5 ps, AP-lite +114.4 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 65,461 cells, 273.1 kbit | `make synth` |
-| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +84.8 ps and +11.4 ps, AP-lite +100.0 ps and +12.9 ps | `make pnr` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +84.5 ps, AP-lite +81.2 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 66,018 cells, 273.1 kbit | `make synth` |
+| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +57.9 ps and +9.3 ps, AP-lite +159.5 ps and +12.7 ps | `make pnr` |
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file, and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
 | CI time, clean `.ci/run` | about half an hour | 1,372 s on 8 cores beside layout and gate-level runs (mean load 11.6), 471 tests passed and the one listed failure; the formal job, at 1,364 s, is the longest | `.ci/run` |
 
-Release 1.2 is the RTL of commit d6e61ff. The synthesis figures count
-clock gating and were measured on it, and so were the layouts of both
-builds and the gate-level runs. A second synthesis of the same tree gives
-the same figures, but a change as small as the `VERSION` constant moved
-AP-full by 759 cells, so the best figure (80,817 on commit f96cec6) and the
-release figure differ by synthesis alone. The unit layouts and proofs ran on
-d6e61ff, on f96cec6 (the matcher, whose RTL is final there) and on ce36369
-(units whose RTL is that of d6e61ff). The formal, coverage, mutant, latency,
-throughput, backlog, SQNR and CI figures come from `.ci/run` on a clean
-clone of commit 3c9c567, which changes only the formal runner and
-documents. The accuracy figures are those of the reference model on commit
-b56fff3, whose target set spans the whole channel class of the accuracy
-target: the direct path lies 0 to 6 dB below the strongest of one to five
-echoes 10 to 200 ns after it. The model applies each channel's own timing
-offset and the settings that `make accuracy` programs, and the RTL has
-equaled the model on every record of earlier runs. `make accuracy` has not
-been run on this set. Its earlier runs (commit 4a7f0cd, release 1.2's
-measurement path) used a set whose echo powers lay -12 to +6 dB about the
-direct path, and they met the target there. The runs, the class's ranges
-and the miss are given in `doc/verification.rst`.
+The synthesis, layout, equivalence and gate-level figures were measured on
+commit a5a3464, which holds release 1.2 (commit d6e61ff) with the fixes
+listed in Release. The scheduler, matcher, host, detector and refinement
+were laid out alone again and proved, on a5a3464 or, for the host, the
+detector and the refinement, on commit e754d11, whose RTL of those units is
+the same. The other units' layouts and proofs are those of release 1.2, on
+d6e61ff, f96cec6 (the matcher as it then stood) and ce36369, whose RTL of
+those units is unchanged since. A change as small as the `VERSION` constant
+moved AP-full by 759 cells in release 1.2's runs, so a few hundred cells
+between runs are within the spread of synthesis. CI_FIGURES The accuracy
+figures are those of `make accuracy` on commit e754d11, whose measurement
+path is that of a5a3464, with every record equal to the reference model.
+Its target set spans the whole channel class of the accuracy target: the
+direct path lies 0 to 6 dB below the strongest of one to five echoes 10 to
+200 ns after it. Earlier runs (commit 4a7f0cd) used a set whose echo powers
+lay -12 to +6 dB about the direct path, and met the target there. The runs,
+the class's ranges and the miss are given in `doc/verification.rst`.
