@@ -445,3 +445,95 @@ the first pass of that plan added the last four.
      - ``make accuracy`` on both tops; the reference model's
        ``test_target_set_is_the_recorded_one`` and
        ``test_accuracy_set_ignores_draw_order``
+   * - AP-full, ring full: the host aborts a queued session whose entry
+       waits at the queue head for result space. The scheduler holds every
+       action on the head's session, so the abort is never answered and
+       every later AXI4-Lite write waits.
+     - high
+     - An action waits only for a head that has reserved its credits or is
+       offered. A pending action on the head's session keeps it from
+       reserving, and an abort or delete drops the entry.
+     - ``sched_unit`` and ``sched_lite`` ``test_abort_head_waits_for_space``
+       and ``test_abort_head_space_race``; ``top_*_abort_at_queue_head``
+   * - AP-full, ring stopped: a peer frame waits for its lane, and the host
+       aborts an unrelated session. The matcher took aborts and closes only
+       with the frame register empty, so the abort and the write that would
+       restart the ring both wait for good.
+     - high
+     - Aborts and closes go ahead while a frame waits. An abort of the
+       frame's own session discards it as ``no_burst``, and a closed burst
+       does not end while its frame waits.
+     - ``matcher_unit`` ``test_abort_other_session_while_frame_waits``,
+       ``test_close_while_frame_waits_held``,
+       ``test_abort_own_session_while_frame_waits_held``;
+       ``top_full_abort_behind_frame_enable`` and
+       ``top_full_abort_behind_frame_slverr``
+   * - An initiator burst aborted with an exchange past its local outcome
+       keeps one record reserved for good, because the scheduler's give-back
+       of ``exchanges - count - 1`` counts that exchange twice. The
+       scheduler sees neither peer frames nor the burst request's end, so
+       no give-back formula of its own is exact.
+     - high
+     - The matcher, which knows what each burst opened, returns the records
+       the burst never writes with its two credits, and the scheduler gives
+       back exactly those, for ended and aborted bursts alike.
+     - ``matcher_unit`` ``test_burst_unused_records``, ``sched_unit``
+       ``test_abort_give_back``, ``top_full_abort_gives_back_space``
+   * - Every CIR power word of every chain is 0 (silent or very weak
+       tones). The threshold is 0, every sample crosses, and ``snr`` is 32,
+       so the chain is credible and an undetectable path gets a time.
+     - high
+     - The threshold is at least 1, so a sample of power 0 never crosses,
+       and a chain with no crossing is not credible.
+     - ``fpdet_path`` ``fpdet_zero_power``;
+       ``top_*_undetectable_zero_*`` and ``top_*_undetectable_quiet_*``
+   * - ``RX_CAL`` of chains 0 and 1 at 20 ns and -20 ns at 160 MHz. The
+       calibration offset was scaled by 2^bw in the product's 37 bits and
+       wrapped, moving the fit window by 8 samples.
+     - high
+     - The rounded product is shifted right by 24 - bw in a width one bit
+       wider than the product, which is exact for every 16-bit
+       calibration at every bandwidth.
+     - ``refine_unit`` ``test_calibration_extremes``;
+       ``top_full_calibration_offset_bw3``,
+       ``top_*_calibration_offset_bw2``
+   * - A later scan of the fit whose points tie (a zero residual) took
+       point 0, which is no scan point, because only the first scan started
+       its best point at 2.
+     - medium
+     - Every scan starts its best point at its first point.
+     - ``refine_unit`` ``test_scan_ties``; ``top_*_scan_tie``
+   * - ``rst_n`` falls while a write response, read data, a MAC request or
+       a ring burst waits. Those valids came from registers and stayed high
+       until the first reset edge, so a master could complete a transfer
+       that the block forgets.
+     - medium
+     - Every valid of the AXI4-Lite slave, the AXI4 master and the MAC
+       request port, and the host's internal requests and grants, are gated
+       with ``rst_n``. The host's table writes nothing in reset.
+     - ``host_full`` ``test_valids_in_reset``, ``test_power_up_valids``,
+       ``host_lite`` equivalents, ``sched_*``
+       ``test_request_valid_in_reset``; ``top_*_outputs_low_in_reset``
+   * - A SLVERR arrives while another ring burst could start. The start
+       condition saw the error only from the next edge, so one more burst
+       was issued.
+     - medium
+     - The start condition also reads the error response of its own cycle.
+     - ``host_full`` ``test_ring_error_stops_at_once``;
+       ``top_full_ring_error_stops_writer``
+   * - A ``TX_CAL`` read waits behind TX events, and the host's W beat of a
+       following write arrives. The request's data and strobes came from
+       the W register whatever the access, so the held read request
+       changed.
+     - medium
+     - The calibration and table requests take data and strobes from the
+       request itself, zero for a read, and hold them until acknowledged.
+     - ``host_full`` ``test_request_hold``, ``host_lite``
+       ``test_lite_request_hold``; ``top_*_calibration_read_then_write``
+   * - Power-up from a random state with a reset of one edge. Three
+       checkers judged values sampled in the reset cycle or a register not
+       yet loaded, and fired on a correct design.
+     - low
+     - Each such checker judges only values sampled after reset, or a
+       register after its first load.
+     - ``make test-powerup`` (both builds, seeds 1 to 6)
