@@ -2572,7 +2572,17 @@ five have the RTL of release 1.2.
    * - Gate level, routed netlists of both builds
      - ``make gate-routed``
      - a5a3464
-     - GATE_ROUTED_RESULT
+     - passed: the reset check from x, and the responder exchange from a
+       random two-state start (seed 2), 3 records matched the model with 1
+       completed measurement
+   * - Lint, elaboration, every test, formal, coverage and mutants
+     - ``.ci/run``
+     - a5a3464
+     - passed in 1,026 s at a mean load of 12.1, beside layout and
+       gate-level runs: 550 tests and the 5 listed failures, coverage
+       96.1% of lines, 96.5% of branches and 41 of 41 cover points, 28
+       mutants killed by a check and rows 52 and 54 waived, formal 11 of 13
+       tasks with ``cover2`` and ``deepcover2`` failing as listed
    * - The 60 target channels through both tops
      - ``make accuracy``
      - e754d11 (the measurement path of a5a3464)

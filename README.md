@@ -164,7 +164,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Backlog at line rate, 4 chains at 2048 points, crossing 16 blocks before the peak | no drop | no drop, high-water mark 365 of 512 | `make test-top_perf` |
 | Backlog at line rate, every chain at the detector's longest hold | no drop | no drop, high-water mark 487 of 512 (see the known issues for the specified bound) | `make test-top_perf` |
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
-| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.0% of lines, 96.4% of branches, 41 of 41 cover points | `make coverage` |
+| Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.1% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
 | Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed by a check (a test's assertion, a checker's assertion or the cycle watchdog), 2 waived as equivalent with their reasons | `make mutants` |
 | Standard cells, AP-full | under 80,000 | 81,127 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
@@ -174,7 +174,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file, and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 1,372 s on 8 cores beside layout and gate-level runs (mean load 11.6), 471 tests passed and the one listed failure; the formal job, at 1,364 s, is the longest | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,026 s on 8 cores beside layout and gate-level runs (mean load 12.1), 550 tests passed and the 5 listed failures (4 of them the model's accuracy self-tests); the formal job, at 1,020 s, is the longest | `.ci/run` |
 
 The synthesis, layout, equivalence and gate-level figures were measured on
 commit a5a3464, which holds release 1.2 (commit d6e61ff) with the fixes
@@ -185,7 +185,9 @@ the same. The other units' layouts and proofs are those of release 1.2, on
 d6e61ff, f96cec6 (the matcher as it then stood) and ce36369, whose RTL of
 those units is unchanged since. A change as small as the `VERSION` constant
 moved AP-full by 759 cells in release 1.2's runs, so a few hundred cells
-between runs are within the spread of synthesis. CI_FIGURES The accuracy
+between runs are within the spread of synthesis. The formal, coverage,
+mutant, latency, throughput, backlog, SQNR and CI figures come from
+`.ci/run` on a clean clone of commit a5a3464. The accuracy
 figures are those of `make accuracy` on commit e754d11, whose measurement
 path is that of a5a3464, with every record equal to the reference model.
 Its target set spans the whole channel class of the accuracy target: the
