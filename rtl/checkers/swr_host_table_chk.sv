@@ -16,17 +16,6 @@ module swr_host_table_chk
     input logic                   write_enable
 );
 
-  logic out_of_reset;
-
-  // Mark the cycles whose previous sample was out of reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
   default clocking cb @(posedge clk);
   endclocking
 
@@ -49,7 +38,7 @@ module swr_host_table_chk
     else $error("table: read request %0d beyond the table", port);
 
     // A grant sampled in reset is no grant, so the first cycle after reset has no read data
-    assert property (disable iff (!rst_n) unit_rvalid[port] == (out_of_reset && $past(
+    assert property (disable iff (!rst_n) unit_rvalid[port] == ($past(rst_n) && $past(
         unit_gnt[port]
     )))
     else $error("table: read data %0d not one cycle after its grant", port);

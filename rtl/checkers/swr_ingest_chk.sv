@@ -38,17 +38,6 @@ module swr_ingest_chk
     input logic             param_failed
 );
 
-  logic out_of_reset;
-
-  // Mark the cycles whose previous sample was out of reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -104,7 +93,7 @@ module swr_ingest_chk
   assert property (desc_req |-> desc_gnt);
 
   a_desc_latency :
-  assert property (desc_valid == (out_of_reset && $past(desc_req)));
+  assert property (desc_valid == ($past(rst_n) && $past(desc_req)));
 
   a_param_retry_held :
   assert property (param_req && !param_gnt && !param_failed |=> param_req);
@@ -126,7 +115,7 @@ module swr_ingest_chk
   cover property (abort);
 
   c_grant :
-  cover property (out_of_reset && $rose(grant));
+  cover property ($past(rst_n) && $rose(grant));
 
 endmodule
 

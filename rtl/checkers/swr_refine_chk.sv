@@ -40,17 +40,6 @@ module swr_refine_chk
     input logic         [4:0] list_waddr
 );
 
-  logic out_of_reset;
-
-  // Mark the cycles whose previous sample was out of reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -68,7 +57,7 @@ module swr_refine_chk
   assert property (res_valid && res_ready |=> path_release);
 
   a_release_only_after_accept :
-  assert property (path_release |-> out_of_reset && $past(res_valid && res_ready));
+  assert property (path_release |-> $past(rst_n) && $past(res_valid && res_ready));
 
   a_no_take_while_offering :
   assert property (res_valid |-> !fp_ready);

@@ -48,17 +48,6 @@ module swr_timebase_chk
     input logic                            result_read_grant
 );
 
-  logic out_of_reset;
-
-  // Mark the cycles whose previous sample was out of reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -149,18 +138,18 @@ module swr_timebase_chk
   assert property (result_valid && !result_ready |=> result_valid && $stable(result_data));
 
   a_release_follows_result :
-  assert property (path_release |-> out_of_reset && $past(result_valid && result_ready));
+  assert property (path_release |-> $past(rst_n) && $past(result_valid && result_ready));
 
   a_one_result_end :
   assert property (result_done |-> result_busy);
 
   // Epoch steps only on a trim or a load
   a_epoch_steps :
-  assert property (out_of_reset && (epoch != $past(epoch)) |-> $past(trim2_stb || load2_stb));
+  assert property ($past(rst_n) && (epoch != $past(epoch)) |-> $past(trim2_stb || load2_stb));
 
   // Coverage of the answer paths and the write port
   c_deferred_answer :
-  cover property (out_of_reset && load_pick && !$past(load_pick));
+  cover property ($past(rst_n) && load_pick && !$past(load_pick));
 
   c_miss_answer :
   cover property (load_miss);
