@@ -2902,11 +2902,12 @@ with its reason. Failing tests stay in the suite and are listed in
        and 13.029 and 0.251 ns with two. Four further draws of 60 channels
        give 0.332 to 0.441 ns RMS and up to 0.856 ns at the 95th percentile
        with four chains, and up to 0.980 ns RMS and 1.043 ns with two, one
-       result invalid (see the accuracy runs). ``make accuracy`` has not been
-       run on this set. ``test_target_seeds_meet_the_accuracy_target`` fails
-       for four and two chains
-     - The model is the specified algorithm, and the RTL has equaled it on
-       every record of the earlier runs, so the algorithm misses. On seed
+       result invalid. ``make accuracy`` gives the target set's figures on
+       both tops, with every record equal to the model (see the accuracy
+       runs in Test suites). ``test_target_seeds_meet_the_accuracy_target`` fails for four
+       and two chains
+     - The model is the specified algorithm, and the RTL equals it on every
+       record of ``make accuracy``, so the algorithm misses. On seed
        1058 the direct path lies 6 dB below an echo 8 samples later, which a
        second echo 0.16 sample away adds to in phase, so the direct path
        stays under the detector's peak factor of -9 dB on every chain and
@@ -2932,8 +2933,8 @@ with its reason. Failing tests stay in the suite and are listed in
        41 of 60 channels
    * - Seed 1058 of the target set raises the pre-path cause at the default
        thresholds, so ``test_target_seeds_raise_no_integrity_cause`` fails
-       for four and two chains and ``make accuracy`` will fail its integrity
-       check
+       for four and two chains, and ``make accuracy`` fails its integrity
+       check on both tops (see the accuracy runs in Test suites)
      - The detector misses the direct path (see the entry above), so the
        check sees the direct path's energy ahead of the reported first path.
        The flag is correct for that result, but the specification's rule
