@@ -206,10 +206,19 @@ formats.
      - as the integrity registers
      - integrity checks 1 to 3 (see Ranging integrity)
 
-Threshold
-   With ``noise_pwr``, ``peak_pwr`` from the summary::
+Floor
+   The detector works with the floor ``F = max(noise_pwr, 16)``, the
+   summary's noise floor taken as at least one power LSB (16 in 20.4). The
+   power words are rounded to whole LSBs, so a tail whose samples lie mostly
+   under one LSB averages low, and to 0 when almost every word rounds to 0.
+   Such a floor is no measurement, and a crossing or a pre-path maximum of a
+   few LSBs over it says nothing. ``F`` stands for the noise floor in the
+   threshold, the SNR and the pre-path check (see Ranging integrity).
 
-      T_noise = floor(noise_pwr * noise_k / 2^12)
+Threshold
+   With ``F`` and ``peak_pwr`` from the summary::
+
+      T_noise = floor(F * noise_k / 2^12)
       T_peak  = floor(peak_pwr * peak_f / 2^16)
       T       = max(T_noise, T_peak, 1)
 
@@ -251,13 +260,15 @@ Log form
 Metrics
    The first-path power ``fp_pwr`` is ``P(ql)``. ::
 
-      snr         = min(255, max(0, L8(fp_pwr) - L8(noise_pwr) + 32))
+      snr         = min(255, max(0, L8(fp_pwr) - L8(F) + 32))
       los_ratio   = L8(peak_pwr) - L8(fp_pwr)
       los_spacing = W' - 1 - ql
 
-   The constant 32 accounts for the four fraction bits of ``noise_pwr``, so
-   ``snr`` is the first-path-to-noise ratio in 1/8 log2 units, with a floor
-   of zero treated as 1/16. ``los_ratio`` is 0 when the first path is as
+   The constant 32 accounts for the four fraction bits of ``F``, so ``snr``
+   is the first-path-to-noise ratio in 1/8 log2 units. Because ``F`` is at
+   least 16, ``snr`` is at most ``L8(fp_pwr)``, and a first path under
+   ``2^(min_snr / 8)`` LSBs of power is never credible (11 LSBs at the reset
+   ``min_snr`` of 27). ``los_ratio`` is 0 when the first path is as
    strong as the peak, and ``los_spacing`` is the distance in samples from
    the local peak to the peak.
 

@@ -116,9 +116,11 @@ nearest the guard, also when it is as long as the CIR. ``nb`` never reaches
 of the first path, and a guard of N - 1 samples or more leaves nothing to
 read. With ``nb = 0`` the cause is clear. With ``M`` the largest block maximum read::
 
-   T_pre = floor(noise_pwr x prepath_k / 2^12)
+   T_pre = floor(F x prepath_k / 2^12)
 
-and the cause is set when ``M > T_pre``. ``prepath_k`` has the format of
+with ``F`` the detector's floor (the noise floor taken as at least one power
+LSB, see CIR power and first-path detection), and the cause is set when
+``M > T_pre``. ``prepath_k`` has the format of
 ``noise_k`` (unsigned 8.8). A chain with no first path does not evaluate the
 check. The detector's throughput section gives what the reads add to the
 stall between chains.

@@ -9,6 +9,8 @@ PWR_MAX = (1 << P["PWR_W"]) - 1
 SAMPLE_PERIOD_PS = (50000, 25000, 12500, 6250)
 BLOCKS = P["BLK_MAX_ENTRIES"]
 PREPATH_MAX_BLOCKS = 8
+# Smallest noise floor the detector works with: one power LSB in 20.4
+FLOOR_MIN = 1 << 4
 
 
 def sample_power(re, im):
@@ -108,8 +110,17 @@ def prepath_blocks(cross_index, log2n, guard, span):
     return [(near - k) % BLOCKS for k in range(1, count + 1)]
 
 
+def detector_floor(noise_pwr):
+    """Noise floor of the detector's thresholds and SNR, never under one power LSB
+
+    The power words are rounded to whole LSBs, so a tail mean under one LSB
+    is measured low, down to 0 when almost every word rounds to 0.
+    """
+    return max(int(noise_pwr), FLOOR_MIN)
+
+
 def prepath_threshold(noise_pwr, prepath_k):
-    return (int(noise_pwr) * (int(prepath_k) & 0xFFFF)) >> 12
+    return (detector_floor(noise_pwr) * (int(prepath_k) & 0xFFFF)) >> 12
 
 
 def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, integrity=None):
@@ -121,7 +132,8 @@ def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, i
     checks = integrity or integ.DetectorChecks()
     n = 1 << summary.log2n
     power = summary.power
-    t_noise = (summary.noise_pwr * int(noise_k)) >> 12
+    floor = detector_floor(summary.noise_pwr)
+    t_noise = (floor * int(noise_k)) >> 12
     t_peak = (summary.peak_pwr * int(peak_f)) >> 16
     # at least 1, so a sample of power 0 never crosses
     threshold = max(t_noise, t_peak, 1)
@@ -152,7 +164,7 @@ def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, i
     cross_delay = index - n if wrapped else index
     peak_delay = cross_delay + (local - crossing)
     fp_pwr = at(local)
-    snr = min(255, max(0, log8(fp_pwr) - log8(summary.noise_pwr) + 32))
+    snr = min(255, max(0, log8(fp_pwr) - log8(floor) + 32))
     result.found = True
     result.cross_delay = cross_delay
     result.peak_delay = peak_delay

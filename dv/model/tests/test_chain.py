@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 
 from swrmodel import channels, measure
@@ -29,6 +30,36 @@ def test_noise_only_is_not_credible():
     config = config_for(8, channel.bins)
     _, _, first = measure.detect(config, [channel.beats(c) for c in range(2)], 0, 0)
     assert not first.credible and first.no_credible
+
+
+RESET_DET = dict(noise_k=0x1000, peak_f=0x2027, window=64, precursor=64, min_snr=0x1B)
+
+
+def noise_tones(log2n, chains, rms, rng):
+    """Gaussian tones of rms LSB per component on the default tones of a size"""
+    n = 1 << log2n
+    bins = channels.default_tones(n)
+    shape = (chains, len(bins))
+    values = rng.normal(0.0, rms, shape) + 1j * rng.normal(0.0, rms, shape)
+    i, q, sat = channels.quantize(values, 1.0)
+    return bins, [list(zip(i[c].tolist(), q[c].tolist(), sat[c].tolist()))
+                  for c in range(chains)]
+
+
+@pytest.mark.parametrize("log2n", range(6, 12))
+@pytest.mark.parametrize("rms", [45, 90, 180])
+def test_weak_noise_alone_is_never_credible(log2n, rms):
+    # tail floors of these levels lie under about one LSB at the larger sizes
+    rng = np.random.default_rng(1000 * log2n + rms)
+    for trial in range(24):
+        chains = 1 + trial % 4
+        bw = trial % 4
+        bins, beats = noise_tones(log2n, chains, rms, rng)
+        config = measure.MeasConfig(tone_map=ToneMap.from_bins(log2n, take=bins), det=RESET_DET,
+                                    tail_start=512, tail_log2len=8, rx_cal=[0] * 16,
+                                    refine_enable=bool(trial & 1), fit_tol=255)
+        result = measure.measure(config, beats, 0, bw)
+        assert not result.valid, f"trial {trial}: {chains} chains, chain {result.chain}, snr {result.snr}"
 
 
 def test_saturated_estimate_is_not_credible():

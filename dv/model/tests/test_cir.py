@@ -116,7 +116,7 @@ def test_saturated_chain_is_not_credible():
 def test_all_zero_chain_has_no_crossing():
     summary = chain([0] * 64, tail_start=32, tail_log2len=4)
     assert summary.peak_pwr == 0 and summary.noise_pwr == 0
-    found = cir.detect_chain(summary, 4096, 8231, 64, 16, 0, RX_CAL)
+    found = cir.detect_chain(summary, 0, 8231, 64, 16, 0, RX_CAL)
     assert found.threshold == 1
     assert not found.found and not found.credible
     result = cir.detect_measurement([summary], dict(noise_k=4096, peak_f=8231, window=64,
@@ -128,6 +128,41 @@ def test_threshold_of_one_still_crosses_a_power_of_one():
     powers = [0] * 64
     powers[20] = 1
     summary = chain(powers, tail_start=32, tail_log2len=4)
-    found = cir.detect_chain(summary, 4096, 8231, 64, 16, 0, RX_CAL)
+    found = cir.detect_chain(summary, 0, 8231, 64, 16, 0, RX_CAL)
     assert found.threshold == 1
     assert found.found and found.cross_delay == 20
+    assert found.snr == 0 and found.credible
+
+
+def test_floor_under_one_lsb_is_taken_as_one():
+    powers = [0] * 64
+    powers[36] = 1
+    powers[20] = 40
+    summary = chain(powers, tail_start=32, tail_log2len=4)
+    assert summary.noise_pwr == 1
+    found = cir.detect_chain(summary, 4096, 0, 64, 16, 27, RX_CAL)
+    assert found.threshold == 16 and found.cross_delay == 20
+    # 40 over a floor of 1 LSB: L8(40) = 42
+    assert found.snr == 42 and found.credible
+    assert found.prepath_threshold == (16 * cir.integ.DetectorChecks().prepath_k) >> 12
+
+
+def test_power_of_one_over_a_zero_floor_is_not_credible():
+    # noise alone whose words round to 0 and 1, at the reset registers
+    powers = [0] * 64
+    for index in (3, 17, 45):
+        powers[index] = 1
+    summary = chain(powers, tail_start=4, tail_log2len=2)
+    assert summary.noise_pwr == 0
+    for noise_k in (0x1000, 0):
+        found = cir.detect_chain(summary, noise_k, 0x2027, 64, 64, 0x1B, RX_CAL)
+        assert not found.credible, f"noise_k {noise_k}: snr {found.snr}"
+
+
+def test_first_path_under_eleven_lsb_is_never_credible():
+    for power in range(1, 12):
+        powers = [0] * 64
+        powers[20] = power
+        summary = chain(powers, tail_start=32, tail_log2len=4)
+        found = cir.detect_chain(summary, 0, 0, 64, 16, 27, RX_CAL)
+        assert found.found and found.credible == (power >= 11), f"power {power}, snr {found.snr}"
