@@ -17,7 +17,6 @@ module swr_cir_power
   localparam int unsigned PART_W = 2 * HALF_W + 1;
   localparam int unsigned SUM_W = 2 * CIR_W;
   localparam int unsigned PWR_SHIFT = 11;
-  localparam int unsigned NOISE_FRAC_W = 4;
   localparam int unsigned NOISE_SUM_W = PWR_W + MAX_LOG2N;
   localparam int unsigned NOISE_HIGH_W = NOISE_SUM_W - PWR_W;
   localparam int unsigned BLOCK_W = $clog2(BLK_MAX_ENTRIES);

@@ -25,7 +25,8 @@ module swr_fp_detect
   localparam int unsigned THRESH_W = PWR_W + 4;
   localparam int unsigned LOG_W = 8;
   localparam int unsigned TIME_W = 32;
-  localparam int unsigned SNR_OFFSET = 32;
+  localparam int unsigned SNR_OFFSET = 8 * NOISE_FRAC_W;
+  localparam logic [PWR_W-1:0] FLOOR_MIN = PWR_W'(1) << NOISE_FRAC_W;
   localparam int unsigned LOCAL_SPAN = 16;
   localparam int unsigned DIST_W = $clog2(LOCAL_SPAN);
   localparam int unsigned PREPATH_BLOCKS = 8;
@@ -58,6 +59,13 @@ module swr_fp_detect
   logic take;
 
   assign take = (state == S_IDLE) && rd.sum_valid && !out.valid;
+
+  // Take the noise floor as at least one power LSB. The power words are rounded to whole
+  // LSBs, so a tail of samples mostly under one LSB averages low, down to 0, and a crossing
+  // or a pre-path maximum of a few LSBs over such a floor would pass its test.
+  logic [PWR_W-1:0] noise_floor;
+
+  assign noise_floor = (rd.sum.noise_pwr < FLOOR_MIN) ? FLOOR_MIN : rd.sum.noise_pwr;
 
   // Capture the chain's identity, which outlives the early release
   tag_t chain_tag;
@@ -210,12 +218,12 @@ module swr_fp_detect
     unique case (state)
       S_MUL_NOISE: begin
         state_start = !mult_started;
-        mult_a_in   = MULT_A_W'(rd.sum.noise_pwr);
+        mult_a_in   = MULT_A_W'(noise_floor);
         mult_b_in   = cfg.noise_k;
       end
       S_MUL_PEAK: begin
         state_start = !mult_started;
-        mult_a_in   = MULT_A_W'(prepath_start ? rd.sum.noise_pwr : rd.sum.peak_pwr);
+        mult_a_in   = MULT_A_W'(prepath_start ? noise_floor : rd.sum.peak_pwr);
         mult_b_in   = prepath_start ? cfg.prepath_k : cfg.peak_f;
       end
       S_MUL_TIME: begin
@@ -606,7 +614,7 @@ module swr_fp_detect
 
   always_comb begin
     unique case (state)
-      S_MUL_NOISE: log_in = rd.sum.noise_pwr;
+      S_MUL_NOISE: log_in = noise_floor;
       S_MUL_PEAK: log_in = rd.sum.peak_pwr;
       default: log_in = candidate_pwr;
     endcase

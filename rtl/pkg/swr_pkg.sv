@@ -34,6 +34,7 @@ package swr_pkg;
   localparam int unsigned REC_SMP_W = 12;
   localparam int unsigned CIR_W = 18;
   localparam int unsigned PWR_W = 24;
+  localparam int unsigned NOISE_FRAC_W = 4;  // fraction bits of the noise floor
   localparam int unsigned BEXP_W = 5;
   localparam int unsigned BLK_MAX_ENTRIES = 64;
 
