@@ -2,12 +2,14 @@
 
 import numpy as np
 
-from swrmodel import channels
+from swrmodel import channels, cir
 from swrmodel import exchange as ex
 from swrmodel import measure as meas
 from swrmodel import refine
+from swrmodel.ingest import ToneMap
 from swrmodel.integrity import Thresholds
 
+from .config import DetectorConfig
 from .exchtests import meas_config, run_responders
 
 LOG2N = 6
@@ -15,10 +17,10 @@ QUIET_RMS = 16  # LSB per component, every CIR power word of 64 points rounds to
 RESET_MIN_SNR = 0x1B
 
 
-def quiet_channel(rms, seed, chains=2):
+def quiet_channel(rms, seed, chains=2, log2n=LOG2N, bw=0, bins=None):
     """Tones of rms LSB per component on every chain, all zero when rms is 0"""
-    n_fft = 1 << LOG2N
-    bins = channels.default_tones(n_fft)
+    n_fft = 1 << log2n
+    bins = channels.default_tones(n_fft) if bins is None else np.asarray(bins, dtype=np.int64)
     shape = (chains, len(bins))
     rng = np.random.default_rng(seed)
     if rms:
@@ -26,7 +28,7 @@ def quiet_channel(rms, seed, chains=2):
     else:
         values = np.zeros(shape, dtype=complex)
     i, q, sat = channels.quantize(values, 1.0)
-    channel = channels.Channel(bw_mhz=20, n_fft=n_fft, bins=bins,
+    channel = channels.Channel(bw_mhz=channels.BW_MHZ[bw], n_fft=n_fft, bins=bins,
                                paths=[[] for _ in range(chains)],
                                clean=np.zeros(shape, dtype=complex), noisy=values, i=i, q=q,
                                sat=sat, snr_db=None, seed=seed)
@@ -85,6 +87,103 @@ async def quiet_noise_fallback(env):
 
 async def quiet_noise_fit(env):
     await undetectable(env, QUIET_RMS, fit=True)
+
+
+# Noise alone about 57 dB under full scale, and the detector registers at reset
+NOISE_RMS = 45
+RESET_DETECTOR = dict(noise_k=0x1000, peak_f=0x2027, window=64, precursor=64, min_snr=0x1B,
+                      tail_start=512, tail_log2len=8)
+DRAWS_PER_REQUEST = 400
+
+
+def crosses_raw_floor(summary, det):
+    """True when a crossing clears min_snr over the chain's tail floor taken as measured
+
+    Only a tail floor under one power LSB counts. These chains are the ones for
+    which the detector takes the floor as one LSB instead.
+    """
+    if summary.noise_pwr >= cir.FLOOR_MIN:
+        return False
+    n = 1 << summary.log2n
+    threshold = max((summary.noise_pwr * det["noise_k"]) >> 12,
+                    (summary.peak_pwr * det["peak_f"]) >> 16, 1)
+    span = min(max(det["window"], 1), n)
+    start = (summary.peak_idx - span + 1) % n
+    power = [summary.power[(start + position) % n] for position in range(span)]
+    crossing = next((q for q in range(span) if power[q] >= threshold), None)
+    if crossing is None:
+        return False
+    local = crossing
+    while local < min(span - 1, crossing + 15) and power[local + 1] >= power[local]:
+        local += 1
+    snr = cir.log8(power[local]) - cir.log8(summary.noise_pwr) + 32
+    return snr >= det["min_snr"]
+
+
+async def noise_alone(env, log2n, bw, chains, bins=None, taper=0, fit=True, exchanges=12):
+    """Tones of noise alone: every record invalid, with each draw a chain whose tail floor
+    is under one LSB and has a crossing that clears min_snr over it"""
+    programmed = []
+
+    def adjust(config):
+        config.detector = DetectorConfig(**RESET_DETECTOR)
+        if bins is not None:
+            config.maps.clear()
+            config.pulses.clear()
+            config.add_map(0, ToneMap.from_bins(log2n, take=bins, taper=taper))
+        config.refine = fit
+        config.fit_tol = 255
+        programmed.append(config)
+
+    def channel_for(request):
+        model = meas_config(programmed[0])
+        model.det.update(RESET_DETECTOR)
+        for draw in range(DRAWS_PER_REQUEST):
+            seed = (env.seed << 20) ^ (request.token << 10) ^ draw
+            channel = quiet_channel(NOISE_RMS, seed, chains, log2n, bw, bins)
+            beats = [channel.beats(c) for c in range(chains)]
+            _, summaries, _ = meas.detect(model, beats, channel.toff, bw)
+            hits = [s.chain for s in summaries if crosses_raw_floor(s, RESET_DETECTOR)]
+            if hits:
+                floors = [s.noise_pwr for s in summaries]
+                env.log(f"token {request.token}: draw {draw}, chains {hits} cross a tail floor "
+                        f"under one LSB, floors {floors}")
+                return channel
+        raise AssertionError(f"no draw of {DRAWS_PER_REQUEST} crosses a tail floor under one LSB")
+
+    env.log(f"noise of {NOISE_RMS} LSB rms, {1 << log2n} points, bandwidth code {bw}, "
+            f"{chains} chains, refinement {'on, fit_tol 255' if fit else 'off'}")
+    _, records = await run_responders(env, [6], exchanges=exchanges, log2n=log2n, bw=bw,
+                                      chains=chains, taper=taper, channel_for=channel_for,
+                                      adjust=adjust, limit=400000 << max(0, log2n - 6),
+                                      collect_every=500 << max(0, log2n - 6))
+    results = [record for record in records if isinstance(record, ex.Record)]
+    assert len(results) == exchanges, f"{len(results)} exchange records"
+    for record in results:
+        assert record.status == ex.XST["XST_INVALID"] and record.toa_valid == 0 \
+            and record.t4 == 0, \
+            f"token {record.token}: {record.status_name}, toa_valid {record.toa_valid}, " \
+            f"t4 {record.t4:#x}, snr {record.snr}, chain {record.toa_chain}"
+
+
+async def noise_alone_20mhz(env):
+    await noise_alone(env, 6, 0, 2, bins=range(-26, 27), taper=4, fit=False)
+
+
+async def noise_alone_80mhz(env):
+    await noise_alone(env, 6, 2, 4, bins=[b for b in range(-27, 28) if b])
+
+
+async def noise_alone_160mhz(env):
+    await noise_alone(env, 6, 3, 3)
+
+
+async def noise_alone_1024(env):
+    await noise_alone(env, 10, 2, 2, exchanges=3)
+
+
+async def noise_alone_2048(env):
+    await noise_alone(env, 11, 2, 2, exchanges=3)
 
 
 # Bandwidth code, RX calibration of chain 0 (chain 1 takes the negative), true delay

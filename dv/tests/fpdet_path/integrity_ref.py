@@ -48,8 +48,12 @@ def prepath_blocks(summary, detection, cfg):
     return [(guard_block - k) % BLOCKS for k in range(1, count + 1)]
 
 
+FLOOR_MIN = 16  # one power LSB in the 20.4 noise floor
+
+
 def prepath_threshold(summary, cfg):
-    return (summary.noise_pwr * int(cfg["prepath_k"])) >> 12
+    """T_pre over the detector's floor, the noise floor taken as at least one power LSB."""
+    return (max(summary.noise_pwr, FLOOR_MIN) * int(cfg["prepath_k"])) >> 12
 
 
 def prepath_of(summary, detection, cfg):

@@ -339,6 +339,46 @@ async def fpdet_zero_power(dut):
                   got["cross_idx"])
 
 
+def sparse_chain(bench, log2n, ones, path=None):
+    """Power words of 0 but for a few of 1 at random places, and an optional (index, amplitude)."""
+    n = 1 << log2n
+    re = [0] * n
+    im = [0] * n
+    for index in bench.rng.sample(range(n), ones):
+        re[index] = bench.rng.randint(32, 40)
+    if path is not None:
+        re[path[0]] = path[1]
+    order = list(range(n))
+    bench.rng.shuffle(order)
+    return dict(re=re, im=im, order=order)
+
+
+@cocotb.test()
+async def fpdet_floor_under_one_lsb(dut):
+    """A tail floor under one power LSB is taken as one LSB, at the registers' reset values."""
+    bench = Bench(dut, 33)
+    await bench.start()
+    for log2n in (6, 10, 11):
+        n = 1 << log2n
+        for ones in (1, 3, n // 16):
+            chains = [sparse_chain(bench, log2n, ones) for _ in range(4)]
+            got, summaries = await bench.measure(chains, log2n, RESET_CFG, [0] * 16)
+            floors = [summary.noise_pwr for summary in summaries]
+            dut._log.info("%d points, %d words of 1 a chain: floors %s, credible %d, snr %d",
+                          n, ones, floors, got["credible"], got["snr"])
+            assert all(floor < 16 for floor in floors)
+            assert got["credible"] == 0 and got["no_credible"] == 1
+
+        # a path of power 40 over such a floor reads L8(40) = 42
+        index = bench.rng.randrange(n)
+        chains = [sparse_chain(bench, log2n, 3, path=(index, 286))]
+        got, summaries = await bench.measure(chains, log2n, RESET_CFG, [0] * 16)
+        assert summaries[0].power[index] == 40 and summaries[0].noise_pwr < 16
+        assert got["credible"] == 1 and got["snr"] == 42 and got["fp_pwr"] == 40, got
+        dut._log.info("%d points: a path of power 40 over a floor of %d reads snr %d", n,
+                      summaries[0].noise_pwr, got["snr"])
+
+
 @cocotb.test()
 async def fpdet_combining(dut):
     """All chains credible against one credible, calibration and the tie rule."""
