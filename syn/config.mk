@@ -42,8 +42,11 @@ export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(SWR_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT = 100
 
-# Repair hold with 10 ps to spare, so that routing parasitics do not undo it
+# Repair hold with 10 ps and setup with 50 ps to spare, so that the parasitics of
+# detailed routing do not undo either. The hold buffers on the PHY ports leave
+# little setup slack on their paths into the frame table.
 export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 50
 
 # Repair setup and hold after the clock tree and again on global-route parasitics
 export SKIP_CTS_REPAIR_TIMING = 0
