@@ -211,9 +211,10 @@ Floor
    summary's noise floor taken as at least one power LSB (16 in 20.4). The
    power words are rounded to whole LSBs, so a tail whose samples lie mostly
    under one LSB averages low, and to 0 when almost every word rounds to 0.
-   Such a floor is no measurement, and a crossing or a pre-path maximum of a
-   few LSBs over it says nothing. ``F`` stands for the noise floor in the
-   threshold, the SNR and the pre-path check (see Ranging integrity).
+   Over such a floor a crossing of a few LSBs would pass the SNR test and
+   a pre-path maximum of a few LSBs would set the pre-path cause. ``F``
+   stands for the noise floor in the threshold, the SNR and the pre-path
+   check (see Ranging integrity).
 
 Threshold
    With ``F`` and ``peak_pwr`` from the summary::

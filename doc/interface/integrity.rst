@@ -30,7 +30,7 @@ The causes travel as one 4-bit field (``integ_t``).
    * - 2
      - ``prepath``
      - a block maximum before the first path exceeds ``prepath_k`` times the
-       noise floor
+       detector's floor
    * - 3
      - ``rtt_floor``
      - the exchange's RTT is below ``rtt_floor`` (AP-full, initiator role)

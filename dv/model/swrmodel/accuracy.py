@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import channels, measure
+from . import channels, cir, measure
 from . import integrity as integ
 from .ingest import ToneMap
 from .timebase import delay_ps
@@ -89,7 +89,7 @@ def integrity_figures(channel, det=None, toff=0):
     """Lead, chain spread and pre-path ratio of one channel, and the causes it gets
 
     The lead and the pre-path ratio (largest block maximum read over the
-    noise floor, in dB) are those of the chain that gives the first path,
+    detector's floor, in dB) are those of the chain that gives the first path,
     and also the largest over the credible chains.
     """
     config = default_config(channel, det)
@@ -102,7 +102,7 @@ def integrity_figures(channel, det=None, toff=0):
         noise = summaries[chain.chain].noise_pwr
         if not chain.prepath_blocks or chain.prepath_max == 0:
             return -math.inf
-        return 10 * math.log10(chain.prepath_max * 16 / max(noise, 1))
+        return 10 * math.log10(chain.prepath_max * 16 / cir.detector_floor(noise))
 
     credible = [c for c in first.chains if c.credible]
     best = next(c for c in credible if c.chain == first.chain)
