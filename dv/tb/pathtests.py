@@ -93,15 +93,12 @@ async def quiet_noise_fit(env):
 NOISE_RMS = 45
 RESET_DETECTOR = dict(noise_k=0x1000, peak_f=0x2027, window=64, precursor=64, min_snr=0x1B,
                       tail_start=512, tail_log2len=8)
-DRAWS_PER_REQUEST = 400
+DRAWS_PER_REQUEST = 3000
 
 
 def crosses_raw_floor(summary, det):
-    """True when a crossing clears min_snr over the chain's tail floor taken as measured
-
-    Only a tail floor under one power LSB counts. These chains are the ones for
-    which the detector takes the floor as one LSB instead.
-    """
+    """True when the chain's tail floor is under one power LSB and a crossing clears
+    min_snr over that floor as summed, without the detector's floor of one LSB"""
     if summary.noise_pwr >= cir.FLOOR_MIN:
         return False
     n = 1 << summary.log2n

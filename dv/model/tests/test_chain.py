@@ -34,9 +34,13 @@ def test_noise_only_is_not_credible():
 
 RESET_DET = dict(noise_k=0x1000, peak_f=0x2027, window=64, precursor=64, min_snr=0x1B)
 
+# Tone noise per size whose tail floors stay under three quarters of a power LSB
+QUIET_LEVELS = [(6, 45), (7, 30), (8, 45), (9, 45), (9, 60), (10, 45), (10, 90), (11, 45),
+                (11, 90), (11, 120)]
+
 
 def noise_tones(log2n, chains, rms, rng):
-    """Gaussian tones of rms LSB per component on the default tones of a size"""
+    """Gaussian noise of rms LSB per component on the default tones"""
     n = 1 << log2n
     bins = channels.default_tones(n)
     shape = (chains, len(bins))
@@ -46,10 +50,8 @@ def noise_tones(log2n, chains, rms, rng):
                   for c in range(chains)]
 
 
-@pytest.mark.parametrize("log2n", range(6, 12))
-@pytest.mark.parametrize("rms", [45, 90, 180])
-def test_weak_noise_alone_is_never_credible(log2n, rms):
-    # tail floors of these levels lie under about one LSB at the larger sizes
+@pytest.mark.parametrize("log2n,rms", QUIET_LEVELS)
+def test_noise_under_one_lsb_is_never_credible(log2n, rms):
     rng = np.random.default_rng(1000 * log2n + rms)
     for trial in range(24):
         chains = 1 + trial % 4
@@ -58,6 +60,9 @@ def test_weak_noise_alone_is_never_credible(log2n, rms):
         config = measure.MeasConfig(tone_map=ToneMap.from_bins(log2n, take=bins), det=RESET_DET,
                                     tail_start=512, tail_log2len=8, rx_cal=[0] * 16,
                                     refine_enable=bool(trial & 1), fit_tol=255)
+        _, summaries, _ = measure.detect(config, beats, 0, bw)
+        floors = [summary.noise_pwr for summary in summaries]
+        assert all(floor < 12 for floor in floors), f"trial {trial}: floors {floors}"
         result = measure.measure(config, beats, 0, bw)
         assert not result.valid, f"trial {trial}: {chains} chains, chain {result.chain}, snr {result.snr}"
 

@@ -148,7 +148,7 @@ def test_floor_under_one_lsb_is_taken_as_one():
 
 
 def test_power_of_one_over_a_zero_floor_is_not_credible():
-    # noise alone whose words round to 0 and 1, at the reset registers
+    # noise alone whose words round to 0 and 1, at the reset factors and min_snr
     powers = [0] * 64
     for index in (3, 17, 45):
         powers[index] = 1

@@ -4,6 +4,7 @@ BLOCKS = 64
 MAX_PREPATH_BLOCKS = 8
 
 LEAD, SPREAD, PREPATH = 1, 2, 4
+FLOOR_MIN = 16  # one power LSB in the 20.4 noise floor
 
 DEFAULTS = {
     "lead_en": 1,
@@ -46,9 +47,6 @@ def prepath_blocks(summary, detection, cfg):
     far_block = (index - reach) // size
     count = min(MAX_PREPATH_BLOCKS, guard_block - far_block, BLOCKS - 1 - (first - guard_block))
     return [(guard_block - k) % BLOCKS for k in range(1, count + 1)]
-
-
-FLOOR_MIN = 16  # one power LSB in the 20.4 noise floor
 
 
 def prepath_threshold(summary, cfg):

@@ -355,7 +355,7 @@ def sparse_chain(bench, log2n, ones, path=None):
 
 @cocotb.test()
 async def fpdet_floor_under_one_lsb(dut):
-    """A tail floor under one power LSB is taken as one LSB, at the registers' reset values."""
+    """A tail floor under one power LSB is taken as one LSB, at the detector registers' reset values."""
     bench = Bench(dut, 33)
     await bench.start()
     for log2n in (6, 10, 11):
