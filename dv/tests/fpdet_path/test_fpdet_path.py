@@ -186,11 +186,16 @@ class Bench:
         return self.results[-1]
 
 
-def chain_of(bench, log2n, paths, noise_rms=40.0, peak_amp=60000.0, **extra):
-    re, im = synth_cir(bench.nprng, log2n, paths, noise_rms=noise_rms, peak_amp=peak_amp)
-    order = list(range(1 << log2n))
+def shuffled_chain(bench, re, im, **extra):
+    """A chain of the given samples, sent in a random order."""
+    order = list(range(len(re)))
     bench.rng.shuffle(order)
     return dict(re=re, im=im, order=order, **extra)
+
+
+def chain_of(bench, log2n, paths, noise_rms=40.0, peak_amp=60000.0, **extra):
+    re, im = synth_cir(bench.nprng, log2n, paths, noise_rms=noise_rms, peak_amp=peak_amp)
+    return shuffled_chain(bench, re, im, **extra)
 
 
 def tail_cfg(log2n, **changes):
@@ -303,9 +308,7 @@ def quiet_chain(bench, log2n, amplitude):
     n = 1 << log2n
     re = [bench.rng.randint(-amplitude, amplitude) for _ in range(n)]
     im = [bench.rng.randint(-amplitude, amplitude) for _ in range(n)]
-    order = list(range(n))
-    bench.rng.shuffle(order)
-    return dict(re=re, im=im, order=order)
+    return shuffled_chain(bench, re, im)
 
 
 @cocotb.test()
@@ -348,9 +351,7 @@ def sparse_chain(bench, log2n, ones, path=None):
         re[index] = bench.rng.randint(32, 40)
     if path is not None:
         re[path[0]] = path[1]
-    order = list(range(n))
-    bench.rng.shuffle(order)
-    return dict(re=re, im=im, order=order)
+    return shuffled_chain(bench, re, im)
 
 
 @cocotb.test()
