@@ -105,11 +105,15 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-# Accuracy on the 60 target channels through both tops, outside CI (about 20 minutes each)
+# Accuracy on the 60 target channels through both tops, outside CI. Both tops run whatever
+# the first gives, and the target fails if either does.
 accuracy:
-	@SWR_WATCHDOG_MS=200 $(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top dv/accuracy/files_top.f $(SEED)
-	@SWR_WATCHDOG_MS=200 ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
-	  dv/accuracy/files_top_lite.f $(SEED)
+	@status=0; \
+	SWR_WATCHDOG_MS=200 $(SIM_COCOTB) $(BUILD)/accuracy/full tb_top_full test_accuracy_top \
+	  dv/accuracy/files_top.f $(SEED) || status=1; \
+	SWR_WATCHDOG_MS=200 ACCURACY_CHAINS=2 $(SIM_COCOTB) $(BUILD)/accuracy/lite tb_top_lite test_accuracy_top \
+	  dv/accuracy/files_top_lite.f $(SEED) || status=1; \
+	exit $$status
 
 # Each mutant in a copy of its own, side by side under make -j
 MUTANT_RUNS := $(addprefix mutant-,$(shell $(PYTHON) scripts/mutants.py ids))
