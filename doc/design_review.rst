@@ -15,7 +15,8 @@ integrity checks added the rows after those, the last two for the
 integrity checks. A review of the third area plan (the matcher's slot
 store in a register file, the counter file and the IFFT's short delay
 lines in flops) added the next five rows. A code review of the tree after
-the first pass of that plan added the last four.
+the first pass of that plan added the next four. The rows after those are
+faults found in the released design, each shown with its failing case.
 
 .. list-table::
    :header-rows: 1
@@ -537,3 +538,17 @@ the first pass of that plan added the last four.
      - Each such checker judges only values sampled after reset, or a
        register after its first load.
      - ``make test-powerup`` (both builds, seeds 1 to 6)
+   * - Noise alone of 45 LSB rms per component on every tone. Almost every
+       CIR power word is 0 and a few are 1, so the tail floor rounds to 0, a
+       word of 1 crosses the threshold of 1, and ``snr`` over a floor taken
+       as 1/16 is 32, above the reset ``min_snr`` of 27. In the model, 0.5%
+       to 5% of such measurements got a time at 64 points, and most at 1024
+       and 2048 points.
+     - high
+     - The detector takes the noise floor as at least one power LSB in its
+       threshold, its SNR and the pre-path check, because rounded power
+       words measure a floor under one LSB low. A first path under 11 LSBs
+       of power is then never credible at the reset ``min_snr``.
+     - ``fpdet_path`` ``fpdet_floor_under_one_lsb``;
+       ``top_*_noise_alone_*``; model
+       ``test_noise_under_one_lsb_is_never_credible``

@@ -241,6 +241,19 @@ later echo as the first path.
        minimum SNR is the reset value of 27, and the refinement is off, or
        on with ``fit_tol`` 255. Every record must be ``XST_INVALID`` with
        ``toa_valid`` and t4 zero, as the model gives.
+   * - ``noise_alone_20mhz``, ``noise_alone_80mhz``,
+       ``noise_alone_160mhz``, ``noise_alone_1024``, ``noise_alone_2048``
+     - ``_20mhz`` and ``_1024`` both, the others AP-full
+     - Responder exchanges whose tones carry Gaussian noise of 45 LSB rms
+       per component and no path, with the detector registers at reset: 12
+       exchanges at 64 points for 20 MHz (53 tones, a taper of 4 bins, two
+       chains, refinement off), 80 MHz (54 tones, four chains) and 160 MHz
+       (three chains), and 3 exchanges at 1024 and 2048 points (two
+       chains). The refinement is on with ``fit_tol`` 255 except at 20 MHz.
+       Each draw is kept only if a chain's tail floor lies under one power
+       LSB and a crossing clears ``min_snr`` over that floor as measured,
+       the case that the detector's floor of one LSB rejects. Every record
+       must be ``XST_INVALID`` with ``toa_valid`` and t4 zero.
    * - ``calibration_offset_bw3``, ``calibration_offset_bw2``
      - ``_bw3`` AP-full, ``_bw2`` both
      - One path on two chains at 64 points. ``RX_CAL`` of chain 0 at the
@@ -582,8 +595,9 @@ the model. ``--chains`` sets the chain count, and ``--first-seed S`` draws
 the 60 channels from seeds S to S + 59 instead of the target set. The
 self-test ``test_target_seeds_meet_the_accuracy_target`` runs the target
 set for four and two chains. The figures below come from the model on
-commit b56fff3. The target set and four further draws of 60 channels are
-given, because one draw of 60 says little about the class.
+commit b56fff3, and the model of commit d80144e, with the detector's floor
+of one LSB, gives the same. The target set and four further draws of 60
+channels are given, because one draw of 60 says little about the class.
 
 .. list-table:: Accuracy of the model on the channel class (``python3 -m swrmodel.accuracy``)
    :header-rows: 1
@@ -655,7 +669,7 @@ given, because one draw of 60 says little about the class.
      - 1 (seed 5002)
      - none
 
-The target is missed (see Known issues). ``make accuracy`` on commit e754d11
+The target is missed (see Known issues). ``make accuracy`` on commit 7d7bb31
 gives the model's figures on both tops, with every record equal to the
 model. It fails on the target, as the model does.
 
@@ -681,7 +695,7 @@ model. It fails on the target, as the model does.
 ``python3 -m swrmodel.accuracy --integrity --min-snr 40`` (in ``dv/model``)
 gives the model's figures at the integrity defaults for each channel at
 timing offsets of -300, 0 and 300/1024 sample. The figures below were
-taken on commit b56fff3.
+taken on commit b56fff3, and commit d80144e gives the same.
 
 .. list-table:: Integrity figures of the model, largest over the channels
    :header-rows: 1
@@ -1213,27 +1227,28 @@ f96cec6, against the allocation of the current area plan.
 the same constraints and takes it through the stock OpenROAD-flow-scripts
 with ``syn/config.mk`` to a routed GDS. Setup and hold are repaired after
 the clock tree and again on global-route parasitics, with 10 ps of hold
-margin. Slew and capacitance are then repaired once more where a violation
-is found (``syn/grt_repair.tcl``), because a hold buffer can land in front
-of a wide net. Every port but the clock carries both a minimum and a maximum input
-or output delay in ``syn/constraints.sdc``, so hold is timed at the ports
-too. The power grid of ``syn/pdn.tcl`` gives each RAM macro its own M5
-straps, because the narrowest macro can fall between two pairs of the core
-mesh. The routed netlist is then timed with its extracted parasitics at the
-WC and BC corners by ``syn/corner_slack.tcl``, ``syn/route_check.tcl``
-counts the signal nets of the final database that have no wire, and a
-summary per build (slack per corner, DRC count, unrouted nets, instances off
-the power grid, cells, area, macros and run time) is written to
+margin and, from commit 7d7bb31 on, 50 ps of setup margin. Slew and
+capacitance are then repaired once more where a violation is found
+(``syn/grt_repair.tcl``), because a hold buffer can land in front of a wide
+net. Every port but the clock carries both a minimum and a maximum input or
+output delay in ``syn/constraints.sdc``, so hold is timed at the ports too.
+The power grid of ``syn/pdn.tcl`` gives each RAM macro its own M5 straps,
+because the narrowest macro can fall between two pairs of the core mesh. The
+routed netlist is then timed with its extracted parasitics at the WC and BC
+corners by ``syn/corner_slack.tcl``, ``syn/route_check.tcl`` counts the
+signal nets of the final database that have no wire, and a summary per build
+(slack per corner, DRC count, unrouted nets, instances off the power grid,
+cells, area, macros and run time) is written to
 ``build/pnr/<top>/summary.txt``. The target fails on any router DRC
 violation, unrouted net, instance off the power grid or negative slack, and
 on a report or a section it cannot read. ``make pnr-report-NAME`` reads a
 finished layout again. ``make pnr-units`` lays out each unit alone in the
 same way, at its build's parameters, through the wrapper described below.
-Unit ports carry the top-level port delays, so paths between units are
-timed only by the whole build. The averaging unit and the host are laid
-out alone in a core at 25% utilization instead of 40%, because the
-averaging unit's 42 um macro does not fit the smaller core and the host's
-edge has too few pin positions for its ports.
+Unit ports carry the top-level port delays, so paths between units are timed
+only by the whole build. The averaging unit and the host are laid out alone
+in a core at 25% utilization instead of 40%, because the averaging unit's 42
+um macro does not fit the smaller core and the host's edge has too few pin
+positions for its ports.
 
 ``make equiv-NAME`` proves the synthesized and the routed netlist of a
 layout equal to its RTL, with the hints that synthesis writes for its clock
@@ -2521,9 +2536,16 @@ Runs of the fixes since release 1.2
 -----------------------------------
 
 The fixes listed in the README's Release section change the scheduler, the
-matcher, the host interface, the detector and the refinement. They were
-signed off again on the RTL of commit a5a3464, whose units other than those
-five have the RTL of release 1.2.
+matcher, the host interface, the detector and the refinement. The last of
+them, the detector's floor of one power LSB, changes the detector alone,
+with the floor's fraction width moved into the package, where the CIR power
+unit now reads it. The sign-off below is on commit 7d7bb31, whose RTL is
+that of commit e19b648. Its scheduler, matcher, host and refinement have
+the RTL of commit a5a3464, and its other units that of release 1.2. From
+7d7bb31 on, the layout repairs setup with 50 ps to spare (``syn/config.mk``),
+because the AP-full layout of e19b648 without that margin met setup by
+10 ps on global-route parasitics and missed it by 45.2 ps at WC after
+detailed routing, on a PHY port path behind its hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -2534,63 +2556,73 @@ five have the RTL of release 1.2.
      - Result
    * - Synthesis of both builds
      - ``make synth``
-     - a5a3464
-     - AP-full 81,127 cells (target missed), 367,168 macro bits, +84.5 ps.
-       AP-lite 66,018 cells, +81.2 ps. No failing endpoint
+     - e19b648
+     - AP-full 81,093 cells (target missed), 367,168 macro bits, +96.6 ps.
+       AP-lite 66,118 cells, +69.7 ps. No failing endpoint
    * - Layout of both builds whole
      - ``make pnr``
-     - a5a3464
-     - met. AP-full WC +57.9 / +31.9 ps and BC +498.0 / +9.3 ps (setup /
-       hold), 0 of 107,086 nets unrouted. AP-lite WC +159.5 / +28.7 ps and
-       BC +549.7 / +12.7 ps, 0 of 86,141 nets unrouted. No DRC or antenna
+     - 7d7bb31
+     - met. AP-full WC +24.1 / +25.0 ps and BC +496.5 / +11.6 ps (setup /
+       hold), 0 of 110,089 nets unrouted. AP-lite WC +190.7 / +23.2 ps and
+       BC +582.4 / +10.6 ps, 0 of 89,371 nets unrouted. No DRC or antenna
        violation, no instance off the power grid
    * - Layout of the changed units alone
      - ``make pnr-NAME``
-     - a5a3464 (scheduler and matcher, both builds), e754d11 (host, both
-       builds, detector and refinement, whose RTL is that of a5a3464)
+     - 7d7bb31 (detector and CIR power unit, whose layouts serve both
+       builds), a5a3464 (scheduler and matcher, both builds), e754d11
+       (host, both builds, and refinement, whose RTL is that of a5a3464)
      - every layout clean: no DRC violation, no unrouted net, setup and hold
-       met at WC and BC. The other units keep their layouts of release 1.2
+       met at WC and BC. Detector WC +340.7 / +20.4 ps, BC +690.6 / +10.1
+       ps, 0 of 4,831 nets unrouted. CIR power unit WC +658.8 / +53.1 ps,
+       BC +1,199.3 / +16.3 ps. The other units keep their layouts of
+       release 1.2, all made before the setup margin was added
    * - Equivalence of each changed unit's synthesized and routed netlists
      - ``make equiv-NAME``
      - as the layouts
-     - proved (exit 0) for the scheduler, matcher and host of both builds,
-       the detector and the refinement
+     - proved (exit 0) for the detector, the CIR power unit, the refinement,
+       and the scheduler, matcher and host of both builds
    * - Equivalence of the top's own logic, units as black boxes
      - ``make equiv-top-BUILD``
-     - a5a3464
+     - 7d7bb31
      - proved (exit 0) for both builds, synthesized netlists
    * - Wrappers of the unit layouts against the build's ports
      - ``make wrap-check``
-     - a5a3464
+     - 7d7bb31
      - passed, 0 mismatches in 50 comparisons
    * - Gate level, synthesized netlists of both builds
      - ``make gate``
-     - a5a3464
+     - 7d7bb31
      - passed: the reset check from x, and the responder exchange from a
        random two-state start (seed 2), 3 records matched the model with 1
        completed measurement
    * - Gate level, routed netlists of both builds
      - ``make gate-routed``
-     - a5a3464
+     - 7d7bb31
      - passed: the reset check from x, and the responder exchange from a
        random two-state start (seed 2), 3 records matched the model with 1
        completed measurement
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
-     - a5a3464
-     - passed in 1,026 s at a mean load of 12.1, beside layout and
-       gate-level runs: 550 tests and the 5 listed failures, coverage
-       96.1% of lines, 96.5% of branches and 41 of 41 cover points, 28
-       mutants killed by a check and rows 52 and 54 waived, formal 11 of 13
-       tasks with ``cover2`` and ``deepcover2`` failing as listed
+     - e19b648
+     - passed in 1,250 s at a mean load of 12.0, beside layout and model
+       runs: 579 tests and the 5 listed failures, coverage 96.1% of lines,
+       96.5% of branches and 41 of 41 cover points, 28 mutants killed by a
+       check and rows 52 and 54 waived, formal 11 of 13 tasks with
+       ``cover2`` and ``deepcover2`` failing as listed
    * - The 60 target channels through both tops
      - ``make accuracy``
-     - e754d11 (the measurement path of a5a3464)
-     - missed, every record equal to the model (see Test suites)
+     - 7d7bb31
+     - missed, with the figures of the model: AP-full 13.035 ns RMS and
+       0.363 ns at the 95th percentile, AP-lite 13.029 and 0.251 ns, no
+       invalid result, the pre-path cause on seed 1058 in the model and in
+       the counters, and every record equal to the model (see Test suites).
+       AP-lite ran as the target's second command alone, because the target
+       of 7d7bb31 stops once the AP-full run fails
 
 Not run on these fixes: the whole-build equivalence proofs, the unit
 layouts of the units whose RTL did not change, the formal tasks that run
-only with ``FORMAL_ALL=1``, and ``make model``'s exchange model.
+only with ``FORMAL_ALL=1``, and ``make model``'s exchange model. No ECO was
+made: both builds were laid out anew.
 
 Known issues
 ------------
@@ -2606,8 +2638,8 @@ with its reason. Failing tests stay in the suite and are listed in
      - Reason
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
-       (commit 0f1a43a) had 87,149. The RTL of commit a5a3464, with the fixes
-       since release 1.2, gives 81,127
+       (commit 0f1a43a) had 87,149. The RTL of commit e19b648, with the
+       fixes since release 1.2, gives 81,093
      - Every move of the third area plan is built: the counter file, the
        IFFT's short lines in flops, and the matcher's slot store with its
        pass pipeline. The cell total was measured on the whole structure
@@ -2964,13 +2996,19 @@ with its reason. Failing tests stay in the suite and are listed in
        checks the order of the passes and their rules, and the cycle timing
        of the RTL is checked by the unit tests only. The model was not
        rewritten to the RTL's timing for lack of time.
-   * - A chain of noise alone whose largest CIR power word is 1 while its
-       noise floor rounds to 0 is credible at the default ``min_snr``
-     - The threshold of at least 1 lets the power-1 sample cross, and the
-       noise floor of 0 is taken as 1/16, so ``snr`` is 32, above the
-       reset value 27 of ``min_snr``. The model gives a valid time from
-       two chains of noise of 45 LSB rms at 1,024 and 2,048 points. No test
-       holds the case. A ``min_snr`` of 33 or more rejects it.
+   * - Noise alone over a floor of one power LSB or more gives a credible
+       chain at the detector's reset registers on about 1 in 1,500 to 1 in
+       700 chains at 2048 points
+     - At reset ``noise_k`` is 12 dB, so every crossing reads an ``snr``
+       of 32 or more, above the reset ``min_snr`` of 27, and the threshold
+       alone decides. The largest of 2048 noise words reaches 16 times the
+       floor that often, more often than e^-16 a word because the floor is
+       estimated from 256 rounded words. The model gave 21 credible chains
+       of 14,400 at floors of 1 to 1.7 LSBs (tones of 190 to 240 LSB rms, 4
+       chains, default tones, 0.6% of measurements) and 4 of 6,000 at a floor
+       of 30 LSBs (1000 LSB rms). Every such crossing read an ``snr`` of 34
+       or less, so a ``min_snr`` of 40, as ``make accuracy`` programs, rejects
+       them in these runs. No test holds the case. Found by a model sweep
    * - A ``TX_CAL`` write waits as long as TX events arrive every two cycles
        in the phase that takes the calibration rows
      - Every host access to the calibration rows reads the row first, and
