@@ -101,20 +101,9 @@ def crosses_raw_floor(summary, det):
     min_snr over that floor as summed, without the detector's floor of one LSB"""
     if summary.noise_pwr >= cir.FLOOR_MIN:
         return False
-    n = 1 << summary.log2n
-    threshold = max((summary.noise_pwr * det["noise_k"]) >> 12,
-                    (summary.peak_pwr * det["peak_f"]) >> 16, 1)
-    span = min(max(det["window"], 1), n)
-    start = (summary.peak_idx - span + 1) % n
-    power = [summary.power[(start + position) % n] for position in range(span)]
-    crossing = next((q for q in range(span) if power[q] >= threshold), None)
-    if crossing is None:
-        return False
-    local = crossing
-    while local < min(span - 1, crossing + 15) and power[local + 1] >= power[local]:
-        local += 1
-    snr = cir.log8(power[local]) - cir.log8(summary.noise_pwr) + 32
-    return snr >= det["min_snr"]
+    raw = cir.detect_chain(summary, det["noise_k"], det["peak_f"], det["window"],
+                           det["precursor"], det["min_snr"], [0] * 16, floor_min=0)
+    return raw.credible
 
 
 async def noise_alone(env, log2n, bw, chains, bins=None, taper=0, fit=True, exchanges=12):

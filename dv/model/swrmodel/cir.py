@@ -110,29 +110,32 @@ def prepath_blocks(cross_index, log2n, guard, span):
     return [(near - k) % BLOCKS for k in range(1, count + 1)]
 
 
-def detector_floor(noise_pwr):
+def detector_floor(noise_pwr, floor_min=FLOOR_MIN):
     """Noise floor of the detector's thresholds and SNR, never under one power LSB
 
     The power words are rounded to whole LSBs, so a tail mean under one LSB
     is measured low, down to 0 when almost every word rounds to 0.
     """
-    return max(int(noise_pwr), FLOOR_MIN)
+    return max(int(noise_pwr), floor_min)
 
 
-def prepath_threshold(noise_pwr, prepath_k):
-    return (detector_floor(noise_pwr) * (int(prepath_k) & 0xFFFF)) >> 12
+def prepath_threshold(noise_pwr, prepath_k, floor_min=FLOOR_MIN):
+    return (detector_floor(noise_pwr, floor_min) * (int(prepath_k) & 0xFFFF)) >> 12
 
 
-def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, integrity=None):
+def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, integrity=None,
+                 floor_min=FLOOR_MIN):
     """First path of one chain; rx_cal is the 16-entry signed table
 
     integrity holds the thresholds of checks 1 to 3 (integrity.DetectorChecks),
-    the register defaults when it is None.
+    the register defaults when it is None. floor_min other than FLOOR_MIN
+    departs from the specification, for tests that look for the chains the
+    floor of one LSB rejects.
     """
     checks = integrity or integ.DetectorChecks()
     n = 1 << summary.log2n
     power = summary.power
-    floor = detector_floor(summary.noise_pwr)
+    floor = detector_floor(summary.noise_pwr, floor_min)
     t_noise = (floor * int(noise_k)) >> 12
     t_peak = (summary.peak_pwr * int(peak_f)) >> 16
     # at least 1, so a sample of power 0 never crosses
@@ -183,7 +186,7 @@ def detect_chain(summary, noise_k, peak_f, window, precursor, min_snr, rx_cal, i
     blocks = prepath_blocks(index, summary.log2n, checks.prepath_guard, checks.prepath_span)
     result.prepath_blocks = blocks
     result.prepath_max = max((summary.block_max[b] for b in blocks), default=0)
-    result.prepath_threshold = prepath_threshold(summary.noise_pwr, checks.prepath_k)
+    result.prepath_threshold = prepath_threshold(summary.noise_pwr, checks.prepath_k, floor_min)
     result.prepath = bool(blocks) and result.prepath_max > result.prepath_threshold
     return result
 
