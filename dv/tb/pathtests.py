@@ -9,12 +9,13 @@ from swrmodel import refine
 from swrmodel.ingest import ToneMap
 from swrmodel.integrity import Thresholds
 
+from . import regs
 from .config import DetectorConfig
 from .exchtests import meas_config, run_responders
 
 LOG2N = 6
 QUIET_RMS = 16  # LSB per component, every CIR power word of 64 points rounds to 0
-RESET_MIN_SNR = 0x1B
+RESET_MIN_SNR = regs.RESET_VALUES[regs.DET_MIN_SNR]
 
 
 def quiet_channel(rms, seed, chains=2, log2n=LOG2N, bw=0, bins=None):
@@ -91,8 +92,13 @@ async def quiet_noise_fit(env):
 
 # Noise alone about 57 dB under full scale, and the detector registers at reset
 NOISE_RMS = 45
-RESET_DETECTOR = dict(noise_k=0x1000, peak_f=0x2027, window=64, precursor=64, min_snr=0x1B,
-                      tail_start=512, tail_log2len=8)
+RESET_DETECTOR = dict(noise_k=regs.RESET_VALUES[regs.DET_NOISE_K],
+                      peak_f=regs.RESET_VALUES[regs.DET_PEAK_F],
+                      window=regs.RESET_VALUES[regs.DET_WINDOW] & 0x7FF,
+                      precursor=(regs.RESET_VALUES[regs.DET_WINDOW] >> 16) & 0x7FF,
+                      min_snr=RESET_MIN_SNR,
+                      tail_start=regs.RESET_VALUES[regs.CIR_TAIL] & 0x7FF,
+                      tail_log2len=(regs.RESET_VALUES[regs.CIR_TAIL] >> 16) & 0xF)
 DRAWS_PER_REQUEST = 3000
 
 

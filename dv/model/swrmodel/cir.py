@@ -10,7 +10,7 @@ SAMPLE_PERIOD_PS = (50000, 25000, 12500, 6250)
 BLOCKS = P["BLK_MAX_ENTRIES"]
 PREPATH_MAX_BLOCKS = 8
 # Smallest noise floor the detector works with: one power LSB in 20.4
-FLOOR_MIN = 1 << 4
+FLOOR_MIN = 1 << P["NOISE_FRAC_W"]
 
 
 def sample_power(re, im):
