@@ -201,14 +201,15 @@ package swr_reg_pkg;
   localparam logic [4:0] RING_LOG2_RESET = 5'd8;
   localparam logic [3:0] RING_CACHE_RESET = 4'b0011;
 
-  // Detector defaults from the refinement study at 80 MHz and 1024 points
+  // Detector defaults from the refinement study at 80 MHz and 1024 points, but for the
+  // minimum SNR: 18 dB, 6 dB over the noise threshold, so that noise alone is not credible
   localparam logic [10:0] CIR_TAIL_START_RESET = 11'd512;
   localparam logic [3:0] CIR_TAIL_LOG2_RESET = 4'd8;
   localparam logic [15:0] DET_NOISE_K_RESET = 16'd4096;
   localparam logic [15:0] DET_PEAK_F_RESET = 16'd8231;
   localparam logic [10:0] DET_WINDOW_RESET = 11'd64;
   localparam logic [10:0] DET_PRECURSOR_RESET = 11'd64;
-  localparam logic [7:0] DET_MIN_SNR_RESET = 8'd27;
+  localparam logic [7:0] DET_MIN_SNR_RESET = 8'd48;
   localparam logic [15:0] REFINE_PATH_THRESH_RESET = 16'd2072;
 
   // Ranging-integrity defaults, which no accuracy channel trips
