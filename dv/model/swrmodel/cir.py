@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import integrity as integ
-from .pkg import P
+from .pkg import P, RESETS
 
 PWR_MAX = (1 << P["PWR_W"]) - 1
 SAMPLE_PERIOD_PS = (50000, 25000, 12500, 6250)
@@ -11,6 +11,11 @@ BLOCKS = P["BLK_MAX_ENTRIES"]
 PREPATH_MAX_BLOCKS = 8
 # Smallest noise floor the detector works with: one power LSB in 20.4
 FLOOR_MIN = 1 << P["NOISE_FRAC_W"]
+# Detector settings and noise tail at the registers' reset values
+RESET_DETECTOR = dict(noise_k=RESETS["DET_NOISE_K"], peak_f=RESETS["DET_PEAK_F"],
+                      window=RESETS["DET_WINDOW"], precursor=RESETS["DET_PRECURSOR"],
+                      min_snr=RESETS["DET_MIN_SNR"])
+RESET_TAIL = dict(tail_start=RESETS["CIR_TAIL_START"], tail_log2len=RESETS["CIR_TAIL_LOG2"])
 
 
 def sample_power(re, im):

@@ -136,6 +136,18 @@ class Package:
 SWR = Package(os.path.join(PKG_DIR, "swr_pkg.sv"), os.path.join(PKG_DIR, "swr_cfg_pkg.sv"))
 P = SWR.params
 
+_RESET = re.compile(r"localparam\s+logic\s*\[[^\]]+\]\s*(\w+)_RESET\s*=\s*([^;]+);")
+
+
+def _register_resets(path):
+    """Reset values of the register fields, from the register package's NAME_RESET constants"""
+    with open(path, encoding="utf-8") as handle:
+        text = re.sub(r"//[^\n]*", "", handle.read())
+    return {name: SWR._eval(value) for name, value in _RESET.findall(text)}
+
+
+RESETS = _register_resets(os.path.join(PKG_DIR, "swr_reg_pkg.sv"))
+
 
 def struct(name):
     return SWR.structs[name]
