@@ -44,6 +44,8 @@ class BlockConfig:
     trim_frac: int = 0x20
     carrier_recip: int = 0
     integrity: Thresholds = None  # None leaves the integrity registers at reset
+    # True writes a CIR_TAIL, DET_* or REFINE_CTRL register only if it differs from its reset
+    detector_at_reset: bool = False
 
     @property
     def thresholds(self):
@@ -83,12 +85,13 @@ async def program(host, config, enable=True):
         await host.write32(regs.RX_CAL + 4 * index, config.rx_cal[index] & 0xFFFF)
     det = config.detector
     await host.write32(regs.INGEST_CTRL, config.gap_limit)
-    await host.write32(regs.CIR_TAIL, (det.tail_start & 0x7FF) | ((det.tail_log2len & 0xF) << 16))
-    await host.write32(regs.DET_NOISE_K, det.noise_k)
-    await host.write32(regs.DET_PEAK_F, det.peak_f)
-    await host.write32(regs.DET_WINDOW, (det.window & 0x7FF) | ((det.precursor & 0x7FF) << 16))
-    await host.write32(regs.DET_MIN_SNR, det.min_snr)
-    await host.write32(regs.REFINE_CTRL, (config.fit_tol & 0xFF) | ((config.path_thresh & 0xFFFF) << 16))
+    for address, value in ((regs.CIR_TAIL, (det.tail_start & 0x7FF) | ((det.tail_log2len & 0xF) << 16)),
+                           (regs.DET_NOISE_K, det.noise_k), (regs.DET_PEAK_F, det.peak_f),
+                           (regs.DET_WINDOW, (det.window & 0x7FF) | ((det.precursor & 0x7FF) << 16)),
+                           (regs.DET_MIN_SNR, det.min_snr),
+                           (regs.REFINE_CTRL, (config.fit_tol & 0xFF) | ((config.path_thresh & 0xFFFF) << 16))):
+        if not config.detector_at_reset or value != regs.RESET_VALUES[address]:
+            await host.write32(address, value)
     await host.write32(regs.XCHG_TICK, config.tick)
     await host.write32(regs.XCHG_TIMEOUT, config.xchg_timeout)
     await host.write32(regs.XCHG_REPORT_TIMEOUT, config.report_timeout)

@@ -100,53 +100,75 @@ RESET_DETECTOR = dict(noise_k=regs.RESET_VALUES[regs.DET_NOISE_K],
                       tail_start=regs.RESET_VALUES[regs.CIR_TAIL] & 0x7FF,
                       tail_log2len=(regs.RESET_VALUES[regs.CIR_TAIL] >> 16) & 0xF)
 DRAWS_PER_REQUEST = 3000
+# 10 dB, the refinement study's minimum SNR: noise over a tail floor under one LSB clears it
+# when the floor is taken as summed, so the floor of one LSB must reject the chain
+LOW_MIN_SNR = 27
 
 
-def crosses_raw_floor(summary, det):
+def reset_detection(summary, floor_min=cir.FLOOR_MIN, min_snr=RESET_MIN_SNR):
+    """The model's detection of one chain at the reset detector registers but min_snr"""
+    det = RESET_DETECTOR
+    return cir.detect_chain(summary, det["noise_k"], det["peak_f"], det["window"],
+                            det["precursor"], min_snr, [0] * 16, floor_min=floor_min)
+
+
+def crosses_raw_floor(summary):
     """True when the chain's tail floor is under one power LSB and a crossing clears
-    min_snr over that floor as summed, without the detector's floor of one LSB"""
-    if summary.noise_pwr >= cir.FLOOR_MIN:
-        return False
-    raw = cir.detect_chain(summary, det["noise_k"], det["peak_f"], det["window"],
-                           det["precursor"], det["min_snr"], [0] * 16, floor_min=0)
-    return raw.credible
+    LOW_MIN_SNR over that floor as summed, without the detector's floor of one LSB"""
+    return summary.noise_pwr < cir.FLOOR_MIN and \
+        reset_detection(summary, floor_min=0, min_snr=LOW_MIN_SNR).credible
 
 
-async def noise_alone(env, log2n, bw, chains, bins=None, taper=0, fit=True, exchanges=12):
-    """Tones of noise alone: every record invalid, with each draw a chain whose tail floor
-    is under one LSB and has a crossing that clears min_snr over it"""
+def crosses_over_one_lsb(summary):
+    """True when the chain's tail floor is one power LSB or more and a sample crosses the
+    noise threshold, so that only the SNR test can reject the chain"""
+    return summary.noise_pwr >= cir.FLOOR_MIN and reset_detection(summary, min_snr=0).found
+
+
+def noise_draw(env, request, config, rms, chains, log2n, bw, bins, keep, limit):
+    """The first of limit draws of noise alone that has a chain keep() holds for"""
+    model = meas_config(config)
+    for draw in range(limit):
+        seed = (env.seed << 40) | (request.token << 20) | draw
+        channel = quiet_channel(rms, seed, chains, log2n, bw, bins)
+        beats = [channel.beats(c) for c in range(chains)]
+        _, summaries, _ = meas.detect(model, beats, channel.toff, bw)
+        hits = [s for s in summaries if keep(s)]
+        if hits:
+            env.log(f"token {request.token}: {rms} LSB rms, draw {draw}, floors "
+                    f"{[s.noise_pwr for s in summaries]}; chains {[s.chain for s in hits]} kept, "
+                    f"snr {[reset_detection(s, min_snr=0).snr for s in hits]}")
+            return channel
+    raise AssertionError(f"token {request.token}: no draw of {limit} at {rms} LSB rms is kept")
+
+
+async def noise_records(env, log2n, bw, chains, tone_map, fit, exchanges, channel_for, cal=0,
+                        min_snr=RESET_MIN_SNR):
+    """Responder exchanges of noise alone with the detector registers at reset but min_snr:
+    every record invalid, and no time. cal is the largest calibration in ps."""
     programmed = []
+    rng = np.random.default_rng(env.seed)
 
     def adjust(config):
-        config.detector = DetectorConfig(**RESET_DETECTOR)
-        if bins is not None:
+        config.detector = DetectorConfig(**dict(RESET_DETECTOR, min_snr=min_snr))
+        config.detector_at_reset = True
+        if tone_map is not None:
             config.maps.clear()
             config.pulses.clear()
-            config.add_map(0, ToneMap.from_bins(log2n, take=bins, taper=taper))
+            config.add_map(0, tone_map)
         config.refine = fit
-        config.fit_tol = 255
+        if fit:
+            config.fit_tol = 255
+        config.tx_cal = rng.integers(-cal, cal + 1, 16).tolist()
+        config.rx_cal = rng.integers(-cal, cal + 1, 16).tolist()
         programmed.append(config)
 
-    def channel_for(request):
-        model = meas_config(programmed[0])
-        model.det.update(RESET_DETECTOR)
-        for draw in range(DRAWS_PER_REQUEST):
-            seed = (env.seed << 20) ^ (request.token << 10) ^ draw
-            channel = quiet_channel(NOISE_RMS, seed, chains, log2n, bw, bins)
-            beats = [channel.beats(c) for c in range(chains)]
-            _, summaries, _ = meas.detect(model, beats, channel.toff, bw)
-            hits = [s.chain for s in summaries if crosses_raw_floor(s, RESET_DETECTOR)]
-            if hits:
-                floors = [s.noise_pwr for s in summaries]
-                env.log(f"token {request.token}: draw {draw}, chains {hits} cross a tail floor "
-                        f"under one LSB, floors {floors}")
-                return channel
-        raise AssertionError(f"no draw of {DRAWS_PER_REQUEST} crosses a tail floor under one LSB")
-
-    env.log(f"noise of {NOISE_RMS} LSB rms, {1 << log2n} points, bandwidth code {bw}, "
-            f"{chains} chains, refinement {'on, fit_tol 255' if fit else 'off'}")
+    env.log(f"{1 << log2n} points, bandwidth code {bw}, {chains} chains, "
+            f"refinement {'on, fit_tol 255' if fit else 'off'}")
     _, records = await run_responders(env, [6], exchanges=exchanges, log2n=log2n, bw=bw,
-                                      chains=chains, taper=taper, channel_for=channel_for,
+                                      chains=chains,
+                                      taper=0 if tone_map is None else tone_map.taper,
+                                      channel_for=lambda request: channel_for(request, programmed[0]),
                                       adjust=adjust, limit=400000 << max(0, log2n - 6),
                                       collect_every=500 << max(0, log2n - 6))
     results = [record for record in records if isinstance(record, ex.Record)]
@@ -156,6 +178,21 @@ async def noise_alone(env, log2n, bw, chains, bins=None, taper=0, fit=True, exch
             and record.t4 == 0, \
             f"token {record.token}: {record.status_name}, toa_valid {record.toa_valid}, " \
             f"t4 {record.t4:#x}, snr {record.snr}, chain {record.toa_chain}"
+
+
+async def noise_alone(env, log2n, bw, chains, bins=None, taper=0, fit=True, exchanges=12):
+    """Tones of noise alone and a min_snr of LOW_MIN_SNR: every record invalid, with each
+    draw a chain whose tail floor is under one LSB and has a crossing that clears min_snr
+    over it"""
+    tone_map = None if bins is None else ToneMap.from_bins(log2n, take=bins, taper=taper)
+
+    def channel_for(request, config):
+        return noise_draw(env, request, config, NOISE_RMS, chains, log2n, bw, bins,
+                          crosses_raw_floor, DRAWS_PER_REQUEST)
+
+    env.log(f"noise of {NOISE_RMS} LSB rms, min_snr {LOW_MIN_SNR}")
+    await noise_records(env, log2n, bw, chains, tone_map, fit, exchanges, channel_for,
+                        min_snr=LOW_MIN_SNR)
 
 
 async def noise_alone_20mhz(env):
@@ -176,6 +213,51 @@ async def noise_alone_1024(env):
 
 async def noise_alone_2048(env):
     await noise_alone(env, 11, 2, 2, exchanges=3)
+
+
+# Noise over floors of one power LSB and more, on the largest map of each build: tones 3 to
+# 1000 on each side at 2048 points, and tones 3 to 500 with the five DC tones nulled at 1024
+FLOOR_MAPS = {11: dict(take=[b for b in range(-1000, 1001) if abs(b) >= 3], taper=48),
+              10: dict(take=[b for b in range(-500, 501) if abs(b) >= 3], null=range(-2, 3),
+                       taper=32)}
+FLOOR_DRAWS = 20000
+FLOOR_CAL = 1000
+
+
+async def noise_over_floor(env, log2n, bw, fit, levels):
+    """Tones of noise alone at one level of LSB rms per exchange: every record invalid, with
+    each draw a chain whose floor is one LSB or more and whose noise crosses the threshold"""
+    tone_map = ToneMap.from_bins(log2n, **FLOOR_MAPS[log2n])
+    chains = 4 if env.full else 2
+    bins = tone_map.delivered_bins()
+
+    def channel_for(request, config):
+        rms = levels[request.token % len(levels)]
+        return noise_draw(env, request, config, rms, chains, log2n, bw, bins,
+                          crosses_over_one_lsb, FLOOR_DRAWS)
+
+    await noise_records(env, log2n, bw, chains, tone_map, fit, len(levels), channel_for,
+                        cal=FLOOR_CAL)
+
+
+async def noise_floor_2048_20mhz(env):
+    await noise_over_floor(env, 11, 0, False, (240, 1000))
+
+
+async def noise_floor_2048_160mhz(env):
+    await noise_over_floor(env, 11, 3, False, (1000, 300))
+
+
+async def noise_floor_2048_fit(env):
+    await noise_over_floor(env, 11, 0, True, (1000, 190))
+
+
+async def noise_floor_1024_40mhz(env):
+    await noise_over_floor(env, 10, 1, False, (150, 240))
+
+
+async def noise_floor_1024_80mhz(env):
+    await noise_over_floor(env, 10, 2, True, (240, 150))
 
 
 # Bandwidth code, RX calibration of chain 0 (chain 1 takes the negative), true delay

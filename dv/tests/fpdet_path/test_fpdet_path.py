@@ -11,7 +11,7 @@ import integrity_ref
 
 from swrmodel import channels, ingest, measure
 from swrmodel.accuracy import DETECTOR, TAPER
-from swrmodel.cir import detect_chain, detect_measurement, summarize
+from swrmodel.cir import RESET_DETECTOR, RESET_TAIL, detect_chain, detect_measurement, summarize
 from tests.cir_power.cir_stim import BeatDriver, synth_cir, zero_inputs
 
 DEFAULT_CFG = {
@@ -299,8 +299,7 @@ async def fpdet_undetectable(dut):
 
 
 # Detector registers at their reset values
-RESET_CFG = dict(DEFAULT_CFG, noise_k=4096, peak_f=8231, window=64, precursor=64, min_snr=27,
-                 tail_start=512, tail_log2len=8)
+RESET_CFG = dict(DEFAULT_CFG, **RESET_DETECTOR, **RESET_TAIL)
 
 
 def quiet_chain(bench, log2n, amplitude):
@@ -336,6 +335,7 @@ async def fpdet_zero_power(dut):
     summary = summarize(list(zip(chains[2]["re"], chains[2]["im"])), log2n, RESET_CFG["tail_start"],
                         RESET_CFG["tail_log2len"], tag=5, bw=2, chain=2, last_chain=True)
     alone = detect_measurement([summary], RESET_CFG, [0] * 16)
+    assert alone.credible, f"chain 2 alone is not credible, snr {alone.snr}"
     for key in FIELDS:
         assert got[key] == int(getattr(alone, key)), f"{key}: got {got[key]}, chain 2 alone gives {getattr(alone, key)}"
     dut._log.info("silent chains left out, chain %d credible at crossing %d", got["chain"],
@@ -370,14 +370,23 @@ async def fpdet_floor_under_one_lsb(dut):
             assert all(floor < 16 for floor in floors)
             assert got["credible"] == 0 and got["no_credible"] == 1
 
-        # a path of power 40 over such a floor reads L8(40) = 42
-        index = bench.rng.randrange(n)
-        chains = [sparse_chain(bench, log2n, 3, path=(index, 286))]
-        got, summaries = await bench.measure(chains, log2n, RESET_CFG, [0] * 16)
-        assert summaries[0].power[index] == 40 and summaries[0].noise_pwr < 16
-        assert got["credible"] == 1 and got["snr"] == 42 and got["fp_pwr"] == 40, got
-        dut._log.info("%d points: a path of power 40 over a floor of %d reads snr %d", n,
-                      summaries[0].noise_pwr, got["snr"])
+        # a path of power 40 over such a floor reads snr L8(40) = 42, under the reset
+        # min_snr, and one of power 90 reads 51, over it. At 64 points the tail holds the
+        # path, which lifts the floor over one LSB, and the snr comes from that floor.
+        for amplitude, power in ((286, 40), (429, 90)):
+            index = bench.rng.randrange(min(n, 512))
+            chains = [sparse_chain(bench, log2n, 3, path=(index, amplitude))]
+            got, summaries = await bench.measure(chains, log2n, RESET_CFG, [0] * 16)
+            summary = summaries[0]
+            model = detect_chain(summary, RESET_CFG["noise_k"], RESET_CFG["peak_f"],
+                                 RESET_CFG["window"], RESET_CFG["precursor"],
+                                 RESET_CFG["min_snr"], [0] * 16)
+            dut._log.info("%d points: a path of power %d over a floor of %d: credible %d, snr %d",
+                          n, power, summary.noise_pwr, got["credible"], model.snr)
+            assert summary.power[index] == power and (n == 64 or summary.noise_pwr < 16)
+            assert model.credible == (power == 90) and got["credible"] == int(model.credible), got
+            if model.credible:
+                assert got["snr"] == model.snr and got["fp_pwr"] == power, got
 
 
 @cocotb.test()
