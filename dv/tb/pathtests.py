@@ -51,8 +51,9 @@ async def undetectable(env, rms, fit):
     programmed = []
 
     def adjust(config):
-        # the reset minimum SNR lets a spurious crossing at power 0 through
-        config.detector.min_snr = RESET_MIN_SNR
+        # leave the threshold's floor of 1 as the only guard against a crossing at power 0
+        config.detector.noise_k = 0
+        config.detector.min_snr = 0
         config.refine = fit
         config.fit_tol = 255
         programmed.append(config)

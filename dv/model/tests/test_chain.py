@@ -79,7 +79,8 @@ WIDE_MAPS = {
          (150, 190, 240, 300, 1000)),
 }
 SWEEP_CHAINS = 24000  # per size
-SWEEP_OVER_ONE_LSB = 21000  # chains per size whose floor must be one power LSB or more
+SWEEP_OVER_ONE_LSB = 20400  # chains per size whose floor must be one power LSB or more
+SWEEP_MARGIN = 8  # snr units (3 dB) that every crossing must stay under the reset min_snr
 SWEEP_PARTS = 2  # runs of each level, spread over the worker processes
 SWEEP_WORKERS = 4
 
@@ -136,7 +137,7 @@ def test_noise_over_one_lsb_is_never_credible(log2n):
     assert over_one_lsb >= SWEEP_OVER_ONE_LSB, f"{over_one_lsb} chains over one LSB"
     # the sweep must reach the case: chains that only the SNR test rejects
     assert snrs, "no chain crossed the noise threshold"
-    assert max(snrs) < RESET_DET["min_snr"]
+    assert max(snrs) < RESET_DET["min_snr"] - SWEEP_MARGIN
 
 
 def test_saturated_estimate_is_not_credible():

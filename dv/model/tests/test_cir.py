@@ -148,7 +148,7 @@ def test_floor_under_one_lsb_is_taken_as_one():
 
 
 def test_power_of_one_over_a_zero_floor_is_not_credible():
-    # noise alone whose words round to 0 and 1, at the reset factors and min_snr
+    # noise alone whose words round to 0 and 1, at the reset factors and a min_snr of 27
     powers = [0] * 64
     for index in (3, 17, 45):
         powers[index] = 1
@@ -166,3 +166,14 @@ def test_first_path_under_eleven_lsb_is_never_credible():
         summary = chain(powers, tail_start=32, tail_log2len=4)
         found = cir.detect_chain(summary, 0, 0, 64, 16, 27, RX_CAL)
         assert found.found and found.credible == (power >= 11), f"power {power}, snr {found.snr}"
+
+
+def test_first_path_under_64_lsb_is_not_credible_at_reset():
+    det = cir.RESET_DETECTOR
+    for power in (16, 40, 63, 64, 90):
+        powers = [0] * 64
+        powers[20] = power
+        summary = chain(powers, tail_start=32, tail_log2len=4)
+        found = cir.detect_chain(summary, det["noise_k"], det["peak_f"], det["window"],
+                                 det["precursor"], det["min_snr"], RX_CAL)
+        assert found.found and found.credible == (power >= 64), f"power {power}, snr {found.snr}"

@@ -312,16 +312,18 @@ def quiet_chain(bench, log2n, amplitude):
 
 @cocotb.test()
 async def fpdet_zero_power(dut):
-    """Chains whose every power word is 0 have no first path, at the registers' reset values."""
+    """Chains whose every power word is 0 have no first path, with noise_k and min_snr at 0."""
     bench = Bench(dut, 31)
     await bench.start()
     log2n = 10
+    # only the threshold's floor of 1 keeps a word of 0 from crossing
+    open_cfg = dict(RESET_CFG, noise_k=0, min_snr=0)
     cases = (("all-zero tones", 0), ("noise below one power LSB", 22))
     for label, amplitude in cases:
         chains = [quiet_chain(bench, log2n, amplitude) for _ in range(4)]
         assert all(re * re + im * im < 1024 for chain in chains
                    for re, im in zip(chain["re"], chain["im"]))
-        got = await bench.send(chains, log2n, RESET_CFG, [0] * 16)
+        got = await bench.send(chains, log2n, open_cfg, [0] * 16)
         dut._log.info("%s on every chain: credible %d, crossing %d, snr %d", label,
                       got["credible"], got["cross_idx"], got["snr"])
         assert got["credible"] == 0 and got["no_credible"] == 1, f"{label}: {got}"
@@ -331,10 +333,10 @@ async def fpdet_zero_power(dut):
     # a real path on chain 2 alone must win over the silent chains around it
     chains = [quiet_chain(bench, log2n, 0), quiet_chain(bench, log2n, 22),
               chain_of(bench, log2n, [(9.0, 0, 0.7)], noise_rms=30.0), quiet_chain(bench, log2n, 0)]
-    got = await bench.send(chains, log2n, RESET_CFG, [0] * 16)
-    summary = summarize(list(zip(chains[2]["re"], chains[2]["im"])), log2n, RESET_CFG["tail_start"],
-                        RESET_CFG["tail_log2len"], tag=5, bw=2, chain=2, last_chain=True)
-    alone = detect_measurement([summary], RESET_CFG, [0] * 16)
+    got = await bench.send(chains, log2n, open_cfg, [0] * 16)
+    summary = summarize(list(zip(chains[2]["re"], chains[2]["im"])), log2n, open_cfg["tail_start"],
+                        open_cfg["tail_log2len"], tag=5, bw=2, chain=2, last_chain=True)
+    alone = detect_measurement([summary], open_cfg, [0] * 16)
     assert alone.credible, f"chain 2 alone is not credible, snr {alone.snr}"
     for key in FIELDS:
         assert got[key] == int(getattr(alone, key)), f"{key}: got {got[key]}, chain 2 alone gives {getattr(alone, key)}"
