@@ -541,14 +541,32 @@ faults found in the released design, each shown with its failing case.
    * - Noise alone of 45 LSB rms per component on every tone. Almost every
        CIR power word is 0 and a few are 1, so the tail floor rounds to 0, a
        word of 1 crosses the threshold of 1, and ``snr`` over a floor taken
-       as 1/16 is 32, above the reset ``min_snr`` of 27. In the model, 0.5%
-       to 5% of such measurements got a time at 64 points, and most at 1024
-       and 2048 points.
+       as 1/16 is 32, above a ``min_snr`` of 27. In the model, 0.5% to 5% of
+       such measurements got a time at 64 points, and most at 1024 and 2048
+       points.
      - high
      - The detector takes the noise floor as at least one power LSB in its
        threshold, its SNR and the pre-path check, because rounded power
-       words measure a floor under one LSB low. A first path under 11 LSBs
-       of power is then never credible at the reset ``min_snr``.
+       words measure a floor under one LSB low. A first path under
+       ``2^(min_snr / 8)`` LSBs of power is then never credible.
      - ``fpdet_path`` ``fpdet_floor_under_one_lsb``;
        ``top_*_noise_alone_*``; model
        ``test_noise_under_one_lsb_is_never_credible``
+   * - Noise alone of 150 to 1,000 LSB rms per component on every tone of
+       a 2048-point map (four chains) or a 1024-point map (two chains),
+       with the detector registers at reset: tail floors of about 1 to 36
+       LSBs at 2048 points and 1 to 74 at 1024.
+       At reset ``noise_k`` put the threshold 12 dB over the floor, where a
+       crossing reads an ``snr`` of 32 or more, and ``min_snr`` was 27, so
+       the threshold alone decided. The largest of 2048 noise words reached
+       it on about one chain in 700 to 2,000, and one credible chain gives
+       the measurement a time.
+     - high
+     - ``DET_MIN_SNR`` resets to 48 (18 dB), 6 dB over the reset noise
+       threshold. At reset a chain is credible only if the local peak of
+       its first crossing reads an ``snr`` of 48 or more, and a first
+       crossing whose local peak reads less makes the chain not credible.
+     - ``top_*_noise_floor_*``; ``top_*_registers``; ``host_full``
+       ``test_reset_values``; ``fpdet_path``
+       ``fpdet_floor_under_one_lsb``; model
+       ``test_noise_over_one_lsb_is_never_credible``

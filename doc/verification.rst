@@ -35,9 +35,10 @@ Test suites
      - Tests
      - What it covers
    * - ``test-model``
-     - 145
+     - 181
      - model self-tests, including the accuracy run of the model on the
-       target channels and the formulas of the four integrity checks
+       target channels, the formulas of the four integrity checks, and
+       48,000 chains of noise alone at the reset detector registers
    * - ``common_fifo``, ``common_ram``, ``common_arith``
      - 7
      - FIFOs (the RAM-backed one in its buffered and held-head forms) under
@@ -237,23 +238,45 @@ later echo as the first path.
      - both
      - Two responder exchanges whose responses carry all-zero tones, or
        tones of 16 LSB rms per component, on both chains at 64 points, so
-       that every CIR power word is 0 (the model checks each channel). The
-       minimum SNR is the reset value of 27, and the refinement is off, or
+       that every CIR power word is 0 (the model checks each channel).
+       ``noise_k`` and ``min_snr`` are 0, so only the threshold's floor of 1
+       keeps a word of 0 from crossing, and the refinement is off, or
        on with ``fit_tol`` 255. Every record must be ``XST_INVALID`` with
        ``toa_valid`` and t4 zero, as the model gives.
    * - ``noise_alone_20mhz``, ``noise_alone_80mhz``,
        ``noise_alone_160mhz``, ``noise_alone_1024``, ``noise_alone_2048``
      - ``_20mhz`` and ``_1024`` both, the others AP-full
      - Responder exchanges whose tones carry Gaussian noise of 45 LSB rms
-       per component and no path, with the detector registers at reset: 12
-       exchanges at 64 points for 20 MHz (53 tones, a taper of 4 bins, two
-       chains, refinement off), 80 MHz (54 tones, four chains) and 160 MHz
-       (three chains), and 3 exchanges at 1024 and 2048 points (two
-       chains). The refinement is on with ``fit_tol`` 255 except at 20 MHz.
-       Each draw is kept only if a chain's tail floor lies under one power
-       LSB and a crossing clears ``min_snr`` over that floor as measured,
-       the case that the detector's floor of one LSB rejects. Every record
-       must be ``XST_INVALID`` with ``toa_valid`` and t4 zero.
+       per component and no path, with the detector registers at reset but
+       ``min_snr``, which is 27 (10 dB): 12 exchanges at 64 points for 20
+       MHz (53 tones, a taper of 4 bins, two chains, refinement off), 80 MHz
+       (54 tones, four chains) and 160 MHz (three chains), and 3 exchanges
+       at 1024 and 2048 points (two chains). The refinement is on with
+       ``fit_tol`` 255 except at 20 MHz. Each draw is kept only if a chain's
+       tail floor lies under one power LSB and a crossing clears ``min_snr``
+       over that floor as measured, the case that the detector's floor of
+       one LSB rejects. The reset ``min_snr`` of 48 would reject such draws
+       by itself. Every record must be ``XST_INVALID`` with ``toa_valid``
+       and t4 zero.
+   * - ``noise_floor_2048_20mhz``, ``noise_floor_2048_160mhz``,
+       ``noise_floor_2048_fit``, ``noise_floor_1024_40mhz``,
+       ``noise_floor_1024_80mhz``
+     - ``_1024_*`` both, the others AP-full
+     - Two responder exchanges each whose tones carry Gaussian noise and no
+       path, at one level per exchange of 150 to 1,000 LSB rms per
+       component, with every ``CIR_TAIL`` and ``DET_*`` register at reset
+       (never written), ``REFINE_CTRL`` at reset but ``fit_tol`` 255 where
+       the refinement is on, and calibrations drawn within ±1,000 ps. At
+       2048 points the map takes tones 3 to 1000 on each side (taper 48,
+       four chains): 20 MHz at 240 and 1,000 LSB rms and 160 MHz at 1,000
+       and 300 with the refinement off, and 20 MHz at 1,000 and 190 with it
+       on. At 1024 points the map takes tones 3 to 500 on each side and
+       nulls the five DC tones (taper 32, four chains in AP-full, two in
+       AP-lite): 40 MHz with the refinement off and 80 MHz with it on, at
+       150 and 240 LSB rms. Each draw is kept only if a chain's floor is
+       one power LSB or more and a sample crosses the noise threshold, so
+       that only the SNR test can reject it. Every record must be
+       ``XST_INVALID`` with ``toa_valid`` and t4 zero.
    * - ``calibration_offset_bw3``, ``calibration_offset_bw2``
      - ``_bw3`` AP-full, ``_bw2`` both
      - One path on two chains at 64 points. ``RX_CAL`` of chain 0 at the
@@ -669,7 +692,7 @@ channels are given, because one draw of 60 says little about the class.
      - 1 (seed 5002)
      - none
 
-The target is missed (see Known issues). ``make accuracy`` on commit 7d7bb31
+The target is missed (see Known issues). ``make accuracy`` on commit 7fd9ea3
 gives the model's figures on both tops, with every record equal to the
 model. It fails on the target, as the model does.
 
@@ -2537,15 +2560,15 @@ Runs of the fixes since release 1.2
 
 The fixes listed in the README's Release section change the scheduler, the
 matcher, the host interface, the detector and the refinement. The last of
-them, the detector's floor of one power LSB, changes the detector alone,
-with the floor's fraction width moved into the package, where the CIR power
-unit now reads it. The sign-off below is on commit 7d7bb31, whose RTL is
-that of commit e19b648. Its scheduler, matcher, host and refinement have
-the RTL of commit a5a3464, and its other units that of release 1.2. From
-7d7bb31 on, the layout repairs setup with 50 ps to spare (``syn/config.mk``),
-because the AP-full layout of e19b648 without that margin met setup by
-10 ps on global-route parasitics and missed it by 45.2 ps at WC after
-detailed routing, on a PHY port path behind its hold buffers.
+them, the reset value of ``DET_MIN_SNR``, changes a constant of the
+register package that only the host's register file uses. The sign-off below is on commit 7fd9ea3. Its
+detector and CIR power unit have the RTL of commit 7d7bb31, its scheduler,
+matcher and refinement that of commit a5a3464, and its other units but the
+host that of release 1.2. The layout repairs setup with 50 ps to spare
+(``syn/config.mk``), because an AP-full layout without that margin (commit
+e19b648) met setup by 10 ps on global-route parasitics and missed it by
+45.2 ps at WC after detailed routing, on a PHY port path behind its hold
+buffers.
 
 .. list-table::
    :header-rows: 1
@@ -2556,73 +2579,94 @@ detailed routing, on a PHY port path behind its hold buffers.
      - Result
    * - Synthesis of both builds
      - ``make synth``
-     - e19b648
-     - AP-full 81,093 cells (target missed), 367,168 macro bits, +96.6 ps.
-       AP-lite 66,118 cells, +69.7 ps. No failing endpoint
+     - 7fd9ea3
+     - AP-full 81,175 cells (target missed), 367,168 macro bits, +45.4 ps.
+       AP-lite 65,917 cells, +35.3 ps. No failing endpoint
    * - Layout of both builds whole
      - ``make pnr``
-     - 7d7bb31
-     - met. AP-full WC +24.1 / +25.0 ps and BC +496.5 / +11.6 ps (setup /
-       hold), 0 of 110,089 nets unrouted. AP-lite WC +190.7 / +23.2 ps and
-       BC +582.4 / +10.6 ps, 0 of 89,371 nets unrouted. No DRC or antenna
+     - 7fd9ea3
+     - met. AP-full WC +164.7 / +37.1 ps and BC +564.1 / +7.8 ps (setup /
+       hold), 0 of 107,304 nets unrouted. AP-lite WC +215.7 / +34.2 ps and
+       BC +575.3 / +12.0 ps, 0 of 86,517 nets unrouted. No DRC or antenna
        violation, no instance off the power grid
    * - Layout of the changed units alone
      - ``make pnr-NAME``
-     - 7d7bb31 (detector and CIR power unit, whose layouts serve both
-       builds), a5a3464 (scheduler and matcher, both builds), e754d11
-       (host, both builds, and refinement, whose RTL is that of a5a3464)
+     - 7fd9ea3 (host, both builds), 7d7bb31 (detector and CIR power unit,
+       whose layouts serve both builds), a5a3464 (scheduler and matcher,
+       both builds), e754d11 (refinement, whose RTL is that of a5a3464)
      - every layout clean: no DRC violation, no unrouted net, setup and hold
-       met at WC and BC. Detector WC +340.7 / +20.4 ps, BC +690.6 / +10.1
-       ps, 0 of 4,831 nets unrouted. CIR power unit WC +658.8 / +53.1 ps,
-       BC +1,199.3 / +16.3 ps. The other units keep their layouts of
-       release 1.2, all made before the setup margin was added
+       met at WC and BC. Host AP-full WC +191.7 / +44.5 ps, BC +635.5 /
+       +19.3 ps, 0 of 10,363 nets unrouted; host AP-lite WC +255.4 / +52.6
+       ps, BC +622.2 / +18.3 ps, 0 of 9,366. Detector WC +340.7 / +20.4 ps,
+       BC +690.6 / +10.1 ps. CIR power unit WC +658.8 / +53.1 ps, BC
+       +1,199.3 / +16.3 ps. The units other than the host, the detector and
+       the CIR power unit keep layouts made before the setup margin was
+       added
    * - Equivalence of each changed unit's synthesized and routed netlists
      - ``make equiv-NAME``
      - as the layouts
-     - proved (exit 0) for the detector, the CIR power unit, the refinement,
-       and the scheduler, matcher and host of both builds
+     - proved (exit 0) for the host of both builds on 7fd9ea3, and for the
+       detector, the CIR power unit, the refinement, and the scheduler and
+       matcher of both builds on their commits
    * - Equivalence of the top's own logic, units as black boxes
      - ``make equiv-top-BUILD``
-     - 7d7bb31
+     - 7fd9ea3
      - proved (exit 0) for both builds, synthesized netlists
    * - Wrappers of the unit layouts against the build's ports
      - ``make wrap-check``
-     - 7d7bb31
+     - 7fd9ea3
      - passed, 0 mismatches in 50 comparisons
    * - Gate level, synthesized netlists of both builds
      - ``make gate``
-     - 7d7bb31
+     - 7fd9ea3
      - passed: the reset check from x, and the responder exchange from a
        random two-state start (seed 2), 3 records matched the model with 1
        completed measurement
    * - Gate level, routed netlists of both builds
      - ``make gate-routed``
-     - 7d7bb31
+     - 7fd9ea3
      - passed: the reset check from x, and the responder exchange from a
        random two-state start (seed 2), 3 records matched the model with 1
        completed measurement
+   * - Noise alone at the reset detector registers, in the model
+     - ``make test-model`` (``test_noise_over_one_lsb_is_never_credible``,
+       figures printed with ``python3 -m pytest -s``)
+     - 17c135a
+     - no credible measurement. 45,272 chains lay over floors of one LSB or
+       more (23,998 at 1024 points, 21,274 at 2048), 28 of them crossed the
+       noise threshold, and the largest ``snr`` was 35 (33 at 1024 points).
+       The reset ``min_snr`` lies 13 units (4.9 dB) over the largest seen.
+       With the package's reset ``min_snr`` set back
+       to 27 the same sweep gave 8 credible measurements at 1024 points and
+       20 at 2048
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
-     - e19b648
-     - passed in 1,250 s at a mean load of 12.0, beside layout and model
-       runs: 579 tests and the 5 listed failures, coverage 96.1% of lines,
-       96.5% of branches and 41 of 41 cover points, 28 mutants killed by a
-       check and rows 52 and 54 waived, formal 11 of 13 tasks with
-       ``cover2`` and ``deepcover2`` failing as listed
+     - a3009ac
+     - passed in 1,074 s at a mean load of 9.6, beside an accuracy run:
+       580 tests and the 5 listed failures, coverage 96.1% of lines, 96.5%
+       of branches and 41 of 41 cover points, 28 mutants killed by a check
+       and rows 52 and 54 waived, formal 11 of 13 tasks with ``cover2`` and
+       ``deepcover2`` failing as listed
    * - The 60 target channels through both tops
      - ``make accuracy``
-     - 7d7bb31
+     - 7fd9ea3
      - missed, with the figures of the model: AP-full 13.035 ns RMS and
        0.363 ns at the 95th percentile, AP-lite 13.029 and 0.251 ns, no
        invalid result, the pre-path cause on seed 1058 in the model and in
        the counters, and every record equal to the model (see Test suites).
-       AP-lite ran as the target's second command alone, because the target
-       of 7d7bb31 stops once the AP-full run fails
+       The run programs a ``min_snr`` of 40
+   * - The 60 target channels in the model at the reset ``min_snr``
+     - ``python3 -m swrmodel.accuracy --min-snr 48``, with ``--chains 2``
+       for AP-lite
+     - 17c135a
+     - the figures of ``min_snr`` 40: AP-full 13.035 ns RMS and 0.363 ns
+       at the 95th percentile, AP-lite 13.029 and 0.251 ns, no invalid
+       result. The AP-full output is the same line for line at 40 and 48
 
 Not run on these fixes: the whole-build equivalence proofs, the unit
 layouts of the units whose RTL did not change, the formal tasks that run
 only with ``FORMAL_ALL=1``, and ``make model``'s exchange model. No ECO was
-made: both builds were laid out anew.
+made: both builds were laid out anew, and no ECO script or patch exists.
 
 Known issues
 ------------
@@ -2638,8 +2682,8 @@ with its reason. Failing tests stay in the suite and are listed in
      - Reason
    * - AP-full has 80,817 standard cells against a target of under 80,000
        (``make synth`` on commit f96cec6, clock gating on). Release 1.1
-       (commit 0f1a43a) had 87,149. The RTL of commit e19b648, with the
-       fixes since release 1.2, gives 81,093
+       (commit 0f1a43a) had 87,149. The RTL of commit 7fd9ea3, with the
+       fixes since release 1.2, gives 81,175
      - Every move of the third area plan is built: the counter file, the
        IFFT's short lines in flops, and the matcher's slot store with its
        pass pipeline. The cell total was measured on the whole structure
@@ -2996,19 +3040,6 @@ with its reason. Failing tests stay in the suite and are listed in
        checks the order of the passes and their rules, and the cycle timing
        of the RTL is checked by the unit tests only. The model was not
        rewritten to the RTL's timing for lack of time.
-   * - Noise alone over a floor of one power LSB or more gives a credible
-       chain at the detector's reset registers on about 1 in 1,500 to 1 in
-       700 chains at 2048 points
-     - At reset ``noise_k`` is 12 dB, so every crossing reads an ``snr``
-       of 32 or more, above the reset ``min_snr`` of 27, and the threshold
-       alone decides. The largest of 2048 noise words reaches 16 times the
-       floor that often, more often than e^-16 a word because the floor is
-       estimated from 256 rounded words. The model gave 21 credible chains
-       of 14,400 at floors of 1 to 1.7 LSBs (tones of 190 to 240 LSB rms, 4
-       chains, default tones, 0.6% of measurements) and 4 of 6,000 at a floor
-       of 30 LSBs (1000 LSB rms). Every such crossing read an ``snr`` of 34
-       or less, so a ``min_snr`` of 40, as ``make accuracy`` programs, rejects
-       them in these runs. No test holds the case. Found by a model sweep
    * - A ``TX_CAL`` write waits as long as TX events arrive every two cycles
        in the phase that takes the calibration rows
      - Every host access to the calibration rows reads the row first, and

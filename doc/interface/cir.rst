@@ -268,14 +268,26 @@ Metrics
    The constant 32 accounts for the four fraction bits of ``F``, so ``snr``
    is the first-path-to-noise ratio in 1/8 log2 units. Because ``F`` is at
    least 16, ``snr`` is at most ``L8(fp_pwr)``, and a first path under
-   ``2^(min_snr / 8)`` LSBs of power is never credible (11 LSBs at the reset
-   ``min_snr`` of 27). ``los_ratio`` is 0 when the first path is as
+   ``2^(min_snr / 8)`` LSBs of power is never credible (64 LSBs at the reset
+   ``min_snr`` of 48). ``los_ratio`` is 0 when the first path is as
    strong as the peak, and ``los_spacing`` is the distance in samples from
    the local peak to the peak.
 
 Credible chain
    A chain is credible when it has a first path, ``snr >= min_snr``, and
    neither ``sat`` nor ``ovf`` is set.
+
+Operating point
+   At the reset ``noise_k`` of 12 dB every crossing of ``T_noise`` reads an
+   ``snr`` of 32 or more. For a ``noise_k`` of 2048 or more it reads less
+   than 2 units under ``8 * log2(noise_k / 2^8)``. A ``min_snr`` at or under
+   the least ``snr`` of a crossing rejects no crossing of the noise
+   threshold, so noise alone is credible whenever its largest word reaches
+   the threshold. The reset ``min_snr`` of 48 (about 18 dB) lies 6 dB over
+   the reset threshold, and a chain is then credible only if the local peak
+   of its first crossing reads an ``snr`` of 48 or more. A first crossing
+   whose local peak reads less makes the chain not credible, and no later
+   crossing is looked for.
 
 Calibrated time
    For a credible chain the detector forms, in signed picoseconds::

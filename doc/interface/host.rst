@@ -532,7 +532,7 @@ scheduler and the matcher.
    * - 0x0410
      - ``DET_MIN_SNR``
      - RW
-     - 1B
+     - 30
      - [7:0] ``min_snr``
    * - 0x0420
      - ``REFINE_CTRL``
@@ -544,9 +544,13 @@ The fields drive ``cir_cfg``, ``det_cfg`` and ``refine_cfg`` unchanged. Their
 formats are given in the CIR and refinement sections. The reset values are
 the ones the refinement's model study fixed for 80 MHz channels at 1024
 points: k of 12 dB, f of -9 dB, a search window and pre-cursor span of 64
-samples, a minimum SNR of 10 dB, a credible path at -15 dB and a noise tail
-of 256 samples from index 512. The tail start is taken modulo N, so
-program ``CIR_TAIL`` for other transform sizes.
+samples, a credible path at -15 dB and a noise tail of 256 samples from
+index 512. The tail start is taken modulo N, so program ``CIR_TAIL`` for
+other transform sizes.
+
+The reset minimum SNR is 18 dB (48), 6 dB over the reset noise threshold,
+so that noise alone is not credible at reset (see Operating point in the CIR
+section).
 
 .. list-table:: Ranging integrity
    :header-rows: 1

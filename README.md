@@ -121,10 +121,13 @@ the ports (the sections of `doc/interface.rst` named in brackets):
 - the detector takes the noise floor as at least one power LSB and its
   threshold as at least 1, so a chain whose CIR power is 0, or noise alone
   whose tail floor lies under one LSB, gives no credible first path and
-  such a measurement is invalid. A first path under 11 LSBs of power is
-  never credible at the reset `min_snr` (detector). Noise alone over a
-  measured floor still crosses the reset threshold now and then (see the
-  known issues);
+  such a measurement is invalid (detector);
+- `DET_MIN_SNR` resets to 48 (18 dB), 6 dB over the reset noise
+  threshold, so that noise alone is not credible at the reset registers.
+  In the model's sweep of 45,272 chains of noise alone over floors of one
+  LSB and more, the largest `snr` was 35. A chain whose first crossing has
+  its local peak under 48, which includes every first path under 64 LSBs
+  of power, is not credible at reset (CIR section, Operating point);
 - the refinement's calibration offset is exact for every pair of `RX_CAL`
   values, and every scan of the fit starts at its first point (refinement);
 - the ring writer starts no burst in the cycle after an error response, and
@@ -171,32 +174,31 @@ its commit. Targets are the customer's. The known-issues list in
 | IFFT SQNR against NumPy, full-scale random input | 60 dB | 78.6 dB at 64 points to 65.6 dB at 2048 points | `make test-ifft_core` |
 | Line and branch coverage of the RTL by every test | 90% of lines and branches, the test plan's cover points | 96.1% of lines, 96.5% of branches, 41 of 41 cover points | `make coverage` |
 | Deliberate test bugs | 30, each killed or proved equivalent, at most two waived | 28 of 30 killed by a check (a test's assertion, a checker's assertion or the cycle watchdog), 2 waived as equivalent with their reasons | `make mutants` |
-| Standard cells, AP-full | under 80,000 | 81,093 (missed), with clock gating | `make synth` |
+| Standard cells, AP-full | under 80,000 | 81,175 (missed), with clock gating | `make synth` |
 | SRAM macro bits, AP-full | under 360 kbit | 358.6 kbit | `make synth` |
-| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +96.6 ps, AP-lite +69.7 ps, no failing endpoint | `make synth` |
-| Standard cells and SRAM, AP-lite | none given | 66,118 cells, 273.1 kbit | `make synth` |
-| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +24.1 ps and +11.6 ps, AP-lite +190.7 ps and +10.6 ps | `make pnr` |
-| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file (the detector's and the CIR power unit's layouts with the later setup margin of 50 ps), and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
+| Worst setup slack at 425 MHz before layout | 0 ps or more | AP-full +45.4 ps, AP-lite +35.3 ps, no failing endpoint | `make synth` |
+| Standard cells and SRAM, AP-lite | none given | 65,917 cells, 273.1 kbit | `make synth` |
+| Layout of each build whole, WC and BC corners | every net routed, no DRC violation, setup and hold slack 0 or more | met, with no DRC violation and no unrouted net. Worst setup and hold slack over both corners: AP-full +164.7 ps and +7.8 ps, AP-lite +215.7 ps and +12.0 ps | `make pnr` |
+| Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file (the host's, the detector's and the CIR power unit's layouts with the later setup margin of 50 ps), and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 1,250 s on 8 cores beside layout and model runs (mean load 12.0), 579 tests passed and the 5 listed failures (4 of them the model's accuracy self-tests); the formal job, at 1,246 s, is the longest | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,074 s on 8 cores beside an accuracy run (mean load 9.6), 580 tests passed and the 5 listed failures (4 of them the model's accuracy self-tests); the coverage job of the AP-full suite, at 852 s, is the longest | `.ci/run` |
 
-The layout, equivalence and gate-level figures were measured on commit
-7d7bb31, which holds release 1.2 (commit d6e61ff) with the fixes listed in
-Release, and the synthesis figures on commit e19b648, whose RTL is the same.
-7d7bb31 adds 50 ps of setup margin to the layout's repairs. No ECO was made:
-both builds were laid out anew. The detector and the CIR power unit were laid
-out alone and proved on 7d7bb31, the scheduler and matcher on commit
-a5a3464, and the host and the refinement on commit e754d11. The RTL of those
-four units is the same on 7d7bb31. The other units' layouts and proofs are
-those of release 1.2, on d6e61ff, f96cec6 (the matcher as it then stood)
-and ce36369, whose RTL of those units is unchanged since. A change as small
-as the `VERSION` constant moved AP-full by 759 cells in release 1.2's runs,
-so a few hundred cells between runs are within the spread of synthesis. The
-formal, coverage, mutant, latency, throughput, backlog, SQNR and CI figures
-come from `.ci/run` on a clean clone of commit e19b648. The accuracy
-figures are those of `make accuracy` on commit 7d7bb31, with every
-record equal to the reference model.
+The synthesis, layout, equivalence and gate-level figures were measured on
+commit 7fd9ea3, which holds release 1.2 (commit d6e61ff) with the fixes
+listed in Release and 50 ps of setup margin in the layout's repairs. No ECO
+was made: both builds were laid out anew. The host was laid out alone and
+proved on 7fd9ea3, the detector and the CIR power unit on commit 7d7bb31,
+the scheduler and matcher on commit a5a3464, and the refinement on commit
+e754d11. The RTL of those units is the same on 7fd9ea3. The other units'
+layouts and proofs are those of release 1.2, on d6e61ff, f96cec6 (the
+matcher as it then stood) and ce36369, whose RTL of those units is
+unchanged since. A change as small as the `VERSION` constant moved AP-full
+by 759 cells in release 1.2's runs, so a few hundred cells between runs are
+within the spread of synthesis. The formal, coverage, mutant, latency,
+throughput, backlog, SQNR and CI figures come from `.ci/run` on a clean
+clone of commit a3009ac. The accuracy figures are those of `make accuracy`
+on commit 7fd9ea3, with every record equal to the reference model.
 Its target set spans the whole channel class of the accuracy target: the
 direct path lies 0 to 6 dB below the strongest of one to five echoes 10 to
 200 ns after it. Earlier runs (commit 4a7f0cd) used a set whose echo powers
