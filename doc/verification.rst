@@ -2641,9 +2641,9 @@ buffers.
        20 at 2048
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
-     - a3009ac
-     - passed in 1,074 s at a mean load of 9.6, beside an accuracy run:
-       580 tests and the 5 listed failures, coverage 96.1% of lines, 96.5%
+     - 852c3fe
+     - passed in 1,079 s at a mean load of 8.6: 581 tests and the 5 listed
+       failures, coverage 96.1% of lines, 96.5%
        of branches and 41 of 41 cover points, 28 mutants killed by a check
        and rows 52 and 54 waived, formal 11 of 13 tasks with ``cover2`` and
        ``deepcover2`` failing as listed
