@@ -205,6 +205,16 @@ LITE_LIMITS = (2, 10, 2)
 CODE_TABLE = 8192
 
 
+@dataclass
+class Descriptor:
+    """Descriptor fields as the host writes them, whatever the code table holds"""
+    valid: bool
+    log2n: int
+    base: int
+    tone_count: int
+    taper: int
+
+
 def admission(tone_map, chains, bw, first_chain=0, enable=True, hit=True, busy=False,
               limits=FULL_LIMITS):
     """Status decided on the first beat of a measurement, None when it is ignored

@@ -497,6 +497,68 @@ async def drops_per_cause(dut):
 
 
 @cocotb.test()
+async def descriptor_checks(dut):
+    """Each descriptor check alone drops the measurement, and each limit itself is admitted."""
+    bench = Bench(dut, 29)
+    await bench.start()
+    tone_map = he_map(6, 26, 1, 2)
+    tones = tone_map.tone_count
+    await bench.program_map(0, tone_map, 0)
+
+    # Maps at the limits: every bin taken, a taper of half the tones, the end of the code space
+    limits = {
+        "tone count equal to N": (1, model.ToneMap.from_bins(6, list(range(-32, 32))), 64),
+        "taper of half the tones": (2, he_map(6, 26, 1, tones // 2), 128),
+        "map ending at the code space": (3, he_map(6, 26, 1, 2), 8192 - 64),
+    }
+    for name, (index, limit_map, base) in limits.items():
+        limit_map.base = base
+        await bench.program_map(index, limit_map, base)
+
+    # Descriptors of map 4, each failing one check, and one failing the map and size checks
+    good = (True, 6, 0, tones, 2)
+    bad = {
+        "not valid": ((False,) + good[1:], 2),
+        "log2n below 6": ((True, 5, 0, 20, 2), 2),
+        "log2n above 11": ((True, 12) + good[2:], 2),
+        "no tones": ((True, 6, 0, 0, 0), 2),
+        "tone count above N": ((True, 6, 0, 65, 2), 2),
+        "taper over half the tones": (good[:4] + (tones // 2 + 1,), 2),
+        "map past the code space": ((True, 6, 8192 - 48, tones, 2), 2),
+        "bad taper and a bandwidth beyond the build": (good[:4] + (tones // 2 + 1,), 3),
+    }
+    for number, (name, (fields, bw)) in enumerate(bad.items()):
+        desc = model.Descriptor(*fields)
+        status = model.admission(desc, 2, bw)
+        assert status == "MEAS_DROP_MAP", f"{name}: the model says {status}"
+        bench.descs[4] = (int(desc.valid), desc.log2n, desc.base, desc.tone_count, desc.taper)
+        bench.apply_descs()
+        tag = 0x40 + number
+        before = {cause: bench.drops(cause) for cause in COUNTER}
+        blocks = len(bench.blocks)
+        await bench.rx_event(tag, 4, 2, bw=bw)
+        bench.queue_measurement(tag, [bench.chain_beats(tone_map, 1000) for _ in range(2)])
+        await bench.cycles(200)
+        steps = {cause: bench.drops(cause) - before[cause] for cause in COUNTER
+                 if bench.drops(cause) != before[cause]}
+        assert steps == {"MAP": 1}, f"{name}: drop counts stepped {steps}, expected MAP once"
+        assert len(bench.blocks) == blocks, f"{name}: the dropped measurement sent samples"
+        assert await bench.claim(tag) == DROP["MAP"], f"{name}: the claim did not read MAP"
+        dut._log.info("%s: dropped MEAS_DROP_MAP", name)
+
+    # Each limit admitted and equal to the model
+    for number, (name, (index, limit_map, _)) in enumerate(limits.items()):
+        status = model.admission(limit_map, 2, 2)
+        assert status == "MEAS_PENDING", f"{name}: the model says {status}"
+        tag = 0x60 + number
+        await bench.run_measurement(tag, index, 2, 4000, toff=bench.rng.randrange(-900, 900),
+                                    replay=False)
+        await bench.release(tag)
+        dut._log.info("%s: admitted and equal to the model", name)
+    assert all(bench.drops(cause) == 0 for cause in COUNTER if cause != "MAP")
+
+
+@cocotb.test()
 async def code_window(dut):
     """Window reads and writes of the code RAM, and refused accesses."""
     bench = Bench(dut, 24)
