@@ -1,9 +1,11 @@
 """Measurement admission checks seen through the counters"""
 
+import numpy as np
+
 from swrmodel import channels
 from swrmodel import exchange as ex
 from swrmodel import ingest
-from swrmodel.ingest import ToneMap
+from swrmodel.ingest import Descriptor, ToneMap
 
 from . import regs
 from .config import BlockConfig, program, standard_map
@@ -34,14 +36,20 @@ async def wait_counter(env, name, value, limit=200000, step=200):
     raise AssertionError(f"counter {name} did not reach {value}")
 
 
-async def setup_measurements(env, log2n=6, bw=0, chains=None):
-    """One tone map at map 0 and the detector defaults"""
+def measurement_config(log2n=6):
+    """The default tones at map 0 and the detector set for the transform size"""
     config = BlockConfig()
     config.detector.window = min(64, 1 << log2n)
     config.detector.tail_start = (1 << log2n) // 2
     config.detector.tail_log2len = log2n - 2
     config.detector.precursor = (1 << log2n) // 4
     config.add_map(0, standard_map(log2n))
+    return config
+
+
+async def setup_measurements(env, log2n=6, bw=0, chains=None):
+    """One tone map at map 0 and the detector defaults"""
+    config = measurement_config(log2n)
     await env.host.wait_sweep()
     await program(env.host, config)
     return config
@@ -214,12 +222,7 @@ OVERFLOW_BINS = range(100, 512)
 
 async def backlog_overflow(env):
     """Beats that find the backlog full abandon the measurement MEAS_DROP_OVFL"""
-    config = BlockConfig()
-    config.detector.window = 64
-    config.detector.tail_start = 32
-    config.detector.tail_log2len = 4
-    config.detector.precursor = 16
-    config.add_map(0, standard_map(6))
+    config = measurement_config()
     config.add_map(1, ToneMap.from_bins(10, take=OVERFLOW_BINS))
     await env.host.wait_sweep()
     await program(env.host, config)
@@ -271,6 +274,70 @@ async def size_beyond_build(env):
     await check_drop_cause(env)
     await good_measurement(env, tags.take())
     return config
+
+
+async def map_checks(env):
+    """Each descriptor check alone drops MEAS_DROP_MAP, and a map at each limit is admitted"""
+    config = measurement_config()
+    every_bin = np.arange(-32, 32)
+    tones = config.maps[0].tone_count
+    limit_maps = {2: ("tone count equal to N", standard_map(6, bins=every_bin)),
+                  3: ("taper of half the tones", standard_map(6, taper=tones // 2)),
+                  4: ("map ending at the code space", standard_map(6))}
+    for index, (_, tone_map) in limit_maps.items():
+        config.add_map(index, tone_map)
+    limit_maps[4][1].base = ingest.CODE_TABLE - 64
+    await env.host.wait_sweep()
+    await program(env.host, config)
+
+    # one check failed at a time on map 1, and in AP-lite the map checked ahead of the size
+    taper_over = tones // 2 + 1
+    cases = [("not valid", Descriptor(False, 6, 0, tones, 2), 0),
+             ("log2n below 6", Descriptor(True, 5, 0, 20, 2), 0),
+             ("log2n above 11", Descriptor(True, 12, 0, tones, 2), 0),
+             ("no tones", Descriptor(True, 6, 0, 0, 0), 0),
+             ("tone count above N", Descriptor(True, 6, 0, 65, 2), 0),
+             ("taper over half the tones", Descriptor(True, 6, 0, tones, taper_over), 0),
+             ("map past the code space", Descriptor(True, 6, ingest.CODE_TABLE - 48, tones, 2), 0)]
+    if not env.full:
+        cases.append(("taper over half the tones at 160 MHz",
+                      Descriptor(True, 6, 0, tones, taper_over), 3))
+    channel = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=2, seed=11,
+                                   bins=channels.default_tones(64))
+    tags = Tags(0x81)
+    for name, descriptor, bw in cases:
+        status = ingest.admission(descriptor, 2, bw, limits=limits(env))
+        assert status == "MEAS_DROP_MAP", f"{name}: the model says {status}"
+        await env.host.write32(regs.MAP_CTRL + 8,
+                               regs.map_ctrl(descriptor.valid, descriptor.log2n, descriptor.base))
+        await env.host.write32(regs.MAP_SIZE + 8, regs.map_size(descriptor.tone_count, descriptor.taper))
+        before = await counters(env.host, DROP_NAMES)
+        await send_measurement(env, tags.take(), channel, bw, tone_map=1)
+        await wait_counter(env, "DROP_MAP", before["DROP_MAP"] + 1)
+        await env.clock.cycles(2000)
+        steps = await counter_steps(env, before)
+        env.log(f"{name}: counter steps {steps}")
+        assert steps == {"DROP_MAP": 1}, f"{name}: counter steps {steps}, expected one DROP_MAP"
+    await check_drop_cause(env)
+
+    # each limit admitted, with a result and no drop
+    for index, (name, tone_map) in limit_maps.items():
+        status = ingest.admission(tone_map, 2, 0, limits=limits(env))
+        assert status == "MEAS_PENDING", f"{name}: the model says {status}"
+        measured = channels.single_path(4.25, n_fft=64, bw_mhz=20, chains=2, seed=index,
+                                        bins=tone_map.delivered_bins())
+        before = await counters(env.host, DROP_NAMES)
+        await send_measurement(env, tags.take(), measured, 0, tone_map=index)
+        for _ in range(100):
+            steps = await counter_steps(env, before)
+            if steps:
+                break
+            await env.clock.cycles(200)
+        await env.clock.cycles(2000)
+        steps = await counter_steps(env, before)
+        env.log(f"{name}: counter steps {steps}")
+        assert steps in ({"MEAS_DONE": 1}, {"MEAS_INVALID": 1}), \
+            f"{name}: counter steps {steps}, expected one result and no drop"
 
 
 # Descriptor of a map after the reset sweep, before the host writes it

@@ -94,6 +94,7 @@ SUITE = (
     ("backlog_overflow", meastests.backlog_overflow, BOTH, {}),
     ("faded_direct_path", exchtests.faded_direct_path, (FULL,), {}),
     ("size_beyond_build", meastests.size_beyond_build, (LITE,), {}),
+    ("map_checks", meastests.map_checks, BOTH, {}),
     ("unloaded_map", meastests.unloaded_map, BOTH, {}),
     ("claim_result_sweep", jointests.claim_result_sweep, BOTH, {}),
     ("follow_up_limit", jointests.follow_up_limit, BOTH, {}),
