@@ -58,9 +58,10 @@ Test suites
        values at every cycle around an answer's fetch, with and without a
        parameter read that delays it, checked against the cycle of the load
    * - ``ingest_unit``
-     - 9
+     - 10
      - line-rate chains bit-exact with the model, all eight zoom passes,
-       interleaved tone maps of one size, every drop cause, backlog
+       interleaved tone maps of one size, every drop cause, each descriptor
+       check failed alone and each of its limits admitted, backlog
        overflow, incomplete measurements by tag change and gap, reset,
        one-beat measurements with a new tag every cycle through the input
        delay, a TX event that moves a parameter read to step 1, and first
@@ -228,6 +229,16 @@ later echo as the first path.
        AP-lite. Each is dropped with its cause (from the model's admission
        rules) counted once, the ``DROP`` cause raises ``irq``, and the next
        measurement gives a result.
+   * - ``map_checks``
+     - both
+     - Map 1's descriptor is written to fail one admission check at a time
+       (not valid, ``log2n`` of 5 and of 12, no tones, 65 tones at 64
+       points, ``2L`` one over ``T``, and a map that ends past the code
+       space). In AP-lite a taper too long at 160 MHz fails the map and size
+       checks together. Each measurement is dropped with ``DROP_MAP``
+       counted once and no other counter stepped. Maps at each limit (64
+       tones at 64 points, ``2L`` equal to ``T``, and a map that ends at
+       code 8,192) are then admitted and give one result each.
    * - ``faded_direct_path``
      - AP-full
      - Four chains with the direct path 30 dB down on the strongest chain and
