@@ -509,7 +509,7 @@ async def descriptor_checks(dut):
     limits = {
         "tone count equal to N": (1, model.ToneMap.from_bins(6, list(range(-32, 32))), 64),
         "taper of half the tones": (2, he_map(6, 26, 1, tones // 2), 128),
-        "map ending at the code space": (3, he_map(6, 26, 1, 2), 8192 - 64),
+        "map ending at the code space": (3, he_map(6, 26, 1, 2), model.CODE_TABLE - 64),
     }
     for name, (index, limit_map, base) in limits.items():
         limit_map.base = base
@@ -524,7 +524,7 @@ async def descriptor_checks(dut):
         "no tones": ((True, 6, 0, 0, 0), 2),
         "tone count above N": ((True, 6, 0, 65, 2), 2),
         "taper over half the tones": (good[:4] + (tones // 2 + 1,), 2),
-        "map past the code space": ((True, 6, 8192 - 48, tones, 2), 2),
+        "map past the code space": ((True, 6, model.CODE_TABLE - 48, tones, 2), 2),
         "bad taper and a bandwidth beyond the build": (good[:4] + (tones // 2 + 1,), 3),
     }
     for number, (name, (fields, bw)) in enumerate(bad.items()):
