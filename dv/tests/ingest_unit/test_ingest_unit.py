@@ -151,17 +151,18 @@ class Bench:
         for offset, word in enumerate(tone_map.words()):
             await self.window(WIN_WRITE, (base >> 4) + offset, word)
         self.maps[index] = tone_map
-        self.descs[index] = (int(valid), tone_map.log2n, base, tone_map.tone_count, tone_map.taper)
-        self.apply_descs()
+        self.set_descriptor(index, model.Descriptor(valid, tone_map.log2n, base,
+                                                    tone_map.tone_count, tone_map.taper))
 
-    def apply_descs(self):
+    def set_descriptor(self, index, desc):
+        self.descs[index] = desc
         valid = log2n = bases = tones = taper = 0
-        for index, (v, n, b, t, l) in self.descs.items():
-            valid |= v << index
-            log2n |= n << (4 * index)
-            bases |= b << (13 * index)
-            tones |= t << (12 * index)
-            taper |= l << (11 * index)
+        for number, entry in self.descs.items():
+            valid |= int(entry.valid) << number
+            log2n |= entry.log2n << (4 * number)
+            bases |= entry.base << (13 * number)
+            tones |= entry.tone_count << (12 * number)
+            taper |= entry.taper << (11 * number)
         dut = self.dut
         dut.map_valid.value = valid
         dut.map_log2n.value = log2n
@@ -402,8 +403,7 @@ async def drops_per_cause(dut):
     await bench.start()
     tone_map = he_map(6, 26, 1, 2)
     await bench.program_map(0, tone_map, 0)
-    bench.descs[5] = (0, 6, 0, tone_map.tone_count, 0)
-    bench.apply_descs()
+    bench.set_descriptor(5, model.Descriptor(False, 6, 0, tone_map.tone_count, 0))
     rng = bench.rng
 
     async def good(tag):
@@ -531,8 +531,7 @@ async def descriptor_checks(dut):
         desc = model.Descriptor(*fields)
         status = model.admission(desc, 2, bw)
         assert status == "MEAS_DROP_MAP", f"{name}: the model says {status}"
-        bench.descs[4] = (int(desc.valid), desc.log2n, desc.base, desc.tone_count, desc.taper)
-        bench.apply_descs()
+        bench.set_descriptor(4, desc)
         tag = 0x40 + number
         before = {cause: bench.drops(cause) for cause in COUNTER}
         blocks = len(bench.blocks)
