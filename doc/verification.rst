@@ -2652,8 +2652,8 @@ buffers.
        20 at 2048
    * - Lint, elaboration, every test, formal, coverage and mutants
      - ``.ci/run``
-     - 7ded4fa
-     - passed in 1,348 s at a mean load of 8.1: 584 tests and the 5 listed
+     - affac6e
+     - passed in 1,284 s at a mean load of 8.0: 584 tests and the 5 listed
        failures, coverage 96.1% of lines, 96.5%
        of branches and 41 of 41 cover points, 28 mutants killed by a check
        and rows 52 and 54 waived, formal 11 of 13 tasks with ``cover2`` and

@@ -182,7 +182,7 @@ its commit. Targets are the customer's. The known-issues list in
 | Routed netlists equal to the RTL | proved | signed off unit by unit, because every proof of a whole build ran out of its budget on earlier RTL and the requirements allow a block past 40,000 cells to be signed off so. Every unit of both builds was laid out alone at its build's parameters from one configuration and constraint file (the host's, the detector's and the CIR power unit's layouts with the later setup margin of 50 ps), and the synthesized and routed netlists of each were proved equal to its RTL, the ingest by its five parts and its own logic (the coefficient part with its sine table's open entries as don't-care). The top's own logic was proved with the units as black boxes | `make pnr-NAME`, `make equiv-NAME`, `make equiv-top-BUILD`, `make equiv-top-swr_ingest_BUILD` |
 | Gate level, routed and synthesized netlist of each build | the synthesized netlist passes one top-level test and leaves reset from x with every control output known | passed on both builds and both netlists: the reset check from x, and the responder exchange from a random two-state start, whose 3 records (1 completed measurement) matched the model | `make gate-routed`, `make gate` |
 | Formal proofs | the scheduler never double-issues a session and dispatches each due session within a bound; a bounded proof states its depth | 11 of 13 tasks pass: the scheduler's rules proved unbounded in both roles at two sizes, and the matcher's exactly-once record check bounded to depth 32 in both builds. On the matcher's pass pipeline depth 32 no longer holds a record of each session, and the two cover tasks that show the depth's reach fail and are listed as known. The matcher's unbounded proof gives no verdict and runs outside CI | `make formal` |
-| CI time, clean `.ci/run` | about half an hour | 1,348 s on 8 cores (mean load 8.1), 584 tests passed and the 5 listed failures (4 of them the model's accuracy self-tests); the coverage job of the AP-full top, at 1,102 s, and the formal job, at 1,087 s, are the longest | `.ci/run` |
+| CI time, clean `.ci/run` | about half an hour | 1,284 s on 8 cores (mean load 8.0), 584 tests passed and the 5 listed failures (4 of them the model's accuracy self-tests); the formal job, at 1,024 s, and the coverage job of the AP-full top, at 1,000 s, are the longest | `.ci/run` |
 
 The synthesis, layout, equivalence and gate-level figures were measured on
 commit 7fd9ea3, which holds release 1.2 (commit d6e61ff) with the fixes
@@ -197,7 +197,7 @@ unchanged since. A change as small as the `VERSION` constant moved AP-full
 by 759 cells in release 1.2's runs, so a few hundred cells between runs are
 within the spread of synthesis. The formal, coverage, mutant, latency,
 throughput, backlog, SQNR and CI figures come from `.ci/run` on a clean
-clone of commit 7ded4fa. The accuracy figures are those of `make accuracy`
+clone of commit affac6e. The accuracy figures are those of `make accuracy`
 on commit 7fd9ea3, with every record equal to the reference model.
 Its target set spans the whole channel class of the accuracy target: the
 direct path lies 0 to 6 dB below the strongest of one to five echoes 10 to
